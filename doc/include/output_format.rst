@@ -1,0 +1,87 @@
+..
+   =============================================================================
+   output_format.rst : soft-bit output beat format
+   =============================================================================
+
+Output Beat Format
+------------------
+
+The soft bits leave on an AXI4-Stream port, one beat per transfer, in the
+cycles in which ``m_axis_tvalid`` and ``m_axis_tready`` are both high. A beat
+holds ``SYMBOLS`` slots of 60 bits. Slot ``j`` occupies bits ``[60*j +: 60]``
+of ``m_axis_tdata``. Each slot holds the LLRs of one symbol pair, the X and Y
+symbol of one time instant, and the pairs of a superframe fill the slots in
+time order from slot 0 of its first beat. Header and pilot symbols are not
+sent.
+
+LLR Order in a Slot
+~~~~~~~~~~~~~~~~~~~
+
+Every LLR is 5 bits, two's complement, ``-15`` to ``15`` and never 0. A
+positive value stands for bit 0. A slot holds the ``2*m`` LLRs of its pair
+from its low end (``m = 2`` bits per symbol and polarization for QPSK), the X
+symbol first. The following table gives the QPSK slot.
+
+.. list-table:: QPSK slot
+   :header-rows: 1
+
+   * - Slot bits
+     - LLR
+   * - ``[4:0]``
+     - X, bit of the I component (1 when I is negative)
+   * - ``[9:5]``
+     - X, bit of the Q component
+   * - ``[14:10]``
+     - Y, bit of the I component
+   * - ``[19:15]``
+     - Y, bit of the Q component
+   * - ``[59:20]``
+     - 0
+
+Sideband
+~~~~~~~~
+
+The sideband signals of a beat are listed in the following table.
+
+.. list-table:: Beat sideband
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``m_axis_tkeep[j]``
+     - Slot ``j`` holds a pair. All ones except in a beat with
+       ``m_axis_tlast``, where the held pairs fill slots ``0 .. h-1`` and
+       ``h`` may be any value from 0 to ``SYMBOLS``. Empty slots are 0
+   * - ``m_axis_tlast``
+     - Last beat of a superframe, normal or aborted
+   * - ``m_axis_tuser[0]``
+     - First beat of a superframe
+   * - ``m_axis_tuser[1]``
+     - Discontinuity: data was lost before this beat (a reset, a stop or a
+       dropped beat). Set on the first beat of the first superframe after it,
+       and on the closing beat that follows a dropped beat
+   * - ``m_axis_tuser[2]``
+     - Abort: the superframe is incomplete. Only with ``m_axis_tlast``
+   * - ``m_axis_tuser[3]``
+     - Reserved, 0
+
+Superframe Framing
+~~~~~~~~~~~~~~~~~~
+
+Every superframe that starts on the port ends on it. It starts with a beat
+that has ``tuser[0]`` set and ends with a beat that has ``m_axis_tlast`` set,
+possibly the same beat. No beat comes between its end and the next start. A
+complete superframe of ``M`` groups of ``P`` symbols carries ``M*(P-1)``
+pairs, in ``ceil(M*(P-1)/SYMBOLS)`` beats. An aborted superframe ends with a
+beat that has ``tlast`` and ``tuser[2]`` set, and its pairs before the abort
+are valid LLRs. Output begins only at a superframe start, after the receiver
+reports tracking.
+
+Handshake
+~~~~~~~~~
+
+``m_axis_tvalid`` never falls and the beat never changes until it is accepted,
+including through a datapath reset. While ``rst_n`` is low ``m_axis_tvalid``
+is 0. The FIFO holds 16 beats besides the one on the port. When it runs short
+of room, beats are dropped, counted in the FIFO overflow counter, and the
+framing rules above still hold.

@@ -1,0 +1,214 @@
+..
+   =============================================================================
+   demap.rst : dl_demap soft demapper, packer and output port
+   =============================================================================
+
+Soft Demapping and Output (dl_demap)
+====================================
+
+dl_demap turns the framed blocks of dl_frame into LLRs, removes the header and
+pilot symbols, packs the remaining symbol pairs into beats of ``S`` slots and
+writes the beats into a 16-entry output FIFO that feeds the AXI4-Stream port.
+The demapper and the packer are in the symbol domain and step with ``in.step``.
+They are reset by the datapath reset ``dp_rst_n``. The FIFO, its writer and the
+port run every cycle and are reset by ``rst_n`` only. The beat format is given
+in the Interface chapter, Output Beat Format section.
+
+Ports
+-----
+
+The unit has the following ports.
+
+.. list-table:: Ports of dl_demap
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``rst_n``
+     - in
+     - Full reset, for the FIFO, its writer and the port
+   * - ``dp_rst_n``
+     - in
+     - Datapath reset, for the demapper and the packer
+   * - ``in``
+     - ``dl_frm_if.dst``
+     - Framed blocks from dl_frame
+   * - ``cfg_if``
+     - ``dl_cfg_if.unit``
+     - Not used in this release (QPSK only)
+   * - ``ctl``
+     - ``dl_ctl_if.sym``
+     - ``track`` and ``nv``
+   * - ``stat``
+     - ``dl_stat_if.demap``
+     - ``fifo_drop``, ``demap_step``, ``demap_seq``
+   * - ``m_axis_*``
+     - out, ``tready`` in
+     - AXI4-Stream output
+
+LLR Computation
+---------------
+
+Every component ``x`` (``r.re`` or ``r.im`` of a symbol, 10-bit signed) gives
+one LLR. The QPSK bit of a component is 1 when the component is negative, as
+for a known symbol, and a positive LLR stands for bit 0. The LLR is the
+max-log value ``4*A*x/nv`` for a component amplitude of ``A = 128`` LSB, that
+is ``512*x/nv``, formed with a table-based reciprocal.
+
+``nv`` is ``ctl.nv``, the noise power per complex symbol in LSB² of ``r``
+(16-bit unsigned), sampled with each block as it enters the unit. A value of 0
+is taken as 1. With ``e`` the position of the leading one of ``nv``
+(``0 .. 15``) and ``f`` the six bits below it (``f = floor(nv * 2^(15-e) /
+2^9) mod 64``, zero-filled when ``e < 6``), the reciprocal table holds
+
+``RT(f) = floor(2^14 / (64 + f) + 1/2)``, for ``f = 0 .. 63``,
+
+a 9-bit value from 256 down to 129. With ``a = abs(x)`` (0 to 512) the LLR is
+formed as follows.
+
+1. ``p = a * RT(f)``, 19 bits.
+2. ``u = 2*p`` when ``e = 0``, ``p`` when ``e = 1``, and
+   ``floor((p + 2^(e-2)) / 2^(e-1))`` when ``e >= 2``.
+3. ``mag = min(15, max(1, u))``.
+4. ``LLR = -mag`` when ``x < 0``, else ``+mag``, as a 5-bit two's complement
+   value.
+
+The LLR therefore lies in ``-15 .. -1`` or ``1 .. 15``. It is never 0, so its
+sign always agrees with the hard decision (``x >= 0`` decides bit 0).
+
+Pilot Removal and Packing
+-------------------------
+
+A pair is the X and Y symbol at the same lane of a block. A pair is data when
+the mark of its X symbol, ``in.ksb[0][l].mark``, is MARK_DATA. After the
+alignment in dl_frame both marks are equal. The data pairs of a block are
+compacted in lane order, and each becomes one slot with the LLRs of
+``X.re, X.im, Y.re, Y.im`` at slot bits ``[4:0]``, ``[9:5]``, ``[14:10]`` and
+``[19:15]``. The other slot bits are 0.
+
+A block is usable when ``in.sb.live`` and ``in.valid`` are set, ``in.abort``
+is clear and ``ctl.track`` was 1 when it entered. The packer is idle or has an open superframe. The following table
+gives its action for block ``n``. ``next`` is block ``n + 1``, which the packer
+sees one stage ahead, so the last block of a superframe is known when it is
+packed.
+
+.. list-table:: Packer actions for block n
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - Idle, ``n`` usable with ``in.sf_start``
+     - Open a superframe with this block. Its first beat carries the start
+       flag, and the discontinuity flag when it is pending
+   * - Idle, otherwise
+     - Nothing
+   * - Open, ``n`` not usable
+     - Close with abort: no pairs of ``n`` are taken, the held pairs go out in
+       a beat with ``tlast`` and the abort flag, the discontinuity flag becomes
+       pending, the packer goes idle
+   * - Open, ``n`` usable
+     - Take the data pairs of ``n``. When ``next`` is usable with
+       ``in.sf_start``, close: the held pairs go out with ``tlast`` and the
+       packer goes idle
+
+The packer holds up to ``S - 1`` pairs between blocks. Taken pairs are appended
+in order, and whenever more than ``S`` pairs are held, or exactly ``S`` without
+a close, the first ``S`` go out as a full beat (``tkeep`` all ones). A close
+then sends all remaining held pairs, ``h`` of them with ``0 <= h <= S``, in
+slots ``0 .. h-1`` of a beat with ``tlast`` and ``tkeep[j] = 1`` for ``j < h``.
+A block that fills a beat and also closes sends two beats. The discontinuity flag is pending after a datapath reset and after every close
+with abort, and is cleared by the first beat of the next superframe. A
+superframe opened and aborted before any full beat gives one beat with the
+start flag, ``tlast`` and the abort flag.
+
+Output FIFO
+-----------
+
+The FIFO holds 16 beats in a RAM (``dl_ram_1r1w``). The beat shown on the port
+sits in the registered read port and is not counted. ``count`` is the number of
+beats in the RAM. One entry is reserved for a beat that closes a superframe: a
+beat without ``tlast`` is written only when ``count < 15``, a beat with
+``tlast`` when ``count < 16``. The writer keeps whether a superframe is open in
+the FIFO, which is the case when the last beat written had no ``tlast``. The
+following table gives what happens to a beat from the packer.
+
+.. list-table:: FIFO writer actions
+   :header-rows: 1
+
+   * - Beat and state
+     - Action
+   * - Start flag, room
+     - Write, the superframe is open unless the beat has ``tlast``
+   * - Start flag, no room
+     - Drop and pulse ``fifo_drop``. Discard the rest of the superframe and
+       make the discontinuity flag pending
+   * - No start flag, superframe not open in the FIFO
+     - Discard, because the superframe lost a beat earlier
+   * - No start flag, open, room
+     - Write, a beat with ``tlast`` closes the superframe
+   * - No start flag, open, no room
+     - Drop and pulse ``fifo_drop``. Write instead a beat with ``tlast``, the
+       abort flag and ``tkeep = 0`` into the reserved entry, discard the rest
+       of the superframe, make the discontinuity flag pending
+
+While the writer's discontinuity flag is pending, every beat written carries
+the discontinuity flag, and a written beat with the start flag clears it. So
+after a drop in mid-superframe both the closing beat and the first beat of the
+next written superframe carry it. The packer's beats come at most one per
+cycle. The first beat of a block is offered in the cycle of the step in which
+the block reaches the output stage, a second one in the next cycle.
+
+The read side reads the oldest beat in every cycle in which ``count > 0`` and
+the port is empty or its beat is accepted, and the beat is on the port from the
+next cycle. A beat written in cycle ``c`` is counted from cycle ``c + 1``, so it
+reaches an empty port in cycle ``c + 2``. A beat on the port is held until
+accepted.
+
+Stops and Resets
+----------------
+
+The following table gives what the unit does at each stop.
+
+.. list-table:: Stops
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - ``ctl.track`` falls
+     - The first block that entered with ``ctl.track`` low closes the open
+       superframe with abort. Beats in the FIFO and on the port drain
+       normally
+   * - ``in.abort`` (dl_frame lost alignment)
+     - The block is not usable, and the open superframe closes with abort
+   * - ``dp_rst_n`` low
+     - The demapper and packer are reset and their beats in flight are lost.
+       When a superframe is open in the FIFO, the writer writes a beat with
+       ``tlast``, the abort flag and ``tkeep = 0`` in the first cycle of the
+       reset. The FIFO and the port keep their beats and drain normally
+   * - ``rst_n`` low
+     - FIFO empty, ``m_axis_tvalid`` is 0 in every cycle in which ``rst_n``
+       is low
+
+After a stop, output resumes at the first usable block with ``in.sf_start``,
+and the first beat of that superframe carries the discontinuity flag.
+
+Latency and Status
+------------------
+
+The latency is ``LAT_DEMAP = 12`` steps: the beat that the pairs of the block
+shown on ``in`` in step ``n`` complete is offered to the FIFO writer in the
+cycle of step ``n + 12``. A pair can wait in the packer for later blocks until
+its beat is full. The following table lists the status outputs.
+
+.. list-table:: Status of dl_demap
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``fifo_drop``
+     - Pulse in the cycle a beat is dropped for lack of room
+   * - ``demap_step``
+     - ``in.step`` for a live block (``in.sb.live``)
+   * - ``demap_seq``
+     - ``in.sb.seq``, the block at the input stage

@@ -1,0 +1,532 @@
+..
+   =============================================================================
+   frame.rst : dl_frame superframe search, lock and alignment
+   =============================================================================
+
+Superframe Handling (dl_frame)
+==============================
+
+dl_frame finds the superframe header on the output of dl_foe, locks to it,
+asks the gearbox once to move the header to lane 0, and publishes the mapping
+of header sequences and superframe positions that dl_foe uses to attach known
+symbols. On the output of dl_cpr it resolves the quarter-turn ambiguity of each
+polarization, swaps the outputs when output 0 carries the Y header, aligns X
+and Y to within a symbol, and marks each block for dl_demap and dl_mon.
+
+``S`` stands for ``SYMBOLS`` below. Every block register of the unit steps with
+the step of the interface that feeds it (``search.step`` for the search and the
+lock controller, ``in.step`` for the output path). Both are copies of the
+symbol-domain step. Block sequence arithmetic is modulo 2^16 and comparisons
+use ``seq_ge``.
+
+A block whose ``sb.live`` is 0 (a void block after a reset) is never evaluated
+by the lock controller, casts no rotation votes and is never valid on ``out``.
+The output ``sb`` is all zeros until the output path has filled after a reset.
+
+Superframe
+----------
+
+A superframe has a 64-symbol known header per polarization followed by ``M``
+pilot groups of ``P`` symbols (``M = pilot_groups``, ``P = pilot_period``).
+Each group starts with one pilot. The length is ``L = 64 + M*P`` symbols. The
+following table gives the symbol at superframe position ``j``.
+
+.. list-table:: Superframe positions
+   :header-rows: 1
+
+   * - Position
+     - Symbol
+   * - ``0 <= j < 64``
+     - Header symbol ``j``
+   * - ``j >= 64`` and ``(j-64) mod P = 0``
+     - Pilot ``(j-64)/P``
+   * - Other
+     - Data
+
+The configuration must satisfy the following rules. The unit does not check
+them, and its behavior is undefined otherwise.
+
+* ``16 <= P <= 128`` and ``M >= 1``
+* ``L`` is a multiple of 32, so every aligned superframe starts at a block
+  boundary in every build
+* ``L <= 8192`` (the range of ``map.pos``)
+
+``Lb = L/S`` is the superframe length in blocks and ``HB = 64/S`` the header
+length in blocks.
+
+Known symbols are 2-bit codes ``q``. Bit 0 set means a negative I component
+and bit 1 set a negative Q component. The header sequences are read from bank
+``pilot.foe_bank`` of the pilot memory, X header symbol ``i`` at bits
+``[2*i +: 2]`` and Y header symbol ``i`` at bits ``[128 + 2*i +: 2]``.
+
+Build Constants
+---------------
+
+The unit uses the following constants. ``LEAD_K``, ``LAT_FOE``, ``LAT_CPR``
+and ``SEG_BLOCKS`` come from ``dl_pkg``.
+
+.. list-table:: Constants of dl_frame
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Full
+     - Reduced
+     - Formal
+   * - ``S``
+     - ``SYMBOLS``
+     - 32
+     - 4
+     - 2
+   * - ``HB``
+     - ``64/S``
+     - 2
+     - 16
+     - 32
+   * - ``DS`` (search depth)
+     - 5
+     - 5
+     - 5
+     - 5
+   * - ``WAIT``
+     - ``ceil(16/S)``
+     - 1
+     - 4
+     - 8
+   * - ``SHIFT_LEAD``
+     - ``LEAD_K + DS + 1``
+     - 100
+     - 135
+     - 175
+   * - ``MAP_LEAD``
+     - ``DS + LAT_FOE + 8``
+     - 21
+     - 21
+     - 21
+   * - ``SEG_BLOCKS``
+     - ``128/S``
+     - 4
+     - 32
+     - 64
+   * - ``LAT_FRAME``
+     - ``10 + SEG_BLOCKS``
+     - 14
+     - 42
+     - 74
+
+Ports
+-----
+
+The unit connects to the following interfaces.
+
+.. list-table:: Ports of dl_frame
+   :header-rows: 1
+
+   * - Port
+     - Modport
+     - Use
+   * - ``search``
+     - ``dl_ksym_if.dst``
+     - dl_foe output, before carrier phase recovery, for the header search
+   * - ``in``
+     - ``dl_cpr_if.dst``
+     - dl_cpr output: ``r``, ``dec``, ``ksb``, ``sb`` (``theta`` and ``jump``
+       are kept for cycle-slip handling)
+   * - ``out``
+     - ``dl_frm_if.src``
+     - Framed, rotated, swapped and aligned blocks to dl_demap and dl_mon
+   * - ``map``
+     - ``dl_map_if.frame``
+     - Published header sequence and position per output
+   * - ``pilot``
+     - ``dl_pilot_if.frame``
+     - Header sequences
+   * - ``shift``
+     - ``dl_shift_if.requester``
+     - One-symbol shift requests to the gearbox
+   * - ``cfg_if``
+     - ``dl_cfg_if.unit``
+     - ``pilot_period``, ``pilot_groups``, ``miss_limit``, ``hdr_thresh``
+   * - ``ctl``
+     - ``dl_ctl_if.sym``
+     - ``frame_run``
+   * - ``stat``
+     - ``dl_stat_if.frame``
+     - Lock status and events
+
+Header Search
+-------------
+
+The search works on ``search.data``, output ``o`` of 0 and 1, lane 0 being
+the earliest symbol of a block. Block ``n`` is the block shown on ``search`` in
+step ``n``, and ``a = n*S + l`` is the running position of lane ``l``.
+
+Each component of a symbol ``y`` is truncated to its top six bits,
+``u = floor(y / 16)`` (6-bit signed). The differential of position ``a`` is
+the product with the previous symbol of the same output, turned by 45 degrees
+and sliced by sign:
+
+* ``pr = u(a).re*u(a-1).re + u(a).im*u(a-1).im``
+* ``pi = u(a).im*u(a-1).re - u(a).re*u(a-1).im``
+* ``g(a) = {pr + pi < 0, pr - pi < 0}``
+
+All products and sums are exact. For QPSK points the product lies near a
+multiple of a quarter turn, ``d`` quarter turns, and ``g`` is then
+``gray(d) = {d[1], d[1] xor d[0]}``. A carrier phase cancels in the product,
+and a frequency offset turns it by less than the 45-degree margin as long as
+it stays below an eighth of a turn per symbol. For the first block after a
+reset, the symbol before lane 0 is taken as 0, which gives ``g = 0``.
+
+The known differentials of header sequence ``h`` (0 for X, 1 for Y) are
+``k_h(j) = gray((idx(H_h(j)) - idx(H_h(j-1))) mod 4)`` for ``j = 1 .. 63``,
+where the quadrant index of a known code ``c`` is
+``idx(c) = 2*c[1] + (c[1] xor c[0])``, the count of quarter turns from the
+first quadrant.
+
+The metric of a header of sequence ``h`` on output ``o`` that ends at position
+``e`` (header symbol 63 at ``e``) counts the agreeing bits over the 63
+differentials:
+
+``metric(o, h, e) = sum over j = 1..63 and b = 0..1 of [g(e-63+j)[b] = k_h(j)[b]]``
+
+The metric runs from 0 to 126. A clean header gives 126 and random data 63 on
+average with a standard deviation near 7, so ``hdr_thresh`` must be set well
+above 63. The working range is 100 to 112. The detection flag is
+``det(o, h, e) = metric >= hdr_thresh``. Each step evaluates the ``S`` end positions of one block for each output and each
+sequence, ``4*S`` correlators, each a pair of popcount trees (one per
+differential bit).
+
+The metrics of block ``n`` are evaluated by the lock controller in step
+``n + DS``. The differentials that reach back into earlier blocks come from a
+history of 62 differentials per output. After a reset that history holds
+differentials of code 0. The header sequences are read from the
+pilot memory in every cycle. The search configuration (``hdr_thresh``,
+``pilot_period``, ``pilot_groups``, ``miss_limit``) is applied by the lock
+controller when it evaluates block ``cfg_if.target``.
+
+Within one block, the first detection of output ``o`` is the lowest lane with
+``det(o,0,e) or det(o,1,e)``. Sequence X wins when both detect at that lane.
+
+Lock Controller
+---------------
+
+The lock controller evaluates one block per step. Its states are listed in the
+following table.
+
+.. list-table:: Lock controller states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - SEARCH
+     - No candidate
+   * - VERIFY
+     - A candidate header of output 0 waits for its repeat ``Lb`` blocks later
+   * - PAIR
+     - The header of output 1 is looked up within 16 symbols of that of
+       output 0
+   * - SHIFT
+     - Shift requests to the gearbox move the later header to lane 0
+   * - CONFIRM
+     - The header is awaited at lane 0
+   * - TRACK
+     - Locked and aligned, the header is checked once per superframe
+
+The following events move the controller, in priority order, for block ``B``
+evaluated in a step:
+
+1. ``ctl.frame_run`` is low, or the superframe length ``L`` of the active
+   configuration changed since the last evaluated block. The state goes to
+   SEARCH.
+2. ``B`` carries ``sb.slip``. In TRACK the state goes to SHIFT with the
+   realigning request count given in the Slips section. In VERIFY, PAIR, SHIFT
+   and CONFIRM the state goes to SEARCH.
+3. The rules of the current state below.
+
+In SEARCH, a first detection of output 0 at lane ``l0`` with sequence ``s0``
+in block ``B`` makes it the candidate. The state goes to VERIFY and expects the
+repeat in block ``B + Lb``.
+
+In VERIFY, the expected block is checked at ``det(0, s0, l0)`` only. If it is
+set, the state goes to PAIR and the candidate block becomes ``B0``. Otherwise a
+first detection of output 0 in the expected block becomes a new candidate, and
+without one the state goes to SEARCH. Blocks before the expected one are not
+looked at.
+
+In PAIR, block ``B0 + WAIT + 1`` is evaluated against the detections of
+output 1 with sequence ``1 - s0``, kept as a history of one flag per position.
+With ``e0 = B0*S + l0``, the offset ``k`` is the smallest value in
+``-16 .. 16`` with ``det(1, 1-s0, e0 + k)`` set. Without one the state goes to
+SEARCH. With one, the controller sets the following values and goes to SHIFT.
+
+.. list-table:: Values set when the pair is found
+   :header-rows: 1
+
+   * - Value
+     - Setting
+   * - ``swap``
+     - ``s0`` (output 0 carries the Y header)
+   * - ``offset``
+     - ``k``, the header of output 1 minus that of output 0, in symbols
+   * - ``ref`` (later output)
+     - 1 when ``k > 0``, else 0
+   * - ``ref_sel``
+     - ``1 - s0`` when ``ref = 1``, else ``s0``
+   * - ``d`` (delay of the earlier output)
+     - ``abs(k)``
+   * - Start lane ``s``
+     - ``(l0 + max(k,0) + 1) mod S``, lane of header symbol 0 of ``ref``
+   * - Requests ``n_req``, direction
+     - ``s`` drops when ``s <= S/2``, else ``S - s`` repeats
+
+In SHIFT, the requester issues the ``n_req`` one-symbol requests one after
+another, and holds ``shift.req``, ``shift.target`` and ``shift.dir``
+(SHIFT_DROP or SHIFT_REPEAT) until ``shift.done`` or ``shift.reject``. The
+first request is set in the cycle of the step that enters SHIFT, so
+``shift.req`` is high from the next cycle. After a ``done`` in cycle ``c``,
+``req`` is low in cycle ``c + 1`` and the next request is set in that cycle,
+high from cycle ``c + 2``. The target is ``B + SHIFT_LEAD``, where ``B`` is the
+block evaluated most recently up to and including the cycle in which the
+request is set. Each request therefore takes about ``SHIFT_LEAD`` blocks less
+the depth from the gearbox to the search, so an alignment of ``S/2`` symbols
+is the slowest case of the lock. After a ``reject`` no further request is
+raised, and the state goes to SEARCH at the next evaluated block. The state
+goes to CONFIRM at the first evaluated block ``B`` with no request left or
+held and ``seq_ge(B, T)``, where ``T`` is the target of the last executed
+request, or the block at which SHIFT was entered when ``n_req = 0``. When the
+state leaves SHIFT with a request still held, that request is held to its
+``done`` or ``reject`` and then ignored.
+
+In CONFIRM, each evaluated block is checked at ``det(ref, ref_sel, B*S+S-1)``,
+a header of the later output ending at the last lane. When it is set, the
+state goes to TRACK. Block ``B`` then has superframe block index ``HB - 1``,
+``hdr_seen`` pulses, and the mapping is published. Without a confirmation
+within ``2*Lb`` evaluated blocks the state goes to SEARCH.
+
+In TRACK, the superframe block index ``x`` advances by one per block modulo
+``Lb``. At ``x = HB - 1`` the header is checked at
+``det(ref, ref_sel, B*S+S-1)``. A hit pulses ``hdr_seen`` and clears the miss
+count. A miss pulses ``hdr_miss`` and counts. When the count reaches
+``max(1, miss_limit)``, ``frame_loss`` pulses and the state goes to SEARCH.
+
+The swap and the X/Y offset found by PAIR are kept through a slip
+realignment, because a slip drops the same symbols on both polarizations.
+
+Published Mapping
+-----------------
+
+On entering TRACK at block ``B`` the controller publishes the mapping and
+holds it. ``map.valid`` is set while the state is TRACK. The published values
+are listed in the following table.
+
+.. list-table:: Mapping on map
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``map.target``
+     - ``B + MAP_LEAD``
+   * - ``map.hdr_sel[0]``
+     - ``s0``
+   * - ``map.hdr_sel[1]``
+     - ``1 - s0``
+   * - ``map.pos[ref]``
+     - ``S * ((HB - 1 + MAP_LEAD) mod Lb)``
+   * - ``map.pos[1-ref]``
+     - ``(map.pos[ref] + d) mod L``
+
+The earlier output started its superframe ``d`` symbols before the later one,
+so its position is ``d`` greater. dl_foe takes the mapping when block
+``map.target`` reaches its input, which is at least four steps after the
+mapping is set.
+
+Output Path
+-----------
+
+The output path is a pipeline of ``LAT_FRAME`` steps. Block ``n`` presented on
+``in`` in step ``n`` is presented on ``out`` in step ``n + LAT_FRAME``, and the
+output registers hold between steps. The following table lists the stages,
+stage ``k`` holding block ``n`` in step ``n + k``.
+
+.. list-table:: Output path stages
+   :header-rows: 1
+
+   * - Stage
+     - Function
+   * - 1
+     - Input register, rotation votes
+   * - 2 to ``SEG_BLOCKS + 2``
+     - Segment buffer, a RAM of ``SEG_BLOCKS`` blocks per output
+   * - ``SEG_BLOCKS + 3``
+     - X/Y alignment
+   * - ``SEG_BLOCKS + 4``
+     - Quarter-turn rotation and swap
+   * - ``SEG_BLOCKS + 5`` to ``SEG_BLOCKS + 10``
+     - Delay, the last stage is ``out``
+
+The segment buffer holds the 128 symbols that cycle-slip correction will need
+in a later release. In this release it is a plain delay.
+
+Block Flags
+~~~~~~~~~~~
+
+The lock controller computes the flags of each block it evaluates and they
+travel with the block to ``out``. For block ``B`` the following values are
+set, with ``x`` the superframe block index of ``B`` and ``T`` the published
+``map.target``.
+
+* ``aligned`` is set in TRACK at the first block with ``x = 0`` and
+  ``seq_ge(B, T + WAIT)``, and cleared whenever the state leaves TRACK.
+* ``out.valid`` is 1 when the state after evaluating ``B`` is TRACK and
+  ``aligned`` is set after it.
+* ``out.sf_start`` is ``out.valid`` and ``x = 0``.
+* ``out.abort`` is 1 when the previous evaluated block was valid and ``B`` is
+  not.
+
+A block that carries ``sb.slip``, the block at which the miss limit is reached
+and a block evaluated with ``ctl.frame_run`` low are therefore invalid, and the
+first of them after valid blocks carries ``out.abort``. ``out.r``, ``out.dec``
+and ``out.ksb`` have no meaning while ``out.valid`` is low. ``out.sb`` is the
+sideband of the later output's block.
+
+The ``WAIT`` blocks of margin let dl_foe mark the whole header of the earlier
+output before the first valid superframe.
+
+Rotation Votes
+~~~~~~~~~~~~~~
+
+Each output resolves its own quarter-turn ambiguity from its header symbols, the
+symbols with ``ksb.mark = MARK_HEADER``. For such a symbol the vote is
+``v = (idx(c(r)) - idx(known)) mod 4``, with ``c(r) = {r.im < 0, r.re < 0}``
+the quadrant code of the received ``r``. A header run of an output is a
+sequence of header-marked symbols. Four counts per output (7 bits, saturating)
+restart with the first block of a run and add the votes of each block of the
+run. The run ends in the block whose last lane is not marked, or at the first
+block without header marks when the run reached the last lane. Two runs never
+share a block, because headers are at least 32 symbols apart.
+
+When a run ends, the ``v`` with the largest count, the lowest ``v`` on a tie,
+becomes the rotation candidate of the output if its count is at least 32.
+Otherwise the candidate keeps its value, so a header destroyed by noise leaves
+the rotation alone. The reset value of the candidate is 0. The votes of block
+``m`` are counted in the step in which it is in stage 3 (step ``m + 3``), and a
+candidate formed there is visible from step ``m + 4``.
+
+The rotator takes the candidate when a block with ``out.sf_start`` passes from
+stage ``SEG_BLOCKS + 3`` to ``SEG_BLOCKS + 4``, which for block ``n`` is step
+``n + SEG_BLOCKS + 3``, and the output keeps that rotation until the next
+superframe start. For every allowed ``L`` in every build this candidate is the
+majority of that superframe's own header on both outputs: the candidate of the
+later output is ready by step ``n + HB + 4``, and a candidate from the next
+header of the earlier output is not visible before step
+``n + Lb + HB + 3 - floor(16/S)``.
+
+A rotation of ``v`` multiplies the symbol by ``j^-v``. The following table gives the rotated
+symbol and decision.
+
+.. list-table:: Quarter-turn rotation
+   :header-rows: 1
+
+   * - ``v``
+     - ``r.re``
+     - ``r.im``
+     - ``dec[2:0]``
+     - ``dec[5:3]``
+   * - 0
+     - ``re``
+     - ``im``
+     - ``I``
+     - ``Q``
+   * - 1
+     - ``im``
+     - ``-re``
+     - ``Q``
+     - ``I xor 1``
+   * - 2
+     - ``-re``
+     - ``-im``
+     - ``I xor 1``
+     - ``Q xor 1``
+   * - 3
+     - ``-im``
+     - ``re``
+     - ``Q xor 1``
+     - ``I``
+
+A negation saturates, so -512 becomes 511. The decision columns hold for QPSK,
+whose level index is 0 for a negative and 1 for a positive component. ``ksb``
+is not rotated. ``stat.frame_rot[p]`` is the rotation of polarization ``p``
+(0 for X) after the swap.
+
+Alignment and Swap
+~~~~~~~~~~~~~~~~~~
+
+The earlier output ``1 - ref`` is delayed by ``d`` symbols: lane ``l`` of its
+aligned block is the symbol ``d`` positions before lane ``l`` of the same block
+on the same output, which reaches into up to ``WAIT`` earlier blocks. The later
+output is not delayed. After the rotation, ``out`` lane data of output 0 is
+the X polarization, taken from output ``swap``, and output 1 is the other.
+``r``, ``dec`` and ``ksb`` of a symbol move together, so the marks stay with
+their symbols. The alignment uses the ``swap``, ``ref`` and ``d`` that the
+controller held when it evaluated the block.
+
+Slips
+-----
+
+A slip marks the first block after the lost symbols with ``sb.slip`` and the
+count ``sb.slip_syms``. In TRACK the marked block is invalid and carries
+``out.abort`` when the block before it was valid, so dl_demap closes the open
+superframe with the abort flag. The controller then realigns. The header of
+``ref`` now starts at lane ``s = (S - (slip_syms mod S)) mod S``, and the
+controller goes to SHIFT with the request count and direction of the PAIR
+table for that ``s``. ``map.valid`` falls. After CONFIRM the controller enters
+TRACK again with a new mapping, and output resumes at the first superframe
+start that meets the ``aligned`` rule, which dl_demap marks with its
+discontinuity flag. When ``slip_syms`` is saturated the realignment is wrong,
+CONFIRM times out and the controller searches again.
+
+Status
+------
+
+dl_frame drives the following fields of ``stat``. Pulses last one cycle, the
+cycle after the step in which the block was evaluated.
+
+.. list-table:: Status of dl_frame
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``frame_lock``
+     - State is TRACK
+   * - ``frame_hdr_seen``
+     - Pulse, header confirmed or found at its expected place in TRACK
+   * - ``frame_hdr_miss``
+     - Pulse, header missing at its expected place in TRACK
+   * - ``frame_loss``
+     - Pulse, miss limit reached
+   * - ``frame_swap``
+     - ``swap`` of the last pair found
+   * - ``frame_rot[p]``
+     - Rotation applied to polarization ``p`` at the rotator
+   * - ``frame_offset``
+     - ``offset`` of the last pair found, signed
+   * - ``frame_cslip``
+     - 0 in this release
+   * - ``sf_valid``
+     - State is TRACK
+   * - ``sf_seq``
+     - Sequence number of the most recent superframe start of the later
+       output, set to ``B - (HB - 1)`` at the confirmation and to ``B`` at
+       each block with ``x = 0``
+
+Format Changes at the Superframe Start
+--------------------------------------
+
+A commit aimed at a superframe start reaches the units ahead of the X/Y
+alignment (dl_cpr and dl_err) at lane 0 of the later output. The earlier
+output started that superframe up to 16 symbols before, in the previous block,
+so a format change would hit up to 16 of its symbols with the old setting.
+The rule that resolves this is that dl_frame publishes, per output, the block
+and lane of each superframe start to the units ahead of the alignment, and
+those units select their format-dependent settings per lane and polarization.
+This is not built in this release, which carries QPSK only.

@@ -1,0 +1,5 @@
++define+DL_REDUCED
+-f rtl/dl_common.f
+-f rtl/frame/frame.f
+-f rtl/frame/sva.f
+dv/unit/frame/tb_frame.sv

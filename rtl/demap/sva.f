@@ -1,0 +1,1 @@
+rtl/demap/dl_demap_sva.sv

@@ -1,0 +1,345 @@
+// =============================================================================
+// dl_frame_path.sv : segment buffer, X/Y alignment, rotation and swap
+// =============================================================================
+
+module dl_frame_path
+  import dl_pkg::*;
+#(
+    localparam int S          = SYMBOLS,
+    localparam int DS         = 5,
+    localparam int WAIT       = (16 + S - 1) / S,
+    localparam int CTRL_DELAY = LAT_CPR + SEG_BLOCKS + 1 - DS,
+    localparam int PAD        = LAT_FRAME - SEG_BLOCKS - 4,
+    localparam int DLY_W      = 5,
+    localparam int SYM_REC_W  = 2 * SYM_W + DEC_W + $bits(ksb_t),
+    localparam int BLK_W      = 2 * S * SYM_REC_W,
+    localparam int SB_W       = $bits(blk_sb_t),
+    localparam int RAM_W      = BLK_W + SB_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+
+    // From dl_cpr
+    input blk_sb_t                          in_sb,
+    input sym_blk_t                         in_r,
+    input logic     [1:0][S-1:0][DEC_W-1:0] in_dec,
+    input ksb_blk_t                         in_ksb,
+
+    // Block flags from the lock controller
+    input logic             blk_valid,
+    input logic             blk_sf_start,
+    input logic             blk_abort,
+    input logic             blk_swap,
+    input logic             blk_ref,
+    input logic [DLY_W-1:0] blk_delay,
+
+    // To dl_demap and dl_mon
+    output blk_sb_t                          out_sb,
+    output logic                             out_valid,
+    output logic                             out_sf_start,
+    output logic                             out_abort,
+    output sym_blk_t                         out_r,
+    output logic     [1:0][S-1:0][DEC_W-1:0] out_dec,
+    output ksb_blk_t                         out_ksb,
+    output logic     [1:0][  1:0]            frame_rot
+);
+
+  typedef struct packed {
+    ksb_t             ksb;
+    logic [DEC_W-1:0] dec;
+    sym_t             r;
+  } sym_rec_t;
+
+  typedef sym_rec_t [1:0][S-1:0] rec_blk_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             sf_start;
+    logic             aborted;
+    logic             swap;
+    logic             ref_out;
+    logic [DLY_W-1:0] delay;
+  } blk_ctl_t;
+
+  typedef struct packed {
+    logic valid;
+    logic sf_start;
+    logic aborted;
+  } blk_flag_t;
+
+  typedef struct packed {
+    blk_flag_t flag;
+    logic      swap;
+  } turn_ctl_t;
+
+  // ===========================================================================
+  // Stage 1: input register
+  // ===========================================================================
+  rec_blk_t in_rec_q;
+  blk_sb_t  in_sb_q;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      in_sb_q <= in_sb;
+      for (int o = 0; o < 2; o++) begin
+        for (int l = 0; l < S; l++) begin
+          in_rec_q[o][l].r   <= in_r[o][l];
+          in_rec_q[o][l].dec <= in_dec[o][l];
+          in_rec_q[o][l].ksb <= in_ksb[o][l];
+        end
+      end
+    end
+  end
+
+  logic [1:0][1:0] rot_new;
+
+  dl_frame_vote u_vote (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step   (step),
+      .live   (in_sb.live),
+      .r      (in_r),
+      .ksb    (in_ksb),
+      .rot_new(rot_new)
+  );
+
+  // ===========================================================================
+  // Segment buffer
+  // ===========================================================================
+  localparam int SEG_AW = $clog2(SEG_BLOCKS);
+
+  logic     [SEG_AW-1:0] seg_ptr;
+  logic     [ RAM_W-1:0] seg_rdata;
+  rec_blk_t              seg_rec;
+  blk_sb_t               seg_sb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) seg_ptr <= '0;
+    else if (step) seg_ptr <= seg_ptr + 1'b1;
+  end
+
+  dl_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(SEG_BLOCKS)
+  ) u_seg_ram (
+      .clk  (clk),
+      .we   (step),
+      .waddr(seg_ptr),
+      .wdata({in_sb_q, in_rec_q}),
+      .re   (step),
+      .raddr(seg_ptr),
+      .rdata(seg_rdata)
+  );
+
+  assign {seg_sb, seg_rec} = seg_rdata;
+
+  // ===========================================================================
+  // Block flags, delayed to the alignment stage
+  // ===========================================================================
+  blk_ctl_t [CTRL_DELAY:1] ctl_line;
+  blk_ctl_t                ctl_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_line <= '0;
+    end else if (step) begin
+      ctl_line[1] <= '{
+          valid: blk_valid,
+          sf_start: blk_sf_start,
+          aborted: blk_abort,
+          swap: blk_swap,
+          ref_out: blk_ref,
+          delay: blk_delay
+      };
+      for (int i = 2; i <= CTRL_DELAY; i++) ctl_line[i] <= ctl_line[i-1];
+    end
+  end
+
+  assign ctl_now = ctl_line[CTRL_DELAY];
+
+  // ===========================================================================
+  // Stage SEG+3: X/Y alignment
+  // ===========================================================================
+  rec_blk_t  [WAIT:1] seg_hist;
+  rec_blk_t           align_rec;
+  blk_sb_t            align_sb;
+  turn_ctl_t          align_ctl;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      seg_hist[1] <= seg_rec;
+      for (int i = 2; i <= WAIT; i++) seg_hist[i] <= seg_hist[i-1];
+    end
+  end
+
+  // Window position WAIT*S + l is lane l of the current block.
+  function automatic sym_rec_t window_pick(input rec_blk_t now, input rec_blk_t [WAIT:1] hist,
+                                           input int o, input int pos);
+    if (pos >= WAIT * S) return now[o][pos-WAIT*S];
+    return hist[WAIT-pos/S][o][pos%S];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_ctl <= '0;
+    end else if (step) begin
+      align_ctl <= '{
+          flag: '{valid: ctl_now.valid, sf_start: ctl_now.sf_start, aborted: ctl_now.aborted},
+          swap: ctl_now.swap
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      align_sb <= seg_sb;
+      for (int o = 0; o < 2; o++) begin
+        for (int l = 0; l < S; l++) begin
+          if (o == int'(ctl_now.ref_out)) begin
+            align_rec[o][l] <= seg_rec[o][l];
+          end else begin
+            align_rec[o][l] <=
+                window_pick(seg_rec, seg_hist, o, WAIT * S + l - int'(ctl_now.delay));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage SEG+4: rotation and swap
+  // ===========================================================================
+  logic      [1:0][1:0] rot_cur;
+  logic      [1:0][1:0] rot_use;
+  rec_blk_t             turn_rec;
+  blk_sb_t              turn_sb;
+  blk_flag_t            turn_flag;
+
+  function automatic logic signed [SYM_W-1:0] sat_neg(input logic signed [SYM_W-1:0] value);
+    if (value == {1'b1, {(SYM_W - 1) {1'b0}}}) return {1'b0, {(SYM_W - 1) {1'b1}}};
+    return -value;
+  endfunction
+
+  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] turn);
+    sym_rec_t       result;
+    logic     [2:0] dec_i;
+    logic     [2:0] dec_q;
+    result = rec;
+    dec_i  = rec.dec[2:0];
+    dec_q  = rec.dec[5:3];
+    unique case (turn)
+      2'd1: begin
+        result.r.re     = rec.r.im;
+        result.r.im     = sat_neg(rec.r.re);
+        result.dec[2:0] = dec_q;
+        result.dec[5:3] = dec_i ^ 3'd1;
+      end
+      2'd2: begin
+        result.r.re     = sat_neg(rec.r.re);
+        result.r.im     = sat_neg(rec.r.im);
+        result.dec[2:0] = dec_i ^ 3'd1;
+        result.dec[5:3] = dec_q ^ 3'd1;
+      end
+      2'd3: begin
+        result.r.re     = sat_neg(rec.r.im);
+        result.r.im     = rec.r.re;
+        result.dec[2:0] = dec_q ^ 3'd1;
+        result.dec[5:3] = dec_i;
+      end
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  assign rot_use = align_ctl.flag.sf_start ? rot_new : rot_cur;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rot_cur   <= '0;
+      frame_rot <= '0;
+      turn_flag <= '0;
+    end else if (step) begin
+      rot_cur   <= rot_use;
+      turn_flag <= align_ctl.flag;
+      if (align_ctl.flag.sf_start) begin
+        frame_rot[0] <= rot_use[align_ctl.swap];
+        frame_rot[1] <= rot_use[!align_ctl.swap];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      turn_sb <= align_sb;
+      for (int o = 0; o < 2; o++) begin
+        for (int l = 0; l < S; l++) begin
+          turn_rec[o][l] <=
+              rotate(align_rec[o^int'(align_ctl.swap)][l], rot_use[o^int'(align_ctl.swap)]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output delay
+  // ===========================================================================
+  localparam int PAD_DEPTH = PAD - 1;
+  localparam int PAD_AW = $clog2(PAD_DEPTH);
+
+  logic      [             PAD_AW-1:0] pad_ptr;
+  logic      [              RAM_W-1:0] pad_rdata;
+  blk_flag_t [                  PAD:1] flag_line;
+  logic      [$clog2(LAT_FRAME+1)-1:0] fill_cnt;
+  logic                                filled;
+  rec_blk_t                            pad_rec;
+  blk_sb_t                             pad_sb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pad_ptr   <= '0;
+      flag_line <= '0;
+      fill_cnt  <= '0;
+    end else if (step) begin
+      pad_ptr      <= (int'(pad_ptr) == PAD_DEPTH - 1) ? '0 : pad_ptr + 1'b1;
+      flag_line[1] <= turn_flag;
+      for (int i = 2; i <= PAD; i++) flag_line[i] <= flag_line[i-1];
+      if (!filled) fill_cnt <= fill_cnt + 1'b1;
+    end
+  end
+
+  assign filled = int'(fill_cnt) == LAT_FRAME;
+
+  dl_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(PAD_DEPTH)
+  ) u_pad_ram (
+      .clk  (clk),
+      .we   (step),
+      .waddr(pad_ptr),
+      .wdata({turn_sb, turn_rec}),
+      .re   (step),
+      .raddr(pad_ptr),
+      .rdata(pad_rdata)
+  );
+
+  assign {pad_sb, pad_rec} = pad_rdata;
+
+  // Block data is unknown until the pipeline has filled once after a reset.
+  // The sequence number is forced to zero so that no commit target matches.
+  assign out_sb            = filled ? pad_sb : '0;
+  assign out_valid         = flag_line[PAD].valid;
+  assign out_sf_start      = flag_line[PAD].sf_start;
+  assign out_abort         = flag_line[PAD].aborted;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < S; l++) begin
+        out_r[o][l]   = pad_rec[o][l].r;
+        out_dec[o][l] = pad_rec[o][l].dec;
+        out_ksb[o][l] = filled ? pad_rec[o][l].ksb : '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+// =============================================================================
+// dl_frame_sva.sv : dl_frame handshake and invariant checks
+// =============================================================================
+
+module dl_frame_sva
+  import dl_pkg::*;
+#(
+    localparam int DS         = 5,
+    localparam int CTRL_DELAY = LAT_CPR + SEG_BLOCKS + 1 - DS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic search_step,
+    input logic in_step,
+
+    // Gearbox requests
+    input logic   req,
+    input seq_t   target,
+    input shift_e dir,
+    input logic   done,
+    input logic   reject,
+
+    // Mapping
+    input logic                   map_valid,
+    input seq_t                   map_target,
+    input logic [ 1:0]            map_hdr_sel,
+    input logic [ 1:0][POS_W-1:0] map_pos,
+    input logic [15:0]            sf_len,
+
+    // Output flags
+    input logic out_valid,
+    input logic out_sf_start,
+    input logic out_abort,
+
+    // Controller internals
+    input logic [ 2:0] state,
+    input logic [ 4:0] delay,
+    input logic [12:0] sf_cnt,
+    input logic [12:0] sf_blocks,
+    input logic        relock,
+    input seq_t        eval_seq_held,
+    input logic        ctl_valid,
+    input seq_t        seg_seq
+);
+
+  localparam logic [2:0] TRACK = 3'd5;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Shift request handshake
+  // ===========================================================================
+  a_req_hold :
+  assert property (req && !done && !reject |=> req && $stable(target) && $stable(dir));
+
+  a_req_gap :
+  assert property (req && (done || reject) |=> !req);
+
+  a_req_dir :
+  assert property (req |-> dir == SHIFT_DROP || dir == SHIFT_REPEAT);
+
+  // ===========================================================================
+  // Mapping
+  // ===========================================================================
+  a_map_steady :
+  assert property (map_valid && $past(
+      map_valid
+  ) |-> $stable(
+      map_target
+  ) && $stable(
+      map_hdr_sel
+  ) && $stable(
+      map_pos
+  ));
+
+  a_map_sel :
+  assert property (map_valid |-> map_hdr_sel[0] != map_hdr_sel[1]);
+
+  a_map_pos :
+  assert property (map_valid |-> 16'(map_pos[0]) < sf_len && 16'(map_pos[1]) < sf_len);
+
+  // ===========================================================================
+  // Controller invariants
+  // ===========================================================================
+  a_state_legal :
+  assert property (state <= TRACK);
+
+  a_delay_range :
+  assert property (delay <= 5'd16);
+
+  a_sf_cnt_range :
+  assert property (state == TRACK && !relock |-> sf_cnt < sf_blocks);
+
+  a_map_track :
+  assert property (map_valid == (state == TRACK));
+
+  // ===========================================================================
+  // Output flags
+  // ===========================================================================
+  a_start_valid :
+  assert property (out_sf_start |-> out_valid);
+
+  a_abort_invalid :
+  assert property (out_abort |-> !out_valid);
+
+  // ===========================================================================
+  // Block flags meet their block at the alignment stage
+  // ===========================================================================
+  seq_t [CTRL_DELAY:1] seq_line;
+  logic [CTRL_DELAY:1] seq_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_known <= '0;
+    end else if (in_step) begin
+      seq_line[1]  <= eval_seq_held;
+      seq_known[1] <= 1'b1;
+      for (int i = 2; i <= CTRL_DELAY; i++) begin
+        seq_line[i]  <= seq_line[i-1];
+        seq_known[i] <= seq_known[i-1];
+      end
+    end
+  end
+
+  a_flag_block :
+  assert property (in_step && ctl_valid && seq_known[CTRL_DELAY] |-> seg_seq == seq_line[CTRL_DELAY]);
+
+  // Both symbol-domain step copies are equal in every cycle
+  a_step_copies :
+  assert property (search_step == in_step);
+
+endmodule
+
+bind dl_frame dl_frame_sva u_frame_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .search_step  (search.step),
+    .in_step      (in.step),
+    .req          (shift.req),
+    .target       (shift.target),
+    .dir          (shift.dir),
+    .done         (shift.done),
+    .reject       (shift.reject),
+    .map_valid    (map.valid),
+    .map_target   (map.target),
+    .map_hdr_sel  (map.hdr_sel),
+    .map_pos      (map.pos),
+    .sf_len       (u_ctl.sf_len),
+    .out_valid    (out.valid),
+    .out_sf_start (out.sf_start),
+    .out_abort    (out.abort),
+    .state        (u_ctl.state_q),
+    .delay        (u_ctl.delay_q),
+    .sf_cnt       (u_ctl.sf_cnt_q),
+    .sf_blocks    (u_ctl.sf_blocks),
+    .relock       (u_ctl.relock),
+    .eval_seq_held(u_ctl.eval_seq_q),
+    .ctl_valid    (u_path.ctl_now.valid),
+    .seg_seq      (u_path.seg_sb.seq)
+);
