@@ -1,0 +1,548 @@
+=========
+Equalizer
+=========
+
+The equalizer is a 2x2 T/2-spaced butterfly (dl_mimo) adapted by a blind
+gradient loop. dl_err forms the error of every output symbol from the
+carrier-corrected symbols of dl_cpr, and dl_grad correlates it with the
+delayed equalizer input, scales the gradient, updates one accumulator per tap
+and hands a new coefficient bank to dl_mimo every block. The update computed
+from block n is used by block n + D, where D = UPD_DELAY is one constant per
+build. dl_grad also keeps the main tap centred by requesting one-symbol
+gearbox shifts, and takes tap snapshots and tap loads at named blocks.
+
+All three units are block-stepped in the symbol domain. In this section
+"step q" is the step in which block q (``sb.seq`` = q) is on ``dl_mimo.in``
+and ``dl_grad.in``. Because every symbol unit has a fixed latency in steps,
+all block numbers below are exact.
+
+1 Build constants
+=================
+
+The following table lists the constants of the equalizer per build. The
+centre index is c = MAX_TAPS/2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Constant
+     - Full
+     - Reduced
+     - Formal
+   * - LANES, SYMBOLS (S)
+     - 64, 32
+     - 8, 4
+     - 4, 2
+   * - MAX_TAPS, centre index c
+     - 24, 12
+     - 8, 4
+     - 8, 4
+   * - History HIST = c - 1, lookahead LOOK = c - 1
+     - 11, 11
+     - 3, 3
+     - 3, 3
+   * - Window length W = LANES + MAX_TAPS - 2
+     - 86
+     - 14
+     - 10
+   * - UPD_DELAY (D)
+     - 64
+     - 71
+     - 79
+   * - LEAD_K
+     - 94
+     - 129
+     - 169
+   * - Delay-line depth DL_DEPTH
+     - 64
+     - 64
+     - 128
+
+dl_mimo needs LANES >= c + 1, which the full and reduced builds meet. The
+formal build is used for the schedule proof only (section 9).
+
+2 Ports
+=======
+
+The ports of the three units are listed in the following table. Every unit
+also has ``clk``, ``rst_n`` (synchronous datapath reset) and
+``cfg_if`` (``dl_cfg_if.unit``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 22 52
+
+   * - Unit
+     - Port
+     - Type
+     - Use
+   * - dl_mimo
+     - ``in``
+     - ``dl_blk_if.dst``
+     - Symbol-aligned sample blocks and sideband from dl_interp.
+   * - dl_mimo
+     - ``coef``
+     - ``dl_coef_if.mimo``
+     - Next bank from dl_grad, active bank back to dl_grad.
+   * - dl_mimo
+     - ``out``
+     - ``dl_sym_if.src``
+     - Equalized symbol blocks with the input sideband.
+   * - dl_err
+     - ``cpr``
+     - ``dl_cpr_if.dst``
+     - Corrected symbols ``r``, total phase ``theta`` and sideband.
+   * - dl_err
+     - ``err``
+     - ``dl_err_if.src``
+     - Error per output symbol, its block number and valid flag.
+   * - dl_err
+     - ``ctl``
+     - ``dl_ctl_if.sym``
+     - ``eq_run``.
+   * - dl_grad
+     - ``in``
+     - ``dl_blk_if.dst``
+     - The same blocks as ``dl_mimo.in``.
+   * - dl_grad
+     - ``err``
+     - ``dl_err_if.dst``
+     - Error blocks from dl_err.
+   * - dl_grad
+     - ``coef``
+     - ``dl_coef_if.grad``
+     - Next bank to dl_mimo.
+   * - dl_grad
+     - ``shift``
+     - ``dl_shift_if.requester``
+     - Centroid shift requests to the gearbox.
+   * - dl_grad
+     - ``tap``
+     - ``dl_tap_if.eq``
+     - Tap snapshot and tap load.
+   * - dl_grad
+     - ``ctl``
+     - ``dl_ctl_if.sym``
+     - ``eq_init``.
+   * - dl_grad
+     - ``stat``
+     - ``dl_stat_if.grad``
+     - ``cent_shift`` and ``sing_event``.
+
+The coefficient interface carries the signals in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Signal
+     - Direction
+     - Use
+   * - ``load``
+     - grad to mimo
+     - ``tag`` is valid. It is 1 in step q >= D + 1, counting the first step
+       after reset as step 0.
+   * - ``tag``
+     - grad to mimo
+     - Block for which ``taps`` is meant.
+   * - ``taps``
+     - grad to mimo
+     - Next bank, ``taps[i][j][m]`` = h_ij[m], i output and j input
+       polarization (0 = X).
+   * - ``active``
+     - mimo to grad
+     - The active bank register of dl_mimo.
+
+3 Settings
+==========
+
+Each unit keeps its own active copy of the configuration, loaded at reset and
+changed by the commit rule of the symbol domain: a commit with target T
+applies to block T and later blocks of that unit. dl_mimo matches T against
+the block on ``in``, dl_err against the block on ``cpr`` and dl_grad against
+the block on ``err``, so a dl_grad setting applies from the update computed
+from block T. The fields used are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Field
+     - Width
+     - Unit
+     - Use
+   * - ``num_taps``
+     - 5
+     - mimo, grad
+     - Taps N. Values are clamped to 8..MAX_TAPS and rounded down to a
+       multiple of 4.
+   * - ``num_samp``
+     - 6
+     - grad
+     - Gradient positions N_samp, clamped to 4..S.
+   * - ``mu_shift``
+     - 5
+     - grad
+     - Step shift, clamped to 8..16.
+   * - ``leak_en``, ``leak_shift``
+     - 1, 5
+     - grad
+     - Leakage enable and shift (0..31).
+   * - ``eq_freeze``
+     - 1
+     - grad
+     - Hold the accumulators.
+   * - ``cma_radius``
+     - 12
+     - err
+     - CMA radius R, in units of 64 LSB² of ``r``.
+   * - ``centroid_en``
+     - 1
+     - grad
+     - Enable centroid requests.
+   * - ``centroid_thresh``
+     - 16
+     - grad
+     - Imbalance threshold, in units of 16 tap LSB².
+   * - ``centroid_persist``
+     - 8
+     - grad
+     - Consecutive evaluations over the threshold (0 acts as 1).
+
+``err_force``, ``err_mode``, ``sing_en`` and ``sing_thresh`` are read by no
+unit in this release.
+
+4 dl_mimo
+=========
+
+4.1 Sample window
+-----------------
+
+The filter works on the true sample stream, the stream that the gearbox would
+have delivered without any symbol shift. Output block b is computed from a
+window of W samples per polarization::
+
+   win_b[w] = x[w - HIST]     w = 0 .. W-1
+
+where x[k] is the true stream with x[0] on lane 0 of block b. The window
+holds HIST samples before the block, the LANES samples of the block and LOOK
+samples after it. dl_mimo keeps a tail register T of HE = HIST + 2 samples per
+polarization (T[HE-1] newest), the last HE samples of the true stream before
+the nominal start of the block on ``in``. When block b arrives with data d and
+sideband shift s, its history h is formed from T as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``sb.shift``
+     - History h[k], k = 0..HIST-1
+   * - NONE
+     - T[k+2]
+   * - DROP
+     - T[k+4] for k < HIST-2, then ``dropped[pol][0]``, ``dropped[pol][1]``
+   * - REPEAT
+     - T[k] (the two oldest samples re-enter, the newest two are the
+       repeated symbol)
+
+The tail then becomes the last HE samples of h followed by d:
+T'[k] = Z[LANES - 2 + k] with Z = h ++ d. The lookahead of block b is taken
+from block b+1 (data d1, shift s1) in the same way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``sb.shift`` of b+1
+     - Lookahead a[k], k = 0..LOOK-1
+   * - NONE
+     - d1[k]
+   * - DROP
+     - ``dropped[pol][k]`` for k < 2, d1[k-2] otherwise
+   * - REPEAT
+     - d1[k+2]
+
+So win_b = h_b ++ d_b ++ a_b. Every output symbol is therefore computed from
+the samples that surround it in the true stream, whatever shift happened at
+the block edge.
+
+4.2 Filter
+----------
+
+Taps are complex 10-bit integers with unity 256. For taps N the tap window is
+c - N/2 <= m <= c + N/2 - 1. Output i of symbol n (0..S-1) of block b is::
+
+   acc  = sum_j sum_m h_ij[m] · win_b[j][2n + MAX_TAPS - 1 - m]     (complex, exact)
+   y    = sat10((acc + 128) >> 8)                                    (per rail)
+
+with the sum over the tap window only, so the main tap m = c reads the
+on-time sample 2n of the block. The complex product is the plain product
+(no conjugate). Taps outside the window are ignored, and their multipliers
+have both operands forced to zero. ``out.data[i][n]`` = y and ``out.sb`` is
+the sideband of block b.
+
+4.3 Coefficient banks
+---------------------
+
+The active bank register A_m is reset to zero. In step q it loads as follows,
+in order of priority:
+
+1. ``coef.load`` = 1 and ``coef.tag`` = q: A_m takes ``coef.taps``.
+2. Otherwise A_m holds.
+
+When block q is a landing block (``sb.shift`` != NONE and ``sb.shift_taps`` =
+1), the loaded or held bank is shifted by two positions in every filter before
+it is written: for DROP h'[m] = h[m-2] with h'[0] = h'[1] = 0, for REPEAT
+h'[m] = h[m+2] with h'[MAX_TAPS-2] = h'[MAX_TAPS-1] = 0. Block q is filtered
+with the bank written in step q, which is also the bank on ``coef.active``
+until step q+1. With a frame shift (``shift_taps`` = 0) the bank is not
+shifted, so the output stream drops or repeats one symbol at the block edge.
+
+4.4 Latency
+-----------
+
+The output of block q is on ``out`` in step q + LAT_MIMO (12). The registers
+of the sample window, the products, the adder tree (two adder levels per
+stage) and the rounding take 5 steps in the reduced build and 6 in the full
+build, and delay registers make up the rest.
+
+5 dl_err
+========
+
+5.1 Error
+---------
+
+dl_err computes for each symbol of ``cpr.r`` (10-bit rails) with total phase
+θ = ``cpr.theta`` the CMA error rotated back into the frame of the equalizer
+output::
+
+   p    = re(r)² + im(r)²                       (20-bit unsigned)
+   dev  = (p >> 6) - R                          (15-bit signed)
+   u    = r · dev                               (per rail, 25-bit signed)
+   k    = ((θ + 128) >> 8) mod 256
+   v    = u · (C[k] + j·S[k])                   (complex product, exact)
+   e    = sat8((v + 2^17) >> 18)                (per rail)
+
+with the constant tables C[k] = round(256·cos(2πk/256)) and
+S[k] = round(256·sin(2πk/256)). The table is built from the 65 values of
+the first quarter and the quadrant symmetries, which gives the same values.
+Every mode of ``ctl.err_mode`` and ``cfg.err_mode`` uses this error in this
+release. RDE and DD-LMS are not built.
+
+5.2 Output
+----------
+
+The error of block q of ``cpr`` is on ``err`` six steps later (LAT_ERR) with
+``err.seq`` = ``cpr.sb.seq`` of that block. ``err.valid`` is ``ctl.eq_run``
+sampled in the step in which the block was on ``cpr``, and is 0 after reset
+until the first block has passed.
+
+6 dl_grad
+=========
+
+6.1 Delay line
+--------------
+
+In step q + 1 the window win_q of block q (section 4.1, built from ``in`` by
+the same rules as dl_mimo) and q itself are written to the delay line at
+address q mod DL_DEPTH. When the error block n arrives, the delay line is
+read at address n mod DL_DEPTH. The gradient of block n is valid when all of
+the following hold:
+
+* ``err.valid`` is 1 for block n.
+* The stored block number equals n.
+* At least DL_DEPTH steps have passed since reset in the step after block n
+  was on ``err``. Steps are counted from 0 for the first step after reset.
+
+6.2 Gradient
+------------
+
+Positions P = { floor(k·S/N_samp) : k = 0..N_samp-1 } take part. The errors of
+the other lanes are forced to zero before the multipliers. For each filter and
+each tap m inside the window of N (section 4.2)::
+
+   G_ij[m] = sum_{n in P} e_i[n] · conj(win_n[j][2n + MAX_TAPS - 1 - m])   (exact)
+
+Taps outside the window get G = 0. G is then normalized to S positions and
+brought to the accumulator scale::
+
+   NORM[N_samp] = round(64·S / N_samp)
+   g   = (G · NORM + 2^10) >> 11                          (per rail)
+   Δ   = sat24(g << (14 - mu))               mu <= 14
+   Δ   = (g + 2^(mu-15)) >> (mu - 14)        mu = 15, 16
+
+So one unit of g moves a tap by 2^-mu LSB, and mu is the only shift between
+the gradient and the tap.
+
+6.3 Accumulators and taps
+-------------------------
+
+Each tap rail has a 24-bit accumulator a, reset to zero. An applied update of
+block n is::
+
+   L  = leak_en ? (a >>> leak_shift) : 0
+   a' = sat24(a - Δ - L)         inside the tap window
+   a' = 0                        outside the tap window
+
+An update is applied when the gradient is valid, ``eq_freeze`` of block n is
+0, and the update is not discarded (section 6.5). Otherwise the accumulators
+hold, without leakage. ``ctl.eq_run`` acts through ``err.valid``. The tap is
+h = sat10((a + 2^13) >> 14). The centre spike sets a = 2^22 (h = 256) for
+the real rails of h_xx[c] and h_yy[c] and a = 0 elsewhere. A tap load sets a
+= h_load · 2^14.
+
+6.4 Schedule and update delay
+-----------------------------
+
+In step q the accumulators take their next value, and in step q + 1 the bank
+h = sat10 of those accumulators is on ``coef.taps`` with ``coef.tag`` = q + 1.
+The next value in step q is chosen in the following order of priority:
+
+1. ``tap.load_req`` = 1 and ``tap.load_target`` equals the tag formed in
+   this step (q + 1): tap load. ``tap.load_done`` pulses in the next cycle.
+2. ``ctl.eq_init`` = 1 in step q: centre spike.
+3. Block q on ``in`` is a landing block: the accumulators shift by two
+   positions as in section 4.3. The update of this step is dropped.
+4. The update of block n = q + 1 - D, if applied.
+5. Hold.
+
+So the update of block n is used by block n + D, and a loaded bank is used by
+block ``load_target``. The error of block n is on ``err`` in step
+n + D - LAT_GRAD, and the ten steps to the bank are: error register,
+products, the adder tree (one stage reduced, three full), normalization,
+scaling, delay registers and the accumulator.
+
+6.5 Centroid control
+--------------------
+
+The bank on ``coef.taps`` in step q (tag q) is evaluated by a pipeline whose
+decision register updates in step q + 7, with the settings of the update that
+formed the bank (block q - D). For N taps the front half is
+c - N/2 + 1 <= m <= c - 1 and the back half c + 1 <= m <= c + N/2 - 1. With
+E(m) = re(h)² + im(h)²::
+
+   dom_i  = 0 if sum_window E(h_i0) >= sum_window E(h_i1), else 1
+   d      = sum_i ( sum_back E(h_i,dom_i) - sum_front E(h_i,dom_i) )
+   over   = |d| > 16·centroid_thresh
+
+A persistence count (8 bits, saturating, reset 0) is updated per evaluation:
+0 when ``coef.load`` was 0 for the bank, ``centroid_en`` = 0, a hold is active
+or ``over`` = 0; otherwise count + 1 when the count is not 0 and the last
+counted evaluation had the same sign of d, else 1.
+When the new count reaches ``centroid_persist``, no request is outstanding and
+no hold is active, dl_grad raises ``shift.req`` with:
+
+* ``target`` B = q + 7 + LEAD_K (the block on ``in`` in the decision step
+  plus LEAD_K).
+* ``dir`` = REPEAT when d > 0 (energy behind the centre), DROP when d < 0.
+
+and clears the count. The request is held until ``done`` or ``reject``. From
+the request on, updates of blocks n with n < B <= n + D are discarded, and
+evaluations of banks with tag t < B + D are held (count 0), whether the
+gearbox executes the request or rejects it. A sustained imbalance therefore
+gives one request every D + ``centroid_persist`` + 6 + LEAD_K blocks (222 in
+the reduced build with persistence 16). At the landing block B the
+accumulators and the active bank shift (sections 4.3 and 6.4), and
+``stat.cent_shift`` pulses for one cycle after step B.
+
+6.6 Snapshot
+------------
+
+When ``tap.snap_req`` = 1 and ``tap.snap_target`` = q in step q, dl_grad
+copies ``coef.active`` in step q + 1, which is the bank used by block q. In
+the next cycle ``tap.snap_taps`` holds it, ``tap.snap_seq`` = q and
+``tap.snap_done`` pulses.
+
+6.7 Singularity guard
+---------------------
+
+Not built in this release. ``stat.sing_event`` is 0.
+
+7 Tracking
+==========
+
+Near convergence with symbols of power ``P = |s|²`` at the equalizer output,
+consider a tap error Δh that mixes the two polarizations, which is the error
+that a polarization rotation causes. The CMA error is then
+``e ≈ P·δ/2^16`` with ``δ = Δh·x/256``, and ``E[e·x*] ≈ Δh·P²/2^24``. The
+normalized gradient of section 6.2 is ``g ≈ S·P²·Δh/2^29`` whatever N_samp
+is, so the loop gain of this mode per block is::
+
+   k = S·P² / 2^(29 + mu)
+
+A tap error along the wanted signal sees the QPSK term ``s²·δ*`` as well and
+has the gain 2k. The loop is delayed by D blocks and is stable while its largest
+gain stays below π/(2D), that is 2k < 0.0245 in the full build. With QPSK at
+rail amplitude 128 (P = 2^15, R = 512) in the full build (S = 32),
+k = 2^(6 - mu). An S3 rotation of 100 krad/s turns the Jones matrix by
+1e5 · 2.78 ns = 2.78e-4 rad per block at 360 MHz, and a first-order loop lags
+a ramp by rate/k. The following table gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 22 22 22
+
+   * - mu
+     - k per block
+     - 2k·D (D = 64)
+     - Lag, first order
+     - Lag, bit-true loop
+   * - 12
+     - 1/64
+     - 2.0 (unstable)
+     - none
+     - none
+   * - 13
+     - 1/128
+     - 1.0
+     - 0.036 rad
+     - 0.02 rad
+   * - 14
+     - 1/256
+     - 0.5
+     - 0.071 rad
+     - 0.05 rad
+
+The last column is the residual crosstalk of the bit-true loop of sections 4
+to 6 (16 taps, QPSK at rail amplitude 128, noise of 4 LSB rms per rail)
+under a 100 krad/s S3 rotation, less than 0.005 rad without rotation. It is
+the same at N_samp = 8 and N_samp = 32, because NORM makes the gain
+independent of N_samp. mu = 13 is therefore the setting for fast rotation.
+NORM[8] = 256 is exact, and the largest NORM rounding error over
+N_samp = 4..32 is 0.54 %. The reduced build has S = 4 and the same gain per
+symbol.
+
+8 Reset
+=======
+
+The datapath reset clears the accumulators, the active bank, the centroid
+count, hold and request, the pending snapshot and load (no done follows), the
+valid flags of every pipeline and the delay-line fill count. Every register
+that holds a sideband, a block number or a per-block setting is cleared as
+well, so a void block left in a pipeline after reset has ``sb.live`` = 0.
+Blocks with ``live`` = 0 take part in no configuration match, bank load,
+landing, snapshot or delay-line write, and give ``err.valid`` = 0. Data
+registers are not reset, so the data of void blocks on ``out`` and ``err``
+is unspecified.
+
+9 Assertions and proof
+======================
+
+The checkers assert the following:
+
+* dl_mimo: ``out.sb.seq`` equals the block number on ``in`` LAT_MIMO steps
+  earlier.
+* dl_err: ``err.seq`` equals the block number on ``cpr`` LAT_ERR steps
+  earlier.
+* dl_grad: ``coef.tag`` equals the block on ``in`` whenever ``coef.load`` is
+  1, an update of block n is applied only in the step with ``in`` at
+  n + D - 1, the stored block number matches a valid error, ``shift.req``
+  holds target and direction until ``done`` or ``reject``, at most one
+  request is outstanding, and a landing block only arrives as the target of
+  the last request.
+
+A SymbiYosys proof of the formal build shows that the schedule of dl_grad
+puts the update of block n into the bank tagged n + D and that dl_mimo loads
+that bank in step n + D, with the block numbers of ``in`` and ``err`` assumed
+to step together at a distance of D - LAT_GRAD.

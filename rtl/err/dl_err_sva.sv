@@ -1,0 +1,65 @@
+// =============================================================================
+// dl_err_sva.sv : assertions for dl_err
+// =============================================================================
+
+module dl_err_sva
+  import dl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+    input seq_t cpr_seq,
+    input seq_t err_seq,
+    input logic err_valid,
+    input logic eq_run
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Block numbers and run flags seen on cpr, by step
+  // ===========================================================================
+  seq_t seen    [LAT_ERR];
+  logic run_seen[LAT_ERR];
+  int   count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count <= 0;
+    end else if (step) begin
+      seen[0]     <= cpr_seq;
+      run_seen[0] <= eq_run;
+      for (int k = 1; k < LAT_ERR; k++) begin
+        seen[k]     <= seen[k-1];
+        run_seen[k] <= run_seen[k-1];
+      end
+      if (count < LAT_ERR) count <= count + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Latency and valid
+  // ===========================================================================
+  a_latency :
+  assert property (step && count == LAT_ERR |-> err_seq == seen[LAT_ERR-1]);
+
+  a_valid :
+  assert property (step && count == LAT_ERR |-> err_valid == run_seen[LAT_ERR-1]);
+
+  a_valid_reset :
+  assert property (step && count < LAT_ERR |-> !err_valid);
+
+endmodule
+
+bind dl_err dl_err_sva u_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .step     (cpr.step),
+    .cpr_seq  (cpr.sb.seq),
+    .err_seq  (err.seq),
+    .err_valid(err.valid),
+    .eq_run   (ctl.eq_run)
+);

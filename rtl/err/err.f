@@ -1,0 +1,2 @@
+rtl/err/dl_err_trig.sv
+rtl/err/dl_err.sv

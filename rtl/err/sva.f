@@ -1,0 +1,1 @@
+rtl/err/dl_err_sva.sv

@@ -1,0 +1,609 @@
+// =============================================================================
+// dl_grad.sv : pruned gradient, tap accumulators and bank control
+// =============================================================================
+
+module dl_grad
+  import dl_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          dl_blk_if.dst         in,
+          dl_err_if.dst         err,
+          dl_coef_if.grad       coef,
+          dl_shift_if.requester shift,
+          dl_tap_if.eq          tap,
+          dl_cfg_if.unit        cfg_if,
+          dl_ctl_if.sym         ctl,
+          dl_stat_if.grad       stat
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int CENTRE = MAX_TAPS / 2;
+  localparam int WIN = LANES + MAX_TAPS - 2;
+  localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1);
+  localparam int SAMP_W = $clog2(SYMBOLS + 1);
+  localparam int DL_DEPTH = 2 ** $clog2(UPD_DELAY - LAT_GRAD + 1);
+  localparam int DL_AW = $clog2(DL_DEPTH);
+  localparam int DL_W = SEQ_W + 2 * WIN * $bits(smp_t);
+  localparam int PROD_W = ERR_W + SMP_W + 1;
+  localparam int GRAD_W = PROD_W + $clog2(SYMBOLS);
+  localparam int NORM_W = 11;
+  localparam int NORM_SHIFT = 11;
+  localparam int NPROD_W = GRAD_W + NORM_W;
+  localparam int STEP_W = GRAD_W + 8;
+  localparam int TAP_LSB = 14;
+  localparam int TAPS_MIN = 8;
+  localparam int SAMP_MIN = 4;
+  localparam int MU_MIN = 8;
+  localparam int MU_MAX = 16;
+  localparam int TREE_LAT = tree_latency(SYMBOLS);
+  localparam int DELTA_STAGE = TREE_LAT + 3;
+  localparam int PAD = LAT_GRAD - 2 - DELTA_STAGE;
+  localparam int ACC_CFG = LAT_GRAD - 3;
+
+  function automatic int tree_latency(input int count);
+    int stages;
+    int left;
+    stages = 0;
+    left   = count;
+    while (left > 1) begin
+      left   = (left + 3) / 4;
+      stages = stages + 1;
+    end
+    return stages;
+  endfunction
+
+  if (PAD < 0) begin : g_latency_check
+    $error("dl_grad pipeline is longer than LAT_GRAD");
+  end
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] im;
+    logic signed [ACC_W-1:0] re;
+  } acc_t;
+
+  typedef acc_t [1:0][1:0][MAX_TAPS-1:0] acc_bank_t;
+
+  // Settings of one update, taken with its block
+  typedef struct packed {
+    logic [TAP_IDX_W-1:0] num_taps;
+    logic [NORM_W-1:0]    norm;
+    logic [4:0]           mu_shift;
+    logic                 leak_en;
+    logic [4:0]           leak_shift;
+    logic                 freeze;
+    logic                 centroid_en;
+    logic [15:0]          centroid_thresh;
+    logic [7:0]           centroid_persist;
+  } upd_cfg_t;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  // Only the equalizer fields of the set are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t                     cfg_active;
+  logic                     cfg_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [TAP_IDX_W-1:0] num_taps;
+  logic     [   SAMP_W-1:0] num_samp;
+  logic     [          4:0] mu_shift;
+  logic     [ MAX_TAPS-1:0] tap_used;
+  logic     [  SYMBOLS-1:0] lane_used;
+  upd_cfg_t                 cfg_now;
+
+  dl_cfg_stage #(
+      .SAMPLE(1'b0)
+  ) u_cfg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (err.step),
+      .seq      (err.seq),
+      .start_cnt(2'd0),
+      .cfg_if   (cfg_if),
+      .active   (cfg_active),
+      .applied  (cfg_applied)
+  );
+
+  always_comb begin
+    if (cfg_active.num_taps >= 5'(MAX_TAPS)) num_taps = TAP_IDX_W'(MAX_TAPS);
+    else if (cfg_active.num_taps < 5'(TAPS_MIN)) num_taps = TAP_IDX_W'(TAPS_MIN);
+    else num_taps = TAP_IDX_W'({cfg_active.num_taps[4:2], 2'b00});
+
+    if (cfg_active.num_samp >= 6'(SYMBOLS)) num_samp = SAMP_W'(SYMBOLS);
+    else if (cfg_active.num_samp < 6'(SAMP_MIN)) num_samp = SAMP_W'(SAMP_MIN);
+    else num_samp = SAMP_W'(cfg_active.num_samp);
+
+    if (cfg_active.mu_shift > 5'(MU_MAX)) mu_shift = 5'(MU_MAX);
+    else if (cfg_active.mu_shift < 5'(MU_MIN)) mu_shift = 5'(MU_MIN);
+    else mu_shift = cfg_active.mu_shift;
+  end
+
+  always_comb begin
+    for (int m = 0; m < MAX_TAPS; m++) begin
+      tap_used[m] = (m + int'(num_taps) / 2 >= CENTRE) && (m < CENTRE + int'(num_taps) / 2);
+    end
+  end
+
+  // ===========================================================================
+  // Pruning tables, indexed by N_samp
+  // ===========================================================================
+  typedef logic [SYMBOLS-1:0] lane_mask_t;
+  typedef logic [NORM_W-1:0] norm_t;
+
+  function automatic lane_mask_t lane_mask_of(input int count);
+    lane_mask_t mask;
+    mask = '0;
+    for (int k = 0; k < count; k++) mask[(k*SYMBOLS)/count] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic norm_t norm_of(input int count);
+    return NORM_W'((128 * SYMBOLS / count + 1) / 2);
+  endfunction
+
+  lane_mask_t lane_table[SYMBOLS+1];
+  norm_t      norm_table[SYMBOLS+1];
+
+  for (genvar k = 0; k <= SYMBOLS; k++) begin : g_table
+    if (k < SAMP_MIN) begin : g_unused
+      assign lane_table[k] = '0;
+      assign norm_table[k] = '0;
+    end else begin : g_entry
+      assign lane_table[k] = lane_mask_of(k);
+      assign norm_table[k] = norm_of(k);
+    end
+  end
+
+  assign lane_used = lane_table[num_samp];
+
+  always_comb begin
+    cfg_now                  = '0;
+    cfg_now.num_taps         = num_taps;
+    cfg_now.norm             = norm_table[num_samp];
+    cfg_now.mu_shift         = mu_shift;
+    cfg_now.leak_en          = cfg_active.leak_en;
+    cfg_now.leak_shift       = cfg_active.leak_shift;
+    cfg_now.freeze           = cfg_active.eq_freeze;
+    cfg_now.centroid_en      = cfg_active.centroid_en;
+    cfg_now.centroid_thresh  = cfg_active.centroid_thresh;
+    cfg_now.centroid_persist = cfg_active.centroid_persist;
+  end
+
+  // ===========================================================================
+  // Delay line of sample windows
+  // ===========================================================================
+  smp_t    [     1:0][WIN-1:0] window;
+  // Only the block number of the held sideband is stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  blk_sb_t                     window_sb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [DL_W-1:0]          line_rdata;
+  seq_t                        line_seq;
+  smp_t    [     1:0][WIN-1:0] line_window;
+
+  dl_mimo_window u_window (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (in.step),
+      .data     (in.data),
+      .sb       (in.sb),
+      .window   (window),
+      .window_sb(window_sb)
+  );
+
+  dl_ram_1r1w #(
+      .WIDTH(DL_W),
+      .DEPTH(DL_DEPTH)
+  ) u_line (
+      .clk  (clk),
+      .we   (in.step && window_sb.live),
+      .waddr(window_sb.seq[DL_AW-1:0]),
+      .wdata({window_sb.seq, window}),
+      .re   (err.step),
+      .raddr(err.seq[DL_AW-1:0]),
+      .rdata(line_rdata)
+  );
+
+  assign {line_seq, line_window} = line_rdata;
+
+  // ===========================================================================
+  // Block schedule
+  // ===========================================================================
+  seq_t read_seq;
+  seq_t upd_seq;
+  logic upd_valid;
+  seq_t tag;
+  logic tag_valid;
+
+  dl_grad_sched u_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (err.step),
+      .err_seq  (err.seq),
+      .err_valid(err.valid),
+      .read_ok  (line_seq == read_seq),
+      .read_seq (read_seq),
+      .upd_seq  (upd_seq),
+      .upd_valid(upd_valid),
+      .tag      (tag),
+      .tag_valid(tag_valid)
+  );
+
+  // ===========================================================================
+  // Stage 1: error
+  // ===========================================================================
+  err_t [1:0][SYMBOLS-1:0] e1;
+
+  always_ff @(posedge clk) begin
+    if (err.step) e1 <= err.e;
+  end
+
+  // ===========================================================================
+  // Stage 2: error times conjugate sample, pruned lanes and taps isolated
+  // ===========================================================================
+  logic signed [1:0][1:0][MAX_TAPS-1:0][SYMBOLS-1:0][PROD_W-1:0] prod_re;
+  logic signed [1:0][1:0][MAX_TAPS-1:0][SYMBOLS-1:0][PROD_W-1:0] prod_im;
+  upd_cfg_t cfg_pipe[LAT_GRAD-2];
+
+  err_t [1:0][SYMBOLS-1:0] error_op;
+  smp_t [1:0][MAX_TAPS-1:0][SYMBOLS-1:0] sample_op;
+
+  always_comb begin
+    for (int n = 0; n < SYMBOLS; n++) begin
+      for (int i = 0; i < 2; i++) error_op[i][n] = lane_used[n] ? e1[i][n] : '0;
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          if (lane_used[n] && tap_used[m]) sample_op[j][m][n] = line_window[j][2*n+MAX_TAPS-1-m];
+          else sample_op[j][m][n] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err.step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          for (int m = 0; m < MAX_TAPS; m++) begin
+            for (int n = 0; n < SYMBOLS; n++) begin
+              prod_re[i][j][m][n] <= PROD_W'(error_op[i][n].re * sample_op[j][m][n].re)
+                  + PROD_W'(error_op[i][n].im * sample_op[j][m][n].im);
+              prod_im[i][j][m][n] <= PROD_W'(error_op[i][n].im * sample_op[j][m][n].re)
+                  - PROD_W'(error_op[i][n].re * sample_op[j][m][n].im);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LAT_GRAD - 2; k++) cfg_pipe[k] <= '0;
+    end else if (err.step) begin
+      cfg_pipe[0] <= cfg_now;
+      for (int k = 1; k < LAT_GRAD - 2; k++) cfg_pipe[k] <= cfg_pipe[k-1];
+    end
+  end
+
+  // ===========================================================================
+  // Gradient sums over the block
+  // ===========================================================================
+  logic signed [1:0][1:0][MAX_TAPS-1:0][GRAD_W-1:0] grad_re;
+  logic signed [1:0][1:0][MAX_TAPS-1:0][GRAD_W-1:0] grad_im;
+
+  for (genvar i = 0; i < 2; i++) begin : g_out
+    for (genvar j = 0; j < 2; j++) begin : g_in
+      for (genvar m = 0; m < MAX_TAPS; m++) begin : g_tap
+        dl_mimo_tree #(
+            .NUM  (SYMBOLS),
+            .IN_W (PROD_W),
+            .OUT_W(GRAD_W)
+        ) u_tree_re (
+            .clk  (clk),
+            .step (err.step),
+            .terms(prod_re[i][j][m]),
+            .sum  (grad_re[i][j][m])
+        );
+
+        dl_mimo_tree #(
+            .NUM  (SYMBOLS),
+            .IN_W (PROD_W),
+            .OUT_W(GRAD_W)
+        ) u_tree_im (
+            .clk  (clk),
+            .step (err.step),
+            .terms(prod_im[i][j][m]),
+            .sum  (grad_im[i][j][m])
+        );
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Normalization to SYMBOLS positions
+  // ===========================================================================
+  norm_t                                             norm;
+  logic        [4:0]                                 step_shift;
+  logic signed [1:0][1:0][MAX_TAPS-1:0][NPROD_W-1:0] norm_re;
+  logic signed [1:0][1:0][MAX_TAPS-1:0][NPROD_W-1:0] norm_im;
+
+  assign norm       = cfg_pipe[TREE_LAT].norm;
+  assign step_shift = cfg_pipe[TREE_LAT+1].mu_shift;
+
+  always_ff @(posedge clk) begin
+    if (err.step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          for (int m = 0; m < MAX_TAPS; m++) begin
+            norm_re[i][j][m] <= NPROD_W'($signed(grad_re[i][j][m]) * $signed({1'b0, norm}));
+            norm_im[i][j][m] <= NPROD_W'($signed(grad_im[i][j][m]) * $signed({1'b0, norm}));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Step scaling to accumulator units
+  // ===========================================================================
+  localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
+  localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+
+  function automatic logic signed [ACC_W-1:0] sat_acc(input logic signed [STEP_W-1:0] value);
+    if (value > STEP_W'(ACC_MAX)) return ACC_MAX;
+    if (value < STEP_W'(ACC_MIN)) return ACC_MIN;
+    return value[ACC_W-1:0];
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] scale(input logic signed [NPROD_W-1:0] value,
+                                                    input logic [4:0] mu);
+    logic signed [NPROD_W-1:0] biased;
+    logic signed [ STEP_W-1:0] grad;
+    logic signed [ STEP_W-1:0] shifted;
+    biased = value + (NPROD_W'(1) <<< (NORM_SHIFT - 1));
+    grad   = STEP_W'(biased >>> NORM_SHIFT);
+    if (mu <= 5'(TAP_LSB)) shifted = grad <<< (5'(TAP_LSB) - mu);
+    else shifted = (grad + (STEP_W'(1) <<< (mu - 5'(TAP_LSB + 1)))) >>> (mu - 5'(TAP_LSB));
+    return sat_acc(shifted);
+  endfunction
+
+  acc_bank_t delta_pipe[PAD+1];
+
+  always_ff @(posedge clk) begin
+    if (err.step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          for (int m = 0; m < MAX_TAPS; m++) begin
+            delta_pipe[0][i][j][m].re <= scale(norm_re[i][j][m], step_shift);
+            delta_pipe[0][i][j][m].im <= scale(norm_im[i][j][m], step_shift);
+          end
+        end
+      end
+      for (int k = 1; k <= PAD; k++) delta_pipe[k] <= delta_pipe[k-1];
+    end
+  end
+
+  // ===========================================================================
+  // Accumulator stage
+  // ===========================================================================
+  acc_bank_t                 delta;
+  acc_bank_t                 acc;
+  acc_bank_t                 acc_update;
+  acc_bank_t                 acc_shifted;
+  acc_bank_t                 acc_spike;
+  acc_bank_t                 acc_load;
+  acc_bank_t                 acc_next;
+  logic      [ MAX_TAPS-1:0] acc_used;
+  logic      [TAP_IDX_W-1:0] acc_taps;
+  logic                      landing;
+  logic                      load_hit;
+  logic                      discard_live;
+  seq_t                      discard_target;
+  logic                      discard;
+  logic                      applied;
+  seq_t                      tag_next;
+  logic                      issue;
+  seq_t                      issue_target;
+
+  assign delta = delta_pipe[PAD];
+  assign tag_next = upd_seq + seq_t'(UPD_DELAY);
+  assign landing = in.sb.live && (in.sb.shift != SHIFT_NONE) && in.sb.shift_taps;
+  assign load_hit = tap.load_req && (tap.load_target == tag_next);
+  assign discard = discard_live && seq_ge(
+      tag_next, discard_target
+  ) && !seq_ge(
+      upd_seq, discard_target
+  );
+  assign applied = upd_valid && !cfg_pipe[ACC_CFG].freeze && !discard;
+
+  assign acc_taps = cfg_pipe[ACC_CFG].num_taps;
+
+  always_comb begin
+    for (int m = 0; m < MAX_TAPS; m++) begin
+      acc_used[m] = (m + int'(acc_taps) / 2 >= CENTRE) && (m < CENTRE + int'(acc_taps) / 2);
+    end
+  end
+
+  function automatic logic signed [ACC_W-1:0] leak_step(
+      input logic signed [ACC_W-1:0] value, input logic signed [ACC_W-1:0] change,
+      input logic enable, input logic [4:0] amount);
+    logic signed [ACC_W+1:0] leak;
+    logic signed [ACC_W+1:0] total;
+    leak  = enable ? (ACC_W + 2)'(value >>> amount) : '0;
+    total = (ACC_W + 2)'(value) - (ACC_W + 2)'(change) - leak;
+    if (total > (ACC_W + 2)'(ACC_MAX)) return ACC_MAX;
+    if (total < (ACC_W + 2)'(ACC_MIN)) return ACC_MIN;
+    return total[ACC_W-1:0];
+  endfunction
+
+  always_comb begin
+    acc_spike = '0;
+    acc_spike[0][0][CENTRE].re = ACC_W'(256) <<< TAP_LSB;
+    acc_spike[1][1][CENTRE].re = ACC_W'(256) <<< TAP_LSB;
+
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          acc_load[i][j][m].re = {tap.load_taps[i][j][m].re, TAP_LSB'(0)};
+          acc_load[i][j][m].im = {tap.load_taps[i][j][m].im, TAP_LSB'(0)};
+
+          if (in.sb.shift == SHIFT_DROP) acc_shifted[i][j][m] = (m >= 2) ? acc[i][j][m-2] : '0;
+          else acc_shifted[i][j][m] = (m < MAX_TAPS - 2) ? acc[i][j][m+2] : '0;
+
+          if (acc_used[m]) begin
+            acc_update[i][j][m].re = leak_step(
+              acc[i][j][m].re,
+              delta[i][j][m].re,
+              cfg_pipe[ACC_CFG].leak_en,
+              cfg_pipe[ACC_CFG].leak_shift
+            );
+            acc_update[i][j][m].im = leak_step(
+              acc[i][j][m].im,
+              delta[i][j][m].im,
+              cfg_pipe[ACC_CFG].leak_en,
+              cfg_pipe[ACC_CFG].leak_shift
+            );
+          end else begin
+            acc_update[i][j][m] = '0;
+          end
+        end
+      end
+    end
+  end
+
+  // A landing drops the update of its step, which always comes from a block
+  // inside the discard window of the request.
+  always_comb begin
+    if (load_hit) acc_next = acc_load;
+    else if (ctl.eq_init) acc_next = acc_spike;
+    else if (landing) acc_next = acc_shifted;
+    else if (applied) acc_next = acc_update;
+    else acc_next = acc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) acc <= '0;
+    else if (in.step) acc <= acc_next;
+  end
+
+  // Gradients of blocks before the shift target that would land after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_live   <= 1'b0;
+      discard_target <= '0;
+    end else begin
+      if (in.step && discard_live && seq_ge(upd_seq, discard_target)) discard_live <= 1'b0;
+      if (issue) begin
+        discard_live   <= 1'b1;
+        discard_target <= issue_target;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Next bank
+  // ===========================================================================
+  localparam int TOP_W = ACC_W - TAP_LSB + 1;
+  localparam logic signed [ACC_W:0] TAP_HALF = (ACC_W + 1)'(1 << (TAP_LSB - 1));
+  localparam logic signed [TOP_W-1:0] TAP_MAX = TOP_W'((1 << (TAP_W - 1)) - 1);
+
+  function automatic logic signed [TAP_W-1:0] tap_of(input logic signed [ACC_W-1:0] value);
+    logic signed [TOP_W-1:0] top;
+    top = TOP_W'(((ACC_W + 1)'(value) + TAP_HALF) >>> TAP_LSB);
+    if (top > TAP_MAX) return TAP_MAX[TAP_W-1:0];
+    return top[TAP_W-1:0];
+  endfunction
+
+  taps_t                 bank;
+  logic                  cent_en;
+  logic  [         15:0] cent_thresh;
+  logic  [          7:0] cent_persist;
+  logic  [TAP_IDX_W-1:0] cent_taps;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          bank[i][j][m].re = tap_of(acc[i][j][m].re);
+          bank[i][j][m].im = tap_of(acc[i][j][m].im);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cent_en      <= 1'b0;
+      cent_thresh  <= '0;
+      cent_persist <= '0;
+      cent_taps    <= '0;
+    end else if (in.step) begin
+      cent_en      <= cfg_pipe[ACC_CFG].centroid_en;
+      cent_thresh  <= cfg_pipe[ACC_CFG].centroid_thresh;
+      cent_persist <= cfg_pipe[ACC_CFG].centroid_persist;
+      cent_taps    <= cfg_pipe[ACC_CFG].num_taps;
+    end
+  end
+
+  assign coef.load = tag_valid;
+  assign coef.tag  = tag;
+  assign coef.taps = bank;
+
+  // ===========================================================================
+  // Centroid control
+  // ===========================================================================
+  dl_grad_cent u_cent (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (in.step),
+      .taps        (bank),
+      .tag         (tag),
+      .tag_valid   (tag_valid),
+      .enable      (cent_en),
+      .thresh      (cent_thresh),
+      .persist     (cent_persist),
+      .num_taps    (cent_taps),
+      .in_seq      (in.sb.seq),
+      .shift       (shift),
+      .issue       (issue),
+      .issue_target(issue_target)
+  );
+
+  // ===========================================================================
+  // Snapshot, load and events
+  // ===========================================================================
+  logic snap_armed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_armed    <= 1'b0;
+      tap.snap_done <= 1'b0;
+      tap.load_done <= 1'b0;
+      stat.cent_shift <= 1'b0;
+    end else begin
+      tap.snap_done   <= 1'b0;
+      tap.load_done   <= in.step && load_hit;
+      stat.cent_shift <= in.step && landing;
+      if (in.step) begin
+        snap_armed <= tap.snap_req && in.sb.live && (in.sb.seq == tap.snap_target);
+        if (snap_armed) tap.snap_done <= 1'b1;
+      end
+    end
+  end
+
+  // dl_mimo writes the bank of the target block at the target step, so the
+  // copy is taken at the next step, before the bank changes again.
+  always_ff @(posedge clk) begin
+    if (in.step && snap_armed) begin
+      tap.snap_taps <= coef.active;
+      tap.snap_seq  <= in.sb.seq - 1'b1;
+    end
+  end
+
+  assign stat.sing_event = 1'b0;
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/grad/dl_grad_sched.sv
+rtl/grad/dl_grad_cent.sv
+rtl/grad/dl_grad.sv

@@ -1,0 +1,1 @@
+rtl/grad/dl_grad_sva.sv

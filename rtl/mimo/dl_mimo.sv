@@ -1,0 +1,252 @@
+// =============================================================================
+// dl_mimo.sv : 2x2 T/2-spaced butterfly equalizer
+// =============================================================================
+
+module dl_mimo
+  import dl_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+          dl_blk_if.dst   in,
+          dl_coef_if.mimo coef,
+          dl_sym_if.src   out,
+          dl_cfg_if.unit  cfg_if
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int CENTRE = MAX_TAPS / 2;
+  localparam int WIN = LANES + MAX_TAPS - 2;
+  localparam int PROD_W = TAP_W + SMP_W + 1;
+  localparam int TERMS = 2 * MAX_TAPS;
+  localparam int SUM_W = PROD_W + $clog2(TERMS);
+  localparam int TREE_LAT = tree_latency(TERMS);
+  localparam int CORE_LAT = 3 + TREE_LAT;
+  localparam int PAD = LAT_MIMO - CORE_LAT;
+  localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1);
+  localparam int TAPS_MIN = 8;
+
+  function automatic int tree_latency(input int count);
+    int stages;
+    int left;
+    stages = 0;
+    left   = count;
+    while (left > 1) begin
+      left   = (left + 3) / 4;
+      stages = stages + 1;
+    end
+    return stages;
+  endfunction
+
+  if (PAD < 0) begin : g_latency_check
+    $error("dl_mimo pipeline is longer than LAT_MIMO");
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  // Only the tap count of the set is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t                 cfg_active;
+  logic                 cfg_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TAP_IDX_W-1:0] num_taps;
+  logic [ MAX_TAPS-1:0] tap_used;
+
+  dl_cfg_stage #(
+      .SAMPLE(1'b0)
+  ) u_cfg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (in.step && in.sb.live),
+      .seq      (in.sb.seq),
+      .start_cnt(2'd0),
+      .cfg_if   (cfg_if),
+      .active   (cfg_active),
+      .applied  (cfg_applied)
+  );
+
+  // Taps clamped to 8..MAX_TAPS in steps of four
+  always_comb begin
+    if (cfg_active.num_taps >= 5'(MAX_TAPS)) num_taps = TAP_IDX_W'(MAX_TAPS);
+    else if (cfg_active.num_taps < 5'(TAPS_MIN)) num_taps = TAP_IDX_W'(TAPS_MIN);
+    else num_taps = TAP_IDX_W'({cfg_active.num_taps[4:2], 2'b00});
+  end
+
+  always_comb begin
+    for (int m = 0; m < MAX_TAPS; m++) begin
+      tap_used[m] = (m + int'(num_taps) / 2 >= CENTRE) && (m < CENTRE + int'(num_taps) / 2);
+    end
+  end
+
+  // ===========================================================================
+  // Sample window
+  // ===========================================================================
+  smp_t    [1:0][WIN-1:0] window;
+  blk_sb_t                window_sb;
+
+  dl_mimo_window u_window (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (in.step),
+      .data     (in.data),
+      .sb       (in.sb),
+      .window   (window),
+      .window_sb(window_sb)
+  );
+
+  // ===========================================================================
+  // Active bank
+  // ===========================================================================
+  taps_t active;
+  taps_t bank_pick;
+  taps_t bank_next;
+  logic  bank_hit;
+  logic  landing;
+
+  assign bank_hit  = in.sb.live && coef.load && (coef.tag == in.sb.seq);
+  assign landing   = in.sb.live && (in.sb.shift != SHIFT_NONE) && in.sb.shift_taps;
+  assign bank_pick = bank_hit ? coef.taps : active;
+
+  // Centroid landing moves every filter by two T/2 positions
+  always_comb begin
+    bank_next = bank_pick;
+    if (landing) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          for (int m = 0; m < MAX_TAPS; m++) begin
+            if (in.sb.shift == SHIFT_DROP)
+              bank_next[i][j][m] = (m >= 2) ? bank_pick[i][j][m-2] : '0;
+            else bank_next[i][j][m] = (m < MAX_TAPS - 2) ? bank_pick[i][j][m+2] : '0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) active <= '0;
+    else if (in.step) active <= bank_next;
+  end
+
+  assign coef.active = active;
+
+  // ===========================================================================
+  // Complex products with operand isolation
+  // ===========================================================================
+  logic signed [1:0][SYMBOLS-1:0][TERMS-1:0][PROD_W-1:0] prod_re;
+  logic signed [1:0][SYMBOLS-1:0][TERMS-1:0][PROD_W-1:0] prod_im;
+
+  taps_t tap_op;
+  smp_t [1:0][SYMBOLS-1:0][MAX_TAPS-1:0] sample_op;
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      for (int m = 0; m < MAX_TAPS; m++) begin
+        for (int i = 0; i < 2; i++) tap_op[i][j][m] = tap_used[m] ? active[i][j][m] : '0;
+        for (int n = 0; n < SYMBOLS; n++) begin
+          sample_op[j][n][m] = tap_used[m] ? window[j][2*n+MAX_TAPS-1-m] : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in.step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int j = 0; j < 2; j++) begin
+            for (int m = 0; m < MAX_TAPS; m++) begin
+              prod_re[i][n][j*MAX_TAPS+m] <= PROD_W'(tap_op[i][j][m].re * sample_op[j][n][m].re)
+                  - PROD_W'(tap_op[i][j][m].im * sample_op[j][n][m].im);
+              prod_im[i][n][j*MAX_TAPS+m] <= PROD_W'(tap_op[i][j][m].re * sample_op[j][n][m].im)
+                  + PROD_W'(tap_op[i][j][m].im * sample_op[j][n][m].re);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Adder trees, rounding and saturation
+  // ===========================================================================
+  localparam int SCALED_W = SUM_W - 8;
+  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(128);
+  localparam logic signed [SCALED_W-1:0] SYM_MAX = SCALED_W'((1 << (SYM_W - 1)) - 1);
+  localparam logic signed [SCALED_W-1:0] SYM_MIN = -SCALED_W'(1 << (SYM_W - 1));
+
+  function automatic logic signed [SYM_W-1:0] round_sat(input logic signed [SUM_W-1:0] value);
+    logic signed [SCALED_W-1:0] scaled;
+    scaled = SCALED_W'((value + HALF) >>> 8);
+    if (scaled > SYM_MAX) return SYM_W'(SYM_MAX);
+    if (scaled < SYM_MIN) return SYM_W'(SYM_MIN);
+    return SYM_W'(scaled);
+  endfunction
+
+  sym_blk_t y;
+
+  for (genvar i = 0; i < 2; i++) begin : g_out
+    for (genvar n = 0; n < SYMBOLS; n++) begin : g_sym
+      logic signed [SUM_W-1:0] sum_re;
+      logic signed [SUM_W-1:0] sum_im;
+
+      dl_mimo_tree #(
+          .NUM  (TERMS),
+          .IN_W (PROD_W),
+          .OUT_W(SUM_W)
+      ) u_tree_re (
+          .clk  (clk),
+          .step (in.step),
+          .terms(prod_re[i][n]),
+          .sum  (sum_re)
+      );
+
+      dl_mimo_tree #(
+          .NUM  (TERMS),
+          .IN_W (PROD_W),
+          .OUT_W(SUM_W)
+      ) u_tree_im (
+          .clk  (clk),
+          .step (in.step),
+          .terms(prod_im[i][n]),
+          .sum  (sum_im)
+      );
+
+      always_ff @(posedge clk) begin
+        if (in.step) begin
+          y[i][n].re <= round_sat(sum_re);
+          y[i][n].im <= round_sat(sum_im);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sideband and latency padding
+  // ===========================================================================
+  blk_sb_t sb_pipe[LAT_MIMO-1];
+  sym_blk_t y_pipe[PAD+1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LAT_MIMO - 1; k++) sb_pipe[k] <= '0;
+    end else if (in.step) begin
+      sb_pipe[0] <= window_sb;
+      for (int k = 1; k < LAT_MIMO - 1; k++) sb_pipe[k] <= sb_pipe[k-1];
+    end
+  end
+
+  always_comb y_pipe[0] = y;
+
+  for (genvar k = 1; k <= PAD; k++) begin : g_pad
+    always_ff @(posedge clk) begin
+      if (in.step) y_pipe[k] <= y_pipe[k-1];
+    end
+  end
+
+  assign out.data = y_pipe[PAD];
+  assign out.sb   = sb_pipe[LAT_MIMO-2];
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/mimo/dl_mimo_sva.sv
