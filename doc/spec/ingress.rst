@@ -1,0 +1,437 @@
+=======
+Ingress
+=======
+
+dl_ingress is the first unit of the sample domain. It captures one input block
+of LANES samples per polarization, removes the DC offset of every lane and
+rail, corrects the IQ gain and phase imbalance of every lane, aligns the two
+polarizations in time, and scales both polarizations with one common AGC gain.
+The output is a block of 10-bit complex samples per lane and polarization. The
+unit has a fixed latency of LAT_INGRESS = 14 sample steps.
+
+1 Ports
+=======
+
+The unit connects to the top level and to its neighbours as listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``
+     - input
+     - Clock.
+   * - ``rst_n``
+     - input
+     - Synchronous active-low datapath reset.
+   * - ``in_valid``
+     - input
+     - An input block is present on ``in_data``. There is no ready.
+   * - ``in_data``
+     - input, IN_DATA_W bits
+     - Input block, packed as in section 2.
+   * - ``out``
+     - ``dl_smp_if.src``
+     - Corrected block (``data``), applied gain (``agc_gain``) and
+       configuration mark (``cfg_mark``).
+   * - ``form``
+     - ``dl_form_if.smp``
+     - Block starts of the gearbox, for named-block settings.
+   * - ``cfg_if``
+     - ``dl_cfg_if.unit``
+     - Committed configuration and its target block.
+   * - ``ctl``
+     - ``dl_ctl_if.smp``
+     - Acquisition control ``agc_run`` and its target block.
+   * - ``stat``
+     - ``dl_stat_if.ingress``
+     - AGC gain, AGC settled flag and IQ estimates.
+
+2 Input block
+=============
+
+An input block is accepted in every cycle in which ``in_valid`` is high and
+``rst_n`` is high. It is written into the input register in that cycle and moves
+on at the next sample step (``out.step``, the registered ``in_valid``). Blocks
+offered while the datapath is in reset are discarded.
+
+Lane *l* (0 is the earliest sample) occupies ``in_data[32*l +: 32]``. The
+following table gives the fields of one lane. Every field is an 8-bit two's
+complement number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bits of the lane
+     - Field
+   * - [7:0]
+     - X in-phase (I)
+   * - [15:8]
+     - X quadrature (Q)
+   * - [23:16]
+     - Y in-phase (I)
+   * - [31:24]
+     - Y quadrature (Q)
+
+In the equations below, x denotes one 8-bit rail (I or Q) of one lane and one
+polarization, and the index n counts accepted blocks from 0 after reset. The
+stream index of lane *l* of block n is j = n·LANES + *l*.
+
+3 Pipeline
+==========
+
+Sample steps are counted from 1 after reset, and every step takes one block out
+of the input register, so block n leaves it in step s(n) = n+1. Block n is held
+by pipeline stage k after step s(n)+k-1. Stage 14 is the output register, so block n is
+presented on ``out`` in the steps after step s(n)+13 and is taken by dl_interp in
+step s(n)+14. The following table lists the stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Operation
+   * - 1
+     - Input rails, DC pre-shift ``floor(4096·x / 2^dc_shift)``
+   * - 2
+     - DC subtraction and DC estimate update
+   * - 3
+     - Product φ·I, read of the IQ estimates
+   * - 4
+     - Phase correction Q1
+   * - 5
+     - Product (512 + γ)·Q1
+   * - 6
+     - Gain correction Q2
+   * - 7
+     - Integer skew shift
+   * - 8
+     - Fractional-delay products
+   * - 9
+     - Fractional-delay adder tree
+   * - 10
+     - Fractional-delay sum, rounding and saturation
+   * - 11
+     - Product with the AGC gain
+   * - 12
+     - Output rounding and saturation
+   * - 13, 14
+     - Delay registers, stage 14 drives ``out.data``
+
+Every register of the unit is reset to zero unless a different reset value is
+given, data registers included. After reset the pipeline therefore presents
+zero blocks on ``out`` until block 0 reaches stage 14, with ``cfg_mark`` low.
+Each block carries a valid bit through the pipeline, and the loops (DC, IQ,
+AGC) and the AGC settled counter update only for valid blocks, so the zero
+blocks that follow a reset never reach any estimate.
+
+4 Settings
+==========
+
+The sample-domain settings are held in an active copy of ``cfg_t`` (a
+``dl_cfg_stage`` with SAMPLE = 1). After reset the active copy equals
+``cfg_if.cfg``. In a sample step in which ``cfg_if.smp_pend`` is high and the
+gearbox starts block ``cfg_if.target`` (``seq_in(form.start_seq, form.start_cnt,
+cfg_if.target)``), the active copy loads ``cfg_if.cfg`` at the end of the step.
+The control ``agc_run`` is handled the same way: its active value loads
+``ctl.agc_run`` after reset and at the end of a step in which ``ctl.smp_pend`` is
+high and the gearbox starts block ``ctl.smp_target``.
+
+Every block takes a copy of the active settings and of the active ``agc_run``
+when it leaves the input register, and that copy travels with the block. Every
+operation on block n, including the loop updates computed from it, uses the
+settings of block n. The first block that leaves the input register after the
+active settings changed carries ``cfg_mark`` = 1, and the mark appears on
+``out.cfg_mark`` while that block is presented. A change of ``agc_run`` alone
+sets no mark.
+
+The following table lists the fields of ``cfg_t`` used by the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Width
+     - Use
+   * - ``dc_en``
+     - 1
+     - Subtract the DC estimate.
+   * - ``dc_shift``
+     - 4
+     - Leak shift of the DC estimate.
+   * - ``iq_en``
+     - 1
+     - Enable IQ correction and estimation.
+   * - ``iq_freeze``
+     - 1
+     - Hold the IQ estimates.
+   * - ``iq_override``
+     - 1
+     - Use ``iq_gain`` and ``iq_phase`` in every lane.
+   * - ``iq_shift``
+     - 4
+     - Step shift of the IQ estimates.
+   * - ``iq_gain[p]``
+     - 10, signed
+     - Gain correction γ of polarization p, LSB 2^-9.
+   * - ``iq_phase[p]``
+     - 10, signed
+     - Phase correction φ of polarization p, LSB 2^-9.
+   * - ``skew``
+     - 9, signed
+     - Delay of Y relative to X, LSB 1/16 sample.
+   * - ``agc_freeze``
+     - 1
+     - Hold the AGC gain.
+   * - ``agc_target``
+     - 16
+     - Target of the measured power P.
+   * - ``agc_shift``
+     - 4
+     - Loop shift of the AGC.
+
+Polarization index p is 0 for X and 1 for Y here and in ``out.data[p][l]``.
+
+5 DC removal
+============
+
+Every lane, polarization and rail has its own DC estimate m, a signed 20-bit
+register with 12 fractional bits (the mean times 4096). With s = ``dc_shift`` of
+block n and x the 8-bit input of the rail, stage 2 computes
+
+.. code-block:: text
+
+   y      = dc_en ? (4096·x - m + 512) >>> 10 : 4·x
+   m_next = m - (m >>> s) + ((4096·x) >>> s)
+
+where ``>>>`` is an arithmetic shift right (floor) and m is the estimate before
+the update with block n. The estimate is updated for every valid block,
+whatever ``dc_en`` is, and it never leaves the range -2^19 to 127·4096, so no
+saturation is needed. The result y is an 11-bit signed number with two
+fractional bits (LSB 1/4 of the input LSB) and lies within -1020 to +1020.
+
+6 IQ correction
+===============
+
+6.1 Correction
+--------------
+
+Every lane and polarization corrects its Q rail with a phase term φ and a gain
+term γ, both signed 10-bit with LSB 2^-9. I passes unchanged. With I and Q the
+11-bit outputs of the DC stage,
+
+.. code-block:: text
+
+   Q1 = sat11(Q - ((φ·I + 256) >>> 9))
+   Q2 = sat11(((512 + γ)·Q1 + 256) >>> 9)
+
+where sat11 clips to -1024..1023. The values of φ and γ for block n are chosen
+in stage 3 as shown in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Settings of block n
+     - φ, γ
+   * - ``iq_en`` = 0
+     - 0, 0 (Q2 = Q)
+   * - ``iq_en`` = 1, ``iq_override`` = 1
+     - ``iq_phase[p]``, ``iq_gain[p]``
+   * - ``iq_en`` = 1, ``iq_override`` = 0
+     - ``A_p >>> 14``, ``A_g >>> 14`` of the lane and polarization
+
+6.2 Estimation
+--------------
+
+Every lane and polarization keeps two signed 24-bit accumulators, A_g for the
+gain and A_p for the phase. The estimates are their top 10 bits (``A >>> 14``).
+From the corrected output of block n, stages E1 to E3 (running beside stages 7
+to 9) form
+
+.. code-block:: text
+
+   e_g = I·I - Q2·Q2
+   e_p = I·Q2
+
+and update the accumulators in step s(n)+8 as in the following table (sat24
+clips to -2^23..2^23-1, r = ``iq_shift`` of block n).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Settings of block n
+     - Update
+   * - ``iq_en`` = 0 or ``iq_freeze`` = 1 (no override)
+     - A_g and A_p hold
+   * - ``iq_en`` = 1, ``iq_override`` = 1
+     - A_g = ``iq_gain[p]``·2^14, A_p = ``iq_phase[p]``·2^14
+   * - otherwise
+     - A_g = sat24(A_g + ((e_g·256) >>> r)), A_p = sat24(A_p + ((e_p·256) >>> r))
+
+Override takes priority over freeze. With a rail power E[I²] of about 2^14 (an
+input RMS of about 32 LSB per rail) the gain estimate settles with a time
+constant of about 2^r blocks and the phase estimate with about 2^(r+1) blocks. Because the update of block n is written
+in step s(n)+8 and the estimates are read in stage 3, block n is corrected with
+the accumulators that contain the updates of blocks 0 to n-7. The estimates of
+lane 0 (``A_g >>> 14`` and ``A_p >>> 14`` per polarization) are presented on
+``stat.iq_gain_est`` and ``stat.iq_phase_est``.
+
+7 Skew correction
+=================
+
+7.1 Delay split
+---------------
+
+The skew setting is first clipped to -128..+128. A positive value delays Y
+relative to X and a negative value delays X relative to Y. With a = \|skew\|,
+the lagging polarization (Y when skew >= 0, otherwise X) is delayed by the
+integer shift q = a >> 4 (0 to 8 samples) and by the fractional delay f = a & 15
+(in 1/16 sample). The leading polarization gets q = 0 and a fixed delay of three
+samples, which equals the group delay of the fractional-delay filter at f = 0.
+
+7.2 Integer shift
+-----------------
+
+With v the stream of IQ-corrected samples of one polarization, stage 7 forms
+u[j] = v[j - q] with the q of that polarization. Eight samples of v are kept
+from earlier blocks per polarization. The history spans more than one block
+when LANES < 8.
+
+7.3 Fractional delay
+--------------------
+
+Stages 8 to 10 form, per rail,
+
+.. code-block:: text
+
+   lagging polarization:  w[j] = sat11((sum over k=0..7 of h_f[k]·u[j-k] + 512) >>> 10)
+   leading polarization:  w[j] = u[j - 3]
+
+Seven samples of u are kept from earlier blocks per polarization. Both
+polarizations keep their own histories of v and u at all times, so a change of
+the lagging polarization only affects the samples whose window spans the change.
+For f = 0 the table holds h_0[3] = 1024 and zeros, so w[j] = u[j-3] exactly.
+
+The coefficients are signed 12-bit numbers with 10 fractional bits. The table
+is generated from the formula below and rounded with floor(v + 0.5).
+
+.. code-block:: text
+
+   t        = k - 3 - f/16                      (k = 0..7, f = 0..15)
+   g_f[k]   = sinc(t) · cos(π·t/8)^2            (sinc(t) = sin(π·t)/(π·t), sinc(0) = 1)
+   h_f[k]   = floor(1024 · g_f[k] / (g_f[0] + ... + g_f[7]) + 0.5)
+
+The result w for both polarizations is delayed by the relative amount q + f/16
+of the lagging one, plus a common delay of three samples.
+
+8 AGC
+=====
+
+8.1 Gain
+--------
+
+The AGC gain g is an unsigned 12-bit number with 8 fractional bits (U4.8, 1.0
+= 256). It is the top of an unsigned 24-bit accumulator G (g = G >> 12). Stages
+11 and 12 scale every rail of both polarizations with the same g
+
+.. code-block:: text
+
+   out = sat10((w·g + 128) >>> 8)
+
+where sat10 clips to -512..511. At unity gain the output equals w, so the output
+LSB is a quarter of the input LSB. The gain read in stage 11 is presented with
+the block on ``out.agc_gain``. The current gain is presented on
+``stat.agc_gain``. G is reset to 2^20 (unity gain).
+
+8.2 Power measurement and loop
+------------------------------
+
+The measurement runs from the stage 12 result of block n in stages M1 to M7
+beside the output delay. The power P is the mean squared magnitude per complex
+sample over both polarizations
+
+.. code-block:: text
+
+   P = (sum over p, l of (I^2 + Q^2)) >> log2(2·LANES)
+
+which is an unsigned number of up to 20 bits. With T = ``agc_target`` and
+h = ``agc_shift`` of block n, the error and the update in step s(n)+18 are
+
+.. code-block:: text
+
+   e      = T - P                                (signed)
+   G_next = clip(G + ((e·64) >>> h), 0, 2^24 - 1)
+
+The update is made when the active ``agc_run`` of block n is 1 and its
+``agc_freeze`` is 0. Otherwise G holds. Block n is scaled with the gain that
+contains the updates of blocks 0 to n-9.
+
+Note that the loop gain grows with the signal power. With the delay of nine
+blocks the loop is stable for h >= 4 at every target up to 16384 and an input
+at full gain up to twice the target. At h = 6 and a target of 9000 it settles
+within about 100 blocks.
+
+8.3 Settled flag
+----------------
+
+A filtered power P_f (unsigned 20-bit, reset 0) follows P with
+P_f = P_f + ((P - P_f) >>> 3), updated for every valid block in step s(n)+17. In
+step s(n)+18 a 5-bit counter counts block n as within tolerance when
+\|P_f - T\| <= T >> 3, saturating at 16, and restarts from 0 at a block outside
+it. ``stat.agc_settled`` is high while the counter is 16. The filter and the
+counter run whether or not the loop is running or frozen.
+
+9 Status outputs
+================
+
+The unit drives the status fields listed in the following table. Every field is
+a register or a direct function of one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Meaning
+   * - ``stat.agc_gain``
+     - Current AGC gain g (U4.8), including the updates of blocks 0 to n after
+       step s(n)+18.
+   * - ``stat.agc_settled``
+     - Power within tolerance for the last 16 blocks.
+   * - ``stat.iq_gain_est[p]``
+     - γ estimate of lane 0, polarization p (``A_g >>> 14``), including the
+       updates of blocks 0 to n after step s(n)+8.
+   * - ``stat.iq_phase_est[p]``
+     - φ estimate of lane 0, polarization p (``A_p >>> 14``), with the same
+       timing.
+
+10 Latency summary
+==================
+
+The following table gives the latency of the unit and the delay of each loop.
+A loop delay of d blocks means that block n is processed with the estimate that
+contains the updates of blocks 0 to n-d.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path
+     - Delay
+   * - Input register to ``out``
+     - 14 sample steps
+   * - DC estimate
+     - 1 block
+   * - IQ estimates
+     - 7 blocks
+   * - AGC gain
+     - 9 blocks

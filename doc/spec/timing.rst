@@ -1,0 +1,233 @@
+===============
+Timing recovery
+===============
+
+dl_ted closes the timing loop of the sample domain. It forms the Gardner error
+from the interpolants of every sample step, filters it with a PI loop filter,
+and runs the timing NCO that tells dl_interp where each interpolant lies in the
+input block. Interpolants alternate between on-time and midpoint strobes, so
+every symbol is a pair. The NCO covers a step S of 0.99 to 1.25 input samples
+per interpolant (1.98 to 2.5 samples per symbol).
+
+1 Ports
+=======
+
+The unit connects to its neighbours as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``
+     - input
+     - Clock.
+   * - ``rst_n``
+     - input
+     - Synchronous active-low datapath reset.
+   * - ``itp``
+     - ``dl_itp_if.dst``
+     - Compacted interpolants of each sample step from dl_interp.
+   * - ``nco``
+     - ``dl_nco_if.src``
+     - Interpolant positions and lock metric to dl_interp.
+   * - ``form``
+     - ``dl_form_if.smp``
+     - Block starts of the gearbox, for named-block settings.
+   * - ``cfg_if``
+     - ``dl_cfg_if.unit``
+     - Committed configuration and its target block.
+   * - ``ctl``
+     - ``dl_ctl_if.smp``
+     - Acquisition control ``ted_run`` and its target block.
+   * - ``stat``
+     - ``dl_stat_if.ted``
+     - Clamp flag and lock metric.
+
+2 Settings
+==========
+
+The unit keeps its own active copy of the sample-domain settings and of
+``ted_run``. Both load at reset and change at the end of a sample step in which
+the gearbox starts the target block, by the same rule as in dl_ingress (Ingress,
+section 4). The loop filter and the nominal step of step i use the values that
+are active in step i. The following table lists the fields used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Width
+     - Use
+   * - ``sps``
+     - 16
+     - Nominal samples per symbol, U2.14.
+   * - ``ted_kp_shift``
+     - 5
+     - Proportional shift.
+   * - ``ted_ki_shift``
+     - 5
+     - Integral shift.
+   * - ``ted_freeze``
+     - 1
+     - Hold the integrator and zero the proportional term.
+
+3 Timing NCO
+============
+
+3.1 Window contract
+-------------------
+
+In the sample step in which dl_interp takes input block k, it holds the window
+w[i] = x[k·LANES - 3 + i], i = 0..LANES+2, where x is the stream of ingress
+output samples and x[j] = 0 for j < 0. The NCO describes, for the same block k,
+every interpolant instant t (in input samples) with floor(t) in
+[k·LANES - 2, k·LANES + LANES - 3]. The interpolant at t uses
+x[floor(t)-1 .. floor(t)+2]. The NCO fields are registers that load in the same
+sample step as the ingress output register, so the fields presented in a cycle
+belong to the block presented on ``dl_smp_if`` in that cycle.
+
+3.2 Recurrence
+--------------
+
+The NCO keeps the residual r, an unsigned 26-bit number with 24 fractional bits
+(U2.24). For block k it is the position of the first instant relative to
+k·LANES - 2. The step S is unsigned U1.24 and is the value of section 5 that
+applies to the step in which the fields are loaded. After reset r = 2.0 (the
+first instant is t = 0) and ``on_time`` = 1. For block k with residual r and
+step S
+
+.. code-block:: text
+
+   c        = min { c in [CNT_LO, CNT_HI] : r + c·S - LANES·2^24 >= 0 },  CNT_HI if none
+   r_next   = r + c·S - LANES·2^24
+   τ_m      = r + m·S                                    (m = 0..c-1)
+   base[m]  = τ_m >> 24
+   mu[m]    = (τ_m >> 14) & 1023
+   count    = c
+   on_time  = on_time of block k-1 XOR (count of block k-1 & 1)
+
+Lanes m >= c carry base = 0 and mu = 0. All products c·S are exact. The bounds
+are CNT_LO = floor(4·LANES/5) - 1 and CNT_HI = LANES + 2. Because r <= 2 and
+0.99 <= S <= 1.25, the count lies within CNT_LO..LANES+1, every base lies within
+0..LANES-1, and base[m] lies within m-1..1.25·m+2. The following table gives the
+bounds per build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Build
+     - LANES
+     - CNT_LO
+     - CNT_HI
+   * - Full
+     - 64
+     - 50
+     - 66
+   * - Reduced
+     - 8
+     - 5
+     - 10
+   * - Formal
+     - 4
+     - 2
+     - 6
+
+3.3 Start after reset
+---------------------
+
+Sample step 1 is the first step after reset, and input block 0 reaches the
+ingress output register in step LAT_INGRESS = 14. In steps 1 to 13 the NCO
+fields load the idle values (count = 0, ``on_time`` = 1, base = mu = 0) and r
+holds. These are also the reset values, so the zero blocks that the ingress
+pipeline presents after a reset carry no interpolant. From step 14 on, the
+fields loaded in step k + 14 describe block k, so the interpolated stream starts
+with an on-time strobe at x[0].
+
+4 Gardner detector
+==================
+
+For every sample step j the detector reads ``itp.count`` (c), ``itp.on_time``
+and the lanes 0..c-1 of both polarizations. Per polarization it extends the
+lanes with the last two interpolants of earlier steps, e[-2] and e[-1], which
+are zero after reset and are replaced at every step by e[c-2] and e[c-1] of the
+extended sequence (they hold when c = 0). Lane m is on-time when m is even and
+``itp.on_time`` = 1, or m is odd and ``itp.on_time`` = 0. For every on-time lane
+m < c
+
+.. code-block:: text
+
+   d    = e[m-2] - e[m]                          (11-bit complex)
+   g_m  = d.re·e[m-1].re + d.im·e[m-1].im
+
+and the error of the step is E = sum of g_m over both polarizations and every
+on-time lane m < c, a signed 28-bit number that cannot overflow. A positive E
+means that the strobes are early.
+
+5 Loop filter
+=============
+
+The loop filter runs in every sample step. The update of step i uses the error
+E of the interpolants presented on ``itp`` in step i-7. The error is scaled by
+2^G with G = 15 - 2·log2(LANES) (3 in the full build, 9 in the reduced build, 11
+in the formal build), which keeps the phase correction per step independent of
+the build for a given shift. With kp and ki the active shifts, the integrator I
+is a signed 31-bit register with LSB 2^-32 samples and the proportional term P
+is a signed 26-bit register with LSB 2^-24 samples.
+
+.. code-block:: text
+
+   run      = active ted_run AND NOT ted_freeze
+   P        = run ? sat26((E·2^G) >>> kp) : 0            (step i)
+   D        = run ? (E·2^(G+8)) >>> ki : 0               (step i)
+   I        = sat31(I + D)                               (step i+1)
+   S_raw    = sps·512 + P + (I >>> 8)                    (step i+2, signed)
+   S        = clip(S_raw, S_MIN, S_MAX)                  (step i+3)
+
+In step i+2, P is the value formed in step i and I is the integrator after the
+update of step i+1. S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is
+20971520 (1.25·2^24). After reset P = 0, D = 0, I = 0, and both S_raw and S hold
+2^24 (1.0), so no clamp is reported after a reset unless the nominal step itself
+is out of range.
+
+The value of S loaded in step i+3 is used by the NCO fields loaded in step i+6.
+The error of the interpolants presented on ``itp`` in step j therefore first
+acts on the NCO fields loaded in step j+13. Together with the six steps of
+dl_interp from ``nco`` to ``itp`` the loop delay is 19 sample steps.
+
+The loop is designed for kp = 8 and ki = 14 at 2.0 samples per symbol and an
+AGC target of 4096. Smaller shifts raise the loop gain, and kp = 6 is already
+unstable at that target. Larger shifts give a quieter loop.
+
+6 Lock metric and status
+========================
+
+The lock metric is a filtered magnitude of the error, where a low value means a
+steady loop. The magnitude A is formed in step i from the error E used by the
+loop filter in that step. The filter F is an unsigned 16-bit register, reset to
+65535, and is updated in step i+1 when E came from a step with c > 0.
+
+.. code-block:: text
+
+   A      = min(|E| >> (log2(LANES) + 2), 65535)
+   F_next = F + ((A - F) >>> 4)
+   lock   = min(F >> 4, 255)
+
+The metric is a direct function of F and changes right after the update.
+The following table lists the status fields of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Meaning
+   * - ``nco.lock``, ``stat.ted_lock``
+     - Lock metric (8 bits).
+   * - ``stat.ted_clamp``
+     - Level. High after a step in which S_raw was outside S_MIN..S_MAX, low
+       after a step in which it was inside. It holds between steps.

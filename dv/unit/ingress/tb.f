@@ -1,0 +1,5 @@
++define+DL_REDUCED
+-f rtl/dl_common.f
+-f rtl/ingress/ingress.f
+-f rtl/ingress/sva.f
+dv/unit/ingress/tb_ingress.sv

@@ -1,0 +1,5 @@
++define+DL_REDUCED
+-f rtl/dl_common.f
+-f rtl/ted/ted.f
+-f rtl/ted/sva.f
+dv/unit/ted/tb_ted.sv

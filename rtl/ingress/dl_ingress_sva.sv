@@ -1,0 +1,104 @@
+// =============================================================================
+// dl_ingress_sva.sv : ingress assertions, bound into dl_ingress
+// =============================================================================
+
+module dl_ingress_sva
+  import dl_pkg::*;
+  import dl_ingress_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          step,
+    input logic                          in_valid,
+    input logic     [IN_DATA_W-1:0]      in_q,
+    input smp_blk_t                      out_data,
+    input logic     [   GAIN_W-1:0]      out_gain,
+    input logic                          out_mark,
+    input logic                          applied,
+    input logic                          mark_pend,
+    input logic     [   GAIN_W-1:0]      gain_now,
+    input logic                          settled,
+    input logic                          iq_hold,
+    input logic     [          1:0][9:0] iq_gain_est,
+    input logic     [          1:0][9:0] iq_phase_est,
+    input logic                          agc_update
+);
+
+  // ===========================================================================
+  // Block stepping
+  // ===========================================================================
+  a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(in_q));
+
+  a_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !step |=> $stable(
+      out_data
+  ) && $stable(
+      out_gain
+  ) && $stable(
+      out_mark
+  ));
+
+  a_gain_at_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !step |=> $stable(gain_now));
+
+  // ===========================================================================
+  // Configuration mark
+  // ===========================================================================
+  a_mark_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) step |=> !mark_pend);
+
+  a_mark_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) applied && !step |=> mark_pend);
+
+  // ===========================================================================
+  // Zero blocks after reset
+  // ===========================================================================
+  int unsigned steps_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) steps_since_reset <= 0;
+    else if (step && steps_since_reset < LAT_INGRESS) steps_since_reset <= steps_since_reset + 1;
+  end
+
+  a_zero_until_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steps_since_reset < LAT_INGRESS |-> out_data == '0 && !out_mark);
+
+  // ===========================================================================
+  // Frozen loops hold their estimates
+  // ===========================================================================
+  a_iq_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) step && iq_hold |=> $stable(
+      iq_gain_est
+  ) && $stable(
+      iq_phase_est
+  ));
+
+  a_agc_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !agc_update |=> $stable(gain_now));
+
+  c_settled :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(settled));
+
+endmodule
+
+bind dl_ingress dl_ingress_sva u_ingress_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .step(step),
+    .in_valid(in_valid),
+    .in_q(in_q),
+    .out_data(out.data),
+    .out_gain(out.agc_gain),
+    .out_mark(out.cfg_mark),
+    .applied(applied),
+    .mark_pend(mark_pend),
+    .gain_now(stat.agc_gain),
+    .settled(stat.agc_settled),
+    .iq_hold(u_iq.set_e2.valid && (!u_iq.set_e2.iq_en ||
+             (u_iq.set_e2.iq_freeze && !u_iq.set_e2.iq_override))),
+    .iq_gain_est(stat.iq_gain_est),
+    .iq_phase_est(stat.iq_phase_est),
+    .agc_update(u_agc.update_m6)
+);

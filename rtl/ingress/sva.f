@@ -1,0 +1,1 @@
+rtl/ingress/dl_ingress_sva.sv

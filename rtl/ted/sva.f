@@ -1,0 +1,1 @@
+rtl/ted/dl_ted_sva.sv
