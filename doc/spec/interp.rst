@@ -1,0 +1,527 @@
+=====================================
+Interpolator, gearbox, elastic buffer
+=====================================
+
+dl_interp takes the corrected sample blocks of dl_ingress and the strobes of the
+timing NCO in dl_ted, and computes the interpolants with a cubic Farrow
+structure. The interpolants go back to dl_ted for its timing error detector and
+on to the gearbox. The gearbox pairs them into symbols (one on-time and one
+midpoint sample per polarization), executes symbol-shift requests, and writes
+the symbols into an elastic buffer of four blocks. The buffer releases a block
+of SYMBOLS symbols (LANES samples per polarization) in every cycle in which one
+full block is buffered, and each released block starts the symbol-domain step.
+
+The front of the unit runs on the sample step (``in.step``). The write side of
+the elastic buffer also moves on the sample step, and the read side runs every
+cycle. Below, S stands for SYMBOLS (32 in the full build, 4 in the
+reduced build and 2 in the formal build) and L for LANES.
+
+1 Ports
+=======
+
+The unit connects to its neighbours as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``
+     - input
+     - Clock.
+   * - ``rst_n``
+     - input
+     - Synchronous active-low datapath reset.
+   * - ``in``
+     - ``dl_smp_if.dst``
+     - Corrected input block, ``agc_gain`` and ``cfg_mark``. ``in.step`` is
+       the sample step of the unit.
+   * - ``nco``
+     - ``dl_nco_if.dst``
+     - Strobe count, base, mu, on-time flag and lock metric for the input
+       block on ``in`` in the same cycle.
+   * - ``itp``
+     - ``dl_itp_if.src``
+     - Compacted interpolants, their count and on-time flag, to dl_ted.
+   * - ``out``
+     - ``dl_blk_if.src``
+     - Released block (``data``) and its sideband (``sb``).
+   * - ``rel_next``
+     - output
+     - A block is released at the end of this cycle. The top registers it
+       into the symbol step.
+   * - ``shift_frame``
+     - ``dl_shift_if.gbx``
+     - Symbol-shift request from dl_frame (``sb.shift_taps`` = 0).
+   * - ``shift_eq``
+     - ``dl_shift_if.gbx``
+     - Symbol-shift request from dl_grad (``sb.shift_taps`` = 1).
+   * - ``form``
+     - ``dl_form_if.gbx``
+     - Block starts and the last released block.
+   * - ``cfg_if``
+     - ``dl_cfg_if.unit``
+     - Not used. The unit has no run-time setting.
+   * - ``stat``
+     - ``dl_stat_if.interp``
+     - Slip and shift events.
+
+2 Farrow interpolator
+=====================
+
+2.1 Window
+----------
+
+For input block k the unit forms the window w[i] = x[k·L - 3 + i] for i = 0 to
+L+2, separately for each polarization and rail. The first three entries are the
+last three samples of the previous input block, held in a history register that
+is cleared by reset. The remaining L entries are ``in.data[pol][lane]``.
+
+2.2 Branches
+------------
+
+The interpolator is a cubic convolution (Catmull-Rom, Keys with a = -1/2)
+written in Farrow form. Its coefficients are multiples of one half, so the
+branches are computed exactly at twice their value. For every base position
+p = 0 to L-1, with a = w[p], b = w[p+1], c = w[p+2] and d = w[p+3]
+(a = x[n-1], b = x[n], c = x[n+1], d = x[n+2] for the interpolant between x[n]
+and x[n+1]), the branches are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 20 20
+
+   * - Branch
+     - Value
+     - Width
+     - Range
+   * - B0
+     - b
+     - 10 bits
+     - -512 to 511
+   * - B1
+     - c - a
+     - 11 bits
+     - ±1023
+   * - B2
+     - 2a - 5b + 4c - d
+     - 14 bits
+     - ±6138
+   * - B3
+     - -a + 3b - 3c + d
+     - 13 bits
+     - ±4092
+
+The interpolant at the fraction μ of the interval is
+y = b + μ·(B1 + μ·(B2 + μ·B3))/2. All branch values are exact.
+
+2.3 Lane select
+---------------
+
+Output lane m (0 to L+1) takes the branches at p = ``nco.base[m]``. Because the
+NCO step lies between just under 1.0 and 1.25, the select of lane m covers only
+p from max(0, m-1) to min(L-1, m + floor(m/4) + 2). A base outside that range
+selects zero branches, so the interpolant is zero. An assertion flags it for
+lanes below ``nco.count``.
+
+2.4 Horner evaluation
+---------------------
+
+Let M be ``nco.mu[m]`` as an unsigned integer (MU_W = 10 bits, μ = M/1024).
+Every product is a signed multiply by M, and each step adds its rounding
+constant before one arithmetic right shift, so each step rounds once. The
+evaluation uses four fractional guard bits and is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 15 15
+
+   * - Step
+     - Value
+     - Width
+     - Stage
+   * - A2
+     - (B2·2^14 + B3·M·2^4 + 2^9) >>> 10
+     - 19 bits
+     - 3
+   * - A1
+     - (B1·2^14 + A2·M + 2^9) >>> 10
+     - 19 bits
+     - 4
+   * - Y
+     - (B0·2^15 + A1·M + 2^14) >>> 15
+     - 14 bits
+     - 5
+   * - y
+     - Y saturated to [-512, 511]
+     - 10 bits
+     - 6
+
+The real and imaginary rails of both polarizations are interpolated
+independently with the same M. No intermediate value can overflow its width.
+
+2.5 Interpolant output
+----------------------
+
+The interpolants of the nco fields of sample step k appear on ``itp`` in sample
+step k+6 and hold until the next step. ``itp.data[pol][m]`` holds interpolant m
+for m below ``itp.count``, and lanes from ``itp.count`` upwards are zero.
+``itp.count`` and ``itp.on_time`` are ``nco.count`` and ``nco.on_time`` of step
+k. The pairing stage takes the interpolants from the same registers in the
+same step.
+
+3 Symbol pairing
+================
+
+The gearbox works on symbols. A symbol holds one on-time and one midpoint
+sample per polarization, in this order. The pairing stage keeps at most one
+on-time sample (the held sample) from an earlier step. For a step with count
+n > 0 and on-time flag o it forms the sample list s as follows:
+
+* o = 1: s is lanes 0 to n-1. A held sample, which the NCO contract rules out,
+  is discarded.
+* o = 0 with a held sample: s is the held sample followed by lanes 0 to n-1.
+* o = 0 without a held sample: s is lanes 1 to n-1. This discards the leading
+  midpoint after reset, so the stream starts on an on-time sample. After the
+  first symbol the NCO contract rules this case out.
+
+Symbol i is (s[2i], s[2i+1]). If len(s) is odd, its last sample becomes
+the held sample. A step with n = 0 changes nothing. A step therefore yields up
+to S+1 symbols, u[0] to u[N-1] with N = floor(len(s)/2). Pairing takes one sample
+step, so the symbols of the nco fields of step k reach the gearbox write in
+step k+7.
+
+4 Gearbox and elastic buffer
+============================
+
+4.1 State
+---------
+
+The elastic buffer holds 4·S symbols in four slots of S symbols. Block B of the
+output stream occupies stream positions B·S to B·S + S - 1 and lives in slot
+B mod 4. The gearbox state is listed in the following table. Every register is
+cleared by reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``off``
+     - log2(S) bits
+     - Symbols already written into the block being formed.
+   * - ``wslot``
+     - 2 bits
+     - Slot of the block being formed.
+   * - ``nb``
+     - 16 bits
+     - Sequence number of the next block to start.
+   * - ``fill``
+     - log2(4·S)+1 bits
+     - Symbols in the buffer, 0 to 4·S.
+   * - ``rslot``
+     - 2 bits
+     - Slot of the next block to release.
+   * - ``last``
+     - one symbol
+     - Last symbol written, used by a repeat.
+
+4.2 Write step
+--------------
+
+In each sample step the gearbox writes the symbols u[0] to u[N-1] of that step.
+It first computes ``need``, the number of symbols still missing from the block
+being formed, as 0 when ``off`` = 0 and S - ``off`` otherwise. The symbol that
+would be at stream position nb·S is u[need]. An accepted shift request for
+block T hits in this step when T - nb (16-bit) is 0 or 1 and its index
+idx = need + (T - nb)·S satisfies both idx < N and idx < space (below). The
+request of ``shift_frame`` is tested first, and a ``shift_eq`` request hits
+only when the other does not. A request that does not hit waits for a later
+step. The written list v is then formed as follows:
+
+* No hit: v = u, w = N.
+* Drop: v is u without u[idx], w = N - 1. u[idx] is the dropped symbol.
+* Repeat: v is u with r inserted before u[idx], w = N + 1, where r is ``last``
+  when idx = 0 and u[idx-1] otherwise.
+
+With R = 1 when a block is released in this cycle (section 4.3), the space
+is 4·S - ``fill`` + R·S. The gearbox writes the first kept = min(w, space)
+symbols of v at stream positions from the current one, and the remaining
+lost = w - kept symbols are the slip of this step. The state then moves as
+follows:
+
+* ``off`` + kept gives the new ``off`` (modulo S) and the number of slots that
+  ``wslot`` advances.
+* starts = [kept > need] + [kept > need + S] blocks start in this step, and
+  ``nb`` advances by starts.
+* ``fill`` becomes ``fill`` + kept - R·S.
+* ``last`` becomes v[kept-1] when kept > 0.
+
+A step starts block B when the first symbol of B is written by that step. Up to
+two blocks start in one step. A drop whose removed symbol is the last symbol of
+its step is executed in that step, but block T then starts in a later step.
+
+4.3 Release
+-----------
+
+``rel_next`` is high in every cycle in which ``fill`` ≥ S, with or without a
+sample step. At the end of that cycle the block in slot ``rslot`` and its
+sideband load the output registers, ``rslot`` advances and ``fill`` drops by S.
+The top registers ``rel_next`` into ``out.step``, so ``out.data`` and ``out.sb``
+are valid in the cycle in which ``out.step`` is high and hold otherwise. A
+write may fill the slot that is released in the same cycle, because the output
+register takes the old content. The buffer never underflows and never holds
+more than 4·S symbols.
+
+Symbol j of a released block occupies lanes 2j (on-time) and 2j+1 (midpoint)
+of ``out.data[pol]``.
+
+4.4 Slips
+---------
+
+A slip is the loss of the ``lost`` symbols at the end of a step whose write
+would exceed four blocks. Only whole symbols are lost. The slip is reported in
+three places:
+
+* ``stat.eb_slip`` pulses for one cycle after the step, with
+  ``stat.eb_slip_syms`` = lost saturated to 255.
+* The block that holds the first symbol written after the loss gets
+  ``sb.slip`` = 1 and adds lost to ``sb.slip_syms``, saturating at 255.
+* The released stream skips exactly the lost symbols.
+
+A write that loses symbols leaves exactly 4·S symbols in the buffer, so the
+write position is then on a block boundary and the marked block is always the
+next block to start (nb of the new state). Note that the marked block is the
+block in which the discontinuity lies, and it leaves the buffer after the four
+blocks that were already full.
+
+5 Block sideband
+================
+
+Each block gets its sideband when it starts. The fields of ``out.sb`` are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``live``
+     - 1 on every released block. The output register holds 0 from reset
+       until the first release.
+   * - ``seq``
+     - Block sequence number. 0 for the first block after reset, then +1 per
+       block, wrapping at 16 bits.
+   * - ``slip``, ``slip_syms``
+     - Slip marking, section 4.4.
+   * - ``shift``
+     - SHIFT_DROP or SHIFT_REPEAT on the block named by an executed request,
+       SHIFT_NONE otherwise.
+   * - ``shift_taps``
+     - 0 for a request of ``shift_frame``, 1 for ``shift_eq``, 0 without a
+       shift.
+   * - ``dropped``
+     - For a drop, the dropped symbol as ``dropped[pol][0]`` (on-time) and
+       ``dropped[pol][1]`` (midpoint). Zero otherwise.
+   * - ``smp_cfg``
+     - Marks the first block built wholly from new sample-domain settings,
+       section 5.1.
+   * - ``agc_gain``
+     - ``in.agc_gain`` of the input block whose symbols are written by the
+       step that starts the block. That input block was on ``in`` seven sample
+       steps before the write (section 3).
+   * - ``ted_lock``
+     - ``nco.lock`` presented with that same input block.
+
+5.1 Settings mark
+-----------------
+
+``in.cfg_mark`` flags the first input block processed with new sample-domain
+settings. The interpolants computed in the step of a flagged block still use
+three samples of the block before it. A symbol is called new when its on-time
+interpolant was computed in a step after the latest flagged step. For a
+repeated symbol this is the step of its original. A held sample or a
+``last`` symbol loses its newness when a flagged step passes while it waits.
+
+A flag arms the mark. The first block that starts after the flag and whose
+first symbol is new gets ``sb.smp_cfg`` = 1, and the mark is then disarmed.
+Every later symbol of that block is new as well. A second flag before the mark
+restarts the wait.
+
+6 Symbol-shift requests
+=======================
+
+6.1 Handshake
+-------------
+
+A requester raises ``req`` with ``target`` and ``dir`` and holds them until
+``done`` or ``reject`` pulses for one cycle. The pulse comes at least one cycle
+after ``req`` rises. ``req`` is ignored in the cycle of the pulse, so the
+requester may drop it or present its next request from the following cycle.
+Each port holds at most one accepted request.
+
+6.2 Acceptance
+--------------
+
+A request is new in a cycle in which ``req`` is high, the port holds no
+accepted request and neither ``done`` nor ``reject`` is high. A new request is
+accepted or rejected in that cycle, and a reject pulses one cycle later.
+Let nb' be nb plus the blocks that start in that cycle. The request is
+rejected when any of these hold:
+
+* ``dir`` is neither SHIFT_DROP nor SHIFT_REPEAT.
+* T is not at least one block beyond nb', that is seq_ge(T, nb' + 1) is
+  false. This keeps a request off the block whose start is next, which may
+  already carry an executed drop.
+* For ``shift_eq`` only: ``shift_frame`` holds or takes in the same cycle an
+  accepted request whose target differs from T by -1, 0 or +1.
+
+When ``shift_frame`` takes a request whose target differs by at most one from
+an accepted ``shift_eq`` request that does not execute in that cycle, the
+``shift_eq`` request is rejected at that point. So ``shift_frame`` wins every
+conflict, and the two accepted targets always differ by two or more, which
+keeps at most one shift in a step.
+
+6.3 Execution
+-------------
+
+An accepted request executes in the step in which it hits (section 4.2), and
+``done`` and ``stat.shift_done`` pulse in the next cycle. Block T starts in the
+step of the hit and carries the shift in its sideband. The one exception is a
+drop of the last symbol of a step, after which block T starts with the next
+symbol written and still carries the shift. Every accepted request executes,
+because block T cannot start without a hit. A slip in the step of the hit can
+only lose symbols after the first symbol of T.
+
+7 Formation interface
+=====================
+
+The ``form`` outputs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Value
+   * - ``start_cnt``
+     - Blocks started by the write of the previous sample step (0, 1 or 2).
+   * - ``start_seq``
+     - Sequence number of the first of them (nb before that write).
+   * - ``rel_seq``
+     - ``seq`` of the last released block, valid from the cycle after
+       ``rel_next``.
+   * - ``rel_valid``
+     - At least one block has been released since reset.
+
+``start_cnt`` and ``start_seq`` change only at a sample step, so a sample-domain
+stage that applies settings at ``step`` with a target among them does so once.
+
+8 Status
+========
+
+The unit drives the status outputs listed in the following table. Each is a
+registered pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Value
+   * - ``eb_slip``
+     - A step lost symbols to overflow.
+   * - ``eb_slip_syms``
+     - Symbols lost in that step, saturated to 255. Zero without a slip.
+   * - ``shift_done``
+     - A shift request executed.
+
+9 Latency
+=========
+
+The interpolants of input block k leave on ``itp`` in sample step k+6 and are
+written into the buffer in step k+7. A block completed by that write is
+released in the following cycle when no other full block waits. At 2.0 samples
+per symbol without gaps, the block that holds the last symbol of input block k
+is then on ``out`` (``out.step`` high) nine cycles after input block k was on
+``in``, within LAT_INTERP = 18.
+
+Every full block that waits adds one cycle. A wait builds up when a step
+writes more than S symbols (a step below 2.0 samples per symbol or a repeat)
+and is removed by a cycle without a sample step, so without input gaps it
+persists. With gaps the latency in sample steps to the buffer write is fixed,
+and the release follows in the first cycle in which the block is full and
+earlier blocks have left.
+
+10 Reset
+========
+
+Reset clears the history, all counts and flags of the pipeline, the held
+sample, the gearbox state, the sideband (``out.sb`` becomes zero, so ``live``
+= 0), the pending mark and the accepted requests. Blocks in the buffer are
+lost and nothing is released during reset. The first block after reset has
+``seq`` = 0. Data registers of the datapath are not reset, because a reset
+count of zero keeps them from being used.
+
+11 Checks
+=========
+
+The bound checkers assert the following invariants in simulation:
+
+* ``fill`` ≤ 4·S, and ``rel_next`` only with ``fill`` ≥ S.
+* A write that loses symbols fills the buffer exactly and ends on a block
+  boundary.
+* The write position minus the read position equals ``fill`` modulo 4·S.
+* Symbols in plus repeats minus drops minus lost equals symbols released plus
+  ``fill``.
+* ``done`` and ``reject`` never pulse together, ``done`` only for an accepted
+  request, and at most one request executes per step.
+* The target and direction stay stable while a request waits.
+* ``nco.count`` ≤ L+2 and every base below ``nco.count`` is inside the lane's
+  select range.
+* The on-time flags alternate as the NCO contract states.
+
+The gearbox (dl_interp_gbx with its pairing and request stages) is also
+checked with SymbiYosys at the formal size (L = 4, S = 2). The harness feeds
+interpolants whose values count the strobes, with lane 0 on time for even
+strobe numbers, and requesters that hold a request until it is answered, with
+targets at most 32 blocks ahead. The proof tasks are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Task
+     - Kind
+     - Properties
+   * - ``prove``
+     - unbounded (PDR)
+     - Fill at most 4·S, pointer and fill agree, the symbol balance, release
+       only when full, slips only when the buffer is full and only on a block
+       boundary, one answer per request, ``done`` only after a hit, one hit
+       per step, and the strobe contract of the pairing stage.
+   * - ``seq``
+     - unbounded (k-induction, k = 6)
+     - The properties of ``prove`` except the strobe contract, and that
+       accepted targets stay two or more apart and never fall behind the next
+       block to start.
+   * - ``plain``
+     - bounded, 15 cycles
+     - Every property above and the order check of the released stream,
+       without shift requests.
+   * - ``bmc``
+     - bounded, 13 cycles
+     - Every property above and the order check, with shift requests.
+
+The order check takes each released symbol, the dropped symbol of a drop and
+the copy of a repeat, and requires that the symbol numbers advance by one
+except for gaps whose total equals ``slip_syms``. Symbols are numbered modulo
+8 in the check, and the symbol balance covers runs that the numbering cannot
+tell apart. The bounded tasks start the data registers at zero. The tasks run
+with ``dv/formal/interp/run.sh <build folder>``.

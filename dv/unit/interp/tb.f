@@ -1,0 +1,5 @@
++define+DL_REDUCED
+-f rtl/dl_common.f
+-f rtl/interp/interp.f
+-f rtl/interp/sva.f
+dv/unit/interp/tb_interp.sv

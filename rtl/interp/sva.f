@@ -1,0 +1,2 @@
+rtl/interp/dl_interp_sva.sv
+rtl/interp/dl_interp_nco_sva.sv
