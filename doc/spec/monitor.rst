@@ -1,0 +1,349 @@
+..
+   =============================================================================
+   monitor.rst : dl_mon acquisition, SNR, counters and interrupt
+   =============================================================================
+
+Monitor (dl_mon)
+================
+
+dl_mon runs the acquisition state machine, estimates signal and noise power
+from the superframe header, hands the noise variance to dl_demap, and keeps
+the counters, the sticky status bits and the interrupt. The state machine and
+the estimator step with ``frm.step`` and see the block that dl_frame presents
+on ``frm``. They are reset by the datapath reset. The counters, the sticky
+bits, the power registers and ``irq`` are reset by ``rst_n`` only, so they
+survive ``CTRL.DP_RESET``. dl_mon applies the committed configuration at its
+own block (``frm.sb.seq``) with a symbol-stage ``dl_cfg_stage``, and every
+configuration field named below is that stage's active value.
+
+A void block, one with ``frm.sb.live`` low, is ignored. It is not a step of
+the state machine, it holds no header symbol or superframe start for the
+estimator, and no configuration is applied at it. In this section a step
+means a step with a live block.
+
+Ports
+-----
+
+The following table lists the ports of dl_mon.
+
+.. list-table:: Ports of dl_mon
+   :header-rows: 1
+   :widths: 18 10 20 52
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Block reset, for counters, sticky bits and power registers
+   * - ``dp_rst_n``
+     - in
+     - 1
+     - Datapath reset, for the state machine and the estimator
+   * - ``frm``
+     - in
+     - ``dl_frm_if.dst``
+     - Framed blocks from dl_frame
+   * - ``stat``
+     - in
+     - ``dl_stat_if.mon``
+     - Status and events of the datapath units
+   * - ``ctl``
+     - out
+     - ``dl_ctl_if.mon``
+     - Acquisition controls
+   * - ``cfg_if``
+     - in
+     - ``dl_cfg_if.unit``
+     - Committed configuration
+   * - ``regs``
+     - in, out
+     - ``dl_mon_if.mon``
+     - Register link to dl_csr
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+
+Acquisition State Machine
+-------------------------
+
+The state machine has the states of ``acq_e``, listed with their lock tests in
+the following table. ACQ_RDE and ACQ_FOE_DA are not entered in this release.
+The encoding is the one read in STATUS.ACQ_STATE and used as the index of
+ACQ_TIME.
+
+.. list-table:: Acquisition states
+   :header-rows: 1
+   :widths: 8 16 38 16
+
+   * - Code
+     - State
+     - Lock test
+     - Next state
+   * - 0
+     - ACQ_AGC
+     - ``stat.agc_settled``
+     - ACQ_TIMING
+   * - 1
+     - ACQ_TIMING
+     - ``frm.sb.ted_lock < ted_lock_thresh`` (unsigned)
+     - ACQ_CMA
+   * - 2
+     - ACQ_CMA
+     - always true (dwell only)
+     - ACQ_FRAME
+   * - 4
+     - ACQ_FRAME
+     - ``stat.frame_lock``
+     - ACQ_TRACK
+   * - 6
+     - ACQ_TRACK
+     - none
+     - (restart only)
+
+Both resets put the machine in ACQ_AGC. In every step, ``n`` is the number
+of steps since the state was entered, counting the current step and
+saturating at 65535. In a state other than ACQ_TRACK the machine moves to the
+next state when ``n >= dwell[s]`` and the lock test holds. Otherwise, when
+``timeout[s]`` is not zero and ``n >= timeout[s]``, it restarts in ACQ_AGC.
+A timeout of zero disables the timeout. Advancing wins over a timeout in the
+same step. ``timeout[ACQ_TRACK]`` and ``dwell[ACQ_TRACK]`` are not used.
+
+In ACQ_TRACK the machine restarts in ACQ_AGC in a step where any of the
+following holds:
+
+* ``stat.frame_loss`` has been high in a cycle after the previous step, up
+  to and including the cycle of this step.
+* Slip burst: ``slip_burst`` is not zero and the number of blocks with
+  ``frm.sb.slip`` in the current slip window, counting the current block,
+  reaches ``slip_burst``. The windows are 1024 blocks long and the first one
+  starts at the first step in ACQ_TRACK.
+* SNR low: the SNR test of an estimate fails (see below).
+
+Every restart sets ERR_STATUS.ACQ_RESTART and counts in CNT_ACQ.RESTART. A
+timeout also sets ACQ_TIMEOUT, a slip burst SLIP_BURST and a failed SNR test
+SNR_LOW, and every cause present in the step sets its bit. Each entry into
+ACQ_TRACK sets ERR_STATUS.TRACK and counts in CNT_LOCK.LOCK.
+
+AGC settling is a level from the sample domain, sampled in the step. Its
+block of arrival therefore depends on input gaps. The AGC dwell should be
+programmed longer than the settling time so that the dwell decides the
+transition.
+
+Controls
+--------
+
+The ``ctl`` outputs are registers that change at the end of the step in
+which the state changes, so every symbol unit sees a new state from its next
+step on. The values per state are given in the following table.
+``ctl.err_mode`` is ERR_CMA in every state in this release.
+
+.. list-table:: Controls per state
+   :header-rows: 1
+   :widths: 20 13 13 13 13 14 14
+
+   * - State
+     - ``agc_run``
+     - ``ted_run``
+     - ``eq_run``
+     - ``foe_run``
+     - ``frame_run``
+     - ``track``
+   * - ACQ_AGC
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ACQ_TIMING
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ACQ_CMA
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ACQ_FRAME
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+   * - ACQ_TRACK
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+
+``ctl.eq_init`` is high for exactly the first step in ACQ_CMA, from the edge
+that enters the state to the edge that ends the next step.
+
+``agc_run`` and ``ted_run`` belong to the sample domain and change at a named
+block. When a transition changes either of them, ``ctl.smp_target`` takes
+``frm.sb.seq + LEAD_K`` of the transition step, ``ctl.smp_pend`` is set, and
+``ctl.agc_run`` and ``ctl.ted_run`` show the requested values. A sample unit
+applies them in the step in which ``ctl.smp_pend`` is high and the gearbox
+starts block ``ctl.smp_target``, that is when ``form.step`` is high and
+``seq_in(form.start_seq, form.start_cnt, ctl.smp_target)`` holds. dl_mon
+clears ``ctl.smp_pend`` at the end of that cycle. A new request while one is
+pending replaces it, so the earlier values are never applied. After either
+reset ``ctl.agc_run`` is 1, ``ctl.ted_run`` is 0 and ``ctl.smp_pend`` is 0,
+and the sample units load these values in their own reset.
+
+Power Estimates
+---------------
+
+The estimator uses the 64 header symbols of each output in each superframe,
+the symbols of a valid block (``frm.valid``) whose ``frm.ksb`` mark is
+MARK_HEADER. The known symbol is ``p = pI + j*pQ`` with
+``pI = 1 - 2*known[0]`` and ``pQ = 1 - 2*known[1]``. For output ``q`` (0 for
+X, 1 for Y) and its header symbols ``r = rI + j*rQ`` of ``frm.r`` the sums are
+the following:
+
+* ``C_q = sum(pI*rI + pQ*rQ)``, the sum of ``Re{r*conj(p)}`` (18-bit signed)
+* ``E_q = sum(rI*rI + rQ*rQ)`` (26-bit unsigned)
+* ``H_q``, the number of header symbols
+
+All sums are exact. A block with ``frm.sf_start`` starts new sums. The
+estimate closes at the first block of the superframe after which ``H_0`` and
+``H_1`` are both at least 64, and it is used only if both equal 64. With
+``a = C_q/128`` the fitted amplitude per dimension, the signal power is
+``2*a^2`` and the noise power ``mean|r - a*p|^2 = E_q/64 - 2*a^2``. The
+registers hold both with 8 fractional bits, which the following integer forms
+give exactly:
+
+* ``SIG_q = floor(C_q^2 / 32)``
+* ``NOISE_q = floor((128*E_q - C_q^2) / 32)``
+
+``128*E_q - C_q^2`` is never negative. EST_COUNT counts the estimates used.
+The power registers and EST_COUNT change at the end of the step of block
+``b + PWR_LAT``, where ``b`` is the block at which the estimate closed.
+
+The noise variance candidate is the mean noise power of the two outputs in
+LSB², rounded, saturated to 16 bits and at least 1:
+
+``nv = max(1, min(65535, floor((128*E_0 - C_0^2 + 128*E_1 - C_1^2 + 2^13) / 2^14)))``
+
+``ctl.nv`` shows ``nv_default`` until the first candidate is handed over
+after a reset. A candidate is handed over at the end of the step of a valid
+block with ``frm.sf_start``, when it was formed from an estimate that closed
+at a block at least ``NV_LAT`` blocks earlier, and it is handed over once.
+When several estimates qualify, the newest is handed over and the older ones
+are dropped. dl_demap sees the new value from the block after the superframe
+start. A
+handover sets ERR_STATUS.NV_UPDATE and STATUS.NV_VALID.
+
+The SNR test of a used estimate fails when ``snr_floor`` is not zero and, for
+X or Y, ``SIG_q * 256 < snr_floor * NOISE_q``, so ``snr_floor`` is a linear
+power ratio with 8 fractional bits. A failed test restarts the state machine
+at the step of block ``b + SNR_LAT`` if it is then in ACQ_TRACK, where ``b``
+is the block at which the estimate closed. The latencies are given in the
+following table, with ``TL = ceil(log2(SYMBOLS)/2)`` the depth of the adder
+tree.
+
+.. list-table:: Estimator latencies in blocks
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Constant
+     - Formula
+     - Full build
+     - Reduced build
+   * - ``PWR_LAT``
+     - ``4 + TL``
+     - 7
+     - 5
+   * - ``NV_LAT``
+     - ``6 + TL``
+     - 9
+     - 7
+   * - ``SNR_LAT``
+     - ``7 + TL``
+     - 10
+     - 8
+
+Counters and Status Bits
+------------------------
+
+The event inputs of ``stat`` are one-cycle pulses, and each cycle in which
+one is high counts once and sets its sticky bit, whether or not a step is
+taken. The counters and sticky bits are listed with their sources in the
+following table.
+
+.. list-table:: Event sources
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Source
+     - Counter
+     - ERR_STATUS bit
+   * - ``stat.eb_slip``
+     - CNT_SLIP.EB_SLIP, and CNT_SHIFT.SLIP_SYMS by ``stat.eb_slip_syms``
+     - EB_SLIP
+   * - ``stat.frame_hdr_seen``
+     - CNT_HDR.HDR_SEEN
+     - none
+   * - ``stat.frame_hdr_miss``
+     - CNT_HDR.HDR_MISS
+     - none
+   * - ``stat.shift_done``
+     - CNT_SHIFT.SHIFT_DONE
+     - none
+   * - ``stat.fifo_drop``
+     - CNT_SLIP.FIFO_DROP
+     - FIFO_DROP
+   * - ``stat.ted_clamp``
+     - none
+     - TED_CLAMP
+   * - ``stat.foe_clamp``
+     - none
+     - FOE_CLAMP
+   * - ``stat.frame_loss``
+     - CNT_LOCK.LOSS
+     - FRAME_LOSS
+   * - ``stat.frame_cslip``
+     - CNT_ACQ.CYCLE_SLIP
+     - CYCLE_SLIP
+   * - ``stat.sing_event``
+     - CNT_EQ.SING
+     - SING
+   * - ``stat.cent_shift``
+     - CNT_EQ.CENT_SHIFT
+     - CENT_SHIFT
+   * - Entry into ACQ_TRACK
+     - CNT_LOCK.LOCK
+     - TRACK
+   * - Restart
+     - CNT_ACQ.RESTART
+     - ACQ_RESTART and its cause
+   * - dl_csr events
+     - none
+     - SNAP_DONE to COMMIT_DONE
+   * - Noise variance handover
+     - none
+     - NV_UPDATE
+
+A counter saturates at 0xFFFF and is cleared by CTRL.CNT_CLEAR. SLIP_SYMS
+adds ``stat.eb_slip_syms`` in each cycle with ``stat.eb_slip`` and saturates
+in the same way. CNT_CLEAR wins over a count in the same cycle. A sticky bit
+is cleared by a write of 1, and
+an event in the same cycle wins. ``irq`` is a register, high from the cycle
+after a sticky bit and its mask bit are both 1 until the cycle after either
+is cleared.

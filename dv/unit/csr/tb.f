@@ -1,0 +1,7 @@
++define+DL_REDUCED
+-f rtl/dl_common.f
+-f rtl/mon/mon.f
+-f rtl/csr/csr.f
+-f rtl/mon/sva.f
+-f rtl/csr/sva.f
+dv/unit/csr/tb_csr.sv

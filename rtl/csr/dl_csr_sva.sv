@@ -1,0 +1,108 @@
+// =============================================================================
+// dl_csr_sva.sv : assertions for dl_csr
+// =============================================================================
+
+module dl_csr_sva
+  import dl_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pready,
+    input logic                        pslverr,
+    input logic                        dp_hold,
+    input cfg_t                        shadow,
+    input cfg_t                        cfg,
+    input logic                        pend,
+    input seq_t                        commit_target,
+    input seq_t                        rel,
+    input logic                        smp_pend,
+    input logic                        waiting,
+    input logic                        snap_pend,
+    input logic                        load_pend,
+    input seq_t                        snap_req_seq,
+    input seq_t                        load_req_seq,
+    input taps_t                       load_taps,
+    input logic  [1:0][PILOT_BITS-1:0] banks,
+    input logic                        snap_done,
+    input logic                        snap_cancel
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // APB port
+  // ===========================================================================
+  // No transfer completes in reset or in the first cycle after it
+  a_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready);
+  a_ready_after_reset :
+  assert property ($rose(rst_n) |-> !pready);
+  a_error_in_access :
+  assert property (pslverr |-> psel && penable && pready);
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+  // The committed set changes only at a commit or under the datapath reset
+  a_cfg_stable :
+  assert property (!$past(dp_hold) && !$rose(pend) |-> $stable(cfg));
+
+  // Every commit lands at least LEAD_K blocks after the last released block
+  a_target_lead :
+  assert property ($rose(pend) |-> seq_ge(commit_target, $past(rel) + seq_t'(LEAD_K)));
+
+  a_wait_excl :
+  assert property (waiting |-> !pend && !smp_pend);
+  a_hold_cfg :
+  assert property ($past(dp_hold) |-> cfg == $past(shadow));
+  a_hold_clear :
+  assert property (dp_hold |=> !pend && !smp_pend && !waiting);
+
+  // ===========================================================================
+  // Tap requests
+  // ===========================================================================
+  a_snap_held :
+  assert property (snap_pend && !snap_done && !snap_cancel |=> snap_pend && $stable(snap_req_seq));
+  a_load_stable :
+  assert property (load_pend && $past(load_pend) |-> $stable(load_taps));
+  a_load_target :
+  assert property (load_pend && $past(load_pend) |-> $stable(load_req_seq));
+
+  // ===========================================================================
+  // Pilot banks
+  // ===========================================================================
+  // The bank in use never changes under an APB write
+  a_active_bank :
+  assert property ($stable(cfg.pilot_bank) |-> $stable(cfg.pilot_bank ? banks[1] : banks[0]));
+
+endmodule
+
+bind dl_csr dl_csr_sva u_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .dp_hold      (dp_hold),
+    .shadow       (shadow),
+    .cfg          (cfg),
+    .pend         (pend),
+    .commit_target(commit_target),
+    .rel          (rel),
+    .smp_pend     (smp_pend),
+    .waiting      (waiting),
+    .snap_pend    (snap_pend),
+    .load_pend    (load_pend),
+    .snap_req_seq (snap_req_seq),
+    .load_req_seq (load_req_seq),
+    .load_taps    (load_taps),
+    .banks        (banks),
+    .snap_done    (snap_done),
+    .snap_cancel  (snap_cancel)
+);

@@ -1,0 +1,1 @@
+rtl/csr/dl_csr_sva.sv

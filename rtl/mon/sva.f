@@ -1,0 +1,1 @@
+rtl/mon/dl_mon_sva.sv
