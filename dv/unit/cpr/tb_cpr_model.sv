@@ -1,0 +1,125 @@
+// =============================================================================
+// tb_cpr_model.sv : behavioral model of dl_cpr from the specification
+// =============================================================================
+
+package tb_cpr_model;
+
+  // ===========================================================================
+  // Shared arithmetic
+  // ===========================================================================
+  function automatic longint round_shift(longint value, int shift);
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint clip(longint value, int width);
+    longint top;
+    top = (longint'(1) <<< (width - 1)) - 1;
+    if (value > top) return top;
+    if (value < -top - 1) return -top - 1;
+    return value;
+  endfunction
+
+  function automatic int bit_length(longint value);
+    int length;
+    length = 0;
+    while (value != 0) begin
+      value = value >> 1;
+      length++;
+    end
+    return length;
+  endfunction
+
+  function automatic longint quarter_cos(int index);
+    return longint'($floor(1024.0 * $cos(2.0 * 3.14159265358979323846 * index / 1024.0) + 0.5));
+  endfunction
+
+  function automatic void trig(int phase, output longint c, output longint s);
+    int     k;
+    int     q;
+    int     m;
+    longint c0;
+    longint s0;
+    k  = ((phase + 32) >> 6) & 1023;
+    q  = k >> 8;
+    m  = k & 255;
+    c0 = quarter_cos(m);
+    s0 = quarter_cos(256 - m);
+    case (q)
+      0: begin
+        c = c0;
+        s = s0;
+      end
+      1: begin
+        c = -s0;
+        s = c0;
+      end
+      2: begin
+        c = -c0;
+        s = -s0;
+      end
+      default: begin
+        c = s0;
+        s = -c0;
+      end
+    endcase
+  endfunction
+
+  function automatic void derotate(longint xr, longint xi, int phase, output longint rr,
+                                   output longint ri);
+    longint c;
+    longint s;
+    trig(phase, c, s);
+    rr = clip(round_shift(xr * c + xi * s, 10), 10);
+    ri = clip(round_shift(xi * c - xr * s, 10), 10);
+  endfunction
+
+  function automatic int vector_angle(longint x, longint y);
+    int     table_atan[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+    longint u;
+    longint v;
+    int     b;
+    longint a;
+    u = (x < 0) ? -x - 1 : x;
+    v = (y < 0) ? -y - 1 : y;
+    b = bit_length(u | v);
+    if (b > 16) begin
+      x = x >>> (b - 16);
+      y = y >>> (b - 16);
+    end
+    a = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      a = 32768;
+    end
+    for (int i = 0; i < 14; i++) begin
+      longint nx;
+      longint ny;
+      if (y >= 0) begin
+        nx = x + (y >>> i);
+        ny = y - (x >>> i);
+        a  = a + table_atan[i];
+      end else begin
+        nx = x - (y >>> i);
+        ny = y + (x >>> i);
+        a  = a - table_atan[i];
+      end
+      x = nx;
+      y = ny;
+    end
+    return int'(a & 65535);
+  endfunction
+
+  // ===========================================================================
+  // Fourth power of one symbol
+  // ===========================================================================
+  function automatic void fourth(longint xr, longint xi, output longint vr, output longint vi);
+    longint sr;
+    longint si;
+    sr = round_shift(xr * xr - xi * xi, 5);
+    si = round_shift(2 * xr * xi, 5);
+    vr = round_shift(sr * sr - si * si, 10);
+    vi = round_shift(2 * sr * si, 10);
+  endfunction
+
+endpackage

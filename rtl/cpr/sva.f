@@ -1,0 +1,1 @@
+rtl/cpr/dl_cpr_sva.sv

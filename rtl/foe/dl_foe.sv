@@ -1,0 +1,240 @@
+// =============================================================================
+// dl_foe.sv : frequency offset recovery and known-symbol sideband
+// =============================================================================
+
+module dl_foe
+  import dl_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+          dl_sym_if.dst   in,
+          dl_ksym_if.src  out,
+          dl_map_if.foe   map,
+          dl_pilot_if.foe pilot,
+          dl_cfg_if.unit  cfg_if,
+          dl_ctl_if.sym   ctl,
+          dl_stat_if.foe  stat
+);
+
+  localparam int TRIG_W = 12;
+  localparam int TRIG_DEPTH = 3;
+  localparam int ROT_DEPTH = 3;
+  localparam int KSB_DEPTH = LAT_FOE - 4;
+
+  logic step;
+  logic live_in;
+
+  assign step    = in.step;
+  assign live_in = in.sb.live;
+
+  // ===========================================================================
+  // Active configuration
+  // ===========================================================================
+  // Only the carrier and pilot fields of the set are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t active;
+  logic applied;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Void blocks take part in no configuration match.
+  dl_cfg_stage #(
+      .SAMPLE(1'b0)
+  ) u_cfg_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step && live_in),
+      .seq      (in.sb.seq),
+      .start_cnt(2'd0),
+      .cfg_if   (cfg_if),
+      .active   (active),
+      .applied  (applied)
+  );
+
+  // ===========================================================================
+  // NCO
+  // ===========================================================================
+  logic signed [PHASE_W-1:0] freq;
+  logic                      clamp;
+  phase_t                    block_freq_q;
+  phase_t                    block_phase_q;
+  phase_t                    lane_offset_q [SYMBOLS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_freq_q  <= '0;
+      block_phase_q <= '0;
+      for (int n = 0; n < SYMBOLS; n++) lane_offset_q[n] <= '0;
+    end else if (step) begin
+      block_freq_q  <= phase_t'(freq);
+      block_phase_q <= block_phase_q + phase_t'(block_freq_q * SYMBOLS);
+      for (int n = 0; n < SYMBOLS; n++) lane_offset_q[n] <= phase_t'(freq * n);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: input
+  // ===========================================================================
+  sym_blk_t               sym_q;
+  blk_sb_t                sb_q;
+  phase_t   [SYMBOLS-1:0] theta_q;
+  logic                   live_q;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      sym_q <= live_in ? in.data : '0;
+      for (int n = 0; n < SYMBOLS; n++) theta_q[n] <= block_phase_q + lane_offset_q[n];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sb_q   <= '0;
+      live_q <= 1'b0;
+    end else if (step) begin
+      sb_q   <= in.sb;
+      live_q <= live_in;
+    end
+  end
+
+  // ===========================================================================
+  // Frequency loop
+  // ===========================================================================
+  dl_foe_det u_det (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (step),
+      .sym_in     (sym_q),
+      .live_in    (live_q),
+      .freeze_in  (active.foe_freeze),
+      .kp_shift_in(active.foe_kp_shift),
+      .ki_shift_in(active.foe_ki_shift),
+      .run        (ctl.foe_run),
+      .freq       (freq),
+      .clamp      (clamp)
+  );
+
+  assign stat.foe_freq  = freq;
+  assign stat.foe_clamp = clamp;
+
+  // ===========================================================================
+  // Known-symbol sideband
+  // ===========================================================================
+  ksb_blk_t ksb_read;
+  ksb_blk_t ksb_late;
+  logic     mapped;
+
+  dl_foe_ksb u_ksb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .step      (step),
+      .live      (live_in),
+      .seq       (in.sb.seq),
+      .period    (active.pilot_period),
+      .groups    (active.pilot_groups),
+      .bank_sel  (active.pilot_bank),
+      .bank_reset(cfg_if.cfg.pilot_bank),
+      .map       (map),
+      .pilot     (pilot),
+      .ksb       (ksb_read),
+      .mapped    (mapped)
+  );
+
+  dl_step_delay #(
+      .WIDTH($bits(ksb_blk_t)),
+      .DEPTH(KSB_DEPTH),
+      .CLEAR(1'b1)
+  ) u_ksb_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (ksb_read),
+      .dout (ksb_late)
+  );
+
+  // ===========================================================================
+  // Derotation
+  // ===========================================================================
+  sym_blk_t               sym_late;
+  sym_blk_t               sym_rot;
+  blk_sb_t                sb_late;
+  phase_t   [SYMBOLS-1:0] theta_late;
+
+  dl_step_delay #(
+      .WIDTH($bits(sym_blk_t)),
+      .DEPTH(TRIG_DEPTH)
+  ) u_sym_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (sym_q),
+      .dout (sym_late)
+  );
+
+  for (genvar n = 0; n < SYMBOLS; n++) begin : g_lane
+    logic signed [TRIG_W-1:0] cos_val;
+    logic signed [TRIG_W-1:0] sin_val;
+
+    dl_sincos u_sincos (
+        .clk    (clk),
+        .step   (step),
+        .phase  (theta_q[n]),
+        .cos_out(cos_val),
+        .sin_out(sin_val)
+    );
+
+    for (genvar p = 0; p < 2; p++) begin : g_pol
+      dl_derotate u_derotate (
+          .clk    (clk),
+          .step   (step),
+          .sym_in (sym_late[p][n]),
+          .cos_in (cos_val),
+          .sin_in (sin_val),
+          .sym_out(sym_rot[p][n])
+      );
+    end
+  end
+
+  dl_step_delay #(
+      .WIDTH($bits(blk_sb_t)),
+      .DEPTH(TRIG_DEPTH + ROT_DEPTH),
+      .CLEAR(1'b1)
+  ) u_sb_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (sb_q),
+      .dout (sb_late)
+  );
+
+  dl_step_delay #(
+      .WIDTH(SYMBOLS * PHASE_W),
+      .DEPTH(TRIG_DEPTH + ROT_DEPTH)
+  ) u_theta_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (theta_q),
+      .dout (theta_late)
+  );
+
+  // ===========================================================================
+  // Stage 8: output
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (step) begin
+      out.data      <= sym_rot;
+      out.foe_phase <= theta_late;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out.sb  <= '0;
+      out.ksb <= '0;
+    end else if (step) begin
+      out.sb  <= sb_late;
+      out.ksb <= ksb_late;
+    end
+  end
+
+endmodule

@@ -1,0 +1,371 @@
+// =============================================================================
+// dl_foe_det.sv : fourth-power frequency detector and PI loop
+// =============================================================================
+
+module dl_foe_det
+  import dl_pkg::*;
+#(
+    localparam int FREQ_FRAC = 8,
+    localparam int LOOP_W    = PHASE_W + FREQ_FRAC,
+    localparam int FREQ_MAX  = 8191
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      step,
+    input  sym_blk_t                  sym_in,
+    input  logic                      live_in,
+    input  logic                      freeze_in,
+    input  logic        [        4:0] kp_shift_in,
+    input  logic        [        4:0] ki_shift_in,
+    input  logic                      run,
+    output logic signed [PHASE_W-1:0] freq,
+    output logic                      clamp
+);
+
+  localparam int PAIRS = 2 * SYMBOLS;
+  localparam int MUL_W = 2 * SYM_W;
+  localparam int DIFF_W = MUL_W + 1;
+  localparam int LEN_W = $clog2(DIFF_W + 1);
+  localparam int NORM_B = 12;
+  localparam int NORM_W = NORM_B + 1;
+  localparam int SQ_SH = 12;
+  localparam int SQ1_W = 15;
+  localparam int SQ2_W = 17;
+  localparam int SUM_W = SQ2_W + 6;
+  localparam int E_W = PHASE_W - 2;
+  localparam int CORDIC_DEPTH = 9;
+  localparam int CTRL_DEPTH = 11 + CORDIC_DEPTH;
+  localparam logic signed [LOOP_W+1:0] LIMIT = (LOOP_W + 2)'(FREQ_MAX * (1 << FREQ_FRAC));
+
+  typedef struct packed {
+    logic signed [MUL_W-1:0] rr;
+    logic signed [MUL_W-1:0] ii;
+    logic signed [MUL_W-1:0] ir;
+    logic signed [MUL_W-1:0] ri;
+  } prod_t;
+
+  // ===========================================================================
+  // Control carried with the block
+  // ===========================================================================
+  logic [CTRL_DEPTH-1:0] live_q;
+  logic [          10:0] ctrl_in;
+  logic [          10:0] ctrl_out;
+  logic                  freeze_d;
+  logic [           4:0] kp_shift_d;
+  logic [           4:0] ki_shift_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live_q <= '0;
+    else if (step) live_q <= {live_q[CTRL_DEPTH-2:0], live_in};
+  end
+
+  assign ctrl_in = {freeze_in, kp_shift_in, ki_shift_in};
+
+  dl_step_delay #(
+      .WIDTH(11),
+      .DEPTH(CTRL_DEPTH),
+      .CLEAR(1'b1)
+  ) u_ctrl_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (ctrl_in),
+      .dout (ctrl_out)
+  );
+
+  assign {freeze_d, kp_shift_d, ki_shift_d} = ctrl_out;
+
+  // ===========================================================================
+  // Differential products
+  // ===========================================================================
+  sym_t [1:0] prev_q;
+  prod_t [1:0][SYMBOLS-1:0] prod_q;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        prev_q[p] <= sym_in[p][SYMBOLS-1];
+        for (int n = 0; n < SYMBOLS; n++) begin
+          sym_t now_sym;
+          sym_t old_sym;
+          now_sym = sym_in[p][n];
+          old_sym = (n == 0) ? prev_q[p] : sym_in[p][n-1];
+          prod_q[p][n].rr <= now_sym.re * old_sym.re;
+          prod_q[p][n].ii <= now_sym.im * old_sym.im;
+          prod_q[p][n].ir <= now_sym.im * old_sym.re;
+          prod_q[p][n].ri <= now_sym.re * old_sym.im;
+        end
+      end
+    end
+  end
+
+  logic signed [DIFF_W-1:0] diff_re_q[PAIRS];
+  logic signed [DIFF_W-1:0] diff_im_q[PAIRS];
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          diff_re_q[p*SYMBOLS+n] <= DIFF_W'(prod_q[p][n].rr) + DIFF_W'(prod_q[p][n].ii);
+          diff_im_q[p*SYMBOLS+n] <= DIFF_W'(prod_q[p][n].ir) - DIFF_W'(prod_q[p][n].ri);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Magnitude normalization
+  // ===========================================================================
+  logic signed [DIFF_W-1:0] held_re_q[PAIRS];
+  logic signed [DIFF_W-1:0] held_im_q[PAIRS];
+  logic        [ LEN_W-1:0] length_q [PAIRS];
+  logic signed [NORM_W-1:0] norm_re_q[PAIRS];
+  logic signed [NORM_W-1:0] norm_im_q[PAIRS];
+
+  function automatic logic [LEN_W-1:0] bit_length(input logic signed [DIFF_W-1:0] re,
+                                                  input logic signed [DIFF_W-1:0] im);
+    logic [DIFF_W-1:0] magnitude;
+    logic [ LEN_W-1:0] length;
+    magnitude = (re ^ {DIFF_W{re[DIFF_W-1]}}) | (im ^ {DIFF_W{im[DIFF_W-1]}});
+    length = '0;
+    for (int i = 0; i < DIFF_W; i++) begin
+      if (magnitude[i]) length = LEN_W'(i + 1);
+    end
+    return length;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        held_re_q[i] <= diff_re_q[i];
+        held_im_q[i] <= diff_im_q[i];
+        length_q[i]  <= bit_length(diff_re_q[i], diff_im_q[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        if (length_q[i] > LEN_W'(NORM_B)) begin
+          norm_re_q[i] <= NORM_W'(held_re_q[i] >>> (length_q[i] - LEN_W'(NORM_B)));
+          norm_im_q[i] <= NORM_W'(held_im_q[i] >>> (length_q[i] - LEN_W'(NORM_B)));
+        end else begin
+          norm_re_q[i] <= NORM_W'(held_re_q[i] <<< (LEN_W'(NORM_B) - length_q[i]));
+          norm_im_q[i] <= NORM_W'(held_im_q[i] <<< (LEN_W'(NORM_B) - length_q[i]));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fourth power by two complex squares
+  // ===========================================================================
+  // Each square takes two multiplies, the real part as (a + b)(a - b).
+  localparam int P1_W = 2 * NORM_W + 2;
+  localparam int P2_W = 2 * SQ1_W + 2;
+
+  logic signed [ P1_W-1:0] sq1_dd_q  [PAIRS];
+  logic signed [ P1_W-1:0] sq1_ri_q  [PAIRS];
+  logic signed [SQ1_W-1:0] sq1_re_q  [PAIRS];
+  logic signed [SQ1_W-1:0] sq1_im_q  [PAIRS];
+  logic signed [  SQ1_W:0] sq1_sum_q [PAIRS];
+  logic signed [  SQ1_W:0] sq1_diff_q[PAIRS];
+  logic signed [ P2_W-1:0] sq2_dd_q  [PAIRS];
+  logic signed [ P2_W-1:0] sq2_ri_q  [PAIRS];
+  logic signed [SQ2_W-1:0] pow_re_q  [PAIRS];
+  logic signed [SQ2_W-1:0] pow_im_q  [PAIRS];
+
+  function automatic logic signed [P2_W+1:0] round_shift(input logic signed [P2_W+1:0] value);
+    return (value + (P2_W + 2)'(1 << (SQ_SH - 1))) >>> SQ_SH;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        logic signed [NORM_W:0] plus;
+        logic signed [NORM_W:0] minus;
+        plus  = (NORM_W + 1)'(norm_re_q[i]) + (NORM_W + 1)'(norm_im_q[i]);
+        minus = (NORM_W + 1)'(norm_re_q[i]) - (NORM_W + 1)'(norm_im_q[i]);
+        sq1_dd_q[i] <= plus * minus;
+        sq1_ri_q[i] <= P1_W'(norm_re_q[i] * norm_im_q[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        logic signed [SQ1_W-1:0] re_round;
+        logic signed [SQ1_W-1:0] im_round;
+        re_round = SQ1_W'(round_shift((P2_W + 2)'(sq1_dd_q[i])));
+        im_round = SQ1_W'(round_shift((P2_W + 2)'(sq1_ri_q[i]) <<< 1));
+        sq1_re_q[i]   <= re_round;
+        sq1_im_q[i]   <= im_round;
+        sq1_sum_q[i]  <= (SQ1_W + 1)'(re_round) + (SQ1_W + 1)'(im_round);
+        sq1_diff_q[i] <= (SQ1_W + 1)'(re_round) - (SQ1_W + 1)'(im_round);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        sq2_dd_q[i] <= sq1_sum_q[i] * sq1_diff_q[i];
+        sq2_ri_q[i] <= P2_W'(sq1_re_q[i] * sq1_im_q[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int i = 0; i < PAIRS; i++) begin
+        pow_re_q[i] <= SQ2_W'(round_shift((P2_W + 2)'(sq2_dd_q[i])));
+        pow_im_q[i] <= SQ2_W'(round_shift((P2_W + 2)'(sq2_ri_q[i]) <<< 1));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Block sum in three stages of four-input adds
+  // ===========================================================================
+  localparam int GROUP = 4;
+  localparam int N1 = (PAIRS + GROUP - 1) / GROUP;
+  localparam int N2 = (N1 + GROUP - 1) / GROUP;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  function automatic sum_t add4(input sum_t a, input sum_t b, input sum_t c, input sum_t d);
+    return (a + b) + (c + d);
+  endfunction
+
+  sum_t pow_re_wide[N1*GROUP];
+  sum_t pow_im_wide[N1*GROUP];
+  sum_t tree1_re_q[N2*GROUP];
+  sum_t tree1_im_q[N2*GROUP];
+  sum_t tree2_re_q[GROUP];
+  sum_t tree2_im_q[GROUP];
+  sum_t total_re_q;
+  sum_t total_im_q;
+
+  always_comb begin
+    for (int i = 0; i < N1 * GROUP; i++) begin
+      pow_re_wide[i] = (i < PAIRS) ? SUM_W'(pow_re_q[i]) : '0;
+      pow_im_wide[i] = (i < PAIRS) ? SUM_W'(pow_im_q[i]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int g = 0; g < N2 * GROUP; g++) begin
+        if (g < N1) begin
+          tree1_re_q[g] <= add4(
+              pow_re_wide[4*g], pow_re_wide[4*g+1], pow_re_wide[4*g+2], pow_re_wide[4*g+3]
+          );
+          tree1_im_q[g] <= add4(
+              pow_im_wide[4*g], pow_im_wide[4*g+1], pow_im_wide[4*g+2], pow_im_wide[4*g+3]
+          );
+        end else begin
+          tree1_re_q[g] <= '0;
+          tree1_im_q[g] <= '0;
+        end
+      end
+      for (int g = 0; g < GROUP; g++) begin
+        if (g < N2) begin
+          tree2_re_q[g] <= add4(
+              tree1_re_q[4*g], tree1_re_q[4*g+1], tree1_re_q[4*g+2], tree1_re_q[4*g+3]
+          );
+          tree2_im_q[g] <= add4(
+              tree1_im_q[4*g], tree1_im_q[4*g+1], tree1_im_q[4*g+2], tree1_im_q[4*g+3]
+          );
+        end else begin
+          tree2_re_q[g] <= '0;
+          tree2_im_q[g] <= '0;
+        end
+      end
+      total_re_q <= add4(tree2_re_q[0], tree2_re_q[1], tree2_re_q[2], tree2_re_q[3]);
+      total_im_q <= add4(tree2_im_q[0], tree2_im_q[1], tree2_im_q[2], tree2_im_q[3]);
+    end
+  end
+
+  // ===========================================================================
+  // Angle of the block sum
+  // ===========================================================================
+  phase_t angle;
+
+  dl_cordic_vec #(
+      .VEC_W(SUM_W)
+  ) u_cordic (
+      .clk  (clk),
+      .step (step),
+      .x_in (total_re_q),
+      .y_in (total_im_q),
+      .angle(angle)
+  );
+
+  // ===========================================================================
+  // Error against the loop frequency
+  // ===========================================================================
+  phase_t                   residual;
+  logic signed [   E_W-1:0] error;
+  logic signed [LOOP_W-1:0] error_wide;
+  logic signed [LOOP_W-1:0] integ_step;
+  logic signed [  LOOP_W:0] word_step_q;
+  logic signed [LOOP_W-1:0] integ_step_q;
+  logic                     update_q;
+
+  assign residual   = angle - phase_t'(freq <<< 2);
+  assign error      = E_W'($signed(residual) >>> 2);
+  assign error_wide = LOOP_W'(error) <<< FREQ_FRAC;
+
+  assign integ_step = error_wide >>> ki_shift_d;
+
+  // The sum of both terms is registered so the loop update is one add.
+  always_ff @(posedge clk) begin
+    if (step) begin
+      integ_step_q <= integ_step;
+      word_step_q  <= (LOOP_W + 1)'(integ_step) + (LOOP_W + 1)'(error_wide >>> kp_shift_d);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) update_q <= 1'b0;
+    else if (step) update_q <= live_q[CTRL_DEPTH-1] && !freeze_d;
+  end
+
+  // ===========================================================================
+  // Loop state
+  // ===========================================================================
+  logic signed [LOOP_W-1:0] integ_q;
+  logic signed [LOOP_W-1:0] word_q;
+  logic signed [LOOP_W+1:0] integ_sum;
+  logic signed [LOOP_W+1:0] word_sum;
+  logic                     integ_over;
+  logic                     word_over;
+
+  assign integ_sum  = (LOOP_W + 2)'(integ_q) + (LOOP_W + 2)'(integ_step_q);
+  assign word_sum   = (LOOP_W + 2)'(integ_q) + (LOOP_W + 2)'(word_step_q);
+  assign integ_over = (integ_sum > LIMIT) || (integ_sum < -LIMIT);
+  assign word_over  = (word_sum > LIMIT) || (word_sum < -LIMIT);
+
+  function automatic logic signed [LOOP_W-1:0] clip(input logic signed [LOOP_W+1:0] value);
+    if (value > LIMIT) return LOOP_W'(LIMIT);
+    if (value < -LIMIT) return LOOP_W'(-LIMIT);
+    return LOOP_W'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      integ_q <= '0;
+      word_q  <= '0;
+      clamp   <= 1'b0;
+    end else if (step && update_q && run) begin
+      integ_q <= clip(integ_sum);
+      word_q  <= clip(word_sum);
+      clamp   <= integ_over || word_over;
+    end
+  end
+
+  assign freq = PHASE_W'(word_q >>> FREQ_FRAC);
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/foe/dl_foe_sva.sv
