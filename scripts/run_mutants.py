@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each mutant to a copy and run its test
+# =============================================================================
+#
+# The rows of the table are deliberate test bugs. Each one is applied to a
+# private copy of the tree, never to the product files. A mutant counts as
+# killed only when its test builds and then fails (a check or the cycle
+# watchdog). A build error or a wall-clock time-out is not a kill.
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+COPY = ["rtl", "dv", "scripts", "syn", "Makefile"]
+
+
+def read_table(path):
+    rows = []
+    header = None
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if header is None:
+            header = fields
+            continue
+        rows.append(dict(zip(header, fields)))
+    return rows
+
+
+def commands(test, build):
+    # test is unit:<name> or top:<name>:<build>
+    parts = test.split(":")
+    if parts[0] == "unit":
+        name = parts[1]
+        build_cmd = (f"mkdir -p {build}/unit/{name} && verilator $(make -s print-vsim-flags) "
+                     f"-Mdir {build}/unit/{name} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
+        run_cmd = f"make --no-print-directory unit-{name} BUILD={build} JOBS=2"
+        return build_cmd, run_cmd
+    if parts[0] == "top":
+        name, variant = parts[1], parts[2]
+        build_cmd = f"make --no-print-directory top-build-{variant} BUILD={build} JOBS=2"
+        run_cmd = (f"cd {build}/top_{variant} && ./sim +verilator+rand+reset+2 +verilator+seed+1 "
+                   f"+test={name} +outdir=.")
+        return build_cmd, run_cmd
+    raise ValueError(f"unknown test reference {test}")
+
+
+def run_row(row, build_root, timeout):
+    work = build_root / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in COPY:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+        else:
+            shutil.copy2(source, work / item)
+
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # A line that moved but is still unique in its file is the same line
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line-gone", "the drawn line no longer matches the table"
+        number = matches[0]
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    build_cmd, run_cmd = commands(row["test"], "build")
+    log = open(work / "mutant.log", "w")
+    built = subprocess.run(build_cmd, shell=True, cwd=work, stdout=log, stderr=subprocess.STDOUT)
+    if built.returncode != 0:
+        return row, "no-build", "the mutant does not build"
+    try:
+        result = subprocess.run(run_cmd, shell=True, cwd=work, stdout=log,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", f"wall-clock limit of {timeout} s (not a kill)"
+    if result.returncode != 0:
+        return row, "killed", ""
+    return row, "survived", "the test passed with the fault in place"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--all", action="store_true", help="run rows not yet in CI too")
+    args = parser.parse_args()
+
+    rows = read_table(ROOT / args.table)
+    selected = [r for r in rows if args.all or r.get("ci") == "yes"]
+    if not selected:
+        sys.exit("no mutant rows selected")
+    build_root = (ROOT / args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+
+    killed = not_killed = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, r, build_root, args.timeout) for r in selected]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, note = future.result()
+            if outcome == "killed":
+                killed += 1
+            elif outcome == "survived" and row.get("waiver"):
+                waived += 1
+            else:
+                not_killed += 1
+            print(f"{row['id']:<5} {outcome:<10} {row['file']}:{row['line']} {note}")
+
+    print(f"mutants not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}")
+    print(f"{killed} passed, {not_killed} failed")
+    sys.exit(1 if not_killed else 0)
+
+
+if __name__ == "__main__":
+    main()
