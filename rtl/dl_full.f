@@ -1,0 +1,1 @@
+-f rtl/dl_rtl.f

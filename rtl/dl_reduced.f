@@ -1,0 +1,2 @@
++define+DL_REDUCED
+-f rtl/dl_rtl.f
