@@ -1,0 +1,164 @@
+# =============================================================================
+# cpr.py : bit-true model of dl_cpr, Viterbi-Viterbi and unwrap
+# =============================================================================
+
+import argparse
+import sys
+from collections import deque
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+from .foe import complex_square, derotate, rnd, signed16, vector_angle
+
+
+def half_window(window):
+    return min(max(window >> 1, 4), 32)
+
+
+@dataclass
+class CprOut:
+    sb: object
+    r: np.ndarray
+    dec: np.ndarray
+    theta: np.ndarray
+    jump: np.ndarray
+    ksb_mark: np.ndarray
+    ksb_known: np.ndarray
+    live: bool
+
+
+class Cpr:
+    """Step b takes the dl_foe output presented in step b (blocks from 1)."""
+
+    def __init__(self, build):
+        self.build = build
+        self.symbols = build.symbols
+        self.lookahead = build.cpr_lookahead
+        self.block = 0
+        self.v_stream = np.zeros((2, 0, 2), dtype=np.int64)
+        self.v_start = 0
+        self.queue = deque()
+        self.e_prev = np.zeros(2, dtype=np.int64)
+        self.k_prev = np.zeros(2, dtype=np.int64)
+        self.started = False
+        self.outputs = deque([None] * (build.lat_cpr - self.lookahead))
+
+    def step(self, foe_out, cfg):
+        self.block += 1
+        b = self.block
+        symbols = self.symbols
+        live = foe_out is not None and foe_out.live and foe_out.sb is not None and foe_out.sb.live
+
+        x = foe_out.data if live else np.zeros((2, symbols, 2), dtype=np.int64)
+        s = rnd(complex_square(x), 5)
+        v = rnd(complex_square(s), 10)
+        self.v_stream = np.concatenate([self.v_stream, v], axis=1)
+        self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live))
+
+        # Blocks whose window lookahead is now available
+        result = None
+        if len(self.queue) > self.lookahead:
+            result = self._finish(*self.queue.popleft())
+        self.outputs.append(result)
+        return self.outputs.popleft()
+
+    def _finish(self, b, x, foe_out, h, live):
+        symbols = self.symbols
+        first = (b - 1) * symbols
+        local = first - self.v_start
+        padded = np.concatenate([np.zeros((2, 32, 2), dtype=np.int64), self.v_stream], axis=1)
+        csum = np.concatenate([np.zeros((2, 1, 2), dtype=np.int64), np.cumsum(padded, axis=1)], axis=1)
+        n = local + 32 + np.arange(symbols)
+        window = csum[:, n + h] - csum[:, n - h]
+        angle = vector_angle(window[..., 0], window[..., 1])
+        e = signed16(angle + 32768) >> 2
+
+        # Trim the stream to what later windows can still reach
+        keep_from = local + symbols - 32
+        if keep_from > 0:
+            self.v_stream = self.v_stream[:, keep_from:]
+            self.v_start += keep_from
+
+        if not live:
+            return None if foe_out is None else CprOut(
+                foe_out.sb, np.zeros_like(x), np.zeros((2, symbols), dtype=np.int64),
+                np.zeros((2, symbols), dtype=np.int64), np.zeros((2, symbols), dtype=bool),
+                foe_out.ksb_mark, foe_out.ksb_known, False)
+
+        steps = np.zeros((2, symbols), dtype=np.int64)
+        k = np.zeros((2, symbols), dtype=np.int64)
+        e_prev = self.e_prev.copy()
+        k_prev = self.k_prev.copy()
+        for lane in range(symbols):
+            g = e[:, lane] - e_prev
+            step = np.where(g >= 8192, -1, np.where(g < -8192, 1, 0))
+            k_prev = (k_prev + step) % 4
+            steps[:, lane] = step
+            k[:, lane] = k_prev
+            e_prev = e[:, lane]
+        self.e_prev = e_prev
+        self.k_prev = k_prev
+
+        p = (e + 16384 * k) % 65536
+        r = derotate(x, p)
+        dec = (r[..., 0] >= 0).astype(np.int64) | ((r[..., 1] >= 0).astype(np.int64) << 3)
+        theta = (foe_out.phase[None, :] + p) % 65536
+        return CprOut(foe_out.sb, r, dec, theta, steps != 0, foe_out.ksb_mark, foe_out.ksb_known, True)
+
+
+# =============================================================================
+# Unit entry point and command line
+# =============================================================================
+def run_unit(steps, build, cfg):
+    """steps: list of dl_foe outputs (foe.FoeOut), one per step.
+
+    The first LAT_MIMO + LAT_FOE steps after reset are void whatever they
+    carry. Returns the CprOut (or None) presented in each step.
+    """
+    cpr = Cpr(build)
+    return [cpr.step(step, cfg) for step in steps]
+
+
+def main(argv=None):
+    from .config import Config
+    from .foe import FoeOut
+    from .params import SYM_W, build as make_build
+    from .unitio import (pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase, parse_hex,
+                         unpack_complex, unpack_fields, unpack_ksb, unpack_sb)
+
+    parser = argparse.ArgumentParser(description="dl_cpr unit model")
+    parser.add_argument("vectors_in")
+    parser.add_argument("vectors_out")
+    parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
+    parser.add_argument("--window", type=int, default=32, help="cpr_window")
+    args = parser.parse_args(argv)
+    sizes = make_build(args.build)
+    cfg = replace(Config(), cpr_window=args.window)
+    s = sizes.symbols
+
+    steps = []
+    with open(args.vectors_in) as handle:
+        for line in handle:
+            tokens = line.split()
+            if not tokens or tokens[0] != "S":
+                continue
+            sb = unpack_sb(parse_hex(tokens[1]))
+            data = unpack_complex(parse_hex(tokens[2]), (2, s), SYM_W)
+            mark, known = unpack_ksb(parse_hex(tokens[3]), s)
+            phase = unpack_fields(parse_hex(tokens[4]), (s,), 16)
+            steps.append(FoeOut(sb.seq, sb, data, mark, known, phase, True))
+
+    with open(args.vectors_out, "w") as handle:
+        for index, out in enumerate(run_unit(steps, sizes, cfg)):
+            if out is None or not out.live:
+                handle.write(f"O {index} -\n")
+                continue
+            handle.write(f"O {index} {out.sb.seq:x} {pack_complex(out.r, SYM_W):x} {pack_dec(out.dec):x} "
+                         f"{pack_phase(out.theta):x} {pack_fields(out.jump.astype(int), 1):x} "
+                         f"{pack_ksb(out.ksb_mark, out.ksb_known):x}\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,272 @@
+# =============================================================================
+# foe.py : bit-true model of dl_foe and the carrier arithmetic
+# =============================================================================
+
+from collections import deque
+from dataclasses import dataclass
+import math
+
+import numpy as np
+
+from .fixed import sat
+from .params import HDR_LEN, LAT_FOE
+
+MARK_DATA   = 0
+MARK_HEADER = 1
+MARK_PILOT  = 2
+
+CORDIC_T = [int(math.floor(65536 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5)) for i in range(14)]
+QUARTER = np.floor(1024 * np.cos(2 * math.pi * np.arange(257) / 1024) + 0.5).astype(np.int64)
+
+UPDATE_DELAY = 22
+NCO_DELAY    = 24
+F_LAG        = 2
+LOOP_LIMIT   = 8191 * 256
+
+
+# =============================================================================
+# Shared arithmetic
+# =============================================================================
+def rnd(value, shift):
+    return (np.asarray(value, dtype=np.int64) + (1 << (shift - 1))) >> shift
+
+
+def _table():
+    k = np.arange(1024)
+    q = k >> 8
+    m = k & 255
+    c0 = QUARTER[m]
+    s0 = QUARTER[256 - m]
+    cos = np.select([q == 0, q == 1, q == 2], [c0, -s0, -c0], s0)
+    sin = np.select([q == 0, q == 1, q == 2], [s0, c0, -s0], -c0)
+    return cos, sin
+
+
+COS_TABLE, SIN_TABLE = _table()
+
+
+def sincos(phase):
+    k = ((np.asarray(phase, dtype=np.int64) + 32) >> 6) % 1024
+    return COS_TABLE[k], SIN_TABLE[k]
+
+
+def derotate(x, phase):
+    """Rotate x [..., rail] by -phase with the table values."""
+    c, s = sincos(phase)
+    re = sat(rnd(x[..., 0] * c + x[..., 1] * s, 10), 10)
+    im = sat(rnd(x[..., 1] * c - x[..., 0] * s, 10), 10)
+    return np.stack([re, im], axis=-1)
+
+
+def bit_length(value):
+    """Bit length of non-negative integers below 2^53."""
+    return np.frexp(np.asarray(value, dtype=np.int64).astype(np.float64))[1].astype(np.int64)
+
+
+def ones_magnitude(value):
+    value = np.asarray(value, dtype=np.int64)
+    return np.where(value < 0, ~value, value)
+
+
+def vector_angle_scalar(x, y):
+    """Pipelined CORDIC in vectoring mode on Python integers."""
+    x, y = int(x), int(y)
+    b = ((~x if x < 0 else x) | (~y if y < 0 else y)).bit_length()
+    if b > 16:
+        x >>= b - 16
+        y >>= b - 16
+    a = 0
+    if x < 0:
+        x, y, a = -x, -y, 32768
+    for i, t in enumerate(CORDIC_T):
+        if y >= 0:
+            x, y, a = x + (y >> i), y - (x >> i), a + t
+        else:
+            x, y, a = x - (y >> i), y + (x >> i), a - t
+    return a % 65536
+
+
+def vector_angle(x, y):
+    """Pipelined CORDIC in vectoring mode, vectorized over arrays."""
+    x = np.array(x, dtype=np.int64, ndmin=1)
+    y = np.array(y, dtype=np.int64, ndmin=1)
+    if x.size <= 16:
+        flat = [vector_angle_scalar(u, v) for u, v in zip(x.ravel().tolist(), y.ravel().tolist())]
+        return np.array(flat, dtype=np.int64).reshape(x.shape)
+    b = bit_length(ones_magnitude(x) | ones_magnitude(y))
+    shift = np.maximum(b - 16, 0)
+    x = x >> shift
+    y = y >> shift
+    negative = x < 0
+    flip = 1 - 2 * negative.astype(np.int64)
+    x = x * flip
+    y = y * flip
+    a = negative.astype(np.int64) * 32768
+    for i, t in enumerate(CORDIC_T):
+        sign = 2 * (y >= 0).astype(np.int64) - 1
+        x, y = x + sign * (y >> i), y - sign * (x >> i)
+        a = a + sign * t
+    return a % 65536
+
+
+def signed16(value):
+    value = np.asarray(value, dtype=np.int64) % 65536
+    return np.where(value >= 32768, value - 65536, value)
+
+
+def complex_square(a):
+    re = a[..., 0] * a[..., 0] - a[..., 1] * a[..., 1]
+    im = 2 * a[..., 0] * a[..., 1]
+    return np.stack([re, im], axis=-1)
+
+
+# =============================================================================
+# Known symbols
+# =============================================================================
+def superframe_marks(position, period, groups):
+    """Mark and pilot index of superframe positions."""
+    position = np.asarray(position, dtype=np.int64)
+    header = position < HDR_LEN
+    offset = position - HDR_LEN
+    pilot = ~header & (offset % period == 0)
+    mark = np.where(header, MARK_HEADER, np.where(pilot, MARK_PILOT, MARK_DATA))
+    return mark, np.where(header, position, offset // period)
+
+
+def known_symbol(bank_bits, output_sequence, mark, index):
+    """2-bit known symbol from a pilot bank held as an int."""
+    if mark == MARK_HEADER:
+        bit = 128 * output_sequence + 2 * int(index)
+    elif mark == MARK_PILOT:
+        bit = 256 + 256 * output_sequence + 2 * int(index)
+    else:
+        return 0
+    return (bank_bits >> bit) & 3
+
+
+@dataclass
+class FoeOut:
+    seq: int
+    sb: object
+    data: np.ndarray
+    ksb_mark: np.ndarray
+    ksb_known: np.ndarray
+    phase: np.ndarray
+    live: bool
+
+
+class Foe:
+    """Step b takes the dl_mimo output presented in step b (blocks from 1)."""
+
+    def __init__(self, build):
+        self.build = build
+        self.symbols = build.symbols
+        self.block = 0
+        self.prev = np.zeros((2, 2), dtype=np.int64)
+        self.pending = {}
+        self.f_after = {}
+        self.integ = 0
+        self.word = 0
+        self.freq = 0
+        self.w_hist = {}
+        self.phi = 0
+        self.clamp = 0
+        self.outputs = deque([None] * LAT_FOE)
+        self.mapping = None
+        self.map_taken = None
+        self.foe_bank = 0
+
+    def detector(self, y):
+        ext = np.concatenate([self.prev[:, None, :], y], axis=1)
+        self.prev = y[:, -1].copy()
+        cur, old = ext[:, 1:], ext[:, :-1]
+        d_re = cur[..., 0] * old[..., 0] + cur[..., 1] * old[..., 1]
+        d_im = cur[..., 1] * old[..., 0] - cur[..., 0] * old[..., 1]
+        b = bit_length(ones_magnitude(d_re) | ones_magnitude(d_im))
+        down = np.maximum(b - 12, 0)
+        up = np.maximum(12 - b, 0)
+        n_re = (d_re >> down) << up
+        n_im = (d_im >> down) << up
+        dn = np.stack([n_re, n_im], axis=-1)
+        s = rnd(complex_square(dn), 12)
+        z = rnd(complex_square(s), 12)
+        total = z.reshape(-1, 2).sum(axis=0)
+        return int(vector_angle(total[0], total[1])[0])
+
+    def update(self, b, angle, cfg, run):
+        f_lag = self.f_after.get(b - F_LAG, 0)
+        if run and not cfg.foe_freeze:
+            e = int(signed16(angle - 4 * f_lag)) >> 2
+            ei = (e << 8) >> cfg.foe_ki_shift
+            ep = (e << 8) >> cfg.foe_kp_shift
+            integ_old = self.integ
+            integ = integ_old + ei
+            word = integ_old + ei + ep
+            self.integ = min(max(integ, -LOOP_LIMIT), LOOP_LIMIT)
+            self.word = min(max(word, -LOOP_LIMIT), LOOP_LIMIT)
+            self.clamp = int(self.integ != integ or self.word != word)
+            self.freq = self.word >> 8
+        self.f_after[b] = self.freq
+        self.f_after.pop(b - 8, None)
+
+    def step(self, mimo_out, cfg, foe_run, map_state, pilot_banks):
+        self.block += 1
+        b = self.block
+        live = mimo_out is not None and mimo_out[1].live
+
+        # Loop update from block b - 22, with foe_run of this step
+        if b - UPDATE_DELAY in self.pending:
+            angle, block_cfg = self.pending.pop(b - UPDATE_DELAY)
+            self.update(b - UPDATE_DELAY, angle, block_cfg, foe_run)
+        elif (b - UPDATE_DELAY) >= 1:
+            self.f_after[b - UPDATE_DELAY] = self.freq
+
+        # NCO frequency of this block holds updates up to block b - 24
+        w = self.f_after.get(b - NCO_DELAY, 0) if b - NCO_DELAY >= 1 else 0
+        if live:
+            y = mimo_out[0]
+            sb = mimo_out[1]
+        else:
+            y = np.zeros((2, self.symbols, 2), dtype=np.int64)
+            sb = mimo_out[1] if mimo_out is not None else None
+        angle = self.detector(y)
+        if live:
+            self.pending[b] = (angle, cfg)
+
+        lanes = np.arange(self.symbols)
+        phase = (self.phi + lanes * w) % 65536
+        self.phi = (self.phi + self.symbols * w) % 65536
+        data = derotate(y, phase[None, :])
+
+        mark, known = self.known(sb, cfg, map_state, pilot_banks)
+        result = FoeOut(sb.seq if sb is not None else None, sb, data, mark, known, phase, live)
+        self.outputs.append(result)
+        return self.outputs.popleft()
+
+    # -------------------------------------------------------------------------
+    # Known-symbol sideband
+    # -------------------------------------------------------------------------
+    def known(self, sb, cfg, map_state, pilot_banks):
+        symbols = self.symbols
+        mark = np.zeros((2, symbols), dtype=np.int64)
+        known = np.zeros((2, symbols), dtype=np.int64)
+        self.foe_bank = cfg.pilot_bank
+        if sb is not None and map_state is not None:
+            valid, target, hdr_sel, pos = map_state
+            if valid and sb.seq == target and self.map_taken != target:
+                self.map_taken = target
+                self.mapping = (list(hdr_sel), list(pos), sb.seq)
+        if self.mapping is None or sb is None:
+            return mark, known
+        # Positions count from the mapped block with the current L, so a change
+        # of P or M is only right once a new mapping has been taken.
+        hdr_sel, pos, first = self.mapping
+        length = cfg.superframe_len
+        bank = pilot_banks[cfg.pilot_bank]
+        blocks = (sb.seq - first) % 65536
+        for out in range(2):
+            position = (pos[out] + blocks * symbols + np.arange(symbols)) % length
+            m, index = superframe_marks(position, cfg.pilot_period, cfg.pilot_groups)
+            mark[out] = m
+            known[out] = [known_symbol(bank, hdr_sel[out], m[i], index[i]) for i in range(symbols)]
+        return mark, known

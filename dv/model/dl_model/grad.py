@@ -1,0 +1,322 @@
+# =============================================================================
+# grad.py : bit-true model of dl_grad and the equalizer loop
+# =============================================================================
+
+import argparse
+import math
+import sys
+from collections import deque
+from dataclasses import replace
+
+import numpy as np
+
+from .fixed import sat, seq_ge
+from .interp import SHIFT_DROP, SHIFT_NONE, SHIFT_REPEAT
+from .mimo import WindowBuilder, clamp_taps, shift_bank, tap_window
+from .err import Err
+from .params import LAT_FOE, SEQ_MOD
+
+DL_DEPTH = {"full": 64, "reduced": 64, "formal": 128}
+CENTROID_DELAY = 7
+
+
+# =============================================================================
+# dl_grad
+# =============================================================================
+def positions(symbols, num_samp):
+    return [(k * symbols) // num_samp for k in range(num_samp)]
+
+
+def norm_factor(symbols, num_samp):
+    return int(math.floor(64 * symbols / num_samp + 0.5))
+
+
+class Grad:
+    def __init__(self, build, upd_delay):
+        self.build = build
+        self.delay = upd_delay
+        self.depth = DL_DEPTH[build.name]
+        self.acc = np.zeros((2, 2, build.max_taps, 2), dtype=np.int64)
+        self.windows = WindowBuilder(build)
+        self.line = {}
+        self.updates = {}
+        self.steps = 0
+        self.coef = None
+        self.snapshots = []
+        self.load_done = False
+        self.request = None
+        self.hold_until = None
+        self.discard_target = None
+        self.persist = 0
+        self.last_sign = 0
+        self.shift_out = None
+        self.evaluations = {}
+        self.cent_shift = False
+        self.err_cfg = {}
+        self.hold_below = None
+        self.last_over = False
+        self.new_request = None
+        self.default_cfg = None
+
+    # -------------------------------------------------------------------------
+    # Gradient of one error block
+    # -------------------------------------------------------------------------
+    def gradient(self, window, e, cfg):
+        build = self.build
+        symbols = build.symbols
+        max_taps = build.max_taps
+        num_samp = min(max(cfg.num_samp, 4), symbols)
+        num_taps = clamp_taps(cfg.num_taps, max_taps)
+        low, high = tap_window(num_taps, max_taps)
+        mu = min(max(cfg.mu_shift, 8), 16)
+
+        lanes = np.array(positions(symbols, num_samp))
+        taps = np.arange(low, high + 1)
+        index = 2 * lanes[:, None] + max_taps - 1 - taps[None, :]
+        x = window[:, index]
+        err = e[:, lanes]
+        er, ei = err[..., 0], err[..., 1]
+        xr, xi = x[..., 0], x[..., 1]
+        g_re = np.einsum("in,jnm->ijm", er, xr) + np.einsum("in,jnm->ijm", ei, xi)
+        g_im = np.einsum("in,jnm->ijm", ei, xr) - np.einsum("in,jnm->ijm", er, xi)
+        grad = np.zeros((2, 2, max_taps, 2), dtype=np.int64)
+        grad[:, :, low:high + 1, 0] = g_re
+        grad[:, :, low:high + 1, 1] = g_im
+
+        g = (grad * norm_factor(symbols, num_samp) + (1 << 10)) >> 11
+        if mu <= 14:
+            delta = sat(g << (14 - mu), 24)
+        else:
+            delta = (g + (1 << (mu - 15))) >> (mu - 14)
+        inside = np.zeros(max_taps, dtype=bool)
+        inside[low:high + 1] = True
+        return delta, inside, cfg
+
+    def apply(self, update):
+        delta, inside, cfg = update
+        leak = (self.acc >> cfg.leak_shift) if cfg.leak_en else 0
+        new = sat(self.acc - delta - leak, 24)
+        new[:, :, ~inside] = 0
+        self.acc = new
+
+    def bank(self):
+        return sat((self.acc + (1 << 13)) >> 14, 10)
+
+    # -------------------------------------------------------------------------
+    # One symbol step q
+    # -------------------------------------------------------------------------
+    def step(self, seq, data, sb, err_in, eq_init, tap, cfg_of_seq):
+        """err_in: (n, valid, e) on err in this step, or None.
+
+        cfg_of_seq maps a block number to the dl_grad settings of the
+        update computed from that block. Returns the coefficient output
+        presented in the next step as (tag, bank).
+        """
+        self.steps += 1
+        q = seq
+
+        # Delay line, written one step late with the completed window
+        done = self.windows.push(data, sb, (seq - 1) % SEQ_MOD)
+        if done is not None:
+            window, sb_prev, stored = done
+            self.line[sb_prev.seq % self.depth] = (sb_prev.seq, window)
+
+        # Error block n arriving now lands in step n + D - 1
+        if err_in is not None:
+            n, valid, e = err_in
+            stored = self.line.get(n % self.depth)
+            cfg_n = cfg_of_seq(n)
+            self.err_cfg[n % SEQ_MOD] = cfg_n
+            self.err_cfg.pop((n - 4 * self.delay) % SEQ_MOD, None)
+            if valid and stored is not None and stored[0] == n and self.steps >= self.depth:
+                if not cfg_n.eq_freeze:
+                    self.updates[(n + self.delay - 1) % SEQ_MOD] = (n, self.gradient(stored[1], e, cfg_n))
+
+        # Next accumulator value
+        self.load_done = False
+        landing = sb.shift != SHIFT_NONE and sb.shift_taps
+        pending = self.updates.pop(q % SEQ_MOD, None)
+        if eq_init:
+            self.acc = np.zeros_like(self.acc)
+            centre = self.build.max_taps // 2
+            self.acc[0, 0, centre, 0] = 1 << 22
+            self.acc[1, 1, centre, 0] = 1 << 22
+        elif tap.load_pending and tap.load_target == (q + 1) % SEQ_MOD:
+            self.acc = np.asarray(tap.load_taps, dtype=np.int64) << 14
+            self.load_done = True
+        elif landing:
+            self.acc = shift_bank(self.acc, sb.shift)
+        elif pending is not None and not self._discarded(pending[0]):
+            self.apply(pending[1])
+
+        # coef.load is 1 from step D + 1, counting the first step as 0
+        self.coef = ((q + 1) % SEQ_MOD, self.bank()) if self.steps >= self.delay + 1 else None
+
+        # Centroid decision for the bank tagged q - 7
+        self.new_request = None
+        if self.coef is not None:
+            self.evaluations[(q + 1) % SEQ_MOD] = self.coef[1]
+        tag = (q - CENTROID_DELAY) % SEQ_MOD
+        bank = self.evaluations.pop(tag, None)
+        if bank is not None:
+            self._centroid(q, tag, bank)
+        return self.coef
+
+    # -------------------------------------------------------------------------
+    # Centroid control
+    # -------------------------------------------------------------------------
+    def _centroid(self, q, tag, bank):
+        cfg = self.err_cfg.get((tag - self.delay) % SEQ_MOD)
+        if cfg is None:
+            cfg = self.default_cfg
+        max_taps = self.build.max_taps
+        centre = max_taps // 2
+        num_taps = clamp_taps(cfg.num_taps, max_taps)
+        low, high = tap_window(num_taps, max_taps)
+        energy = bank[..., 0] ** 2 + bank[..., 1] ** 2
+        d = 0
+        for i in range(2):
+            dom = 0 if energy[i, 0, low:high + 1].sum() >= energy[i, 1, low:high + 1].sum() else 1
+            back = energy[i, dom, centre + 1:centre + num_taps // 2].sum()
+            front = energy[i, dom, centre - num_taps // 2 + 1:centre].sum()
+            d += int(back - front)
+        over = abs(d) > 16 * cfg.centroid_thresh
+        held = self.hold_below is not None and not seq_ge(tag, self.hold_below)
+        if self.hold_below is not None and not held:
+            self.hold_below = None
+        if not cfg.centroid_en or held or not over:
+            self.persist = 0
+        elif self.persist != 0 and (d > 0) == (self.last_sign > 0):
+            self.persist = min(self.persist + 1, 255)
+            self.last_sign = d
+        else:
+            self.persist = 1
+            self.last_sign = d
+        if (self.persist >= max(1, cfg.centroid_persist) and self.request is None and not held
+                and cfg.centroid_en):
+            target = (q + self.build.lead_k) % SEQ_MOD
+            direction = SHIFT_REPEAT if d > 0 else SHIFT_DROP
+            self.request = (target, direction)
+            self.new_request = self.request
+            self.discard_target = target
+            self.hold_below = (target + self.delay) % SEQ_MOD
+            self.persist = 0
+
+    def request_answered(self):
+        self.request = None
+
+    def _discarded(self, n):
+        if self.discard_target is None:
+            return False
+        target = self.discard_target
+        if seq_ge(n, target):
+            self.discard_target = None
+            return False
+        return seq_ge(target, (n + 1) % SEQ_MOD) and seq_ge((n + self.delay) % SEQ_MOD, target)
+
+
+# =============================================================================
+# Equalizer loop entry point and command line
+# =============================================================================
+class _Direct:
+    """Configuration stage that never changes."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+
+    def at(self, seq):
+        return self.cfg
+
+
+class _NoTap:
+    load_pending = False
+    load_target = 0
+    load_taps = None
+
+
+def run_eq_loop(steps, build, cfg, carrier_delay=None):
+    """dl_mimo, dl_err and dl_grad closed with an ideal carrier path.
+
+    steps: list of dicts with "block" (interp.Block), "eq_run", "eq_init".
+    The dl_mimo output reaches dl_err as r unchanged with theta = 0 after
+    carrier_delay steps (LAT_FOE + LAT_CPR by default), so updates land
+    exactly UPD_DELAY blocks later. Returns per step a dict with "y" (None
+    while void, else (seq, y)), "err" ((seq, valid, e) or None) and "coef"
+    ((tag, taps) presented in the next step).
+    """
+    from .mimo import Mimo
+
+    delay = LAT_FOE + build.lat_cpr if carrier_delay is None else carrier_delay
+    mimo = Mimo(build, cfg)
+    grad = Grad(build, build.upd_delay)
+    grad.default_cfg = cfg
+    err = Err(build)
+    stage = _Direct(cfg)
+    carrier = deque([None] * delay)
+    coef = None
+    out = []
+    for step in steps:
+        block = step["block"]
+        data = block.samples()
+        y = mimo.step(block.seq, data, block, coef, cfg)
+        carrier.append(y)
+        delayed = carrier.popleft()
+        cpr_like = None
+        if delayed is not None:
+            cpr_like = _CprLike(delayed[1], delayed[0], np.zeros(delayed[0].shape[:2], dtype=np.int64))
+        e = err.step(cpr_like, step.get("eq_run", 1), cfg)
+        coef = grad.step(block.seq, data, block, e, step.get("eq_init", 0), _NoTap(), stage.at)
+        out.append({"y": None if y is None else (y[1].seq, y[0]), "err": e, "coef": coef,
+                    "request": grad.new_request})
+    return out
+
+
+class _CprLike:
+    def __init__(self, sb, r, theta):
+        self.sb = sb
+        self.r = r
+        self.theta = theta
+
+
+def main(argv=None):
+    from .config import Config
+    from .interp import Symbol
+    from .params import ERR_W, SMP_W, SYM_W, TAP_W, build as make_build
+    from .unitio import pack_complex, parse_hex, unpack_complex, unpack_sb
+
+    parser = argparse.ArgumentParser(description="dl_mimo, dl_err and dl_grad loop model")
+    parser.add_argument("vectors_in")
+    parser.add_argument("vectors_out")
+    parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
+    parser.add_argument("--set", action="append", default=[], metavar="FIELD=VALUE",
+                        help="configuration field, e.g. num_taps=8")
+    args = parser.parse_args(argv)
+    sizes = make_build(args.build)
+    cfg = replace(Config(), **{k: int(v, 0) for k, v in (s.split("=") for s in args.set)})
+
+    steps = []
+    with open(args.vectors_in) as handle:
+        for line in handle:
+            tokens = line.split()
+            if not tokens or tokens[0] != "S":
+                continue
+            block = unpack_sb(parse_hex(tokens[1]))
+            samples = unpack_complex(parse_hex(tokens[2]), (2, sizes.lanes), SMP_W)
+            block.symbols = []
+            for j in range(sizes.symbols):
+                block.symbols.append(Symbol(samples[:, 2 * j:2 * j + 2], 0))
+            steps.append({"block": block, "eq_run": int(tokens[3]), "eq_init": int(tokens[4])})
+
+    with open(args.vectors_out, "w") as handle:
+        for index, result in enumerate(run_eq_loop(steps, sizes, cfg)):
+            y = result["y"]
+            e = result["err"]
+            tag, taps = result["coef"]
+            y_text = "- -" if y is None else f"{y[0]:x} {pack_complex(y[1], SYM_W):x}"
+            e_text = "- - -" if e is None else f"{e[0]:x} {int(e[1])} {pack_complex(e[2], ERR_W):x}"
+            handle.write(f"O {index} {y_text} {e_text} {tag:x} {pack_complex(taps, TAP_W):x}\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

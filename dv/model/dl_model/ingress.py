@@ -1,0 +1,178 @@
+# =============================================================================
+# ingress.py : bit-true model of dl_ingress
+# =============================================================================
+
+from collections import deque
+from dataclasses import dataclass
+import math
+
+import numpy as np
+
+from .fixed import sat
+from .params import LAT_INGRESS
+
+IQ_LOOP_DELAY  = 7
+AGC_LOOP_DELAY = 9
+SETTLE_DELAY   = 18
+V_HISTORY      = 8
+U_HISTORY      = 7
+LEAD_DELAY     = 3
+GAIN_UNITY     = 1 << 20
+GAIN_MAX       = (1 << 24) - 1
+
+
+# =============================================================================
+# Fractional-delay table
+# =============================================================================
+def skew_table():
+    table = np.zeros((16, 8), dtype=np.int64)
+    for frac in range(16):
+        t = np.arange(8) - 3 - frac / 16.0
+        g = np.sinc(t) * np.cos(math.pi * t / 8) ** 2
+        table[frac] = np.floor(1024 * g / np.sum(g) + 0.5).astype(np.int64)
+    return table
+
+
+SKEW_TABLE = skew_table()
+
+
+def unpack_block(tdata, lanes):
+    """Input word to int64 [pol][lane][rail], rail 0 is I."""
+    raw = np.frombuffer(int(tdata).to_bytes(4 * lanes, "little"), dtype=np.int8)
+    return raw.astype(np.int64).reshape(lanes, 2, 2).transpose(1, 0, 2).copy()
+
+
+@dataclass
+class IngressOut:
+    data: np.ndarray
+    cfg_mark: bool
+    agc_gain: int
+
+
+class Ingress:
+    """Block n in, block n out. The caller adds the LAT_INGRESS delay."""
+
+    latency = LAT_INGRESS
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.dc = np.zeros((2, lanes, 2), dtype=np.int64)
+        self.acc_gain = np.zeros((2, lanes), dtype=np.int64)
+        self.acc_phase = np.zeros((2, lanes), dtype=np.int64)
+        self.iq_updates = deque()
+        self.v_hist = [np.zeros((V_HISTORY, 2), dtype=np.int64) for _ in range(2)]
+        self.u_hist = [np.zeros((U_HISTORY, 2), dtype=np.int64) for _ in range(2)]
+        self.gain_acc = GAIN_UNITY
+        self.agc_updates = deque()
+        self.settle = 0
+        self.power_filter = 0
+        self.settle_updates = deque()
+        self.blocks = 0
+
+    # -------------------------------------------------------------------------
+    # One block
+    # -------------------------------------------------------------------------
+    def process(self, raw, cfg, agc_run, cfg_mark=False):
+        lanes = self.lanes
+        x = raw
+
+        # DC removal
+        shift = cfg.dc_shift
+        pre = (4096 * x) >> shift
+        if cfg.dc_en:
+            y = (4096 * x - self.dc + 512) >> 10
+        else:
+            y = 4 * x
+        self.dc = self.dc - (self.dc >> shift) + pre
+
+        # IQ correction with estimates holding updates up to block n-7
+        while self.iq_updates and self.iq_updates[0][0] <= self.blocks - IQ_LOOP_DELAY:
+            self._apply_iq(self.iq_updates.popleft()[1])
+        i_rail = y[:, :, 0]
+        q_rail = y[:, :, 1]
+        if not cfg.iq_en:
+            phi = np.zeros((2, lanes), dtype=np.int64)
+            gamma = np.zeros((2, lanes), dtype=np.int64)
+        elif cfg.iq_override:
+            phi = np.repeat(np.array(cfg.iq_phase, dtype=np.int64)[:, None], lanes, axis=1)
+            gamma = np.repeat(np.array(cfg.iq_gain, dtype=np.int64)[:, None], lanes, axis=1)
+        else:
+            phi = self.acc_phase >> 14
+            gamma = self.acc_gain >> 14
+        q1 = sat(q_rail - ((phi * i_rail + 256) >> 9), 11)
+        q2 = sat(((512 + gamma) * q1 + 256) >> 9, 11)
+
+        if cfg.iq_en and cfg.iq_override:
+            update = ("set", np.array(cfg.iq_gain) << 14, np.array(cfg.iq_phase) << 14)
+        elif cfg.iq_en and not cfg.iq_freeze:
+            r = cfg.iq_shift
+            update = ("add", ((i_rail * i_rail - q2 * q2) * 256) >> r, ((i_rail * q2) * 256) >> r)
+        else:
+            update = None
+        if update is not None:
+            self.iq_updates.append((self.blocks, update))
+
+        # Skew: integer shift, then fractional delay on the lagging side
+        skew = int(np.clip(cfg.skew, -128, 128))
+        amount = abs(skew)
+        lagging = 1 if skew >= 0 else 0
+        w = np.zeros((2, lanes, 2), dtype=np.int64)
+        for pol in range(2):
+            v = np.stack([i_rail[pol], q2[pol]], axis=-1)
+            v_ext = np.concatenate([self.v_hist[pol], v])
+            q = amount >> 4 if pol == lagging else 0
+            u = v_ext[V_HISTORY - q:V_HISTORY - q + lanes]
+            u_ext = np.concatenate([self.u_hist[pol], u])
+            if pol == lagging:
+                taps = SKEW_TABLE[amount & 15]
+                acc = np.zeros((lanes, 2), dtype=np.int64)
+                for k in range(8):
+                    acc += taps[k] * u_ext[U_HISTORY - k:U_HISTORY - k + lanes]
+                w[pol] = sat((acc + 512) >> 10, 11)
+            else:
+                w[pol] = u_ext[U_HISTORY - LEAD_DELAY:U_HISTORY - LEAD_DELAY + lanes]
+            self.v_hist[pol] = v_ext[-V_HISTORY:]
+            self.u_hist[pol] = u_ext[-U_HISTORY:]
+
+        # AGC with the gain holding updates up to block n-9
+        while self.agc_updates and self.agc_updates[0][0] <= self.blocks - AGC_LOOP_DELAY:
+            self.gain_acc = int(np.clip(self.gain_acc + self.agc_updates.popleft()[1], 0, GAIN_MAX))
+        gain = self.gain_acc >> 12
+        out = sat((w * gain + 128) >> 8, 10)
+
+        power = int(np.sum(out * out)) >> int(math.log2(2 * lanes))
+        error = cfg.agc_target - power
+        if agc_run and not cfg.agc_freeze:
+            self.agc_updates.append((self.blocks, (error * 64) >> cfg.agc_shift))
+        self.settle_updates.append((self.blocks + 1 + SETTLE_DELAY, power, cfg.agc_target))
+
+        self.blocks += 1
+        self.settle_step()
+        return IngressOut(out, cfg_mark, gain)
+
+    def _apply_iq(self, update):
+        kind, gain, phase = update
+        if kind == "set":
+            self.acc_gain = np.repeat(np.asarray(gain, dtype=np.int64)[:, None], self.lanes, axis=1)
+            self.acc_phase = np.repeat(np.asarray(phase, dtype=np.int64)[:, None], self.lanes, axis=1)
+        else:
+            self.acc_gain = sat(self.acc_gain + gain, 24)
+            self.acc_phase = sat(self.acc_phase + phase, 24)
+
+    def settle_step(self):
+        """Settled filter and counter of the blocks due in this step."""
+        while self.settle_updates and self.settle_updates[0][0] <= self.blocks:
+            _, power, target = self.settle_updates.popleft()
+            self.power_filter += (power - self.power_filter) >> 3
+            if abs(self.power_filter - target) <= target >> 3:
+                self.settle = min(self.settle + 1, 16)
+            else:
+                self.settle = 0
+
+    @property
+    def agc_settled(self):
+        return self.settle == 16
+
+    @property
+    def stat_gain(self):
+        return self.gain_acc >> 12

@@ -1,0 +1,173 @@
+# =============================================================================
+# mon.py : bit-true model of dl_mon acquisition and noise variance
+# =============================================================================
+
+from dataclasses import dataclass
+
+from .foe import MARK_HEADER
+from .fixed import seq_add
+
+ACQ_AGC    = 0
+ACQ_TIMING = 1
+ACQ_CMA    = 2
+ACQ_RDE    = 3
+ACQ_FRAME  = 4
+ACQ_FOE_DA = 5
+ACQ_TRACK  = 6
+
+NEXT_STATE = {ACQ_AGC: ACQ_TIMING, ACQ_TIMING: ACQ_CMA, ACQ_CMA: ACQ_FRAME, ACQ_FRAME: ACQ_TRACK}
+
+# agc_run, ted_run, eq_run, foe_run, frame_run, track
+CONTROLS = {
+    ACQ_AGC:    (1, 0, 0, 0, 0, 0),
+    ACQ_TIMING: (1, 1, 0, 0, 0, 0),
+    ACQ_CMA:    (1, 1, 1, 0, 0, 0),
+    ACQ_FRAME:  (1, 1, 1, 1, 1, 0),
+    ACQ_TRACK:  (1, 1, 1, 1, 1, 1),
+}
+
+SLIP_WINDOW = 1024
+
+
+@dataclass
+class Controls:
+    state: int = ACQ_AGC
+    agc_run: int = 1
+    ted_run: int = 0
+    eq_run: int = 0
+    eq_init: int = 0
+    foe_run: int = 0
+    frame_run: int = 0
+    track: int = 0
+    nv: int = 0
+    smp_pend: int = 0
+    smp_target: int = 0
+
+
+class Mon:
+    def __init__(self, build, cfg):
+        self.build = build
+        tree = -(-(build.symbols.bit_length() - 1) // 2)
+        self.nv_lat = 6 + tree
+        self.snr_lat = 7 + tree
+        self.state = ACQ_AGC
+        self.count = 0
+        self.ctl = Controls(nv=cfg.nv_default)
+        self.nv_valid = False
+        self.sums = None
+        self.candidates = []
+        self.snr_fail_at = []
+        self.steps = 0
+        self.slip_count = 0
+        self.window_left = 0
+        self.loss_seen = False
+        self.restarts = 0
+
+    def note_loss(self):
+        self.loss_seen = True
+
+    def step(self, frm, agc_settled, frame_lock, cfg):
+        """One frm.step. Returns the controls for the next step."""
+        self.steps += 1
+        self.count = min(self.count + 1, 65535)
+        ctl = self.ctl
+        ctl.eq_init = 0
+        seq = frm.sb.seq if frm is not None and frm.sb is not None else 0
+        ted_lock = frm.sb.ted_lock if frm is not None and frm.sb is not None else 0
+
+        self._estimate(frm, cfg)
+
+        state = self.state
+        new_state = state
+        restart = False
+        if state == ACQ_TRACK:
+            restart = self.loss_seen
+            if cfg.slip_burst:
+                if self.window_left == 0:
+                    self.window_left = SLIP_WINDOW
+                    self.slip_count = 0
+                if frm is not None and frm.sb is not None and frm.sb.slip:
+                    self.slip_count += 1
+                self.window_left -= 1
+                if self.slip_count >= cfg.slip_burst:
+                    restart = True
+            if self.steps in self.snr_fail_at:
+                restart = True
+        else:
+            lock = {
+                ACQ_AGC: bool(agc_settled),
+                ACQ_TIMING: ted_lock < cfg.ted_lock_thresh,
+                ACQ_CMA: True,
+                ACQ_FRAME: bool(frame_lock),
+            }.get(state, False)
+            if self.count >= cfg.dwell[state] and lock:
+                new_state = NEXT_STATE[state]
+            elif cfg.timeout[state] and self.count >= cfg.timeout[state]:
+                restart = True
+        self.loss_seen = False
+        self.snr_fail_at = [s for s in self.snr_fail_at if s > self.steps]
+
+        if restart:
+            self._enter(ACQ_AGC, seq)
+        elif new_state != state:
+            self._enter(new_state, seq)
+        if not self.nv_valid:
+            ctl.nv = cfg.nv_default
+        return ctl
+
+    def _enter(self, state, seq):
+        old = CONTROLS[self.state]
+        new = CONTROLS[state]
+        if state == ACQ_AGC:
+            self.restarts += 1
+        self.state = state
+        self.count = 0
+        self.window_left = 0
+        ctl = self.ctl
+        ctl.state = state
+        ctl.agc_run, _, ctl.eq_run, ctl.foe_run, ctl.frame_run, ctl.track = new
+        ctl.eq_init = int(state == ACQ_CMA)
+        if old[0] != new[0] or old[1] != new[1]:
+            ctl.smp_pend = 1
+            ctl.smp_target = seq_add(seq, self.build.lead_k)
+            ctl.agc_run, ctl.ted_run = new[0], new[1]
+
+    # -------------------------------------------------------------------------
+    # Header power estimates and noise variance
+    # -------------------------------------------------------------------------
+    def _estimate(self, frm, cfg):
+        if frm is None or not frm.valid:
+            return
+        if frm.sf_start:
+            # Hand over the newest candidate that is old enough, once
+            ready = [k for k, (_, closed) in enumerate(self.candidates) if self.steps - closed >= self.nv_lat]
+            if ready:
+                self.ctl.nv = self.candidates[ready[-1]][0]
+                self.nv_valid = True
+                self.candidates = self.candidates[ready[-1] + 1:]
+            self.sums = [[0, 0, 0], [0, 0, 0]]
+        if self.sums is None:
+            return
+        for out in range(2):
+            header = frm.ksb_mark[out] == MARK_HEADER
+            for lane in header.nonzero()[0]:
+                known = int(frm.ksb_known[out, lane])
+                p_i = 1 - 2 * (known & 1)
+                p_q = 1 - 2 * (known >> 1)
+                r_i, r_q = int(frm.r[out, lane, 0]), int(frm.r[out, lane, 1])
+                self.sums[out][0] += p_i * r_i + p_q * r_q
+                self.sums[out][1] += r_i * r_i + r_q * r_q
+                self.sums[out][2] += 1
+        if self.sums[0][2] >= 64 and self.sums[1][2] >= 64:
+            (c0, e0, h0), (c1, e1, h1) = self.sums
+            self.sums = None
+            if h0 == 64 and h1 == 64:
+                nv = (128 * e0 - c0 * c0 + 128 * e1 - c1 * c1 + (1 << 13)) >> 14
+                self.candidates.append((max(1, min(65535, nv)), self.steps))
+                if cfg.snr_floor:
+                    for c, e in ((c0, e0), (c1, e1)):
+                        sig = (c * c) >> 5
+                        noise = (128 * e - c * c) >> 5
+                        if sig * 256 < cfg.snr_floor * noise:
+                            self.snr_fail_at.append(self.steps + self.snr_lat)
+                            break

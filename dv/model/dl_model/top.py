@@ -1,0 +1,331 @@
+# =============================================================================
+# top.py : cycle loop chaining the unit models as dl_top does
+# =============================================================================
+
+from collections import deque
+from dataclasses import replace
+
+import numpy as np
+
+from .cpr import Cpr
+from .csr import Csr
+from .demap import OutputFifo, Packer
+from .fixed import seq_in
+from .foe import Foe
+from .frame import Frame
+from .grad import Err, Grad
+from .ingress import Ingress, IngressOut, unpack_block
+from .interp import Gearbox, InterpFront
+from .mimo import Mimo
+from .mon import Mon
+from .params import LAT_INGRESS
+from .ted import Ted, idle_fields
+from .vectors import Beat, Snapshot
+
+FRAME_PORT = 0
+EQ_PORT    = 1
+
+
+class CfgStage:
+    """Active configuration of one symbol stage."""
+
+    def __init__(self, csr):
+        self.csr = csr
+        self.active = csr.cfg
+
+    def at(self, seq):
+        csr = self.csr
+        if seq is not None and csr.pend and seq == csr.target:
+            self.active = csr.cfg
+        return self.active
+
+
+def pack_taps(bank, max_taps):
+    word = 0
+    for i in range(2):
+        for j in range(2):
+            for m in range(max_taps):
+                re, im = (int(v) & 0x3FF for v in bank[i, j, m])
+                word |= ((im << 10) | re) << (20 * ((2 * i + j) * max_taps + m))
+    return word
+
+
+class Datapath:
+    """Every register behind the datapath reset."""
+
+    def __init__(self, build, csr):
+        self.build = build
+        cfg = csr.cfg
+
+        # Sample domain
+        self.ingress = Ingress(build.lanes)
+        self.ted = Ted(build)
+        self.front = InterpFront(build)
+        self.gearbox = Gearbox(build)
+        self.smp_cfg = cfg
+        self.agc_run = 1
+        self.ted_run = 0
+        self.mark_next = False
+        self.sample_step = 0
+        self.ingress_out = {}
+        self.nco_prev = idle_fields(build.itp_lanes, 0)
+        self.symbols_next = []
+        self.symbols_source = (0, 0)
+        self.form_start = (0, 0)
+        self.zero_block = IngressOut(np.zeros((2, build.lanes, 2), dtype=np.int64), False, 0)
+
+        # Symbol domain
+        self.mimo = Mimo(build, cfg)
+        self.grad = Grad(build, build.upd_delay)
+        self.grad.default_cfg = cfg
+        self.err = Err(build)
+        self.foe = Foe(build)
+        self.foe.foe_bank = cfg.pilot_bank
+        self.cpr = Cpr(build)
+        self.frame = Frame(build, cfg)
+        self.packer = Packer(build)
+        self.mon = Mon(build, cfg)
+        self.ctl = self.mon.ctl
+        self.stages = {name: CfgStage(csr) for name in ("mimo", "grad", "err", "foe", "cpr", "frame", "mon")}
+        self.coef = None
+        self.released = None
+        self.accepted = None
+        self.pending_beats = deque()
+        self.demap_seq = None
+
+        # Requests to the gearbox: raised in one cycle, examined in the next
+        self.raised = {}
+        self.done_next = []
+        self.reject_next = []
+
+
+class Top:
+    def __init__(self, build):
+        self.build = build
+        self.csr = Csr(build)
+        self.fifo = OutputFifo(build)
+        # The sink is taken as ready until the input file says otherwise.
+        self.tready = True
+        self.dp = Datapath(build, self.csr)
+        self.in_reset = False
+        self.dp_reset_q = False
+        self.reset_seen = False
+        self.smp_hit = False
+        self.snapshots = []
+        self.cycle = 0
+
+    # =========================================================================
+    # Sample domain, one step
+    # =========================================================================
+    def sample_step(self, raw, release):
+        dp = self.dp
+        dp.sample_step += 1
+        t = dp.sample_step
+        csr = self.csr
+
+        # Named-block settings seen in this step
+        start_seq, start_cnt = dp.form_start
+        hit_cfg = csr.smp_pend and seq_in(start_seq, start_cnt, csr.target)
+        ctl = self.ctl_start
+        hit_ctl = ctl.smp_pend and seq_in(start_seq, start_cnt, ctl.smp_target)
+
+        # Ingress takes the block that leaves its input register
+        result = dp.ingress.process(unpack_block(raw, self.build.lanes), dp.smp_cfg, dp.agc_run, dp.mark_next)
+        dp.mark_next = False
+        dp.ingress_out[t + LAT_INGRESS] = result
+        presented = dp.ingress_out.pop(t, dp.zero_block)
+        fields = dp.nco_prev
+
+        # Interpolator and pairing, then the gearbox write of last step's symbols
+        (count, on_time, values, _), symbols, source = dp.front.step(presented.data, fields, presented.agc_gain)
+        lost = dp.gearbox.write(dp.symbols_next, release, t, presented.cfg_mark, *dp.symbols_source)
+        dp.symbols_next = symbols
+        dp.symbols_source = source
+        dp.form_start = (dp.gearbox.start_seq, dp.gearbox.start_cnt)
+
+        # Timing loop
+        dp.nco_prev = dp.ted.step(count, on_time, values, dp.smp_cfg, dp.ted_run)
+
+        # Settings load at the end of the step. Every load marks the next block,
+        # even when the sample fields did not change.
+        if hit_cfg:
+            dp.smp_cfg = csr.cfg
+            dp.mark_next = True
+            self.smp_hit = True
+        if hit_ctl:
+            dp.agc_run = ctl.agc_run
+            dp.ted_run = ctl.ted_run
+            if dp.ctl.smp_target == ctl.smp_target:
+                dp.ctl.smp_pend = 0
+        return lost
+
+    # =========================================================================
+    # Symbol domain, one step
+    # =========================================================================
+    def symbol_step(self, block):
+        dp = self.dp
+        build = self.build
+        csr = self.csr
+        q = block.seq
+        ctl = replace(dp.ctl)
+        data = block.samples()
+
+        # Equalizer
+        cfg_m = dp.stages["mimo"].at(q)
+        mimo_out = dp.mimo.step(q, data, block, dp.coef, cfg_m)
+        if csr.snap.pending and csr.snap.target == q:
+            self.snapshots.append(Snapshot(q, pack_taps(dp.mimo.bank, build.max_taps)))
+            csr.snap.pending = False
+
+        # Carrier recovery
+        seq_f = mimo_out[1].seq if mimo_out is not None else None
+        foe_out = dp.foe.step(mimo_out, dp.stages["foe"].at(seq_f), ctl.foe_run,
+                              dp.frame.map_state, csr.pilot)
+        seq_c = foe_out.sb.seq if foe_out is not None and foe_out.sb is not None else None
+        cpr_out = dp.cpr.step(foe_out, dp.stages["cpr"].at(seq_c))
+
+        # Error and gradient
+        seq_e = cpr_out.sb.seq if cpr_out is not None and cpr_out.sb is not None else None
+        err_out = dp.err.step(cpr_out if cpr_out is not None and cpr_out.live else None,
+                              ctl.eq_run, dp.stages["err"].at(seq_e))
+        tap = TapView(csr)
+        dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at)
+        if dp.grad.load_done:
+            csr.load.pending = False
+        if dp.grad.new_request is not None:
+            self.grad_request = dp.grad.new_request
+
+        # Framing
+        frame_lock = dp.frame.lock
+        bank_bits = csr.pilot[dp.foe.foe_bank]
+        dp.frame.search_step(foe_out, dp.stages["frame"].at, ctl.frame_run, bank_bits)
+        if dp.frame.loss_pulse:
+            dp.mon.note_loss()
+        frm = dp.frame.output_step(cpr_out)
+
+        # Demapper, monitor
+        beats = dp.packer.step(frm, ctl.track, ctl.nv)
+        dp.pending_beats.extend(beats)
+        seq_d = frm.sb.seq if frm is not None and frm.sb is not None else None
+        dp.demap_seq = seq_d
+        if seq_d is not None:
+            dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].at(seq_d))
+
+    # =========================================================================
+    # One clock cycle
+    # =========================================================================
+    def step_cycle(self, cycle):
+        build = self.build
+        csr = self.csr
+        dp = self.dp
+        fifo = self.fifo
+        if cycle.tready is not None:
+            self.tready = cycle.tready
+
+        demap_hit = None
+        self.smp_hit = False
+        rel = dp.gearbox.rel_seq if dp.gearbox.rel_valid else 0
+        env = {"rel": rel, "foe_bank": dp.foe.foe_bank}
+
+        if self.in_reset:
+            if not self.reset_seen:
+                fifo.abort_open()
+            self.reset_seen = True
+            self.dp = dp = Datapath(build, csr)
+        else:
+            self.reset_seen = False
+            self.agc_settled = dp.ingress.agc_settled
+            self.ctl_start = replace(dp.ctl)
+            gearbox = dp.gearbox
+
+            # Answers to shift requests pulse in this cycle
+            raised_next = {}
+            self._deliver_answers()
+
+            # Symbol step for the block released last cycle
+            self.grad_request = None
+            if dp.released is not None:
+                self.symbol_step(dp.released)
+                dp.released = None
+                demap_hit = dp.demap_seq
+
+            # A request set in this cycle is seen by the gearbox in the next
+            request = dp.frame.request()
+            if request is not None:
+                raised_next[FRAME_PORT] = request
+
+            # Sample step for the block accepted last cycle
+            release = gearbox.can_release()
+            if dp.accepted is not None:
+                self.sample_step(dp.accepted, int(release))
+            else:
+                gearbox.no_write(int(release))
+            if release:
+                dp.released = gearbox.release()
+
+            # Requests raised last cycle are examined after this cycle's write
+            for port, (target, direction) in dp.raised.items():
+                if not gearbox.offer(port, target, direction):
+                    dp.reject_next.append(port)
+            if self.grad_request is not None:
+                raised_next[EQ_PORT] = self.grad_request
+            dp.raised = raised_next
+            dp.done_next.extend(gearbox.shift_done)
+            dp.reject_next.extend(gearbox.rejected)
+            gearbox.shift_done = []
+            gearbox.rejected = []
+
+            dp.accepted = cycle.tdata if cycle.valid else None
+
+        # Output FIFO and port
+        offered = dp.pending_beats.popleft() if dp.pending_beats else None
+        fifo.cycle(offered, self.tready)
+
+        # Register writes and end-of-cycle control
+        for addr, data, strb in cycle.writes:
+            csr.write(addr, data, strb, env)
+        csr.end_cycle({
+            "sf_valid": dp.frame.sf_valid,
+            "sf_seq": dp.frame.sf_seq,
+            "rel": rel,
+            "demap_hit": demap_hit,
+            "smp_hit": self.smp_hit,
+        })
+        self.in_reset = self.dp_reset_q
+        self.dp_reset_q = csr.dp_reset
+        self.cycle += 1
+
+    def _deliver_answers(self):
+        dp = self.dp
+        for port in dp.done_next:
+            if port == FRAME_PORT:
+                dp.frame.request_done()
+            else:
+                dp.grad.request_answered()
+        for port in dp.reject_next:
+            if port == FRAME_PORT:
+                dp.frame.request_rejected()
+            else:
+                dp.grad.request_answered()
+        dp.done_next = []
+        dp.reject_next = []
+
+    # =========================================================================
+    # Outputs
+    # =========================================================================
+    def beats(self):
+        return [Beat(data, keep, last, user) for data, keep, last, user in self.fifo.accepted]
+
+
+class TapView:
+    def __init__(self, csr):
+        self.load_pending = csr.load.pending
+        self.load_target = csr.load.target
+        self.load_taps = csr.load_taps() if csr.load.pending else None
+
+
+def run(cycles, build):
+    top = Top(build)
+    for cycle in cycles:
+        top.step_cycle(cycle)
+    return top

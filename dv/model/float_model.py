@@ -1,0 +1,597 @@
+#!/usr/bin/env python3
+# =============================================================================
+# float_model.py : floating-point transmitter, fiber and receive chain
+# =============================================================================
+
+import argparse
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy import signal
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ber_curves import BITS_PER_SYMBOL, ber_awgn  # noqa: E402
+
+CLOCK_HZ = 360e6
+
+
+# =============================================================================
+# Constellations
+# =============================================================================
+def gray_levels(bits):
+    """PAM levels indexed by Gray code, unit spacing 2, centred on zero."""
+    count = 1 << bits
+    levels = np.empty(count)
+    for index in range(count):
+        gray = index ^ (index >> 1)
+        levels[gray] = 2 * index - (count - 1)
+    return levels
+
+
+class Constellation:
+    def __init__(self, fmt):
+        self.fmt = fmt
+        self.bits = BITS_PER_SYMBOL[fmt]
+        self.dim_bits = self.bits // 2
+        self.levels = gray_levels(self.dim_bits)
+        side = 1 << self.dim_bits
+        self.scale = 1.0 / math.sqrt(2.0 * (side * side - 1) / 3.0)
+        self.corner = (side - 1) * self.scale
+        points = self.levels[:, None] + 1j * self.levels[None, :]
+        self.radius_cma = float(np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)) * self.scale ** 2
+
+    def map(self, bits):
+        """bits: (..., self.bits) ints, first half I, second half Q, MSB first."""
+        weights = 1 << np.arange(self.dim_bits - 1, -1, -1)
+        index_i = bits[..., :self.dim_bits] @ weights
+        index_q = bits[..., self.dim_bits:] @ weights
+        return self.scale * (self.levels[index_i] + 1j * self.levels[index_q])
+
+    def llr(self, symbols, noise_var):
+        """Max-log LLRs, positive for bit 0, same bit order as map()."""
+        labels = np.arange(1 << self.dim_bits)
+        points = self.levels * self.scale
+        out = []
+        for rail in (symbols.real, symbols.imag):
+            dist = (rail[..., None] - points[None, :]) ** 2
+            for bit in range(self.dim_bits - 1, -1, -1):
+                ones = ((labels >> bit) & 1).astype(bool)
+                out.append((dist[..., ones].min(-1) - dist[..., ~ones].min(-1)) / noise_var)
+        return np.stack(out, axis=-1)
+
+    def decide(self, symbols):
+        llr = self.llr(symbols, 1.0)
+        return (llr < 0).astype(np.int64)
+
+
+# =============================================================================
+# Transmitter
+# =============================================================================
+@dataclass
+class FrameFormat:
+    pilot_period: int = 32
+    pilot_groups: int = 62
+
+    @property
+    def length(self):
+        return 64 + self.pilot_groups * self.pilot_period
+
+    def marks(self):
+        """0 data, 1 header, 2 pilot for every symbol of one superframe."""
+        marks = np.zeros(self.length, dtype=np.int64)
+        marks[:64] = 1
+        marks[64::self.pilot_period] = 2
+        return marks
+
+
+def rrc_taps(rolloff, sps, span):
+    t = np.arange(-span * sps, span * sps + 1) / sps
+    taps = np.empty_like(t)
+    for k, tk in enumerate(t):
+        if abs(tk) < 1e-12:
+            taps[k] = 1 - rolloff + 4 * rolloff / math.pi
+        elif abs(abs(4 * rolloff * tk) - 1) < 1e-9:
+            taps[k] = rolloff / math.sqrt(2) * ((1 + 2 / math.pi) * math.sin(math.pi / (4 * rolloff))
+                                                + (1 - 2 / math.pi) * math.cos(math.pi / (4 * rolloff)))
+        else:
+            taps[k] = (math.sin(math.pi * tk * (1 - rolloff))
+                       + 4 * rolloff * tk * math.cos(math.pi * tk * (1 + rolloff))) / (
+                           math.pi * tk * (1 - (4 * rolloff * tk) ** 2))
+    return taps / math.sqrt(np.sum(taps ** 2))
+
+
+@dataclass
+class TxOut:
+    symbols: np.ndarray
+    bits: np.ndarray
+    marks: np.ndarray
+    known: np.ndarray
+    samples: np.ndarray
+
+
+def transmit(num_frames, fmt, frame, rng, sps=2, rolloff=0.25):
+    const = Constellation(fmt)
+    length = frame.length * num_frames
+    marks = np.tile(frame.marks(), num_frames)
+
+    bits = rng.integers(0, 2, size=(2, length, const.bits))
+    symbols = const.map(bits)
+
+    # Header and pilots are QPSK points on the corners
+    known_seq = rng.integers(0, 4, size=(2, frame.length))
+    corners = const.corner * np.exp(1j * (math.pi / 4 + math.pi / 2 * known_seq))
+    known = np.tile(corners, (1, num_frames))
+    symbols = np.where(marks > 0, known, symbols)
+
+    taps = rrc_taps(rolloff, sps, 16)
+    up = np.zeros((2, length * sps), dtype=complex)
+    up[:, ::sps] = symbols
+    samples = np.stack([signal.fftconvolve(up[p], taps)[len(taps) // 2:][:length * sps] for p in range(2)])
+    return TxOut(symbols, bits, marks, known, samples * math.sqrt(sps))
+
+
+# =============================================================================
+# Fiber and front end
+# =============================================================================
+@dataclass
+class Fiber:
+    ebn0_db: float = 7.0
+    rotation_rad_s: float = 0.0
+    freq_offset_hz: float = 0.0
+    linewidth_hz: float = 0.0
+    dgd_symbols: float = 0.0
+    dispersion_ps2: float = 0.0
+    clock_ppm: float = 0.0
+    rms_lsb: float = 32.0
+    baud: float = 32 * CLOCK_HZ
+
+
+def fractional_delay(samples, delay):
+    """Delay by delay samples in the frequency domain."""
+    freq = np.fft.fftfreq(samples.shape[-1])
+    return np.fft.ifft(np.fft.fft(samples) * np.exp(-2j * math.pi * freq * delay))
+
+
+def channel(tx, fiber, fmt, rng, sps=2):
+    x = tx.samples.copy()
+    count = x.shape[1]
+    fs = fiber.baud * sps
+    time = np.arange(count) / fs
+
+    # Dispersion and DGD
+    if fiber.dispersion_ps2:
+        omega = 2 * math.pi * np.fft.fftfreq(count, 1 / fs)
+        x = np.fft.ifft(np.fft.fft(x) * np.exp(0.5j * fiber.dispersion_ps2 * 1e-24 * omega ** 2))
+    if fiber.dgd_symbols:
+        x[0] = fractional_delay(x[0], 0.5 * fiber.dgd_symbols * sps)
+        x[1] = fractional_delay(x[1], -0.5 * fiber.dgd_symbols * sps)
+
+    # Rotation about S3, whose Jones angle is half the Stokes angle
+    angle = 0.5 * fiber.rotation_rad_s * time
+    cos, sin = np.cos(angle), np.sin(angle)
+    x = np.stack([cos * x[0] - sin * x[1], sin * x[0] + cos * x[1]])
+
+    # Carrier
+    phase = 2 * math.pi * fiber.freq_offset_hz * time
+    if fiber.linewidth_hz:
+        steps = rng.normal(0, math.sqrt(2 * math.pi * fiber.linewidth_hz / fs), count)
+        phase = phase + np.cumsum(steps)
+    x = x * np.exp(1j * phase)
+
+    # Noise for the requested Eb/N0 per polarization
+    esn0 = 10 ** (fiber.ebn0_db / 10) * BITS_PER_SYMBOL[fmt]
+    sigma = math.sqrt(sps / esn0 / 2)
+    x = x + sigma * (rng.normal(size=x.shape) + 1j * rng.normal(size=x.shape))
+
+    # Sample clock offset
+    if fiber.clock_ppm:
+        position = np.arange(int(count / (1 + fiber.clock_ppm * 1e-6)) - 4) * (1 + fiber.clock_ppm * 1e-6)
+        x = np.stack([lagrange_cubic(x[p], position) for p in range(2)])
+
+    # 8-bit quantization
+    scale = fiber.rms_lsb / math.sqrt(np.mean(np.abs(x) ** 2))
+    quant = lambda v: np.clip(np.round(v * scale), -128, 127)
+    return quant(x.real) + 1j * quant(x.imag)
+
+
+# =============================================================================
+# Receiver pieces
+# =============================================================================
+def farrow_weights(mu):
+    """Cubic Lagrange weights for x[b-1], x[b], x[b+1], x[b+2]."""
+    mu = np.asarray(mu, dtype=float)
+    return np.stack([
+        -mu * (mu - 1) * (mu - 2) / 6,
+        (mu + 1) * (mu - 1) * (mu - 2) / 2,
+        -(mu + 1) * mu * (mu - 2) / 2,
+        (mu + 1) * mu * (mu - 1) / 6,
+    ], axis=-1)
+
+
+def lagrange_cubic(x, position):
+    base = np.floor(position).astype(np.int64)
+    weights = farrow_weights(position - base)
+    padded = np.concatenate([x[:1], x, x[-1:], x[-1:]])
+    taps = np.stack([padded[base + k] for k in range(4)], axis=-1)
+    return np.sum(taps * weights, axis=-1)
+
+
+@dataclass
+class RxConfig:
+    fmt: str = "qpsk"
+    lanes: int = 64
+    num_taps: int = 16
+    num_samp: int = 32
+    mu_shift: int = 16
+    update_delay: int = 64
+    sps: float = 2.0
+    ted_kp: float = 2 ** -6
+    ted_ki: float = 2 ** -12
+    agc_target: float = 0.5
+    foe_kp: float = 2 ** -7
+    foe_ki: float = 2 ** -14
+    cpr_window: int = 32
+    frame: FrameFormat = field(default_factory=FrameFormat)
+
+    @property
+    def symbols(self):
+        return self.lanes // 2
+
+
+def pruned_positions(symbols, num_samp):
+    return np.array([(k * symbols) // num_samp for k in range(num_samp)], dtype=np.int64)
+
+
+def dc_agc(x, target):
+    x = x - np.mean(x, axis=1, keepdims=True)
+    power = np.mean(np.abs(x) ** 2)
+    return x * math.sqrt(target / power)
+
+
+def timing_recovery(x, cfg):
+    """Block-parallel Gardner loop driving a cubic Farrow interpolator.
+
+    Returns interpolants in pairs (on-time, midpoint), two per symbol.
+    """
+    lanes = cfg.lanes
+    step_nominal = cfg.sps / 2.0
+    count = x.shape[1]
+    blocks = (count - 4) // lanes
+    out = []
+    t_next = 1.0
+    integ = 0.0
+    step = step_nominal
+    pending = []
+    for block in range(blocks):
+        start = block * lanes
+        end = start + lanes
+        m = np.arange(int((end - t_next) / step) + 2)
+        instants = t_next + m * step
+        instants = instants[instants < end]
+        if instants.size:
+            values = np.stack([lagrange_cubic(x[p], instants) for p in range(2)])
+            t_next = instants[-1] + step
+            pending.extend(values.T)
+        # Gardner error over whole symbols of this block
+        usable = len(pending) // 2 * 2
+        if usable >= 4:
+            y = np.array(pending[:usable]).T
+            on = y[:, 0::2]
+            mid = y[:, 1::2]
+            error = np.sum(np.real((on[:, :-1] - on[:, 1:]) * np.conj(mid[:, :-1])))
+            error /= max(1, on.shape[1] - 1)
+            integ += cfg.ted_ki * error
+            step = step_nominal + (cfg.ted_kp * error + integ) * step_nominal
+            out.extend(pending[:usable - 2])
+            pending = pending[usable - 2:]
+    return np.array(out).T
+
+
+class Equalizer:
+    """2x2 T/2-spaced CMA butterfly, pruned block gradient, update delay D."""
+
+    def __init__(self, cfg, radius):
+        self.cfg = cfg
+        self.radius = radius
+        self.taps = np.zeros((2, 2, cfg.num_taps), dtype=complex)
+        centre = cfg.num_taps // 2
+        centre -= centre % 2
+        self.centre = centre
+        self.taps[0, 0, centre] = 1.0
+        self.taps[1, 1, centre] = 1.0
+        self.positions = pruned_positions(cfg.symbols, cfg.num_samp)
+
+    def run(self, x):
+        cfg = self.cfg
+        symbols = cfg.symbols
+        taps_n = cfg.num_taps
+        count = (x.shape[1] - taps_n) // 2
+        blocks = count // symbols
+        padded = np.concatenate([np.zeros((2, taps_n), complex), x], axis=1)
+        step = 2.0 ** -(cfg.mu_shift - 8)
+        queue = [None] * cfg.update_delay
+        out = np.zeros((2, blocks * symbols), dtype=complex)
+        for block in range(blocks):
+            n = np.arange(block * symbols, (block + 1) * symbols)
+            index = 2 * n[:, None] + self.centre + taps_n - np.arange(taps_n)[None, :]
+            window = padded[:, index]
+            y = np.einsum("ijm,jnm->in", self.taps, window)
+            out[:, n] = y
+
+            update = queue.pop(0)
+            if update is not None:
+                self.taps -= update
+            pick = self.positions
+            error = y[:, pick] * (np.abs(y[:, pick]) ** 2 - self.radius)
+            grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
+            queue.append(step * grad / len(pick))
+        return out
+
+
+def frequency_recovery(y, cfg, order=4):
+    """4th-power estimate per block with a PI loop and NCO derotation."""
+    symbols = cfg.symbols
+    blocks = y.shape[1] // symbols
+    out = np.zeros((2, blocks * symbols), dtype=complex)
+    phase = 0.0
+    freq = 0.0
+    integ = 0.0
+    for block in range(blocks):
+        seg = y[:, block * symbols:(block + 1) * symbols]
+        rot = np.exp(-1j * (phase + freq * np.arange(symbols)))
+        seg = seg * rot
+        out[:, block * symbols:(block + 1) * symbols] = seg
+        product = seg[:, 1:] * np.conj(seg[:, :-1])
+        error = np.angle(np.sum(product ** order)) / order
+        integ += cfg.foe_ki * error
+        freq_next = integ + cfg.foe_kp * error
+        phase = phase + freq * symbols
+        freq = freq_next
+    return out
+
+
+def viterbi_viterbi(y, window):
+    """Sliding 4th-power phase estimate centred on each symbol, unwrapped."""
+    power = y ** 4
+    kernel = np.ones(window)
+    out = np.empty_like(y)
+    phases = np.empty(y.shape)
+    for p in range(2):
+        total = np.convolve(power[p], kernel, mode="same")
+        raw = np.angle(-total) / 4
+        phases[p] = np.unwrap(raw * 4) / 4
+        out[p] = y[p] * np.exp(-1j * phases[p])
+    return out, phases
+
+
+def frame_align(r, tx, frame):
+    """Header search per output: offset, polarization and quarter turn.
+
+    Returns the aligned symbols and the transmitted index of their first
+    symbol (a superframe start).
+    """
+    length = frame.length
+    header = tx.known[:, :64]
+    found = []
+    for out in range(2):
+        best = None
+        for pol in range(2):
+            corr = np.correlate(r[out, :2 * length + 64], header[pol], mode="valid")
+            peak = int(np.argmax(np.abs(corr[:length + length // 2])))
+            if best is None or abs(corr[peak]) > abs(best[2]):
+                best = (pol, peak, corr[peak])
+        found.append(best)
+    first = max(peak for _, peak, _ in found)
+    usable = r.shape[1] - first
+    aligned = np.zeros((2, usable), dtype=complex)
+    for out, (pol, peak, value) in enumerate(found):
+        quarter = np.exp(-1j * math.pi / 2 * np.round(np.angle(value) / (math.pi / 2)))
+        aligned[pol] = r[out, peak:peak + usable] * quarter
+    start = int(round(first / length)) * length
+    return aligned, start
+
+
+@dataclass
+class Result:
+    bits: int
+    errors: int
+    ber: float
+    theory: float
+
+
+def receive(samples, tx, cfg, skip_frames=4):
+    const = Constellation(cfg.fmt)
+    x = dc_agc(samples, cfg.agc_target)
+    x = timing_recovery(x, cfg)
+    x = x / math.sqrt(np.mean(np.abs(x) ** 2))
+    y = Equalizer(cfg, const.radius_cma).run(x)
+    y = frequency_recovery(y, cfg)
+    y = y / math.sqrt(np.mean(np.abs(y[:, y.shape[1] // 2:]) ** 2))
+    r, _ = viterbi_viterbi(y, cfg.cpr_window)
+    r, first = frame_align(r, tx, cfg.frame)
+
+    # Quarter-turn resolution from each superframe's own header
+    length = cfg.frame.length
+    frames = r.shape[1] // length
+    header = tx.known[:, :64]
+    for k in range(frames):
+        seg = slice(k * length, (k + 1) * length)
+        for pol in range(2):
+            value = np.sum(r[pol, seg][:64] * np.conj(header[pol]))
+            r[pol, seg] *= np.exp(-1j * math.pi / 2 * np.round(np.angle(value) / (math.pi / 2)))
+
+    # Hard decisions on data symbols of whole superframes after convergence
+    start = max(skip_frames, frames // 2) * length
+    stop = frames * length
+    marks = np.tile(cfg.frame.marks(), frames)[start:stop]
+    data = marks == 0
+    decided = const.decide(r[:, start:stop][:, data])
+    sent = tx.bits[:, first + start:first + stop][:, data]
+    errors = int(np.sum(decided != sent))
+    return errors, int(sent.size)
+
+
+def simulate(fmt="qpsk", ebn0_db=7.0, bits=1 << 21, rotation=0.0, seed=1, **fiber_kw):
+    rng = np.random.default_rng(seed)
+    cfg = RxConfig(fmt=fmt)
+    frame = cfg.frame
+    const = Constellation(fmt)
+    data_per_frame = int(np.sum(frame.marks() == 0)) * 2 * const.bits
+    num_frames = max(8, bits // data_per_frame + 5)
+    tx = transmit(num_frames, fmt, frame, rng)
+    fiber = Fiber(ebn0_db=ebn0_db, rotation_rad_s=rotation, **fiber_kw)
+    samples = channel(tx, fiber, fmt, rng)
+    errors, total = receive(samples, tx, cfg)
+    return Result(total, errors, errors / max(1, total), float(ber_awgn(fmt, ebn0_db)))
+
+
+# =============================================================================
+# Testbench-format stimulus for the bit-true model
+# =============================================================================
+def pilot_codes(rng, frame):
+    """Known 2-bit codes: [pol][64 header + 128 pilots]."""
+    return rng.integers(0, 4, size=(2, 64 + 128))
+
+
+def pilot_words(codes):
+    bits = 0
+    for pol in range(2):
+        for i in range(64):
+            bits |= int(codes[pol, i]) << (128 * pol + 2 * i)
+        for k in range(128):
+            bits |= int(codes[pol, 64 + k]) << (256 + 256 * pol + 2 * k)
+    return [(bits >> (32 * w)) & 0xFFFFFFFF for w in range(24)]
+
+
+def framed_symbols(num_frames, fmt, frame, codes, rng):
+    const = Constellation(fmt)
+    marks = frame.marks()
+    length = frame.length
+    bits = rng.integers(0, 2, size=(2, length * num_frames, const.bits))
+    symbols = const.map(bits)
+    for pol in range(2):
+        for f in range(num_frames):
+            base = f * length
+            for j in range(length):
+                if marks[j] == 1:
+                    q = codes[pol, j]
+                elif marks[j] == 2:
+                    q = codes[pol, 64 + (j - 64) // frame.pilot_period]
+                else:
+                    continue
+                re = -1.0 if q & 1 else 1.0
+                im = -1.0 if q & 2 else 1.0
+                symbols[pol, base + j] = const.corner * (re + 1j * im) / math.sqrt(2) * math.sqrt(2)
+    return symbols, bits
+
+
+def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
+                pilot_period=64, pilot_groups=31, num_taps=8, num_samp=4, mu_shift=13,
+                offset_symbols=0, rotation=0.0, freq_offset=0.0, timing_offset=0.0, snap_target=None):
+    rng = np.random.default_rng(seed)
+    frame = FrameFormat(pilot_period, pilot_groups)
+    codes = pilot_codes(rng, frame)
+    symbols, _ = framed_symbols(frames, "qpsk", frame, codes, rng)
+    symbols = np.roll(symbols, offset_symbols, axis=1)
+    tx = TxOut(symbols, None, None, None, None)
+    taps = rrc_taps(0.25, 2, 16)
+    up = np.zeros((2, symbols.shape[1] * 2), dtype=complex)
+    up[:, ::2] = symbols
+    tx.samples = np.stack([signal.fftconvolve(up[p], taps)[len(taps) // 2:][:up.shape[1]] for p in range(2)]) * math.sqrt(2)
+    if timing_offset:
+        tx.samples = np.stack([fractional_delay(tx.samples[p], timing_offset) for p in range(2)])
+    fiber = Fiber(ebn0_db=ebn0_db, rms_lsb=16.0, rotation_rad_s=rotation, freq_offset_hz=freq_offset,
+                  baud=lanes / 2 * CLOCK_HZ)
+    samples = channel(tx, fiber, "qpsk", rng).astype(np.complex128)
+
+    os.makedirs(run_dir, exist_ok=True)
+    lines = []
+    writes = [
+        (0x054, 0x8000), (0x064, 512 << 16),
+        (0x05C, (mu_shift << 24) | (num_samp << 16) | (num_taps << 8)),
+        (0x078, (110 << 24) | (4 << 16) | (pilot_groups << 8) | pilot_period),
+    ]
+    writes += [(0x880 + 4 * w, word) for w, word in enumerate(pilot_words(codes))]
+    writes += [(0x07C, 1), (0x008, 2), (0x008, 0)]
+    if snap_target is not None:
+        writes += [(0x208, snap_target), (0x200, 0x101)]
+    # Writes two cycles apart, clear of the wait state after rst_n
+    lines += ["G", "G"]
+    for addr, data in writes:
+        lines.append(f"W {addr:03x} {data:08x} f")
+        lines += ["G", "G"]
+    for _ in range(4):
+        lines.append("G")
+
+    count = samples.shape[1] // lanes
+    for block in range(count):
+        if gap_every and block % gap_every == gap_every - 1:
+            lines.append("G")
+        chunk = samples[:, block * lanes:(block + 1) * lanes]
+        word = 0
+        for lane in range(lanes):
+            fields = (chunk[0, lane].real, chunk[0, lane].imag, chunk[1, lane].real, chunk[1, lane].imag)
+            for k, value in enumerate(fields):
+                word |= (int(value) & 0xFF) << (32 * lane + 8 * k)
+        lines.append(f"I {word:0{lanes * 8}x}")
+    for _ in range(400):
+        lines.append("G")
+    with open(os.path.join(run_dir, "input.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    np.save(os.path.join(run_dir, "tx_symbols.npy"), symbols)
+    return symbols
+
+
+def main():
+    parser = argparse.ArgumentParser(description="floating-point receive chain")
+    parser.add_argument("--fmt", default="qpsk", choices=sorted(BITS_PER_SYMBOL))
+    parser.add_argument("--ebn0", type=float, default=7.0)
+    parser.add_argument("--bits", type=int, default=1 << 21)
+    parser.add_argument("--rotation", type=float, default=0.0, help="S3 rotation in rad/s")
+    parser.add_argument("--freq", type=float, default=0.0, help="frequency offset in Hz")
+    parser.add_argument("--linewidth", type=float, default=0.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--tracking", action="store_true",
+                        help="compare the BER at rest with the BER at --rotation (default 100 krad/s)")
+    parser.add_argument("--write-input", metavar="DIR", help="write a testbench input file instead")
+    parser.add_argument("--lanes", type=int, default=64)
+    parser.add_argument("--frames", type=int, default=4)
+    parser.add_argument("--pilot-period", type=int, default=64)
+    parser.add_argument("--pilot-groups", type=int, default=31)
+    parser.add_argument("--mu-shift", type=int, default=13)
+    parser.add_argument("--timing-offset", type=float, default=0.0, help="sample delay of the input")
+    parser.add_argument("--snap", type=int, help="request a tap snapshot of this block")
+    args = parser.parse_args()
+
+    if args.write_input:
+        write_input(args.write_input, args.lanes, args.frames, args.ebn0, args.seed,
+                    pilot_period=args.pilot_period, pilot_groups=args.pilot_groups, mu_shift=args.mu_shift,
+                    rotation=args.rotation, freq_offset=args.freq, timing_offset=args.timing_offset,
+                    snap_target=args.snap)
+        return 0
+
+    if args.tracking:
+        rotation = args.rotation or 1e5
+        rest = simulate(args.fmt, args.ebn0, args.bits, 0.0, args.seed,
+                        freq_offset_hz=args.freq, linewidth_hz=args.linewidth)
+        moving = simulate(args.fmt, args.ebn0, args.bits, rotation, args.seed,
+                          freq_offset_hz=args.freq, linewidth_hz=args.linewidth)
+        rise = moving.ber / max(rest.ber, 1e-12) - 1
+        print(f"{args.fmt} Eb/N0 {args.ebn0:.2f} dB: BER at rest {rest.ber:.4e}, "
+              f"at {rotation:.3g} rad/s {moving.ber:.4e}, rise {100 * rise:.1f} % (limit 10 %)")
+        return 0
+
+    result = simulate(args.fmt, args.ebn0, args.bits, args.rotation, args.seed,
+                      freq_offset_hz=args.freq, linewidth_hz=args.linewidth)
+    print(f"{args.fmt} Eb/N0 {args.ebn0:.2f} dB rotation {args.rotation:.3g} rad/s: "
+          f"{result.errors} errors in {result.bits} bits, BER {result.ber:.4e} "
+          f"(AWGN theory {result.theory:.4e})")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,85 @@
+// =============================================================================
+// tb_cpr_replay.sv : drives dl_cpr from a vector file, logs outputs
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_cpr_replay;
+  import dl_pkg::*;
+
+  logic clk = 0;
+  logic rst_n;
+  always #1.389 clk = ~clk;
+
+  dl_ksym_if in_if ();
+  dl_cpr_if out_if ();
+  dl_cfg_if cfg_if ();
+  dl_ctl_if ctl_if ();
+
+  dl_cpr dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .in    (in_if.dst),
+      .out   (out_if.src),
+      .cfg_if(cfg_if.unit),
+      .ctl   (ctl_if.sym)
+  );
+
+  initial begin
+    string dir, line, kind;
+    int fd, fo, code, step;
+    logic [ $bits(blk_sb_t)-1:0] sb;
+    logic [$bits(sym_blk_t)-1:0] data;
+    logic [$bits(ksb_blk_t)-1:0] ksb;
+    logic [ SYMBOLS*PHASE_W-1:0] phase;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/cpr_in.txt"}, "r");
+    fo = $fopen({dir, "/cpr_rtl.txt"}, "w");
+    cfg_if.cfg = '0;
+    cfg_if.cfg.cpr_window = 7'd32;
+    cfg_if.pend = 0;
+    cfg_if.smp_pend = 0;
+    cfg_if.target = '0;
+    ctl_if.state = ACQ_TRACK;
+    ctl_if.eq_run = 1;
+    ctl_if.eq_init = 0;
+    ctl_if.err_mode = ERR_CMA;
+    ctl_if.foe_run = 1;
+    ctl_if.frame_run = 1;
+    ctl_if.track = 1;
+    ctl_if.nv = 16'd1024;
+    ctl_if.agc_run = 1;
+    ctl_if.ted_run = 1;
+    ctl_if.smp_pend = 0;
+    ctl_if.smp_target = '0;
+    in_if.step = 0;
+    in_if.sb = '0;
+    in_if.data = '0;
+    in_if.ksb = '0;
+    in_if.foe_phase = '0;
+    out_if.step = 0;
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1;
+    step = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      code = $sscanf(line, "S %h %h %h %h", sb, data, ksb, phase);
+      if (code != 4) continue;
+      in_if.step = 1;
+      out_if.step = 1;
+      in_if.sb = sb;
+      in_if.data = data;
+      in_if.ksb = ksb;
+      in_if.foe_phase = phase;
+      @(posedge clk);
+      #0.1;
+      $fwrite(fo, "O %0d %h %h %h %h %h %h %h\n", step, out_if.sb.live, out_if.sb.seq, out_if.r,
+              out_if.dec, out_if.theta, out_if.jump, out_if.ksb);
+      step++;
+    end
+    $fclose(fo);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,84 @@
+// =============================================================================
+// tb_err_replay.sv : drives dl_err from a vector file, logs outputs
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_err_replay;
+  import dl_pkg::*;
+
+  logic clk = 0;
+  logic rst_n;
+  always #1.389 clk = ~clk;
+
+  dl_cpr_if cpr_if ();
+  dl_err_if err_if ();
+  dl_cfg_if cfg_if ();
+  dl_ctl_if ctl_if ();
+
+  dl_err dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cpr   (cpr_if.dst),
+      .err   (err_if.src),
+      .ctl   (ctl_if.sym),
+      .cfg_if(cfg_if.unit)
+  );
+
+  initial begin
+    string dir, line;
+    int fd, fo, code, step;
+    logic [  $bits(blk_sb_t)-1:0] sb;
+    logic [ $bits(sym_blk_t)-1:0] r;
+    logic [2*SYMBOLS*PHASE_W-1:0] theta;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/err_in.txt"}, "r");
+    fo = $fopen({dir, "/err_rtl.txt"}, "w");
+    cfg_if.cfg = '0;
+    cfg_if.cfg.cma_radius = 12'd512;
+    cfg_if.pend = 0;
+    cfg_if.smp_pend = 0;
+    cfg_if.target = '0;
+    ctl_if.state = ACQ_CMA;
+    ctl_if.eq_run = 1;
+    ctl_if.eq_init = 0;
+    ctl_if.err_mode = ERR_CMA;
+    ctl_if.foe_run = 0;
+    ctl_if.frame_run = 0;
+    ctl_if.track = 0;
+    ctl_if.nv = 16'd1024;
+    ctl_if.agc_run = 1;
+    ctl_if.ted_run = 1;
+    ctl_if.smp_pend = 0;
+    ctl_if.smp_target = '0;
+    cpr_if.step = 0;
+    cpr_if.sb = '0;
+    cpr_if.r = '0;
+    cpr_if.dec = '0;
+    cpr_if.theta = '0;
+    cpr_if.jump = '0;
+    cpr_if.ksb = '0;
+    err_if.step = 0;
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1;
+    step = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      code = $sscanf(line, "S %h %h %h", sb, r, theta);
+      if (code != 3) continue;
+      cpr_if.step = 1;
+      err_if.step = 1;
+      cpr_if.sb = sb;
+      cpr_if.r = r;
+      cpr_if.theta = theta;
+      @(posedge clk);
+      #0.1;
+      $fwrite(fo, "O %0d %h %h %h\n", step, err_if.seq, err_if.valid, err_if.e);
+      step++;
+    end
+    $fclose(fo);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,140 @@
+// =============================================================================
+// tb_mon_replay.sv : drives dl_mon from a per-cycle vector file
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mon_replay;
+  import dl_pkg::*;
+
+  logic clk = 0;
+  logic rst_n;
+  logic irq;
+  always #1.389 clk = ~clk;
+
+  dl_frm_if frm_if ();
+  dl_stat_if stat_if ();
+  dl_ctl_if ctl_if ();
+  dl_cfg_if cfg_if ();
+  dl_mon_if regs_if ();
+
+  dl_mon dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dp_rst_n(rst_n),
+      .frm(frm_if.dst),
+      .stat(stat_if.mon),
+      .ctl(ctl_if.mon),
+      .cfg_if(cfg_if.unit),
+      .regs(regs_if.mon),
+      .irq(irq)
+  );
+
+  initial begin
+    string dir, line;
+    int fd, fo, code, cyc;
+    logic step, settled, lock, loss, valid, sf;
+    logic [ $bits(blk_sb_t)-1:0] sb;
+    logic [$bits(sym_blk_t)-1:0] r;
+    logic [$bits(ksb_blk_t)-1:0] ksb;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/mon_in.txt"}, "r");
+    fo = $fopen({dir, "/mon_rtl.txt"}, "w");
+    cfg_if.cfg = '0;
+    cfg_if.cfg.ted_lock_thresh = 8'd32;
+    cfg_if.cfg.nv_default = 16'h0400;
+    cfg_if.cfg.dwell[0] = 16'd64;
+    cfg_if.cfg.dwell[1] = 16'd256;
+    cfg_if.cfg.dwell[2] = 16'd1024;
+    cfg_if.cfg.timeout[0] = 16'd4096;
+    cfg_if.cfg.timeout[1] = 16'd8192;
+    cfg_if.cfg.timeout[4] = 16'd16384;
+    cfg_if.pend = 0;
+    cfg_if.smp_pend = 0;
+    cfg_if.target = '0;
+    stat_if.agc_gain = '0;
+    stat_if.agc_settled = 0;
+    stat_if.iq_gain_est = '0;
+    stat_if.iq_phase_est = '0;
+    stat_if.ted_clamp = 0;
+    stat_if.ted_lock = '0;
+    stat_if.eb_slip = 0;
+    stat_if.eb_slip_syms = '0;
+    stat_if.shift_done = 0;
+    stat_if.cent_shift = 0;
+    stat_if.sing_event = 0;
+    stat_if.foe_clamp = 0;
+    stat_if.foe_freq = '0;
+    stat_if.frame_lock = 0;
+    stat_if.frame_hdr_seen = 0;
+    stat_if.frame_hdr_miss = 0;
+    stat_if.frame_loss = 0;
+    stat_if.frame_swap = 0;
+    stat_if.frame_rot = '0;
+    stat_if.frame_offset = '0;
+    stat_if.frame_cslip = 0;
+    stat_if.sf_valid = 0;
+    stat_if.sf_seq = '0;
+    stat_if.fifo_drop = 0;
+    stat_if.demap_step = 0;
+    stat_if.demap_seq = '0;
+    regs_if.status_clear = '0;
+    regs_if.irq_mask = '0;
+    regs_if.count_clear = 0;
+    regs_if.snap_done = 0;
+    regs_if.load_done = 0;
+    regs_if.snap_cancel = 0;
+    regs_if.load_cancel = 0;
+    regs_if.commit_done = 0;
+    regs_if.form_step = 0;
+    regs_if.start_seq = '0;
+    regs_if.start_cnt = '0;
+    frm_if.step = 0;
+    frm_if.sb = '0;
+    frm_if.valid = 0;
+    frm_if.sf_start = 0;
+    frm_if.abort = 0;
+    frm_if.r = '0;
+    frm_if.dec = '0;
+    frm_if.ksb = '0;
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1;
+    cyc = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      code = $sscanf(line, "C %h %h %h %h %h %h %h %h %h", step, settled, lock, loss, sb, valid, sf,
+                     r, ksb);
+      if (code != 9) continue;
+      frm_if.step = step;
+      frm_if.sb = sb;
+      frm_if.valid = valid;
+      frm_if.sf_start = sf;
+      frm_if.r = r;
+      frm_if.ksb = ksb;
+      stat_if.agc_settled = settled;
+      stat_if.frame_lock = lock;
+      stat_if.frame_loss = loss;
+      stat_if.sf_valid = lock;
+      @(posedge clk);
+      #0.1;
+      if (step)
+        $fwrite(
+            fo,
+            "M %0d %0d %0d %0d %h %0d %0d %h\n",
+            cyc,
+            ctl_if.state,
+            ctl_if.smp_pend,
+            ctl_if.eq_init,
+            ctl_if.smp_target,
+            ctl_if.track,
+            ctl_if.ted_run,
+            ctl_if.nv
+        );
+      cyc++;
+    end
+    $fclose(fo);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,140 @@
+# =============================================================================
+# test_units.py : interpolator, gearbox and equalizer self-tests
+# =============================================================================
+
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+from dl_model.interp import SHIFT_DROP, SHIFT_REPEAT, Gearbox, Symbol, farrow
+from dl_model.mimo import filter_block, shift_bank
+from dl_model.params import build
+
+
+def test_farrow_exact_on_quadratics():
+    lanes = 8
+    n = np.arange(lanes + 3) - 3
+    for coeffs in ((3, -2, 1), (0, 5, 0), (-10, 0, 2)):
+        values = coeffs[0] + coeffs[1] * n + coeffs[2] * n * n
+        window = np.zeros((2, lanes + 3, 2), dtype=np.int64)
+        window[:, :, 0] = values
+        window[:, :, 1] = -values
+        base = np.arange(lanes + 2)
+        mu = np.array([0, 512, 256, 768, 100] * 2)
+        out = farrow(window, base, mu, lanes, lanes)
+        for m in range(lanes):
+            t = base[m] - 2 + mu[m] / 1024
+            expect = coeffs[0] + coeffs[1] * t + coeffs[2] * t * t
+            assert abs(out[0, m, 0] - expect) <= 1
+            assert abs(out[0, m, 1] + expect) <= 1
+
+
+def test_farrow_select_range_zero():
+    window = np.ones((2, 11, 2), dtype=np.int64) * 100
+    out = farrow(window, np.array([7] + [0] * 9), np.zeros(10), 1, 8)
+    assert np.all(out == 0)
+
+
+def symbols(start, count):
+    return [Symbol(np.full((2, 2, 2), k, dtype=np.int64), 0) for k in range(start, start + count)]
+
+
+def drain(gearbox, released):
+    while gearbox.can_release():
+        gearbox.no_write(1)
+        released.append(gearbox.release())
+
+
+def test_gearbox_conserves_symbols():
+    sizes = build("reduced")
+    gearbox = Gearbox(sizes)
+    rng = np.random.default_rng(2)
+    released = []
+    written = 0
+    for step in range(1, 200):
+        count = int(rng.integers(0, 6))
+        release = int(gearbox.can_release())
+        lost = gearbox.write(symbols(written, count), release, step, 0, 0, 0)
+        assert lost == 0
+        written += count
+        if release:
+            released.append(gearbox.release())
+    drain(gearbox, released)
+    stream = [int(s.data[0, 0, 0]) for block in released for s in block.symbols]
+    assert stream == list(range(len(stream)))
+    assert [b.seq for b in released] == list(range(len(released)))
+
+
+def test_gearbox_drop_and_repeat():
+    sizes = build("reduced")
+    gearbox = Gearbox(sizes)
+    assert gearbox.offer(1, 3, SHIFT_DROP)
+    assert gearbox.offer(0, 6, SHIFT_REPEAT)
+    released = []
+    written = 0
+    for step in range(1, 40):
+        release = int(gearbox.can_release())
+        gearbox.write(symbols(written, 3), release, step, 0, 0, 0)
+        written += 3
+        if release:
+            released.append(gearbox.release())
+    drain(gearbox, released)
+    stream = [int(s.data[0, 0, 0]) for block in released for s in block.symbols]
+    expect = list(range(12)) + list(range(13, 25)) + [24] + list(range(25, 40))
+    assert stream[:len(expect)] == expect
+    assert released[3].shift == SHIFT_DROP and released[3].shift_taps == 1
+    assert released[3].dropped[0, 0, 0] == 12
+    assert released[6].shift == SHIFT_REPEAT and released[6].shift_taps == 0
+
+
+def test_gearbox_slip_reported():
+    sizes = build("reduced")
+    gearbox = Gearbox(sizes)
+    lost = gearbox.write(symbols(0, 20), 0, 1, 0, 0, 0)
+    assert lost == 4 and gearbox.fill == 16
+    assert gearbox.pending_sb[4]["slip"] == 1 and gearbox.pending_sb[4]["slip_syms"] == 4
+
+
+def test_mimo_centre_tap_passes_on_time_samples():
+    sizes = build("reduced")
+    window = np.zeros((2, sizes.lanes + sizes.max_taps - 2, 2), dtype=np.int64)
+    hist = sizes.max_taps // 2 - 1
+    window[0, hist:hist + sizes.lanes, 0] = np.arange(sizes.lanes) * 10
+    window[1, hist:hist + sizes.lanes, 1] = np.arange(sizes.lanes) * -7
+    bank = np.zeros((2, 2, sizes.max_taps, 2), dtype=np.int64)
+    centre = sizes.max_taps // 2
+    bank[0, 0, centre, 0] = 256
+    bank[1, 1, centre, 0] = 256
+    y = filter_block(window, bank, 8, sizes)
+    assert y[0, :, 0].tolist() == [0, 20, 40, 60]
+    assert y[1, :, 1].tolist() == [0, -14, -28, -42]
+    shifted = shift_bank(bank, SHIFT_DROP)
+    assert shifted[0, 0, centre + 2, 0] == 256 and shifted[0, 0, 0, 0] == 0
+
+
+def test_interp_command_line(tmp_path):
+    from dl_model.params import MU_W, SMP_W
+    from dl_model.ted import Ted
+    from dl_model.unitio import pack_complex, pack_fields
+
+    sizes = build("reduced")
+    ted = Ted(sizes)
+    rng = np.random.default_rng(4)
+    lines = []
+    for step in range(60):
+        fields = ted._nco(1 << 24)
+        data = rng.integers(-300, 300, size=(2, sizes.lanes, 2))
+        lines.append(f"S {pack_complex(data, SMP_W):x} 0 100 {fields.count} {fields.on_time} "
+                     f"{pack_fields(fields.base, sizes.base_w):x} {pack_fields(fields.mu, MU_W):x} 5")
+        if step == 10:
+            lines.append("R 1 8 1")
+    (tmp_path / "in.txt").write_text("\n".join(lines) + "\n")
+    model_dir = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    subprocess.check_call([sys.executable, "-m", "dl_model.interp", str(tmp_path / "in.txt"),
+                           str(tmp_path / "out.txt")], cwd=model_dir)
+    out = (tmp_path / "out.txt").read_text().split("\n")
+    blocks = [line for line in out if line.startswith("B ")]
+    assert len(blocks) > 40
+    assert any(line.startswith("D ") and line.endswith(" 1") for line in out)
