@@ -1,0 +1,95 @@
+# =============================================================================
+# Makefile : Dalian-DSP lint, elaboration, tests and mutants
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+SEED       ?= 1
+export TMPDIR := /tmp
+
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+
+# -----------------------------------------------------------------------------
+# Simulation flags
+# -----------------------------------------------------------------------------
+VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initial unique \
+              -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -w
+VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: all lint elab test formal mutants clean
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on both builds
+# -----------------------------------------------------------------------------
+LINT_BUILDS := full reduced
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/dl_$*.f -f rtl/dl_sva.f --top-module dl_top
+	$(SLANG) --quiet -f rtl/dl_$*.f -f rtl/dl_sva.f --top dl_top
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys reads the design and checks its structure
+# -----------------------------------------------------------------------------
+# The full build needs over 12 GB and 20 minutes in Yosys, so CI elaborates
+# the reduced build, which holds every unit; `make elab-full` runs the other.
+elab: elab-reduced
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -m slang -l $(BUILD)/elab/$*.log \
+	  -p "read_slang --unroll-limit 1000000 -f rtl/dl_$*.f --top dl_top; script syn/elab.ys"
+
+# -----------------------------------------------------------------------------
+# Unit testbenches: dv/unit/<name>/tb.f lists the build and the testbench
+# files, the top module is tb_<name>, and an optional check.py compares
+# the recorded vectors with the model.
+# -----------------------------------------------------------------------------
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/unit/$* -f dv/unit/$*/tb.f \
+	  --top-module tb_$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	cd $(BUILD)/unit/$* && ./sim $(VRUN_FLAGS) +outdir=. > run.log 2>&1; rc=$$?; \
+	  tail -5 run.log; exit $$rc
+	@if [ -f dv/unit/$*/check.py ]; then \
+	  $(PYTHON) dv/unit/$*/check.py $(BUILD)/unit/$*; fi
+
+# -----------------------------------------------------------------------------
+# Top-level tests: one testbench per build, the test chosen by plusarg
+# -----------------------------------------------------------------------------
+top-build-%:
+	@mkdir -p $(BUILD)/top_$*
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/top_$* -f dv/top/$*.f \
+	  --top-module tb_top -o sim > $(BUILD)/top_$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/top_$*/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Model self-tests
+# -----------------------------------------------------------------------------
+model-pytest:
+	cd dv/model && $(PYTHON) -m pytest -q tests
+
+# -----------------------------------------------------------------------------
+# Regression: dv/tests.txt lists every test with its expected outcome
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS)
+
+formal:
+	$(PYTHON) scripts/run_tests.py --list dv/formal/proofs.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)
+
+print-vsim-flags:
+	@echo $(VSIM_FLAGS)

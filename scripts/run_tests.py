@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : run the regression list and summarize
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def parse_list(path, kind_filter):
+    tests = []
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 4:
+            sys.exit(f"{path}:{line_number}: expected 'name kind arg expect [plusargs]'")
+        name, kind, arg, expect = fields[:4]
+        if expect not in ("pass",) and not expect.startswith("KI-"):
+            sys.exit(f"{path}:{line_number}: expect must be 'pass' or a KI-<n> reference")
+        if kind not in ("unit", "top", "pytest", "formal"):
+            sys.exit(f"{path}:{line_number}: unknown kind {kind}")
+        if kind_filter and kind != kind_filter:
+            continue
+        tests.append(dict(name=name, kind=kind, arg=arg, expect=expect, extra=fields[4:]))
+    return tests
+
+
+def command_for(test, build):
+    kind, arg, name = test["kind"], test["arg"], test["name"]
+    if kind == "unit":
+        return f"make --no-print-directory unit-{arg} BUILD={build} JOBS=2", ROOT
+    if kind == "pytest":
+        return f"make --no-print-directory {arg} BUILD={build}", ROOT
+    if kind == "formal":
+        folder = ROOT / "dv" / "formal" / arg
+        work = pathlib.Path(build).resolve() / "formal" / name
+        return f"mkdir -p {work.parent} && sby -f -d {work} {' '.join(test['extra'])}", folder
+    run_dir = pathlib.Path(build).resolve() / "runs" / name
+    plusargs = " ".join(p for p in test["extra"] if p != "model")
+    sim = pathlib.Path(build).resolve() / f"top_{arg}" / "sim"
+    command = (f"rm -rf {run_dir} && mkdir -p {run_dir} && cd {run_dir} && "
+               f"{sim} +verilator+rand+reset+2 +verilator+seed+1 +test={name} "
+               f"+outdir={run_dir} {plusargs}")
+    if "model" in test["extra"]:
+        command += (f" && python3 {ROOT}/dv/model/run_model.py {run_dir}"
+                    f" && python3 {ROOT}/dv/model/compare.py {run_dir}")
+    return command, ROOT
+
+
+def run_one(test, build, timeout):
+    command, cwd = command_for(test, build)
+    log = pathlib.Path(build) / "logs" / f"{test['name']}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, shell=True, cwd=cwd, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            passed = result.returncode == 0
+            reason = "" if passed else f"exit {result.returncode}"
+        except subprocess.TimeoutExpired:
+            passed, reason = False, f"wall-clock limit of {timeout} s"
+    return test, passed, reason, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--kind", default="")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    tests = parse_list(ROOT / args.list, args.kind)
+    if not tests:
+        sys.exit("no tests selected")
+
+    # Top-level testbenches are compiled once per build before the runs
+    for build_name in sorted({t["arg"] for t in tests if t["kind"] == "top"}):
+        step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build}",
+                              shell=True, cwd=ROOT)
+        if step.returncode != 0:
+            print(f"top-level testbench for the {build_name} build did not compile")
+            for t in tests:
+                if t["kind"] == "top" and t["arg"] == build_name:
+                    t["kind"] = "broken"
+
+    passed = failed = known = 0
+    runnable = [t for t in tests if t["kind"] != "broken"]
+    for t in tests:
+        if t["kind"] == "broken":
+            if t["expect"] == "pass":
+                failed += 1
+                print(f"FAIL        {t['name']} (testbench did not compile)")
+            else:
+                known += 1
+                print(f"KNOWN-FAIL  {t['name']} ({t['expect']}, testbench did not compile)")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, t, args.build, args.timeout) for t in runnable]
+        for job in concurrent.futures.as_completed(jobs):
+            test, ok, reason, seconds, log = job.result()
+            if ok:
+                passed += 1
+                label = "PASS" if test["expect"] == "pass" else f"PASS        (listed as {test['expect']})"
+                print(f"{label:<11} {test['name']} ({seconds:.0f} s)")
+            elif test["expect"] == "pass":
+                failed += 1
+                print(f"FAIL        {test['name']} ({reason}, {seconds:.0f} s, log {log})")
+            else:
+                known += 1
+                print(f"KNOWN-FAIL  {test['name']} ({test['expect']}, {reason}, {seconds:.0f} s)")
+
+    print(f"known failures listed in doc/known_issues.rst: {known}")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

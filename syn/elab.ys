@@ -1,0 +1,15 @@
+# =============================================================================
+# elab.ys : structural checks after reading the design
+# =============================================================================
+
+hierarchy -check -top dl_top
+proc
+
+# Latches: only the clock-gate wrapper holds one on purpose
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u */dl_clkgate %d
+
+flatten
+opt_clean
+
+# Loops, undriven and multiply driven nets
+check -assert
