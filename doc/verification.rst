@@ -1,0 +1,284 @@
+..
+   =============================================================================
+   verification.rst : testbench, top-level tests and cover points
+   =============================================================================
+
+Verification
+============
+
+The top-level testbench ``tb_top`` drives dl_top through its flat ports with
+behavioral models of the transmitter, the upstream front end, the fiber and
+the FEC sink. The models work in real arithmetic on fixed seeds and hold no
+knowledge of the design beyond the Interface chapter. The testbench writes the
+input and output files that the bit-true model replays, so every top-level
+test can also be compared with the model.
+
+Environment
+-----------
+
+The models are plain classes in ``dv/tb`` and run inside the per-cycle
+process of ``tb_top``. The following table lists them.
+
+.. list-table:: Testbench models
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Model
+     - Behavior
+   * - Transmitter
+     - Gray QPSK with unit symbol energy, superframes of a 64-symbol header
+       per polarization and ``M`` groups of ``P`` symbols that start with a
+       pilot, header and pilots from the programmed pilot sequence. RRC
+       shaping with roll-off 0.25 at two samples per symbol, 16 symbols each
+       side, normalized to unit power per polarization.
+   * - Fiber
+     - Residual dispersion as a 15-tap all-pass FIR, DGD between two
+       principal axes at 30 degrees, rotation about S3, laser phase noise
+       (Wiener) and frequency offset, all at two samples per symbol.
+   * - Front end
+     - Sampling clock offset in ppm by 24-tap windowed-sinc interpolation,
+       X/Y skew, receiver IQ gain and phase imbalance, DC offset, AWGN at a
+       given Eb/N0 and 8-bit quantization with a set RMS level. Valid gaps
+       (none, random, bursty, long) on top of the gaps that a slow sample
+       clock needs, and lane packing per the Input Block Format.
+   * - FEC sink
+     - ``m_axis_tready`` patterns (always, random, bursty, hold). Checks the
+       AXI4-Stream handshake, ``tkeep``, the ``tuser`` flags and the framing
+       rules of the Output Beat Format, unpacks the LLRs, decides them, aligns
+       each superframe with the transmitted ones and counts bit errors.
+   * - APB master
+     - Write, read and expected-error transfers. Addresses and fields come
+       from ``sw/dl_regs.h`` at run time, and the regs test takes reset values
+       and access types from the register map tables.
+
+The fiber settings are given per build at the symbol rate of that build,
+``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
+Rotation speeds are in rad/s of the Jones rotation angle, so the Stokes
+vector turns at twice that rate. Frequency offsets are given as a fraction of
+the symbol rate, so a test means the same thing in both builds.
+
+AWGN is added with variance ``2/(m*Eb/N0)`` per complex sample at unit signal
+power, with ``m`` bits per symbol and polarization. The ``env`` test checks
+this scale against an ideal matched-filter receiver.
+
+Run Files
+---------
+
+Every test writes three files into the directory given by ``+outdir``. The
+following table lists them. A reset by ``rst_n`` starts a new set in the
+subdirectory ``seg1``, because the input file starts at the first cycle after
+``rst_n`` rises.
+
+.. list-table:: Run files
+   :header-rows: 1
+   :widths: 18 82
+
+   * - File
+     - Content
+   * - ``input.txt``
+     - One group per clock cycle: ``W <addr> <data> <strb>`` for each APB
+       write that completes in the cycle, then ``I <tdata>`` or ``G``, then
+       ``T 0`` or ``T 1`` when ``m_axis_tready`` changes (and in the first
+       cycle). ``X <text>`` lines are markers.
+   * - ``beats.txt``
+     - One line per accepted beat: ``<tdata> <tkeep> <tlast> <tuser>``.
+   * - ``snapshots.txt``
+     - One line per tap snapshot read back: ``<SNAP_SEQ> <taps_t>``.
+
+All numbers are hexadecimal, most significant digit first.
+
+Tests
+-----
+
+Each test runs in the reduced build unless stated, from random initial state
+with assertions on, and ends with a line ``TEST tb_top <name>: N passed, N
+failed``. BER is counted from the tenth superframe after tracking is reported
+(``+settle``), against the QPSK AWGN curve at Eb/N0 less 1.5 dB (``+penalty``)
+at 7 dB unless stated. A test that stops making progress is ended by a cycle watchdog
+(``+max_cycles``) as a failure. The following table lists the tests.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 14 52 20 14
+
+   * - Test
+     - Checks
+     - Cover points
+     - Review row
+   * - env
+     - Channel BER against the QPSK AWGN curve within 25% at 6 dB,
+       quantizer clipping under 1%.
+     - AWGN scale, RRC, Gray map
+     -
+   * - regs
+     - Header offsets equal the register map. Reset value of every register,
+       RW fields hold ones and zeros and obey ``pstrb``, RO registers refuse
+       writes, W1C and WO behavior, PSLVERR for unaligned, unmapped, RO, locked
+       pilot bank, COMMIT while pending, SNAP_REQ while pending and LOAD_TAP
+       while a load is pending. DP_RESET clears the pend bits and cancels a
+       snapshot and a load with their flags. Access in the first cycle after
+       DP_RESET and after ``rst_n`` (one wait state).
+     - every mapped register, every error case of the Register Interface
+     - DR-6, DR-8
+   * - smoke
+     - QPSK, CMA, Viterbi-Viterbi at 2.0 samples per symbol from reset to
+       tracking, 40 superframes, BER within the AWGN curve at Eb/N0 less
+       1.5 dB, no slip, two tap snapshots, model match.
+     - every acquisition state, tap snapshot
+     -
+   * - backpressure
+     - No drop at 92% random ready. A 120-cycle stall fills the FIFO: drop
+       counted, FIFO_DROP set, superframe closed with abort, discontinuity on
+       the next one. Framing intact under bursty ready afterwards.
+     - FIFO full, abort beat, discontinuity
+     - DR-7
+   * - reset_rst
+     - ``rst_n`` alone in mid-traffic. APB read and an input block in the
+       first cycle after it, registers and counters back at reset values,
+       tracking again and BER.
+     - reset under traffic
+     -
+   * - reset_dp
+     - DP_RESET alone in mid-superframe. Acquisition held, no block
+       released, open superframe closed with abort, registers and counters
+       kept, access in the first cycles after it, tracking again and BER.
+     - reset under traffic
+     - DR-7
+   * - dr6
+     - New pilot bank, structure and CPR window committed in tracking, a
+       snapshot requested, then DP_RESET. Pend flags clear, snapshot cancelled
+       with SNAP_CANCEL, COMMIT_SEQ kept, new bank active and read by dl_foe,
+       lock and BER with the new structure.
+     - commit against reset
+     - DR-6
+   * - dr7
+     - DP_RESET while a beat waits for ``tready``. The beat stays valid and
+       unchanged, the superframe closes with ``tlast`` and abort, output
+       resumes with the discontinuity flag.
+     - stalled beat under reset
+     - DR-7
+   * - dr1
+     - Sample clock 100 ppm slow at 2.0 samples per symbol with random,
+       bursty and long gaps over 60 superframes: no slip, BER, model match.
+     - extra interpolant pair, buffer drain in gaps
+     - DR-1
+   * - ingress
+     - DC offset, IQ imbalance, Y lagging X by 2.5 samples with SKEW set to
+       -40, and the clock 50 ppm fast, each selectable by plusarg. AGC settled and gain
+       within 8% of the target, IQ estimates within 8 LSB of the injected
+       imbalance, timing lock metric under its threshold, no clamp, no slip,
+       BER.
+     - every ingress correction, timing with clock offset
+     -
+   * - foe
+     - Frequency offset of 0.01 of the symbol rate with programmed loop
+       shifts. FOE_STAT within 5% of the offset, no clamp, BER.
+     - frequency acquisition
+     - DR-11
+   * - latency
+     - Input sample at the centre of each data symbol to the cycle its LLR
+       is accepted, with ``tready`` high and no gaps. At most 200 cycles and
+       the same for each slot position in every superframe, for tap counts
+       8 to ``MAX_TAPS``, windows 8 to 64 and ``N_samp`` from 4 to
+       ``SYMBOLS``.
+     - every tap count and window
+     -
+   * - tracking
+     - BER at Eb/N0 = 7 dB at rest and at 100 krad/s about S3, over
+       2\ :sup:`21` bits each, no more than 10% apart (full build, ``N_samp``
+       8, 16 and 32).
+     - fast rotation
+     - DR-10
+
+Running
+-------
+
+The tests are listed in ``dv/top/tests.txt`` with their build and plusargs.
+A build of the reduced top is made with the Verilator options of the unit
+tests and the file list ``dv/top/reduced.f`` (``dv/top/full.f`` for the full
+build), with top module ``tb_top``. Each test then runs as follows, from the
+build folder.
+
+.. code-block:: text
+
+   ./sim +verilator+rand+reset+2 +verilator+seed+1 <plusargs> \
+         +root=<repository> +regs=<repository>/sw/dl_regs.h +outdir=<run dir>
+
+``+model=0`` skips the bit-true model comparison. Where ``dv/model/compare.py``
+is missing the comparison is reported as not run.
+
+Results
+-------
+
+The following table gives the results of the last regression of the top-level
+tests, on fixed seed 1. A test marked failed has an open case.
+
+.. list-table:: Top-level results
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Build
+     - Result
+   * - env
+     - reduced
+     - Passed. BER 2.29e-3 against 2.39e-3 on the curve at 6 dB.
+   * - regs
+     - reduced
+     - Passed, 181 checks.
+   * - smoke
+     - reduced
+     - Failed on the model comparison only. BER 2.0e-3 at 7 dB (bound 3.9e-3).
+   * - backpressure
+     - reduced
+     - Failed on the model comparison only. Drop, abort and discontinuity as
+       specified.
+   * - reset_rst
+     - reduced
+     - Passed.
+   * - reset_dp
+     - reduced
+     - Failed on the model comparison only.
+   * - dr6
+     - reduced
+     - Failed on the model comparison only.
+   * - dr7
+     - reduced
+     - Failed on the model comparison only.
+   * - dr1
+     - reduced
+     - Failed on the model comparison only. No slip over 60 superframes.
+   * - ingress
+     - reduced
+     - Failed. IQ estimates away from the injected imbalance. AGC, skew,
+       timing and BER passed.
+   * - foe
+     - reduced
+     - Failed. FOE_STAT 376 for an offset of 655, no data recovered.
+   * - latency
+     - reduced
+     - Passed, 136 to 137 cycles in every mode.
+   * - latency_full
+     - full
+     - Passed, 101 to 102 cycles in every mode.
+   * - tracking_reduced
+     - reduced
+     - Failed. 1.7e-3 at rest, 8.9e-2 and a loss of lock at 100 krad/s,
+       which is eight times the full-build rotation per symbol.
+   * - tracking_n8
+     - full
+     - Rotation target met (+8.2%). BER at rest 5.1e-3 above the bound.
+   * - tracking_n16
+     - full
+     - Failed. +10.8% (-0.8% with ``+seed=2``), BER at rest 4.3e-3 above
+       the bound.
+   * - tracking_n32
+     - full
+     - Failed. +10.4% (+3.2% with ``+seed=2``), BER at rest 4.0e-3 above
+       the bound.
+
+The bit-true model does not yet match the design on any run, so no test
+passes its model comparison. With Verilator seeds 2 to 4 every test stops at
+time zero on a dl_frame assertion, so the regression runs on seed 1 only. The
+sequence-number wrap during a pending commit (the second test of DR-6) and
+formats other than QPSK are not yet tested.

@@ -1,0 +1,40 @@
+// =============================================================================
+// dl_tb_pkg.sv : testbench models of the world around dl_top
+// =============================================================================
+
+package dl_tb_pkg;
+
+  typedef struct {
+    real re;
+    real im;
+  } cplx_t;
+
+  // Complementary error function, fractional error below 1.2e-7
+  function automatic real erfc(real x);
+    real t;
+    real z;
+    real r;
+    z = x < 0.0 ? -x : x;
+    t = 1.0 / (1.0 + 0.5 * z);
+    r = t * $exp(-z * z - 1.26551223 + t * (1.00002368 + t * (0.37409196 + t * (0.09678418 +
+        t * (-0.18628806 + t * (0.27886807 + t * (-1.13520398 + t * (1.48851587 +
+        t * (-0.82215223 + t * 0.17087277)))))))));
+    return x >= 0.0 ? r : 2.0 - r;
+  endfunction
+
+  // Gray QPSK bit error rate in AWGN
+  function automatic real qpsk_ber(real ebn0_db);
+    return 0.5 * erfc($sqrt(10.0 ** (ebn0_db / 10.0)));
+  endfunction
+
+  `include "dl_tb_rng.svh"
+  `include "dl_tb_tx.svh"
+  `include "dl_tb_fiber.svh"
+  `include "dl_tb_frontend.svh"
+  `include "dl_tb_sink.svh"
+  `include "dl_tb_apb.svh"
+  `include "dl_tb_regmap.svh"
+  `include "dl_tb_regdoc.svh"
+  `include "dl_tb_writer.svh"
+
+endpackage

@@ -1,0 +1,400 @@
+// =============================================================================
+// dl_tb_sink.svh : FEC sink with backpressure, framing and BER checks
+// =============================================================================
+
+typedef enum int {
+  READY_ALWAYS,
+  READY_RANDOM,
+  READY_BURSTY,
+  READY_HOLD
+} ready_e;
+
+class dl_fec_sink;
+  localparam int SLOT_BITS = dl_pkg::SLOT_W;
+  localparam int LLR_BITS = dl_pkg::LLR_W;
+  localparam int SEARCH = 64;
+
+  // Beat flags in m_axis_tuser
+  localparam int USER_FIRST = 0;
+  localparam int USER_DISCONT = 1;
+  localparam int USER_ABORT = 2;
+  localparam int USER_RESERVED = 3;
+
+  dl_tx                                            tx;
+  dl_frontend                                      frontend;
+  dl_rng                                           rng;
+
+  // ---------------------------------------------------------------------------
+  // Backpressure
+  // ---------------------------------------------------------------------------
+  ready_e                                          pattern;
+  int                                              ready_pct;
+  longint                                          hold_from;
+  longint                                          hold_until;
+  bit                                              ready;
+
+  // ---------------------------------------------------------------------------
+  // Handshake history
+  // ---------------------------------------------------------------------------
+  bit                                              was_stalled;
+  logic       [dl_pkg::SYMBOLS*dl_pkg::SLOT_W-1:0] last_data;
+  logic       [               dl_pkg::SYMBOLS-1:0] last_keep;
+  logic                                            last_last;
+  logic       [               dl_pkg::TUSER_W-1:0] last_user;
+
+  // ---------------------------------------------------------------------------
+  // Frame assembly and results
+  // ---------------------------------------------------------------------------
+  int                                              frame_pairs      [$];
+  longint                                          frame_cycles     [$];
+  bit                                              frame_discont;
+  bit                                              in_frame;
+  bit                                              expect_discont;
+  longint                                          aligned_frame;
+  bit                                              aligned;
+  longint                                          beats;
+  longint                                          frames_ok;
+  longint                                          frames_aborted;
+  longint                                          frames_bad_len;
+  longint                                          discont_seen;
+  longint                                          bit_count;
+  longint                                          bit_errors;
+  longint                                          first_beat_cycle;
+  longint                                          latency_min;
+  longint                                          latency_max;
+  longint                                          latency_of[int];
+  longint                                          latency_drift;
+  int                                              errors;
+  string                                           first_error;
+  int                                              verbose;
+
+  function new(dl_tx source, dl_frontend front, int unsigned seed);
+    tx         = source;
+    frontend   = front;
+    rng        = new(seed);
+    pattern    = READY_ALWAYS;
+    ready_pct  = 70;
+    hold_from  = -1;
+    hold_until = -1;
+    ready      = 1;
+    verbose    = 0;
+    reset_state();
+    beats            = 0;
+    frames_ok        = 0;
+    frames_aborted   = 0;
+    frames_bad_len   = 0;
+    discont_seen     = 0;
+    bit_count        = 0;
+    bit_errors       = 0;
+    first_beat_cycle = -1;
+    latency_min      = 1 << 30;
+    latency_max      = -1;
+    latency_drift    = 0;
+    errors           = 0;
+    first_error      = "";
+  endfunction
+
+  // After a reset the first superframe follows lost data
+  function void reset_state();
+    was_stalled    = 0;
+    in_frame       = 0;
+    frame_discont  = 0;
+    expect_discont = 1;
+    aligned        = 0;
+    frame_pairs.delete();
+    frame_cycles.delete();
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (first_error == "") first_error = text;
+    if (errors <= 10) $display("SINK ERROR: %s", text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // tready for the next cycle
+  // ---------------------------------------------------------------------------
+  function bit next_ready(longint cycle);
+    bit value;
+    case (pattern)
+      READY_RANDOM: value = rng.range(0, 99) < ready_pct;
+      READY_BURSTY: value = (cycle / 37) % 3 != 0;
+      default:      value = 1;
+    endcase
+    if (cycle >= hold_from && cycle < hold_until) value = 0;
+    ready = value;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clock edge of the output port
+  // ---------------------------------------------------------------------------
+  function void sample (
+      longint cycle, logic valid, logic ready_now, logic [dl_pkg::SYMBOLS*dl_pkg::SLOT_W-1:0] data,
+      logic [dl_pkg::SYMBOLS-1:0] keep, logic last, logic [dl_pkg::TUSER_W-1:0] user);
+    if (was_stalled) begin
+      if (valid !== 1'b1) fail($sformatf("cycle %0d: tvalid withdrawn before tready", cycle));
+      else if (data !== last_data || keep !== last_keep || last !== last_last || user !== last_user)
+        fail($sformatf("cycle %0d: beat changed while stalled", cycle));
+    end
+    if (valid === 1'bx) fail($sformatf("cycle %0d: tvalid unknown", cycle));
+    was_stalled = valid === 1'b1 && ready_now !== 1'b1;
+    last_data   = data;
+    last_keep   = keep;
+    last_last   = last;
+    last_user   = user;
+    if (valid === 1'b1 && ready_now === 1'b1) accept(cycle, data, keep, last, user);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Accepted beat
+  // ---------------------------------------------------------------------------
+  function void accept(longint cycle, logic [dl_pkg::SYMBOLS*dl_pkg::SLOT_W-1:0] data,
+                       logic [dl_pkg::SYMBOLS-1:0] keep, logic last,
+                       logic [dl_pkg::TUSER_W-1:0] user);
+    bit seen_zero;
+    beats++;
+    if (first_beat_cycle < 0) first_beat_cycle = cycle;
+
+    // Flags and keep
+    if (user[USER_FIRST] != !in_frame)
+      fail($sformatf(
+           "cycle %0d: first-beat flag %0d %s a superframe",
+           cycle,
+           user[USER_FIRST],
+           in_frame ? "inside" : "at the start of"
+           ));
+    if (user[USER_RESERVED]) fail($sformatf("cycle %0d: reserved tuser bit set", cycle));
+    if (user[USER_DISCONT]) begin
+      discont_seen++;
+      if (in_frame && !last) fail($sformatf("cycle %0d: discontinuity inside a superframe", cycle));
+    end
+    if (!in_frame && expect_discont && !user[USER_DISCONT])
+      fail($sformatf("cycle %0d: superframe after an abort lacks discontinuity", cycle));
+    if (!in_frame) frame_discont = user[USER_DISCONT];
+    if (user[USER_ABORT] && !last) fail($sformatf("cycle %0d: abort flag without tlast", cycle));
+    if (!last && keep !== '1) fail($sformatf("cycle %0d: tkeep %h before tlast", cycle, keep));
+    seen_zero = 0;
+    for (int s = 0; s < dl_pkg::SYMBOLS; s++) begin
+      if (!keep[s]) begin
+        seen_zero = 1;
+        if (data[s*SLOT_BITS+:SLOT_BITS] !== '0)
+          fail($sformatf("cycle %0d: empty slot %0d not zero", cycle, s));
+      end else begin
+        if (seen_zero) fail($sformatf("cycle %0d: tkeep %h not contiguous", cycle, keep));
+        check_slot(cycle, s, data[s*SLOT_BITS+:SLOT_BITS]);
+      end
+    end
+
+    // Slots
+    in_frame = 1;
+    for (int s = 0; s < dl_pkg::SYMBOLS; s++) begin
+      if (keep[s]) begin
+        frame_pairs.push_back(hard_pair(data[s*SLOT_BITS+:SLOT_BITS]));
+        frame_cycles.push_back(cycle);
+      end
+    end
+
+    if (last) begin
+      if (user[USER_ABORT]) begin
+        frames_aborted++;
+        expect_discont = 1;
+        aligned        = 0;
+      end else begin
+        expect_discont = 0;
+        close_frame(cycle);
+      end
+      in_frame = 0;
+      frame_pairs.delete();
+      frame_cycles.delete();
+    end
+  endfunction
+
+  // LLRs in -15..15 and never 0, unused slot bits zero
+  function void check_slot(longint cycle, int index, logic [SLOT_BITS-1:0] slot);
+    logic signed [LLR_BITS-1:0] llr;
+    int used;
+    used = 2 * tx.bits_per_symbol * LLR_BITS;
+    for (int j = 0; j < 2 * tx.bits_per_symbol; j++) begin
+      llr = slot[j*LLR_BITS+:LLR_BITS];
+      if (llr == 0 || llr == -16) begin
+        fail($sformatf("cycle %0d: slot %0d LLR %0d out of range", cycle, index, llr));
+        return;
+      end
+    end
+    if (used < SLOT_BITS && (slot >> used) != 0)
+      fail($sformatf("cycle %0d: slot %0d unused bits not zero", cycle, index));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hard decisions of one slot
+  // ---------------------------------------------------------------------------
+  // LLR j sits at bits [5j +: 5], X first, I before Q. A negative LLR is bit 1.
+  function int hard_pair(logic [SLOT_BITS-1:0] slot);
+    int bits;
+    logic signed [LLR_BITS-1:0] llr;
+    bits = 0;
+    for (int j = 0; j < 2 * tx.bits_per_symbol; j++) begin
+      llr = slot[j*LLR_BITS+:LLR_BITS];
+      if (llr < 0) bits |= 1 << j;
+    end
+    return bits;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Complete superframe
+  // ---------------------------------------------------------------------------
+  function void close_frame(longint cycle);
+    longint base;
+    int     wrong;
+    int     count;
+    if (frame_discont || !aligned) align();
+    else aligned_frame++;
+    if (!aligned) begin
+      fail(
+          $sformatf(
+          "cycle %0d: superframe of %0d pairs matches no transmitted one", cycle, frame_pairs.size()
+          ));
+      return;
+    end
+    if (aligned_frame >= tx.frame_first.size() ||
+        frame_pairs.size() != tx.frame_size[aligned_frame]) begin
+      frames_bad_len++;
+      fail($sformatf(
+           "cycle %0d: superframe of %0d symbol pairs, expected %0d",
+           cycle,
+           frame_pairs.size(),
+           aligned_frame < tx.frame_size.size() ? tx.frame_size[aligned_frame] : -1
+           ));
+      aligned = 0;
+      return;
+    end
+
+    base = tx.frame_first[aligned_frame] - tx.log_base;
+    if (base < 0 || base + frame_pairs.size() > tx.data_log.size()) begin
+      fail($sformatf("cycle %0d: superframe %0d not in the transmit log", cycle, aligned_frame));
+      aligned = 0;
+      return;
+    end
+    wrong = 0;
+    count = 0;
+    for (int i = 0; i < frame_pairs.size(); i++) begin
+      wrong += $countones(frame_pairs[i] ^ tx.data_log[base+i]);
+      count += 2 * tx.bits_per_symbol;
+      measure_latency(i, frame_cycles[i], tx.data_index[base+i]);
+    end
+    bit_errors += wrong;
+    bit_count += count;
+    frames_ok++;
+    if (verbose)
+      $display(
+          "SINK: superframe %0d at cycle %0d, %0d of %0d bits wrong",
+          aligned_frame,
+          cycle,
+          wrong,
+          count
+      );
+    if (aligned_frame > 4) tx.trim_log(tx.frame_first[aligned_frame-4]);
+  endfunction
+
+  // Match the first pairs against every logged superframe of the same size
+  function void align();
+    longint best;
+    int     best_wrong;
+    int     wrong;
+    int     span;
+    longint base;
+    span       = frame_pairs.size() < SEARCH ? frame_pairs.size() : SEARCH;
+    best       = -1;
+    best_wrong = 1 << 30;
+    for (int f = tx.frame_first.size() - 1; f >= 0; f--) begin
+      base = tx.frame_first[f] - tx.log_base;
+      if (base < 0) break;
+      if (tx.frame_size[f] != frame_pairs.size() || base + span > tx.data_log.size()) continue;
+      wrong = 0;
+      for (int i = 0; i < span; i++) wrong += $countones(frame_pairs[i] ^ tx.data_log[base+i]);
+      if (wrong < best_wrong) begin
+        best_wrong = wrong;
+        best       = f;
+      end
+    end
+    // Unrelated data gives half the bits wrong. A superframe with a cycle
+    // slip still aligns and its errors count in the BER.
+    aligned = best >= 0 && best_wrong * 5 < span * 2 * tx.bits_per_symbol * 2;
+    if (aligned) aligned_frame = best;
+    else if (errors < 3) diagnose(span);
+    if (verbose)
+      $display(
+          "SINK: align to superframe %0d, %0d wrong in first %0d pairs", best, best_wrong, span
+      );
+  endfunction
+
+  // Report how a failed superframe relates to the transmitted ones: best
+  // match over superframes and symbol offsets with the polarizations swapped
+  // and each bit inverted, to tell a mapping fault from a lost alignment.
+  function void diagnose(int span);
+    int     variant_best[8];
+    int     shift_best  [8];
+    longint frame_best  [8];
+    int     wrong;
+    int     pair;
+    longint base;
+    foreach (variant_best[v]) variant_best[v] = 1 << 30;
+    for (int f = tx.frame_first.size() - 1; f >= 0 && f >= tx.frame_first.size() - 6; f--) begin
+      base = tx.frame_first[f] - tx.log_base;
+      if (base < 0) break;
+      for (int shift = -8; shift <= 8; shift++) begin
+        if (base + shift < 0 || base + shift + span > tx.data_log.size()) continue;
+        for (int v = 0; v < 8; v++) begin
+          wrong = 0;
+          for (int i = 0; i < span; i++) begin
+            pair = frame_pairs[i];
+            if (v[0]) pair = ((pair & 3) << 2) | ((pair >> 2) & 3);
+            if (v[1]) pair = pair ^ 4'b0101;
+            if (v[2]) pair = pair ^ 4'b1010;
+            wrong += $countones(pair ^ tx.data_log[base+shift+i]);
+          end
+          if (wrong < variant_best[v]) begin
+            variant_best[v] = wrong;
+            shift_best[v]   = shift;
+            frame_best[v]   = f;
+          end
+        end
+      end
+    end
+    for (int v = 0; v < 8; v++)
+    $display(
+        "SINK DIAG: swap %0d invert-I %0d invert-Q %0d: %0d of %0d wrong at superframe %0d shift %0d",
+        v & 1,
+        (v >> 1) & 1,
+        (v >> 2) & 1,
+        variant_best[v],
+        span * 4,
+        frame_best[v],
+        shift_best[v]
+    );
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input sample to LLR latency
+  // ---------------------------------------------------------------------------
+  // The marked sample is the first ADC sample at or after the symbol centre.
+  function void measure_latency(int position, longint out_cycle, longint symbol);
+    longint sample;
+    longint in_cycle;
+    longint latency;
+    sample = longint'($ceil((2.0 * real'(symbol) - frontend.fiber.start_delay) /
+                            (1.0 + frontend.fiber.clock_ppm * 1.0e-6)));
+    in_cycle = frontend.sample_cycle(sample);
+    if (in_cycle < 0) return;
+    latency = out_cycle - in_cycle;
+    if (latency < latency_min) latency_min = latency;
+    if (latency > latency_max) latency_max = latency;
+    if (!latency_of.exists(position)) latency_of[position] = latency;
+    else if (latency_of[position] != latency) latency_drift++;
+  endfunction
+
+  function real ber();
+    return bit_count == 0 ? 1.0 : real'(bit_errors) / real'(bit_count);
+  endfunction
+endclass

@@ -1,0 +1,2 @@
++define+DL_REDUCED
+-f dv/top/tb.f

@@ -1,0 +1,1057 @@
+// =============================================================================
+// tb_top_tests.svh : top-level tests selected by +test
+// =============================================================================
+
+string root;
+string model_limit;
+bit want_model;
+logic [31:0] scratch;
+
+// ===========================================================================
+// Register access by name
+// ===========================================================================
+function automatic logic [PADDR_W-1:0] addr_of(string name, int first = 0, int second = 0);
+  longint unsigned base;
+  base = regs.get({"DL_", name});
+  if (regs.has({"DL_", name, "#1"})) base += regs.get({"DL_", name, "#1"}) * first;
+  if (regs.has({"DL_", name, "#2"})) base += regs.get({"DL_", name, "#2"}) * second;
+  return PADDR_W'(base);
+endfunction
+
+// Field mask and shift, as DL_<REG>_<FIELD>_MASK in the header
+function automatic logic [31:0] mask_of(string field);
+  return 32'(regs.get({"DL_", field, "_MASK"}));
+endfunction
+
+function automatic int shift_of(string field);
+  return int'(regs.get({"DL_", field, "_SHIFT"}));
+endfunction
+
+function automatic logic [31:0] put(string field, longint value);
+  return (32'(value) << shift_of(field)) & mask_of(field);
+endfunction
+
+function automatic longint get(logic [31:0] word, string field);
+  return longint'((word & mask_of(field)) >> shift_of(field));
+endfunction
+
+task automatic wr(string name, logic [31:0] data);
+  bus.write(addr_of(name), data);
+endtask
+
+task automatic rd(string name, output logic [31:0] data);
+  bus.read(addr_of(name), data);
+endtask
+
+task automatic rd_field(string name, string field, output longint value);
+  logic [31:0] data;
+  bus.read(addr_of(name), data);
+  value = get(data, field);
+endtask
+
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+// ===========================================================================
+// Reset and link setup
+// ===========================================================================
+// rst_n is driven after an edge so that it changes between edges, like
+// every other input.
+task automatic apply_reset(int cycles);
+  rst_n <= 1'b0;
+  bus.idle();
+  wait_cycles(cycles);
+  rst_n <= 1'b1;
+endtask
+
+task automatic dp_reset_pulse(int cycles);
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  wait_cycles(cycles);
+  wr("CTRL", 32'h0);
+endtask
+
+// Pilot image into one bank
+task automatic load_bank(int bank, bit use_next);
+  logic [PILOT_BITS-1:0] image;
+  image = tx.bank_image(use_next);
+  for (int w = 0; w < PILOT_BITS / 32; w++) bus.write(addr_of("PILOT", bank, w), image[32*w+:32]);
+endtask
+
+// Frame and equalizer setup from plusargs, applied through a datapath
+// reset so that it is active before the first block
+int period;
+int groups;
+int taps;
+int nsamp;
+int window;
+int mu;
+
+// The bank that dl_foe holds is made active first, so that the other bank
+// is idle and writable whatever dl_foe held before, then the loaded bank
+// is made active.
+int active_bank;
+
+task automatic configure_link();
+  logic   [31:0] word;
+  longint        foe_bank;
+  rd_field("STATUS", "STATUS_FOE_BANK", foe_bank);
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", foe_bank));
+  dp_reset_pulse(4);
+  wait_cycles(4);
+  active_bank = 1 - int'(foe_bank);
+  load_bank(active_bank, 0);
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", active_bank));
+  rd("FRAME", word);
+  word = (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) |
+      put("FRAME_PILOT_PERIOD", period) | put("FRAME_PILOT_GROUPS", groups);
+  wr("FRAME", word);
+  rd("EQ_CTRL", word);
+  word = (word & ~(mask_of("EQ_CTRL_NUM_TAPS") | mask_of("EQ_CTRL_NUM_SAMP") |
+                   mask_of("EQ_CTRL_MU_SHIFT"))) | put("EQ_CTRL_NUM_TAPS", taps) |
+      put("EQ_CTRL_NUM_SAMP", nsamp) | put("EQ_CTRL_MU_SHIFT", mu);
+  wr("EQ_CTRL", word);
+  rd("CPR", word);
+  wr("CPR", (word & ~mask_of("CPR_WINDOW")) | put("CPR_WINDOW", window));
+  dp_reset_pulse(4);
+endtask
+
+// Poll the acquisition state, true once in tracking
+task automatic wait_track(longint limit, output bit tracking);
+  longint start;
+  longint state;
+  start    = cycle;
+  tracking = 0;
+  while (cycle - start < limit) begin
+    rd_field("STATUS", "STATUS_ACQ_STATE", state);
+    if (state == longint'(regs.get("DL_ACQ_TRACK"))) begin
+      tracking = 1;
+      return;
+    end
+    wait_cycles(256);
+  end
+endtask
+
+task automatic wait_frames(int count, longint limit);
+  longint target;
+  longint start;
+  target = sink.frames_ok + count;
+  start  = cycle;
+  while (sink.frames_ok < target && cycle - start < limit) wait_cycles(64);
+endtask
+
+// Snapshot LEAD_K ahead, read back and logged for the model
+task automatic take_snapshot(output bit done);
+  logic  [31:0] word;
+  logic  [31:0] seq;
+  taps_t        taps;
+  int           waited;
+  wr("ERR_STATUS", mask_of("ERR_SNAP_DONE"));
+  wr("TAP_CTRL", put("TAP_CTRL_SNAP_REQ", 1));
+  done   = 0;
+  waited = 0;
+  while (!done && waited < 64) begin
+    wait_cycles(32);
+    waited++;
+    rd("ERR_STATUS", word);
+    done = get(word, "ERR_SNAP_DONE") != 0;
+  end
+  if (!done) return;
+  rd("SNAP_SEQ", seq);
+  for (int i = 0; i < 2; i++)
+    for (int j = 0; j < 2; j++)
+      for (int m = 0; m < MAX_TAPS; m++) begin
+        bus.read(addr_of("SNAP_TAP", (2 * i + j) * MAX_TAPS + m), word);
+        taps[i][j][m].re = word[9:0];
+        taps[i][j][m].im = word[25:16];
+      end
+  writer.snapshot(seq[SEQ_W-1:0], taps);
+endtask
+
+// ===========================================================================
+// Shared checks
+// ===========================================================================
+real penalty_db;
+real ebn0;
+
+function automatic void check_ber(string label, real bound);
+  $display("INFO %s: %0d bit errors in %0d bits, BER %e, bound %e", label, sink.bit_errors,
+           sink.bit_count, sink.ber(), bound);
+  check(sink.bit_count > 0, {label, ": LLR bits compared"});
+  check(sink.bit_count > 0 && sink.ber() <= bound, $sformatf(
+        "%s: BER %e within %e", label, sink.ber(), bound));
+endfunction
+
+// Steady state: counting starts after the equalizer has settled
+int settle;
+
+task automatic settle_ber();
+  wait_frames(settle, 200000);
+  sink.bit_count  = 0;
+  sink.bit_errors = 0;
+endtask
+
+task automatic check_no_slip(string label);
+  logic [31:0] word;
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_EB_SLIP") == 0, {label, ": no elastic-buffer slip flagged"});
+  rd("CNT_SLIP", word);
+  check(get(word, "CNT_SLIP_EB_SLIP") == 0, $sformatf(
+        "%s: slip counter %0d", label, get(word, "CNT_SLIP_EB_SLIP")));
+endtask
+
+// Model run on the files of this test, after the writer closed them
+function automatic void model_compare();
+  string run_model;
+  string compare;
+  int    fd;
+  int    status;
+  run_model = {root, "/dv/model/run_model.py"};
+  compare = {root, "/dv/model/compare.py"};
+  fd = $fopen(compare, "r");
+  if (fd == 0) begin
+    $display("NOT RUN model compare: %s not found", compare);
+    return;
+  end
+  $fclose(fd);
+  status = $system({"timeout ", model_limit, " python3 ", run_model, " ", outdir});
+  check(status == 0, "bit-true model ran");
+  if (status != 0) return;
+  status = $system({"timeout ", model_limit, " python3 ", compare, " ", outdir});
+  check(status == 0, "beats and snapshots equal to the bit-true model");
+endfunction
+
+// Link under test with the settings of the plusargs
+task automatic start_link(bit with_noise);
+  fiber.noise_on = with_noise;
+  fiber.ebn0_db  = ebn0;
+  fiber.start();
+  stream_on = 1;
+endtask
+
+// ===========================================================================
+// smoke: end to end acquisition and BER
+// ===========================================================================
+task automatic test_smoke();
+  bit tracking;
+  bit done;
+  int frames;
+  if (!$value$plusargs("frames=%d", frames)) frames = 40;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  take_snapshot(done);
+  check(done, "tap snapshot captured");
+  settle_ber();
+  wait_frames(frames, 400000);
+  check(sink.frames_ok >= frames, $sformatf("%0d superframes received", sink.frames_ok));
+  take_snapshot(done);
+  check_ber("smoke", qpsk_ber(ebn0 - penalty_db));
+  check_no_slip("smoke");
+endtask
+
+// ===========================================================================
+// regs: reset values, access types and error responses
+// ===========================================================================
+dl_regdoc doc;
+
+// Expected reset word and compare mask from the field tables
+function automatic void expected_reset(string name, output logic [31:0] value,
+                                       output logic [31:0] mask);
+  field_t        list  [$];
+  bit            known;
+  longint        reset;
+  logic   [31:0] bits;
+  doc.fields_of(name, list);
+  value = 0;
+  mask  = '1;
+  foreach (list[i]) begin
+    bits  = (32'hffff_ffff >> (31 - list[i].hi)) & (32'hffff_ffff << list[i].lo);
+    reset = dl_regdoc::reset_value(list[i].reset, known);
+    if (known) value |= (32'(reset) << list[i].lo) & bits;
+    else mask &= ~bits;
+  end
+endfunction
+
+// Mask of the fields of one access type
+function automatic logic [31:0] access_mask(string name, string access);
+  field_t list[$];
+  logic [31:0] result;
+  doc.fields_of(name, list);
+  result = 0;
+  foreach (list[i])
+  if (list[i].access == access)
+    result |= (32'hffff_ffff >> (31 - list[i].hi)) & (32'hffff_ffff << list[i].lo);
+  return result;
+endfunction
+
+task automatic test_regs();
+  logic            [31:0] value;
+  logic            [31:0] mask;
+  logic            [31:0] data;
+  logic            [31:0] rw;
+  logic            [31:0] wo;
+  logic            [31:0] slverr_data;
+  logic                   slverr;
+  string                  name;
+  int                     plain;
+  longint unsigned        offset;
+  field_t                 list        [$];
+
+  doc = new({root, "/doc/include/register_map.rst"});
+  check(doc.summary.size() > 40, $sformatf("register summary read (%0d rows)", doc.summary.size()));
+
+  // Header against the summary
+  foreach (doc.summary[i]) begin
+    name = doc.summary[i].name;
+    if (doc.summary[i].offset.len() == 5) begin
+      void'($sscanf(doc.summary[i].offset.substr(2, 4), "%h", offset));
+      check(regs.has({"DL_", name}) && regs.get({"DL_", name}) == offset, $sformatf(
+            "%s at %s in header and map", name, doc.summary[i].offset));
+    end
+  end
+
+  // Reset values of the plain registers, read before any write
+  plain = 0;
+  foreach (doc.summary[i]) begin
+    name = doc.summary[i].name;
+    if (doc.summary[i].offset.len() != 5) continue;
+    doc.fields_of(name, list);
+    if (list.size() == 0) continue;
+    expected_reset(name, value, mask);
+    rd(name, data);
+    check((data & mask) === (value & mask), $sformatf(
+          "%s reset %h, expected %h mask %h", name, data, value, mask));
+    plain++;
+  end
+  check(plain > 25, $sformatf("%0d registers with field tables checked", plain));
+
+  // Registers described in prose
+  bus.expect_read(addr_of("ID"), regs.get("DL_ID_VALUE"), '1, "ID");
+  bus.expect_read(addr_of("COMMIT_SEQ"), 0, '1, "COMMIT_SEQ");
+  bus.expect_read(addr_of("IRQ_MASK"), 0, '1, "IRQ_MASK");
+  bus.expect_read(addr_of("IRQ_PEND"), 0, '1, "IRQ_PEND");
+  bus.expect_read(addr_of("SIG_X"), 0, '1, "SIG_X");
+  bus.expect_read(addr_of("NOISE_X"), 0, '1, "NOISE_X");
+  bus.expect_read(addr_of("SIG_Y"), 0, '1, "SIG_Y");
+  bus.expect_read(addr_of("NOISE_Y"), 0, '1, "NOISE_Y");
+  check(irq === 1'b0, "irq low after reset");
+  for (int s = 0; s < NUM_ACQ; s++) begin
+    bus.expect_read(addr_of("ACQ_TIME", s), 32'(doc.acq_dwell[s]) | (32'(doc.acq_timeout[s]) << 16),
+                    '1, $sformatf("ACQ_TIME[%0d]", s));
+  end
+  for (int k = 0; k < 4 * MAX_TAPS; k++) begin
+    bus.expect_read(addr_of("SNAP_TAP", k), 0, '1, $sformatf("SNAP_TAP[%0d]", k));
+    bus.expect_read(addr_of("LOAD_TAP", k), 0, '1, $sformatf("LOAD_TAP[%0d]", k));
+  end
+  for (int b = 0; b < 2; b++)
+    for (int w = 0; w < PILOT_BITS / 32; w++)
+      bus.expect_read(addr_of("PILOT", b, w), 0, '1, $sformatf("PILOT[%0d][%0d]", b, w));
+  check(bus.errors == 0, "reset values of every register");
+
+  // RW fields hold ones and zeros, WO fields read zero, RO registers refuse writes
+  foreach (doc.summary[i]) begin
+    name = doc.summary[i].name;
+    if (doc.summary[i].offset.len() != 5 || name == "CTRL" || name == "TAP_CTRL") continue;
+    doc.fields_of(name, list);
+    rw = access_mask(name, "RW");
+    if (doc.summary[i].access == "RO") begin
+      rd(name, value);
+      bus.write_error(addr_of(name), 32'hffff_ffff);
+      bus.write_error(addr_of(name), 32'h0000_0000, 4'h0);
+      rd(name, data);
+      if (name != "SEQ" && name != "AGC_STAT" && name != "IQ_GAIN_EST" &&
+            name != "IQ_PHASE_EST" && name != "FOE_STAT" && name != "FRAME_STAT" &&
+            name != "STATUS")
+        check(data === value, $sformatf("%s unchanged by a refused write", name));
+    end else if (rw != 0) begin
+      rd(name, value);
+      wr(name, 32'hffff_ffff);
+      rd(name, data);
+      check(data === rw, $sformatf("%s all ones reads %h, RW mask %h", name, data, rw));
+      wr(name, 32'h0);
+      rd(name, data);
+      check(data === 32'h0, $sformatf("%s all zeros reads %h", name, data));
+      wr(name, 32'hffff_ffff);
+      bus.write(addr_of(name), 32'h0, 4'b0001);
+      rd(name, data);
+      check(data === (rw & 32'hffff_ff00), $sformatf("%s byte strobe 0 only: %h", name, data));
+      wr(name, value);
+    end
+  end
+
+  // IRQ_MASK has the ERR_STATUS layout
+  wr("IRQ_MASK", 32'hffff_ffff);
+  bus.expect_read(addr_of("IRQ_MASK"), regs.get("DL_ERR_ALL_MASK"), '1, "IRQ_MASK ones");
+  wr("IRQ_MASK", 32'h0);
+  wr("ERR_STATUS", 32'hffff_ffff);
+  bus.expect_read(addr_of("ERR_STATUS"), 0, '1, "ERR_STATUS after W1C of zeros");
+
+  // CTRL and TAP_CTRL
+  wo = access_mask("TAP_CTRL", "RW");
+  wr("TAP_CTRL", wo);
+  bus.expect_read(addr_of("TAP_CTRL"), wo, '1, "TAP_CTRL RW bits");
+  wr("TAP_CTRL", 32'h0);
+  bus.expect_read(addr_of("TAP_CTRL"), 0, '1, "TAP_CTRL cleared");
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  bus.expect_read(addr_of("CTRL"), put("CTRL_DP_RESET", 1), '1, "CTRL DP_RESET reads back");
+  wr("CTRL", 32'h0);
+  bus.expect_read(addr_of("CTRL"), 0, '1, "CTRL cleared");
+
+  // LOAD_TAP and the idle pilot bank are RW, the active bank refuses writes
+  bus.write(addr_of("LOAD_TAP", 1), 32'hffff_ffff);
+  bus.expect_read(addr_of("LOAD_TAP", 1), 32'h03ff_03ff, '1, "LOAD_TAP RW bits");
+  bus.write(addr_of("LOAD_TAP", 1), 32'h0);
+  bus.write(addr_of("PILOT", 1, 5), 32'hdead_beef);
+  bus.expect_read(addr_of("PILOT", 1, 5), 32'hdead_beef, '1, "idle pilot bank written");
+  bus.write_error(addr_of("PILOT", 0, 5), 32'h1234_5678);
+  bus.expect_read(addr_of("PILOT", 0, 5), 32'h0, '1, "active pilot bank unchanged");
+
+  // Unmapped and unaligned addresses
+  bus.write_error(addr_of("ID") + 2, 32'h1);
+  bus.read_error(addr_of("CTRL") + 1);
+  bus.read_error(PADDR_W'(12'h024));
+  bus.write_error(PADDR_W'(12'h024), 32'h1);
+  bus.read_error(PADDR_W'(12'h0BC));
+  bus.read_error(PADDR_W'(12'h144));
+  bus.read_error(PADDR_W'(12'h204));
+  bus.read_error(addr_of("SNAP_TAP", 4 * MAX_TAPS));
+  bus.write_error(addr_of("LOAD_TAP", 4 * MAX_TAPS), 32'h1);
+  bus.read_error(addr_of("PILOT", 0, PILOT_BITS / 32));
+  bus.read_error(addr_of("PILOT", 1, PILOT_BITS / 32));
+  bus.read_error(PADDR_W'(12'hFFC));
+
+  // COMMIT while pending, and its strobe
+  bus.write(addr_of("CTRL"), put("CTRL_COMMIT", 1), 4'h0);
+  bus.expect_read(addr_of("STATUS"), 0, mask_of("STATUS_COMMIT_PEND"), "COMMIT without strobe");
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  bus.expect_read(addr_of("STATUS"), mask_of("STATUS_COMMIT_PEND"), mask_of("STATUS_COMMIT_PEND"),
+                  "COMMIT_PEND after COMMIT");
+  bus.expect_read(addr_of("COMMIT_SEQ"), LEAD_K, '1, "COMMIT_SEQ is LEAD_K without traffic");
+  bus.write_error(addr_of("CTRL"), put("CTRL_COMMIT", 1));
+  check(bus.errors == 0, "register access checks");
+
+  // Snapshot and load requests meeting
+  wr("TAP_CTRL", put("TAP_CTRL_SNAP_REQ", 1));
+  bus.expect_read(addr_of("STATUS"), mask_of("STATUS_SNAP_PEND"), mask_of("STATUS_SNAP_PEND"),
+                  "SNAP_PEND after request");
+  bus.write_error(addr_of("TAP_CTRL"), put("TAP_CTRL_SNAP_REQ", 1));
+  bus.write_error(addr_of("TAP_CTRL"), put("TAP_CTRL_LOAD_REQ", 1));
+  wr("LOAD_TARGET", 32'h0000_1234);
+  wr("TAP_CTRL", put("TAP_CTRL_LOAD_REQ", 1) | put("TAP_CTRL_LOAD_AT", 1));
+  bus.expect_read(addr_of("TAP_REQ_SEQ"), 32'h1234_0000 | LEAD_K, '1, "TAP_REQ_SEQ targets");
+  bus.write_error(addr_of("LOAD_TAP", 0), 32'h1);
+
+  // DP_RESET cancels both and applies the pending commit
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  wait_cycles(3);
+  rd("STATUS", data);
+  check(get(data, "STATUS_COMMIT_PEND") == 0 && get(data, "STATUS_SNAP_PEND") == 0 && get(
+        data, "STATUS_LOAD_PEND") == 0, $sformatf("DP_RESET clears pend bits (%h)", data));
+  rd("ERR_STATUS", data);
+  check(get(data, "ERR_SNAP_CANCEL") == 1 && get(data, "ERR_LOAD_CANCEL") == 1, $sformatf(
+        "SNAP_CANCEL and LOAD_CANCEL set (%h)", data));
+  bus.expect_read(addr_of("COMMIT_SEQ"), LEAD_K, '1, "COMMIT_SEQ kept by DP_RESET");
+  wr("CTRL", put("CTRL_DP_RESET", 1) | put("CTRL_COMMIT", 1));
+  bus.expect_read(addr_of("STATUS"), 0, mask_of("STATUS_COMMIT_PEND"), "COMMIT under DP_RESET");
+
+  // Access in the first cycle after DP_RESET ends
+  bus.write(addr_of("CTRL"), 32'h0);
+  bus.expect_read(addr_of("ID"), regs.get("DL_ID_VALUE"), '1, "read right after DP_RESET");
+  bus.write(addr_of("ERR_STATUS"), mask_of("ERR_SNAP_CANCEL"));
+  bus.expect_read(addr_of("ERR_STATUS"), 0, mask_of("ERR_SNAP_CANCEL"), "W1C of SNAP_CANCEL");
+  bus.expect_read(addr_of("ERR_STATUS"), mask_of("ERR_LOAD_CANCEL"), mask_of("ERR_LOAD_CANCEL"),
+                  "LOAD_CANCEL kept by W1C of another bit");
+  check(bus.errors == 0, "request and reset checks");
+
+  // Access phase in the first cycle after rst_n, setup in the last reset cycle
+  rst_n <= 1'b0;
+  wait_cycles(4);
+  apb.psel    <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite  <= 1'b0;
+  apb.paddr   <= addr_of("ID");
+  @(posedge clk);
+  rst_n       <= 1'b1;
+  apb.penable <= 1'b1;
+  begin
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (apb.pready !== 1'b1 && waited < 8);
+    check(waited == 2, $sformatf("access in the first cycle after rst_n: %0d cycles", waited));
+    check(apb.prdata === 32'(regs.get("DL_ID_VALUE")) && apb.pslverr === 1'b0, $sformatf(
+          "read in the first cycle after rst_n returns ID (%h)", apb.prdata));
+  end
+  apb.psel    <= 1'b0;
+  apb.penable <= 1'b0;
+  @(posedge clk);
+  bus.expect_read(addr_of("CTRL"), 0, '1, "CTRL after rst_n");
+  bus.expect_read(addr_of("ERR_STATUS"), 0, '1, "ERR_STATUS after rst_n");
+  bus.expect_read(addr_of("COMMIT_SEQ"), 0, '1, "COMMIT_SEQ after rst_n");
+  bus.expect_read(addr_of("PILOT", 1, 5), 0, '1, "pilot bank after rst_n");
+
+  // Write in the first cycle after rst_n
+  rst_n <= 1'b0;
+  wait_cycles(4);
+  rst_n <= 1'b1;
+  bus.write(addr_of("IRQ_MASK"), 32'h0000_0003);
+  bus.expect_read(addr_of("IRQ_MASK"), 32'h0000_0003, '1, "write in the first cycle after rst_n");
+endtask
+
+// ===========================================================================
+// backpressure: FEC stalls, FIFO overflow, drop and discontinuity
+// ===========================================================================
+task automatic test_backpressure();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        aborted;
+  longint        discont;
+  longint        errors_before;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  settle_ber();
+
+  // Random ready with room to spare: no drop
+  sink.pattern   = READY_RANDOM;
+  sink.ready_pct = 92;
+  wait_frames(10, 100000);
+  rd("CNT_SLIP", word);
+  check(get(word, "CNT_SLIP_FIFO_DROP") == 0, $sformatf(
+        "no drop at 92%% ready (%0d)", get(word, "CNT_SLIP_FIFO_DROP")));
+
+  // Long stall: the FIFO fills and beats are dropped
+  sink.pattern    = READY_ALWAYS;
+  aborted         = sink.frames_aborted;
+  discont         = sink.discont_seen;
+  sink.hold_from  = cycle + 2;
+  sink.hold_until = cycle + 2 + 120;
+  wait_cycles(130);
+  wait_frames(6, 100000);
+  rd("CNT_SLIP", word);
+  check(get(word, "CNT_SLIP_FIFO_DROP") > 0, $sformatf(
+        "beats dropped in a long stall (%0d)", get(word, "CNT_SLIP_FIFO_DROP")));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FIFO_DROP") == 1, "FIFO_DROP sticky bit set");
+  check(sink.frames_aborted > aborted, "superframe with the drop closed with abort");
+  check(sink.discont_seen > discont, "discontinuity flagged after the drop");
+
+  // Bursty ready after recovery, stream still aligned
+  errors_before = sink.errors;
+  sink.pattern  = READY_BURSTY;
+  wait_frames(6, 100000);
+  sink.pattern = READY_ALWAYS;
+  check(sink.errors == errors_before, "framing intact under bursty ready");
+  check_ber("backpressure", qpsk_ber(ebn0 - penalty_db));
+  check_no_slip("backpressure");
+endtask
+
+// ===========================================================================
+// reset_rst and reset_dp: each reset alone in mid-traffic
+// ===========================================================================
+task automatic test_reset_rst();
+  bit          tracking;
+  logic [31:0] word;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking before rst_n");
+  wait_frames(3, 60000);
+
+  // rst_n in mid-traffic, input keeps flowing
+  @(posedge clk);
+  rst_n <= 1'b0;
+  bus.idle();
+  wait_cycles(6);
+  writer.marker("rst_n");
+  void'(writer.next_segment());
+  sink.reset_state();
+  rst_n <= 1'b1;
+  bus.expect_read(addr_of("ID"), regs.get("DL_ID_VALUE"), '1,
+                  "read in the first cycle after rst_n");
+  bus.expect_read(addr_of("FRAME"), put("FRAME_PILOT_PERIOD", 64) | put("FRAME_PILOT_GROUPS", 31),
+                  mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"),
+                  "FRAME back to its reset value");
+  bus.expect_read(addr_of("CNT_LOCK"), 0, '1, "counters cleared by rst_n");
+
+  // The transmitter keeps its structure, so program it again
+  configure_link();
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking after rst_n");
+  settle_ber();
+  wait_frames(10, 100000);
+  check(sink.frames_ok >= 10, "superframes after rst_n");
+  check_ber("reset_rst", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+task automatic test_reset_dp();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        aborted;
+  bit            open_frame;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking before DP_RESET");
+  wait_frames(3, 60000);
+
+  // DP_RESET in the middle of a superframe
+  while (!sink.in_frame) @(posedge clk);
+  aborted = sink.frames_aborted;
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  wait_cycles(20);
+  rd("STATUS", word);
+  check(get(word, "STATUS_ACQ_STATE") == 0, "acquisition held in ACQ_AGC under DP_RESET");
+  check(get(word, "STATUS_REL_VALID") == 0, "no block released under DP_RESET");
+  bus.write(addr_of("CTRL"), 32'h0);
+  bus.expect_read(addr_of("ID"), regs.get("DL_ID_VALUE"), '1,
+                  "read in the first cycles after DP_RESET");
+  bus.expect_read(addr_of("CTRL"), 32'h0, '1, "CTRL after DP_RESET");
+  bus.expect_read(addr_of("FRAME"), put("FRAME_PILOT_PERIOD", period) | put(
+                  "FRAME_PILOT_GROUPS", groups), mask_of("FRAME_PILOT_PERIOD") | mask_of(
+                  "FRAME_PILOT_GROUPS"), "registers kept by DP_RESET");
+  check(sink.frames_aborted > aborted, "open superframe closed with abort by DP_RESET");
+  rd("CNT_LOCK", word);
+  check(get(word, "CNT_LOCK_LOCK") >= 1, "lock counter kept by DP_RESET");
+
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking after DP_RESET");
+  settle_ber();
+  wait_frames(10, 100000);
+  rd("CNT_LOCK", word);
+  check(get(word, "CNT_LOCK_LOCK") >= 2, "second entry into tracking counted");
+  check_ber("reset_dp", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr6: commit pending, then DP_RESET
+// ===========================================================================
+task automatic test_dr6();
+  bit          tracking;
+  logic [31:0] word;
+  logic [31:0] commit_seq;
+  int          new_period;
+  int          new_groups;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  wait_frames(2, 60000);
+
+  // New structure and pilot sequence into the idle bank
+  new_period = period == 16 ? 32 : 16;
+  new_groups = (groups * period) / new_period;
+  tx.change_frame(new_period, new_groups, seed * 16 + 9);
+  rd("STATUS", word);
+  check(get(word, "STATUS_IDLE_BANK_WR") == 1, "idle bank writable in tracking");
+  load_bank(1 - active_bank, 1);
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
+  rd("FRAME", word);
+  wr("FRAME", (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) | put(
+     "FRAME_PILOT_PERIOD", new_period) | put("FRAME_PILOT_GROUPS", new_groups));
+  wr("CPR", put("CPR_WINDOW", window == 32 ? 16 : 32));
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wr("TAP_CTRL", put("TAP_CTRL_SNAP_REQ", 1));
+  rd("STATUS", word);
+  check(get(word, "STATUS_COMMIT_PEND") == 1 || get(word, "STATUS_COMMIT_WAIT") == 1,
+        "commit pending before DP_RESET");
+  check(get(word, "STATUS_SNAP_PEND") == 1, "snapshot pending before DP_RESET");
+  rd("COMMIT_SEQ", commit_seq);
+
+  // DP_RESET applies it at once in every unit
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  wait_cycles(4);
+  rd("STATUS", word);
+  check(get(word, "STATUS_COMMIT_PEND") == 0 && get(word, "STATUS_SMP_PEND") == 0 && get(
+        word, "STATUS_COMMIT_WAIT") == 0, "pend flags cleared by DP_RESET");
+  check(get(word, "STATUS_ACTIVE_BANK") == 1 - active_bank, "new pilot bank active");
+  check(get(word, "STATUS_SNAP_PEND") == 0, "snapshot cancelled");
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_SNAP_CANCEL") == 1, "SNAP_CANCEL flag set");
+  bus.expect_read(addr_of("COMMIT_SEQ"), commit_seq, '1, "COMMIT_SEQ kept");
+  wr("CTRL", 32'h0);
+
+  // Only the new structure can lock, and the demapper must drop the new pilots
+  wait_track(80000, tracking);
+  check(tracking, "tracking with the committed structure after DP_RESET");
+  rd("STATUS", word);
+  check(get(word, "STATUS_FOE_BANK") == 1 - active_bank, "dl_foe reads the new bank");
+  settle_ber();
+  wait_frames(10, 100000);
+  check(sink.frames_ok >= 10, "superframes of the new structure received");
+  check_ber("dr6", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr7: DP_RESET while a beat waits for tready
+// ===========================================================================
+task automatic test_dr7();
+  bit     tracking;
+  longint aborted;
+  longint hold_start;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  wait_frames(2, 60000);
+
+  // Stall inside a superframe until a beat is presented
+  while (!sink.in_frame) @(posedge clk);
+  aborted         = sink.frames_aborted;
+  hold_start      = cycle + 1;
+  sink.hold_from  = hold_start;
+  sink.hold_until = hold_start + 1000000;
+  wait_cycles(4);
+  while (out_valid !== 1'b1) @(posedge clk);
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  wait_cycles(40);
+  check(out_valid === 1'b1, "presented beat still valid under DP_RESET");
+  wr("CTRL", 32'h0);
+  wait_cycles(20);
+  sink.hold_until = cycle + 1;
+  wait_cycles(40);
+  check(sink.frames_aborted > aborted, "open superframe closed with tlast and abort");
+
+  wait_track(60000, tracking);
+  check(tracking, "tracking again after DP_RESET");
+  settle_ber();
+  wait_frames(6, 100000);
+  check(sink.discont_seen > 0, "output resumed with the discontinuity flag");
+  check_ber("dr7", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr1: sample clock 100 ppm slow with input gaps, no slip
+// ===========================================================================
+task automatic test_dr1();
+  bit tracking;
+  int frames;
+  if (!$value$plusargs("frames=%d", frames)) frames = 60;
+  want_model       = 1;
+  fiber.clock_ppm  = 100.0;
+  front.pattern    = GAP_RANDOM;
+  front.random_pct = 3;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking 100 ppm slow");
+  if (!tracking) return;
+  settle_ber();
+  front.pattern = GAP_BURSTY;
+  wait_frames(frames / 2, 400000);
+  front.pattern = GAP_LONG;
+  wait_frames(frames / 2, 400000);
+  check(sink.frames_ok >= frames, $sformatf(
+        "%0d superframes over %0d input blocks", sink.frames_ok, front.block_count));
+  check_no_slip("dr1");
+  check_ber("dr1", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// ingress: DC, IQ, skew, AGC and timing with a clock offset
+// ===========================================================================
+real dc_level;
+real iq_level;
+real skew;
+real ppm;
+real freq_offset;
+int foe_kp;
+int foe_ki;
+
+task automatic test_ingress();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        value;
+  real           power;
+  real           gain;
+  real           phase_x;
+  real           gain_x;
+  want_model         = 1;
+  fiber.dc_offset    = '{'{6.0 * dc_level, -4.0 * dc_level}, '{-3.0 * dc_level, 5.0 * dc_level}};
+  fiber.iq_gain      = '{1.0 + 0.05 * iq_level, 1.0 - 0.03 * iq_level};
+  fiber.iq_angle     = '{iq_level * 3.0 * 3.14159265 / 180.0, -iq_level * 2.0 * 3.14159265 / 180.0};
+  fiber.skew_samples = skew;
+  fiber.clock_ppm    = ppm;
+  configure_link();
+  wr("SKEW", put("SKEW_SKEW", longint'(-skew * 16.0)));
+  dp_reset_pulse(4);
+  start_link(1);
+  wait_track(80000, tracking);
+  check(tracking, "acquisition reaches tracking with front-end impairments");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(20, 200000);
+
+  // AGC against the programmed target
+  rd("STATUS", word);
+  check(get(word, "STATUS_AGC_SETTLED") == 1, "AGC settled");
+  rd_field("AGC_STAT", "AGC_STAT_AGC_GAIN", value);
+  power = 32.0 * fiber.full_scale_rms * fiber.full_scale_rms *
+            (1.0 + fiber.noise_sigma * fiber.noise_sigma);
+  gain = 256.0 * $sqrt(4096.0 / power);
+  check(real'(value) > 0.92 * gain && real'(value) < 1.08 * gain, $sformatf(
+        "AGC gain %0d near %0.1f", value, gain));
+
+  // Blind IQ estimates of X, lane 0
+  if (iq_level != 0.0) begin
+    gain_x  = 512.0 * (1.0 / (fiber.iq_gain[0] * $cos(fiber.iq_angle[0])) - 1.0);
+    phase_x = 512.0 * fiber.iq_gain[0] * $sin(fiber.iq_angle[0]);
+    rd("IQ_GAIN_EST", word);
+    value = longint'($signed(word[9:0]));
+    check(real'(value) > gain_x - 8.0 && real'(value) < gain_x + 8.0, $sformatf(
+          "IQ gain estimate X %0d near %0.1f", value, gain_x));
+    rd("IQ_PHASE_EST", word);
+    value = longint'($signed(word[9:0]));
+    check(real'(value) > phase_x - 8.0 && real'(value) < phase_x + 8.0, $sformatf(
+          "IQ phase estimate X %0d near %0.1f", value, phase_x));
+  end
+
+  // Timing lock
+  rd_field("AGC_STAT", "AGC_STAT_TED_LOCK", value);
+  check(value < 32, $sformatf("timing lock metric %0d below the threshold", value));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_TED_CLAMP") == 0, "timing loop not at its range limit");
+  check_ber("ingress", qpsk_ber(ebn0 - penalty_db));
+  check_no_slip("ingress");
+endtask
+
+// ===========================================================================
+// foe: frequency acquisition at a fraction of the symbol rate
+// ===========================================================================
+task automatic test_foe();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        value;
+  real           freq;
+  want_model = 1;
+  fiber.freq_offset = freq_offset;
+  configure_link();
+  rd("FOE_LOOP", word);
+  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT"))) | put(
+     "FOE_LOOP_KP_SHIFT", foe_kp) | put("FOE_LOOP_KI_SHIFT", foe_ki));
+  dp_reset_pulse(4);
+  start_link(1);
+  wait_track(80000, tracking);
+  check(tracking, "acquisition reaches tracking with a frequency offset");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(20, 200000);
+  rd("FOE_STAT", word);
+  value = longint'($signed(word[15:0]));
+  freq  = freq_offset * 65536.0;
+  $display("INFO foe: FOE_STAT %0d for an offset of %0.4f of the symbol rate (%0.1f)", value,
+           freq_offset, freq);
+  check(real'(value) > 0.95 * freq - 16.0 && real'(value) < 1.05 * freq + 16.0, $sformatf(
+        "frequency estimate %0d near %0.1f", value, freq));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FOE_CLAMP") == 0, "frequency loop not at its range limit");
+  check_ber("foe", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// latency: marked sample to LLR in each mode
+// ===========================================================================
+task automatic test_latency();
+  bit tracking;
+  int mode_taps  [$];
+  int mode_window[$];
+  int mode_nsamp [$];
+  for (int t = 8; t <= MAX_TAPS; t += 8) begin
+    mode_taps.push_back(t);
+    mode_window.push_back(8 * t / 8);
+    mode_nsamp.push_back(4);
+  end
+  mode_taps.push_back(MAX_TAPS);
+  mode_window.push_back(64);
+  mode_nsamp.push_back(SYMBOLS);
+  mode_taps.push_back(8);
+  mode_window.push_back(32);
+  mode_nsamp.push_back(SYMBOLS > 8 ? 8 : SYMBOLS);
+  ebn0 = 12.0;
+  start_link(1);
+  foreach (mode_taps[i]) begin
+    taps   = mode_taps[i];
+    window = mode_window[i];
+    nsamp  = mode_nsamp[i];
+    configure_link();
+    sink.reset_state();
+    sink.latency_of.delete();
+    sink.latency_min   = 1 << 30;
+    sink.latency_max   = -1;
+    sink.latency_drift = 0;
+    wait_track(60000, tracking);
+    check(tracking, $sformatf("taps %0d window %0d nsamp %0d: tracking", taps, window, nsamp));
+    if (!tracking) continue;
+    wait_frames(6, 60000);
+    $display("INFO latency taps %0d window %0d nsamp %0d: %0d to %0d cycles", taps, window, nsamp,
+             sink.latency_min, sink.latency_max);
+    check(sink.latency_max >= 0 && sink.latency_max <= 200, $sformatf(
+          "taps %0d window %0d nsamp %0d: latency at most 200 (%0d)",
+          taps,
+          window,
+          nsamp,
+          sink.latency_max
+          ));
+    check(sink.latency_drift == 0, $sformatf(
+          "taps %0d window %0d nsamp %0d: latency fixed", taps, window, nsamp));
+  end
+endtask
+
+// ===========================================================================
+// tracking: BER at rest and at 100 krad/s rotation about S3
+// ===========================================================================
+task automatic test_tracking();
+  bit     tracking;
+  longint bits;
+  longint errors;
+  real    ber_run     [2];
+  real    speed;
+  longint target_bits;
+  if (!$value$plusargs("bits=%d", target_bits)) target_bits = 1 << 21;
+  if (!$value$plusargs("speed=%f", speed)) speed = 100.0e3;
+  ebn0 = 7.0;
+  configure_link();
+  start_link(1);
+  wait_track(80000, tracking);
+  check(tracking, "acquisition reaches tracking at rest");
+  if (!tracking) return;
+  settle_ber();
+
+  // At rest, then at speed on the same stream after the taps have followed
+  for (int run = 0; run < 2; run++) begin
+    if (run == 1) begin
+      fiber.rotation_rad_s = speed;
+      wait_frames(settle, 200000);
+    end
+    bits   = sink.bit_count;
+    errors = sink.bit_errors;
+    while (sink.bit_count - bits < target_bits) wait_cycles(256);
+    ber_run[run] = real'(sink.bit_errors - errors) / real'(sink.bit_count - bits);
+    $display("INFO tracking %0.0f rad/s nsamp %0d mu %0d: %0d errors in %0d bits, BER %e",
+             fiber.rotation_rad_s, nsamp, mu, sink.bit_errors - errors, sink.bit_count - bits,
+             ber_run[run]);
+  end
+  rd("CNT_LOCK", scratch);
+  check(get(scratch, "CNT_LOCK_LOSS") == 0, "no loss of lock under rotation");
+  check(ber_run[1] <= 1.1 * ber_run[0], $sformatf(
+        "BER %e at %0.0f rad/s within 10%% of %e at rest", ber_run[1], speed, ber_run[0]));
+  check(ber_run[0] <= qpsk_ber(ebn0 - penalty_db), $sformatf(
+        "BER at rest %e within bound %e", ber_run[0], qpsk_ber(ebn0 - penalty_db)));
+endtask
+
+// ===========================================================================
+// env: the transmitter and channel against an ideal receiver
+// ===========================================================================
+// Matched filter at the symbol centres of the quantized samples, without
+// the design, so the noise scale, shaping and Gray map are checked alone.
+task automatic test_env();
+  localparam int SYMS = 24000;
+  real               rail   [2][2] [$];
+  real               acc    [2][2];
+  real               scale;
+  logic signed [7:0] value  [2][2];
+  int                first;
+  int                center;
+  int                bits;
+  longint            errors;
+  longint            count;
+  real               ber;
+  real               theory;
+  ebn0 = 6.0;
+  fiber.rotation_start = 0.0;
+  fiber.phase_start    = 0.0;
+  fiber.noise_on = 1;
+  fiber.ebn0_db  = ebn0;
+  fiber.start();
+  for (int n = 0; n < 2 * SYMS; n++) begin
+    fiber.adc_sample(value);
+    for (int p = 0; p < 2; p++) begin
+      rail[p][0].push_back(real'(value[p][0]));
+      rail[p][1].push_back(real'(value[p][1]));
+    end
+  end
+  scale = 0.0;
+  for (int k = 0; k < dl_tx::RRC_LEN; k++) scale += tx.rrc[k] * tx.rrc[k];
+  errors = 0;
+  count  = 0;
+  foreach (tx.data_index[i]) begin
+    center = 2 * int'(tx.data_index[i]);
+    first  = center - 2 * dl_tx::RRC_SPAN;
+    if (first < 0 || center + 2 * dl_tx::RRC_SPAN >= 2 * SYMS) continue;
+    bits = 0;
+    for (int p = 0; p < 2; p++)
+    for (int r = 0; r < 2; r++) begin
+      acc[p][r] = 0.0;
+      for (int k = 0; k < dl_tx::RRC_LEN; k++) acc[p][r] += rail[p][r][first+k] * tx.rrc[k];
+      if (acc[p][r] < 0.0) bits |= 1 << (2 * p + r);
+    end
+    errors += $countones(bits ^ tx.data_log[i]);
+    count += 4;
+  end
+  ber    = real'(errors) / real'(count);
+  theory = qpsk_ber(ebn0);
+  $display("INFO env: %0d errors in %0d bits, BER %e, theory %e, %0d clipped", errors, count, ber,
+           theory, fiber.clip_count);
+  check(ber > 0.75 * theory && ber < 1.25 * theory, "channel BER on the AWGN curve");
+  check(fiber.clip_count < SYMS / 100, "quantizer clips under 1% of samples");
+endtask
+
+// ===========================================================================
+// Test selection
+// ===========================================================================
+task automatic run_test(string name);
+  if (!$value$plusargs("root=%s", root)) root = ".";
+  if (!$value$plusargs("model_limit=%s", model_limit)) model_limit = "900";
+  if (!$value$plusargs("verbose=%d", sink.verbose)) sink.verbose = 0;
+  if (!$value$plusargs("period=%d", period)) period = 16;
+  if (!$value$plusargs("groups=%d", groups)) groups = 12;
+  if (!$value$plusargs("taps=%d", taps)) taps = 8;
+  if (!$value$plusargs("nsamp=%d", nsamp)) nsamp = SYMBOLS;
+  if (!$value$plusargs("window=%d", window)) window = 32;
+  if (!$value$plusargs("mu=%d", mu)) mu = 10;
+  if (!$value$plusargs("ebn0=%f", ebn0)) ebn0 = 7.0;
+  if (!$value$plusargs("penalty=%f", penalty_db)) penalty_db = 1.5;
+  if (!$value$plusargs("settle=%d", settle)) settle = 10;
+  if (!$value$plusargs("dc=%f", dc_level)) dc_level = 1.0;
+  if (!$value$plusargs("iq=%f", iq_level)) iq_level = 1.0;
+  if (!$value$plusargs("skew=%f", skew)) skew = 2.5;
+  if (!$value$plusargs("ppm=%f", ppm)) ppm = -50.0;
+  if (!$value$plusargs("fo=%f", freq_offset)) freq_offset = 0.01;
+  if (!$value$plusargs("foe_kp=%d", foe_kp)) foe_kp = 6;
+  if (!$value$plusargs("foe_ki=%d", foe_ki)) foe_ki = 12;
+  tx.set_frame(period, groups);
+  want_model = 0;
+  logging    = 1;
+
+  apply_reset(8);
+  case (name)
+    "env": test_env();
+    "regs": test_regs();
+    "smoke": test_smoke();
+    "backpressure": test_backpressure();
+    "reset_rst": test_reset_rst();
+    "reset_dp": test_reset_dp();
+    "dr6": test_dr6();
+    "dr7": test_dr7();
+    "dr1": test_dr1();
+    "ingress": test_ingress();
+    "foe": test_foe();
+    "latency": test_latency();
+    "tracking": test_tracking();
+    default: check(0, {"known test name: ", name});
+  endcase
+endtask
