@@ -126,7 +126,8 @@ step s(n)+14. The following table lists the stages.
 
 Every register of the unit is reset to zero unless a different reset value is
 given, data registers included. After reset the pipeline therefore presents
-zero blocks on ``out`` until block 0 reaches stage 14, with ``cfg_mark`` low.
+zero blocks on ``out`` until block 0 reaches stage 14, with ``cfg_mark`` low and
+``agc_gain`` = 0.
 Each block carries a valid bit through the pipeline, and the loops (DC, IQ,
 AGC) and the AGC settled counter update only for valid blocks, so the zero
 blocks that follow a reset never reach any estimate.
@@ -277,11 +278,31 @@ clips to -2^23..2^23-1, r = ``iq_shift`` of block n).
    * - otherwise
      - A_g = sat24(A_g + ((e_g·256) >>> r)), A_p = sat24(A_p + ((e_p·256) >>> r))
 
-Override takes priority over freeze. With a rail power E[I²] of about 2^14 (an
-input RMS of about 32 LSB per rail) the gain estimate settles with a time
-constant of about 2^r blocks and the phase estimate with about 2^(r+1) blocks. Because the update of block n is written
-in step s(n)+8 and the estimates are read in stage 3, block n is corrected with
-the accumulators that contain the updates of blocks 0 to n-7. The estimates of
+Override takes priority over freeze.
+
+The loops of one lane rest where that lane's own samples give E[I·I] = E[Q2·Q2]
+and E[I·Q2] = 0. With P_I = E[I·I] of the lane in DC-stage units (LSB 1/4 of the
+input LSB), the time constants are
+
+.. code-block:: text
+
+   tau_g = 2^(r+14) / P_I      blocks      (gain)
+   tau_p = 2^(r+15) / P_I      blocks      (phase)
+
+At an input RMS of 32 LSB per rail (P_I = 2^14) and the reset r = 10 this is
+1024 blocks for the gain and 2048 blocks for the phase, so the estimates are
+within 5 % of their fixed point after about 3100 and 6200 blocks. Because a lane
+contributes one sample per block, its estimate also wanders about the fixed
+point. For a noise-like signal at that level and r = 10 the standard deviation
+is about 6 LSB for the gain and 11 LSB for the phase. Raising r by one doubles
+the time constants and halves the variance. Note that known symbols which
+return to the same lane in every superframe (a short superframe with a sample
+clock locked to the symbol clock) make the statistics of that lane
+non-circular and move its fixed point away from the front-end imbalance.
+
+Because the update of block n is written in step s(n)+8 and the estimates are
+read in stage 3, block n is corrected with the accumulators that contain the
+updates of blocks 0 to n-7. The estimates of
 lane 0 (``A_g >>> 14`` and ``A_p >>> 14`` per polarization) are presented on
 ``stat.iq_gain_est`` and ``stat.iq_phase_est``.
 
@@ -349,8 +370,9 @@ The AGC gain g is an unsigned 12-bit number with 8 fractional bits (U4.8, 1.0
 
 where sat10 clips to -512..511. At unity gain the output equals w, so the output
 LSB is a quarter of the input LSB. The gain read in stage 11 is presented with
-the block on ``out.agc_gain``. The current gain is presented on
-``stat.agc_gain``. G is reset to 2^20 (unity gain).
+the block on ``out.agc_gain``, except that a zero block after reset carries 0
+(stage 11 loads 0 for a block without its valid bit). The current gain is
+presented on ``stat.agc_gain``. G is reset to 2^20 (unity gain).
 
 8.2 Power measurement and loop
 ------------------------------
@@ -387,8 +409,11 @@ A filtered power P_f (unsigned 20-bit, reset 0) follows P with
 P_f = P_f + ((P - P_f) >>> 3), updated for every valid block in step s(n)+17. In
 step s(n)+18 a 5-bit counter counts block n as within tolerance when
 \|P_f - T\| <= T >> 3, saturating at 16, and restarts from 0 at a block outside
-it. ``stat.agc_settled`` is high while the counter is 16. The filter and the
-counter run whether or not the loop is running or frozen.
+it. ``stat.agc_settled`` is high while the counter is 16. It is a direct
+function of the counter, so when block n brings the counter to 16 the flag is
+high from the end of step s(n)+18, and a unit that samples it in its own step
+first sees it in step s(n)+19. The filter and the counter run whether or not the
+loop is running or frozen.
 
 9 Status outputs
 ================

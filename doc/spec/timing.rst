@@ -171,33 +171,69 @@ means that the strobes are early.
 5 Loop filter
 =============
 
-The loop filter runs in every sample step. The update of step i uses the error
-E of the interpolants presented on ``itp`` in step i-7. The error is scaled by
-2^G with G = 15 - 2·log2(LANES) (3 in the full build, 9 in the reduced build, 11
-in the formal build), which keeps the phase correction per step independent of
-the build for a given shift. With kp and ki the active shifts, the integrator I
-is a signed 31-bit register with LSB 2^-32 samples and the proportional term P
-is a signed 26-bit register with LSB 2^-24 samples.
+The loop filter runs in every sample step. The error is scaled by 2^G with
+G = 15 - 2·log2(LANES) (3 in the full build, 9 in the reduced build, 11 in the
+formal build), which keeps the phase correction per step independent of the
+build for a given shift. The registers of the loop are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 16 44
+
+   * - Register
+     - Format
+     - Reset
+     - Use
+   * - P
+     - signed 26 bits, LSB 2^-24
+     - 0
+     - Proportional term.
+   * - D
+     - signed, LSB 2^-32
+     - 0
+     - Integrator increment.
+   * - I
+     - signed 31 bits, LSB 2^-32
+     - 0
+     - Integrator.
+   * - S_raw
+     - signed 30 bits, LSB 2^-24
+     - 2^24
+     - Step before the clip.
+   * - S
+     - unsigned 25 bits, LSB 2^-24
+     - 2^24
+     - Step used by the NCO.
+   * - clamp
+     - 1 bit
+     - 0
+     - Drives ``stat.ted_clamp``.
+
+In the equations below, X(k) is the value that register X loads at the end of
+sample step k, and X(0) is its reset value. E(j) is the error of the
+interpolants presented on ``itp`` in step j (section 4), with E(j) = 0 for
+j < 1. The settings sps, kp (``ted_kp_shift``), ki (``ted_ki_shift``) and run are
+the values active during step k.
 
 .. code-block:: text
 
    run      = active ted_run AND NOT ted_freeze
-   P        = run ? sat26((E·2^G) >>> kp) : 0            (step i)
-   D        = run ? (E·2^(G+8)) >>> ki : 0               (step i)
-   I        = sat31(I + D)                               (step i+1)
-   S_raw    = sps·512 + P + (I >>> 8)                    (step i+2, signed)
-   S        = clip(S_raw, S_MIN, S_MAX)                  (step i+3)
+   P(k)     = run ? sat26((E(k-7)·2^G) >>> kp) : 0
+   D(k)     = run ? (E(k-7)·2^(G+8)) >>> ki : 0
+   I(k)     = sat31(I(k-1) + D(k-1))
+   S_raw(k) = sps·512 + P(k-2) + (I(k-1) >>> 8)
+   S(k)     = clip(S_raw(k-1), S_MIN, S_MAX)
+   clamp(k) = S_raw(k-1) < S_MIN  OR  S_raw(k-1) > S_MAX
 
-In step i+2, P is the value formed in step i and I is the integrator after the
-update of step i+1. S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is
-20971520 (1.25·2^24). After reset P = 0, D = 0, I = 0, and both S_raw and S hold
-2^24 (1.0), so no clamp is reported after a reset unless the nominal step itself
-is out of range.
+S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is 20971520 (1.25·2^24).
+Because S_raw and S reset to 2^24, no clamp is reported after a reset unless the
+nominal step itself is out of range.
 
-The value of S loaded in step i+3 is used by the NCO fields loaded in step i+6.
-The error of the interpolants presented on ``itp`` in step j therefore first
-acts on the NCO fields loaded in step j+13. Together with the six steps of
-dl_interp from ``nco`` to ``itp`` the loop delay is 19 sample steps.
+The NCO fields loaded in step k (k >= 14) use S(k-3). An error E(j) therefore
+moves P in step j+7, I in step j+8, S_raw in step j+9 and S in step j+10, and
+first acts on the NCO fields loaded in step j+13. Together with the six steps
+of dl_interp from ``nco`` to ``itp`` the loop delay is 19 sample steps.
 
 The loop is designed for kp = 8 and ki = 14 at 2.0 samples per symbol and an
 AGC target of 4096. Smaller shifts raise the loop gain, and kp = 6 is already
@@ -207,18 +243,18 @@ unstable at that target. Larger shifts give a quieter loop.
 ========================
 
 The lock metric is a filtered magnitude of the error, where a low value means a
-steady loop. The magnitude A is formed in step i from the error E used by the
-loop filter in that step. The filter F is an unsigned 16-bit register, reset to
-65535, and is updated in step i+1 when E came from a step with c > 0.
+steady loop. The magnitude A is unsigned 16 bits and the filter F is an
+unsigned 16-bit register reset to 65535. With the notation of section 5 and
+c(j) the ``itp.count`` of step j (0 for j < 1),
 
 .. code-block:: text
 
-   A      = min(|E| >> (log2(LANES) + 2), 65535)
-   F_next = F + ((A - F) >>> 4)
+   A(k)   = min(|E(k-7)| >> (log2(LANES) + 2), 65535)
+   F(k)   = c(k-8) > 0 ? F(k-1) + ((A(k-1) - F(k-1)) >>> 4) : F(k-1)
    lock   = min(F >> 4, 255)
 
-The metric is a direct function of F and changes right after the update.
-The following table lists the status fields of the unit.
+The metric is a direct function of F, so the lock presented after step k is
+min(F(k) >> 4, 255). The following table lists the status fields of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -229,5 +265,4 @@ The following table lists the status fields of the unit.
    * - ``nco.lock``, ``stat.ted_lock``
      - Lock metric (8 bits).
    * - ``stat.ted_clamp``
-     - Level. High after a step in which S_raw was outside S_MIN..S_MAX, low
-       after a step in which it was inside. It holds between steps.
+     - clamp(k) of section 5 after step k. It holds between steps.

@@ -103,7 +103,7 @@ module dl_ingress_agc
     end else if (step) begin
       set_q11  <= set_in;
       set_q12  <= set_q11;
-      gain_q11 <= gain_acc[AGC_ACC_W-1-:GAIN_W];
+      gain_q11 <= set_in.valid ? gain_acc[AGC_ACC_W-1-:GAIN_W] : '0;
       gain_q12 <= gain_q11;
       gain_q13 <= gain_q12;
       gain_q14 <= gain_q13;

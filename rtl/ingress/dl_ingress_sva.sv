@@ -63,7 +63,7 @@ module dl_ingress_sva
 
   a_zero_until_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      steps_since_reset < LAT_INGRESS |-> out_data == '0 && !out_mark);
+      steps_since_reset < LAT_INGRESS |-> out_data == '0 && out_gain == '0 && !out_mark);
 
   // ===========================================================================
   // Frozen loops hold their estimates

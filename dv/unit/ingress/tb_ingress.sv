@@ -446,6 +446,14 @@ module tb_ingress;
 
         // After step i the output holds block i-14
         seen_block = step_index - LAT_INGRESS;
+
+        // Zero blocks ahead of block 0 carry no data, gain or mark
+        if (seen_block < 0) begin
+          check("zero data", seen_block, longint'(smp.data != '0), 0);
+          check("zero gain", seen_block, longint'(smp.agc_gain), 0);
+          check("zero mark", seen_block, longint'(smp.cfg_mark), 0);
+        end
+
         if (seen_block >= 0 && seen_block < BLOCKS) begin
           model_block(seen_block);
           for (int p = 0; p < 2; p++)
@@ -497,6 +505,7 @@ module tb_ingress;
                  dut_iq_gain[b][1], dut_iq_phase[b][1]);
       end
     end
+    check("settled seen", BLOCKS, longint'(settled_blocks > 0), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;

@@ -184,6 +184,78 @@ module tb_ted;
   endtask
 
   // ===========================================================================
+  // Impulse through the loop filter
+  // ===========================================================================
+  // One error E0 at step PULSE_STEP, every other step without interpolants.
+  // Each loop register must move in its own step, and the NCO fields must
+  // first change in step PULSE_STEP + 13.
+  localparam int PULSE_STEP = 30;
+  localparam longint UNITY = longint'(1) << FRAC;
+
+  task automatic impulse_test();
+    longint pulse_err, prop_0, inc_0, raw_0, step_0;
+    int k;
+    int t;
+
+    pulse_err = (300 - (-300)) * 40;
+    prop_0 = sat((pulse_err <<< GAIN_SHL) >>> 8, 26);
+    inc_0 = (pulse_err <<< (GAIN_SHL + 8)) >>> 14;
+    raw_0 = UNITY + prop_0 + (inc_0 >>> 8);
+    step_0 = raw_0 > S_MAX ? S_MAX : raw_0;
+
+    rst_n = 1'b0;
+    valid = 1'b0;
+    cfg_next = '0;
+    cfg_next.sps = 16'h8000;
+    cfg_next.ted_kp_shift = 5'd8;
+    cfg_next.ted_ki_shift = 5'd14;
+    cfg_if.cfg = cfg_next;
+    cfg_if.smp_pend = 1'b0;
+    ctl.ted_run = 1'b1;
+    itp.count = '0;
+    itp.on_time = 1'b1;
+    itp.data = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    valid = 1'b1;
+
+    k = 0;
+    while (k < PULSE_STEP + 16) begin
+      @(negedge clk);
+      if (!itp.step) continue;
+      k++;
+      t = k - PULSE_STEP;
+      itp.count = '0;
+      itp.data = '0;
+      if (t == 0) begin
+        itp.count = CNT_W'(3);
+        itp.on_time = 1'b1;
+        itp.data[0][0].re = SMP_W'(300);
+        itp.data[0][1].re = SMP_W'(40);
+        itp.data[0][2].re = SMP_W'(-300);
+      end
+      @(posedge clk);
+      #1;
+      step_index = k;
+      check("pulse prop", longint'(u_dut.u_loop.prop), t == 7 ? prop_0 : 0);
+      check("pulse integ", longint'(u_dut.u_loop.integ), t >= 8 ? inc_0 : 0);
+      if (t == 9) check("pulse raw", longint'(u_dut.u_loop.step_raw), raw_0);
+      if (t == 10) check("pulse step", longint'(u_dut.u_loop.step_size), step_0);
+      if (t <= 9) check("pulse step held", longint'(u_dut.u_loop.step_size), UNITY);
+      if (k >= LAT_INGRESS + 2 && t <= 12) begin
+        check("pulse nco count", longint'(nco.count), LANES);
+        check("pulse nco mu", longint'(nco.mu[1]), 0);
+      end
+      if (t == 13) begin
+        check("pulse nco base", longint'(nco.base[1]), step_0 >> FRAC);
+        check("pulse nco mu", longint'(nco.mu[1]), (step_0 >> 14) & 1023);
+      end
+    end
+    valid = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Stimulus and checking
   // ===========================================================================
   initial begin
@@ -316,6 +388,8 @@ module tb_ted;
         end
       end
     end
+
+    impulse_test();
 
     $display("tb_ted: %0d clamped steps, count %0d to %0d", clamp_steps, count_min, count_max);
     $display("TEST tb_ted: %0d passed, %0d failed", passed, failed);
