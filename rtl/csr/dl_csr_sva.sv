@@ -26,7 +26,18 @@ module dl_csr_sva
     input taps_t                       load_taps,
     input logic  [1:0][PILOT_BITS-1:0] banks,
     input logic                        snap_done,
-    input logic                        snap_cancel
+    input logic                        snap_cancel,
+    input logic                        access,
+    input logic                        pwrite,
+    input logic                        wr_ctrl,
+    input logic                        commit_bit,
+    input logic                        commit_go,
+    input logic                        dp_reset,
+    input logic                        dp_reset_next,
+    input logic                        sf_valid,
+    input logic                        demap_step,
+    input seq_t                        demap_seq,
+    input seq_t                        commit_seq
 );
 
   default clocking cb @(posedge clk);
@@ -62,6 +73,44 @@ module dl_csr_sva
   assert property ($past(dp_hold) |-> cfg == $past(shadow));
   a_hold_clear :
   assert property (dp_hold |=> !pend && !smp_pend && !waiting);
+
+  seq_t lead;
+  logic demap_hit;
+
+  assign lead      = rel + seq_t'(LEAD_K);
+  assign demap_hit = demap_step && (demap_seq == commit_target);
+
+  a_apply_shadow :
+  assert property ($rose(pend) |-> cfg == $past(shadow) && commit_seq == commit_target);
+  a_target_free :
+  assert property ($rose(pend) && !$past(sf_valid) |-> commit_target == $past(lead));
+  a_target_held :
+  assert property (pend && $past(pend) |-> $stable(commit_target));
+  a_commit_single :
+  assert property (commit_go |-> !pend && !smp_pend && !waiting);
+  a_wait_source :
+  assert property ($rose(waiting) |-> $past(commit_go));
+
+  // pend clears exactly one cycle after the target block passes dl_demap
+  a_pend_clear :
+  assert property ($fell(pend) && !$past(dp_hold) |-> $past(demap_hit));
+  a_pend_done :
+  assert property (pend && demap_hit && !dp_hold |=> !pend);
+
+  // A second commit is refused and leaves the open one alone
+  logic commit_busy;
+  logic commit_open;
+
+  assign commit_open = pend || smp_pend || waiting;
+  assign commit_busy = access && pwrite && wr_ctrl && commit_bit && !dp_reset && !dp_reset_next &&
+      commit_open;
+
+  a_busy_error :
+  assert property (commit_busy |-> pslverr && !commit_go);
+  a_busy_cfg :
+  assert property (commit_busy && !waiting && !dp_hold |=> $stable(cfg));
+  a_busy_target :
+  assert property (commit_busy && !waiting && !dp_hold |=> $stable(commit_target));
 
   // ===========================================================================
   // Tap requests
@@ -104,5 +153,16 @@ bind dl_csr dl_csr_sva u_sva (
     .load_taps    (load_taps),
     .banks        (banks),
     .snap_done    (snap_done),
-    .snap_cancel  (snap_cancel)
+    .snap_cancel  (snap_cancel),
+    .access       (access),
+    .pwrite       (pwrite),
+    .wr_ctrl      (wr_ctrl),
+    .commit_bit   (commit_bit),
+    .commit_go    (commit_go),
+    .dp_reset     (dp_reset),
+    .dp_reset_next(dp_reset_next),
+    .sf_valid     (stat.sf_valid),
+    .demap_step   (stat.demap_step),
+    .demap_seq    (stat.demap_seq),
+    .commit_seq   (commit_seq)
 );
