@@ -21,7 +21,8 @@ use ``seq_ge``.
 
 A block whose ``sb.live`` is 0 (a void block after a reset) is never evaluated
 by the lock controller, casts no rotation votes and is never valid on ``out``.
-The output ``sb`` is all zeros until the output path has filled after a reset.
+The output ``sb`` and ``ksb`` are all zeros until the output path has filled
+after a reset, which takes ``LAT_FRAME`` steps.
 
 Superframe
 ----------
@@ -356,7 +357,7 @@ stage ``k`` holding block ``n`` in step ``n + k``.
    * - 1
      - Input register, rotation votes
    * - 2 to ``SEG_BLOCKS + 2``
-     - Segment buffer, a RAM of ``SEG_BLOCKS`` blocks per output
+     - Segment buffer, a delay of ``SEG_BLOCKS + 1`` steps
    * - ``SEG_BLOCKS + 3``
      - X/Y alignment
    * - ``SEG_BLOCKS + 4``
@@ -366,6 +367,37 @@ stage ``k`` holding block ``n`` in step ``n + k``.
 
 The segment buffer holds the 128 symbols that cycle-slip correction will need
 in a later release. In this release it is a plain delay.
+
+The segment buffer and the output delay are fixed delay lines. Each step
+writes one block record (both outputs and the sideband) and reads the record
+written a fixed number of steps earlier. The implementation depends on the
+length, as the following table shows.
+
+.. list-table:: Delay lines by build
+   :header-rows: 1
+
+   * - Delay line
+     - Length (steps)
+     - Full build
+     - Reduced build
+     - Formal build
+   * - Segment buffer
+     - ``SEG_BLOCKS + 1``
+     - 5, register chain
+     - 33, RAM
+     - 65, RAM
+   * - Output delay
+     - 6
+     - register chain
+     - register chain
+     - register chain
+
+A delay line of up to eight steps is a chain of step-enabled registers and is
+not a memory. A longer line is a circular buffer of ``length - 1`` rows with a
+registered read, placed in the one-read one-write RAM wrapper and split by
+width into slices of at most 4096 bits. In the full build the two chains hold
+11 records of 2050 bits, and the reduced segment buffer is three slices of
+124 bits by 32 rows. Neither kind is reset.
 
 Block Flags
 ~~~~~~~~~~~

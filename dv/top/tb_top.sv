@@ -148,6 +148,15 @@ module tb_top;
   // ===========================================================================
   // Start
   // ===========================================================================
+  // Checkers stay off until the first reset has reached every flop, because
+  // the registered datapath reset holds a random value before the first edge.
+  initial begin
+    $assertoff;
+    @(posedge clk iff rst_n === 1'b0);
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";

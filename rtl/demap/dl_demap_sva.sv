@@ -35,7 +35,21 @@ module dl_demap_sva
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // ===========================================================================
+  // Checks start after the first reset
+  // ===========================================================================
+  // A reset made by a register can read high in the first cycle, before any
+  // reset was applied. The initial value holds the checks off until rst_n
+  // has been seen low once.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  default disable iff (!rst_n || !reset_seen);
 
   // ===========================================================================
   // AXI4-Stream handshake

@@ -14,7 +14,7 @@ module dl_frame_path
     localparam int SYM_REC_W  = 2 * SYM_W + DEC_W + $bits(ksb_t),
     localparam int BLK_W      = 2 * S * SYM_REC_W,
     localparam int SB_W       = $bits(blk_sb_t),
-    localparam int RAM_W      = BLK_W + SB_W
+    localparam int BLOCK_W    = BLK_W + SB_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -107,32 +107,22 @@ module dl_frame_path
   // ===========================================================================
   // Segment buffer
   // ===========================================================================
-  localparam int SEG_AW = $clog2(SEG_BLOCKS);
+  logic     [BLOCK_W-1:0] seg_data;
+  rec_blk_t               seg_rec;
+  blk_sb_t                seg_sb;
 
-  logic     [SEG_AW-1:0] seg_ptr;
-  logic     [ RAM_W-1:0] seg_rdata;
-  rec_blk_t              seg_rec;
-  blk_sb_t               seg_sb;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) seg_ptr <= '0;
-    else if (step) seg_ptr <= seg_ptr + 1'b1;
-  end
-
-  dl_ram_1r1w #(
-      .WIDTH(RAM_W),
-      .DEPTH(SEG_BLOCKS)
-  ) u_seg_ram (
+  dl_frame_delay #(
+      .WIDTH (BLOCK_W),
+      .LENGTH(SEG_BLOCKS + 1)
+  ) u_seg_delay (
       .clk  (clk),
-      .we   (step),
-      .waddr(seg_ptr),
-      .wdata({in_sb_q, in_rec_q}),
-      .re   (step),
-      .raddr(seg_ptr),
-      .rdata(seg_rdata)
+      .rst_n(rst_n),
+      .step (step),
+      .din  ({in_sb_q, in_rec_q}),
+      .dout (seg_data)
   );
 
-  assign {seg_sb, seg_rec} = seg_rdata;
+  assign {seg_sb, seg_rec} = seg_data;
 
   // ===========================================================================
   // Block flags, delayed to the alignment stage
@@ -284,11 +274,7 @@ module dl_frame_path
   // ===========================================================================
   // Output delay
   // ===========================================================================
-  localparam int PAD_DEPTH = PAD - 1;
-  localparam int PAD_AW = $clog2(PAD_DEPTH);
-
-  logic      [             PAD_AW-1:0] pad_ptr;
-  logic      [              RAM_W-1:0] pad_rdata;
+  logic      [            BLOCK_W-1:0] pad_data;
   blk_flag_t [                  PAD:1] flag_line;
   logic      [$clog2(LAT_FRAME+1)-1:0] fill_cnt;
   logic                                filled;
@@ -297,11 +283,9 @@ module dl_frame_path
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pad_ptr   <= '0;
       flag_line <= '0;
       fill_cnt  <= '0;
     end else if (step) begin
-      pad_ptr      <= (int'(pad_ptr) == PAD_DEPTH - 1) ? '0 : pad_ptr + 1'b1;
       flag_line[1] <= turn_flag;
       for (int i = 2; i <= PAD; i++) flag_line[i] <= flag_line[i-1];
       if (!filled) fill_cnt <= fill_cnt + 1'b1;
@@ -310,20 +294,18 @@ module dl_frame_path
 
   assign filled = int'(fill_cnt) == LAT_FRAME;
 
-  dl_ram_1r1w #(
-      .WIDTH(RAM_W),
-      .DEPTH(PAD_DEPTH)
-  ) u_pad_ram (
+  dl_frame_delay #(
+      .WIDTH (BLOCK_W),
+      .LENGTH(PAD)
+  ) u_pad_delay (
       .clk  (clk),
-      .we   (step),
-      .waddr(pad_ptr),
-      .wdata({turn_sb, turn_rec}),
-      .re   (step),
-      .raddr(pad_ptr),
-      .rdata(pad_rdata)
+      .rst_n(rst_n),
+      .step (step),
+      .din  ({turn_sb, turn_rec}),
+      .dout (pad_data)
   );
 
-  assign {pad_sb, pad_rec} = pad_rdata;
+  assign {pad_sb, pad_rec} = pad_data;
 
   // Block data is unknown until the pipeline has filled once after a reset.
   // The sequence number is forced to zero so that no commit target matches.
