@@ -20,7 +20,7 @@ VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initia
               -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -w
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test formal mutants clean
+.PHONY: all lint elab test formal mutants targets clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -93,3 +93,7 @@ clean:
 
 print-vsim-flags:
 	@echo $(VSIM_FLAGS)
+
+# Full-build latency and tracking measurements, outside the per-landing CI
+targets:
+	$(PYTHON) scripts/run_tests.py --list dv/targets.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600

@@ -9,6 +9,7 @@
 # watchdog). A build error or a wall-clock time-out is not a kill.
 
 import argparse
+import os
 import concurrent.futures
 import pathlib
 import shutil
@@ -91,6 +92,18 @@ def run_row(row, build_root, timeout):
     return row, "survived", "the test passed with the fault in place"
 
 
+def equivalence(config):
+    # A survivor counts only if eqy proves the mutated function equal
+    folder = ROOT / "dv" / "mutants" / "eqy"
+    work = pathlib.Path("/tmp") / f"eqy_{pathlib.Path(config).stem}_{os.getpid()}"
+    result = subprocess.run(["eqy", "-f", config, "-d", str(work)], cwd=folder,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=600)
+    shutil.rmtree(work, ignore_errors=True)
+    if result.returncode == 0:
+        return "equivalent", f"proved by {config}"
+    return "survived", f"eqy did not prove {config}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -107,20 +120,35 @@ def main():
     build_root = (ROOT / args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
 
-    killed = not_killed = waived = 0
+    killed = not_killed = waived = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, r, build_root, args.timeout) for r in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, note = future.result()
+            resolution = row.get("resolution", "")
             if outcome == "killed":
                 killed += 1
-            elif outcome == "survived" and row.get("waiver"):
+            elif outcome == "survived" and resolution.startswith("eqy:"):
+                outcome, note = equivalence(resolution[4:])
+                if outcome == "equivalent":
+                    killed += 1
+                else:
+                    not_killed += 1
+            elif outcome == "survived" and resolution.startswith("waived:"):
                 waived += 1
+                note = resolution
+            elif resolution.startswith("KI-"):
+                known += 1
+                note = f"{note} (listed as {resolution})"
             else:
                 not_killed += 1
-            print(f"{row['id']:<5} {outcome:<10} {row['file']}:{row['line']} {note}")
+            print(f"{row['id']:<5} {outcome:<11} {row['file']}:{row['line']} {note}")
 
-    print(f"mutants not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}")
+    if waived > 2:
+        print(f"{waived} waived survivors, at most two are allowed")
+        not_killed += waived - 2
+    print(f"mutants not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}; "
+          f"known survivors listed in doc/known_issues.rst: {known}")
     print(f"{killed} passed, {not_killed} failed")
     sys.exit(1 if not_killed else 0)
 

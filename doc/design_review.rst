@@ -1,0 +1,137 @@
+..
+   =============================================================================
+   design_review.rst : faults found in the plan and their coverage
+   =============================================================================
+
+Design Review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. A second reading of the plan against the
+requirements added the rows R2-1 to R2-5. Each row gives the failing case,
+its severity, the fix taken, and the test or run that covers it. A row whose
+test is not yet in the regression says so.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - At 2.0 samples per symbol with the sample clock slightly slow, an input
+       block needs ``LANES+1`` interpolants and the highest lane needs base
+       ``m-1``. With ``LANES`` output lanes a symbol was dropped every few
+       hundred blocks and lock was lost.
+     - High
+     - Interpolator and gearbox carry ``LANES+2`` interpolants per step with a
+       base select from ``m-1``. The elastic buffer absorbs the surplus and
+       drains it in input gaps. The input duty limit is stated.
+     - ``unit_interp`` (S from 0.99, 66 interpolants in a step), ``top_dr1`` (100 ppm slow with gaps, no slip). Exact model match at the top level is KI-1
+   * - DR-2
+     - A centroid shift left the equalizer history unshifted, so one symbol
+       was lost and one repeated at the shift block.
+     - High
+     - The history is rebuilt as the shifted stream at the shift block, the
+       drop tag carries the dropped samples, and the gradient delay line
+       stores the rebuilt history.
+     - ``unit_eq`` (drop and repeat at a named block give the unshifted output). A top-level forced shift in tracking is not yet a test
+   * - DR-3
+     - Centroid control re-requested every persistence period while its first
+       shift was in flight, so several shifts fired.
+     - Medium
+     - One request outstanding, persistence held until the landing plus
+       ``D`` updates.
+     - ``unit_eq`` (persistence 16, one request per landing plus D), assertion ``a_one_outstanding`` in ``dl_grad_sva``
+   * - DR-4
+     - With the outputs swapped or offset, dl_foe took known symbols at the
+       same lanes for both outputs and QAM lock failed.
+     - High
+     - dl_frame publishes per-output header sequence and position at a named
+       block, and known symbols are read once at the dl_foe stage.
+     - ``unit_frame`` (published mapping, swap, offset), ``unit_foe`` (mapping with swapped sequences). The 16QAM acquisition run waits for QAM
+   * - DR-5
+     - The singularity rebuild mirrored the taps about ``N-1`` and moved Y to
+       the symbol midpoints.
+     - Medium
+     - Mirror about the X main tap with on-time parity.
+     - Not built in this release
+   * - DR-6
+     - ``DP_RESET`` during a pending commit left a stale target or units on
+       different settings.
+     - High
+     - Both resets leave the shadow registers active in every unit, cancel
+       named-block actions with a flag, restart the sequence number and
+       compare targets with serial arithmetic.
+     - ``top_dr6``, ``unit_csr`` (reset applies the pending commit), proof ``formal_csr_data``. The sequence-wrap run is not yet a test
+   * - DR-7
+     - ``DP_RESET`` with ``tready`` low withdrew a presented beat, and a
+       restart in mid-superframe left the FEC without ``tlast``.
+     - High
+     - The presented beat is held, the open superframe is closed with
+       ``tlast`` and the abort flag, and output resumes at a superframe start
+       with the discontinuity flag.
+     - ``top_dr7``, ``top_reset_dp``, ``unit_demap``, AXI4-Stream assertions in ``dl_demap_sva``. The slip-burst restart run is not yet a test
+   * - DR-8
+     - Several datapath readers needed pilots each cycle from a one-port
+       memory, and a released bank was still read while APB refilled it.
+     - Medium
+     - One datapath reader at the dl_foe stage, known symbols as sideband,
+       and the released bank read-only to APB until dl_foe has switched.
+     - ``unit_csr`` and ``top_regs`` (locked bank gives ``pslverr``). A pilot change under traffic is not yet a test
+   * - DR-9
+     - Sample-domain settings were said to land on the same symbol as the
+       symbol-domain ones.
+     - Medium
+     - Sample-domain settings take effect at a defined input block and the
+       first symbol block built from it is marked.
+     - ``unit_ingress`` and ``unit_interp`` (named-block settings, marked block), proof ``formal_csr_ctrl`` (sample stage). A top-level skew and AGC change under traffic is not yet a test
+   * - DR-10
+     - The design sizes exceed what layout and simulation can take whole.
+     - Medium
+     - Layout unit by unit on the reduced build, synthesis per unit at full
+       size, targets on the full build, mutants on unit testbenches.
+     - Not run in this release
+   * - DR-11
+     - At 8 lanes a 500 MHz offset exceeds the fourth-power estimator range.
+     - Low
+     - Reduced-build tests state the offset as a fraction of the symbol rate.
+     - ``unit_foe`` states offsets as turns per symbol. ``top_foe`` fails (KI-3)
+   * - R2-1
+     - With the step shift applied after a fixed top-of-accumulator tap, the
+       taps could not follow 100 krad/s at any setting.
+     - High
+     - The step shift is the total shift from gradient to tap LSB, and the
+       gradient sum is normalized for ``N_samp``.
+     - ``unit_eq`` (step shift and normalization), tracking runs of ``make targets`` (KI-5)
+   * - R2-2
+     - After an elastic-buffer slip, misaligned LLRs left as good data until
+       the header was missed.
+     - High
+     - The marked block closes the superframe with the abort flag, the lost
+       symbols are restored by a realigning shift, and output resumes at a
+       confirmed header with the discontinuity flag.
+     - ``unit_frame`` (slip while tracking: abort, realignment)
+   * - R2-3
+     - A full output FIFO could drop the ``tlast`` or abort beat and merge two
+       superframes.
+     - High
+     - One FIFO entry is reserved for a closing beat. After a drop the rest of
+       the superframe is discarded and closed with ``tlast`` and abort.
+     - ``unit_demap`` (overflow under backpressure, reserved closing beat)
+   * - R2-4
+     - ``DP_RESET`` applied a pending commit but cancelled its pilot bank swap.
+     - High
+     - The bank selection is part of the committed configuration and is
+       applied with it.
+     - ``unit_csr`` (reset applies the pending commit with its bank), proof ``formal_csr_data``
+   * - R2-5
+     - A format change reached the late polarization up to 16 symbols early in
+       dl_cpr when Y runs behind X.
+     - Medium
+     - Superframe starts are published per output as block and lane, and
+       format-dependent settings are selected per lane ahead of the alignment.
+     - Not built in this release (one format)

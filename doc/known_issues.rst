@@ -1,0 +1,153 @@
+..
+   =============================================================================
+   known_issues.rst : known issues, missed targets and features not yet built
+   =============================================================================
+
+Known Issues
+============
+
+Every test expected to fail, every missed target, every mutant that survives
+its test and every feature not yet built is listed here with its reason. The
+regression lists (``dv/tests.txt``, ``dv/targets.txt``) and the mutant table
+(``dv/mutants/mutants.tsv``) refer to these entries by number.
+
+Failing tests and missed targets
+--------------------------------
+
+The following table lists the tests that fail and the targets not met.
+
+.. list-table:: Failing tests and missed targets
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - ID
+     - Item
+     - Reason
+   * - KI-1
+     - ``top_smoke_model``: the LLR beats and tap snapshots of the top level
+       do not match the bit-true model.
+     - The model was written from the specification while the specification
+       of dl_ted and dl_ingress still changed. Replays of single units match
+       bit for bit for every unit but the top-level run still differs.
+   * - KI-2
+     - ``top_ingress``: the blind IQ gain and phase estimates miss the
+       front-end imbalance by more than the test's 8 LSB.
+     - Each lane settles where its own samples balance. With a 256-symbol
+       superframe the known symbols fall on the same lanes every superframe,
+       so the lane balance points spread from -61 to -2 LSB. The test compares
+       with the common imbalance instead of the lane balance point.
+   * - KI-3
+     - ``top_foe``: with a carrier offset of 0.01 of the symbol rate the
+       frequency estimate settles low and the BER is far above the curve.
+     - Under investigation in dl_foe.
+   * - KI-4
+     - ``top_tracking_red``: the reduced build loses lock at 100 krad/s.
+     - The reduced build runs at an eighth of the full symbol rate, so the
+       same rotation in rad/s is eight times faster per symbol. The tracking
+       target is a property of the full build.
+   * - KI-5
+     - Tracking target on the full build (``make targets``): the BER at rest
+       is about 2.3 dB above the AWGN curve, and the rise at 100 krad/s is
+       8.2 % at N_samp 8, 10.8 % at 16 and 10.4 % at 32 on seed 1 (target
+       10 %).
+     - The rest penalty is not yet attributed to a unit. The equalizer step
+       shift that keeps the loop stable with D = 64 (13) leaves a lag of
+       about 0.02 rad at 100 krad/s.
+
+   * - KI-6
+     - Mutants M01, M10, M14, M16, M19, M23, M27, M28, M29 and M30 survive
+       their unit testbenches, and M15 runs past the wall-clock limit of
+       ``make mutants``.
+     - Each needs a new check in its testbench or an equivalence proof. M08
+       and M09 are proved equivalent by eqy (``dv/mutants/eqy``). 15 of the 28
+       rows are killed.
+   * - KI-7
+     - The full build loses more than the reduced build against the AWGN
+       curve at rest.
+     - The equalizer update gain per block is eight times that of the reduced
+       build at the same step shift, with about the same delay in blocks. At
+       step shift 10 the taps swing with a period of four update delays, and
+       at 12 they settle short of the least-squares taps (0.7 dB). About
+       0.8 dB is lost ahead of the equalizer and is not yet attributed. The
+       dl_cpr window sensitivity is larger than a fourth-power estimate
+       predicts.
+
+Features not yet built
+----------------------
+
+The following table lists the features of later releases and the parts of
+this release that are not yet built.
+
+.. list-table:: Features not yet built
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - ID
+     - Feature
+     - State
+   * - KI-10
+     - RDE and DD-LMS error modes
+     - dl_err computes the CMA error in every mode. DD-LMS needs a decision
+       level in the register map.
+   * - KI-11
+     - Blind phase search, cycle-slip detection and correction
+     - The dl_cpr and dl_frame latencies already hold their depth, so adding
+       them will not change D or the latency.
+   * - KI-12
+     - 16QAM and 64QAM (demapping, data-aided FOE, per-lane format select)
+     - Only QPSK is built. The per-lane format rule of row R2-5 of the design
+       review is in the frame specification.
+   * - KI-13
+     - Singularity guard
+     - ``stat.sing_event`` is tied low.
+   * - KI-14
+     - 2.0 to 2.5 samples per symbol, and reconfiguration in traffic, at the
+       top level
+     - The sample-domain hardware covers the range and is unit-tested. Top-level
+       runs use exactly two samples per symbol.
+
+Other limitations
+-----------------
+
+The following table lists weaknesses found by tests, probes and review that
+are not yet fixed.
+
+.. list-table:: Other limitations
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - ID
+     - Limitation
+     - Reason or state
+   * - KI-20
+     - Coverage is not measured and CI does not yet run coverage and every
+       proof.
+     - ``make formal`` runs the bounded gearbox proofs outside CI because they
+       take several minutes each.
+   * - KI-21
+     - Synthesis and timing are not closed at 360 MHz, and no layout was run.
+     - See the README for the figures that exist.
+   * - KI-22
+     - Register banks use plain step enables, and the clock-gate wrapper is
+       not instantiated.
+     - Clock gating of the step-enabled banks is left to a later pass.
+   * - KI-23
+     - The elastic buffer, the pilot banks, the dl_foe and dl_cpr delay lines
+       and the full-build delay lines of dl_frame are flops, not RAM macros.
+     - Each step writes up to ``LANES+2`` samples at any offset (elastic
+       buffer), and dl_foe reads both pilot banks in parallel. The RAM wrapper
+       maps nothing to macros yet.
+   * - KI-24
+     - With the sample clock slow at two samples per symbol, the elastic
+       buffer fill, and with it the latency in cycles, grows by one block per
+       extra block of interpolants until an input gap drains it.
+     - The latency stays fixed in blocks, as the architecture states.
+   * - KI-25
+     - ``make elab`` elaborates the reduced build only.
+     - The full build needs over 12 GB and more than 20 minutes in Yosys.
+       ``make elab-full`` runs it.
+   * - KI-26
+     - The design-review runs for a sequence-number wrap during a pending
+       commit, a pilot change under traffic, a slip-burst restart and a
+       top-level centroid shift in tracking are not yet tests.
+     - Listed in the design review table.
