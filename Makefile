@@ -21,7 +21,7 @@ VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initia
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint elab test formal mutants targets clean
-all: lint elab test
+all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both builds
