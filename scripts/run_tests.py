@@ -44,14 +44,13 @@ def command_for(test, build):
         work = pathlib.Path(build).resolve() / "formal" / name
         return f"mkdir -p {work.parent} && sby -f -d {work} {' '.join(test['extra'])}", folder
     run_dir = pathlib.Path(build).resolve() / "runs" / name
-    plusargs = " ".join(p for p in test["extra"] if p != "model")
+    plusargs = " ".join(test["extra"])
+    if "+test=" not in plusargs:
+        plusargs += f" +test={name}"
     sim = pathlib.Path(build).resolve() / f"top_{arg}" / "sim"
     command = (f"rm -rf {run_dir} && mkdir -p {run_dir} && cd {run_dir} && "
-               f"{sim} +verilator+rand+reset+2 +verilator+seed+1 +test={name} "
-               f"+outdir={run_dir} {plusargs}")
-    if "model" in test["extra"]:
-        command += (f" && python3 {ROOT}/dv/model/run_model.py {run_dir}"
-                    f" && python3 {ROOT}/dv/model/compare.py {run_dir}")
+               f"{sim} +verilator+rand+reset+2 +verilator+seed+1 {plusargs} "
+               f"+root={ROOT} +regs={ROOT}/sw/dl_regs.h +outdir={run_dir}")
     return command, ROOT
 
 
