@@ -187,13 +187,20 @@ the previous block:
 Each product is normalized to a 12-bit magnitude so that the detector does not
 depend on the signal level. With ``u`` and ``v`` the parts of ``d`` with their
 bits inverted when negative, and ``b`` the bit length of ``u | v``, the
-normalized product is ``d >>> (b - 12)`` when ``b > 12`` and
-``d << (12 - b)`` otherwise (13-bit parts). Then
+normalized product is ``dn = d >>> (b - 12)`` when ``b > 12`` and
+``dn = d << (12 - b)`` otherwise (13-bit parts). With ``m = p*p + q*q`` for
+``dn = p + jq``,
 
-* ``s = round(dn^2, 12)`` (complex square, 15-bit parts),
+* ``s = round(dn^2, 12)`` when ``m < 2^24`` and ``s = round(dn^2, 14)``
+  otherwise (complex square, 15-bit parts),
 * ``z = round(s^2, 12)`` (17-bit parts),
 
-where the complex square of ``a + jb`` is ``(a*a - b*b) + j(2*a*b)``. The sum
+where the complex square of ``a + jb`` is ``(a*a - b*b) + j(2*a*b)``. The
+bit length alone leaves ``|dn|`` between 2\ :sup:`11` and 2\ :sup:`12.5`
+depending on the angle of ``d``, and after the fourth power this weights the
+products by angle, which biases ``A_b`` at low SNR. The extra halving above
+``m = 2^24`` limits ``|dn|`` to [2\ :sup:`11`, 2\ :sup:`12`) by magnitude
+alone, so the weight of a product no longer depends on its angle. The sum
 ``Z_b`` of ``z`` over both polarizations and all lanes (23-bit parts) goes to
 the vector angle of section 1.3, which gives ``A_b``. For a QPSK signal with a
 frequency offset of ``f`` turns per symbol, ``A_b`` is close to ``4f``
@@ -215,33 +222,47 @@ table. All of it is reset to zero.
      - Format
      - Meaning
    * - ``I``
-     - S16.8
+     - S16.16
      - Integrator.
    * - ``W``
-     - S16.8
+     - S16.16
      - Frequency word.
    * - ``F``
      - S16
-     - ``W >>> 8``, NCO frequency in 2\ :sup:`-16` turn per symbol.
+     - ``W >>> 16``, NCO frequency in 2\ :sup:`-16` turn per symbol.
+   * - ``U``
+     - U31
+     - Number of updates made, held once it reaches 2\ :sup:`30`.
 
 The update from block ``b`` is
 
 * ``e = signed16(A_b - 4*F') >>> 2`` (14-bit range),
-* ``ei = (e << 8) >>> ki`` and ``ep = (e << 8) >>> kp``,
-* ``I = clip(I + ei)`` and ``W = clip(I_old + ei + ep)``,
+* ``g = min(ki, max(3, bitlength(U)))``, with ``U`` before this update,
+* ``ei = (e << 16) >>> g`` and ``ep = (e << 16) >>> kp``,
+* ``I = clip(I + ei)``, ``W = clip(I_old + ei + ep)`` and ``U = U + 1``,
 
 where ``F'`` is the frequency after the update from block ``b-2`` and
 ``I_old`` is the integrator before this update. ``clip`` limits to
-``[-8191*256, 8191*256]``, so ``|F| <= 8191``, just under 1/8 turn per
+``[-8191*65536, 8191*65536]``, so ``|F| <= 8191``, just under 1/8 turn per
 symbol. At the slowest symbol rate of the full build (9.216 GBd at 2.5 samples
 per symbol) an offset of 500 MHz is 0.054 turn per symbol, so the range is
 more than twice the required one.
+
+The integral shift ``g`` is 3 for the first eight updates, 4 for the next
+eight, 5 for the next sixteen, and so on up to ``ki``. Until it reaches ``ki``
+the integrator is close to the running mean of the detector, so a
+constant offset is acquired in a few hundred updates whatever ``ki`` is,
+where a fixed integral shift would need several times 2\ :sup:`ki` updates.
+After ``2^(ki-1)`` updates (eight when ``ki`` is 3 or less) the loop runs
+with the programmed gains, and ``kp`` sets
+how much detector noise reaches ``F`` directly. ``U`` is cleared only by
+reset.
 
 The update from block ``b`` is made only when block ``b`` is live
 (section 2.8), ``foe_freeze`` of the active configuration of block ``b`` is
 clear, and ``ctl.foe_run`` is high in the step in which the update is made,
 which is the step in which block ``b + 22`` is on ``in``. ``kp`` and ``ki``
-are those of block ``b``. Otherwise ``I``, ``W`` and the status hold.
+are those of block ``b``. Otherwise ``I``, ``W``, ``U`` and the status hold.
 
 2.5 NCO and derotation
 ----------------------

@@ -5,7 +5,7 @@
 module dl_foe_det
   import dl_pkg::*;
 #(
-    localparam int FREQ_FRAC = 8,
+    localparam int FREQ_FRAC = 16,
     localparam int LOOP_W    = PHASE_W + FREQ_FRAC,
     localparam int FREQ_MAX  = 8191
 ) (
@@ -35,6 +35,10 @@ module dl_foe_det
   localparam int E_W = PHASE_W - 2;
   localparam int CORDIC_DEPTH = 9;
   localparam int CTRL_DEPTH = 11 + CORDIC_DEPTH;
+  localparam int SHIFT_W = 5;
+  localparam int GEAR_MAX = (1 << SHIFT_W) - 1;
+  localparam int GEAR_MIN = 3;
+  localparam int COUNT_W = GEAR_MAX;
   localparam logic signed [LOOP_W+1:0] LIMIT = (LOOP_W + 2)'(FREQ_MAX * (1 << FREQ_FRAC));
 
   typedef struct packed {
@@ -162,11 +166,16 @@ module dl_foe_det
   // Fourth power by two complex squares
   // ===========================================================================
   // Each square takes two multiplies, the real part as (a + b)(a - b).
+  // Products with |dn|^2 = (a + b)^2 - 2ab at or above 2^24 are halved (shift
+  // 14). The bit length alone weights the fourth power by the angle of d,
+  // which biases the block sum at low SNR.
+  localparam int HALVE_LIMIT = 1 << (2 * NORM_B);
   localparam int P1_W = 2 * NORM_W + 2;
   localparam int P2_W = 2 * SQ1_W + 2;
 
   logic signed [ P1_W-1:0] sq1_dd_q  [PAIRS];
   logic signed [ P1_W-1:0] sq1_ri_q  [PAIRS];
+  logic signed [ P1_W-1:0] sq1_pp_q  [PAIRS];
   logic signed [SQ1_W-1:0] sq1_re_q  [PAIRS];
   logic signed [SQ1_W-1:0] sq1_im_q  [PAIRS];
   logic signed [  SQ1_W:0] sq1_sum_q [PAIRS];
@@ -176,8 +185,13 @@ module dl_foe_det
   logic signed [SQ2_W-1:0] pow_re_q  [PAIRS];
   logic signed [SQ2_W-1:0] pow_im_q  [PAIRS];
 
+  function automatic logic signed [P2_W+1:0] round_shift_by(input logic signed [P2_W+1:0] value,
+                                                            input int shift);
+    return (value + (P2_W + 2)'(1 << (shift - 1))) >>> shift;
+  endfunction
+
   function automatic logic signed [P2_W+1:0] round_shift(input logic signed [P2_W+1:0] value);
-    return (value + (P2_W + 2)'(1 << (SQ_SH - 1))) >>> SQ_SH;
+    return round_shift_by(value, SQ_SH);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -189,6 +203,7 @@ module dl_foe_det
         minus = (NORM_W + 1)'(norm_re_q[i]) - (NORM_W + 1)'(norm_im_q[i]);
         sq1_dd_q[i] <= plus * minus;
         sq1_ri_q[i] <= P1_W'(norm_re_q[i] * norm_im_q[i]);
+        sq1_pp_q[i] <= plus * plus;
       end
     end
   end
@@ -198,8 +213,15 @@ module dl_foe_det
       for (int i = 0; i < PAIRS; i++) begin
         logic signed [SQ1_W-1:0] re_round;
         logic signed [SQ1_W-1:0] im_round;
-        re_round = SQ1_W'(round_shift((P2_W + 2)'(sq1_dd_q[i])));
-        im_round = SQ1_W'(round_shift((P2_W + 2)'(sq1_ri_q[i]) <<< 1));
+        logic signed [P1_W:0] magnitude;
+        magnitude = (P1_W + 1)'(sq1_pp_q[i]) - ((P1_W + 1)'(sq1_ri_q[i]) <<< 1);
+        if (magnitude >= (P1_W + 1)'(HALVE_LIMIT)) begin
+          re_round = SQ1_W'(round_shift_by((P2_W + 2)'(sq1_dd_q[i]), SQ_SH + 2));
+          im_round = SQ1_W'(round_shift_by((P2_W + 2)'(sq1_ri_q[i]) <<< 1, SQ_SH + 2));
+        end else begin
+          re_round = SQ1_W'(round_shift((P2_W + 2)'(sq1_dd_q[i])));
+          im_round = SQ1_W'(round_shift((P2_W + 2)'(sq1_ri_q[i]) <<< 1));
+        end
         sq1_re_q[i]   <= re_round;
         sq1_im_q[i]   <= im_round;
         sq1_sum_q[i]  <= (SQ1_W + 1)'(re_round) + (SQ1_W + 1)'(im_round);
@@ -318,7 +340,53 @@ module dl_foe_det
   assign error      = E_W'($signed(residual) >>> 2);
   assign error_wide = LOOP_W'(error) <<< FREQ_FRAC;
 
-  assign integ_step = error_wide >>> ki_shift_d;
+  always_ff @(posedge clk) begin
+    if (!rst_n) update_q <= 1'b0;
+    else if (step) update_q <= live_q[CTRL_DEPTH-1] && !freeze_d;
+  end
+
+  // ===========================================================================
+  // Integrator gear
+  // ===========================================================================
+  // The integral shift follows the bit length of the update count from 3 up
+  // to ki, so the integrator starts close to a running mean. A fixed ki would
+  // take several times 2^ki blocks to acquire.
+  logic [SHIFT_W-1:0] gear_q;
+  logic [  SHIFT_W:0] gear_next;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] mask_q;
+  logic               gear_up;
+  logic [SHIFT_W-1:0] gear_hold;
+  logic [SHIFT_W-1:0] gear_raise;
+  logic [SHIFT_W-1:0] shift_hold;
+  logic [SHIFT_W-1:0] shift_up;
+  logic               loop_load;
+
+  assign loop_load = step && update_q && run;
+  assign gear_up = loop_load && (gear_q != SHIFT_W'(GEAR_MAX)) && (count_q == mask_q);
+  assign gear_next = (SHIFT_W + 1)'(gear_q) + (SHIFT_W + 1)'(1);
+
+  // An update in this step may raise the gear for the error formed now.
+  assign gear_hold = (gear_q < SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q;
+  assign gear_raise = (gear_next < (SHIFT_W + 1)'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_next[SHIFT_W-1:0];
+  assign shift_hold = (gear_hold < ki_shift_d) ? gear_hold : ki_shift_d;
+  assign shift_up = (gear_raise < ki_shift_d) ? gear_raise : ki_shift_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gear_q  <= '0;
+      count_q <= '0;
+      mask_q  <= '0;
+    end else if (loop_load && (gear_q != SHIFT_W'(GEAR_MAX))) begin
+      count_q <= count_q + COUNT_W'(1);
+      if (gear_up) begin
+        gear_q <= gear_next[SHIFT_W-1:0];
+        mask_q <= {mask_q[COUNT_W-2:0], 1'b1};
+      end
+    end
+  end
+
+  assign integ_step = gear_up ? (error_wide >>> shift_up) : (error_wide >>> shift_hold);
 
   // The sum of both terms is registered so the loop update is one add.
   always_ff @(posedge clk) begin
@@ -326,11 +394,6 @@ module dl_foe_det
       integ_step_q <= integ_step;
       word_step_q  <= (LOOP_W + 1)'(integ_step) + (LOOP_W + 1)'(error_wide >>> kp_shift_d);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) update_q <= 1'b0;
-    else if (step) update_q <= live_q[CTRL_DEPTH-1] && !freeze_d;
   end
 
   // ===========================================================================
@@ -359,7 +422,7 @@ module dl_foe_det
       integ_q <= '0;
       word_q  <= '0;
       clamp   <= 1'b0;
-    end else if (step && update_q && run) begin
+    end else if (loop_load) begin
       integ_q <= clip(integ_sum);
       word_q  <= clip(word_sum);
       clamp   <= integ_over || word_over;

@@ -16,6 +16,7 @@ module dl_foe_sva
     input logic                                 live_in,
     input logic                                 update,
     input logic                                 run,
+    input logic        [        4:0]            gear,
     input logic signed [PHASE_W-1:0]            freq,
     input logic                                 mapped,
     input logic                                 load,
@@ -47,6 +48,16 @@ module dl_foe_sva
 
   a_void_no_update :
   assert property (@(posedge clk) disable iff (!rst_n) !live_in |-> !update);
+
+  a_gear_steps_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !(step && update && run) |=> $stable(gear));
+
+  logic [4:0] gear_last;
+
+  always_ff @(posedge clk) gear_last <= gear;
+
+  a_gear_rises_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) gear != gear_last |-> gear == gear_last + 5'd1);
 
   // ===========================================================================
   // Superframe position counters
@@ -145,6 +156,7 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .live_in    (live_in),
     .update     (u_det.update_q),
     .run        (ctl.foe_run),
+    .gear       (u_det.gear_q),
     .freq       (freq),
     .mapped     (mapped),
     .load       (u_ksb.load),

@@ -12,8 +12,6 @@ module tb_foe;
   localparam int FILL = LAT_MIMO;
   localparam int BLOCKS = 1100;
   localparam int LEN = BLOCKS * SYMBOLS;
-  localparam int KP = 2;
-  localparam int KI = 6;
   localparam int PERIOD = 16;
   localparam int GROUPS = 4;
   localparam int FRAME = HDR_LEN + PERIOD * GROUPS;
@@ -88,15 +86,15 @@ module tb_foe;
     return $sqrt(-2.0 * $ln(a)) * $cos(TURN * b);
   endfunction
 
-  task automatic make_stimulus(real offset, real amp);
+  task automatic make_stimulus(real offset, real amp, real noise);
     for (int p = 0; p < 2; p++) begin
       real start;
       start = uniform();
       for (int i = 0; i < LEN; i++) begin
         real angle;
         angle = TURN * (start + offset * i + 0.125 + 0.25 * $urandom_range(3));
-        sym_re[p][i] = clip(longint'($floor(amp * ($cos(angle) + 0.05 * gauss()) + 0.5)), SYM_W);
-        sym_im[p][i] = clip(longint'($floor(amp * ($sin(angle) + 0.05 * gauss()) + 0.5)), SYM_W);
+        sym_re[p][i] = clip(longint'($floor(amp * ($cos(angle) + noise * gauss()) + 0.5)), SYM_W);
+        sym_im[p][i] = clip(longint'($floor(amp * ($sin(angle) + noise * gauss()) + 0.5)), SYM_W);
       end
     end
   endtask
@@ -125,18 +123,22 @@ module tb_foe;
     return (value >= 32768) ? value - 65536 : value;
   endfunction
 
-  task automatic check(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int freeze_block);
+  task automatic check(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int freeze_block,
+                       int kp, int ki);
     int     freq_after[BLOCKS+1];
     longint integ;
     longint word;
+    longint updates;
+    int     shift;
     int     phi;
     int     bad;
     longint limit;
-    limit = 8191 * 256;
-    integ = 0;
-    word  = 0;
-    phi   = 0;
-    bad   = 0;
+    limit   = 8191 * 65536;
+    integ   = 0;
+    word    = 0;
+    updates = 0;
+    phi     = 0;
+    bad     = 0;
 
     for (int b = 1; b <= BLOCKS; b++) begin
       longint zr;
@@ -164,6 +166,7 @@ module tb_foe;
           longint di;
           longint sr;
           longint si;
+          int     square_shift;
           i  = (b - 1) * SYMBOLS + n;
           ar = (b <= FILL) ? 0 : sym_re[p][i];
           ai = (b <= FILL) ? 0 : sym_im[p][i];
@@ -172,8 +175,9 @@ module tb_foe;
           dr = ar * br + ai * bi;
           di = ai * br - ar * bi;
           normalize(dr, di, dr, di);
-          sr = round_shift(dr * dr - di * di, 12);
-          si = round_shift(2 * dr * di, 12);
+          square_shift = (dr * dr + di * di >= longint'(1) <<< 24) ? 14 : 12;
+          sr = round_shift(dr * dr - di * di, square_shift);
+          si = round_shift(2 * dr * di, square_shift);
           zr += round_shift(sr * sr - si * si, 12);
           zi += round_shift(2 * sr * si, 12);
         end
@@ -182,15 +186,19 @@ module tb_foe;
 
       // Loop update from this block
       error = signed16(angle - 4 * ((b > DET_DELAY) ? freq_after[b-DET_DELAY] : 0)) >>> 2;
-      ei    = (longint'(error) <<< 8) >>> KI;
-      ep    = (longint'(error) <<< 8) >>> KP;
-      isum  = integ + ei;
-      wsum  = isum + ep;
+      shift = bit_length(updates);
+      if (shift < 3) shift = 3;
+      if (shift > ki) shift = ki;
+      ei   = (longint'(error) <<< 16) >>> shift;
+      ep   = (longint'(error) <<< 16) >>> kp;
+      isum = integ + ei;
+      wsum = isum + ep;
       if (b > FILL && b < freeze_block) begin
         integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
         word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
+        updates++;
       end
-      freq_after[b] = int'(word >>> 8);
+      freq_after[b] = int'(word >>> 16);
 
       // NCO and output
       w = (b > NCO_DELAY) ? freq_after[b-NCO_DELAY] : 0;
@@ -251,7 +259,7 @@ module tb_foe;
       end
     end
     settled = 0.0;
-    for (int b = BLOCKS - 399; b <= BLOCKS; b++) settled += real'(freq_after[b]) / 400.0;
+    for (int b = BLOCKS - 399; b <= BLOCKS; b++) settled += real'(got_freq[b]) / 400.0;
     $display("%s: mean frequency over the last 400 blocks %0.1f, %0d block errors", name, settled,
              bad);
   endtask
@@ -259,11 +267,14 @@ module tb_foe;
   // ===========================================================================
   // One run with two mappings
   // ===========================================================================
-  task automatic run(real offset, real amp, int bank, int freeze_block, string name);
-    bit [1:0][PILOT_BITS-1:0] banks;
-    int                       sent;
-    int                       steps;
-    make_stimulus(offset, amp);
+  task automatic run(real offset, real amp, real noise, int kp, int ki, int bank, int freeze_block,
+                     string name);
+    bit  [1:0][PILOT_BITS-1:0] banks;
+    int                        sent;
+    int                        steps;
+    real                       tolerance;
+    tolerance = (noise > 0.1) ? 0.05 * ((offset < 0.0) ? -offset : offset) * 65536.0 + 16.0 : 24.0;
+    make_stimulus(offset, amp, noise);
     for (int k = 0; k < PILOT_BITS; k += 32) begin
       banks[0][k+:32] = $urandom;
       banks[1][k+:32] = $urandom;
@@ -273,8 +284,8 @@ module tb_foe;
 
     rst_n                   = 1'b0;
     cfg_if.cfg              = '0;
-    cfg_if.cfg.foe_kp_shift = 5'(KP);
-    cfg_if.cfg.foe_ki_shift = 5'(KI);
+    cfg_if.cfg.foe_kp_shift = 5'(kp);
+    cfg_if.cfg.foe_ki_shift = 5'(ki);
     cfg_if.cfg.pilot_period = 8'(PERIOD);
     cfg_if.cfg.pilot_groups = 8'(GROUPS);
     cfg_if.cfg.pilot_bank   = bank[0];
@@ -355,14 +366,14 @@ module tb_foe;
     end
     @(posedge clk);
     #0.5 in_if.step = 1'b0;
-    check(name, banks, bank, freeze_block);
+    check(name, banks, bank, freeze_block, kp, ki);
     if (pilot_if.foe_bank != bank[0]) begin
       failed++;
       $display("%s: foe_bank %0d, expected %0d", name, pilot_if.foe_bank, bank);
     end
     if (freeze_block <= BLOCKS) begin
       passed++;
-    end else if (settled - offset * 65536.0 > 24.0 || settled - offset * 65536.0 < -24.0) begin
+    end else if (settled - offset * 65536.0 > tolerance || offset * 65536.0 - settled > tolerance) begin
       failed++;
       $display("%s: loop settled at %0.1f, offset is %0.1f", name, settled, offset * 65536.0);
     end else begin
@@ -385,10 +396,14 @@ module tb_foe;
     ctl_if.nv        = '0;
     rst_n            = 1'b0;
 
-    run(0.03, 200.0, 0, BLOCKS + 1, "offset_plus");
-    run(-0.05, 120.0, 1, BLOCKS + 1, "offset_minus");
-    run(0.0, 300.0, 0, BLOCKS + 1, "offset_zero");
-    run(0.1, 250.0, 1, 300, "freeze");
+    run(0.03, 200.0, 0.05, 2, 6, 0, BLOCKS + 1, "offset_plus");
+    run(-0.05, 120.0, 0.05, 2, 6, 1, BLOCKS + 1, "offset_minus");
+    run(0.0, 300.0, 0.05, 2, 6, 0, BLOCKS + 1, "offset_zero");
+    run(0.1, 250.0, 0.05, 2, 6, 1, 300, "freeze");
+
+    // Narrow loop at a low SNR, as programmed at the top level
+    run(0.01, 200.0, 0.15, 6, 12, 0, BLOCKS + 1, "narrow_noisy");
+    run(-0.02, 200.0, 0.05, 10, 18, 1, BLOCKS + 1, "reset_gains");
 
     $display("TEST tb_foe: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_foe failed");
