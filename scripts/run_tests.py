@@ -83,41 +83,39 @@ def main():
     if not tests:
         sys.exit("no tests selected")
 
-    # Top-level testbenches are compiled once per build before the runs
-    for build_name in sorted({t["arg"] for t in tests if t["kind"] == "top"}):
-        step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build}",
-                              shell=True, cwd=ROOT)
-        if step.returncode != 0:
-            print(f"top-level testbench for the {build_name} build did not compile")
-            for t in tests:
-                if t["kind"] == "top" and t["arg"] == build_name:
-                    t["kind"] = "broken"
-
     passed = failed = known = 0
-    runnable = [t for t in tests if t["kind"] != "broken"]
-    for t in tests:
-        if t["kind"] == "broken":
-            if t["expect"] == "pass":
-                failed += 1
-                print(f"FAIL        {t['name']} (testbench did not compile)")
-            else:
-                known += 1
-                print(f"KNOWN-FAIL  {t['name']} ({t['expect']}, testbench did not compile)")
 
+    def report(test, ok, reason, seconds, log):
+        nonlocal passed, failed, known
+        if ok:
+            passed += 1
+            label = "PASS" if test["expect"] == "pass" else f"PASS        (listed as {test['expect']})"
+            print(f"{label:<11} {test['name']} ({seconds:.0f} s)", flush=True)
+        elif test["expect"] == "pass":
+            failed += 1
+            print(f"FAIL        {test['name']} ({reason}, {seconds:.0f} s, log {log})", flush=True)
+        else:
+            known += 1
+            print(f"KNOWN-FAIL  {test['name']} ({test['expect']}, {reason}, {seconds:.0f} s)", flush=True)
+
+    def compile_top(build_name):
+        step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build}",
+                              shell=True, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        return step.returncode == 0
+
+    def run_top(test, build_future):
+        if not build_future.result():
+            return test, False, "top-level testbench did not compile", 0.0, "-"
+        return run_one(test, args.build, args.timeout)
+
+    # Top-level testbenches compile while the unit tests run
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, t, args.build, args.timeout) for t in runnable]
+        builds = {b: pool.submit(compile_top, b)
+                  for b in sorted({t["arg"] for t in tests if t["kind"] == "top"})}
+        jobs = [pool.submit(run_one, t, args.build, args.timeout) for t in tests if t["kind"] != "top"]
+        jobs += [pool.submit(run_top, t, builds[t["arg"]]) for t in tests if t["kind"] == "top"]
         for job in concurrent.futures.as_completed(jobs):
-            test, ok, reason, seconds, log = job.result()
-            if ok:
-                passed += 1
-                label = "PASS" if test["expect"] == "pass" else f"PASS        (listed as {test['expect']})"
-                print(f"{label:<11} {test['name']} ({seconds:.0f} s)")
-            elif test["expect"] == "pass":
-                failed += 1
-                print(f"FAIL        {test['name']} ({reason}, {seconds:.0f} s, log {log})")
-            else:
-                known += 1
-                print(f"KNOWN-FAIL  {test['name']} ({test['expect']}, {reason}, {seconds:.0f} s)")
+            report(*job.result())
 
     print(f"known failures listed in doc/known_issues.rst: {known}")
     print(f"{passed} passed, {failed} failed")
