@@ -39,7 +39,10 @@ The following table lists the tests that fail and the targets not met.
    * - KI-3
      - ``top_foe``: with a carrier offset of 0.01 of the symbol rate the
        frequency estimate settles low and the BER is far above the curve.
-     - Under investigation in dl_foe.
+     - The detector bias and the integrator dead zone are fixed. The
+       estimate now averages 642 against 655 over nine seeds, but a single
+       read spreads by about 100, outside the test's window of 49, on six of
+       nine seeds. Two seeds still show cycle slips during acquisition.
    * - KI-4
      - ``top_tracking_red``: the reduced build loses lock at 100 krad/s.
      - The reduced build runs at an eighth of the full symbol rate, so the
