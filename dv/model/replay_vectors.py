@@ -208,8 +208,11 @@ def main():
             hook(top, args.unit, lines, expect, state)
         state.clear()
         settled_now, lock_now = int(top.dp.ingress.agc_settled), int(top.dp.frame.lock)
+        offered = dict(top.dp.raised)
         top.step_cycle(cycle)
         if args.unit == "itp":
+            for port, (target, direction) in sorted(offered.items()):
+                lines.append(f"R {port} {target:x} {direction}")
             lines.append(state.get("line", "G"))
             if top.dp.released is not None:
                 expect.append((pack_sb(top.dp.released), pack_complex(top.dp.released.samples(), 10)))

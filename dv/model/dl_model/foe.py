@@ -21,7 +21,10 @@ QUARTER = np.floor(1024 * np.cos(2 * math.pi * np.arange(257) / 1024) + 0.5).ast
 UPDATE_DELAY = 22
 NCO_DELAY    = 24
 F_LAG        = 2
-LOOP_LIMIT   = 8191 * 256
+LOOP_FRAC    = 16
+LOOP_LIMIT   = 8191 << LOOP_FRAC
+UPDATE_HOLD  = 1 << 30
+GEAR_START   = 3
 
 
 # =============================================================================
@@ -167,6 +170,7 @@ class Foe:
         self.f_after = {}
         self.integ = 0
         self.word = 0
+        self.updates = 0
         self.freq = 0
         self.w_hist = {}
         self.phi = 0
@@ -188,7 +192,9 @@ class Foe:
         n_re = (d_re >> down) << up
         n_im = (d_im >> down) << up
         dn = np.stack([n_re, n_im], axis=-1)
-        s = rnd(complex_square(dn), 12)
+        # Square, with an extra halving above m = 2^24
+        large = (n_re * n_re + n_im * n_im) >= (1 << 24)
+        s = np.where(large[..., None], rnd(complex_square(dn), 14), rnd(complex_square(dn), 12))
         z = rnd(complex_square(s), 12)
         total = z.reshape(-1, 2).sum(axis=0)
         return int(vector_angle(total[0], total[1])[0])
@@ -197,15 +203,17 @@ class Foe:
         f_lag = self.f_after.get(b - F_LAG, 0)
         if run and not cfg.foe_freeze:
             e = int(signed16(angle - 4 * f_lag)) >> 2
-            ei = (e << 8) >> cfg.foe_ki_shift
-            ep = (e << 8) >> cfg.foe_kp_shift
+            gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length()))
+            ei = (e << LOOP_FRAC) >> gear
+            ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift
+            self.updates = min(self.updates + 1, UPDATE_HOLD)
             integ_old = self.integ
             integ = integ_old + ei
             word = integ_old + ei + ep
             self.integ = min(max(integ, -LOOP_LIMIT), LOOP_LIMIT)
             self.word = min(max(word, -LOOP_LIMIT), LOOP_LIMIT)
             self.clamp = int(self.integ != integ or self.word != word)
-            self.freq = self.word >> 8
+            self.freq = self.word >> LOOP_FRAC
         self.f_after[b] = self.freq
         self.f_after.pop(b - 8, None)
 
@@ -251,7 +259,7 @@ class Foe:
         mark = np.zeros((2, symbols), dtype=np.int64)
         known = np.zeros((2, symbols), dtype=np.int64)
         self.foe_bank = cfg.pilot_bank
-        if sb is not None and map_state is not None:
+        if sb is not None and sb.live and map_state is not None:
             valid, target, hdr_sel, pos = map_state
             if valid and sb.seq == target and self.map_taken != target:
                 self.map_taken = target

@@ -206,9 +206,10 @@ class Top:
         # Demapper, monitor
         beats = dp.packer.step(frm, ctl.track, ctl.nv)
         dp.pending_beats.extend(beats)
-        seq_d = frm.sb.seq if frm is not None and frm.sb is not None else None
+        live_d = frm is not None and frm.sb is not None and bool(frm.sb.live)
+        seq_d = frm.sb.seq if live_d else None
         dp.demap_seq = seq_d
-        if seq_d is not None:
+        if live_d:
             dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].at(seq_d))
 
     # =========================================================================

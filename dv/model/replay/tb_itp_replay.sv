@@ -52,6 +52,9 @@ module tb_itp_replay;
   initial begin
     string dir, line, kind;
     int fd, fo, code, c;
+    int port, direction;
+    logic [SEQ_W-1:0] target;
+    logic [1:0] drop_req;
     logic [$bits(smp_blk_t)-1:0] data;
     logic mark, on_time;
     logic [GAIN_W-1:0] gain;
@@ -85,11 +88,24 @@ module tb_itp_replay;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1;
     c = 0;
+    drop_req = '0;
     while ($fgets(
         line, fd
     )) begin
       code = $sscanf(line, "%s", kind);
-      if (kind == "S") begin
+      if (kind == "R") begin
+        code = $sscanf(line, "R %d %h %d", port, target, direction);
+        if (port == 0) begin
+          shift_frame.req = 1;
+          shift_frame.target = target;
+          shift_frame.dir = shift_e'(direction);
+        end else begin
+          shift_eq.req = 1;
+          shift_eq.target = target;
+          shift_eq.dir = shift_e'(direction);
+        end
+        continue;
+      end else if (kind == "S") begin
         code = $sscanf(line, "S %h %h %h %d %d %h %h %h", data, mark, gain, count, on_time, base,
                        mu, lock);
         smp_step = 1;
@@ -106,6 +122,12 @@ module tb_itp_replay;
       @(posedge clk);
       #0.1;
       if (sym_step) $fwrite(fo, "B %h %h\n", blk_if.sb, blk_if.data);
+
+      // A requester drops req in the cycle after the answer
+      if (drop_req[0]) shift_frame.req = 0;
+      if (drop_req[1]) shift_eq.req = 0;
+      drop_req[0] = shift_frame.req && (shift_frame.done || shift_frame.reject);
+      drop_req[1] = shift_eq.req && (shift_eq.done || shift_eq.reject);
       c++;
     end
     $fclose(fo);

@@ -142,3 +142,21 @@ def test_unit_latencies_in_steps(tmp_path):
     for name, delay in expect.items():
         assert seen[name], name
         assert all(q - seq == delay for q, seq in seen[name]), (name, delay, seen[name][:3])
+
+
+def test_replay_compare_finds_offset_and_mismatch(tmp_path):
+    import pickle
+
+    records = [None, (5, 0x11), (6, 0x22), (7, 0x33)]
+    with open(tmp_path / "mimo_expect.pkl", "wb") as handle:
+        pickle.dump(records, handle)
+    log = ["O 0 0 0 0", "O 1 0 0 0", "O 2 1 5 11", "O 3 1 6 22", "O 4 1 7 33"]
+    (tmp_path / "mimo_rtl.txt").write_text("\n".join(log) + "\n")
+    tool = os.path.join(MODEL_DIR, "replay_compare.py")
+    result = subprocess.run([sys.executable, tool, "mimo", str(tmp_path)], capture_output=True, text=True)
+    assert result.returncode == 0 and "offset 1" in result.stdout
+
+    (tmp_path / "mimo_rtl.txt").write_text("\n".join(log[:-1] + ["O 4 1 7 34"]) + "\n")
+    result = subprocess.run([sys.executable, tool, "mimo", str(tmp_path)], capture_output=True, text=True)
+    assert result.returncode == 1
+    assert result.stdout.strip().endswith("3 passed, 1 failed")

@@ -138,3 +138,58 @@ def test_interp_command_line(tmp_path):
     blocks = [line for line in out if line.startswith("B ")]
     assert len(blocks) > 40
     assert any(line.startswith("D ") and line.endswith(" 1") for line in out)
+
+
+def test_ted_error_reaches_nco_after_thirteen_steps():
+    from dl_model.config import reset_config
+    from dl_model.ted import Ted
+
+    sizes = build("reduced")
+    cfg = reset_config()
+    error_step = 30
+    error = 4000
+    runs = []
+    for inject in (False, True):
+        ted = Ted(sizes)
+        ted.detect = lambda count, on_time, data, t=ted: error if inject and t.step_index == error_step else 0
+        data = np.zeros((2, sizes.itp_lanes, 2), dtype=np.int64)
+        fields, steps = [], {}
+        for k in range(1, error_step + 20):
+            fields.append(ted.step(0, 1, data, cfg, 1))
+            steps[k] = ted.s_reg[k]
+        runs.append(fields)
+        if inject:
+            gain = 15 - 2 * 3
+            p_term = (error << gain) >> cfg.ted_kp_shift
+            i_term = ((error << (gain + 8)) >> cfg.ted_ki_shift) >> 8
+            assert steps[error_step + 9] == 1 << 24
+            assert steps[error_step + 10] == cfg.sps * 512 + p_term + i_term
+            assert steps[error_step + 11] == cfg.sps * 512 + i_term
+    changed = [k + 1 for k, (a, b) in enumerate(zip(*runs))
+               if (a.count, a.on_time, list(a.mu)) != (b.count, b.on_time, list(b.mu))]
+    assert changed and changed[0] == error_step + 13
+
+
+def test_foe_first_updates_follow_the_running_mean():
+    from dl_model.config import reset_config
+    from dl_model.foe import LOOP_LIMIT, Foe
+
+    cfg = reset_config()
+    foe = Foe(build("reduced"))
+    foe.update(1, 4000, cfg, True)
+    first = (1000 << 16) >> 3
+    assert foe.integ == first and foe.updates == 1
+    assert foe.freq == (first + (first << 3 >> cfg.foe_kp_shift)) >> 16
+
+    # Ninth update, U = 8: the integral shift moves from 3 to 4
+    for block in range(2, 9):
+        foe.update(block, 4 * foe.f_after[block - 2] if block > 2 else 0, cfg, True)
+    before = foe.integ
+    foe.update(9, 4 * foe.f_after[7] + 64, cfg, True)
+    assert foe.updates == 9 and foe.integ - before == (16 << 16) >> 4
+
+    # Integrator and word clip at the loop limit
+    foe = Foe(build("reduced"))
+    foe.integ = LOOP_LIMIT - 10
+    foe.update(1, 4000, cfg, True)
+    assert (foe.integ, foe.word, foe.freq, foe.clamp) == (LOOP_LIMIT, LOOP_LIMIT, 8191, 1)
