@@ -23,12 +23,6 @@ The following table lists the tests that fail and the targets not met.
    * - ID
      - Item
      - Reason
-   * - KI-1
-     - ``top_smoke_model``: the LLR beats and tap snapshots of the top level
-       do not match the bit-true model.
-     - The model was written from the specification while the specification
-       of dl_ted and dl_ingress still changed. Replays of single units match
-       bit for bit for every unit but the top-level run still differs.
    * - KI-2
      - ``top_ingress``: the blind IQ gain and phase estimates miss the
        front-end imbalance by more than the test's 8 LSB.
