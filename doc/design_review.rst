@@ -30,7 +30,7 @@ test is not yet in the regression says so.
      - Interpolator and gearbox carry ``LANES+2`` interpolants per step with a
        base select from ``m-1``. The elastic buffer absorbs the surplus and
        drains it in input gaps. The input duty limit is stated.
-     - ``unit_interp`` (S from 0.99, 66 interpolants in a step), ``top_dr1`` (100 ppm slow with gaps, no slip). Exact model match at the top level is KI-1
+     - ``unit_interp`` (S from 0.99, 66 interpolants in a step), ``top_dr1`` (100 ppm slow with gaps, no slip, exact match with the bit-true model)
    * - DR-2
      - A centroid shift left the equalizer history unshifted, so one symbol
        was lost and one repeated at the shift block.

@@ -237,7 +237,7 @@ table. All of it is reset to zero.
 The update from block ``b`` is
 
 * ``e = signed16(A_b - 4*F') >>> 2`` (14-bit range),
-* ``g = min(ki, max(3, bitlength(U)))``, with ``U`` before this update,
+* ``g = min(ki, max(6, bitlength(U)))``, with ``U`` before this update,
 * ``ei = (e << 16) >>> g`` and ``ep = (e << 16) >>> kp``,
 * ``I = clip(I + ei)``, ``W = clip(I_old + ei + ep)`` and ``U = U + 1``,
 

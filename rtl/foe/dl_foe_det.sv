@@ -37,7 +37,7 @@ module dl_foe_det
   localparam int CTRL_DEPTH = 11 + CORDIC_DEPTH;
   localparam int SHIFT_W = 5;
   localparam int GEAR_MAX = (1 << SHIFT_W) - 1;
-  localparam int GEAR_MIN = 3;
+  localparam int GEAR_MIN = 6;
   localparam int COUNT_W = GEAR_MAX;
   localparam logic signed [LOOP_W+1:0] LIMIT = (LOOP_W + 2)'(FREQ_MAX * (1 << FREQ_FRAC));
 

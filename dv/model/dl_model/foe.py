@@ -24,7 +24,7 @@ F_LAG        = 2
 LOOP_FRAC    = 16
 LOOP_LIMIT   = 8191 << LOOP_FRAC
 UPDATE_HOLD  = 1 << 30
-GEAR_START   = 3
+GEAR_START   = 6
 
 
 # =============================================================================

@@ -172,21 +172,22 @@ def test_ted_error_reaches_nco_after_thirteen_steps():
 
 def test_foe_first_updates_follow_the_running_mean():
     from dl_model.config import reset_config
-    from dl_model.foe import LOOP_LIMIT, Foe
+    from dl_model.foe import GEAR_START, LOOP_LIMIT, Foe
 
     cfg = reset_config()
     foe = Foe(build("reduced"))
     foe.update(1, 4000, cfg, True)
-    first = (1000 << 16) >> 3
+    first = (1000 << 16) >> GEAR_START
     assert foe.integ == first and foe.updates == 1
-    assert foe.freq == (first + (first << 3 >> cfg.foe_kp_shift)) >> 16
+    assert foe.freq == (first + ((1000 << 16) >> cfg.foe_kp_shift)) >> 16
 
-    # Ninth update, U = 8: the integral shift moves from 3 to 4
-    for block in range(2, 9):
+    # Update 2^GEAR_START + 1: the integral shift moves one gear up
+    last = 1 << GEAR_START
+    for block in range(2, last + 1):
         foe.update(block, 4 * foe.f_after[block - 2] if block > 2 else 0, cfg, True)
     before = foe.integ
-    foe.update(9, 4 * foe.f_after[7] + 64, cfg, True)
-    assert foe.updates == 9 and foe.integ - before == (16 << 16) >> 4
+    foe.update(last + 1, 4 * foe.f_after[last - 1] + 64, cfg, True)
+    assert foe.updates == last + 1 and foe.integ - before == (16 << 16) >> (GEAR_START + 1)
 
     # Integrator and word clip at the loop limit
     foe = Foe(build("reduced"))

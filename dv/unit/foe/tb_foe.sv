@@ -10,7 +10,7 @@ module tb_foe;
 
   localparam int LAT = LAT_FOE;
   localparam int FILL = LAT_MIMO;
-  localparam int BLOCKS = 1100;
+  localparam int BLOCKS = 4400;
   localparam int LEN = BLOCKS * SYMBOLS;
   localparam int PERIOD = 16;
   localparam int GROUPS = 4;
@@ -187,7 +187,7 @@ module tb_foe;
       // Loop update from this block
       error = signed16(angle - 4 * ((b > DET_DELAY) ? freq_after[b-DET_DELAY] : 0)) >>> 2;
       shift = bit_length(updates);
-      if (shift < 3) shift = 3;
+      if (shift < 6) shift = 6;
       if (shift > ki) shift = ki;
       ei   = (longint'(error) <<< 16) >>> shift;
       ep   = (longint'(error) <<< 16) >>> kp;
