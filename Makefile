@@ -97,3 +97,4 @@ print-vsim-flags:
 # Full-build latency and tracking measurements, outside the per-landing CI
 targets:
 	$(PYTHON) scripts/run_tests.py --list dv/targets.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600
+include syn/synth.mk

@@ -1,0 +1,8 @@
+# =============================================================================
+# config.mk : ORFS synthesis configuration for dl_cpr
+# =============================================================================
+
+export DESIGN_NAME = dl_cpr
+UNIT_LISTS         = rtl/foe/foe.f rtl/cpr/cpr.f
+
+include $(dir $(DESIGN_CONFIG))../common.mk

@@ -1,0 +1,8 @@
+# =============================================================================
+# config.mk : ORFS synthesis configuration for dl_foe
+# =============================================================================
+
+export DESIGN_NAME = dl_foe
+UNIT_LISTS         = rtl/foe/foe.f
+
+include $(dir $(DESIGN_CONFIG))../common.mk

@@ -1,0 +1,8 @@
+# =============================================================================
+# config.mk : ORFS synthesis configuration for dl_grad
+# =============================================================================
+
+export DESIGN_NAME = dl_grad
+UNIT_LISTS         = rtl/mimo/mimo.f rtl/grad/grad.f
+
+include $(dir $(DESIGN_CONFIG))../common.mk

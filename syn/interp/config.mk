@@ -1,0 +1,8 @@
+# =============================================================================
+# config.mk : ORFS synthesis configuration for dl_interp
+# =============================================================================
+
+export DESIGN_NAME = dl_interp
+UNIT_LISTS         = rtl/interp/interp.f
+
+include $(dir $(DESIGN_CONFIG))../common.mk

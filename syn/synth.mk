@@ -1,0 +1,30 @@
+# =============================================================================
+# synth.mk : per-unit ASAP7 synthesis and timing targets
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+SYN_UNITS   := ingress ted interp mimo err grad foe cpr frame demap mon csr
+SYN_BUILD   ?= reduced
+SYN_LIMIT   ?= 3600
+SYN_WORK     = $(BUILD)/syn
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+# Units run one after another because a single run can take several
+# gigabytes at full size. Results land in
+# $(SYN_WORK)/reports/asap7/dl_<unit>/$(SYN_BUILD)/summary.txt.
+.PHONY: synth synth-summary
+synth:
+	@for unit in $(SYN_UNITS); do \
+	  syn/run_unit.sh $$unit $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT) || true; \
+	done
+	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
+
+synth-summary:
+	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
+
+synth-%:
+	syn/run_unit.sh $* $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
