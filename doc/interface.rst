@@ -128,3 +128,33 @@ a fraction ``delta``, the duty of ``s_axis_tvalid`` must stay below
 .. include:: include/output_format.rst
 
 .. include:: include/register_map.rst
+
+Resets
+------
+
+``rst_n`` is synchronous and active low. It resets every register of the block,
+including the configuration, the pilot memory and the counters.
+
+``CTRL.DP_RESET`` is a level bit. While it is set the datapath of both domains
+is held in reset, and the registers, the pilot memory, the counters and APB
+access are kept. While either reset is active input blocks are discarded and
+the elastic buffer is empty. ``rst_n`` empties the output FIFO. Under
+``DP_RESET`` the FIFO and the output port keep running, deliver the beats
+already queued and then close the open superframe as specified for dl_demap.
+
+The datapath leaves either reset with the shadow registers active in every
+unit. A pending commit is therefore applied, together with its pilot bank
+selection, and no unit keeps an older setting. Pending snapshots and tap loads
+are cancelled and flagged. The block sequence number restarts at zero. Under
+``DP_RESET`` the output port completes a presented beat and closes an open
+superframe as specified for dl_demap, so a presented beat is never withdrawn.
+
+No port accepts a transfer while the logic behind it is in reset. The APB port
+holds ``pready`` low while ``rst_n`` is low. The sample port has no ready and
+discards input while the datapath is in reset.
+
+Commits, tap snapshots, tap loads and gearbox shifts take effect at a named
+block as given in the overview (Named-Block Actions). The target of a commit
+is given in the register block section (Shadow Commit).
+
+.. include:: include/requests.rst

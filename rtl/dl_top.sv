@@ -5,34 +5,34 @@
 module dl_top
   import dl_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Sample input
-    input  logic                        s_axis_tvalid,
-    input  logic [IN_DATA_W-1:0]        s_axis_tdata,
+    input logic                 s_axis_tvalid,
+    input logic [IN_DATA_W-1:0] s_axis_tdata,
 
     // Soft-bit output
-    output logic                        m_axis_tvalid,
-    input  logic                        m_axis_tready,
-    output logic [SYMBOLS*SLOT_W-1:0]   m_axis_tdata,
-    output logic [SYMBOLS-1:0]          m_axis_tkeep,
-    output logic                        m_axis_tlast,
-    output logic [TUSER_W-1:0]          m_axis_tuser,
+    output logic                      m_axis_tvalid,
+    input  logic                      m_axis_tready,
+    output logic [SYMBOLS*SLOT_W-1:0] m_axis_tdata,
+    output logic [       SYMBOLS-1:0] m_axis_tkeep,
+    output logic                      m_axis_tlast,
+    output logic [       TUSER_W-1:0] m_axis_tuser,
 
     // APB4 register port
-    input  logic                        psel,
-    input  logic                        penable,
-    input  logic                        pwrite,
-    input  logic [PADDR_W-1:0]          paddr,
-    input  logic [31:0]                 pwdata,
-    input  logic [3:0]                  pstrb,
-    input  logic [2:0]                  pprot,
-    output logic [31:0]                 prdata,
-    output logic                        pready,
-    output logic                        pslverr,
+    input  logic               psel,
+    input  logic               penable,
+    input  logic               pwrite,
+    input  logic [PADDR_W-1:0] paddr,
+    input  logic [       31:0] pwdata,
+    input  logic [        3:0] pstrb,
+    input  logic [        2:0] pprot,
+    output logic [       31:0] prdata,
+    output logic               pready,
+    output logic               pslverr,
 
-    output logic                        irq
+    output logic irq
 );
 
   // ===========================================================================
@@ -73,26 +73,26 @@ module dl_top
   // ===========================================================================
   // Unit links
   // ===========================================================================
-  dl_smp_if   smp_link ();
-  dl_nco_if   nco_link ();
-  dl_itp_if   itp_link ();
-  dl_form_if  form_link ();
-  dl_blk_if   blk_link ();
-  dl_sym_if   sym_link ();
-  dl_ksym_if  ksym_link ();
-  dl_cpr_if   cpr_link ();
-  dl_err_if   err_link ();
-  dl_frm_if   frm_link ();
-  dl_coef_if  coef_link ();
+  dl_smp_if smp_link ();
+  dl_nco_if nco_link ();
+  dl_itp_if itp_link ();
+  dl_form_if form_link ();
+  dl_blk_if blk_link ();
+  dl_sym_if sym_link ();
+  dl_ksym_if ksym_link ();
+  dl_cpr_if cpr_link ();
+  dl_err_if err_link ();
+  dl_frm_if frm_link ();
+  dl_coef_if coef_link ();
   dl_shift_if shift_frame ();
   dl_shift_if shift_eq ();
-  dl_map_if   map_link ();
+  dl_map_if map_link ();
   dl_pilot_if pilot_link ();
-  dl_tap_if   tap_link ();
-  dl_cfg_if   cfg_link ();
-  dl_ctl_if   ctl_link ();
-  dl_stat_if  stat_link ();
-  dl_mon_if   mon_link ();
+  dl_tap_if tap_link ();
+  dl_cfg_if cfg_link ();
+  dl_ctl_if ctl_link ();
+  dl_stat_if stat_link ();
+  dl_mon_if mon_link ();
 
   assign smp_link.step  = smp_step[0];
   assign nco_link.step  = smp_step[1];

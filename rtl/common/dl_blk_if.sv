@@ -5,9 +5,9 @@
 interface dl_blk_if;
   import dl_pkg::*;
 
-  logic       step;
-  blk_sb_t    sb;
-  smp_blk_t   data;
+  logic     step;
+  blk_sb_t  sb;
+  smp_blk_t data;
 
   modport src(input step, output sb, output data);
   modport dst(input step, input sb, input data);

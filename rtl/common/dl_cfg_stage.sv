@@ -7,14 +7,14 @@ module dl_cfg_stage
 #(
     parameter bit SAMPLE = 1'b0
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          step,
-    input  seq_t          seq,
-    input  logic [1:0]    start_cnt,
-    dl_cfg_if.unit        cfg_if,
-    output cfg_t          active,
-    output logic          applied
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                step,
+    input  seq_t                seq,
+    input  logic          [1:0] start_cnt,
+           dl_cfg_if.unit       cfg_if,
+    output cfg_t                active,
+    output logic                applied
 );
 
   logic hit;

@@ -5,10 +5,10 @@
 interface dl_coef_if;
   import dl_pkg::*;
 
-  logic    load;
-  seq_t    tag;
-  taps_t   taps;
-  taps_t   active;
+  logic  load;
+  seq_t  tag;
+  taps_t taps;
+  taps_t active;
 
   modport grad(output load, output tag, output taps, input active);
   modport mimo(input load, input tag, input taps, output active);

@@ -8,73 +8,73 @@ package dl_pkg;
   // Build sizes
   // ---------------------------------------------------------------------------
 `ifdef DL_FORMAL
-  localparam int LANES    = 4;
+  localparam int LANES = 4;
   localparam int MAX_TAPS = 8;
 `elsif DL_REDUCED
-  localparam int LANES    = 8;
+  localparam int LANES = 8;
   localparam int MAX_TAPS = 8;
 `else
-  localparam int LANES    = 64;
+  localparam int LANES = 64;
   localparam int MAX_TAPS = 24;
 `endif
-  localparam int SYMBOLS   = LANES / 2;
+  localparam int SYMBOLS = LANES / 2;
   localparam int ITP_LANES = LANES + 2;
-  localparam int WIN_LEN   = LANES + 3;
+  localparam int WIN_LEN = LANES + 3;
 
   // ---------------------------------------------------------------------------
   // Word lengths
   // ---------------------------------------------------------------------------
-  localparam int IN_W     = 8;
-  localparam int SMP_W    = 10;
-  localparam int SYM_W    = 10;
-  localparam int TAP_W    = 10;
-  localparam int ERR_W    = 8;
-  localparam int ACC_W    = 24;
-  localparam int PHASE_W  = 16;
-  localparam int MU_W     = 10;
-  localparam int LLR_W    = 5;
-  localparam int SEQ_W    = 16;
-  localparam int SLOT_W   = 60;
-  localparam int TUSER_W  = 4;
-  localparam int GAIN_W   = 12;
-  localparam int LOCK_W   = 8;
-  localparam int NV_W     = 16;
-  localparam int DEC_W    = 6;
-  localparam int SLIP_W   = 8;
-  localparam int OFFS_W   = 6;
-  localparam int POS_W    = 13;
-  localparam int PADDR_W  = 12;
+  localparam int IN_W = 8;
+  localparam int SMP_W = 10;
+  localparam int SYM_W = 10;
+  localparam int TAP_W = 10;
+  localparam int ERR_W = 8;
+  localparam int ACC_W = 24;
+  localparam int PHASE_W = 16;
+  localparam int MU_W = 10;
+  localparam int LLR_W = 5;
+  localparam int SEQ_W = 16;
+  localparam int SLOT_W = 60;
+  localparam int TUSER_W = 4;
+  localparam int GAIN_W = 12;
+  localparam int LOCK_W = 8;
+  localparam int NV_W = 16;
+  localparam int DEC_W = 6;
+  localparam int SLIP_W = 8;
+  localparam int OFFS_W = 6;
+  localparam int POS_W = 13;
+  localparam int PADDR_W = 12;
   localparam int IN_LANE_W = 4 * IN_W;
   localparam int IN_DATA_W = LANES * IN_LANE_W;
-  localparam int BASE_W   = $clog2(WIN_LEN);
-  localparam int CNT_W    = $clog2(ITP_LANES + 1);
+  localparam int BASE_W = $clog2(WIN_LEN);
+  localparam int CNT_W = $clog2(ITP_LANES + 1);
 
   // ---------------------------------------------------------------------------
   // Superframe and pilot memory
   // ---------------------------------------------------------------------------
-  localparam int HDR_LEN     = 64;
-  localparam int MAX_PILOTS  = 128;
-  localparam int PILOT_BITS  = 2 * 2 * (HDR_LEN + MAX_PILOTS);
+  localparam int HDR_LEN = 64;
+  localparam int MAX_PILOTS = 128;
+  localparam int PILOT_BITS = 2 * 2 * (HDR_LEN + MAX_PILOTS);
 
   // ---------------------------------------------------------------------------
   // Unit latencies in steps at the unit's own domain step
   // ---------------------------------------------------------------------------
   localparam int CPR_LOOKAHEAD = 32 / SYMBOLS;
-  localparam int SEG_BLOCKS    = 128 / SYMBOLS;
-  localparam int LAT_INGRESS   = 14;
-  localparam int LAT_INTERP    = 18;
-  localparam int LAT_MIMO      = 12;
-  localparam int LAT_FOE       = 8;
-  localparam int LAT_CPR       = 27 + CPR_LOOKAHEAD;
-  localparam int LAT_ERR       = 6;
-  localparam int LAT_GRAD      = 10;
-  localparam int LAT_FRAME     = 10 + SEG_BLOCKS;
-  localparam int LAT_DEMAP     = 12;
+  localparam int SEG_BLOCKS = 128 / SYMBOLS;
+  localparam int LAT_INGRESS = 14;
+  localparam int LAT_INTERP = 18;
+  localparam int LAT_MIMO = 12;
+  localparam int LAT_FOE = 8;
+  localparam int LAT_CPR = 27 + CPR_LOOKAHEAD;
+  localparam int LAT_ERR = 6;
+  localparam int LAT_GRAD = 10;
+  localparam int LAT_FRAME = 10 + SEG_BLOCKS;
+  localparam int LAT_DEMAP = 12;
 
   // Update delay D and cross-domain lead K, in symbol blocks
-  localparam int UPD_DELAY  = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_ERR + LAT_GRAD;
-  localparam int REQ_DEPTH  = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_FRAME + LAT_DEMAP;
-  localparam int LEAD_K     = (REQ_DEPTH > UPD_DELAY ? REQ_DEPTH : UPD_DELAY) + 4 + 16;
+  localparam int UPD_DELAY = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_ERR + LAT_GRAD;
+  localparam int REQ_DEPTH = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_FRAME + LAT_DEMAP;
+  localparam int LEAD_K = (REQ_DEPTH > UPD_DELAY ? REQ_DEPTH : UPD_DELAY) + 4 + 16;
 
   // ---------------------------------------------------------------------------
   // Complex words
@@ -100,11 +100,11 @@ package dl_pkg;
   } err_t;
 
   typedef logic [PHASE_W-1:0] phase_t;
-  typedef logic [SEQ_W-1:0]   seq_t;
+  typedef logic [SEQ_W-1:0] seq_t;
 
-  typedef smp_t [1:0][LANES-1:0]        smp_blk_t;
-  typedef smp_t [1:0][ITP_LANES-1:0]    itp_blk_t;
-  typedef sym_t [1:0][SYMBOLS-1:0]      sym_blk_t;
+  typedef smp_t [1:0][LANES-1:0] smp_blk_t;
+  typedef smp_t [1:0][ITP_LANES-1:0] itp_blk_t;
+  typedef sym_t [1:0][SYMBOLS-1:0] sym_blk_t;
   typedef tap_t [1:0][1:0][MAX_TAPS-1:0] taps_t;
 
   // ---------------------------------------------------------------------------
@@ -138,16 +138,16 @@ package dl_pkg;
   // Symbol block sideband
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                  live;
-    seq_t                  seq;
-    logic                  slip;
-    logic [SLIP_W-1:0]     slip_syms;
-    shift_e                shift;
-    logic                  shift_taps;
-    smp_t [1:0][1:0]       dropped;
-    logic                  smp_cfg;
-    logic [GAIN_W-1:0]     agc_gain;
-    logic [LOCK_W-1:0]     ted_lock;
+    logic              live;
+    seq_t              seq;
+    logic              slip;
+    logic [SLIP_W-1:0] slip_syms;
+    shift_e            shift;
+    logic              shift_taps;
+    smp_t [1:0][1:0]   dropped;
+    logic              smp_cfg;
+    logic [GAIN_W-1:0] agc_gain;
+    logic [LOCK_W-1:0] ted_lock;
   } blk_sb_t;
 
   // Known symbol and mark of one symbol of one output
@@ -178,56 +178,56 @@ package dl_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     // Sample domain
-    logic                    dc_en;
-    logic [3:0]              dc_shift;
-    logic                    iq_en;
-    logic                    iq_freeze;
-    logic                    iq_override;
-    logic [3:0]              iq_shift;
-    logic signed [1:0][9:0]  iq_gain;
-    logic signed [1:0][9:0]  iq_phase;
-    logic signed [8:0]       skew;
-    logic                    agc_freeze;
-    logic [15:0]             agc_target;
-    logic [3:0]              agc_shift;
-    logic [15:0]             sps;
-    logic [4:0]              ted_kp_shift;
-    logic [4:0]              ted_ki_shift;
-    logic                    ted_freeze;
+    logic                     dc_en;
+    logic [3:0]               dc_shift;
+    logic                     iq_en;
+    logic                     iq_freeze;
+    logic                     iq_override;
+    logic [3:0]               iq_shift;
+    logic signed [1:0][9:0]   iq_gain;
+    logic signed [1:0][9:0]   iq_phase;
+    logic signed [8:0]        skew;
+    logic                     agc_freeze;
+    logic [15:0]              agc_target;
+    logic [3:0]               agc_shift;
+    logic [15:0]              sps;
+    logic [4:0]               ted_kp_shift;
+    logic [4:0]               ted_ki_shift;
+    logic                     ted_freeze;
     // Equalizer
-    fmt_e                    fmt;
-    logic [4:0]              num_taps;
-    logic [5:0]              num_samp;
-    logic [4:0]              mu_shift;
-    logic                    leak_en;
-    logic [4:0]              leak_shift;
-    logic                    eq_freeze;
-    logic                    err_force;
-    err_mode_e               err_mode;
-    logic [11:0]             cma_radius;
-    logic                    centroid_en;
-    logic [15:0]             centroid_thresh;
-    logic [7:0]              centroid_persist;
-    logic                    sing_en;
-    logic [7:0]              sing_thresh;
+    fmt_e                     fmt;
+    logic [4:0]               num_taps;
+    logic [5:0]               num_samp;
+    logic [4:0]               mu_shift;
+    logic                     leak_en;
+    logic [4:0]               leak_shift;
+    logic                     eq_freeze;
+    logic                     err_force;
+    err_mode_e                err_mode;
+    logic [11:0]              cma_radius;
+    logic                     centroid_en;
+    logic [15:0]              centroid_thresh;
+    logic [7:0]               centroid_persist;
+    logic                     sing_en;
+    logic [7:0]               sing_thresh;
     // Carrier
-    logic [4:0]              foe_kp_shift;
-    logic [4:0]              foe_ki_shift;
-    logic                    foe_freeze;
-    logic [6:0]              cpr_window;
+    logic [4:0]               foe_kp_shift;
+    logic [4:0]               foe_ki_shift;
+    logic                     foe_freeze;
+    logic [6:0]               cpr_window;
     // Frame
-    logic [7:0]              pilot_period;
-    logic [7:0]              pilot_groups;
-    logic [3:0]              miss_limit;
-    logic [6:0]              hdr_thresh;
-    logic                    pilot_bank;
+    logic [7:0]               pilot_period;
+    logic [7:0]               pilot_groups;
+    logic [3:0]               miss_limit;
+    logic [6:0]               hdr_thresh;
+    logic                     pilot_bank;
     // Acquisition
     logic [NUM_ACQ-1:0][15:0] dwell;
     logic [NUM_ACQ-1:0][15:0] timeout;
-    logic [15:0]             snr_floor;
-    logic [7:0]              slip_burst;
-    logic [NV_W-1:0]         nv_default;
-    logic [LOCK_W-1:0]       ted_lock_thresh;
+    logic [15:0]              snr_floor;
+    logic [7:0]               slip_burst;
+    logic [NV_W-1:0]          nv_default;
+    logic [LOCK_W-1:0]        ted_lock_thresh;
   } cfg_t;
 
   // ---------------------------------------------------------------------------

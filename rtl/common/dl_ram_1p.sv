@@ -10,7 +10,7 @@ module dl_ram_1p #(
     input  logic             clk,
     input  logic             en,
     input  logic             we,
-    input  logic [AW-1:0]    addr,
+    input  logic [   AW-1:0] addr,
     input  logic [WIDTH-1:0] wdata,
     output logic [WIDTH-1:0] rdata
 );

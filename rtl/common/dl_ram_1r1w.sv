@@ -9,10 +9,10 @@ module dl_ram_1r1w #(
 ) (
     input  logic             clk,
     input  logic             we,
-    input  logic [AW-1:0]    waddr,
+    input  logic [   AW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
     input  logic             re,
-    input  logic [AW-1:0]    raddr,
+    input  logic [   AW-1:0] raddr,
     output logic [WIDTH-1:0] rdata
 );
 

@@ -10,8 +10,8 @@ module m08_clip
 );
 
   localparam int FREQ_FRAC = 16;
-  localparam int LOOP_W    = PHASE_W + FREQ_FRAC;
-  localparam int FREQ_MAX  = 8191;
+  localparam int LOOP_W = PHASE_W + FREQ_FRAC;
+  localparam int FREQ_MAX = 8191;
   localparam logic signed [LOOP_W+1:0] LIMIT = (LOOP_W + 2)'(FREQ_MAX * (1 << FREQ_FRAC));
 
   function automatic logic signed [LOOP_W-1:0] clip(input logic signed [LOOP_W+1:0] value);

@@ -5,7 +5,7 @@
 module m09_clip
   import dl_ingress_pkg::*;
 (
-    input  logic signed [IQ_ERR_W:0]   value,
+    input  logic signed [  IQ_ERR_W:0] value,
     output logic signed [IQ_ACC_W-1:0] result
 );
 

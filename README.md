@@ -67,4 +67,48 @@ Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
 
 ## Measured results
 
-Results are filled in by the target that measured them.
+Each figure names the target that measured it. Figures marked "by hand" were
+taken with the same test and plusargs that the target runs, outside the
+target, and have not been repeated on the final RTL.
+
+| Figure | Value | Target |
+|---|---|---|
+| Regression | every test of `dv/tests.txt` passes except the three listed as known issues | `make test` |
+| Bit-true match | LLR beats and tap snapshots equal to the model in smoke, backpressure, DP_RESET, DR-1, DR-6 and DR-7 runs (reduced build) | `make test` |
+| Latency, input sample to LLR, reduced build | 136 to 137 cycles in every mode of this release (target 200) | `make test` (`top_latency`) |
+| Latency, full build | 101 to 102 cycles in all five modes tried (target 200) | `make targets` (`top_latency_full`), by hand |
+| Tracking, full build, QPSK at Eb/N0 7 dB, 2^21 bits, 100 krad/s | BER rise of 8.2 % at N_samp 8, 10.8 % at 16, 10.4 % at 32 on seed 1 (target 10 %); BER at rest above the AWGN bound | `make targets` (`top_tracking_n*`), by hand |
+| Mutants | 15 of 28 killed, 2 proved equivalent with eqy, 11 not killed (known issue KI-6) | `make mutants` |
+| Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit | `make formal` |
+
+Synthesis ran per unit on the reduced build with Yosys and the slang front
+end for ASAP7, timed at the slow corner at 360 MHz before placement (ideal
+clock, no wire delay), with the reset and step nets excluded as the constraint
+file explains. Arrays larger than the flow accepts were cut to one row, so the
+dl_grad delay line, the dl_frame segment buffer and the full-build output FIFO
+are missing from the counts. dl_ingress did not finish on a loaded machine.
+
+| Unit | Build | Cells | Worst slack (ps) |
+|---|---|---|---|
+| dl_ted | reduced | 87,578 | +1605 |
+| dl_interp | reduced | 182,416 | +551 |
+| dl_mimo | reduced | 582,011 | +947 |
+| dl_err | reduced | 90,318 | +1296 |
+| dl_grad | reduced | 536,776 | +1528 |
+| dl_foe | reduced | 166,859 | +1087 |
+| dl_cpr | reduced | 296,876 | +1547 |
+| dl_frame | reduced | 60,700 | +1418 |
+| dl_demap | reduced | 35,398 | +1642 |
+| dl_mon | reduced | 34,283 | +1310 |
+| dl_csr | reduced | 26,115 | +950 |
+| dl_csr | full | 39,855 | +634 |
+| dl_mon | full | 126,252 | +1294 |
+| dl_demap | full | 209,049 | +1644 |
+
+These figures come from `make synth-<unit>` (`syn/synth.mk`) on the RTL of
+about 13:30, before the last dl_foe change. No layout has been run yet, so
+`make pnr` does not exist.
+
+CI runs `make lint elab test mutants`. On an eight-core machine it takes
+longer than the ten-minute aim, mostly for the top-level compile and the
+mutant runs.
