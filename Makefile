@@ -20,7 +20,15 @@ VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initia
               -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -w
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test formal mutants targets clean
+# COVERAGE=1 instruments every simulation build, and each run leaves its
+# coverage.dat beside its log for make coverage-report
+COVERAGE   ?= 0
+export COVERAGE
+ifeq ($(COVERAGE),1)
+VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
+endif
+
+.PHONY: all lint elab test formal mutants targets coverage coverage-report clean
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -84,6 +92,18 @@ test:
 
 formal:
 	$(PYTHON) scripts/run_tests.py --list dv/formal/proofs.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600
+
+# -----------------------------------------------------------------------------
+# Coverage: the unit and top-level tests of dv/tests.txt, instrumented
+# -----------------------------------------------------------------------------
+COV_BUILD  ?= $(BUILD)/cov
+
+coverage:
+	$(MAKE) --no-print-directory test BUILD=$(COV_BUILD) COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report COV_BUILD=$(COV_BUILD)
+
+coverage-report:
+	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD)
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)

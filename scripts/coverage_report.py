@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_report.py : merge Verilator coverage and report it per unit
+# =============================================================================
+
+import argparse
+import collections
+import fnmatch
+import pathlib
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+LINE_KINDS = {"block"}
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def read_exclusions(path):
+    rules = []
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"{path}:{line_number}: expected '<file pattern> <reason>'")
+        rules.append(fields[0])
+    return rules
+
+
+def merge(build, merged):
+    data = sorted(str(p) for p in pathlib.Path(build).rglob("coverage.dat"))
+    if not data:
+        sys.exit(f"no coverage.dat under {build}: run the tests with COVERAGE=1 first")
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True)
+    info = merged.with_suffix(".info")
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
+    return info, len(data)
+
+
+def tally(info, excluded):
+    counts = collections.defaultdict(lambda: collections.Counter())
+    source = None
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            source = line[3:]
+            if source.startswith(str(ROOT) + "/"):
+                source = source[len(str(ROOT)) + 1:]
+            continue
+        if not line.startswith("BRDA:") or not source.startswith("rtl/"):
+            continue
+        if any(fnmatch.fnmatch(source, rule) for rule in excluded):
+            continue
+        _, _, name, hits = line[5:].split(",", 3)
+        kind = "toggle" if "->" in name else name.split(":", 1)[0]
+        if kind in LINE_KINDS:
+            group = "line"
+        elif kind in BRANCH_KINDS:
+            group = "branch"
+        elif kind == "toggle":
+            group = "toggle"
+        else:
+            continue
+        unit = source.split("/")[1] if source.count("/") > 1 else "top"
+        hit = int(hits) > 0
+        for key in (unit, "total"):
+            counts[key][group + "_all"] += 1
+            counts[key][group + "_hit"] += hit
+    return counts
+
+
+def percent(counter, group):
+    total = counter[group + "_all"]
+    return 100.0 * counter[group + "_hit"] / total if total else None
+
+
+def shown(value, width):
+    return f"{'-':>{width}}" if value is None else f"{value:{width}.1f}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--goal", type=float, default=90.0)
+    args = parser.parse_args()
+
+    build = (ROOT / args.build).resolve()
+    merged = build / "merged.dat"
+    info, runs = merge(build, merged)
+    counts = tally(info, read_exclusions(ROOT / args.exclusions))
+    if "total" not in counts:
+        sys.exit("no RTL coverage points found")
+
+    print(f"coverage merged from {runs} runs into {merged}")
+    print(f"{'unit':<10} {'line %':>8} {'branch %':>9} {'toggle %':>9}")
+    for unit in sorted(counts):
+        c = counts[unit]
+        print(f"{unit:<10} {shown(percent(c, 'line'), 8)} {shown(percent(c, 'branch'), 9)} "
+              f"{shown(percent(c, 'toggle'), 9)}")
+
+    total = counts["total"]
+    failed = [g for g in ("line", "branch") if (percent(total, g) or 0.0) < args.goal]
+    for group in failed:
+        print(f"{group} coverage {percent(total, group):.1f} % is under the goal of {args.goal:.0f} %")
+    print(f"{2 - len(failed)} passed, {len(failed)} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
