@@ -69,6 +69,31 @@ def tally(info, excluded):
     return counts
 
 
+def cover_bins(merged):
+    bins = collections.Counter()
+    for line in merged.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, count = line[3:].rsplit("' ", 1)
+        fields = dict(f.split("\x02", 1) for f in key.split("\x01") if "\x02" in f)
+        if fields.get("t") == "covergroup":
+            bins[fields["h"]] += int(count)
+    return bins
+
+
+def read_holes(path):
+    holes = {}
+    for line_number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"{path}:{line_number}: expected '<bin> <reason>'")
+        holes[fields[0]] = fields[1]
+    return holes
+
+
 def percent(counter, group):
     total = counter[group + "_all"]
     return 100.0 * counter[group + "_hit"] / total if total else None
@@ -82,6 +107,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/cov")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--holes", default="dv/coverage/holes.txt")
     parser.add_argument("--goal", type=float, default=90.0)
     args = parser.parse_args()
 
@@ -103,7 +129,22 @@ def main():
     failed = [g for g in ("line", "branch") if (percent(total, g) or 0.0) < args.goal]
     for group in failed:
         print(f"{group} coverage {percent(total, group):.1f} % is under the goal of {args.goal:.0f} %")
-    print(f"{2 - len(failed)} passed, {len(failed)} failed")
+
+    bins = cover_bins(merged)
+    holes = read_holes(ROOT / args.holes)
+    if not bins:
+        print("no functional cover points found in the coverage data")
+        failed.append("cover points")
+    unexplained = [name for name, count in sorted(bins.items()) if count == 0 and name not in holes]
+    hit = sum(1 for count in bins.values() if count)
+    print(f"cover points: {hit} of {len(bins)} bins hit")
+    for name, count in sorted(bins.items()):
+        if count == 0:
+            print(f"  hole {name}: {holes.get(name, 'no reason given')}")
+    if unexplained:
+        failed.append("cover points")
+    checks = 3
+    print(f"{checks - len(failed)} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
 
 

@@ -5,3 +5,4 @@
 dv/tb/dl_tb_apb_if.sv
 dv/tb/dl_tb_pkg.sv
 dv/top/tb_top.sv
+dv/top/tb_top_cov.sv
