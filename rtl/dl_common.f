@@ -20,6 +20,13 @@ rtl/common/dl_stat_if.sv
 rtl/common/dl_mon_if.sv
 rtl/common/dl_cfg_stage.sv
 rtl/common/dl_step_rep.sv
+rtl/common/asap7/fakeregfile_32x46.sv
+rtl/common/asap7/fakeregfile_64x64.sv
+rtl/common/asap7/fakeregfile_128x64.sv
+rtl/common/asap7/fakeram7_64x256.sv
+rtl/common/asap7/fakeram7_128x64.sv
+rtl/common/asap7/fakeram7_256x32.sv
+rtl/common/asap7/fakeram7_2048x39.sv
 rtl/common/dl_ram_1p.sv
 rtl/common/dl_ram_1r1w.sv
 rtl/common/dl_clkgate.sv

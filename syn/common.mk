@@ -22,7 +22,10 @@ endif
 # A unit config sets DESIGN_NAME and UNIT_LISTS, the file lists it needs
 # after the common one.
 SYN_LISTS       = rtl/dl_common.f $(UNIT_LISTS)
-export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(shell cd $(SYN_ROOT) && cat $(SYN_LISTS)))
+include $(SYN_ROOT)/syn/macros.mk
+
+SYN_FILES            = $(shell cd $(SYN_ROOT) && cat $(SYN_LISTS))
+export VERILOG_FILES = $(addprefix $(SYN_ROOT)/,$(filter-out $(SYN_MODELS),$(SYN_FILES)))
 export SDC_FILE      = $(SYN_ROOT)/syn/constraints.sdc
 
 # -----------------------------------------------------------------------------
@@ -44,10 +47,10 @@ export SYNTH_ARGS          = -noabc
 # the top. The frame search loops unroll past the slang default limit.
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports --unroll-limit 1000000
 
-# The RAM wrappers hold only a behavioral array and no macro mapping yet.
-# Arrays up to 16 kbit are built from flops, and larger ones are cut to one
-# row and listed in reports/.../synth_mocked_memories.txt. The limit is
-# raised because a cut array still fails the check when one row is wider
-# than the limit.
+# The RAM wrappers place macros for arrays over 4,096 bits. Other arrays up
+# to 16 kbit are built from flops, and larger ones are cut to one row and
+# listed in reports/.../synth_mocked_memories.txt. The limit is raised
+# because a cut array still fails the check when one row is wider than the
+# limit.
 export SYNTH_MEMORY_MAX_BITS     = 16384
 export SYNTH_MOCK_LARGE_MEMORIES = 1
