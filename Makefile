@@ -98,3 +98,4 @@ print-vsim-flags:
 targets:
 	$(PYTHON) scripts/run_tests.py --list dv/targets.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600
 include syn/synth.mk
+include syn/pnr.mk

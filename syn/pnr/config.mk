@@ -1,0 +1,56 @@
+# =============================================================================
+# config.mk : ORFS layout configuration of the reduced build
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design selection
+# -----------------------------------------------------------------------------
+# UNIT=top lays out dl_top, any other value one unit under the same settings.
+UNIT                 ?= top
+PNR_ROOT             := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export DESIGN_NAME      = dl_$(UNIT)
+export DESIGN_NICKNAME  = dl_$(UNIT)
+export FLOW_VARIANT     = reduced
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+PNR_LIST_EXPAND = awk '/^-f/ {while ((getline line < $$2) > 0) print line; next} {print}'
+
+include $(PNR_ROOT)/syn/macros.mk
+
+PNR_FILES              = $(shell cd $(PNR_ROOT) && $(PNR_LIST_EXPAND) rtl/dl_rtl.f)
+export VERILOG_FILES   = $(addprefix $(PNR_ROOT)/,$(filter-out $(SYN_MODELS),$(PNR_FILES)))
+export VERILOG_DEFINES = -D DL_REDUCED
+export SDC_FILE        = $(PNR_ROOT)/syn/pnr/constraints.sdc
+
+# -----------------------------------------------------------------------------
+# Platform, corners and front end
+# -----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY     = fake.*
+export ADDER_MAP_FILE      =
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+
+# A unit keeps its interface ports at the top of its own run.
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports --unroll-limit 1000000
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+# The units carry up to a few thousand boundary pins, which set the die edge
+# before the cell area does. The utilization is kept low and the pins are
+# placed one track apart instead of two for that reason.
+export CORE_UTILIZATION    = 35
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2

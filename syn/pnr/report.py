@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : summary of one layout run
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+
+# -----------------------------------------------------------------------------
+# Stages, latest first
+# -----------------------------------------------------------------------------
+STAGES = [
+    ("finish", "6_final.odb"),
+    ("route", "5_route.odb"),
+    ("global route", "5_1_grt.odb"),
+    ("cts", "4_cts.odb"),
+    ("place", "3_place.odb"),
+    ("floorplan", "2_floorplan.odb"),
+]
+CORNERS = ("WC", "BC")
+ROUTED = ("finish", "route")
+
+
+class ReportError(Exception):
+    pass
+
+
+def stage_reached(results):
+    for name, odb in STAGES:
+        if (results / odb).is_file():
+            return name, odb
+    raise ReportError(f"no layout database in {results}")
+
+
+def run_corners(flow, odb, script):
+    command = shlex.split(flow) + [
+        "run",
+        f"RUN_SCRIPT={script}",
+        f"PNR_ODB={odb}",
+        "RUN_LOG_NAME_STEM=pnr_corners",
+    ]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise ReportError(f"corner timing failed:\n{result.stdout[-2000:]}{result.stderr[-2000:]}")
+    return result.stdout
+
+
+def sections(text):
+    found = {}
+    for match in re.finditer(r"^pnr_begin (.+?)\n(.*?)^pnr_end \1$", text, re.S | re.M):
+        found[match.group(1)] = match.group(2)
+    return found
+
+
+def need(found, key):
+    if key not in found:
+        raise ReportError(f"section '{key}' missing from the corner report")
+    return found[key]
+
+
+# -----------------------------------------------------------------------------
+# Parsers
+# -----------------------------------------------------------------------------
+def parse_slack(text, key):
+    match = re.search(r"^\s*core_clock\s+(-?[0-9.]+)\s*$", text, re.M)
+    if not match:
+        raise ReportError(f"no clock slack in section '{key}'")
+    return float(match.group(1))
+
+
+def parse_power(text, key):
+    match = re.search(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", text, re.M)
+    if not match:
+        raise ReportError(f"no total power in section '{key}'")
+    return float(match.group(1))
+
+
+def parse_area(text):
+    match = re.search(r"Design area\s+([0-9.]+)\s+\S+\s+([0-9.]+)% utilization", text)
+    if not match:
+        raise ReportError("no design area line")
+    return float(match.group(1)), float(match.group(2))
+
+
+def parse_drc(reports):
+    report = reports / "5_route_drc.rpt"
+    if not report.is_file():
+        raise ReportError(f"{report} missing")
+    return len(re.findall(r"^\s*violation type", report.read_text(), re.M | re.I))
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--flow", required=True)
+    parser.add_argument("--results", type=pathlib.Path, required=True)
+    parser.add_argument("--reports", type=pathlib.Path, required=True)
+    parser.add_argument("--logs", type=pathlib.Path, required=True)
+    args = parser.parse_args()
+
+    script = pathlib.Path(__file__).resolve().with_name("corners.tcl")
+    try:
+        stage, odb = stage_reached(args.results)
+        output = run_corners(args.flow, odb, script)
+        found = sections(output)
+        parasitics = re.search(r"^pnr_parasitics (\w+)", output, re.M)
+        if not parasitics:
+            raise ReportError("parasitics source missing from the corner report")
+        rows = [("stage reached", stage), ("parasitics", parasitics.group(1))]
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                key = f"{check} {corner}"
+                rows.append((f"worst {check} slack {corner} (ps)", f"{parse_slack(need(found, key), key):.1f}"))
+            key = f"power {corner}"
+            rows.append((f"total power {corner} (W)", f"{parse_power(need(found, key), key):.3e}"))
+        area, utilization = parse_area(need(found, "area"))
+        rows.append(("cell area (um^2)", f"{area:.1f}"))
+        rows.append(("utilization (%)", f"{utilization:.1f}"))
+        if stage in ROUTED:
+            rows.append(("route DRC violations", str(parse_drc(args.reports))))
+        else:
+            rows.append(("route DRC violations", "not routed"))
+    except ReportError as error:
+        print(f"pnr report: {error}", file=sys.stderr)
+        return 1
+
+    lines = [f"{name:<32} {value}" for name, value in rows]
+    (args.reports / "pnr_summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -2,18 +2,25 @@
 
 ## 1. Design of the flow
 
-Every unit is synthesized on its own with the OpenROAD-flow-scripts synthesis step for ASAP7 and then timed with OpenSTA at the slow corner. Yosys reads the RTL through the slang front end with `--allow-toplevel-iface-ports`, so the unit keeps its interface ports and each interface member becomes a flat port named after it (for example `cpr.step`). The design is flattened and mapped with ABC against the RVT libraries. The RAM wrappers hold only a behavioral array. An array of up to 16,384 bits is built from flops, and a larger one is cut to one row and listed in `synth_mocked_memories.txt`, so its cells and paths are missing from the results.
+Every unit is synthesized on its own with the OpenROAD-flow-scripts synthesis step for ASAP7 and then timed with OpenSTA at the slow corner. Yosys reads the RTL through the slang front end with `--allow-toplevel-iface-ports`, so the unit keeps its interface ports and each interface member becomes a flat port named after it (for example `cpr.step`). The design is flattened and mapped with ABC against the RVT libraries. The RAM wrappers place an ASAP7 macro for every array over 4,096 bits (section 4), and the macros enter the flow as library cells. Arrays outside the wrappers are built from flops up to 16,384 bits, and a larger one is cut to one row and listed in `synth_mocked_memories.txt`, so its cells and paths are missing from the results.
 
 The files are listed in the following table.
 
 | File                 | Contents                                                      |
 |----------------------|---------------------------------------------------------------|
 | `common.mk`          | Settings shared by every unit: platform, corner, front end    |
+| `macros.mk`          | RAM macros placed by the wrappers, their LEF and Liberty files |
 | `<unit>/config.mk`   | Design name and file lists of one unit                        |
 | `constraints.sdc`    | Clock, boundary delays and the reset and step exceptions      |
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
 | `synth.mk`           | The `synth`, `synth-<unit>` and `synth-summary` targets       |
+| `pnr.mk`             | The `pnr`, `pnr-report` and `gate` targets                    |
+| `pnr/config.mk`      | Layout configuration of the reduced build, dl_top or a unit   |
+| `pnr/constraints.sdc`| Layout constraints with minimum and maximum boundary delays   |
+| `pnr/corners.tcl`    | Setup and hold slack, power and area of a layout per corner   |
+| `pnr/report.py`      | Layout summary, failing on a missing or unparsed report       |
+| `gate/gen_gate_bench.py` | Boundary recorder and Icarus replay bench of a unit netlist |
 
 ## 2. Constraints
 
@@ -42,3 +49,41 @@ make synth-summary
 The reports of a unit are placed in `$(BUILD)/syn/reports/asap7/dl_<unit>/<build>/`. They contain `synth_stat.txt` (cells and area), `sta_worst.rpt` (the worst path), `sta_endpoints.rpt` (the worst path to each endpoint) and `summary.txt`, whose line gives the cell count, the worst slack in picoseconds, the number of failing endpoints, the number of cut memories and the start and end of the worst path.
 
 A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default).
+
+## 4. RAM macros
+
+`dl_ram_1r1w` and `dl_ram_1p` keep an array of up to 4,096 bits in flops and place ASAP7 macros for a larger one. The macro is chosen by depth, and as many are placed side by side as the width needs, with the fill bits of the last one unused. The choice is listed in the following table.
+
+| Wrapper       | Depth       | Macro                |
+|---------------|-------------|----------------------|
+| `dl_ram_1r1w` | up to 32    | `fakeregfile_32x46`  |
+| `dl_ram_1r1w` | 33 to 64    | `fakeregfile_64x64`  |
+| `dl_ram_1r1w` | 65 to 128   | `fakeregfile_128x64` |
+| `dl_ram_1p`   | up to 64    | `fakeram7_64x256`    |
+| `dl_ram_1p`   | 65 to 128   | `fakeram7_128x64`    |
+| `dl_ram_1p`   | 129 to 256  | `fakeram7_256x32`    |
+| `dl_ram_1p`   | 257 to 2048 | `fakeram7_2048x39`   |
+
+A deeper array stops elaboration with an error. The platform ships no simulation model for these macros, so `rtl/common/asap7` holds one per macro, listed in `rtl/dl_common.f` for simulation and filtered out of every synthesis file list. In both branches the read is registered, a read of the address being written returns the old word, and `rdata` holds while no read is made. `make unit-ram` checks both wrappers on each side of the limit against a reference array.
+
+## 5. Layout
+
+`make pnr` runs the stock flow to the end on dl_top of the reduced build, and `make pnr UNIT=<unit>` runs one unit (for example `UNIT=csr` for dl_csr) with the same configuration and constraints. The run holds `/tmp/dl_synth.lock` and uses three cores. When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used.
+
+The reduced dl_top holds about 2.2 million cells, and about 30,000 cells route in an hour on the build host, so the reduced build is laid out unit by unit.
+
+The layout constraints differ from the synthesis ones in the following items.
+
+| Item                 | Value                                                         |
+|----------------------|---------------------------------------------------------------|
+| Corners              | WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)              |
+| Clock uncertainty    | 50 ps setup, 10 ps hold                                       |
+| Input delay          | 20 % of the period maximum, 140 ps minimum                    |
+| Output delay         | 20 % of the period maximum, 0 ps minimum                      |
+| Input drive          | `BUFx2_ASAP7_75t_R`                                           |
+| Output load          | 2 fF                                                          |
+| Exceptions           | None. Resets and steps are buffered in placement and timed    |
+
+## 6. Netlist check
+
+`make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
