@@ -13,13 +13,13 @@ SYN_WORK     = $(BUILD)/syn
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-# Units run one after another because a single run can take several
-# gigabytes at full size. Results land in
+# Units run one after another, and each holds the synthesis lock, because a
+# single run can take several gigabytes at full size. Results land in
 # $(SYN_WORK)/reports/asap7/dl_<unit>/$(SYN_BUILD)/summary.txt.
 .PHONY: synth synth-summary
 synth:
 	@for unit in $(SYN_UNITS); do \
-	  syn/run_unit.sh $$unit $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT) || true; \
+	  flock /tmp/dl_synth.lock syn/run_unit.sh $$unit $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT) || true; \
 	done
 	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
 
@@ -27,4 +27,4 @@ synth-summary:
 	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
 
 synth-%:
-	syn/run_unit.sh $* $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
+	flock /tmp/dl_synth.lock syn/run_unit.sh $* $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
