@@ -46,18 +46,22 @@ centre index is c = MAX_TAPS/2.
      - 86
      - 14
      - 10
+   * - LAT_MIMO, LAT_GRAD
+     - 6, 8
+     - 5, 6
+     - 5, 6
    * - UPD_DELAY (D)
-     - 64
-     - 71
-     - 79
+     - 56
+     - 60
+     - 68
    * - LEAD_K
-     - 94
-     - 129
-     - 169
+     - 88
+     - 122
+     - 162
    * - Delay-line depth DL_DEPTH
      - 64
      - 64
-     - 128
+     - 64
 
 dl_mimo needs LANES >= c + 1, which the full and reduced builds meet. The
 formal build is used for the schedule proof only (section 9).
@@ -302,10 +306,12 @@ shifted, so the output stream drops or repeats one symbol at the block edge.
 4.4 Latency
 -----------
 
-The output of block q is on ``out`` in step q + LAT_MIMO (12). The registers
-of the sample window, the products, the adder tree (two adder levels per
-stage) and the rounding take 5 steps in the reduced build and 6 in the full
-build, and delay registers make up the rest.
+The output of block q is on ``out`` in step q + LAT_MIMO. Block q is held
+in the window registers until block q + 1 supplies its lookahead, and the
+products, the adder tree and the rounding take one step each per stage. The
+tree adds four terms per stage (two adder levels), so the 2·MAX_TAPS terms of
+one output take three stages in the full build and two in the reduced build.
+There are no delay registers.
 
 5 dl_err
 ========
@@ -364,16 +370,17 @@ each tap m inside the window of N (section 4.2)::
 
    G_ij[m] = sum_{n in P} e_i[n] · conj(win_n[j][2n + MAX_TAPS - 1 - m])   (exact)
 
-Taps outside the window get G = 0. G is then normalized to S positions and
-brought to the accumulator scale::
+Taps outside the window get G = 0. G is then divided by N_samp, through a
+constant multiplier, and brought to the accumulator scale::
 
-   NORM[N_samp] = round(64·S / N_samp)
+   NORM[N_samp] = round(2048 / N_samp)
    g   = (G · NORM + 2^10) >> 11                          (per rail)
    Δ   = sat24(g << (14 - mu))               mu <= 14
    Δ   = (g + 2^(mu-15)) >> (mu - 14)        mu = 15, 16
 
-So one unit of g moves a tap by 2^-mu LSB, and mu is the only shift between
-the gradient and the tap.
+So g is the mean correlation of one position, one unit of g moves a tap by
+2^-mu LSB, and mu is the only shift between the gradient and the tap. The
+step per block does not depend on S or N_samp.
 
 6.3 Accumulators and taps
 -------------------------
@@ -409,9 +416,10 @@ The next value in step q is chosen in the following order of priority:
 
 So the update of block n is used by block n + D, and a loaded bank is used by
 block ``load_target``. The error of block n is on ``err`` in step
-n + D - LAT_GRAD, and the ten steps to the bank are: error register,
-products, the adder tree (one stage reduced, three full), normalization,
-scaling, delay registers and the accumulator.
+n + D - LAT_GRAD. The LAT_GRAD steps to the bank are the error register
+(with the delay-line read), the products, the adder tree (one stage in the
+reduced build, three in the full build), the normalization, the scaling and
+the accumulator.
 
 6.5 Centroid control
 --------------------
@@ -441,7 +449,7 @@ and clears the count. The request is held until ``done`` or ``reject``. From
 the request on, updates of blocks n with n < B <= n + D are discarded, and
 evaluations of banks with tag t < B + D are held (count 0), whether the
 gearbox executes the request or rejects it. A sustained imbalance therefore
-gives one request every D + ``centroid_persist`` + 6 + LEAD_K blocks (222 in
+gives one request every D + ``centroid_persist`` + 6 + LEAD_K blocks (204 in
 the reduced build with persistence 16). At the landing block B the
 accumulators and the active bank shift (sections 4.3 and 6.4), and
 ``stat.cent_shift`` pulses for one cycle after step B.
@@ -466,18 +474,20 @@ Near convergence with symbols of power ``P = |s|²`` at the equalizer output,
 consider a tap error Δh that mixes the two polarizations, which is the error
 that a polarization rotation causes. The CMA error is then
 ``e ≈ P·δ/2^16`` with ``δ = Δh·x/256``, and ``E[e·x*] ≈ Δh·P²/2^24``. The
-normalized gradient of section 6.2 is ``g ≈ S·P²·Δh/2^29`` whatever N_samp
-is, so the loop gain of this mode per block is::
+gradient of section 6.2 is the mean over the N_samp positions, so
+``g ≈ P²·Δh/2^24`` in every build and at every N_samp, and the loop gain of
+this mode per block is::
 
-   k = S·P² / 2^(29 + mu)
+   k = P² / 2^(24 + mu)
 
 A tap error along the wanted signal sees the QPSK term ``s²·δ*`` as well and
-has the gain 2k. The loop is delayed by D blocks and is stable while its largest
-gain stays below π/(2D), that is 2k < 0.0245 in the full build. With QPSK at
-rail amplitude 128 (P = 2^15, R = 512) in the full build (S = 32),
-k = 2^(6 - mu). An S3 rotation of 100 krad/s turns the Jones matrix by
-1e5 · 2.78 ns = 2.78e-4 rad per block at 360 MHz, and a first-order loop lags
-a ramp by rate/k. The following table gives these figures.
+has the gain 2k. The loop is delayed by D blocks and is stable while its
+largest gain stays below π/(2D), that is 2k < 0.028 in the full build
+(D = 56) and 2k < 0.026 in the reduced build (D = 60). With QPSK at rail
+amplitude 128 (P = 2^15, R = 512), k = 2^(6 - mu) in both builds. An S3
+rotation of 100 krad/s turns the Jones matrix by 1e5 · 2.78 ns = 2.78e-4 rad
+per block of the full build at 360 MHz, and a first-order loop lags a ramp by
+rate/k. The following table gives these figures for the full build.
 
 .. list-table::
    :header-rows: 1
@@ -485,33 +495,56 @@ a ramp by rate/k. The following table gives these figures.
 
    * - mu
      - k per block
-     - 2k·D (D = 64)
+     - 2k·D (D = 56)
      - Lag, first order
      - Lag, bit-true loop
    * - 12
      - 1/64
-     - 2.0 (unstable)
+     - 1.75 (unstable)
      - none
      - none
    * - 13
      - 1/128
-     - 1.0
+     - 0.88
      - 0.036 rad
-     - 0.02 rad
+     - 0.027 rad
    * - 14
      - 1/256
-     - 0.5
+     - 0.44
      - 0.071 rad
-     - 0.05 rad
+     - 0.050 rad
 
 The last column is the residual crosstalk of the bit-true loop of sections 4
-to 6 (16 taps, QPSK at rail amplitude 128, noise of 4 LSB rms per rail)
-under a 100 krad/s S3 rotation, less than 0.005 rad without rotation. It is
-the same at N_samp = 8 and N_samp = 32, because NORM makes the gain
-independent of N_samp. mu = 13 is therefore the setting for fast rotation.
-NORM[8] = 256 is exact, and the largest NORM rounding error over
-N_samp = 4..32 is 0.54 %. The reduced build has S = 4 and the same gain per
-symbol.
+to 6 (16 taps, N_samp = 8, QPSK at rail amplitude 128, noise of 4 LSB rms
+per rail) under a 100 krad/s S3 rotation, after 3,500 to 4,500 blocks of
+rotation (``python3 dv/unit/eq/track.py --mu 13``). Without rotation it
+stays below 0.004 rad at both settings. NORM[8] = 256 is exact, and the largest NORM rounding error over
+N_samp = 4..32 is 0.54 %.
+
+The step shift therefore has the same meaning in every build, and the
+settings in the following table apply to both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Phase
+     - mu
+     - Reason
+   * - Acquisition (CMA)
+     - 13
+     - Largest stable step, converges in a few hundred blocks.
+   * - Tracking, up to 100 krad/s
+     - 13
+     - Lag about 0.036 rad per 100 krad/s in the full build.
+   * - Tracking, slow rotation
+     - 14
+     - Half the gradient noise, twice the lag.
+
+The reduced build carries an eighth of the symbols per block, so the same
+rotation per symbol is an eighth of the rotation per block, and its lag is
+an eighth of the full build's at the same mu. A reduced-build rotation of
+12.5 krad/s matches the full build at 100 krad/s per symbol.
 
 8 Reset
 =======
