@@ -63,11 +63,12 @@ package dl_pkg;
   localparam int SEG_BLOCKS = 128 / SYMBOLS;
   localparam int LAT_INGRESS = 14;
   localparam int LAT_INTERP = 18;
-  localparam int LAT_MIMO = 12;
+  // dl_mimo and dl_grad adder trees sum four terms per stage
+  localparam int LAT_MIMO = 3 + ($clog2(2 * MAX_TAPS) + 1) / 2;
   localparam int LAT_FOE = 8;
   localparam int LAT_CPR = 27 + CPR_LOOKAHEAD;
   localparam int LAT_ERR = 6;
-  localparam int LAT_GRAD = 10;
+  localparam int LAT_GRAD = 5 + ($clog2(SYMBOLS) + 1) / 2;
   localparam int LAT_FRAME = 10 + SEG_BLOCKS;
   localparam int LAT_DEMAP = 12;
 

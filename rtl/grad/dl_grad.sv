@@ -29,7 +29,7 @@ module dl_grad
   localparam int DL_W = SEQ_W + 2 * WIN * $bits(smp_t);
   localparam int PROD_W = ERR_W + SMP_W + 1;
   localparam int GRAD_W = PROD_W + $clog2(SYMBOLS);
-  localparam int NORM_W = 11;
+  localparam int NORM_W = 10;
   localparam int NORM_SHIFT = 11;
   localparam int NPROD_W = GRAD_W + NORM_W;
   localparam int STEP_W = GRAD_W + 8;
@@ -39,9 +39,9 @@ module dl_grad
   localparam int MU_MIN = 8;
   localparam int MU_MAX = 16;
   localparam int TREE_LAT = tree_latency(SYMBOLS);
-  localparam int DELTA_STAGE = TREE_LAT + 3;
-  localparam int PAD = LAT_GRAD - 2 - DELTA_STAGE;
-  localparam int ACC_CFG = LAT_GRAD - 3;
+  localparam int NORM_CFG = TREE_LAT;
+  localparam int SCALE_CFG = TREE_LAT + 1;
+  localparam int ACC_CFG = TREE_LAT + 2;
 
   function automatic int tree_latency(input int count);
     int stages;
@@ -55,8 +55,8 @@ module dl_grad
     return stages;
   endfunction
 
-  if (PAD < 0) begin : g_latency_check
-    $error("dl_grad pipeline is longer than LAT_GRAD");
+  if (TREE_LAT + 5 != LAT_GRAD) begin : g_latency_check
+    $error("dl_grad pipeline does not match LAT_GRAD");
   end
 
   typedef struct packed {
@@ -141,7 +141,7 @@ module dl_grad
   endfunction
 
   function automatic norm_t norm_of(input int count);
-    return NORM_W'((128 * SYMBOLS / count + 1) / 2);
+    return NORM_W'((4096 / count + 1) / 2);
   endfunction
 
   lane_mask_t lane_table[SYMBOLS+1];
@@ -324,15 +324,15 @@ module dl_grad
   end
 
   // ===========================================================================
-  // Normalization to SYMBOLS positions
+  // Normalization to one position
   // ===========================================================================
   norm_t                                             norm;
   logic        [4:0]                                 step_shift;
   logic signed [1:0][1:0][MAX_TAPS-1:0][NPROD_W-1:0] norm_re;
   logic signed [1:0][1:0][MAX_TAPS-1:0][NPROD_W-1:0] norm_im;
 
-  assign norm       = cfg_pipe[TREE_LAT].norm;
-  assign step_shift = cfg_pipe[TREE_LAT+1].mu_shift;
+  assign norm       = cfg_pipe[NORM_CFG].norm;
+  assign step_shift = cfg_pipe[SCALE_CFG].mu_shift;
 
   always_ff @(posedge clk) begin
     if (err.step) begin
@@ -371,26 +371,24 @@ module dl_grad
     return sat_acc(shifted);
   endfunction
 
-  acc_bank_t delta_pipe[PAD+1];
+  acc_bank_t delta;
 
   always_ff @(posedge clk) begin
     if (err.step) begin
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
           for (int m = 0; m < MAX_TAPS; m++) begin
-            delta_pipe[0][i][j][m].re <= scale(norm_re[i][j][m], step_shift);
-            delta_pipe[0][i][j][m].im <= scale(norm_im[i][j][m], step_shift);
+            delta[i][j][m].re <= scale(norm_re[i][j][m], step_shift);
+            delta[i][j][m].im <= scale(norm_im[i][j][m], step_shift);
           end
         end
       end
-      for (int k = 1; k <= PAD; k++) delta_pipe[k] <= delta_pipe[k-1];
     end
   end
 
   // ===========================================================================
   // Accumulator stage
   // ===========================================================================
-  acc_bank_t                 delta;
   acc_bank_t                 acc;
   acc_bank_t                 acc_update;
   acc_bank_t                 acc_shifted;
@@ -409,7 +407,6 @@ module dl_grad
   logic                      issue;
   seq_t                      issue_target;
 
-  assign delta = delta_pipe[PAD];
   assign tag_next = upd_seq + seq_t'(UPD_DELAY);
   assign landing = in.sb.live && (in.sb.shift != SHIFT_NONE) && in.sb.shift_taps;
   assign load_hit = tap.load_req && (tap.load_target == tag_next);

@@ -23,7 +23,6 @@ module dl_mimo
   localparam int SUM_W = PROD_W + $clog2(TERMS);
   localparam int TREE_LAT = tree_latency(TERMS);
   localparam int CORE_LAT = 3 + TREE_LAT;
-  localparam int PAD = LAT_MIMO - CORE_LAT;
   localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1);
   localparam int TAPS_MIN = 8;
 
@@ -39,8 +38,8 @@ module dl_mimo
     return stages;
   endfunction
 
-  if (PAD < 0) begin : g_latency_check
-    $error("dl_mimo pipeline is longer than LAT_MIMO");
+  if (CORE_LAT != LAT_MIMO) begin : g_latency_check
+    $error("dl_mimo pipeline does not match LAT_MIMO");
   end
 
   // ===========================================================================
@@ -224,10 +223,9 @@ module dl_mimo
   end
 
   // ===========================================================================
-  // Sideband and latency padding
+  // Sideband
   // ===========================================================================
   blk_sb_t sb_pipe[LAT_MIMO-1];
-  sym_blk_t y_pipe[PAD+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,15 +236,7 @@ module dl_mimo
     end
   end
 
-  always_comb y_pipe[0] = y;
-
-  for (genvar k = 1; k <= PAD; k++) begin : g_pad
-    always_ff @(posedge clk) begin
-      if (in.step) y_pipe[k] <= y_pipe[k-1];
-    end
-  end
-
-  assign out.data = y_pipe[PAD];
+  assign out.data = y;
   assign out.sb   = sb_pipe[LAT_MIMO-2];
 
 endmodule

@@ -71,13 +71,13 @@ def read_log(path):
 class Model:
     def __init__(self, header):
         (self.lanes, self.max_taps, self.delay, self.lead, self.lat_mimo, self.carrier,
-         self.lat_err) = header
+         self.lat_err, self.lat_grad) = header
         self.sym = self.lanes // 2
         self.centre = self.max_taps // 2
         self.hist = self.centre - 1
         self.tail = self.hist + 2
         self.win = self.lanes + self.max_taps - 2
-        self.dl_depth = 2 ** math.ceil(math.log2(self.delay - 10 + 1))
+        self.dl_depth = 2 ** math.ceil(math.log2(self.delay - self.lat_grad + 1))
         n = np.arange(self.sym)[:, None]
         m = np.arange(self.max_taps)[None, :]
         self.index = 2 * n + self.max_taps - 1 - m
@@ -97,7 +97,7 @@ class Model:
         mask = np.zeros(self.sym, dtype=bool)
         for k in range(n):
             mask[(k * self.sym) // n] = True
-        return mask, (128 * self.sym + n) // (2 * n)
+        return mask, (4096 // n + 1) // 2
 
     # Window
     def windows(self, blocks):
@@ -327,7 +327,7 @@ def replay(model, seg, number, tally):
         n = q + 1 - D
         applied = False
         if n >= 0:
-            t0 = n + D - 10
+            t0 = n + D - model.lat_grad
             valid = (n + edel < count and blocks[n + edel].eq_run == 1 and t0 + 1 >= model.dl_depth)
             gcfg = cfg_at(n)
             discard = discard_live and (n + D >= discard_target) and not (n >= discard_target)

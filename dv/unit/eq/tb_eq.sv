@@ -464,14 +464,14 @@ module tb_eq;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     log_file = $fopen({outdir, "/eq_log.txt"}, "w");
     void'($urandom(7));
-    $fwrite(log_file, "P %0d %0d %0d %0d %0d %0d %0d\n", LANES, MAX_TAPS, UPD_DELAY, LEAD_K,
-            LAT_MIMO, CARRIER_LAT, LAT_ERR);
+    $fwrite(log_file, "P %0d %0d %0d %0d %0d %0d %0d %0d\n", LANES, MAX_TAPS, UPD_DELAY, LEAD_K,
+            LAT_MIMO, CARRIER_LAT, LAT_ERR, LAT_GRAD);
 
     // Adaptation with tap load, snapshots and frame shifts
     seg               = '{default: 0};
     seg.length        = 1600;
     seg.noise         = 6;
-    seg.cfg           = equalizer_cfg(MAX_TAPS, FULL ? 8 : 4, FULL ? 12 : 9, 0, 0, 0, 0);
+    seg.cfg           = equalizer_cfg(MAX_TAPS, FULL ? 8 : 4, 12, 0, 0, 0, 0);
     seg.run_from      = 150;
     seg.run_off_from  = 1 << 30;
     seg.init_at       = 148;
@@ -554,7 +554,7 @@ module tb_eq;
     seg = '{default: 0};
     seg.length = 1800;
     seg.noise = 8;
-    seg.cfg = equalizer_cfg(MAX_TAPS, FULL ? 8 : 4, FULL ? 13 : 9, 0, 0, 0, 1);
+    seg.cfg = equalizer_cfg(MAX_TAPS, FULL ? 8 : 4, FULL ? 13 : 12, 0, 0, 0, 1);
     seg.cfg.centroid_thresh = 16'd0;
     seg.cfg.centroid_persist = 8'd4;
     seg.run_from = 110;

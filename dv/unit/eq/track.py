@@ -64,7 +64,7 @@ class Block:
 
 def main():
     args = parse()
-    model = Model([64, 24, 64, 94, 12, 36, 6])
+    model = Model([64, 24, 56, 88, 6, 36, 6, 8])
     rng = np.random.default_rng(args.seed)
     sent, angle, real, imag = make_stream(model, args, rng)
     lanes, symbols = model.lanes, model.sym
