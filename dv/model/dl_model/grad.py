@@ -16,7 +16,7 @@ from .mimo import WindowBuilder, clamp_taps, shift_bank, tap_window
 from .err import Err
 from .params import LAT_FOE, SEQ_MOD
 
-DL_DEPTH = {"full": 64, "reduced": 64, "formal": 128}
+DL_DEPTH = 64
 CENTROID_DELAY = 7
 
 
@@ -27,15 +27,15 @@ def positions(symbols, num_samp):
     return [(k * symbols) // num_samp for k in range(num_samp)]
 
 
-def norm_factor(symbols, num_samp):
-    return int(math.floor(64 * symbols / num_samp + 0.5))
+def norm_factor(num_samp):
+    return int(math.floor(2048 / num_samp + 0.5))
 
 
 class Grad:
     def __init__(self, build, upd_delay):
         self.build = build
         self.delay = upd_delay
-        self.depth = DL_DEPTH[build.name]
+        self.depth = DL_DEPTH
         self.acc = np.zeros((2, 2, build.max_taps, 2), dtype=np.int64)
         self.windows = WindowBuilder(build)
         self.line = {}
@@ -83,7 +83,7 @@ class Grad:
         grad[:, :, low:high + 1, 0] = g_re
         grad[:, :, low:high + 1, 1] = g_im
 
-        g = (grad * norm_factor(symbols, num_samp) + (1 << 10)) >> 11
+        g = (grad * norm_factor(num_samp) + (1 << 10)) >> 11
         if mu <= 14:
             delta = sat(g << (14 - mu), 24)
         else:

@@ -8,7 +8,6 @@ import numpy as np
 
 from .fixed import sat
 from .interp import SHIFT_DROP, SHIFT_NONE, SHIFT_REPEAT
-from .params import LAT_MIMO
 
 
 def clamp_taps(num_taps, max_taps):
@@ -100,7 +99,7 @@ class Mimo:
         self.cfg = cfg
         self.bank = np.zeros((2, 2, build.max_taps, 2), dtype=np.int64)
         self.windows = WindowBuilder(build)
-        self.outputs = deque([None] * (LAT_MIMO - 1))
+        self.outputs = deque([None] * (build.lat_mimo - 1))
 
     def step(self, seq, data, sb, coef, cfg):
         """Returns the output presented in this step, or None while void."""

@@ -38,11 +38,13 @@ SEQ_MOD = 1 << SEQ_W
 # -----------------------------------------------------------------------------
 LAT_INGRESS = 14
 LAT_INTERP  = 18
-LAT_MIMO    = 12
 LAT_FOE     = 8
 LAT_ERR     = 6
-LAT_GRAD    = 10
 LAT_DEMAP   = 12
+
+def clog2(value):
+    return (value - 1).bit_length()
+
 
 BUILD_SIZES = {
     "full":    (64, 24),
@@ -64,6 +66,8 @@ class Build:
     seg_blocks: int = field(init=False)
     lat_cpr: int = field(init=False)
     lat_frame: int = field(init=False)
+    lat_mimo: int = field(init=False)
+    lat_grad: int = field(init=False)
     upd_delay: int = field(init=False)
     req_depth: int = field(init=False)
     lead_k: int = field(init=False)
@@ -80,8 +84,10 @@ class Build:
         put("seg_blocks", 128 // self.symbols)
         put("lat_cpr", 27 + self.cpr_lookahead)
         put("lat_frame", 10 + self.seg_blocks)
-        put("upd_delay", LAT_MIMO + LAT_FOE + self.lat_cpr + LAT_ERR + LAT_GRAD)
-        put("req_depth", LAT_MIMO + LAT_FOE + self.lat_cpr + self.lat_frame + LAT_DEMAP)
+        put("lat_mimo", 3 + (clog2(2 * self.max_taps) + 1) // 2)
+        put("lat_grad", 5 + (clog2(self.symbols) + 1) // 2)
+        put("upd_delay", self.lat_mimo + LAT_FOE + self.lat_cpr + LAT_ERR + self.lat_grad)
+        put("req_depth", self.lat_mimo + LAT_FOE + self.lat_cpr + self.lat_frame + LAT_DEMAP)
         put("lead_k", max(self.req_depth, self.upd_delay) + 4 + 16)
         put("base_w", (self.win_len - 1).bit_length())
         put("cnt_w", self.itp_lanes.bit_length())

@@ -28,13 +28,26 @@ def test_reset_config_matches_register_map():
 @pytest.mark.skipif(not os.path.exists(PKG), reason="dl_pkg.sv not present")
 def test_constants_follow_dl_pkg():
     text = open(PKG).read()
-    for name in ("LAT_INGRESS", "LAT_INTERP", "LAT_MIMO", "LAT_FOE", "LAT_ERR", "LAT_GRAD", "LAT_DEMAP"):
+    for name in ("LAT_INGRESS", "LAT_INTERP", "LAT_FOE", "LAT_ERR", "LAT_DEMAP"):
         value = int(re.search(rf"localparam int {name}\s*=\s*(\d+);", text).group(1))
         assert value == getattr(__import__("dl_model.params", fromlist=[name]), name)
-    full = build("full")
-    reduced = build("reduced")
-    assert (full.upd_delay, full.lead_k) == (64, 94)
-    assert (reduced.upd_delay, reduced.lead_k) == (71, 129)
+
+
+def test_equalizer_constants_per_build():
+    expect = {
+        "full":    (6, 8, 56, 88),
+        "reduced": (5, 6, 60, 122),
+        "formal":  (5, 6, 68, 162),
+    }
+    for name, values in expect.items():
+        sizes = build(name)
+        assert (sizes.lat_mimo, sizes.lat_grad, sizes.upd_delay, sizes.lead_k) == values, name
+
+
+def test_gradient_is_mean_of_positions():
+    from dl_model.grad import norm_factor
+    assert [norm_factor(n) for n in (4, 8, 16, 32)] == [512, 256, 128, 64]
+    assert max(abs(norm_factor(n) * n / 2048 - 1) for n in range(4, 33)) < 0.0055
 
 
 def test_input_file_records(tmp_path):
@@ -89,7 +102,7 @@ def test_compare_reports_mismatch(tmp_path):
 
 def test_unit_latencies_in_steps(tmp_path):
     from float_model import write_input
-    from dl_model.params import LAT_ERR, LAT_FOE, LAT_MIMO
+    from dl_model.params import LAT_ERR, LAT_FOE
     from dl_model.top import Top
     run = tmp_path / "run"
     write_input(str(run), lanes=8, frames=12, ebn0_db=12, pilot_period=16, pilot_groups=2)
@@ -136,9 +149,10 @@ def test_unit_latencies_in_steps(tmp_path):
                 return out
             dp.frame.output_step = frame_call
         top.step_cycle(cycle)
-    expect = {"mimo": LAT_MIMO, "foe": LAT_MIMO + LAT_FOE, "cpr": LAT_MIMO + LAT_FOE + sizes.lat_cpr,
-              "err": LAT_MIMO + LAT_FOE + sizes.lat_cpr + LAT_ERR,
-              "frm": LAT_MIMO + LAT_FOE + sizes.lat_cpr + sizes.lat_frame}
+    lat_mimo = sizes.lat_mimo
+    expect = {"mimo": lat_mimo, "foe": lat_mimo + LAT_FOE, "cpr": lat_mimo + LAT_FOE + sizes.lat_cpr,
+              "err": lat_mimo + LAT_FOE + sizes.lat_cpr + LAT_ERR,
+              "frm": lat_mimo + LAT_FOE + sizes.lat_cpr + sizes.lat_frame}
     for name, delay in expect.items():
         assert seen[name], name
         assert all(q - seq == delay for q, seq in seen[name]), (name, delay, seen[name][:3])
