@@ -330,6 +330,10 @@ module tb_eq;
           end
         end
       end
+    end else if (kind == 2) begin
+      // Gain near two, so the outputs reach both rails
+      bank[0][0][CENTRE].re = 10'sd500;
+      bank[1][1][CENTRE].re = 10'sd500;
     end else begin
       // Energy behind the centre, so every landing moves it across
       for (int i = 0; i < 2; i++) begin
@@ -460,6 +464,21 @@ module tb_eq;
     if (rst_n && stat_link.cent_shift) shifts_seen++;
   end
 
+  // Outputs on the negative real rail with a small imaginary part
+  int rail_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          if (sym_link.data[i][n].re == -10'sd512 && sym_link.data[i][n].im > -10'sd100 &&
+              sym_link.data[i][n].im < 10'sd100)
+            rail_seen++;
+        end
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     log_file = $fopen({outdir, "/eq_log.txt"}, "w");
@@ -571,6 +590,26 @@ module tb_eq;
     seg.gap_percent = 20;
     run_segment(seg);
     check("centroid requests while adapting", request_count >= 3);
+
+    // Overdriven input with frozen taps, so dl_err sees saturated outputs
+    seg               = '{default: 0};
+    seg.length        = 700;
+    seg.noise         = 400;
+    seg.cfg           = equalizer_cfg(FULL ? 12 : 8, FULL ? 16 : 4, 13, 0, 0, 1, 0);
+    seg.run_from      = 100;
+    seg.run_off_from  = 1 << 30;
+    seg.init_at       = -1;
+    seg.commit_at     = '{-1, -1};
+    seg.commit_target = '{-1000, -1000};
+    seg.snap_at       = '{300, 500, 650};
+    seg.load_at       = 150;
+    seg.load_kind     = 2;
+    seg.drop_at       = 400;
+    seg.repeat_at     = -1000;
+    seg.gap_percent   = 5;
+    rail_seen         = 0;
+    run_segment(seg);
+    check("outputs at the negative rail", rail_seen > 20);
 
     $fclose(log_file);
     $display("TEST tb_eq: %0d passed, %0d failed", passed, failed);
