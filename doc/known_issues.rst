@@ -52,19 +52,21 @@ The following table lists the tests that fail and the targets not met.
        about 0.02 rad at 100 krad/s.
 
    * - KI-6
-     - Mutants M01, M10, M14, M16, M19, M23, M27, M28, M29 and M30 survive
-       their unit testbenches, and M15 runs past the wall-clock limit of
+     - Mutants M01, M14, M16, M23, M28, M29 and M30 survive their unit
+       testbenches, and M15 runs past the wall-clock limit of
        ``make mutants``.
-     - Each needs a new check in its testbench or an equivalence proof. M08
-       and M09 are proved equivalent by eqy (``dv/mutants/eqy``). 15 of the 28
-       rows are killed.
+     - Each needs a new check in its testbench or an equivalence proof. M08,
+       M09, M10, M19 and M27 are proved equivalent by eqy
+       (``dv/mutants/eqy``). 15 of the 28 rows are killed.
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
        curve at rest.
-     - The equalizer update gain per block is eight times that of the reduced
-       build at the same step shift, with about the same delay in blocks. At
-       step shift 10 the taps swing with a period of four update delays, and
-       at 12 they settle short of the least-squares taps (0.7 dB). About
+     - Before the gradient was normalized to one position, the full-build
+       update gain per block was eight times that of the reduced build at the
+       same step shift. At step shift 10 the taps swung with a period of four
+       update delays, and at 12 they settled short of the least-squares taps
+       (0.7 dB). The loss at rest has not been measured again at step shift
+       13 with the shorter update delay. About
        0.8 dB is lost ahead of the equalizer and is not yet attributed. The
        dl_cpr window sensitivity is larger than a fourth-power estimate
        predicts.
