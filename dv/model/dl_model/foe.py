@@ -18,9 +18,11 @@ MARK_PILOT  = 2
 CORDIC_T = [int(math.floor(65536 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5)) for i in range(14)]
 QUARTER = np.floor(1024 * np.cos(2 * math.pi * np.arange(257) / 1024) + 0.5).astype(np.int64)
 
-UPDATE_DELAY = 22
-NCO_DELAY    = 24
+UPDATE_DELAY = 23
+NCO_DELAY    = 25
 F_LAG        = 2
+AVERAGE_SHIFT = 4
+WEIGHT_STEPS  = (5931642, 8388608, 11863283)
 LOOP_FRAC    = 16
 LOOP_LIMIT   = 8191 << LOOP_FRAC
 UPDATE_HOLD  = 1 << 30
@@ -32,6 +34,13 @@ GEAR_START   = 6
 # =============================================================================
 def rnd(value, shift):
     return (np.asarray(value, dtype=np.int64) + (1 << (shift - 1))) >> shift
+
+
+def rnd_by(value, shift):
+    """Round to nearest by a shift that varies per element."""
+    value = np.asarray(value, dtype=np.int64)
+    shift = np.asarray(shift, dtype=np.int64)
+    return (value + (np.int64(1) << (shift - 1))) >> shift
 
 
 def _table():
@@ -166,6 +175,7 @@ class Foe:
         self.symbols = build.symbols
         self.block = 0
         self.prev = np.zeros((2, 2), dtype=np.int64)
+        self.average = np.zeros(2, dtype=np.int64)
         self.pending = {}
         self.f_after = {}
         self.integ = 0
@@ -180,7 +190,7 @@ class Foe:
         self.map_taken = None
         self.foe_bank = 0
 
-    def detector(self, y):
+    def detector(self, y, live):
         ext = np.concatenate([self.prev[:, None, :], y], axis=1)
         self.prev = y[:, -1].copy()
         cur, old = ext[:, 1:], ext[:, :-1]
@@ -192,18 +202,25 @@ class Foe:
         n_re = (d_re >> down) << up
         n_im = (d_im >> down) << up
         dn = np.stack([n_re, n_im], axis=-1)
-        # Square, with an extra halving above m = 2^24
-        large = (n_re * n_re + n_im * n_im) >= (1 << 24)
-        s = np.where(large[..., None], rnd(complex_square(dn), 14), rnd(complex_square(dn), 12))
-        z = rnd(complex_square(s), 12)
+        # Square with an extra halving above m = 2^24, then a fourth power
+        # scaled by half octaves of m
+        m = n_re * n_re + n_im * n_im
+        h = (m >= (1 << 24)).astype(np.int64)
+        s = rnd_by(complex_square(dn), 12 + 2 * h[..., None])
+        k = sum(((m >> (2 * h)) >= step).astype(np.int64) for step in WEIGHT_STEPS)
+        z = rnd_by(complex_square(s), 10 + k[..., None])
         total = z.reshape(-1, 2).sum(axis=0)
-        return int(vector_angle(total[0], total[1])[0])
+
+        # Vector average of the block sums, held in void blocks
+        if live:
+            self.average = self.average - (self.average >> AVERAGE_SHIFT) + total
+        return int(vector_angle(self.average[0], self.average[1])[0])
 
     def update(self, b, angle, cfg, run):
         f_lag = self.f_after.get(b - F_LAG, 0)
         if run and not cfg.foe_freeze:
             e = int(signed16(angle - 4 * f_lag)) >> 2
-            gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length()))
+            gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length() - 1))
             ei = (e << LOOP_FRAC) >> gear
             ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift
             self.updates = min(self.updates + 1, UPDATE_HOLD)
@@ -222,14 +239,14 @@ class Foe:
         b = self.block
         live = mimo_out is not None and mimo_out[1].live
 
-        # Loop update from block b - 22, with foe_run of this step
+        # Loop update from block b - 23, with foe_run of this step
         if b - UPDATE_DELAY in self.pending:
             angle, block_cfg = self.pending.pop(b - UPDATE_DELAY)
             self.update(b - UPDATE_DELAY, angle, block_cfg, foe_run)
         elif (b - UPDATE_DELAY) >= 1:
             self.f_after[b - UPDATE_DELAY] = self.freq
 
-        # NCO frequency of this block holds updates up to block b - 24
+        # NCO frequency of this block holds updates up to block b - 25
         w = self.f_after.get(b - NCO_DELAY, 0) if b - NCO_DELAY >= 1 else 0
         if live:
             y = mimo_out[0]
@@ -237,7 +254,7 @@ class Foe:
         else:
             y = np.zeros((2, self.symbols, 2), dtype=np.int64)
             sb = mimo_out[1] if mimo_out is not None else None
-        angle = self.detector(y)
+        angle = self.detector(y, live)
         if live:
             self.pending[b] = (angle, cfg)
 

@@ -11,7 +11,7 @@ import numpy as np
 from .fixed import sat
 from .params import LAT_INGRESS
 
-IQ_LOOP_DELAY  = 7
+IQ_LOOP_DELAY  = 10
 AGC_LOOP_DELAY = 9
 SETTLE_DELAY   = 18
 V_HISTORY      = 8
@@ -57,8 +57,9 @@ class Ingress:
     def __init__(self, lanes):
         self.lanes = lanes
         self.dc = np.zeros((2, lanes, 2), dtype=np.int64)
-        self.acc_gain = np.zeros((2, lanes), dtype=np.int64)
-        self.acc_phase = np.zeros((2, lanes), dtype=np.int64)
+        self.lane_bits = lanes.bit_length() - 1
+        self.acc_gain = np.zeros(2, dtype=np.int64)
+        self.acc_phase = np.zeros(2, dtype=np.int64)
         self.iq_updates = deque()
         self.v_hist = [np.zeros((V_HISTORY, 2), dtype=np.int64) for _ in range(2)]
         self.u_hist = [np.zeros((U_HISTORY, 2), dtype=np.int64) for _ in range(2)]
@@ -97,16 +98,18 @@ class Ingress:
             phi = np.repeat(np.array(cfg.iq_phase, dtype=np.int64)[:, None], lanes, axis=1)
             gamma = np.repeat(np.array(cfg.iq_gain, dtype=np.int64)[:, None], lanes, axis=1)
         else:
-            phi = self.acc_phase >> 14
-            gamma = self.acc_gain >> 14
+            phi = np.repeat((self.acc_phase >> 14)[:, None], lanes, axis=1)
+            gamma = np.repeat((self.acc_gain >> 14)[:, None], lanes, axis=1)
         q1 = sat(q_rail - ((phi * i_rail + 256) >> 9), 11)
         q2 = sat(((512 + gamma) * q1 + 256) >> 9, 11)
 
         if cfg.iq_en and cfg.iq_override:
             update = ("set", np.array(cfg.iq_gain) << 14, np.array(cfg.iq_phase) << 14)
         elif cfg.iq_en and not cfg.iq_freeze:
-            r = cfg.iq_shift
-            update = ("add", ((i_rail * i_rail - q2 * q2) * 256) >> r, ((i_rail * q2) * 256) >> r)
+            r = cfg.iq_shift + self.lane_bits
+            e_gain = np.sum(i_rail * i_rail - q2 * q2, axis=1)
+            e_phase = np.sum(i_rail * q2, axis=1)
+            update = ("add", (e_gain * 256) >> r, (e_phase * 256) >> r)
         else:
             update = None
         if update is not None:
@@ -153,8 +156,8 @@ class Ingress:
     def _apply_iq(self, update):
         kind, gain, phase = update
         if kind == "set":
-            self.acc_gain = np.repeat(np.asarray(gain, dtype=np.int64)[:, None], self.lanes, axis=1)
-            self.acc_phase = np.repeat(np.asarray(phase, dtype=np.int64)[:, None], self.lanes, axis=1)
+            self.acc_gain = np.asarray(gain, dtype=np.int64).copy()
+            self.acc_phase = np.asarray(phase, dtype=np.int64).copy()
         else:
             self.acc_gain = sat(self.acc_gain + gain, 24)
             self.acc_phase = sat(self.acc_phase + phase, 24)

@@ -38,7 +38,7 @@ SEQ_MOD = 1 << SEQ_W
 # -----------------------------------------------------------------------------
 LAT_INGRESS = 14
 LAT_INTERP  = 18
-LAT_FOE     = 8
+LAT_FOE     = 4
 LAT_ERR     = 6
 LAT_DEMAP   = 12
 

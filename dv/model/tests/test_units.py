@@ -181,8 +181,8 @@ def test_foe_first_updates_follow_the_running_mean():
     assert foe.integ == first and foe.updates == 1
     assert foe.freq == (first + ((1000 << 16) >> cfg.foe_kp_shift)) >> 16
 
-    # Update 2^GEAR_START + 1: the integral shift moves one gear up
-    last = 1 << GEAR_START
+    # Update 2^(GEAR_START + 1) + 1: the integral shift moves one gear up
+    last = 1 << (GEAR_START + 1)
     for block in range(2, last + 1):
         foe.update(block, 4 * foe.f_after[block - 2] if block > 2 else 0, cfg, True)
     before = foe.integ
@@ -194,3 +194,57 @@ def test_foe_first_updates_follow_the_running_mean():
     foe.integ = LOOP_LIMIT - 10
     foe.update(1, 4000, cfg, True)
     assert (foe.integ, foe.word, foe.freq, foe.clamp) == (LOOP_LIMIT, LOOP_LIMIT, 8191, 1)
+
+
+def test_foe_detector_weights_and_vector_average():
+    from dl_model import foe as foe_model
+
+    rng = np.random.default_rng(5)
+    unit = foe_model.Foe(build("reduced"))
+    symbols = unit.symbols
+    y = rng.integers(-300, 300, size=(2, symbols, 2))
+    unit.detector(y, True)
+    first = unit.average.copy()
+    assert first.any()
+
+    # A void block holds the average
+    unit.detector(np.zeros_like(y), False)
+    assert np.array_equal(unit.average, first)
+
+    unit = foe_model.Foe(build("reduced"))
+    unit.detector(y, True)
+    unit.prev = np.zeros((2, 2), dtype=np.int64)
+    unit.detector(y, True)
+    assert np.array_equal(unit.average, first - (first >> 4) + first)
+
+
+def test_foe_fourth_power_magnitude_is_one_octave():
+    from dl_model.foe import WEIGHT_STEPS, complex_square, rnd_by
+
+    rng = np.random.default_rng(6)
+    dn = rng.integers(-4095, 4096, size=(4000, 2))
+    m = dn[:, 0] ** 2 + dn[:, 1] ** 2
+    keep = (m >= 1 << 22) & (m < 1 << 25)
+    dn, m = dn[keep], m[keep]
+    h = (m >= (1 << 24)).astype(np.int64)
+    s = rnd_by(complex_square(dn), 12 + 2 * h[:, None])
+    k = sum(((m >> (2 * h)) >= step).astype(np.int64) for step in WEIGHT_STEPS)
+    z = rnd_by(complex_square(s), 10 + k[:, None])
+    magnitude = np.hypot(z[:, 0], z[:, 1])
+    assert magnitude.min() > 2 ** 10 * 0.97 and magnitude.max() < 2 ** 11 * 1.03
+
+
+def test_iq_estimate_is_the_lane_mean_per_polarization():
+    from dl_model.config import reset_config
+    from dl_model.ingress import Ingress
+
+    cfg = reset_config()
+    unit = Ingress(8)
+    raw = np.zeros((2, 8, 2), dtype=np.int64)
+    raw[0, :, 0] = 10
+    raw[0, :, 1] = 5
+    unit.process(raw, cfg, 1)
+    block, (kind, gain, phase) = unit.iq_updates[0]
+    # I = 40 and Q2 = 20 in DC-stage units: sums 8 * 1200 and 8 * 800, shift 10 + 3
+    assert (block, kind) == (0, "add")
+    assert gain.tolist() == [300, 0] and phase.tolist() == [200, 0]
