@@ -20,7 +20,7 @@ VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initia
               -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O1 -CFLAGS -w
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test formal mutants targets clean
+.PHONY: all lint elab test formal mutants targets clean penalty penalty-target
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -75,6 +75,15 @@ top-build-%:
 # -----------------------------------------------------------------------------
 model-pytest:
 	cd dv/model && $(PYTHON) -m pytest -q tests
+
+# -----------------------------------------------------------------------------
+# Penalty of the bit-true model against the floating-point model (full build)
+# -----------------------------------------------------------------------------
+penalty:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --ebn0 7
+
+penalty-target:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8 9
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome

@@ -16,7 +16,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ber_curves import BITS_PER_SYMBOL, ber_awgn  # noqa: E402
 
-CLOCK_HZ = 360e6
+CLOCK_HZ       = 360e6
+HEADER         = 64
+FOE_GEAR_START = 6
 
 
 # =============================================================================
@@ -222,34 +224,89 @@ def lagrange_cubic(x, position):
 
 @dataclass
 class RxConfig:
+    """Receiver settings in the register units of the block."""
+
     fmt: str = "qpsk"
     lanes: int = 64
-    num_taps: int = 16
+    num_taps: int = 8
     num_samp: int = 32
-    mu_shift: int = 16
+    mu_shift: int = 10
     update_delay: int = 64
     sps: float = 2.0
-    ted_kp: float = 2 ** -6
-    ted_ki: float = 2 ** -12
-    agc_target: float = 0.5
-    foe_kp: float = 2 ** -7
-    foe_ki: float = 2 ** -14
+    agc_target: int = 4096
+    ted_kp_shift: int = 8
+    ted_ki_shift: int = 14
+    foe_kp_shift: int = 10
+    foe_ki_shift: int = 18
+    foe_delay: int = 24
     cpr_window: int = 32
-    frame: FrameFormat = field(default_factory=FrameFormat)
+    frame: FrameFormat = field(default_factory=lambda: FrameFormat(16, 12))
+    dwell: tuple = (64, 256, 1024)
+    cma_radius: int = 0x200
+    err_saturate: bool = True
+
+    # Blocks at which the timing loop, the equalizer and the frequency loop
+    # start, from the dwell of each acquisition state
+    @property
+    def ted_start(self):
+        return self.dwell[0]
+
+    @property
+    def eq_start(self):
+        return self.dwell[0] + self.dwell[1]
+
+    @property
+    def foe_start(self):
+        return sum(self.dwell)
 
     @property
     def symbols(self):
         return self.lanes // 2
+
+    # Loop gains of the block for unit-power signals. The interpolants and
+    # the equalizer input sit at the AGC target, and the equalizer output at
+    # the CMA radius of 0x200 (|r|^2 = 2^15).
+    @property
+    def ted_gains(self):
+        scale = self.agc_target * 2.0 ** -9 / (2 * self.lanes)
+        return scale * 2.0 ** -self.ted_kp_shift, scale * 2.0 ** -self.ted_ki_shift
+
+    # The equalizer input is at the AGC target and starts through unit taps,
+    # so its output starts below the CMA radius, as in the block. Taps are in
+    # units of 256 tap LSB.
+    @property
+    def eq_input_scale(self):
+        return math.sqrt(self.agc_target / (64 * self.cma_radius))
+
+    @property
+    def eq_step(self):
+        return self.cma_radius ** 2 * 2.0 ** (-12 - self.mu_shift)
+
+    # The 8-bit CMA error of the block saturates at 127, which is a unit-power
+    # error of 1.40 per rail at the reset radius.
+    @property
+    def err_limit(self):
+        if not self.err_saturate:
+            return 0.0
+        return 127 * 1024 / (math.sqrt(64 * self.cma_radius) * self.cma_radius)
+
+    @property
+    def foe_gains(self):
+        return 2.0 ** -self.foe_kp_shift, 2.0 ** -self.foe_ki_shift
 
 
 def pruned_positions(symbols, num_samp):
     return np.array([(k * symbols) // num_samp for k in range(num_samp)], dtype=np.int64)
 
 
-def dc_agc(x, target):
+def dc_agc(x, target=1.0):
     x = x - np.mean(x, axis=1, keepdims=True)
     power = np.mean(np.abs(x) ** 2)
     return x * math.sqrt(target / power)
+
+
+def normalize(x):
+    return x / math.sqrt(np.mean(np.abs(x[:, x.shape[1] // 2:]) ** 2))
 
 
 def timing_recovery(x, cfg):
@@ -258,6 +315,7 @@ def timing_recovery(x, cfg):
     Returns interpolants in pairs (on-time, midpoint), two per symbol.
     """
     lanes = cfg.lanes
+    kp, ki = cfg.ted_gains
     step_nominal = cfg.sps / 2.0
     count = x.shape[1]
     blocks = (count - 4) // lanes
@@ -276,16 +334,20 @@ def timing_recovery(x, cfg):
             values = np.stack([lagrange_cubic(x[p], instants) for p in range(2)])
             t_next = instants[-1] + step
             pending.extend(values.T)
+
         # Gardner error over whole symbols of this block
         usable = len(pending) // 2 * 2
-        if usable >= 4:
+        if usable >= 4 and block < cfg.ted_start:
+            out.extend(pending[:usable - 2])
+            pending = pending[usable - 2:]
+        elif usable >= 4:
             y = np.array(pending[:usable]).T
             on = y[:, 0::2]
             mid = y[:, 1::2]
             error = np.sum(np.real((on[:, :-1] - on[:, 1:]) * np.conj(mid[:, :-1])))
             error /= max(1, on.shape[1] - 1)
-            integ += cfg.ted_ki * error
-            step = step_nominal + (cfg.ted_kp * error + integ) * step_nominal
+            integ += ki * error
+            step = step_nominal + (kp * error + integ) * step_nominal
             out.extend(pending[:usable - 2])
             pending = pending[usable - 2:]
     return np.array(out).T
@@ -312,9 +374,9 @@ class Equalizer:
         count = (x.shape[1] - taps_n) // 2
         blocks = count // symbols
         padded = np.concatenate([np.zeros((2, taps_n), complex), x], axis=1)
-        step = 2.0 ** -(cfg.mu_shift - 8)
         queue = [None] * cfg.update_delay
         out = np.zeros((2, blocks * symbols), dtype=complex)
+        pick = self.positions
         for block in range(blocks):
             n = np.arange(block * symbols, (block + 1) * symbols)
             index = 2 * n[:, None] + self.centre + taps_n - np.arange(taps_n)[None, :]
@@ -325,32 +387,45 @@ class Equalizer:
             update = queue.pop(0)
             if update is not None:
                 self.taps -= update
-            pick = self.positions
+            if block < cfg.eq_start:
+                queue.append(None)
+                continue
             error = y[:, pick] * (np.abs(y[:, pick]) ** 2 - self.radius)
+            if cfg.err_limit:
+                error = np.clip(error.real, -cfg.err_limit, cfg.err_limit) + 1j * np.clip(
+                    error.imag, -cfg.err_limit, cfg.err_limit)
             grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
-            queue.append(step * grad / len(pick))
+            queue.append(cfg.eq_step * grad / len(pick))
         return out
 
 
-def frequency_recovery(y, cfg, order=4):
-    """4th-power estimate per block with a PI loop and NCO derotation."""
+def frequency_recovery(y, cfg, start=None, order=4):
+    """Fourth-power estimate per block, PI loop and NCO, with the loop delay."""
+    start = cfg.foe_start if start is None else start
     symbols = cfg.symbols
+    kp, _ = cfg.foe_gains
     blocks = y.shape[1] // symbols
     out = np.zeros((2, blocks * symbols), dtype=complex)
     phase = 0.0
-    freq = 0.0
     integ = 0.0
+    freqs = [0.0] * cfg.foe_delay
     for block in range(blocks):
+        freq = freqs.pop(0)
         seg = y[:, block * symbols:(block + 1) * symbols]
-        rot = np.exp(-1j * (phase + freq * np.arange(symbols)))
-        seg = seg * rot
+        seg = seg * np.exp(-1j * (phase + freq * np.arange(symbols)))
         out[:, block * symbols:(block + 1) * symbols] = seg
+        phase = phase + freq * symbols
+
+        # Residual against the frequency in use, integral gain geared up
+        updates = block - start
+        if updates < 0:
+            freqs.append(freq)
+            continue
         product = seg[:, 1:] * np.conj(seg[:, :-1])
         error = np.angle(np.sum(product ** order)) / order
-        integ += cfg.foe_ki * error
-        freq_next = integ + cfg.foe_kp * error
-        phase = phase + freq * symbols
-        freq = freq_next
+        gear = min(cfg.foe_ki_shift, max(FOE_GEAR_START, updates.bit_length()))
+        integ += error * 2.0 ** -gear
+        freqs.append(integ + kp * error)
     return out
 
 
@@ -368,31 +443,125 @@ def viterbi_viterbi(y, window):
     return out, phases
 
 
-def frame_align(r, tx, frame):
-    """Header search per output: offset, polarization and quarter turn.
+STAGES = ("input", "ingress", "interp", "mimo", "foe", "cpr")
 
-    Returns the aligned symbols and the transmitted index of their first
-    symbol (a superframe start).
+
+def receive(samples, cfg, stage="input"):
+    """Receive chain from the given stage on. Returns the corrected symbols."""
+    const = Constellation(cfg.fmt)
+    first = STAGES.index(stage)
+    x = samples
+    if first <= STAGES.index("ingress"):
+        x = timing_recovery(dc_agc(x), cfg)
+    if first <= STAGES.index("interp"):
+        x = Equalizer(cfg, const.radius_cma).run(normalize(x) * cfg.eq_input_scale)
+    if first <= STAGES.index("mimo"):
+        x = frequency_recovery(x, cfg)
+    if first <= STAGES.index("foe"):
+        x, _ = viterbi_viterbi(normalize(x), cfg.cpr_window)
+    return x
+
+
+# =============================================================================
+# Superframe alignment and error count
+# =============================================================================
+def quarter_turn(value):
+    return np.exp(-1j * math.pi / 2 * np.round(np.angle(value) / (math.pi / 2)))
+
+
+class Scorer:
+    """Matches received superframes with the transmitted ones.
+
+    Every superframe is found by its header, with its own offset and
+    quarter turn, so a slip or a swap costs one superframe at most.
     """
-    length = frame.length
-    header = tx.known[:, :64]
-    found = []
-    for out in range(2):
-        best = None
-        for pol in range(2):
-            corr = np.correlate(r[out, :2 * length + 64], header[pol], mode="valid")
-            peak = int(np.argmax(np.abs(corr[:length + length // 2])))
-            if best is None or abs(corr[peak]) > abs(best[2]):
-                best = (pol, peak, corr[peak])
-        found.append(best)
-    first = max(peak for _, peak, _ in found)
-    usable = r.shape[1] - first
-    aligned = np.zeros((2, usable), dtype=complex)
-    for out, (pol, peak, value) in enumerate(found):
-        quarter = np.exp(-1j * math.pi / 2 * np.round(np.angle(value) / (math.pi / 2)))
-        aligned[pol] = r[out, peak:peak + usable] * quarter
-    start = int(round(first / length)) * length
-    return aligned, start
+
+    def __init__(self, symbols, fmt, frame):
+        self.const = Constellation(fmt)
+        self.length = frame.length
+        self.frames = symbols.shape[1] // frame.length
+        self.header = symbols[:, :HEADER]
+        self.data = frame.marks() == 0
+        shaped = symbols[:, :self.frames * self.length].reshape(2, self.frames, self.length)
+        self.sent = self.const.decide(shaped[:, :, self.data])
+        data = shaped[:, :, self.data]
+        self.negative = np.stack([data.real < 0, data.imag < 0], axis=-1)
+
+    def errors_by_frame(self, r, start=0, search=3):
+        """Returns {transmitted superframe: (errors, bits)}.
+
+        The search starts at symbol start. A superframe whose header is not
+        found near its expected place is searched for again over the next two
+        superframes. The transmitted index is taken once per output from the
+        data of the first clean superframe and then follows the position.
+        """
+        length = self.length
+        result = {}
+        seen = set()
+        for out in range(2):
+            position, pol, anchor = start, None, None
+            while position + 2 * length + HEADER <= r.shape[1]:
+                if pol is None:
+                    best = None
+                    for candidate in range(2):
+                        corr = np.abs(np.correlate(r[out, position:position + 2 * length + HEADER],
+                                                   self.header[candidate], mode="valid"))
+                        peak = int(np.argmax(corr[:length + length // 2]))
+                        if best is None or corr[peak] > best[2]:
+                            best = (candidate, position + peak, corr[peak])
+                    pol, position, _ = best
+                low = max(0, position - search)
+                window = r[out, low:position + search + HEADER]
+                corr = np.correlate(window, self.header[pol], mode="valid")
+                position = low + int(np.argmax(np.abs(corr)))
+                seg = r[out, position:position + length]
+                value = np.sum(seg[:HEADER] * np.conj(self.header[pol]))
+                level = math.sqrt(np.mean(np.abs(seg) ** 2) * np.mean(np.abs(self.header[pol]) ** 2))
+                if abs(value) < 0.5 * HEADER * level:
+                    pol = None
+                    position += length
+                    continue
+                decided = self.const.decide(seg[self.data] * quarter_turn(value))
+                if anchor is None:
+                    misses = np.sum(decided[None] != self.sent[pol], axis=(1, 2))
+                    if misses.min() < 0.25 * decided.size:
+                        anchor = (position, int(np.argmin(misses)))
+                if anchor is not None:
+                    index = anchor[1] + int(round((position - anchor[0]) / length))
+                    if 0 <= index < self.frames and (out, index) not in seen:
+                        seen.add((out, index))
+                        errors = int(np.sum(decided != self.sent[pol, index]))
+                        old = result.get(index, (0, 0))
+                        result[index] = (old[0] + errors, old[1] + decided.size)
+                position += length
+        return result
+
+    def beat_errors(self, frames):
+        """frames: per superframe of the output port, [pairs][4] LLRs."""
+        result = {}
+        index = None
+        pairs = int(np.sum(self.data))
+        for llr in frames:
+            if llr.shape[0] != pairs:
+                continue
+            decided = np.stack([llr[:, 0:2], llr[:, 2:4]]) < 0
+            if index is None or index >= self.frames or np.mean(decided != self.negative[:, index]) > 0.25:
+                misses = np.sum(decided[:, None] != self.negative, axis=(0, 2, 3))
+                if misses.min() >= 0.25 * decided.size:
+                    index = None
+                    continue
+                index = int(np.argmin(misses))
+            errors = int(np.sum(decided != self.negative[:, index]))
+            old = result.get(index, (0, 0))
+            result[index] = (old[0] + errors, old[1] + decided.size)
+            index += 1
+        return result
+
+
+def total(counts, frames):
+    errors = sum(counts.get(k, (0, 0))[0] for k in frames)
+    bits = sum(counts.get(k, (0, 0))[1] for k in frames)
+    return errors, bits
 
 
 @dataclass
@@ -403,50 +572,20 @@ class Result:
     theory: float
 
 
-def receive(samples, tx, cfg, skip_frames=4):
-    const = Constellation(cfg.fmt)
-    x = dc_agc(samples, cfg.agc_target)
-    x = timing_recovery(x, cfg)
-    x = x / math.sqrt(np.mean(np.abs(x) ** 2))
-    y = Equalizer(cfg, const.radius_cma).run(x)
-    y = frequency_recovery(y, cfg)
-    y = y / math.sqrt(np.mean(np.abs(y[:, y.shape[1] // 2:]) ** 2))
-    r, _ = viterbi_viterbi(y, cfg.cpr_window)
-    r, first = frame_align(r, tx, cfg.frame)
-
-    # Quarter-turn resolution from each superframe's own header
-    length = cfg.frame.length
-    frames = r.shape[1] // length
-    header = tx.known[:, :64]
-    for k in range(frames):
-        seg = slice(k * length, (k + 1) * length)
-        for pol in range(2):
-            value = np.sum(r[pol, seg][:64] * np.conj(header[pol]))
-            r[pol, seg] *= np.exp(-1j * math.pi / 2 * np.round(np.angle(value) / (math.pi / 2)))
-
-    # Hard decisions on data symbols of whole superframes after convergence
-    start = max(skip_frames, frames // 2) * length
-    stop = frames * length
-    marks = np.tile(cfg.frame.marks(), frames)[start:stop]
-    data = marks == 0
-    decided = const.decide(r[:, start:stop][:, data])
-    sent = tx.bits[:, first + start:first + stop][:, data]
-    errors = int(np.sum(decided != sent))
-    return errors, int(sent.size)
-
-
-def simulate(fmt="qpsk", ebn0_db=7.0, bits=1 << 21, rotation=0.0, seed=1, **fiber_kw):
+def simulate(fmt="qpsk", ebn0_db=7.0, bits=1 << 21, rotation=0.0, seed=1, skip_frames=100, **fiber_kw):
     rng = np.random.default_rng(seed)
     cfg = RxConfig(fmt=fmt)
     frame = cfg.frame
     const = Constellation(fmt)
     data_per_frame = int(np.sum(frame.marks() == 0)) * 2 * const.bits
-    num_frames = max(8, bits // data_per_frame + 5)
+    num_frames = bits // data_per_frame + skip_frames + 4
     tx = transmit(num_frames, fmt, frame, rng)
     fiber = Fiber(ebn0_db=ebn0_db, rotation_rad_s=rotation, **fiber_kw)
     samples = channel(tx, fiber, fmt, rng)
-    errors, total = receive(samples, tx, cfg)
-    return Result(total, errors, errors / max(1, total), float(ber_awgn(fmt, ebn0_db)))
+    scorer = Scorer(tx.symbols, fmt, frame)
+    counts = scorer.errors_by_frame(receive(samples, cfg), skip_frames * frame.length)
+    errors, total_bits = total(counts, range(skip_frames, num_frames))
+    return Result(total_bits, errors, errors / max(1, total_bits), float(ber_awgn(fmt, ebn0_db)))
 
 
 # =============================================================================
@@ -491,7 +630,8 @@ def framed_symbols(num_frames, fmt, frame, codes, rng):
 
 def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
                 pilot_period=64, pilot_groups=31, num_taps=8, num_samp=4, mu_shift=13,
-                offset_symbols=0, rotation=0.0, freq_offset=0.0, timing_offset=0.0, snap_target=None):
+                offset_symbols=0, rotation=0.0, freq_offset=0.0, timing_offset=0.0, snap_target=None,
+                rms_lsb=16.0, extra_writes=(), **fiber_kw):
     rng = np.random.default_rng(seed)
     frame = FrameFormat(pilot_period, pilot_groups)
     codes = pilot_codes(rng, frame)
@@ -504,8 +644,8 @@ def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
     tx.samples = np.stack([signal.fftconvolve(up[p], taps)[len(taps) // 2:][:up.shape[1]] for p in range(2)]) * math.sqrt(2)
     if timing_offset:
         tx.samples = np.stack([fractional_delay(tx.samples[p], timing_offset) for p in range(2)])
-    fiber = Fiber(ebn0_db=ebn0_db, rms_lsb=16.0, rotation_rad_s=rotation, freq_offset_hz=freq_offset,
-                  baud=lanes / 2 * CLOCK_HZ)
+    fiber = Fiber(ebn0_db=ebn0_db, rms_lsb=rms_lsb, rotation_rad_s=rotation, freq_offset_hz=freq_offset,
+                  baud=lanes / 2 * CLOCK_HZ, **fiber_kw)
     samples = channel(tx, fiber, "qpsk", rng).astype(np.complex128)
 
     os.makedirs(run_dir, exist_ok=True)
@@ -516,6 +656,7 @@ def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
         (0x078, (110 << 24) | (4 << 16) | (pilot_groups << 8) | pilot_period),
     ]
     writes += [(0x880 + 4 * w, word) for w, word in enumerate(pilot_words(codes))]
+    writes += list(extra_writes)
     writes += [(0x07C, 1), (0x008, 2), (0x008, 0)]
     if snap_target is not None:
         writes += [(0x208, snap_target), (0x200, 0x101)]

@@ -1,0 +1,352 @@
+#!/usr/bin/env python3
+# =============================================================================
+# penalty.py : bit-true against floating-point penalty per stage
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import float_model as fm  # noqa: E402
+from ber_curves import ber_awgn, ebn0_for_ber  # noqa: E402
+from dl_model import cpr, foe, ingress, mimo, top  # noqa: E402
+from dl_model.params import LLR_W, SLOT_W, build  # noqa: E402
+from dl_model.vectors import read_input  # noqa: E402
+
+PILOT_PERIOD = 16
+PILOT_GROUPS = 12
+NUM_TAPS     = 8
+NUM_SAMP     = 32
+FIRST_FRAME  = 250
+EXTRA_FRAMES = 260
+
+# Channel of the penalty target
+IMPAIRED = {
+    "dispersion_ps2": 500.0,
+    "dgd_symbols":    0.25,
+    "linewidth_hz":   200e3,
+}
+
+# Streams taken from the bit-true model, each handed to the float chain
+STAGES = [
+    ("input",   "none (floating-point chain)"),
+    ("ingress", "dl_ingress: DC removal, IQ, skew, AGC"),
+    ("interp",  "dl_ted and dl_interp: timing loop, Farrow"),
+    ("mimo",    "dl_mimo and dl_grad: equalizer"),
+    ("foe",     "dl_foe: frequency loop and NCO"),
+    ("cpr",     "dl_cpr: Viterbi-Viterbi window"),
+    ("beats",   "dl_frame and dl_demap"),
+]
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+def frame_format():
+    return fm.FrameFormat(PILOT_PERIOD, PILOT_GROUPS)
+
+
+def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes):
+    frame = frame_format()
+    data_bits = int(np.sum(frame.marks() == 0)) * 4
+    frames = bits // data_bits + EXTRA_FRAMES
+    fiber_kw = IMPAIRED if impaired else {}
+    fm.write_input(run_dir, lanes=64, frames=frames, ebn0_db=ebn0_db, seed=seed,
+                   pilot_period=PILOT_PERIOD, pilot_groups=PILOT_GROUPS, num_taps=NUM_TAPS,
+                   num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0, extra_writes=writes, **fiber_kw)
+
+
+def input_samples(cycles, lanes):
+    blocks = [ingress.unpack_block(cycle.tdata, lanes) for cycle in cycles if cycle.valid]
+    data = np.concatenate(blocks, axis=1)
+    return data[..., 0] + 1j * data[..., 1]
+
+
+# =============================================================================
+# Bit-true run with stage probes
+# =============================================================================
+class Probe:
+    """Records the live output of every stage while the model runs."""
+
+    def __init__(self):
+        self.streams = {name: [] for name, _ in STAGES[1:-1]}
+        self.saved = []
+
+    def patch(self, owner, name, record):
+        original = getattr(owner, name)
+        self.saved.append((owner, name, original))
+
+        def call(*args, **kwargs):
+            out = original(*args, **kwargs)
+            record(args, out)
+            return out
+        setattr(owner, name, call)
+
+    def __enter__(self):
+        streams = self.streams
+        self.patch(ingress.Ingress, "process", lambda args, out: streams["ingress"].append(out.data))
+
+        def released(args, out):
+            block = args[1]
+            if block.live:
+                streams["interp"].append(block.samples())
+        self.patch(top.Top, "symbol_step", released)
+
+        def equalized(args, out):
+            if out is not None and out[1].live:
+                streams["mimo"].append(out[0])
+        self.patch(mimo.Mimo, "step", equalized)
+        self.patch(foe.Foe, "step",
+                   lambda args, out: out is not None and out.live and streams["foe"].append(out.data))
+        self.patch(cpr.Cpr, "step",
+                   lambda args, out: out is not None and out.live and streams["cpr"].append(out.r))
+        return self
+
+    def __exit__(self, *exc):
+        for owner, name, original in reversed(self.saved):
+            setattr(owner, name, original)
+
+    def stream(self, name):
+        data = np.concatenate(self.streams[name], axis=1)
+        return data[..., 0] + 1j * data[..., 1]
+
+
+def superframes(beats, symbols):
+    """LLRs of every complete superframe on the port, [pairs][4]."""
+    mask = (1 << LLR_W) - 1
+    frames = []
+    current = None
+    for beat in beats:
+        if beat.tuser & 1:
+            current = []
+        if current is None:
+            continue
+        for slot in range(symbols):
+            if beat.tkeep >> slot & 1:
+                word = beat.tdata >> (SLOT_W * slot)
+                fields = [(word >> (LLR_W * k)) & mask for k in range(4)]
+                current.append([value - (1 << LLR_W) if value >> (LLR_W - 1) else value for value in fields])
+        if beat.tlast:
+            if not beat.tuser & 4 and current:
+                frames.append(np.array(current, dtype=np.int64))
+            current = None
+    return frames
+
+
+def run_bit_true(run_dir, sizes):
+    cycles, _ = read_input(os.path.join(run_dir, "input.txt"))
+    with Probe() as probe:
+        model = top.Top(sizes)
+        for cycle in cycles:
+            model.step_cycle(cycle)
+    streams = {name: probe.stream(name) for name in probe.streams}
+    streams["input"] = input_samples(cycles, sizes.lanes)
+    return streams, superframes(model.beats(), sizes.symbols)
+
+
+# =============================================================================
+# Attribution
+# =============================================================================
+def receiver_config(sizes, mu_shift):
+    return fm.RxConfig(lanes=sizes.lanes, num_taps=NUM_TAPS, num_samp=NUM_SAMP, mu_shift=mu_shift,
+                       update_delay=sizes.upd_delay, foe_delay=foe.NCO_DELAY, frame=frame_format())
+
+
+def run_float(args):
+    stage, data, symbols, cfg = args
+    if stage in dict(CAUSES):
+        return cause_counts(args)
+    scorer = fm.Scorer(symbols, "qpsk", cfg.frame)
+    return stage, scorer.errors_by_frame(fm.receive(data, cfg, stage))
+
+
+# =============================================================================
+# Distance of the floating-point chain from the AWGN curve
+# =============================================================================
+CAUSES = [
+    ("ideal",     "least-squares 2x2 taps, ideal timing and phase"),
+    ("cma",       "CMA taps instead of least squares"),
+    ("timing",    "Gardner loop and Farrow instead of ideal timing"),
+    ("window",    "Viterbi-Viterbi window instead of a long average"),
+    ("frequency", "frequency loop ahead of the window"),
+    ("lane_dc",   "DC estimate per lane as in dl_ingress"),
+]
+LONG_WINDOW = 1024
+DC_SHIFT    = 10
+
+
+def lane_dc(x, lanes, shift):
+    """Subtract a running mean per lane, time constant 2^shift blocks."""
+    count = x.shape[1] // lanes
+    blocks = x[:, :count * lanes].reshape(2, count, lanes)
+    out = np.empty_like(blocks)
+    mean = np.zeros((2, lanes), dtype=complex)
+    for block in range(count):
+        out[:, block] = blocks[:, block] - mean
+        mean += (blocks[:, block] - mean) * 2.0 ** -shift
+    return out.reshape(2, -1)
+
+
+def least_squares(x, symbols, cfg, train=1 << 16):
+    """2x2 T/2 filter of num_taps taps fitted to the sent symbols."""
+    taps = cfg.num_taps
+    count = min(symbols.shape[1], (x.shape[1] - taps) // 2)
+    n = np.arange(taps // 2, count)
+    index = 2 * n[:, None] + taps // 2 - np.arange(taps)[None, :]
+    rows = np.concatenate([x[0][index], x[1][index]], axis=1)
+    fit = slice(len(n) // 4, len(n) // 4 + train)
+    weights, *_ = np.linalg.lstsq(rows[fit], symbols[:, n[fit]].T, rcond=None)
+    out = np.zeros((2, count), dtype=complex)
+    out[:, n] = (rows @ weights).T
+    return out
+
+
+def cause_counts(args):
+    cause, samples, symbols, cfg = args
+    const = fm.Constellation("qpsk")
+    if cause == "lane_dc":
+        samples = lane_dc(samples, cfg.lanes, DC_SHIFT)
+    x = fm.dc_agc(samples)
+    if cause == "ideal":
+        r = least_squares(x, symbols, cfg)
+    else:
+        if cause != "cma":
+            x = fm.timing_recovery(x, cfg)
+        y = fm.Equalizer(cfg, const.radius_cma).run(fm.normalize(x) * cfg.eq_input_scale)
+        if cause in ("frequency", "lane_dc"):
+            y = fm.frequency_recovery(y, cfg)
+        window = LONG_WINDOW if cause in ("cma", "timing") else cfg.cpr_window
+        r, _ = fm.viterbi_viterbi(fm.normalize(y), window)
+    return cause, fm.Scorer(symbols, "qpsk", cfg.frame).errors_by_frame(r)
+
+
+def penalty_db(ebn0_db, errors, bits):
+    if bits == 0 or not 0 < errors / bits < 0.1:
+        return float("nan")
+    return ebn0_db - ebn0_for_ber("qpsk", errors / bits)
+
+
+def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift):
+    """Errors and bits of every chain over the same transmitted superframes.
+
+    Counting starts at superframe FIRST_FRAME, about six superframes after
+    the bit-true model reports tracking.
+    """
+    sizes = build("full")
+    symbols = np.load(os.path.join(run_dir, "tx_symbols.npy"))
+    cfg = receiver_config(sizes, mu_shift)
+    scorer = fm.Scorer(symbols, "qpsk", cfg.frame)
+    counts = {}
+    if any(stage != "input" for stage in stages):
+        streams, frames = run_bit_true(run_dir, sizes)
+        counts["beats"] = scorer.beat_errors(frames)
+    else:
+        cycles, _ = read_input(os.path.join(run_dir, "input.txt"))
+        streams = {"input": input_samples(cycles, sizes.lanes)}
+    # The last cause before lane_dc is the whole chain, the same run as input
+    work = [(stage, streams[stage], symbols, cfg) for stage in stages if stage != "beats"]
+    work += [(cause, streams["input"], symbols, cfg) for cause in causes if cause != "frequency"]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        for stage, result in pool.map(run_float, work):
+            counts[stage] = result
+    if "frequency" in causes:
+        counts["frequency"] = counts["input"]
+
+    span = range(FIRST_FRAME, scorer.frames)
+    result = {}
+    for stage in list(stages) + list(causes):
+        errors, bits = fm.total(counts[stage], span)
+        result[stage] = (errors, bits, penalty_db(ebn0_db, errors, bits))
+    return result
+
+
+def report(result, ebn0_db):
+    print(f"Eb/N0 {ebn0_db:.2f} dB, AWGN BER {float(ber_awgn('qpsk', ebn0_db)):.3e}")
+    for title, rows in (("bit-true up to", STAGES), ("float chain", CAUSES)):
+        print(f"{title:<14} {'stage':<48} {'errors':>8} {'bits':>9} {'BER':>10} {'penalty':>8} {'loss':>7}")
+        previous = None
+        for stage, label in rows:
+            if stage not in result:
+                continue
+            errors, bits, penalty = result[stage]
+            loss = penalty - previous if previous is not None else penalty
+            ber = errors / bits if bits else float("nan")
+            print(f"{stage:<14} {label:<48} {errors:>8} {bits:>9} {ber:>10.3e} {penalty:>8.2f} {loss:>7.2f}")
+            previous = penalty
+        print()
+
+
+def required_ebn0(points):
+    """Eb/N0 at BER 1e-3 from (Eb/N0, BER) points, log-linear between neighbours."""
+    points = sorted((e, b) for e, b in points if b > 0)
+    for (e0, b0), (e1, b1) in zip(points, points[1:]):
+        if b0 >= 1e-3 >= b1:
+            t = (np.log10(b0) - (-3)) / (np.log10(b0) - np.log10(b1))
+            return e0 + t * (e1 - e0)
+    return None
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser(description="stage penalties of the bit-true model")
+    parser.add_argument("--dir", default="build/penalty", help="work folder")
+    parser.add_argument("--ebn0", type=float, nargs="+", default=[7.0])
+    parser.add_argument("--bits", type=int, default=1 << 21)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--impaired", action="store_true",
+                        help="residual dispersion, DGD and laser phase noise")
+    parser.add_argument("--target", action="store_true",
+                        help="compare the Eb/N0 for BER 1e-3 of the two models (0.5 dB limit)")
+    parser.add_argument("--mu", type=int, default=13, help="equalizer step shift")
+    parser.add_argument("--float-only", action="store_true",
+                        help="run the floating-point variants only, on an existing sample file")
+    parser.add_argument("--write", action="append", default=[], metavar="ADDR=DATA",
+                        help="extra register write before the datapath reset, hexadecimal")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    writes = [tuple(int(v, 16) for v in item.split("=")) for item in args.write]
+
+    stages = ["input", "beats"] if args.target else [name for name, _ in STAGES]
+    causes = [] if args.target else [name for name, _ in CAUSES]
+    if args.float_only:
+        stages = ["input"]
+    points = {"input": [], "beats": []}
+    for ebn0_db in args.ebn0:
+        run_dir = os.path.join(args.dir, f"ebn0_{ebn0_db:g}" + ("_impaired" if args.impaired else ""))
+        if not args.float_only:
+            make_link(run_dir, ebn0_db, args.bits, args.seed, args.impaired, args.mu, writes)
+        result = measure(run_dir, ebn0_db, stages, causes, args.jobs, args.mu)
+        report(result, ebn0_db)
+        for stage in points:
+            if stage not in result:
+                continue
+            errors, bits, _ = result[stage]
+            if bits < args.bits // 2:
+                print(f"FAIL {stage}: {bits} bits counted, fewer than half of {args.bits}")
+                return 1
+            points[stage].append((ebn0_db, errors / bits))
+
+    if not args.target:
+        return 0
+    reference = required_ebn0(points["input"])
+    design = required_ebn0(points["beats"])
+    bound = ebn0_for_ber("qpsk", 1e-3)
+    if reference is None or design is None:
+        print("FAIL BER 1e-3 is not bracketed by the Eb/N0 points")
+        return 1
+    gap = design - reference
+    print(f"Eb/N0 for BER 1e-3: AWGN {bound:.2f} dB, floating-point {reference:.2f} dB, "
+          f"bit-true {design:.2f} dB, difference {gap:.2f} dB (limit 0.50 dB)")
+    print(("PASS" if gap <= 0.5 else "FAIL") + " penalty target")
+    return 0 if gap <= 0.5 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
