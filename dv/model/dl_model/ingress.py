@@ -11,6 +11,7 @@ import numpy as np
 from .fixed import sat
 from .params import LAT_INGRESS
 
+DC_LOOP_DELAY  = 2
 IQ_LOOP_DELAY  = 10
 AGC_LOOP_DELAY = 9
 SETTLE_DELAY   = 18
@@ -56,7 +57,8 @@ class Ingress:
 
     def __init__(self, lanes):
         self.lanes = lanes
-        self.dc = np.zeros((2, lanes, 2), dtype=np.int64)
+        self.dc = np.zeros((2, 2), dtype=np.int64)
+        self.dc_updates = deque()
         self.lane_bits = lanes.bit_length() - 1
         self.acc_gain = np.zeros(2, dtype=np.int64)
         self.acc_phase = np.zeros(2, dtype=np.int64)
@@ -77,14 +79,15 @@ class Ingress:
         lanes = self.lanes
         x = raw
 
-        # DC removal
-        shift = cfg.dc_shift
-        pre = (4096 * x) >> shift
+        # DC removal with the estimate holding updates up to block n-2
+        while self.dc_updates and self.dc_updates[0][0] <= self.blocks - DC_LOOP_DELAY:
+            _, total, shift = self.dc_updates.popleft()
+            self.dc = self.dc - (self.dc >> shift) + ((4096 * total) >> (shift + self.lane_bits))
         if cfg.dc_en:
-            y = (4096 * x - self.dc + 512) >> 10
+            y = (4096 * x - self.dc[:, None, :] + 512) >> 10
         else:
             y = 4 * x
-        self.dc = self.dc - (self.dc >> shift) + pre
+        self.dc_updates.append((self.blocks, np.sum(x, axis=1), cfg.dc_shift))
 
         # IQ correction with estimates holding updates up to block n-7
         while self.iq_updates and self.iq_updates[0][0] <= self.blocks - IQ_LOOP_DELAY:

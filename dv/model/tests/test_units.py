@@ -248,3 +248,18 @@ def test_iq_estimate_is_the_lane_mean_per_polarization():
     # I = 40 and Q2 = 20 in DC-stage units: sums 8 * 1200 and 8 * 800, shift 10 + 3
     assert (block, kind) == (0, "add")
     assert gain.tolist() == [300, 0] and phase.tolist() == [200, 0]
+
+
+def test_dc_estimate_is_common_to_the_lanes():
+    from dl_model.config import reset_config
+    from dl_model.ingress import Ingress
+
+    cfg = reset_config()
+    unit = Ingress(8)
+    raw = np.zeros((2, 8, 2), dtype=np.int64)
+    raw[0, :, 0] = np.arange(8) + 6
+    for block in range(3):
+        unit.process(raw, cfg, 1)
+        # Block 2 is the first to see the update of block 0: lane sum 76, shift 10 + 3
+        expect = (4096 * 76) >> 13 if block == 2 else 0
+        assert unit.dc[0, 0] == expect and not unit.dc[1].any() and unit.dc[0, 1] == 0
