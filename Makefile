@@ -28,7 +28,7 @@ ifeq ($(COVERAGE),1)
 VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
-.PHONY: all lint elab test formal mutants targets coverage coverage-report clean
+.PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -83,6 +83,15 @@ top-build-%:
 # -----------------------------------------------------------------------------
 model-pytest:
 	cd dv/model && $(PYTHON) -m pytest -q tests
+
+# -----------------------------------------------------------------------------
+# Penalty of the bit-true model against the floating-point model (full build)
+# -----------------------------------------------------------------------------
+penalty:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --ebn0 7
+
+penalty-target:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8 9
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome
