@@ -191,20 +191,36 @@ normalized product is ``dn = d >>> (b - 12)`` when ``b > 12`` and
 ``dn = d << (12 - b)`` otherwise (13-bit parts). With ``m = p*p + q*q`` for
 ``dn = p + jq``,
 
-* ``s = round(dn^2, 12)`` when ``m < 2^24`` and ``s = round(dn^2, 14)``
-  otherwise (complex square, 15-bit parts),
-* ``z = round(s^2, 12)`` (17-bit parts),
+* ``h = 1`` when ``m >= 2^24`` and ``h = 0`` otherwise,
+* ``s = round(dn^2, 12 + 2*h)`` (complex square, 15-bit parts),
+* ``k`` is the number of the values 5931642, 8388608 and 11863283 that are
+  at most ``m >> (2*h)``,
+* ``z = round(s^2, 10 + k)`` (17-bit parts),
 
 where the complex square of ``a + jb`` is ``(a*a - b*b) + j(2*a*b)``. The
 bit length alone leaves ``|dn|`` between 2\ :sup:`11` and 2\ :sup:`12.5`
 depending on the angle of ``d``, and after the fourth power this weights the
 products by angle, which biases ``A_b`` at low SNR. The extra halving above
 ``m = 2^24`` limits ``|dn|`` to [2\ :sup:`11`, 2\ :sup:`12`) by magnitude
-alone, so the weight of a product no longer depends on its angle. The sum
-``Z_b`` of ``z`` over both polarizations and all lanes (23-bit parts) goes to
-the vector angle of section 1.3, which gives ``A_b``. For a QPSK signal with a
-frequency offset of ``f`` turns per symbol, ``A_b`` is close to ``4f``
-(modulo one turn).
+alone, so the weight of a product no longer depends on its angle. The three
+values are 2\ :sup:`22.5`, 2\ :sup:`23` and 2\ :sup:`23.5` rounded, so
+``k`` places ``m`` within its octave in half-octave steps and ``|z|`` lies
+between 2\ :sup:`10` and 2\ :sup:`11` for every product. Without ``k`` the
+weight of a product would range from 1 to 16 with the magnitude of ``d``,
+which is noise to the angle and raises the variance of the estimate by a
+factor of about 2.4.
+
+The sum ``Z_b`` of ``z`` over both polarizations and all lanes (23-bit parts)
+is averaged as a vector,
+
+``V_b = V_{b-1} - (V_{b-1} >>> 4) + Z_b`` (27-bit parts, reset 0),
+
+for live blocks, and ``V`` holds for void blocks. The vector angle of section
+1.3 of ``V_b`` gives ``A_b``. The angle of a single block sum is heavy-tailed
+at low SNR, and averaging the vectors before the angle is taken removes the
+tails, which no averaging of angles in the loop does. For a QPSK signal with a
+frequency offset of ``f`` turns per symbol, ``A_b`` is close to ``4f`` (modulo
+one turn).
 
 2.4 Loop filter
 ---------------
@@ -237,7 +253,7 @@ table. All of it is reset to zero.
 The update from block ``b`` is
 
 * ``e = signed16(A_b - 4*F') >>> 2`` (14-bit range),
-* ``g = min(ki, max(6, bitlength(U)))``, with ``U`` before this update,
+* ``g = min(ki, max(6, bitlength(U) - 1))``, with ``U`` before this update,
 * ``ei = (e << 16) >>> g`` and ``ep = (e << 16) >>> kp``,
 * ``I = clip(I + ei)``, ``W = clip(I_old + ei + ep)`` and ``U = U + 1``,
 
@@ -248,20 +264,20 @@ symbol. At the slowest symbol rate of the full build (9.216 GBd at 2.5 samples
 per symbol) an offset of 500 MHz is 0.054 turn per symbol, so the range is
 more than twice the required one.
 
-The integral shift ``g`` is 3 for the first eight updates, 4 for the next
-eight, 5 for the next sixteen, and so on up to ``ki``. Until it reaches ``ki``
-the integrator is close to the running mean of the detector, so a
-constant offset is acquired in a few hundred updates whatever ``ki`` is,
-where a fixed integral shift would need several times 2\ :sup:`ki` updates.
-After ``2^(ki-1)`` updates (eight when ``ki`` is 3 or less) the loop runs
-with the programmed gains, and ``kp`` sets
-how much detector noise reaches ``F`` directly. ``U`` is cleared only by
-reset.
+The integral shift ``g`` is 6 for the first 128 updates, 7 for the next 128,
+8 for the next 256, and so on up to ``ki``. Until it reaches ``ki`` the
+integral gain ``2^-g`` lies between ``1/U`` and ``2/U``, so the integrator
+stays close to the running mean of the detector and the offset at the start
+decays at least as fast as ``1/U``. A gain below ``1/U`` would leave an offset
+that decays only with the square root of ``U``, and a fixed integral shift
+would need several times 2\ :sup:`ki` updates. After ``2^ki`` updates the loop
+runs with the programmed gains, and ``kp`` sets how much detector noise
+reaches ``F`` directly. ``U`` is cleared only by reset.
 
 The update from block ``b`` is made only when block ``b`` is live
 (section 2.8), ``foe_freeze`` of the active configuration of block ``b`` is
 clear, and ``ctl.foe_run`` is high in the step in which the update is made,
-which is the step in which block ``b + 22`` is on ``in``. ``kp`` and ``ki``
+which is the step in which block ``b + 23`` is on ``in``. ``kp`` and ``ki``
 are those of block ``b``. Otherwise ``I``, ``W``, ``U`` and the status hold.
 
 2.5 NCO and derotation
@@ -270,7 +286,7 @@ are those of block ``b``. Otherwise ``I``, ``W``, ``U`` and the status hold.
 The NCO phase of lane ``n`` of block ``b`` is ``theta_b[n] = phi_b + n*w_b``,
 with ``phi_{b+1} = phi_b + S*w_b`` and ``phi_1 = 0``, all modulo 2\ :sup:`16`.
 ``w_b`` is the frequency ``F`` after the updates from all blocks up to
-``b - 24`` (zero before any update). Both polarizations of lane ``n`` are
+``b - 25`` (zero before any update). Both polarizations of lane ``n`` are
 derotated by ``theta_b[n]`` (section 1.2), and ``theta_b[n]`` itself is
 presented as ``foe_phase[n]``.
 
@@ -331,9 +347,9 @@ set and Q negative when ``q[1]`` is set.
 2.7 Pipeline and latency
 ------------------------
 
-The latency is exactly ``LAT_FOE = 8`` steps. When block ``b`` is on ``in``
+The latency is exactly ``LAT_FOE = 4`` steps. When block ``b`` is on ``in``
 in step ``t``, its derotated symbols, ``foe_phase``, ``ksb`` and unchanged
-``sb`` are on ``out`` in step ``t + 8``. The output registers hold between
+``sb`` are on ``out`` in step ``t + 4``. The output registers hold between
 steps. Stage ``k`` holds the block in step ``t + k``, as listed in the
 following table.
 
@@ -344,17 +360,16 @@ following table.
    * - Stage
      - Content
    * - 1
-     - Input symbols, NCO phase, position counters.
-   * - 2 to 4
-     - Table index, table read, quadrant. Known-symbol index (stage 2) and
-       bank read (stage 3).
-   * - 5 to 7
-     - Products, rounded sums, saturation.
-   * - 8
-     - Output register.
+     - Input symbols, NCO phase, table index, position counters.
+   * - 2
+     - Table read and quadrant. Known-symbol index.
+   * - 3
+     - Products. Bank read.
+   * - 4
+     - Rounded sums and saturation, which form the output register.
 
-The detector branch leaves stage 1 and is 21 stages deep up to ``A_b``, with
-one more stage for the shifted error. This sets the delays of 2 and 24 blocks
+The detector branch leaves stage 1 and is 22 stages deep up to ``A_b``, with
+one more stage for the shifted error. This sets the delays of 2 and 25 blocks
 in sections 2.4 and 2.5.
 
 2.8 Start after reset
