@@ -4,8 +4,8 @@ Ingress
 
 dl_ingress is the first unit of the sample domain. It captures one input block
 of LANES samples per polarization, removes the DC offset of every lane and
-rail, corrects the IQ gain and phase imbalance of every lane, aligns the two
-polarizations in time, and scales both polarizations with one common AGC gain.
+rail, corrects the IQ gain and phase imbalance of every lane with one blind
+estimate per polarization, aligns the two polarizations in time, and scales both polarizations with one common AGC gain.
 The output is a block of 10-bit complex samples per lane and polarization. The
 unit has a fixed latency of LAT_INGRESS = 14 sample steps.
 
@@ -247,23 +247,28 @@ in stage 3 as shown in the following table.
    * - ``iq_en`` = 1, ``iq_override`` = 1
      - ``iq_phase[p]``, ``iq_gain[p]``
    * - ``iq_en`` = 1, ``iq_override`` = 0
-     - ``A_p >>> 14``, ``A_g >>> 14`` of the lane and polarization
+     - ``A_p >>> 14``, ``A_g >>> 14`` of the polarization
 
 6.2 Estimation
 --------------
 
-Every lane and polarization keeps two signed 24-bit accumulators, A_g for the
-gain and A_p for the phase. The estimates are their top 10 bits (``A >>> 14``).
-From the corrected output of block n, stages E1 to E3 (running beside stages 7
-to 9) form
+An IQ imbalance of the front end arises in the hybrid and in the receiver
+tributary of one polarization, so it is common to every lane of that
+polarization. Each polarization therefore keeps one pair of signed 24-bit
+accumulators, A_g for the gain and A_p for the phase, and applies them to all
+of its lanes. The estimates are their top 10 bits (``A >>> 14``). From the
+corrected output of block n, stage E1 (beside stage 7) forms per lane
 
 .. code-block:: text
 
-   e_g = I·I - Q2·Q2
+   e_g = I·I - Q2·Q2      (formed as (I + Q2)·(I - Q2))
    e_p = I·Q2
 
-and update the accumulators in step s(n)+8 as in the following table (sat24
-clips to -2^23..2^23-1, r = ``iq_shift`` of block n).
+and stages E2 to E4 add them over the lanes of the polarization in three
+levels of four-input adds, which gives the block sums E_g and E_p. Stage E5
+scales the sums and the accumulators are updated in step s(n)+11 as in the
+following table (sat24 clips to -2^23..2^23-1, r = ``iq_shift`` of block n,
+c = log2(LANES), which is 3 in the reduced build and 6 in the full build).
 
 .. list-table::
    :header-rows: 1
@@ -276,13 +281,14 @@ clips to -2^23..2^23-1, r = ``iq_shift`` of block n).
    * - ``iq_en`` = 1, ``iq_override`` = 1
      - A_g = ``iq_gain[p]``·2^14, A_p = ``iq_phase[p]``·2^14
    * - otherwise
-     - A_g = sat24(A_g + ((e_g·256) >>> r)), A_p = sat24(A_p + ((e_p·256) >>> r))
+     - A_g = sat24(A_g + ((E_g·256) >>> (r+c))), A_p = sat24(A_p + ((E_p·256) >>> (r+c)))
 
-Override takes priority over freeze.
+Override takes priority over freeze. The shift by c makes the step the lane
+mean, so the loop gain does not depend on the build.
 
-The loops of one lane rest where that lane's own samples give E[I·I] = E[Q2·Q2]
-and E[I·Q2] = 0. With P_I = E[I·I] of the lane in DC-stage units (LSB 1/4 of the
-input LSB), the time constants are
+The loops rest where the samples of the whole block give E[I·I] = E[Q2·Q2] and
+E[I·Q2] = 0. With P_I = E[I·I] in DC-stage units (LSB 1/4 of the input LSB),
+the time constants are
 
 .. code-block:: text
 
@@ -291,20 +297,24 @@ input LSB), the time constants are
 
 At an input RMS of 32 LSB per rail (P_I = 2^14) and the reset r = 10 this is
 1024 blocks for the gain and 2048 blocks for the phase, so the estimates are
-within 5 % of their fixed point after about 3100 and 6200 blocks. Because a lane
-contributes one sample per block, its estimate also wanders about the fixed
-point. For a noise-like signal at that level and r = 10 the standard deviation
-is about 6 LSB for the gain and 11 LSB for the phase. Raising r by one doubles
-the time constants and halves the variance. Note that known symbols which
-return to the same lane in every superframe (a short superframe with a sample
-clock locked to the symbol clock) make the statistics of that lane
-non-circular and move its fixed point away from the front-end imbalance.
+within 5 % of their fixed point after about 3100 and 6200 blocks. Each block
+contributes LANES samples, so for a noise-like signal at that level the
+standard deviation of the estimates is about 6/sqrt(LANES) LSB for the gain and
+11/sqrt(LANES) LSB for the phase. Raising r by one doubles the time constants
+and halves the variance.
 
-Because the update of block n is written in step s(n)+8 and the estimates are
+Note that a blind estimate cannot tell a front-end imbalance from an unequal
+I and Q power of the signal itself. The known symbols of the superframe repeat
+in every superframe, so with a steady carrier phase they leave such a residue
+(a pseudo-covariance of a few percent of the power for a 256-symbol
+superframe). A carrier frequency offset or laser phase noise turns the residue
+around and it averages out.
+
+Because the update of block n is written in step s(n)+11 and the estimates are
 read in stage 3, block n is corrected with the accumulators that contain the
-updates of blocks 0 to n-7. The estimates of
-lane 0 (``A_g >>> 14`` and ``A_p >>> 14`` per polarization) are presented on
-``stat.iq_gain_est`` and ``stat.iq_phase_est``.
+updates of blocks 0 to n-10. The estimates of each polarization (``A_g >>> 14``
+and ``A_p >>> 14``) are presented on ``stat.iq_gain_est`` and
+``stat.iq_phase_est``.
 
 7 Skew correction
 =================
@@ -433,11 +443,10 @@ a register or a direct function of one.
    * - ``stat.agc_settled``
      - Power within tolerance for the last 16 blocks.
    * - ``stat.iq_gain_est[p]``
-     - γ estimate of lane 0, polarization p (``A_g >>> 14``), including the
-       updates of blocks 0 to n after step s(n)+8.
+     - γ estimate of polarization p (``A_g >>> 14``), including the updates of
+       blocks 0 to n after step s(n)+11.
    * - ``stat.iq_phase_est[p]``
-     - φ estimate of lane 0, polarization p (``A_p >>> 14``), with the same
-       timing.
+     - φ estimate of polarization p (``A_p >>> 14``), with the same timing.
 
 10 Latency summary
 ==================
@@ -457,6 +466,6 @@ contains the updates of blocks 0 to n-d.
    * - DC estimate
      - 1 block
    * - IQ estimates
-     - 7 blocks
+     - 10 blocks
    * - AGC gain
      - 9 blocks
