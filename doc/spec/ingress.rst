@@ -3,11 +3,12 @@ Ingress
 =======
 
 dl_ingress is the first unit of the sample domain. It captures one input block
-of LANES samples per polarization, removes the DC offset of every lane and
-rail, corrects the IQ gain and phase imbalance of every lane with one blind
-estimate per polarization, aligns the two polarizations in time, and scales both polarizations with one common AGC gain.
-The output is a block of 10-bit complex samples per lane and polarization. The
-unit has a fixed latency of LAT_INGRESS = 14 sample steps.
+of LANES samples per polarization, removes the DC offset of every rail,
+corrects the IQ gain and phase imbalance, both with blind estimates common to
+the lanes of a polarization, aligns the two polarizations in time, and
+scales both polarizations with one common AGC gain. The output is a block of
+10-bit complex samples per lane and polarization. The unit has a fixed latency
+of LAT_INGRESS = 14 sample steps.
 
 1 Ports
 =======
@@ -98,9 +99,9 @@ step s(n)+14. The following table lists the stages.
    * - Stage
      - Operation
    * - 1
-     - Input rails, DC pre-shift ``floor(4096·x / 2^dc_shift)``
+     - Input rails, lane sums of the DC estimate in groups of eight
    * - 2
-     - DC subtraction and DC estimate update
+     - DC subtraction, lane sum of the DC estimate
    * - 3
      - Product φ·I, read of the IQ estimates
    * - 4
@@ -203,20 +204,38 @@ Polarization index p is 0 for X and 1 for Y here and in ``out.data[p][l]``.
 5 DC removal
 ============
 
-Every lane, polarization and rail has its own DC estimate m, a signed 20-bit
-register with 12 fractional bits (the mean times 4096). With s = ``dc_shift`` of
-block n and x the 8-bit input of the rail, stage 2 computes
+The DC offset of the front end belongs to one converter rail, so every
+polarization and rail has one DC estimate m, common to all lanes. It is a
+signed 20-bit register with 12 fractional bits (the mean times 4096). With x
+the 8-bit input of the rail in one lane, stage 2 computes for every lane
 
 .. code-block:: text
 
-   y      = dc_en ? (4096·x - m + 512) >>> 10 : 4·x
-   m_next = m - (m >>> s) + ((4096·x) >>> s)
+   y = dc_en ? (4096·x - m + 512) >>> 10 : 4·x
 
-where ``>>>`` is an arithmetic shift right (floor) and m is the estimate before
-the update with block n. The estimate is updated for every valid block,
-whatever ``dc_en`` is, and it never leaves the range -2^19 to 127·4096, so no
-saturation is needed. The result y is an 11-bit signed number with two
-fractional bits (LSB 1/4 of the input LSB) and lies within -1020 to +1020.
+where ``>>>`` is an arithmetic shift right (floor). The result y is an 11-bit
+signed number with two fractional bits (LSB 1/4 of the input LSB) and lies
+within -1020 to +1020.
+
+Stage 1 adds the rail over groups of eight lanes and stage 2 adds the groups,
+which gives the lane sum X of block n. With s = ``dc_shift`` of block n and
+c = log2(LANES), the estimate is updated in step s(n)+2
+
+.. code-block:: text
+
+   m_next = m - (m >>> s) + ((4096·X) >>> (s+c))
+
+so block n is corrected with the estimate that contains the updates of blocks
+0 to n-2. The estimate is updated for every valid block, whatever ``dc_en``
+is, and it never leaves the range -2^19 to 127·4096, so no saturation is
+needed.
+
+Note that a per-lane estimate would not remove the front-end offset alone. At
+exactly two samples per symbol a superframe of L symbols spans 2L samples, and
+when 2L is a multiple of LANES every known symbol returns to the same lane in
+every superframe. A lane mean then holds the mean of the known symbols that
+visit that lane (about 3 % of the signal power on a 256-symbol superframe),
+and subtracting it distorts every sample of the lane.
 
 6 IQ correction
 ===============
@@ -464,7 +483,7 @@ contains the updates of blocks 0 to n-d.
    * - Input register to ``out``
      - 14 sample steps
    * - DC estimate
-     - 1 block
+     - 2 blocks
    * - IQ estimates
      - 10 blocks
    * - AGC gain
