@@ -180,7 +180,8 @@ on. The following table lists the fields used.
 The detector works on the input symbols ``y`` of block ``b`` before
 derotation. For each polarization and lane ``n`` it forms the product with the
 previous symbol of the same polarization, which for lane 0 is lane ``S-1`` of
-the previous block:
+the previous block (zero after a void block, whose symbols are replaced by
+zero at the input):
 
 ``d = y[n] * conj(y[n-1])``, exact (21-bit parts).
 
