@@ -64,7 +64,7 @@ package dl_pkg;
   localparam int LAT_INGRESS = 14;
   localparam int LAT_INTERP = 18;
   localparam int LAT_MIMO = 12;
-  localparam int LAT_FOE = 8;
+  localparam int LAT_FOE = 4;
   localparam int LAT_CPR = 27 + CPR_LOOKAHEAD;
   localparam int LAT_ERR = 6;
   localparam int LAT_GRAD = 10;

@@ -5,8 +5,9 @@
 module dl_derotate
   import dl_pkg::*;
 #(
-    localparam int TRIG_W = 12,
-    localparam int FRAC   = 10
+    parameter  bit CLIP_STAGE = 1'b1,
+    localparam int TRIG_W     = 12,
+    localparam int FRAC       = 10
 ) (
     input  logic                     clk,
     input  logic                     step,
@@ -51,21 +52,16 @@ module dl_derotate
   // ---------------------------------------------------------------------------
   logic signed [     SUM_W-1:0] re_sum;
   logic signed [     SUM_W-1:0] im_sum;
-  logic signed [SUM_W-FRAC-1:0] re_round_q;
-  logic signed [SUM_W-FRAC-1:0] im_round_q;
+  logic signed [SUM_W-FRAC-1:0] re_round;
+  logic signed [SUM_W-FRAC-1:0] im_round;
 
-  assign re_sum = SUM_W'(common_q) - SUM_W'(im_diff_q) + HALF;
-  assign im_sum = SUM_W'(common_q) - SUM_W'(re_sum_q) + HALF;
-
-  always_ff @(posedge clk) begin
-    if (step) begin
-      re_round_q <= (SUM_W - FRAC)'(re_sum >>> FRAC);
-      im_round_q <= (SUM_W - FRAC)'(im_sum >>> FRAC);
-    end
-  end
+  assign re_sum   = SUM_W'(common_q) - SUM_W'(im_diff_q) + HALF;
+  assign im_sum   = SUM_W'(common_q) - SUM_W'(re_sum_q) + HALF;
+  assign re_round = (SUM_W - FRAC)'(re_sum >>> FRAC);
+  assign im_round = (SUM_W - FRAC)'(im_sum >>> FRAC);
 
   // ---------------------------------------------------------------------------
-  // Stage 3: saturation
+  // Stage 3: saturation, or in stage 2 without CLIP_STAGE
   // ---------------------------------------------------------------------------
   function automatic logic signed [SYM_W-1:0] clip(input logic signed [SUM_W-FRAC-1:0] value);
     if (value > SYM_MAX) return SYM_W'(SYM_MAX);
@@ -73,10 +69,29 @@ module dl_derotate
     return SYM_W'(value);
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
-      sym_out.re <= clip(re_round_q);
-      sym_out.im <= clip(im_round_q);
+  if (CLIP_STAGE) begin : g_clip_reg
+    logic signed [SUM_W-FRAC-1:0] re_round_q;
+    logic signed [SUM_W-FRAC-1:0] im_round_q;
+
+    always_ff @(posedge clk) begin
+      if (step) begin
+        re_round_q <= re_round;
+        im_round_q <= im_round;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (step) begin
+        sym_out.re <= clip(re_round_q);
+        sym_out.im <= clip(im_round_q);
+      end
+    end
+  end else begin : g_clip_merged
+    always_ff @(posedge clk) begin
+      if (step) begin
+        sym_out.re <= clip(re_round);
+        sym_out.im <= clip(im_round);
+      end
     end
   end
 

@@ -17,9 +17,14 @@ module dl_foe
 );
 
   localparam int TRIG_W = 12;
-  localparam int TRIG_DEPTH = 3;
-  localparam int ROT_DEPTH = 3;
-  localparam int KSB_DEPTH = LAT_FOE - 4;
+  localparam int TRIG_DEPTH = 1;
+  localparam int ROT_DEPTH = 2;
+  localparam int KSB_READ = 3;
+
+  // Input register, table, products and rounded sums
+  if (LAT_FOE != 1 + TRIG_DEPTH + ROT_DEPTH) begin : g_latency_check
+    $error("dl_foe: the datapath has 4 stages, LAT_FOE is %0d", LAT_FOE);
+  end
 
   logic step;
   logic live_in;
@@ -76,13 +81,18 @@ module dl_foe
   // ===========================================================================
   sym_blk_t               sym_q;
   blk_sb_t                sb_q;
+  phase_t   [SYMBOLS-1:0] theta;
   phase_t   [SYMBOLS-1:0] theta_q;
   logic                   live_q;
 
+  always_comb begin
+    for (int n = 0; n < SYMBOLS; n++) theta[n] = block_phase_q + lane_offset_q[n];
+  end
+
   always_ff @(posedge clk) begin
     if (step) begin
-      sym_q <= live_in ? in.data : '0;
-      for (int n = 0; n < SYMBOLS; n++) theta_q[n] <= block_phase_q + lane_offset_q[n];
+      sym_q   <= live_in ? in.data : '0;
+      theta_q <= theta;
     end
   end
 
@@ -120,7 +130,6 @@ module dl_foe
   // Known-symbol sideband
   // ===========================================================================
   ksb_blk_t ksb_read;
-  ksb_blk_t ksb_late;
   logic     mapped;
 
   dl_foe_ksb u_ksb (
@@ -141,23 +150,23 @@ module dl_foe
 
   dl_step_delay #(
       .WIDTH($bits(ksb_blk_t)),
-      .DEPTH(KSB_DEPTH),
+      .DEPTH(LAT_FOE - KSB_READ),
       .CLEAR(1'b1)
   ) u_ksb_delay (
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
       .din  (ksb_read),
-      .dout (ksb_late)
+      .dout (out.ksb)
   );
 
   // ===========================================================================
   // Derotation
   // ===========================================================================
-  sym_blk_t               sym_late;
-  sym_blk_t               sym_rot;
-  blk_sb_t                sb_late;
-  phase_t   [SYMBOLS-1:0] theta_late;
+  // The table index is taken from the phase sum in parallel with stage 1, and
+  // the quadrant fold and the saturation share the stages before them, so the
+  // derotated block leaves the rounding stage as the output register.
+  sym_blk_t sym_late;
 
   dl_step_delay #(
       .WIDTH($bits(sym_blk_t)),
@@ -174,26 +183,33 @@ module dl_foe
     logic signed [TRIG_W-1:0] cos_val;
     logic signed [TRIG_W-1:0] sin_val;
 
-    dl_sincos u_sincos (
+    dl_sincos #(
+        .QUADRANT_STAGE(1'b0)
+    ) u_sincos (
         .clk    (clk),
         .step   (step),
-        .phase  (theta_q[n]),
+        .phase  (theta[n]),
         .cos_out(cos_val),
         .sin_out(sin_val)
     );
 
     for (genvar p = 0; p < 2; p++) begin : g_pol
-      dl_derotate u_derotate (
+      dl_derotate #(
+          .CLIP_STAGE(1'b0)
+      ) u_derotate (
           .clk    (clk),
           .step   (step),
           .sym_in (sym_late[p][n]),
           .cos_in (cos_val),
           .sin_in (sin_val),
-          .sym_out(sym_rot[p][n])
+          .sym_out(out.data[p][n])
       );
     end
   end
 
+  // ===========================================================================
+  // Sideband and phase to the output
+  // ===========================================================================
   dl_step_delay #(
       .WIDTH($bits(blk_sb_t)),
       .DEPTH(TRIG_DEPTH + ROT_DEPTH),
@@ -203,7 +219,7 @@ module dl_foe
       .rst_n(rst_n),
       .step (step),
       .din  (sb_q),
-      .dout (sb_late)
+      .dout (out.sb)
   );
 
   dl_step_delay #(
@@ -214,27 +230,7 @@ module dl_foe
       .rst_n(rst_n),
       .step (step),
       .din  (theta_q),
-      .dout (theta_late)
+      .dout (out.foe_phase)
   );
-
-  // ===========================================================================
-  // Stage 8: output
-  // ===========================================================================
-  always_ff @(posedge clk) begin
-    if (step) begin
-      out.data      <= sym_rot;
-      out.foe_phase <= theta_late;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out.sb  <= '0;
-      out.ksb <= '0;
-    end else if (step) begin
-      out.sb  <= sb_late;
-      out.ksb <= ksb_late;
-    end
-  end
 
 endmodule

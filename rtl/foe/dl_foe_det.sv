@@ -32,9 +32,12 @@ module dl_foe_det
   localparam int SQ1_W = 15;
   localparam int SQ2_W = 17;
   localparam int SUM_W = SQ2_W + 6;
+  localparam int AVG_SHIFT = 4;
+  localparam int AVG_W = SUM_W + AVG_SHIFT;
   localparam int E_W = PHASE_W - 2;
   localparam int CORDIC_DEPTH = 9;
-  localparam int CTRL_DEPTH = 11 + CORDIC_DEPTH;
+  localparam int SUM_STAGE = 11;
+  localparam int CTRL_DEPTH = SUM_STAGE + 1 + CORDIC_DEPTH;
   localparam int SHIFT_W = 5;
   localparam int GEAR_MAX = (1 << SHIFT_W) - 1;
   localparam int GEAR_MIN = 6;
@@ -169,21 +172,32 @@ module dl_foe_det
   // Products with |dn|^2 = (a + b)^2 - 2ab at or above 2^24 are halved (shift
   // 14). The bit length alone weights the fourth power by the angle of d,
   // which biases the block sum at low SNR.
+  //
+  // The second square drops 0 to 3 more bits by where |dn|^2 falls within its
+  // octave, in half-octave steps, so every fourth power is 2^10 to 2^11 in
+  // magnitude. Left at 1 to 16, the weight is noise to the angle and costs
+  // more than half the detector's efficiency.
   localparam int HALVE_LIMIT = 1 << (2 * NORM_B);
+  localparam int FINE_STEPS = 3;
+  localparam int FINE_W = 2;
+  localparam int Z_SH = SQ_SH - 2;
+  localparam int FINE_LIMIT[FINE_STEPS] = '{5931642, 8388608, 11863283};
   localparam int P1_W = 2 * NORM_W + 2;
   localparam int P2_W = 2 * SQ1_W + 2;
 
-  logic signed [ P1_W-1:0] sq1_dd_q  [PAIRS];
-  logic signed [ P1_W-1:0] sq1_ri_q  [PAIRS];
-  logic signed [ P1_W-1:0] sq1_pp_q  [PAIRS];
-  logic signed [SQ1_W-1:0] sq1_re_q  [PAIRS];
-  logic signed [SQ1_W-1:0] sq1_im_q  [PAIRS];
-  logic signed [  SQ1_W:0] sq1_sum_q [PAIRS];
-  logic signed [  SQ1_W:0] sq1_diff_q[PAIRS];
-  logic signed [ P2_W-1:0] sq2_dd_q  [PAIRS];
-  logic signed [ P2_W-1:0] sq2_ri_q  [PAIRS];
-  logic signed [SQ2_W-1:0] pow_re_q  [PAIRS];
-  logic signed [SQ2_W-1:0] pow_im_q  [PAIRS];
+  logic signed [  P1_W-1:0] sq1_dd_q  [PAIRS];
+  logic signed [  P1_W-1:0] sq1_ri_q  [PAIRS];
+  logic signed [  P1_W-1:0] sq1_pp_q  [PAIRS];
+  logic signed [ SQ1_W-1:0] sq1_re_q  [PAIRS];
+  logic signed [ SQ1_W-1:0] sq1_im_q  [PAIRS];
+  logic signed [   SQ1_W:0] sq1_sum_q [PAIRS];
+  logic signed [   SQ1_W:0] sq1_diff_q[PAIRS];
+  logic signed [  P2_W-1:0] sq2_dd_q  [PAIRS];
+  logic signed [  P2_W-1:0] sq2_ri_q  [PAIRS];
+  logic        [FINE_W-1:0] fine_q    [PAIRS];
+  logic        [FINE_W-1:0] fine2_q   [PAIRS];
+  logic signed [ SQ2_W-1:0] pow_re_q  [PAIRS];
+  logic signed [ SQ2_W-1:0] pow_im_q  [PAIRS];
 
   function automatic logic signed [P2_W+1:0] round_shift_by(input logic signed [P2_W+1:0] value,
                                                             input int shift);
@@ -211,11 +225,20 @@ module dl_foe_det
   always_ff @(posedge clk) begin
     if (step) begin
       for (int i = 0; i < PAIRS; i++) begin
-        logic signed [SQ1_W-1:0] re_round;
-        logic signed [SQ1_W-1:0] im_round;
-        logic signed [P1_W:0] magnitude;
+        logic signed [ SQ1_W-1:0] re_round;
+        logic signed [ SQ1_W-1:0] im_round;
+        logic signed [    P1_W:0] magnitude;
+        logic                     halve;
+        logic        [FINE_W-1:0] fine;
         magnitude = (P1_W + 1)'(sq1_pp_q[i]) - ((P1_W + 1)'(sq1_ri_q[i]) <<< 1);
-        if (magnitude >= (P1_W + 1)'(HALVE_LIMIT)) begin
+        halve = magnitude >= (P1_W + 1)'(HALVE_LIMIT);
+        fine = '0;
+        for (int k = 0; k < FINE_STEPS; k++) begin
+          if (magnitude >= ((P1_W + 1)'(FINE_LIMIT[k]) <<< (halve ? 2 : 0)))
+            fine = fine + FINE_W'(1);
+        end
+        fine_q[i] <= fine;
+        if (halve) begin
           re_round = SQ1_W'(round_shift_by((P2_W + 2)'(sq1_dd_q[i]), SQ_SH + 2));
           im_round = SQ1_W'(round_shift_by((P2_W + 2)'(sq1_ri_q[i]) <<< 1, SQ_SH + 2));
         end else begin
@@ -235,6 +258,7 @@ module dl_foe_det
       for (int i = 0; i < PAIRS; i++) begin
         sq2_dd_q[i] <= sq1_sum_q[i] * sq1_diff_q[i];
         sq2_ri_q[i] <= P2_W'(sq1_re_q[i] * sq1_im_q[i]);
+        fine2_q[i]  <= fine_q[i];
       end
     end
   end
@@ -242,8 +266,10 @@ module dl_foe_det
   always_ff @(posedge clk) begin
     if (step) begin
       for (int i = 0; i < PAIRS; i++) begin
-        pow_re_q[i] <= SQ2_W'(round_shift((P2_W + 2)'(sq2_dd_q[i])));
-        pow_im_q[i] <= SQ2_W'(round_shift((P2_W + 2)'(sq2_ri_q[i]) <<< 1));
+        pow_re_q[i] <= SQ2_W'(round_shift_by((P2_W + 2)'(sq2_dd_q[i]), Z_SH + int'(fine2_q[i])));
+        pow_im_q[i] <= SQ2_W'(round_shift_by(
+            (P2_W + 2)'(sq2_ri_q[i]) <<< 1, Z_SH + int'(fine2_q[i])
+        ));
       end
     end
   end
@@ -311,17 +337,41 @@ module dl_foe_det
   end
 
   // ===========================================================================
-  // Angle of the block sum
+  // Vector average of the block sums
+  // ===========================================================================
+  // The angle of a single block sum is heavy-tailed at low SNR, so the sums
+  // are averaged as vectors before the angle is taken. Void blocks leave the
+  // average alone.
+  typedef logic signed [AVG_W-1:0] avg_t;
+
+  avg_t avg_re_q;
+  avg_t avg_im_q;
+  logic live_sum;
+
+  assign live_sum = live_q[SUM_STAGE-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avg_re_q <= '0;
+      avg_im_q <= '0;
+    end else if (step && live_sum) begin
+      avg_re_q <= avg_re_q - (avg_re_q >>> AVG_SHIFT) + AVG_W'(total_re_q);
+      avg_im_q <= avg_im_q - (avg_im_q >>> AVG_SHIFT) + AVG_W'(total_im_q);
+    end
+  end
+
+  // ===========================================================================
+  // Angle of the average
   // ===========================================================================
   phase_t angle;
 
   dl_cordic_vec #(
-      .VEC_W(SUM_W)
+      .VEC_W(AVG_W)
   ) u_cordic (
       .clk  (clk),
       .step (step),
-      .x_in (total_re_q),
-      .y_in (total_im_q),
+      .x_in (avg_re_q),
+      .y_in (avg_im_q),
       .angle(angle)
   );
 
@@ -348,11 +398,12 @@ module dl_foe_det
   // ===========================================================================
   // Integrator gear
   // ===========================================================================
-  // The integral shift follows the bit length of the update count from 3 up
-  // to ki, so the integrator starts close to a running mean. A fixed ki would
-  // take several times 2^ki blocks to acquire.
+  // The integral shift is one less than the bit length of the update count,
+  // from 6 up to ki, so the integrator gain stays between one and two times
+  // that of a running mean. A fixed ki would take several times 2^ki blocks
+  // to acquire, and a shift of the full bit length leaves an offset that
+  // decays only with the square root of the count.
   logic [SHIFT_W-1:0] gear_q;
-  logic [  SHIFT_W:0] gear_next;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] mask_q;
   logic               gear_up;
@@ -364,11 +415,10 @@ module dl_foe_det
 
   assign loop_load = step && update_q && run;
   assign gear_up = loop_load && (gear_q != SHIFT_W'(GEAR_MAX)) && (count_q == mask_q);
-  assign gear_next = (SHIFT_W + 1)'(gear_q) + (SHIFT_W + 1)'(1);
 
   // An update in this step may raise the gear for the error formed now.
-  assign gear_hold = (gear_q < SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q;
-  assign gear_raise = (gear_next < (SHIFT_W + 1)'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_next[SHIFT_W-1:0];
+  assign gear_hold = (gear_q <= SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q - SHIFT_W'(1);
+  assign gear_raise = (gear_q < SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q;
   assign shift_hold = (gear_hold < ki_shift_d) ? gear_hold : ki_shift_d;
   assign shift_up = (gear_raise < ki_shift_d) ? gear_raise : ki_shift_d;
 
@@ -380,7 +430,7 @@ module dl_foe_det
     end else if (loop_load && (gear_q != SHIFT_W'(GEAR_MAX))) begin
       count_q <= count_q + COUNT_W'(1);
       if (gear_up) begin
-        gear_q <= gear_next[SHIFT_W-1:0];
+        gear_q <= gear_q + SHIFT_W'(1);
         mask_q <= {mask_q[COUNT_W-2:0], 1'b1};
       end
     end

@@ -5,8 +5,9 @@
 module dl_sincos
   import dl_pkg::*;
 #(
-    localparam int TRIG_W  = 12,
-    localparam int INDEX_W = 10
+    parameter  bit QUADRANT_STAGE = 1'b1,
+    localparam int TRIG_W         = 12,
+    localparam int INDEX_W        = 10
 ) (
     input  logic                     clk,
     input  logic                     step,
@@ -33,11 +34,11 @@ module dl_sincos
   // ---------------------------------------------------------------------------
   // Stage 2: quarter-wave table
   // ---------------------------------------------------------------------------
-  logic [        1:0] quadrant_q;
+  logic [        1:0] quadrant;
   logic [       10:0] near_value;
   logic [       10:0] far_value;
-  logic [       10:0] near_q;
-  logic [       10:0] far_q;
+  logic [       10:0] near;
+  logic [       10:0] far;
   logic [INDEX_W-3:0] offset;
   logic [INDEX_W-2:0] far_index;
 
@@ -54,12 +55,27 @@ module dl_sincos
       .value(far_value)
   );
 
-  always_ff @(posedge clk) begin
-    if (step) begin
-      quadrant_q <= index_q[INDEX_W-1:INDEX_W-2];
-      near_q     <= near_value;
-      far_q      <= far_value;
+  // Without QUADRANT_STAGE the quadrant is folded in the table stage
+  if (QUADRANT_STAGE) begin : g_table_reg
+    logic [ 1:0] quadrant_q;
+    logic [10:0] near_q;
+    logic [10:0] far_q;
+
+    always_ff @(posedge clk) begin
+      if (step) begin
+        quadrant_q <= index_q[INDEX_W-1:INDEX_W-2];
+        near_q     <= near_value;
+        far_q      <= far_value;
+      end
     end
+
+    assign quadrant = quadrant_q;
+    assign near     = near_q;
+    assign far      = far_q;
+  end else begin : g_table_wire
+    assign quadrant = index_q[INDEX_W-1:INDEX_W-2];
+    assign near     = near_value;
+    assign far      = far_value;
   end
 
   // ---------------------------------------------------------------------------
@@ -68,12 +84,12 @@ module dl_sincos
   logic signed [TRIG_W-1:0] cos0;
   logic signed [TRIG_W-1:0] sin0;
 
-  assign cos0 = TRIG_W'(near_q);
-  assign sin0 = TRIG_W'(far_q);
+  assign cos0 = TRIG_W'(near);
+  assign sin0 = TRIG_W'(far);
 
   always_ff @(posedge clk) begin
     if (step) begin
-      unique case (quadrant_q)
+      unique case (quadrant)
         2'd0: begin
           cos_out <= cos0;
           sin_out <= sin0;

@@ -16,7 +16,9 @@ module tb_foe;
   localparam int GROUPS = 4;
   localparam int FRAME = HDR_LEN + PERIOD * GROUPS;
   localparam int DET_DELAY = 2;
-  localparam int NCO_DELAY = 24;
+  localparam int NCO_DELAY = 25;
+  localparam int AVG_SHIFT = 4;
+  localparam longint FINE_LIMIT[3] = '{5931642, 8388608, 11863283};
   localparam real TURN = 2.0 * 3.14159265358979323846;
 
   // ===========================================================================
@@ -129,6 +131,8 @@ module tb_foe;
     longint integ;
     longint word;
     longint updates;
+    longint avg_re;
+    longint avg_im;
     int     shift;
     int     phi;
     int     bad;
@@ -137,6 +141,8 @@ module tb_foe;
     integ   = 0;
     word    = 0;
     updates = 0;
+    avg_re  = 0;
+    avg_im  = 0;
     phi     = 0;
     bad     = 0;
 
@@ -166,6 +172,7 @@ module tb_foe;
           longint di;
           longint sr;
           longint si;
+          int     fine;
           int     square_shift;
           i  = (b - 1) * SYMBOLS + n;
           ar = (b <= FILL) ? 0 : sym_re[p][i];
@@ -178,15 +185,23 @@ module tb_foe;
           square_shift = (dr * dr + di * di >= longint'(1) <<< 24) ? 14 : 12;
           sr = round_shift(dr * dr - di * di, square_shift);
           si = round_shift(2 * dr * di, square_shift);
-          zr += round_shift(sr * sr - si * si, 12);
-          zi += round_shift(2 * sr * si, 12);
+          fine = 0;
+          foreach (FINE_LIMIT[k]) begin
+            if (dr * dr + di * di >= FINE_LIMIT[k] <<< (square_shift - 12)) fine++;
+          end
+          zr += round_shift(sr * sr - si * si, 10 + fine);
+          zi += round_shift(2 * sr * si, 10 + fine);
         end
       end
-      angle = vector_angle(zr, zi);
+      if (b > FILL) begin
+        avg_re = avg_re - (avg_re >>> AVG_SHIFT) + zr;
+        avg_im = avg_im - (avg_im >>> AVG_SHIFT) + zi;
+      end
+      angle = vector_angle(avg_re, avg_im);
 
       // Loop update from this block
       error = signed16(angle - 4 * ((b > DET_DELAY) ? freq_after[b-DET_DELAY] : 0)) >>> 2;
-      shift = bit_length(updates);
+      shift = bit_length(updates) - 1;
       if (shift < 6) shift = 6;
       if (shift > ki) shift = ki;
       ei   = (longint'(error) <<< 16) >>> shift;
