@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_ingress_dc.sv : per-lane DC offset removal
+// dl_ingress_dc.sv : DC offset removal per polarization and rail
 // =============================================================================
 
 module dl_ingress_dc
@@ -15,37 +15,59 @@ module dl_ingress_dc
     output blk_set_t set_out
 );
 
+  localparam int LANE_SHIFT = $clog2(LANES);
+  localparam int SHIFT_W = $clog2(16 + LANE_SHIFT);
+
   typedef logic signed [DC_ACC_W-1:0] dc_acc_t;
   typedef logic signed [DC_ACC_W+1:0] dc_diff_t;
+  typedef logic signed [DC_PART_W-1:0] part_t;
+  typedef logic signed [DC_SUM_W-1:0] sum_t;
+  typedef logic signed [DC_SUM_W+DC_FRAC-1:0] scaled_t;
 
-  raw_t     raw_q  [POLS][LANES][RAILS];
-  dc_acc_t  pre_q  [POLS][LANES][RAILS];
-  dc_acc_t  mean_q [POLS][LANES][RAILS];
-  corr_t    corr_q [POLS][LANES][RAILS];
+  // The lane sum is two levels of eight-input adds and its mean is a shift
+  if (LANES > DC_GROUP * DC_GROUP || (1 << LANE_SHIFT) != LANES) begin : g_lanes_check
+    $error("dl_ingress_dc: LANES must be a power of two up to %0d", DC_GROUP * DC_GROUP);
+  end
+
+  raw_t     raw_q  [POLS][LANES] [    RAILS];
+  part_t    part_q [POLS][RAILS] [DC_GROUPS];
+  sum_t     total_q[POLS][RAILS];
+  dc_acc_t  mean_q [POLS][RAILS];
+  corr_t    corr_q [POLS][LANES] [    RAILS];
   blk_set_t set_q1;
   blk_set_t set_q2;
 
+  function automatic part_t add8_part(input part_t v[DC_GROUP]);
+    return ((v[0] + v[1]) + (v[2] + v[3])) + ((v[4] + v[5]) + (v[6] + v[7]));
+  endfunction
+
+  function automatic sum_t add8_sum(input sum_t v[DC_GROUP]);
+    return ((v[0] + v[1]) + (v[2] + v[3])) + ((v[4] + v[5]) + (v[6] + v[7]));
+  endfunction
+
   // ===========================================================================
-  // Stage 1: input rails and pre-shifted sample
+  // Stage 1: input rails and lane sums in groups of eight
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_q1 <= '0;
       for (int p = 0; p < POLS; p++) begin
-        for (int l = 0; l < LANES; l++) begin
-          for (int r = 0; r < RAILS; r++) begin
-            raw_q[p][l][r] <= '0;
-            pre_q[p][l][r] <= '0;
-          end
+        for (int r = 0; r < RAILS; r++) begin
+          for (int l = 0; l < LANES; l++) raw_q[p][l][r] <= '0;
+          for (int g = 0; g < DC_GROUPS; g++) part_q[p][r][g] <= '0;
         end
       end
     end else if (step) begin
       set_q1 <= set_in;
       for (int p = 0; p < POLS; p++) begin
-        for (int l = 0; l < LANES; l++) begin
-          for (int r = 0; r < RAILS; r++) begin
-            raw_q[p][l][r] <= raw[p][l][r];
-            pre_q[p][l][r] <= dc_acc_t'({raw[p][l][r], {DC_FRAC{1'b0}}}) >>> set_in.dc_shift;
+        for (int r = 0; r < RAILS; r++) begin
+          for (int l = 0; l < LANES; l++) raw_q[p][l][r] <= raw[p][l][r];
+          for (int g = 0; g < DC_GROUPS; g++) begin
+            part_t group[DC_GROUP];
+            for (int k = 0; k < DC_GROUP; k++) begin
+              group[k] = (DC_GROUP * g + k < LANES) ? part_t'(raw[p][DC_GROUP*g+k][r]) : '0;
+            end
+            part_q[p][r][g] <= add8_part(group);
           end
         end
       end
@@ -53,30 +75,48 @@ module dl_ingress_dc
   end
 
   // ===========================================================================
-  // Stage 2: subtract the running mean, then leak it toward the new sample
+  // Stage 2: subtract the common mean, and finish the lane sum
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_q2 <= '0;
       for (int p = 0; p < POLS; p++) begin
-        for (int l = 0; l < LANES; l++) begin
-          for (int r = 0; r < RAILS; r++) begin
-            mean_q[p][l][r] <= '0;
-            corr_q[p][l][r] <= '0;
-          end
+        for (int r = 0; r < RAILS; r++) begin
+          total_q[p][r] <= '0;
+          for (int l = 0; l < LANES; l++) corr_q[p][l][r] <= '0;
         end
       end
     end else if (step) begin
       set_q2 <= set_q1;
       for (int p = 0; p < POLS; p++) begin
-        for (int l = 0; l < LANES; l++) begin
-          for (int r = 0; r < RAILS; r++) begin
-            corr_q[p][l][r] <= dc_correct(raw_q[p][l][r], mean_q[p][l][r], set_q1.dc_en);
-            if (set_q1.valid) begin
-              mean_q[p][l][r] <= mean_q[p][l][r] - (mean_q[p][l][r] >>> set_q1.dc_shift)
-                  + pre_q[p][l][r];
-            end
+        for (int r = 0; r < RAILS; r++) begin
+          sum_t parts[DC_GROUP];
+          for (int g = 0; g < DC_GROUP; g++) begin
+            parts[g] = (g < DC_GROUPS) ? sum_t'(part_q[p][r][g]) : '0;
           end
+          total_q[p][r] <= add8_sum(parts);
+          for (int l = 0; l < LANES; l++) begin
+            corr_q[p][l][r] <= dc_correct(raw_q[p][l][r], mean_q[p][r], set_q1.dc_en);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: leak the mean toward the lane mean of the block
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < POLS; p++) begin
+        for (int r = 0; r < RAILS; r++) mean_q[p][r] <= '0;
+      end
+    end else if (step && set_q2.valid) begin
+      for (int p = 0; p < POLS; p++) begin
+        for (int r = 0; r < RAILS; r++) begin
+          mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> set_q2.dc_shift) + dc_acc_t'(
+              scaled_t'({total_q[p][r], {DC_FRAC{1'b0}}}) >>> (SHIFT_W'(set_q2.dc_shift) + SHIFT_W'(LANE_SHIFT))
+          );
         end
       end
     end

@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_ingress_iq.sv : per-lane blind IQ gain and phase correction
+// dl_ingress_iq.sv : IQ correction with one blind estimate per polarization
 // =============================================================================
 
 module dl_ingress_iq
@@ -17,13 +17,17 @@ module dl_ingress_iq
     output iq_est_t  phase_est[POLS]
 );
 
+  localparam int STEP_SHIFT_W = $clog2(16 + IQ_LANE_SHIFT);
+
   typedef logic signed [IQ_PROD_W-1:0] prod_t;
   typedef logic signed [IQ_GPROD_W-1:0] gprod_t;
   typedef logic signed [IQ_EST_W+1:0] gain_term_t;
-  typedef logic signed [IQ_SQ_W-1:0] sq_t;
+  typedef logic signed [IQ_TERM_W-1:0] term_t;
+  typedef logic signed [IQ_SUM_W-1:0] sum_t;
   typedef logic signed [IQ_ERR_W-1:0] err_t;
   typedef logic signed [IQ_ERR_W:0] acc_sum_t;
-  typedef logic signed [IQ_SQ_W+IQ_ERR_SHL:0] err_wide_t;
+  typedef logic signed [IQ_SUM_W+IQ_ERR_SHL-1:0] err_wide_t;
+  typedef logic [STEP_SHIFT_W-1:0] step_shift_t;
 
   localparam prod_t PROD_HALF = prod_t'(1) <<< (IQ_FRAC - 1);
   localparam gprod_t GPROD_HALF = gprod_t'(1) <<< (IQ_FRAC - 1);
@@ -34,10 +38,16 @@ module dl_ingress_iq
   localparam acc_sum_t ACC_MIN = -acc_sum_t'(2 ** (IQ_ACC_W - 1));
   localparam gprod_t CORR_MAX = gprod_t'(2 ** (CORR_W - 1) - 1);
   localparam gprod_t CORR_MIN = -gprod_t'(2 ** (CORR_W - 1));
+  localparam int N1 = (LANES + IQ_GROUP - 1) / IQ_GROUP;
+  localparam int N2 = (N1 + IQ_GROUP - 1) / IQ_GROUP;
+
+  // The lane sum is a fixed three-level tree and its mean is a shift
+  if (LANES > IQ_MAX_LANES || (1 << IQ_LANE_SHIFT) != LANES) begin : g_lanes_check
+    $error("dl_ingress_iq: LANES must be a power of two up to %0d", IQ_MAX_LANES);
+  end
 
   // Estimates
-  iq_acc_t    acc_gain     [POLS][LANES];
-  iq_acc_t    acc_phase    [POLS][LANES];
+  iq_acc_t    acc          [POLS][ ESTS];
 
   // Correction pipeline
   prod_t      phase_prod_q3[POLS][LANES];
@@ -57,15 +67,21 @@ module dl_ingress_iq
   blk_set_t   set_q6;
 
   // Estimation pipeline
-  sq_t        sq_i_e1      [POLS][LANES];
-  sq_t        sq_q_e1      [POLS][LANES];
-  sq_t        cross_e1     [POLS][LANES];
-  err_t       err_gain_e2  [POLS][LANES];
-  err_t       err_phase_e2 [POLS][LANES];
+  term_t      term_e1      [POLS][ ESTS] [      LANES];
+  sum_t       term_pad     [POLS][ ESTS] [IQ_GROUP*N1];
+  sum_t       tree1_e2     [POLS][ ESTS] [         N1];
+  sum_t       tree1_pad    [POLS][ ESTS] [IQ_GROUP*N2];
+  sum_t       tree2_e3     [POLS][ ESTS] [         N2];
+  sum_t       tree2_pad    [POLS][ ESTS] [   IQ_GROUP];
+  sum_t       total_e4     [POLS][ ESTS];
+  err_t       step_e5      [POLS][ ESTS];
   blk_set_t   set_e1;
+  blk_set_t   set_e2;
+  blk_set_t   set_e3;
+  blk_set_t   set_e4;
   // The estimator reads only the IQ fields of the block settings
   /* verilator lint_off UNUSEDSIGNAL */
-  blk_set_t   set_e2;
+  blk_set_t   set_e5;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -87,12 +103,12 @@ module dl_ingress_iq
       for (int p = 0; p < POLS; p++) begin
         for (int l = 0; l < LANES; l++) begin
           phase_prod_q3[p][l] <= prod_t'(pick(
-              set_in.iq_en, set_in.iq_override, set_in.iq_phase[p], acc_phase[p][l]
+              set_in.iq_en, set_in.iq_override, set_in.iq_phase[p], acc[p][EST_PHASE]
           )) * prod_t'(corr_in[p][l][RAIL_I]);
           i_q3[p][l] <= corr_in[p][l][RAIL_I];
           q_q3[p][l] <= corr_in[p][l][RAIL_Q];
           gamma_q3[p][l] <= pick(
-              set_in.iq_en, set_in.iq_override, set_in.iq_gain[p], acc_gain[p][l]
+              set_in.iq_en, set_in.iq_override, set_in.iq_gain[p], acc[p][EST_GAIN]
           );
         end
       end
@@ -139,46 +155,118 @@ module dl_ingress_iq
   end
 
   // ===========================================================================
-  // Estimation: power difference and I-Q correlation of the output
+  // Stage E1: power difference and I-Q correlation of every lane
   // ===========================================================================
+  // The power difference is formed as (I + Q)(I - Q) to take one multiply.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_e1 <= '0;
-      set_e2 <= '0;
       for (int p = 0; p < POLS; p++) begin
-        for (int l = 0; l < LANES; l++) begin
-          sq_i_e1[p][l]      <= '0;
-          sq_q_e1[p][l]      <= '0;
-          cross_e1[p][l]     <= '0;
-          err_gain_e2[p][l]  <= '0;
-          err_phase_e2[p][l] <= '0;
-          acc_gain[p][l]     <= '0;
-          acc_phase[p][l]    <= '0;
+        for (int k = 0; k < ESTS; k++) begin
+          for (int l = 0; l < LANES; l++) term_e1[p][k][l] <= '0;
         end
       end
     end else if (step) begin
       set_e1 <= set_q6;
-      set_e2 <= set_e1;
       for (int p = 0; p < POLS; p++) begin
         for (int l = 0; l < LANES; l++) begin
-          sq_i_e1[p][l] <= sq_t'(i_q6[p][l]) * sq_t'(i_q6[p][l]);
-          sq_q_e1[p][l] <= sq_t'(q_q6[p][l]) * sq_t'(q_q6[p][l]);
-          cross_e1[p][l] <= sq_t'(i_q6[p][l]) * sq_t'(q_q6[p][l]);
-
-          err_gain_e2[p][l] <= err_step(
-              err_wide_t'(sq_i_e1[p][l]) - err_wide_t'(sq_q_e1[p][l]), set_e1.iq_shift
+          term_e1[p][EST_GAIN][l] <= term_t'(
+              (term_t'(i_q6[p][l]) + term_t'(q_q6[p][l])) * (term_t'(i_q6[p][l]) - term_t'(q_q6[p][l]))
           );
-          err_phase_e2[p][l] <= err_step(err_wide_t'(cross_e1[p][l]), set_e1.iq_shift);
+          term_e1[p][EST_PHASE][l] <= term_t'(i_q6[p][l]) * term_t'(q_q6[p][l]);
+        end
+      end
+    end
+  end
 
-          if (set_e2.valid && set_e2.iq_en) begin
-            if (set_e2.iq_override) begin
-              acc_gain[p][l]  <= iq_acc_t'(iq_est_t'(set_e2.iq_gain[p])) <<< IQ_ACC_SHR;
-              acc_phase[p][l] <= iq_acc_t'(iq_est_t'(set_e2.iq_phase[p])) <<< IQ_ACC_SHR;
-            end else if (!set_e2.iq_freeze) begin
-              acc_gain[p][l] <= sat_acc(acc_sum_t'(acc_gain[p][l]) + acc_sum_t'(err_gain_e2[p][l]));
-              acc_phase[p][l] <= sat_acc(
-                  acc_sum_t'(acc_phase[p][l]) + acc_sum_t'(err_phase_e2[p][l])
-              );
+  // ===========================================================================
+  // Stages E2 to E4: lane sum in four-input adds
+  // ===========================================================================
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int k = 0; k < ESTS; k++) begin
+        for (int i = 0; i < IQ_GROUP * N1; i++) begin
+          term_pad[p][k][i] = (i < LANES) ? sum_t'(term_e1[p][k][i]) : '0;
+        end
+        for (int i = 0; i < IQ_GROUP * N2; i++) begin
+          tree1_pad[p][k][i] = (i < N1) ? tree1_e2[p][k][i] : '0;
+        end
+        for (int i = 0; i < IQ_GROUP; i++) begin
+          tree2_pad[p][k][i] = (i < N2) ? tree2_e3[p][k][i] : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_e2 <= '0;
+      set_e3 <= '0;
+      set_e4 <= '0;
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < ESTS; k++) begin
+          for (int g = 0; g < N1; g++) tree1_e2[p][k][g] <= '0;
+          for (int g = 0; g < N2; g++) tree2_e3[p][k][g] <= '0;
+          total_e4[p][k] <= '0;
+        end
+      end
+    end else if (step) begin
+      set_e2 <= set_e1;
+      set_e3 <= set_e2;
+      set_e4 <= set_e3;
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < ESTS; k++) begin
+          for (int g = 0; g < N1; g++) begin
+            tree1_e2[p][k][g] <= add4(
+                term_pad[p][k][4*g],
+                term_pad[p][k][4*g+1],
+                term_pad[p][k][4*g+2],
+                term_pad[p][k][4*g+3]
+            );
+          end
+          for (int g = 0; g < N2; g++) begin
+            tree2_e3[p][k][g] <= add4(
+                tree1_pad[p][k][4*g],
+                tree1_pad[p][k][4*g+1],
+                tree1_pad[p][k][4*g+2],
+                tree1_pad[p][k][4*g+3]
+            );
+          end
+          total_e4[p][k] <= add4(
+              tree2_pad[p][k][0], tree2_pad[p][k][1], tree2_pad[p][k][2], tree2_pad[p][k][3]
+          );
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stages E5 and E6: scaled step and accumulators
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_e5 <= '0;
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < ESTS; k++) begin
+          step_e5[p][k] <= '0;
+          acc[p][k]     <= '0;
+        end
+      end
+    end else if (step) begin
+      set_e5 <= set_e4;
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < ESTS; k++) begin
+          step_e5[p][k] <= err_step(
+              err_wide_t'(total_e4[p][k]),
+              step_shift_t'(set_e4.iq_shift) + step_shift_t'(IQ_LANE_SHIFT)
+          );
+
+          if (set_e5.valid && set_e5.iq_en) begin
+            if (set_e5.iq_override) begin
+              acc[p][k] <= iq_acc_t'(iq_est_t'(override_value(set_e5.iq_gain[p], set_e5.iq_phase[p],
+                                                              k))) <<< IQ_ACC_SHR;
+            end else if (!set_e5.iq_freeze) begin
+              acc[p][k] <= sat_acc(acc_sum_t'(acc[p][k]) + acc_sum_t'(step_e5[p][k]));
             end
           end
         end
@@ -190,10 +278,10 @@ module dl_ingress_iq
   // Helpers
   // ===========================================================================
   function automatic iq_est_t pick(input logic en, input logic override, input iq_est_t fixed,
-                                   input iq_acc_t acc);
+                                   input iq_acc_t estimate);
     if (!en) return '0;
     if (override) return fixed;
-    return iq_est_t'(acc >>> IQ_ACC_SHR);
+    return iq_est_t'(estimate >>> IQ_ACC_SHR);
   endfunction
 
   function automatic corr_t phase_correct(input corr_t q, input prod_t prod);
@@ -216,9 +304,18 @@ module dl_ingress_iq
     return corr_t'(value);
   endfunction
 
+  function automatic sum_t add4(input sum_t a, input sum_t b, input sum_t c, input sum_t d);
+    return (a + b) + (c + d);
+  endfunction
+
+  function automatic iq_est_t override_value(input iq_est_t gain, input iq_est_t phase,
+                                             input int k);
+    return (k == EST_GAIN) ? gain : phase;
+  endfunction
+
   // The step is clipped to two bits above the accumulator, which cannot change
   // the saturated sum.
-  function automatic err_t err_step(input err_wide_t value, input logic [3:0] shift);
+  function automatic err_t err_step(input err_wide_t value, input step_shift_t shift);
     err_wide_t scaled;
     scaled = (value <<< IQ_ERR_SHL) >>> shift;
     if (scaled > ERR_MAX) return err_t'(ERR_MAX);
@@ -241,8 +338,8 @@ module dl_ingress_iq
         corr_out[p][l][RAIL_I] = i_q6[p][l];
         corr_out[p][l][RAIL_Q] = q_q6[p][l];
       end
-      gain_est[p]  = iq_est_t'(acc_gain[p][0] >>> IQ_ACC_SHR);
-      phase_est[p] = iq_est_t'(acc_phase[p][0] >>> IQ_ACC_SHR);
+      gain_est[p]  = iq_est_t'(acc[p][EST_GAIN] >>> IQ_ACC_SHR);
+      phase_est[p] = iq_est_t'(acc[p][EST_PHASE] >>> IQ_ACC_SHR);
     end
   end
 

@@ -20,6 +20,10 @@ package dl_ingress_pkg;
   // ---------------------------------------------------------------------------
   localparam int DC_FRAC = 12;
   localparam int DC_ACC_W = IN_W + DC_FRAC;
+  localparam int DC_GROUP = 8;
+  localparam int DC_GROUPS = (LANES + DC_GROUP - 1) / DC_GROUP;
+  localparam int DC_PART_W = IN_W + $clog2(DC_GROUP);
+  localparam int DC_SUM_W = IN_W + $clog2(DC_GROUP * DC_GROUP);
   localparam int DC_OUT_SHR = DC_FRAC - 2;
   localparam int CORR_W = IN_W + 3;
 
@@ -33,8 +37,17 @@ package dl_ingress_pkg;
   localparam int IQ_PROD_W = IQ_EST_W + CORR_W;
   localparam int IQ_GPROD_W = IQ_EST_W + 2 + CORR_W;
   localparam int IQ_SQ_W = 2 * CORR_W;
+  localparam int IQ_TERM_W = IQ_SQ_W + 1;
+  localparam int IQ_GROUP = 4;
+  localparam int IQ_TREE_LEVELS = 3;
+  localparam int IQ_MAX_LANES = IQ_GROUP ** IQ_TREE_LEVELS;
+  localparam int IQ_LANE_SHIFT = $clog2(LANES);
+  localparam int IQ_SUM_W = IQ_TERM_W + $clog2(IQ_MAX_LANES);
   localparam int IQ_ERR_SHL = 8;
   localparam int IQ_ERR_W = IQ_ACC_W + 2;
+  localparam int EST_GAIN = 0;
+  localparam int EST_PHASE = 1;
+  localparam int ESTS = 2;
 
   // ---------------------------------------------------------------------------
   // Skew filter

@@ -96,8 +96,8 @@ bind dl_ingress dl_ingress_sva u_ingress_sva (
     .mark_pend(mark_pend),
     .gain_now(stat.agc_gain),
     .settled(stat.agc_settled),
-    .iq_hold(u_iq.set_e2.valid && (!u_iq.set_e2.iq_en ||
-             (u_iq.set_e2.iq_freeze && !u_iq.set_e2.iq_override))),
+    .iq_hold(u_iq.set_e5.valid && (!u_iq.set_e5.iq_en ||
+             (u_iq.set_e5.iq_freeze && !u_iq.set_e5.iq_override))),
     .iq_gain_est(stat.iq_gain_est),
     .iq_phase_est(stat.iq_phase_est),
     .agc_update(u_agc.update_m6)

@@ -9,7 +9,9 @@ module tb_ingress;
   // Model constants, restated from the specification
   // ===========================================================================
   localparam int BLOCKS = 2600;
-  localparam int IQ_DELAY = 7;
+  localparam int DC_DELAY = 2;
+  localparam int IQ_DELAY = 10;
+  localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
   localparam int MAX_J = BLOCKS * LANES;
 
@@ -71,18 +73,19 @@ module tb_ingress;
 
   set_t   set_now;
   set_t   set_of             [BLOCKS];
-  int     raw                [BLOCKS] [    2] [LANES] [2];
-  int     dc_mean            [     2] [LANES] [    2];
-  int     acc_g              [     2] [LANES];
-  int     acc_p              [     2] [LANES];
-  int     err_g              [BLOCKS] [    2] [LANES];
-  int     err_p              [BLOCKS] [    2] [LANES];
-  int     expect_out         [BLOCKS] [    2] [LANES] [2];
+  int     raw                [BLOCKS] [2] [LANES] [2];
+  int     dc_mean            [     2] [2];
+  int     raw_sum            [BLOCKS] [2] [    2];
+  int     acc_g              [     2];
+  int     acc_p              [     2];
+  longint err_g              [BLOCKS] [2];
+  longint err_p              [BLOCKS] [2];
+  int     expect_out         [BLOCKS] [2] [LANES] [2];
   int     gain_used          [BLOCKS];
   int     gain_after         [BLOCKS];
   int     settle_after       [BLOCKS];
-  int     iq_gain_after      [BLOCKS] [    2];
-  int     iq_phase_after     [BLOCKS] [    2];
+  int     iq_gain_after      [BLOCKS] [2];
+  int     iq_phase_after     [BLOCKS] [2];
   longint gain_acc;
   int     settle_count;
   int     power_of           [BLOCKS];
@@ -129,36 +132,48 @@ module tb_ingress;
     longint sum, power_sum, err;
     s = set_of[n];
 
-    // DC
+    // DC: one mean per polarization and rail, the update of block n-2 lands first
+    if (n >= DC_DELAY) begin
+      set_t old;
+      old = set_of[n-DC_DELAY];
+      for (int p = 0; p < 2; p++)
+      for (int r = 0; r < 2; r++)
+      dc_mean[p][r] = dc_mean[p][r] - (dc_mean[p][r] >>> old.dc_shift)
+              + ((4096 * raw_sum[n-DC_DELAY][p][r]) >>> (old.dc_shift + LANE_SHIFT));
+    end
     for (int p = 0; p < 2; p++)
-      for (int l = 0; l < LANES; l++)
-        for (int r = 0; r < 2; r++) begin
+      for (int r = 0; r < 2; r++) begin
+        raw_sum[n][p][r] = 0;
+        for (int l = 0; l < LANES; l++) begin
           x = raw[n][p][l][r];
-          y[p][l][r] = s.dc_en ? ((4096 * x - dc_mean[p][l][r] + 512) >>> 10) : 4 * x;
-          dc_mean[p][l][r] = dc_mean[p][l][r] - (dc_mean[p][l][r] >>> s.dc_shift)
-          + ((4096 * x) >>> s.dc_shift);
+          raw_sum[n][p][r] += x;
+          y[p][l][r] = s.dc_en ? ((4096 * x - dc_mean[p][r] + 512) >>> 10) : 4 * x;
         end
+      end
 
-    // IQ: the update of block n-7 lands first
+    // IQ: the update of block n-10 lands first, one estimate per polarization
     if (n >= IQ_DELAY) begin
       set_t old;
       old = set_of[n-IQ_DELAY];
-      for (int p = 0; p < 2; p++)
-      for (int l = 0; l < LANES; l++) begin
+      for (int p = 0; p < 2; p++) begin
         if (old.iq_en && old.iq_override) begin
-          acc_g[p][l] = old.iq_gain[p] * 16384;
-          acc_p[p][l] = old.iq_phase[p] * 16384;
+          acc_g[p] = old.iq_gain[p] * 16384;
+          acc_p[p] = old.iq_phase[p] * 16384;
         end else if (old.iq_en && !old.iq_freeze) begin
-          acc_g[p][l] = sat(
-              longint'(acc_g[p][l]) + ((longint'(err_g[n-IQ_DELAY][p][l]) <<< 8) >>> old.iq_shift),
+          acc_g[p] = sat(
+              longint'(acc_g[p]) + ((err_g[n-IQ_DELAY][p] <<< 8) >>> (old.iq_shift + LANE_SHIFT)),
               24
           );
-          acc_p[p][l] = sat(
-              longint'(acc_p[p][l]) + ((longint'(err_p[n-IQ_DELAY][p][l]) <<< 8) >>> old.iq_shift),
+          acc_p[p] = sat(
+              longint'(acc_p[p]) + ((err_p[n-IQ_DELAY][p] <<< 8) >>> (old.iq_shift + LANE_SHIFT)),
               24
           );
         end
       end
+    end
+    for (int p = 0; p < 2; p++) begin
+      err_g[n][p] = 0;
+      err_p[n][p] = 0;
     end
     for (int p = 0; p < 2; p++)
       for (int l = 0; l < LANES; l++) begin
@@ -169,20 +184,20 @@ module tb_ingress;
           phi = s.iq_phase[p];
           gam = s.iq_gain[p];
         end else begin
-          phi = acc_p[p][l] >>> 14;
-          gam = acc_g[p][l] >>> 14;
+          phi = acc_p[p] >>> 14;
+          gam = acc_g[p] >>> 14;
         end
         i_val = y[p][l][0];
         q1 = sat(y[p][l][1] - ((phi * i_val + 256) >>> 9), 11);
         q2 = sat(((512 + gam) * q1 + 256) >>> 9, 11);
         corr[p][l][0] = i_val;
         corr[p][l][1] = q2;
-        err_g[n][p][l] = i_val * i_val - q2 * q2;
-        err_p[n][p][l] = i_val * q2;
+        err_g[n][p] += longint'(i_val * i_val - q2 * q2);
+        err_p[n][p] += longint'(i_val * q2);
       end
     for (int p = 0; p < 2; p++) begin
-      iq_gain_after[n][p]  = acc_g[p][0] >>> 14;
-      iq_phase_after[n][p] = acc_p[p][0] >>> 14;
+      iq_gain_after[n][p]  = acc_g[p] >>> 14;
+      iq_phase_after[n][p] = acc_p[p] >>> 14;
     end
 
     // Skew
@@ -335,13 +350,12 @@ module tb_ingress;
     for (int p = 0; p < 2; p++)
     for (int l = 0; l < LANES; l++)
     for (int r = 0; r < 2; r++) begin
-      dc_off[p][l][r]  = int'($urandom % 21) - 10;
-      dc_mean[p][l][r] = 0;
+      dc_off[p][l][r] = int'($urandom % 21) - 10;
+      dc_mean[p][r]   = 0;
     end
-    for (int p = 0; p < 2; p++)
-    for (int l = 0; l < LANES; l++) begin
-      acc_g[p][l] = 0;
-      acc_p[p][l] = 0;
+    for (int p = 0; p < 2; p++) begin
+      acc_g[p] = 0;
+      acc_p[p] = 0;
     end
     gain_acc = longint'(1) << 20;
     settle_count = 0;
