@@ -3,11 +3,12 @@ Ingress
 =======
 
 dl_ingress is the first unit of the sample domain. It captures one input block
-of LANES samples per polarization, removes the DC offset of every lane and
-rail, corrects the IQ gain and phase imbalance of every lane, aligns the two
-polarizations in time, and scales both polarizations with one common AGC gain.
-The output is a block of 10-bit complex samples per lane and polarization. The
-unit has a fixed latency of LAT_INGRESS = 14 sample steps.
+of LANES samples per polarization, removes the DC offset of every rail,
+corrects the IQ gain and phase imbalance, both with blind estimates common to
+the lanes of a polarization, aligns the two polarizations in time, and
+scales both polarizations with one common AGC gain. The output is a block of
+10-bit complex samples per lane and polarization. The unit has a fixed latency
+of LAT_INGRESS = 14 sample steps.
 
 1 Ports
 =======
@@ -98,9 +99,9 @@ step s(n)+14. The following table lists the stages.
    * - Stage
      - Operation
    * - 1
-     - Input rails, DC pre-shift ``floor(4096·x / 2^dc_shift)``
+     - Input rails, lane sums of the DC estimate in groups of eight
    * - 2
-     - DC subtraction and DC estimate update
+     - DC subtraction, lane sum of the DC estimate
    * - 3
      - Product φ·I, read of the IQ estimates
    * - 4
@@ -203,20 +204,38 @@ Polarization index p is 0 for X and 1 for Y here and in ``out.data[p][l]``.
 5 DC removal
 ============
 
-Every lane, polarization and rail has its own DC estimate m, a signed 20-bit
-register with 12 fractional bits (the mean times 4096). With s = ``dc_shift`` of
-block n and x the 8-bit input of the rail, stage 2 computes
+The DC offset of the front end belongs to one converter rail, so every
+polarization and rail has one DC estimate m, common to all lanes. It is a
+signed 20-bit register with 12 fractional bits (the mean times 4096). With x
+the 8-bit input of the rail in one lane, stage 2 computes for every lane
 
 .. code-block:: text
 
-   y      = dc_en ? (4096·x - m + 512) >>> 10 : 4·x
-   m_next = m - (m >>> s) + ((4096·x) >>> s)
+   y = dc_en ? (4096·x - m + 512) >>> 10 : 4·x
 
-where ``>>>`` is an arithmetic shift right (floor) and m is the estimate before
-the update with block n. The estimate is updated for every valid block,
-whatever ``dc_en`` is, and it never leaves the range -2^19 to 127·4096, so no
-saturation is needed. The result y is an 11-bit signed number with two
-fractional bits (LSB 1/4 of the input LSB) and lies within -1020 to +1020.
+where ``>>>`` is an arithmetic shift right (floor). The result y is an 11-bit
+signed number with two fractional bits (LSB 1/4 of the input LSB) and lies
+within -1020 to +1020.
+
+Stage 1 adds the rail over groups of eight lanes and stage 2 adds the groups,
+which gives the lane sum X of block n. With s = ``dc_shift`` of block n and
+c = log2(LANES), the estimate is updated in step s(n)+2
+
+.. code-block:: text
+
+   m_next = m - (m >>> s) + ((4096·X) >>> (s+c))
+
+so block n is corrected with the estimate that contains the updates of blocks
+0 to n-2. The estimate is updated for every valid block, whatever ``dc_en``
+is, and it never leaves the range -2^19 to 127·4096, so no saturation is
+needed.
+
+Note that a per-lane estimate would not remove the front-end offset alone. At
+exactly two samples per symbol a superframe of L symbols spans 2L samples, and
+when 2L is a multiple of LANES every known symbol returns to the same lane in
+every superframe. A lane mean then holds the mean of the known symbols that
+visit that lane (about 3 % of the signal power on a 256-symbol superframe),
+and subtracting it distorts every sample of the lane.
 
 6 IQ correction
 ===============
@@ -247,23 +266,28 @@ in stage 3 as shown in the following table.
    * - ``iq_en`` = 1, ``iq_override`` = 1
      - ``iq_phase[p]``, ``iq_gain[p]``
    * - ``iq_en`` = 1, ``iq_override`` = 0
-     - ``A_p >>> 14``, ``A_g >>> 14`` of the lane and polarization
+     - ``A_p >>> 14``, ``A_g >>> 14`` of the polarization
 
 6.2 Estimation
 --------------
 
-Every lane and polarization keeps two signed 24-bit accumulators, A_g for the
-gain and A_p for the phase. The estimates are their top 10 bits (``A >>> 14``).
-From the corrected output of block n, stages E1 to E3 (running beside stages 7
-to 9) form
+An IQ imbalance of the front end arises in the hybrid and in the receiver
+tributary of one polarization, so it is common to every lane of that
+polarization. Each polarization therefore keeps one pair of signed 24-bit
+accumulators, A_g for the gain and A_p for the phase, and applies them to all
+of its lanes. The estimates are their top 10 bits (``A >>> 14``). From the
+corrected output of block n, stage E1 (beside stage 7) forms per lane
 
 .. code-block:: text
 
-   e_g = I·I - Q2·Q2
+   e_g = I·I - Q2·Q2      (formed as (I + Q2)·(I - Q2))
    e_p = I·Q2
 
-and update the accumulators in step s(n)+8 as in the following table (sat24
-clips to -2^23..2^23-1, r = ``iq_shift`` of block n).
+and stages E2 to E4 add them over the lanes of the polarization in three
+levels of four-input adds, which gives the block sums E_g and E_p. Stage E5
+scales the sums and the accumulators are updated in step s(n)+11 as in the
+following table (sat24 clips to -2^23..2^23-1, r = ``iq_shift`` of block n,
+c = log2(LANES), which is 3 in the reduced build and 6 in the full build).
 
 .. list-table::
    :header-rows: 1
@@ -276,13 +300,14 @@ clips to -2^23..2^23-1, r = ``iq_shift`` of block n).
    * - ``iq_en`` = 1, ``iq_override`` = 1
      - A_g = ``iq_gain[p]``·2^14, A_p = ``iq_phase[p]``·2^14
    * - otherwise
-     - A_g = sat24(A_g + ((e_g·256) >>> r)), A_p = sat24(A_p + ((e_p·256) >>> r))
+     - A_g = sat24(A_g + ((E_g·256) >>> (r+c))), A_p = sat24(A_p + ((E_p·256) >>> (r+c)))
 
-Override takes priority over freeze.
+Override takes priority over freeze. The shift by c makes the step the lane
+mean, so the loop gain does not depend on the build.
 
-The loops of one lane rest where that lane's own samples give E[I·I] = E[Q2·Q2]
-and E[I·Q2] = 0. With P_I = E[I·I] of the lane in DC-stage units (LSB 1/4 of the
-input LSB), the time constants are
+The loops rest where the samples of the whole block give E[I·I] = E[Q2·Q2] and
+E[I·Q2] = 0. With P_I = E[I·I] in DC-stage units (LSB 1/4 of the input LSB),
+the time constants are
 
 .. code-block:: text
 
@@ -291,20 +316,24 @@ input LSB), the time constants are
 
 At an input RMS of 32 LSB per rail (P_I = 2^14) and the reset r = 10 this is
 1024 blocks for the gain and 2048 blocks for the phase, so the estimates are
-within 5 % of their fixed point after about 3100 and 6200 blocks. Because a lane
-contributes one sample per block, its estimate also wanders about the fixed
-point. For a noise-like signal at that level and r = 10 the standard deviation
-is about 6 LSB for the gain and 11 LSB for the phase. Raising r by one doubles
-the time constants and halves the variance. Note that known symbols which
-return to the same lane in every superframe (a short superframe with a sample
-clock locked to the symbol clock) make the statistics of that lane
-non-circular and move its fixed point away from the front-end imbalance.
+within 5 % of their fixed point after about 3100 and 6200 blocks. Each block
+contributes LANES samples, so for a noise-like signal at that level the
+standard deviation of the estimates is about 6/sqrt(LANES) LSB for the gain and
+11/sqrt(LANES) LSB for the phase. Raising r by one doubles the time constants
+and halves the variance.
 
-Because the update of block n is written in step s(n)+8 and the estimates are
+Note that a blind estimate cannot tell a front-end imbalance from an unequal
+I and Q power of the signal itself. The known symbols of the superframe repeat
+in every superframe, so with a steady carrier phase they leave such a residue
+(a pseudo-covariance of a few percent of the power for a 256-symbol
+superframe). A carrier frequency offset or laser phase noise turns the residue
+around and it averages out.
+
+Because the update of block n is written in step s(n)+11 and the estimates are
 read in stage 3, block n is corrected with the accumulators that contain the
-updates of blocks 0 to n-7. The estimates of
-lane 0 (``A_g >>> 14`` and ``A_p >>> 14`` per polarization) are presented on
-``stat.iq_gain_est`` and ``stat.iq_phase_est``.
+updates of blocks 0 to n-10. The estimates of each polarization (``A_g >>> 14``
+and ``A_p >>> 14``) are presented on ``stat.iq_gain_est`` and
+``stat.iq_phase_est``.
 
 7 Skew correction
 =================
@@ -433,11 +462,10 @@ a register or a direct function of one.
    * - ``stat.agc_settled``
      - Power within tolerance for the last 16 blocks.
    * - ``stat.iq_gain_est[p]``
-     - γ estimate of lane 0, polarization p (``A_g >>> 14``), including the
-       updates of blocks 0 to n after step s(n)+8.
+     - γ estimate of polarization p (``A_g >>> 14``), including the updates of
+       blocks 0 to n after step s(n)+11.
    * - ``stat.iq_phase_est[p]``
-     - φ estimate of lane 0, polarization p (``A_p >>> 14``), with the same
-       timing.
+     - φ estimate of polarization p (``A_p >>> 14``), with the same timing.
 
 10 Latency summary
 ==================
@@ -455,8 +483,8 @@ contains the updates of blocks 0 to n-d.
    * - Input register to ``out``
      - 14 sample steps
    * - DC estimate
-     - 1 block
+     - 2 blocks
    * - IQ estimates
-     - 7 blocks
+     - 10 blocks
    * - AGC gain
      - 9 blocks

@@ -65,7 +65,7 @@ package dl_pkg;
   localparam int LAT_INTERP = 18;
   // dl_mimo and dl_grad adder trees sum four terms per stage
   localparam int LAT_MIMO = 3 + ($clog2(2 * MAX_TAPS) + 1) / 2;
-  localparam int LAT_FOE = 8;
+  localparam int LAT_FOE = 4;
   localparam int LAT_CPR = 27 + CPR_LOOKAHEAD;
   localparam int LAT_ERR = 6;
   localparam int LAT_GRAD = 5 + ($clog2(SYMBOLS) + 1) / 2;
