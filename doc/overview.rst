@@ -214,7 +214,7 @@ build, the same in every mode.
 
 ``D = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_ERR + LAT_GRAD``
 
-This gives D = 64 blocks in the full build and D = 71 in the reduced build.
+This gives D = 52 blocks in the full build and D = 56 in the reduced build.
 
 Cross-domain lead K
 -------------------
@@ -225,7 +225,7 @@ depth of the furthest requester. The furthest requester is the end of dl_demap
 
 ``K = max(D, LAT_MIMO + LAT_FOE + LAT_CPR + LAT_FRAME + LAT_DEMAP) + 4 + 16``
 
-This gives K = 94 blocks in the full build and K = 129 in the reduced build.
+This gives K = 84 blocks in the full build and K = 118 in the reduced build.
 The last term is margin for the gearbox write pointer running ahead of the
 release.
 

@@ -108,7 +108,7 @@ BUILD (0x004) gives the build sizes, as in the following table.
 
    "7:0", "LANES", "RO", "LANES", "no", "Input lanes per polarization (64 or 8)"
    "15:8", "MAX_TAPS", "RO", "MAX_TAPS", "no", "Taps per filter (24 or 8)"
-   "31:16", "LEAD_K", "RO", "LEAD_K", "no", "Lead of a commit in blocks (94 or 129)"
+   "31:16", "LEAD_K", "RO", "LEAD_K", "no", "Lead of a commit in blocks (84 or 118)"
 
 CTRL (0x008) starts a commit, holds the datapath reset and clears the
 counters. Its fields are listed in the following table.

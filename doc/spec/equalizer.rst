@@ -51,13 +51,13 @@ centre index is c = MAX_TAPS/2.
      - 5, 6
      - 5, 6
    * - UPD_DELAY (D)
+     - 52
      - 56
-     - 60
-     - 68
+     - 64
    * - LEAD_K
-     - 88
-     - 122
-     - 162
+     - 84
+     - 118
+     - 158
    * - Delay-line depth DL_DEPTH
      - 64
      - 64
