@@ -38,7 +38,7 @@ test is not yet in the regression says so.
      - The history is rebuilt as the shifted stream at the shift block, the
        drop tag carries the dropped samples, and the gradient delay line
        stores the rebuilt history.
-     - ``unit_eq`` (drop and repeat at a named block give the unshifted output). A top-level forced shift in tracking is not yet a test
+     - ``unit_eq`` (drop and repeat at a named block give the unshifted output), ``top_dr2_shift`` (centroid shifts forced in tracking, no cycle slip or header miss, exact match with the bit-true model)
    * - DR-3
      - Centroid control re-requested every persistence period while its first
        shift was in flight, so several shifts fired.
@@ -66,7 +66,7 @@ test is not yet in the regression says so.
      - Both resets leave the shadow registers active in every unit, cancel
        named-block actions with a flag, restart the sequence number and
        compare targets with serial arithmetic.
-     - ``top_dr6``, ``unit_csr`` (reset applies the pending commit), proof ``formal_csr_data``. The sequence-wrap run is not yet a test
+     - ``top_dr6``, ``top_dr6_wrap`` (block sequence number wraps while a pilot bank swap is pending), ``unit_csr`` (reset applies the pending commit), proof ``formal_csr_data``
    * - DR-7
      - ``DP_RESET`` with ``tready`` low withdrew a presented beat, and a
        restart in mid-superframe left the FEC without ``tlast``.
@@ -74,14 +74,14 @@ test is not yet in the regression says so.
      - The presented beat is held, the open superframe is closed with
        ``tlast`` and the abort flag, and output resumes at a superframe start
        with the discontinuity flag.
-     - ``top_dr7``, ``top_reset_dp``, ``unit_demap``, AXI4-Stream assertions in ``dl_demap_sva``. The slip-burst restart run is not yet a test
+     - ``top_dr7``, ``top_reset_dp``, ``top_dr7_burst`` (slip burst restart in mid-superframe), ``unit_demap``, AXI4-Stream assertions in ``dl_demap_sva``
    * - DR-8
      - Several datapath readers needed pilots each cycle from a one-port
        memory, and a released bank was still read while APB refilled it.
      - Medium
      - One datapath reader at the dl_foe stage, known symbols as sideband,
        and the released bank read-only to APB until dl_foe has switched.
-     - ``unit_csr`` and ``top_regs`` (locked bank gives ``pslverr``). A pilot change under traffic is not yet a test
+     - ``unit_csr`` and ``top_regs`` (locked bank gives ``pslverr``), ``top_dr8_pilot`` (two pilot and header changes under traffic, no false cycle slip, exact match with the bit-true model)
    * - DR-9
      - Sample-domain settings were said to land on the same symbol as the
        symbol-domain ones.
@@ -114,7 +114,7 @@ test is not yet in the regression says so.
      - The marked block closes the superframe with the abort flag, the lost
        symbols are restored by a realigning shift, and output resumes at a
        confirmed header with the discontinuity flag.
-     - ``unit_frame`` (slip while tracking: abort, realignment)
+     - ``unit_frame`` (slip while tracking: abort, realignment), ``top_slip_slow`` and ``top_slip_fast`` (front-end stall and catch-up with the sample clock slow and fast)
    * - R2-3
      - A full output FIFO could drop the ``tlast`` or abort beat and merge two
        superframes.

@@ -143,8 +143,3 @@ are not yet fixed.
      - ``make elab`` elaborates the reduced build only.
      - The full build needs over 12 GB and more than 20 minutes in Yosys.
        ``make elab-full`` runs it.
-   * - KI-26
-     - The design-review runs for a sequence-number wrap during a pending
-       commit, a pilot change under traffic, a slip-burst restart and a
-       top-level centroid shift in tracking are not yet tests.
-     - Listed in the design review table.

@@ -22,6 +22,7 @@ class dl_frontend;
   int      long_min;
   int      long_max;
   int      long_every;
+  real     backlog_max;
 
   // ---------------------------------------------------------------------------
   // State
@@ -41,6 +42,7 @@ class dl_frontend;
     long_min    = 50;
     long_max    = 200;
     long_every  = 2000;
+    backlog_max = 2.0;
     credit      = 0.0;
     gap_left    = 0;
     block_count = 0;
@@ -51,12 +53,14 @@ class dl_frontend;
   // Valid decision for one cycle
   // ---------------------------------------------------------------------------
   // With a slow sample clock the ADC delivers LANES/(1+delta) samples per
-  // cycle, so a block is ready in at most 1/(1+delta) of the cycles.
+  // cycle, so a block is ready in at most 1/(1+delta) of the cycles. Blocks
+  // held back by a gap are sent later, up to backlog_max of them, and are
+  // then sent in every cycle until the backlog is gone.
   function bit want_block();
     real rate;
     rate   = 1.0 / (1.0 + fiber.clock_ppm * 1.0e-6);
     credit = credit + (rate > 1.0 ? 1.0 : rate);
-    if (credit > 2.0) credit = 2.0;
+    if (credit > backlog_max) credit = backlog_max;
     if (gap_left > 0) begin
       gap_left--;
       return 0;
@@ -78,6 +82,11 @@ class dl_frontend;
     if (credit < 1.0) return 0;
     credit -= 1.0;
     return 1;
+  endfunction
+
+  // Front-end stall of a given length
+  function void stall(int cycles);
+    gap_left = cycles;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -53,6 +53,9 @@ class dl_fec_sink;
   longint                                          aligned_frame;
   bit                                              aligned;
   longint                                          beats;
+  longint                                          close_cycle;
+  longint                                          close_beats;
+  int                                              abort_pairs;
   longint                                          frames_ok;
   longint                                          frames_aborted;
   longint                                          frames_bad_len;
@@ -80,6 +83,9 @@ class dl_fec_sink;
     verbose    = 0;
     reset_state();
     beats            = 0;
+    close_cycle      = -1;
+    close_beats      = 0;
+    abort_pairs      = -1;
     frames_ok        = 0;
     frames_aborted   = 0;
     frames_bad_len   = 0;
@@ -198,10 +204,13 @@ class dl_fec_sink;
     if (last) begin
       if (user[USER_ABORT]) begin
         frames_aborted++;
+        abort_pairs    = frame_pairs.size();
         expect_discont = 1;
         aligned        = 0;
       end else begin
         expect_discont = 0;
+        close_cycle    = cycle;
+        close_beats    = beats;
         close_frame(cycle);
       end
       in_frame = 0;

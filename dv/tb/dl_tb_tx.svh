@@ -35,6 +35,7 @@ class dl_tx;
   int           next_period;
   int           next_groups;
   bit           next_pending;
+  longint       next_frame;
   bit     [1:0] next_header     [      2] [   dl_pkg::HDR_LEN];
   bit     [1:0] next_pilots     [      2] [dl_pkg::MAX_PILOTS];
 
@@ -56,6 +57,7 @@ class dl_tx;
     log_base     = 0;
     sample_count = 0;
     next_pending = 0;
+    next_frame   = -1;
     foreach (header[p, i]) header[p][i] = 2'(rng.next32());
     foreach (pilots[p, i]) pilots[p][i] = 2'(rng.next32());
     foreach (history[p, i]) history[p][i] = '{0.0, 0.0};
@@ -151,7 +153,7 @@ class dl_tx;
     int pos;
     int bits;
     if (frame_pos == 0) begin
-      if (next_pending) begin
+      if (next_pending && frame_count >= next_frame) begin
         set_frame(next_period, next_groups);
         header       = next_header;
         pilots       = next_pilots;
@@ -180,10 +182,12 @@ class dl_tx;
     end
   endfunction
 
-  // New structure and known symbols from the next superframe start on
-  function void change_frame(int period, int groups, int unsigned seed);
+  // New structure and known symbols from superframe at_frame on, or from the
+  // next superframe start when at_frame is negative
+  function void change_frame(int period, int groups, int unsigned seed, longint at_frame = -1);
     dl_rng draw;
     draw        = new(seed);
+    next_frame  = at_frame;
     next_period = period;
     next_groups = groups;
     foreach (next_header[p, i]) next_header[p][i] = 2'(draw.next32());

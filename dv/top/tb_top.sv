@@ -102,6 +102,7 @@ module tb_top;
     if (regs != null) check(regs.missing.size() == 0, "register names found in header");
     if (writer != null) writer.close();
     if (want_model && model_on) model_compare();
+    else if (want_model) $display("NOT RUN model compare: +model=0");
     $display("TEST tb_top %s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "tb_top %s failed", test_name);
     $finish;

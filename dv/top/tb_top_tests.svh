@@ -1011,6 +1011,525 @@ task automatic test_env();
 endtask
 
 // ===========================================================================
+// Block and superframe bookkeeping
+// ===========================================================================
+// Cycles from an input block on s_axis to the release of its symbols:
+// LAT_INGRESS, dl_interp and the top step registers. Full blocks waiting in
+// the elastic buffer add a few cycles, well inside half a superframe.
+localparam int RELEASE_LAG = 25;
+
+function automatic longint seq_ahead(longint later, longint earlier);
+  return (later - earlier) & 16'hffff;
+endfunction
+
+// Transmitted superframe whose first symbol sits in the block released in
+// release_cycle, with input valid in every cycle since that block
+function automatic longint frame_of_release(longint release_cycle, output real residual);
+  longint in_cycle;
+  longint index;
+  real    symbol;
+  longint frame;
+  in_cycle = release_cycle - RELEASE_LAG;
+  index    = front.block_cycle.size() - 1;
+  while (index > 0 && front.block_cycle[index] > in_cycle) index--;
+  symbol   = fiber.adc_time((index + front.cycle_base) * LANES) / 2.0;
+  frame    = longint'($floor(symbol / real'(tx.frame_len) + 0.5));
+  residual = symbol - real'(frame * tx.frame_len);
+  return frame;
+endfunction
+
+// Pilot and header change committed in traffic. The new sequences go into
+// the idle bank and the bank swap is committed. The transmitter switches at
+// the superframe that the commit targets, found from SEQ after the commit.
+task automatic pilot_prepare(int unsigned draw_seed);
+  logic [31:0] word;
+  tx.change_frame(period, groups, draw_seed, 64'h7fff_ffff_ffff);
+  rd("STATUS", word);
+  check(get(word, "STATUS_IDLE_BANK_WR") == 1, "idle bank writable in tracking");
+  load_bank(1 - active_bank, 1);
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
+endtask
+
+task automatic pilot_commit(output logic [15:0] target);
+  logic   [31:0] word;
+  logic   [31:0] seq_word;
+  longint        read_cycle;
+  longint        start_frame;
+  longint        ahead;
+  longint        blocks_per_frame;
+  real           residual;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  for (int poll = 0; poll < 64; poll++) begin
+    rd("STATUS", word);
+    if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
+  end
+  check(get(word, "STATUS_COMMIT_PEND") == 1, "commit pending after the COMMIT write");
+  rd("COMMIT_SEQ", word);
+  target = word[15:0];
+  rd("SEQ", seq_word);
+  read_cycle = cycle;
+
+  // Superframe starts lie LB blocks apart from SF_SEQ on
+  blocks_per_frame = tx.frame_len / SYMBOLS;
+  ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
+  check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
+  start_frame = frame_of_release(
+      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
+           get(seq_word, "SEQ_REL_SEQ"), start_frame + ahead / blocks_per_frame, residual);
+  check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
+        "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
+  tx.next_frame = start_frame + ahead / blocks_per_frame;
+  check(tx.frame_count < tx.next_frame, "target superframe not yet transmitted");
+  active_bank = 1 - active_bank;
+endtask
+
+// Wait for a commit to pass the last symbol stage
+task automatic wait_commit(longint limit, output bit done);
+  logic   [31:0] word;
+  longint        start;
+  start = cycle;
+  done  = 0;
+  while (!done && cycle - start < limit) begin
+    wait_cycles(32);
+    rd("STATUS", word);
+    done = get(word, "STATUS_COMMIT_PEND") == 0 && get(word, "STATUS_SMP_PEND") == 0;
+  end
+endtask
+
+task automatic read_counter(string name, string field, output longint value);
+  rd_field(name, {name, "_", field}, value);
+endtask
+
+// Poll for tracking with superframe lock
+task automatic wait_frame_lock(longint limit, output bit locked);
+  logic   [31:0] word;
+  longint        start;
+  start  = cycle;
+  locked = 0;
+  while (!locked && cycle - start < limit) begin
+    rd("STATUS", word);
+    locked = get(word, "STATUS_FRAME_LOCK") == 1 &&
+        get(word, "STATUS_ACQ_STATE") == longint'(regs.get("DL_ACQ_TRACK"));
+    if (!locked) wait_cycles(256);
+  end
+endtask
+
+// Tracking held and no lock event since the counters were read
+task automatic check_lock_kept(string label, longint misses, longint losses);
+  longint value;
+  rd_field("STATUS", "STATUS_ACQ_STATE", value);
+  check(value == longint'(regs.get("DL_ACQ_TRACK")), {label, ": still in tracking"});
+  read_counter("CNT_HDR", "HDR_MISS", value);
+  check(value == misses, $sformatf("%s: no header missed (%0d)", label, value - misses));
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == losses, $sformatf("%s: no loss of lock (%0d)", label, value - losses));
+  read_counter("CNT_ACQ", "CYCLE_SLIP", value);
+  check(value == 0, $sformatf("%s: no cycle slip counted (%0d)", label, value));
+  rd("ERR_STATUS", scratch);
+  check(get(scratch, "ERR_CYCLE_SLIP") == 0 && get(scratch, "ERR_FRAME_LOSS") == 0, {
+        label, ": CYCLE_SLIP and FRAME_LOSS clear"});
+endtask
+
+// Front-end stall, catch-up at full input, then a gap that drains the
+// elastic buffer and the ordinary gap pattern again. With the sample clock
+// fast the front end is never behind, so the catch-up is given the time it
+// would take at the same offset with the clock slow.
+task automatic stall_and_catch_up(int stall);
+  longint start;
+  longint limit;
+  real    delta;
+  delta = fiber.clock_ppm * 1.0e-6;
+  limit = stall;
+  if (delta != 0.0) limit += longint'(real'(stall) / (delta < 0.0 ? -delta : delta));
+  front.pattern     = GAP_NONE;
+  front.backlog_max = real'(stall) + 1.0;
+  front.stall(stall);
+  start = cycle;
+  wait_cycles(stall + 2);
+  while (front.credit >= 1.0 && cycle - start < limit) wait_cycles(16);
+  $display("INFO catch-up of %0d blocks from cycle %0d to %0d", stall, start, cycle);
+  front.backlog_max = 1.0;
+  front.stall(40);
+  wait_cycles(60);
+  front.backlog_max = 2.0;
+  front.pattern     = GAP_RANDOM;
+endtask
+
+// ===========================================================================
+// slip: front-end stall and catch-up at full input
+// ===========================================================================
+// The front end holds blocks back in a stall and then sends one in every
+// cycle until it has caught up. With the sample clock slow the catch-up
+// writes more than SYMBOLS symbols per cycle on average, so the elastic
+// buffer overflows. With the clock fast it cannot.
+task automatic test_slip();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        value;
+  longint        slips;
+  longint        slip_symbols;
+  longint        shifts;
+  logic   [31:0] mapping;
+  longint        aborted;
+  longint        discont;
+  longint        frames;
+  int            stall;
+  bit            overflow;
+  if (!$value$plusargs("stall=%d", stall)) stall = 6;
+  want_model       = 1;
+  overflow         = ppm > 0.0;
+  fiber.clock_ppm  = ppm;
+  front.pattern    = GAP_RANDOM;
+  front.random_pct = 3;
+  configure_link();
+  wr("IRQ_MASK", mask_of("ERR_EB_SLIP"));
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, $sformatf("acquisition reaches tracking at %0.0f ppm", ppm));
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(4, 100000);
+  check_no_slip("slip, before the stall");
+  check(irq === 1'b0, "irq low before the stall");
+  rd("FRAME_STAT", mapping);
+  mapping &= mask_of("FRAME_STAT_SWAP") | mask_of("FRAME_STAT_OFFSET");
+  read_counter("CNT_SHIFT", "SHIFT_DONE", shifts);
+
+  // Stall, catch up and drain
+  aborted = sink.frames_aborted;
+  discont = sink.discont_seen;
+  stall_and_catch_up(stall);
+
+  // Reporting
+  read_counter("CNT_SLIP", "EB_SLIP", slips);
+  read_counter("CNT_SHIFT", "SLIP_SYMS", slip_symbols);
+  rd("ERR_STATUS", word);
+  $display("INFO slip: %0d slips, %0d symbols lost, %0d superframes aborted", slips, slip_symbols,
+           sink.frames_aborted - aborted);
+  if (overflow) begin
+    check(slips > 0, $sformatf("elastic-buffer slips counted (%0d)", slips));
+    check(slip_symbols >= slips, $sformatf("lost symbols counted (%0d)", slip_symbols));
+    check(get(word, "ERR_EB_SLIP") == 1, "EB_SLIP sticky bit set");
+    rd("IRQ_PEND", word);
+    check(get(word, "ERR_EB_SLIP") == 1 && irq === 1'b1, "EB_SLIP interrupt pending and irq high");
+    wr("ERR_STATUS", mask_of("ERR_EB_SLIP"));
+    wait_cycles(2);
+    check(irq === 1'b0, "irq low after EB_SLIP is cleared");
+    check(sink.frames_aborted > aborted, "open superframe closed with the abort flag");
+    check(sink.abort_pairs > 0 && sink.abort_pairs < tx.data_per_frame, $sformatf(
+          "superframe aborted in its middle (%0d of %0d pairs)", sink.abort_pairs, tx.data_per_frame
+          ));
+  end else begin
+    check(slips == 0 && get(word, "ERR_EB_SLIP") == 0, $sformatf(
+          "no slip with the sample clock fast (%0d)", slips));
+    check(irq === 1'b0, "irq low without a slip");
+    check(sink.frames_aborted == aborted, "no superframe aborted");
+  end
+
+  // Realignment and resumed output
+  wait_frame_lock(60000, tracking);
+  check(tracking, "tracking with superframe lock after the catch-up");
+  rd("FRAME_STAT", word);
+  word &= mask_of("FRAME_STAT_SWAP") | mask_of("FRAME_STAT_OFFSET");
+  check(word === mapping, $sformatf("swap and X/Y offset kept (%h, before %h)", word, mapping));
+  read_counter("CNT_SHIFT", "SHIFT_DONE", value);
+  if (overflow)
+    check(value > shifts, $sformatf("realigning shifts executed (%0d)", value - shifts));
+  else check(value == shifts, "no gearbox shift without a slip");
+  read_counter("CNT_SLIP", "EB_SLIP", value);
+  frames = sink.frames_ok;
+  wait_frames(10, 200000);
+  check(sink.frames_ok >= frames + 10, $sformatf(
+        "aligned superframes after the realignment (%0d)", sink.frames_ok - frames));
+  if (overflow) check(sink.discont_seen > discont, "output resumed with the discontinuity flag");
+  read_counter("CNT_SLIP", "EB_SLIP", slips);
+  check(slips == value, "no slip after the buffer has drained");
+  check_ber("slip", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr7_burst: slip burst restart in the middle of a superframe
+// ===========================================================================
+task automatic test_dr7_burst();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        value;
+  longint        aborted;
+  longint        discont;
+  longint        restarts;
+  longint        locks;
+  int            stall;
+  if (!$value$plusargs("stall=%d", stall)) stall = 6;
+  want_model       = 1;
+  fiber.clock_ppm  = ppm;
+  front.pattern    = GAP_RANDOM;
+  front.random_pct = 3;
+  configure_link();
+  rd("ACQ_LIMIT", word);
+  wr("ACQ_LIMIT", (word & ~mask_of("ACQ_LIMIT_SLIP_BURST")) | put("ACQ_LIMIT_SLIP_BURST", 1));
+  dp_reset_pulse(4);
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  wait_frames(4, 100000);
+  read_counter("CNT_ACQ", "RESTART", restarts);
+  read_counter("CNT_LOCK", "LOCK", locks);
+  aborted = sink.frames_aborted;
+  discont = sink.discont_seen;
+
+  // The first slip in the catch-up restarts the acquisition
+  stall_and_catch_up(stall);
+
+  read_counter("CNT_SLIP", "EB_SLIP", value);
+  check(value > 0, $sformatf("elastic-buffer slips counted (%0d)", value));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_SLIP_BURST") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
+        "SLIP_BURST and ACQ_RESTART set");
+  read_counter("CNT_ACQ", "RESTART", value);
+  check(value > restarts, $sformatf("restart counted (%0d)", value - restarts));
+  check(sink.frames_aborted > aborted, "open superframe closed with tlast and abort");
+  check(sink.abort_pairs > 0 && sink.abort_pairs < tx.data_per_frame, $sformatf(
+        "restart in the middle of a superframe (%0d of %0d pairs)",
+        sink.abort_pairs,
+        tx.data_per_frame
+        ));
+
+  wait_track(80000, tracking);
+  check(tracking, "tracking again after the restart");
+  read_counter("CNT_LOCK", "LOCK", value);
+  check(value > locks, "new entry into tracking counted");
+  settle_ber();
+  wait_frames(6, 100000);
+  check(sink.discont_seen > discont, "output resumed with the discontinuity flag");
+  check_ber("dr7_burst", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr8_pilot: pilot and header sequence changes under traffic
+// ===========================================================================
+task automatic test_dr8_pilot();
+  bit            tracking;
+  bit            done;
+  logic   [31:0] word;
+  logic   [15:0] target;
+  longint        misses;
+  longint        losses;
+  int            old_bank;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(2, 60000);
+  read_counter("CNT_HDR", "HDR_MISS", misses);
+  read_counter("CNT_LOCK", "LOSS", losses);
+
+  for (int change = 0; change < 2; change++) begin
+    old_bank = active_bank;
+    pilot_prepare(seed * 16 + 9 + change);
+    pilot_commit(target);
+
+    // The released bank stays read only until dl_foe has switched
+    bus.write_error(addr_of("PILOT", old_bank, 3), 32'h5a5a_5a5a);
+    rd("STATUS", word);
+    check(get(word, "STATUS_IDLE_BANK_WR") == 0,
+          "released bank locked while the commit is pending");
+    wait_commit(20000, done);
+    check(done, $sformatf("commit %0d passed the last stage", change));
+    rd("STATUS", word);
+    check(get(word, "STATUS_ACTIVE_BANK") == active_bank && get(word, "STATUS_FOE_BANK"
+          ) == active_bank, $sformatf("bank %0d active and read by dl_foe", active_bank));
+    check(get(word, "STATUS_IDLE_BANK_WR") == 1, "released bank writable again");
+    wait_frames(3, 60000);
+    check_lock_kept($sformatf("pilot change %0d", change), misses, losses);
+  end
+  wait_frames(6, 100000);
+  check_no_slip("dr8_pilot");
+  check_ber("dr8_pilot", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr6_wrap: block sequence number wraps while a commit is pending
+// ===========================================================================
+task automatic test_dr6_wrap();
+  bit            tracking;
+  bit            done;
+  logic   [31:0] word;
+  logic   [15:0] target;
+  longint        value;
+  longint        misses;
+  longint        losses;
+  longint        released;
+  longint        waited;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  read_counter("CNT_HDR", "HDR_MISS", misses);
+  read_counter("CNT_LOCK", "LOSS", losses);
+
+  // Commit less than LEAD_K blocks before the wrap
+  pilot_prepare(seed * 16 + 9);
+  waited = 0;
+  do begin
+    wait_cycles(8);
+    rd_field("SEQ", "SEQ_REL_SEQ", released);
+    waited++;
+  end while ((released < 65536 - LEAD_K || released > 65536 - LEAD_K + 30) && waited < 20000);
+  check(waited < 20000, $sformatf("REL_SEQ %0d reached before the wrap", released));
+  pilot_commit(target);
+  rd_field("SEQ", "SEQ_REL_SEQ", released);
+  $display("INFO dr6_wrap: commit target %0d with REL_SEQ %0d", target, released);
+  check(target < released && seq_ahead(target, released) < 2 * LEAD_K, $sformatf(
+        "commit target %0d lies beyond the wrap", target));
+  wait_commit(20000, done);
+  check(done, "commit passed the last stage after the wrap");
+  rd_field("SEQ", "SEQ_REL_SEQ", released);
+  check(released < 4 * LEAD_K, $sformatf("REL_SEQ wrapped (%0d)", released));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_COMMIT_DONE") == 1, "COMMIT_DONE set");
+  rd("STATUS", word);
+  check(get(word, "STATUS_ACTIVE_BANK") == active_bank && get(word, "STATUS_FOE_BANK"
+        ) == active_bank, "new bank active and read by dl_foe");
+  wait_frames(6, 100000);
+  check_lock_kept("dr6_wrap", misses, losses);
+  check_no_slip("dr6_wrap");
+  check_ber("dr6_wrap", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// dr2_shift: centroid shifts forced in tracking
+// ===========================================================================
+// A threshold of zero makes every evaluation count, so the centroid control
+// shifts the taps as often as its hold allows.
+task automatic test_dr2_shift();
+  bit            tracking;
+  bit            done;
+  logic   [31:0] word;
+  longint        shifts;
+  longint        misses;
+  longint        losses;
+  longint        errors;
+  longint        start;
+  int            wanted;
+  if (!$value$plusargs("shifts=%d", wanted)) wanted = 3;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(2, 60000);
+  read_counter("CNT_HDR", "HDR_MISS", misses);
+  read_counter("CNT_LOCK", "LOSS", losses);
+  errors = sink.errors;
+
+  // Centroid control on with no threshold
+  wr("CENTROID", put("CENTROID_EN", 1) | put("CENTROID_PERSIST", 1) | put("CENTROID_THRESH", 0));
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  start = cycle;
+  do begin
+    wait_cycles(256);
+    read_counter("CNT_EQ", "CENT_SHIFT", shifts);
+  end while (shifts < wanted && cycle - start < 100000);
+  wait_commit(20000, done);
+  wr("CENTROID", put("CENTROID_EN", 0) | put("CENTROID_PERSIST", 16) | put(
+     "CENTROID_THRESH", 16'h1000));
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(20000, done);
+  check(done, "centroid control switched off");
+  read_counter("CNT_EQ", "CENT_SHIFT", shifts);
+  $display("INFO dr2_shift: %0d centroid shifts", shifts);
+  check(shifts >= wanted, $sformatf("%0d centroid shifts executed", shifts));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_CENT_SHIFT") == 1, "CENT_SHIFT sticky bit set");
+
+  // Symbol stream continuous through the shifts
+  wait_frames(6, 100000);
+  check(sink.errors == errors, "superframes aligned and complete through the shifts");
+  check_lock_kept("dr2_shift", misses, losses);
+  check_no_slip("dr2_shift");
+  check_ber("dr2_shift", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// throughput: input every cycle and the FEC always ready
+// ===========================================================================
+// The window runs from one closing beat to a later one, so it holds whole
+// superframes, header and pilot positions included.
+task automatic test_throughput();
+  bit     tracking;
+  longint target;
+  longint start_frames;
+  longint start_close;
+  longint start_cycle;
+  longint start_blocks;
+  longint start_beats;
+  longint start_aborted;
+  longint frames;
+  longint cycles;
+  longint symbols;
+  longint beats;
+  longint beats_per_frame;
+  real    rate;
+  if (!$value$plusargs("symbols=%d", target)) target = 1 << 17;
+  want_model = 1;
+  configure_link();
+  start_link(1);
+  wait_track(80000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  settle_ber();
+
+  // Window start at a closing beat
+  start_frames = sink.frames_ok;
+  while (sink.frames_ok == start_frames) @(posedge clk);
+  start_frames  = sink.frames_ok;
+  start_close   = sink.close_cycle;
+  start_cycle   = cycle;
+  start_blocks  = front.block_count;
+  start_beats   = sink.close_beats;
+  start_aborted = sink.frames_aborted;
+  while ((sink.frames_ok - start_frames) * tx.frame_len < target && cycle - start_cycle < 4 * target)
+    @(posedge clk);
+
+  // Window end at the latest closing beat
+  frames          = sink.frames_ok - start_frames;
+  cycles          = sink.close_cycle - start_close;
+  symbols         = frames * tx.frame_len;
+  rate            = cycles > 0 ? real'(symbols) / real'(cycles) : 0.0;
+  beats           = sink.close_beats - start_beats;
+  beats_per_frame = (tx.data_per_frame + SYMBOLS - 1) / SYMBOLS;
+  $display(
+      "INFO throughput: %0d symbols in %0d superframes over %0d cycles, %0.4f symbols per clock",
+      symbols, frames, cycles, rate);
+  check(symbols >= target, $sformatf("%0d symbols measured, at least %0d", symbols, target));
+  check(front.block_count - start_blocks == cycle - start_cycle, $sformatf(
+        "input valid in every cycle (%0d blocks in %0d cycles)",
+        front.block_count - start_blocks,
+        cycle - start_cycle
+        ));
+  check(cycles > 0 && cycles <= symbols / SYMBOLS + 4, $sformatf(
+        "%0d symbols per clock sustained (%0.4f)", SYMBOLS, rate));
+  check(
+      beats == frames * beats_per_frame, $sformatf(
+      "%0d full beats per superframe outside header and pilots (%0d beats)", beats_per_frame, beats
+      ));
+  check(sink.frames_aborted == start_aborted, "no superframe aborted");
+  check_no_slip("throughput");
+  rd("CNT_SLIP", scratch);
+  check(get(scratch, "CNT_SLIP_FIFO_DROP") == 0, "no output beat dropped");
+  check_ber("throughput", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
 // Test selection
 // ===========================================================================
 task automatic run_test(string name);
@@ -1022,7 +1541,7 @@ task automatic run_test(string name);
   if (!$value$plusargs("taps=%d", taps)) taps = 8;
   if (!$value$plusargs("nsamp=%d", nsamp)) nsamp = SYMBOLS;
   if (!$value$plusargs("window=%d", window)) window = 32;
-  if (!$value$plusargs("mu=%d", mu)) mu = 10;
+  if (!$value$plusargs("mu=%d", mu)) mu = 13;
   if (!$value$plusargs("ebn0=%f", ebn0)) ebn0 = 7.0;
   if (!$value$plusargs("penalty=%f", penalty_db)) penalty_db = 1.5;
   if (!$value$plusargs("settle=%d", settle)) settle = 10;
@@ -1052,6 +1571,12 @@ task automatic run_test(string name);
     "foe": test_foe();
     "latency": test_latency();
     "tracking": test_tracking();
+    "throughput": test_throughput();
+    "slip": test_slip();
+    "dr2_shift": test_dr2_shift();
+    "dr6_wrap": test_dr6_wrap();
+    "dr7_burst": test_dr7_burst();
+    "dr8_pilot": test_dr8_pilot();
     default: check(0, {"known test name: ", name});
   endcase
 endtask
