@@ -290,13 +290,13 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed.
    * - reset_dp
      - reduced
-     - Failed on the model comparison only.
+     - Passed, model match.
    * - dr6
      - reduced
      - Passed, model match.
    * - dr7
      - reduced
-     - Failed on the model comparison only.
+     - Passed, model match.
    * - dr1
      - reduced
      - Passed, model match. No slip over 60 superframes.
@@ -355,7 +355,12 @@ tests, on fixed seed 1. A test marked failed has an open case.
        45 full beats per superframe. Model match in ``make targets``
        (``top_throughput_red_model``).
 
-The bit-true model does not yet match the design on any run, so no test
-passes its model comparison. With Verilator seeds 2 to 4 every test stops at
+Every reduced-build test that runs the bit-true model matches it exactly:
+smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
+dr2_shift, dr7_burst and dr8_pilot in ``make test``, and dr6_wrap and
+throughput_reduced by hand with the plusargs of their ``make targets`` rows.
+The ingress and foe rows skip the model (``+model=0``), and reset_rst,
+latency and tracking do not run it. With
+Verilator seeds 2 to 4 every test stops at
 time zero on a dl_frame assertion, so the regression runs on seed 1 only.
 Formats other than QPSK are not yet tested.
