@@ -45,12 +45,16 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic\s+\w+\s
                   r"localparam|parameter|typedef|assert|assume|cover|property|bind)")
 
 
-def candidates(unit_files):
+def candidates(unit_files, taken):
     rows = []
     for path in unit_files:
         text = path.read_text().splitlines()
         for number, line in enumerate(text, 1):
             if SKIP.match(line) or "<=" not in line and "=" not in line and "if" not in line:
+                continue
+            # The runner finds a moved line by its text, so it must be unique
+            relative = path.relative_to(ROOT).as_posix()
+            if (relative, line.strip()) in taken or text.count(line) > 1:
                 continue
             if "assert" in line or "$" in line:
                 continue
@@ -69,7 +73,7 @@ def candidates(unit_files):
                         kind = "data"
                     else:
                         break
-                    rows.append((path.relative_to(ROOT).as_posix(), number, old, new, kind))
+                    rows.append((relative, number, old, new, kind))
                     break
     return rows
 
@@ -78,6 +82,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--test", default="-")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="dalian-dsp mutants")
     args = parser.parse_args()
@@ -85,7 +90,10 @@ def main():
     files = []
     for unit in args.units:
         files += sorted(p for p in (ROOT / "rtl" / unit).glob("*.sv") if not p.name.endswith("_sva.sv"))
-    rows = candidates(files)
+    table = ROOT / args.table
+    existing = table.read_text().splitlines() if table.exists() else []
+    body = [line.split("\t") for line in existing if line and not line.startswith(("#", "id"))]
+    rows = candidates(files, {(fields[1], fields[4]) for fields in body})
     control = [r for r in rows if r[4] == "control"]
     data = [r for r in rows if r[4] == "data"]
 
@@ -99,20 +107,19 @@ def main():
                              input=listing, capture_output=True, text=True, check=True).stdout
         return [pool[int(i)] for i in out.split()]
 
-    half = args.count // 2
+    half = (args.count + 1) // 2
     chosen = draw(control, half) + draw(data, args.count - half)
 
-    table = ROOT / args.table
-    existing = table.read_text().splitlines() if table.exists() else []
-    next_id = 1 + sum(1 for line in existing if line and not line.startswith("#") and not line.startswith("id"))
+    # Rows that left the table keep their ids
+    next_id = 1 + max((int(fields[0][1:]) for fields in body), default=0)
     with open(table, "a") as handle:
         if not existing:
             handle.write("# Deliberate test bugs: each row is one planted fault, applied only to a copy\n")
-            handle.write("id\tfile\tline\tkind\told\tnew\ttest\tci\n")
+            handle.write("id\tfile\tline\tkind\told\tnew\ttest\tci\tresolution\n")
         for path, number, old, new, kind in chosen:
             line = (ROOT / path).read_text().splitlines()[number - 1]
             new_line = line.replace(old, new, 1)
-            handle.write(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{line.strip()}\t{new_line.strip()}\t-\tno\n")
+            handle.write(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{line.strip()}\t{new_line.strip()}\t{args.test}\tno\t\n")
             next_id += 1
     print(f"drew {len(chosen)} rows into {args.table}")
 
