@@ -62,7 +62,7 @@ def candidates(unit_files, taken):
             if re.match(r"^\s*for\s*\(", line):
                 continue
             for old, new in OPERATORS:
-                if old == "<=" and re.search(r"^\s*(else\s+)?(if\s*\(.*\)\s*)?[\w\[\]\.:]+\s*<=", line):
+                if old == "<=" and re.search(r"^\s*(else\s+)?(if\s*\(.*\)\s*)?[\w\[\]\.:*+-]+\s*<=", line):
                     # A nonblocking assignment is not a comparison
                     if line.count("<=") < 2:
                         continue
