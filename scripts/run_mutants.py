@@ -17,7 +17,9 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-COPY = ["rtl", "dv", "scripts", "syn", "Makefile"]
+COPY = ["rtl", "dv", "scripts", "sw", "syn", "Makefile"]
+sys.path.insert(0, str(ROOT / "scripts"))
+import run_tests  # noqa: E402
 
 
 def read_table(path):
@@ -34,21 +36,21 @@ def read_table(path):
     return rows
 
 
-def commands(test, build):
-    # test is unit:<name> or top:<name>:<build>
-    parts = test.split(":")
-    if parts[0] == "unit":
-        name = parts[1]
-        build_cmd = (f"mkdir -p {build}/unit/{name} && verilator $(make -s print-vsim-flags) "
-                     f"-Mdir {build}/unit/{name} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
-        run_cmd = f"make --no-print-directory unit-{name} BUILD={build} JOBS=2"
+def commands(test, build, root):
+    # unit:<bench> or top:<name in dv/tests.txt>, built once and then started
+    kind, name = test.split(":")
+    if kind == "unit":
+        folder = f"{build}/unit/{name}"
+        build_cmd = (f"mkdir -p {folder} && verilator $(make -s print-vsim-flags JOBS=2) "
+                     f"-Mdir {folder} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
+        run_cmd = f"(cd {folder} && ./sim {run_tests.SIM_FLAGS} +outdir=.)"
+        if (ROOT / "dv" / "unit" / name / "check.py").exists():
+            run_cmd += f" && python3 dv/unit/{name}/check.py {folder}"
         return build_cmd, run_cmd
-    if parts[0] == "top":
-        name, variant = parts[1], parts[2]
-        build_cmd = f"make --no-print-directory top-build-{variant} BUILD={build} JOBS=2"
-        run_cmd = (f"cd {build}/top_{variant} && ./sim +verilator+rand+reset+2 +verilator+seed+1 "
-                   f"+test={name} +outdir=.")
-        return build_cmd, run_cmd
+    if kind == "top":
+        entry = next(t for t in run_tests.parse_list(ROOT / "dv" / "tests.txt", "top") if t["name"] == name)
+        build_cmd = f"make --no-print-directory top-build-{entry['arg']} BUILD={build} JOBS=2"
+        return build_cmd, run_tests.top_command(entry, build, root)
     raise ValueError(f"unknown test reference {test}")
 
 
@@ -77,7 +79,7 @@ def run_row(row, build_root, timeout):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    build_cmd, run_cmd = commands(row["test"], "build")
+    build_cmd, run_cmd = commands(row["test"], work / "build", work)
     log = open(work / "mutant.log", "w")
     built = subprocess.run(build_cmd, shell=True, cwd=work, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
@@ -111,10 +113,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run rows not yet in CI too")
+    parser.add_argument("--only", nargs="+", default=[], help="run just these ids")
     args = parser.parse_args()
 
     rows = read_table(ROOT / args.table)
-    selected = [r for r in rows if args.all or r.get("ci") == "yes"]
+    selected = [r for r in rows if args.all or args.only or r.get("ci") == "yes"]
+    selected = [r for r in selected if not args.only or r["id"] in args.only]
     if not selected:
         sys.exit("no mutant rows selected")
     build_root = (ROOT / args.build).resolve()

@@ -11,6 +11,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+SIM_FLAGS = "+verilator+rand+reset+2 +verilator+seed+1"
 
 
 def parse_list(path, kind_filter):
@@ -43,15 +44,19 @@ def command_for(test, build):
         folder = ROOT / "dv" / "formal" / arg
         work = pathlib.Path(build).resolve() / "formal" / name
         return f"mkdir -p {work.parent} && sby -f -d {work} {' '.join(test['extra'])}", folder
-    run_dir = pathlib.Path(build).resolve() / "runs" / name
+    return top_command(test, build), ROOT
+
+
+def top_command(test, build, root=ROOT):
+    # Start the compiled top-level testbench, also for run_mutants.py
+    run_dir = pathlib.Path(build).resolve() / "runs" / test["name"]
     plusargs = " ".join(test["extra"])
     if "+test=" not in plusargs:
-        plusargs += f" +test={name}"
-    sim = pathlib.Path(build).resolve() / f"top_{arg}" / "sim"
-    command = (f"rm -rf {run_dir} && mkdir -p {run_dir} && cd {run_dir} && "
-               f"{sim} +verilator+rand+reset+2 +verilator+seed+1 {plusargs} "
-               f"+root={ROOT} +regs={ROOT}/sw/dl_regs.h +outdir={run_dir}")
-    return command, ROOT
+        plusargs += f" +test={test['name']}"
+    sim = pathlib.Path(build).resolve() / f"top_{test['arg']}" / "sim"
+    return (f"rm -rf {run_dir} && mkdir -p {run_dir} && cd {run_dir} && "
+            f"{sim} {SIM_FLAGS} {plusargs} "
+            f"+root={root} +regs={root}/sw/dl_regs.h +outdir={run_dir}")
 
 
 def run_one(test, build, timeout):
