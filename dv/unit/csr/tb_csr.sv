@@ -1141,14 +1141,21 @@ module tb_csr;
     test_estimator();
     test_snr_floor();
 
-    $display("TEST tb_csr: %0d passed, %0d failed", passed, failed);
+    $display("TEST tb_csr: %0d passed, %0d failed in %0d cycles", passed, failed, cycles);
     if (failed != 0) $fatal(1, "tb_csr failed");
     $finish;
   end
 
-  initial begin
-    #20ms;
-    $fatal(1, "tb_csr timeout");
+  // ===========================================================================
+  // Cycle watchdog
+  // ===========================================================================
+  // A hung handshake ends the run here rather than at the wall-clock limit.
+  localparam int WATCHDOG_CYCLES = 20_000;
+  int cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == WATCHDOG_CYCLES) $fatal(1, "tb_csr watchdog: no finish after %0d cycles", cycles);
   end
 
 endmodule

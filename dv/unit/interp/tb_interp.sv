@@ -616,7 +616,7 @@ module tb_interp;
               exp_rec.data[0][1]
               ));
       end else begin
-        check(T_ITP, itp.count == '0, "count after reset");
+        check(T_ITP, itp.count == '0 && !itp.on_time, "count and on-time flag after reset");
       end
     end
 

@@ -72,6 +72,8 @@ module tb_ted;
   bit freeze_m, run_m;
   cfg_t cfg_next;
   int   hit_step;
+  bit   ctl_hit = 0;
+  int   run_steps = 0;
   int   clamp_steps = 0;
   int   change = 0;
   int   next_change = STEPS / 4;
@@ -346,9 +348,21 @@ module tb_ted;
         cfg_if.target = form.start_seq + seq_t'(10);
       end
 
+      // Stop and restart the loop at named blocks
+      if ((step_index == STEPS * 3 / 8 || step_index == STEPS * 7 / 16) && !ctl.smp_pend) begin
+        ctl.ted_run = !ctl.ted_run;
+        ctl.smp_pend = 1'b1;
+        ctl.smp_target = form.start_seq + seq_t'(10);
+      end
+
       if (itp.step) begin
         // Model sees the same inputs the DUT samples at this edge
         model_step(int'(itp.count), itp.on_time, itp.data);
+        if (ctl.smp_pend && seq_in(form.start_seq, form.start_cnt, ctl.smp_target)) begin
+          run_m = ctl.ted_run;
+          run_steps++;
+          ctl_hit = 1;
+        end
         if (cfg_if.smp_pend && seq_in(form.start_seq, form.start_cnt, cfg_if.target)) begin
           kp_m = int'(cfg_next.ted_kp_shift);
           ki_m = int'(cfg_next.ted_ki_shift);
@@ -361,6 +375,10 @@ module tb_ted;
         if (hit_step < 0) begin
           cfg_if.smp_pend = 1'b0;
           hit_step = 0;
+        end
+        if (ctl_hit) begin
+          ctl.smp_pend = 1'b0;
+          ctl_hit = 0;
         end
         check("count", longint'(nco.count), longint'(count_m));
         check("on_time", longint'(nco.on_time), longint'(on_time_m));
@@ -389,6 +407,7 @@ module tb_ted;
       end
     end
 
+    check("run changes applied", longint'(run_steps), 2);
     impulse_test();
 
     $display("tb_ted: %0d clamped steps, count %0d to %0d", clamp_steps, count_min, count_max);
