@@ -216,6 +216,11 @@ module tb_frame;
   int                losses;
   int                out_errors;
 
+  // sf_seq at the confirmation and its first update after it
+  logic              sf_valid_q;
+  int                confirm_seq;
+  int                sf_updates;
+
   task automatic stream_reset();
     seq              = 0;
     base0            = 1000;
@@ -237,6 +242,8 @@ module tb_frame;
     prev_t           = 0;
     valid_blocks     = 0;
     sf_starts        = 0;
+    sf_valid_q       = 1'b0;
+    sf_updates       = 0;
     aborts           = 0;
     slip_aborts      = 0;
     losses           = 0;
@@ -484,6 +491,27 @@ module tb_frame;
     if (running) drive_cycle();
   end
 
+  // The confirmation names the start of the superframe in progress, so the
+  // first update must come exactly one superframe later
+  always @(posedge clk) begin
+    if (running && rst_n && stat_link.sf_valid) begin
+      if (!sf_valid_q) begin
+        confirm_seq = int'(stat_link.sf_seq);
+        sf_updates  = 0;
+      end else if (sf_updates == 0 && int'(stat_link.sf_seq) != confirm_seq) begin
+        sf_updates++;
+        if (cfg_link.cfg.pilot_groups == 8'(M)) begin
+          check(stat_link.sf_seq == seq_t'(confirm_seq + LB), $sformatf(
+                "sf_seq %0d after the confirmation at %0d, expected one superframe later",
+                stat_link.sf_seq,
+                confirm_seq
+                ));
+        end
+      end
+    end
+    sf_valid_q = running && rst_n && stat_link.sf_valid;
+  end
+
   // ===========================================================================
   // Scenario helpers
   // ===========================================================================
@@ -581,6 +609,7 @@ module tb_frame;
             ));
     end
     check(stat_link.sf_valid == 1'b1, $sformatf("%s: sf_valid", name));
+    check(sf_updates > 0, $sformatf("%s: sf_seq updated after the confirmation", name));
     check(map_if.valid == 1'b1, $sformatf("%s: map valid", name));
     check(map_if.hdr_sel == {1'(!swap_cfg), 1'(swap_cfg)}, $sformatf("%s: map hdr_sel", name));
   endtask
