@@ -389,8 +389,8 @@ module tb_ingress;
         block_in++;
       end
 
-      // Named-block changes: run the AGC, then two new sets
-      if (!ctl_armed && !cfg_armed && phase < 3 && block_in > 300 + 700 * phase) begin
+      // Named-block changes: run the AGC, then three new sets
+      if (!ctl_armed && !cfg_armed && phase < 4 && block_in > 300 + 700 * phase) begin
         phase++;
         if (phase == 1) begin
           ctl.agc_run = 1'b1;
@@ -406,12 +406,16 @@ module tb_ingress;
             set_pending.iq_phase = '{-40, 12};
             set_pending.dc_shift = 2;
             set_pending.agc_target = 14000;
-          end else begin
+          end else if (phase == 3) begin
             set_pending.skew = 200;
             set_pending.iq_override = 0;
             set_pending.iq_freeze = 1;
             set_pending.agc_freeze = 1;
             set_pending.dc_en = 0;
+          end else begin
+            // Held gain below a target with the top bit set, so the
+            // tolerance window is checked over the full target range
+            set_pending.agc_target = 40000;
           end
           cfg_if.cfg = to_cfg(set_pending);
           cfg_if.smp_pend = 1'b1;
