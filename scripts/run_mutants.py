@@ -43,6 +43,9 @@ def commands(test, build, root):
         folder = f"{build}/unit/{name}"
         build_cmd = (f"mkdir -p {folder} && verilator $(make -s print-vsim-flags JOBS=2) "
                      f"-Mdir {folder} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
+        # A full-build compile waits for any other one on the machine
+        if "DL_REDUCED" not in (ROOT / "dv" / "unit" / name / "tb.f").read_text():
+            build_cmd = f"flock /tmp/dl_full.lock sh -c '{build_cmd}'"
         run_cmd = f"(cd {folder} && ./sim {run_tests.SIM_FLAGS} +outdir=.)"
         if (ROOT / "dv" / "unit" / name / "check.py").exists():
             run_cmd += f" && python3 dv/unit/{name}/check.py {folder}"
@@ -98,12 +101,16 @@ def equivalence(config):
     # A survivor counts only if eqy proves the mutated function equal
     folder = ROOT / "dv" / "mutants" / "eqy"
     work = pathlib.Path("/tmp") / f"eqy_{pathlib.Path(config).stem}_{os.getpid()}"
-    result = subprocess.run(["eqy", "-f", config, "-d", str(work)], cwd=folder,
-                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=600)
-    shutil.rmtree(work, ignore_errors=True)
+    try:
+        result = subprocess.run(["eqy", "-f", config, "-d", str(work)], cwd=folder,
+                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=600)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"eqy did not finish {config} in 600 s"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
     if result.returncode == 0:
         return "equivalent", f"proved by {config}"
-    return "survived", f"eqy did not prove {config}"
+    return "unproved", f"eqy did not prove {config}"
 
 
 def main():
@@ -124,36 +131,36 @@ def main():
     build_root = (ROOT / args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
 
-    killed = not_killed = waived = known = 0
+    # Only a survivor can be proved, waived or listed, and a row that cannot
+    # run (no build, line gone, wall-clock limit) always fails
+    killed = equivalent = not_killed = waived = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, r, build_root, args.timeout) for r in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, note = future.result()
             resolution = row.get("resolution", "")
+            if outcome == "survived" and resolution.startswith("eqy:"):
+                outcome, note = equivalence(resolution[4:])
             if outcome == "killed":
                 killed += 1
-            elif outcome == "survived" and resolution.startswith("eqy:"):
-                outcome, note = equivalence(resolution[4:])
-                if outcome == "equivalent":
-                    killed += 1
-                else:
-                    not_killed += 1
+            elif outcome == "equivalent":
+                equivalent += 1
             elif outcome == "survived" and resolution.startswith("waived:"):
                 waived += 1
                 note = resolution
-            elif resolution.startswith("KI-"):
+            elif outcome == "survived" and resolution.startswith("KI-"):
                 known += 1
                 note = f"{note} (listed as {resolution})"
             else:
                 not_killed += 1
-            print(f"{row['id']:<5} {outcome:<11} {row['file']}:{row['line']} {note}")
+            print(f"{row['id']:<5} {outcome:<11} {row['file']}:{row['line']} {note}", flush=True)
 
     if waived > 2:
         print(f"{waived} waived survivors, at most two are allowed")
         not_killed += waived - 2
-    print(f"mutants not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}; "
+    print(f"rows not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}; "
           f"known survivors listed in doc/known_issues.rst: {known}")
-    print(f"{killed} passed, {not_killed} failed")
+    print(f"{killed} killed, {equivalent} proved equivalent, {not_killed} failed")
     sys.exit(1 if not_killed else 0)
 
 
