@@ -58,8 +58,9 @@ def candidates(unit_files, taken):
                 continue
             if "assert" in line or "$" in line:
                 continue
-            # Loop headers only move an index out of range
-            if re.match(r"^\s*for\s*\(", line):
+            # Loop headers only move an index out of range, and a changed
+            # generate condition leaves a named block undefined
+            if re.match(r"^\s*for\s*\(", line) or re.search(r"\bbegin\s*:", line):
                 continue
             for old, new in OPERATORS:
                 if old == "<=" and re.search(r"^\s*(else\s+)?(if\s*\(.*\)\s*)?[\w\[\]\.:*+-]+\s*<=", line):
