@@ -37,7 +37,7 @@ def parse_list(path, kind_filter):
 def command_for(test, build):
     kind, arg, name = test["kind"], test["arg"], test["name"]
     if kind == "unit":
-        return f"make --no-print-directory unit-{arg} BUILD={build} JOBS=2", ROOT
+        return f"{unit_lock(arg)}make --no-print-directory unit-{arg} BUILD={build} JOBS=2", ROOT
     if kind == "pytest":
         return f"make --no-print-directory {arg} BUILD={build}", ROOT
     if kind == "formal":
@@ -45,6 +45,13 @@ def command_for(test, build):
         work = pathlib.Path(build).resolve() / "formal" / name
         return f"mkdir -p {work.parent} && sby -f -d {work} {' '.join(test['extra'])}", folder
     return top_command(test, build), ROOT
+
+
+def unit_lock(name):
+    # A full-build testbench compiles only while no other full build does
+    if "DL_REDUCED" in (ROOT / "dv" / "unit" / name / "tb.f").read_text():
+        return ""
+    return "flock /tmp/dl_full.lock "
 
 
 def top_command(test, build, root=ROOT):
