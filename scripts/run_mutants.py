@@ -43,8 +43,9 @@ def commands(test, build, root):
         folder = f"{build}/unit/{name}"
         build_cmd = (f"mkdir -p {folder} && verilator $(make -s print-vsim-flags JOBS=2) "
                      f"-Mdir {folder} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
-        if run_tests.unit_lock(name):
-            build_cmd = f"{run_tests.unit_lock(name)}sh -c '{build_cmd}'"
+        lock = run_tests.unit_lock(name)
+        if lock:
+            build_cmd = f"{lock}sh -c '{build_cmd}'"
         run_cmd = f"(cd {folder} && ./sim {run_tests.SIM_FLAGS} +outdir=.)"
         if (ROOT / "dv" / "unit" / name / "check.py").exists():
             run_cmd += f" && python3 dv/unit/{name}/check.py {folder}"
