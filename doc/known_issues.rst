@@ -54,12 +54,12 @@ The following table lists the tests that fail and the targets not met.
        about 0.02 rad at 100 krad/s.
 
    * - KI-6
-     - Mutants M01, M14, M16, M23, M28, M29 and M30 survive their unit
-       testbenches, and M15 runs past the wall-clock limit of
-       ``make mutants``.
-     - Each needs a new check in its testbench or an equivalence proof. M08,
-       M09, M10, M19 and M27 are proved equivalent by eqy
-       (``dv/mutants/eqy``). 15 of the 28 rows are killed.
+     - Mutants M28 and M29 survive their unit testbenches.
+     - Both change logic that only the full build reaches (the block total
+       over four vote groups, a third pilot in one block), and the unit
+       testbenches run the reduced build. Thirteen rows are proved equivalent
+       by eqy (``dv/mutants/eqy``), and the other 38 of the 53 rows are
+       killed (``make mutants``).
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
        curve at rest.

@@ -17,7 +17,9 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-COPY = ["rtl", "dv", "scripts", "syn", "Makefile"]
+COPY = ["rtl", "dv", "scripts", "sw", "syn", "Makefile"]
+sys.path.insert(0, str(ROOT / "scripts"))
+import run_tests  # noqa: E402
 
 
 def read_table(path):
@@ -34,21 +36,24 @@ def read_table(path):
     return rows
 
 
-def commands(test, build):
-    # test is unit:<name> or top:<name>:<build>
-    parts = test.split(":")
-    if parts[0] == "unit":
-        name = parts[1]
-        build_cmd = (f"mkdir -p {build}/unit/{name} && verilator $(make -s print-vsim-flags) "
-                     f"-Mdir {build}/unit/{name} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
-        run_cmd = f"make --no-print-directory unit-{name} BUILD={build} JOBS=2"
+def commands(test, build, root):
+    # unit:<bench> or top:<name in dv/tests.txt>, built once and then started
+    kind, name = test.split(":")
+    if kind == "unit":
+        folder = f"{build}/unit/{name}"
+        build_cmd = (f"mkdir -p {folder} && verilator $(make -s print-vsim-flags JOBS=2) "
+                     f"-Mdir {folder} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
+        lock = run_tests.unit_lock(name)
+        if lock:
+            build_cmd = f"{lock}sh -c '{build_cmd}'"
+        run_cmd = f"(cd {folder} && ./sim {run_tests.SIM_FLAGS} +outdir=.)"
+        if (ROOT / "dv" / "unit" / name / "check.py").exists():
+            run_cmd += f" && python3 dv/unit/{name}/check.py {folder}"
         return build_cmd, run_cmd
-    if parts[0] == "top":
-        name, variant = parts[1], parts[2]
-        build_cmd = f"make --no-print-directory top-build-{variant} BUILD={build} JOBS=2"
-        run_cmd = (f"cd {build}/top_{variant} && ./sim +verilator+rand+reset+2 +verilator+seed+1 "
-                   f"+test={name} +outdir=.")
-        return build_cmd, run_cmd
+    if kind == "top":
+        entry = next(t for t in run_tests.parse_list(ROOT / "dv" / "tests.txt", "top") if t["name"] == name)
+        build_cmd = f"make --no-print-directory top-build-{entry['arg']} BUILD={build} JOBS=2"
+        return build_cmd, run_tests.top_command(entry, build, root)
     raise ValueError(f"unknown test reference {test}")
 
 
@@ -77,7 +82,7 @@ def run_row(row, build_root, timeout):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    build_cmd, run_cmd = commands(row["test"], "build")
+    build_cmd, run_cmd = commands(row["test"], work / "build", work)
     log = open(work / "mutant.log", "w")
     built = subprocess.run(build_cmd, shell=True, cwd=work, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
@@ -96,12 +101,16 @@ def equivalence(config):
     # A survivor counts only if eqy proves the mutated function equal
     folder = ROOT / "dv" / "mutants" / "eqy"
     work = pathlib.Path("/tmp") / f"eqy_{pathlib.Path(config).stem}_{os.getpid()}"
-    result = subprocess.run(["eqy", "-f", config, "-d", str(work)], cwd=folder,
-                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=600)
-    shutil.rmtree(work, ignore_errors=True)
+    try:
+        result = subprocess.run(["eqy", "-f", config, "-d", str(work)], cwd=folder,
+                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=600)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"eqy did not finish {config} in 600 s"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
     if result.returncode == 0:
         return "equivalent", f"proved by {config}"
-    return "survived", f"eqy did not prove {config}"
+    return "unproved", f"eqy did not prove {config}"
 
 
 def main():
@@ -111,45 +120,47 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run rows not yet in CI too")
+    parser.add_argument("--only", nargs="+", default=[], help="run just these ids")
     args = parser.parse_args()
 
     rows = read_table(ROOT / args.table)
-    selected = [r for r in rows if args.all or r.get("ci") == "yes"]
+    selected = [r for r in rows if args.all or args.only or r.get("ci") == "yes"]
+    selected = [r for r in selected if not args.only or r["id"] in args.only]
     if not selected:
         sys.exit("no mutant rows selected")
     build_root = (ROOT / args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
 
-    killed = not_killed = waived = known = 0
+    # Only a survivor can be proved, waived or listed, and a row that cannot
+    # run (no build, line gone, wall-clock limit) always fails
+    killed = equivalent = not_killed = waived = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, r, build_root, args.timeout) for r in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, note = future.result()
             resolution = row.get("resolution", "")
+            if outcome == "survived" and resolution.startswith("eqy:"):
+                outcome, note = equivalence(resolution[4:])
             if outcome == "killed":
                 killed += 1
-            elif outcome == "survived" and resolution.startswith("eqy:"):
-                outcome, note = equivalence(resolution[4:])
-                if outcome == "equivalent":
-                    killed += 1
-                else:
-                    not_killed += 1
+            elif outcome == "equivalent":
+                equivalent += 1
             elif outcome == "survived" and resolution.startswith("waived:"):
                 waived += 1
                 note = resolution
-            elif resolution.startswith("KI-"):
+            elif outcome == "survived" and resolution.startswith("KI-"):
                 known += 1
                 note = f"{note} (listed as {resolution})"
             else:
                 not_killed += 1
-            print(f"{row['id']:<5} {outcome:<11} {row['file']}:{row['line']} {note}")
+            print(f"{row['id']:<5} {outcome:<11} {row['file']}:{row['line']} {note}", flush=True)
 
     if waived > 2:
         print(f"{waived} waived survivors, at most two are allowed")
         not_killed += waived - 2
-    print(f"mutants not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}; "
+    print(f"rows not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}; "
           f"known survivors listed in doc/known_issues.rst: {known}")
-    print(f"{killed} passed, {not_killed} failed")
+    print(f"{killed} killed, {equivalent} proved equivalent, {not_killed} failed")
     sys.exit(1 if not_killed else 0)
 
 
