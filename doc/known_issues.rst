@@ -50,7 +50,6 @@ The following table lists the tests that fail and the targets not met.
      - The rest penalty is not yet attributed to a unit. The equalizer step
        shift that keeps the loop stable with D = 64 (13) leaves a lag of
        about 0.02 rad at 100 krad/s.
-
    * - KI-6
      - Mutants M01, M10, M14, M16, M19, M23, M27, M28, M29 and M30 survive
        their unit testbenches, and M15 runs past the wall-clock limit of
@@ -68,6 +67,20 @@ The following table lists the tests that fail and the targets not met.
        0.8 dB is lost ahead of the equalizer and is not yet attributed. The
        dl_cpr window sensitivity is larger than a fourth-power estimate
        predicts.
+   * - KI-27
+     - ``top_reset_dp_full``: no superframe is closed with abort by
+       ``DP_RESET`` in the full build, so the check "open superframe closed
+       with abort" fails.
+     - The test premise does not hold in the full build. With 16-symbol pilot
+       groups a superframe is six beats long, and the rest of the superframe
+       seen open at the sink has left dl_demap before ``DP_RESET`` reaches
+       the datapath. The beats equal the bit-true model, and
+       ``top_reset_dp_full_p64`` (64-symbol groups) passes.
+   * - KI-28
+     - ``top_throughput_full``: the BER over the throughput window is
+       4.1e-3, above the bound of 3.9e-3.
+     - The full-build loss at rest of KI-7. The throughput checks themselves
+       pass (32 symbols per clock, no slip, drop or abort).
 
 Features not yet built
 ----------------------

@@ -354,6 +354,33 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. 131072 symbols in 32768 cycles, 4.0000 symbols per clock,
        45 full beats per superframe. Model match in ``make targets``
        (``top_throughput_red_model``).
+   * - throughput_full
+     - full
+     - Failed on the BER check only (KI-28). 1048576 symbols in 32768
+       cycles, 32.0000 symbols per clock, six full beats per superframe, no
+       slip, drop or abort. BER 4.1e-3 against the bound of 3.9e-3.
+   * - smoke_full
+     - full
+     - Passed, model match (927 beats, two snapshots). BER 3.8e-3.
+   * - backpressure_full
+     - full
+     - Passed, model match (453 beats).
+   * - reset_dp_full
+     - full
+     - Failed (KI-27). No superframe open when ``DP_RESET`` arrives, beats
+       equal to the model.
+   * - reset_dp_full_p64
+     - full
+     - Passed, model match (1499 beats).
+   * - dr7_full
+     - full
+     - Passed, model match (465 beats).
+
+The full-build runs were taken by hand with the plusargs of their
+``make targets`` rows. The simulation ran with ``+model=0`` under the
+full-build lock, and the model replay and comparison followed outside it.
+Each simulation took 3 to 13 s and each replay 26 to 64 s. The throughput
+run, which skips the model, took 347 s including the wait for the lock.
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
