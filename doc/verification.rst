@@ -236,10 +236,10 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - throughput
      - Input valid in every cycle at exactly 2.0 samples per symbol and
        ``tready`` always high, over at least 2\ :sup:`17` symbols after
-       tracking (``+symbols``). Superframe symbols per clock counted between
-       closing beats, at least ``SYMBOLS`` less four cycles over the window,
-       one full beat per clock outside header and pilot positions, no slip,
-       drop or abort, BER.
+       tracking (``+symbols``). The window runs between two closing beats and
+       must last no more than four cycles beyond its symbols divided by
+       ``SYMBOLS``, with every input block accepted, one full beat per clock
+       outside header and pilot positions, no slip, drop or abort, and BER.
      - sustained full rate
      -
 
