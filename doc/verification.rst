@@ -204,8 +204,7 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - dr2_shift
      - Centroid control committed in tracking with threshold 0 and
        persistence 1 until at least three shifts have executed, then switched
-       off.
-       CENT_SHIFT counted, superframes complete and aligned through the
+       off. CENT_SHIFT counted, superframes complete and aligned through the
        shifts, no header miss, loss of lock, cycle slip or slip, BER, model
        match.
      - centroid drop and repeat under traffic
@@ -341,10 +340,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - dr6_wrap
      - reduced
      - Passed. Commit at REL_SEQ 65422 with target 43, done after the wrap,
-       no header miss. Model match in ``make targets`` (``top_dr6_wrap_model``).
+       no header miss. Model match by hand with the plusargs of
+       ``top_dr6_wrap_model``.
    * - dr7_burst
      - reduced
-     - Passed. Restart at the first slip, the superframe aborted after 123 of
+     - Passed. Restart in the catch-up, the superframe aborted after 123 of
        its 180 pairs, model match.
    * - dr8_pilot
      - reduced
@@ -352,8 +352,8 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - throughput_reduced
      - reduced
      - Passed. 131072 symbols in 32768 cycles, 4.0000 symbols per clock,
-       45 full beats per superframe. Model match in ``make targets``
-       (``top_throughput_red_model``).
+       45 full beats per superframe. Model match by hand with the plusargs
+       of ``top_throughput_red_model``.
    * - throughput_full
      - full
      - Failed on the BER check only (KI-28). 1048576 symbols in 32768
