@@ -52,7 +52,6 @@ The following table lists the tests that fail and the targets not met.
      - The rest penalty is not yet attributed to a unit. The equalizer step
        shift that keeps the loop stable with D = 64 (13) leaves a lag of
        about 0.02 rad at 100 krad/s.
-
    * - KI-6
      - Mutants M28 and M29 survive their unit testbenches.
      - Both change logic that only the full build reaches (the block total
@@ -84,6 +83,20 @@ The following table lists the tests that fail and the targets not met.
        The BER windows after reacquisition
        are short (7,200 and 4,320 bits), and the singularity guard (KI-13) is
        not built, so one poor acquisition decides the test.
+   * - KI-27
+     - ``top_reset_dp_full``: no superframe is closed with abort by
+       ``DP_RESET`` in the full build, so the check "open superframe closed
+       with abort" fails.
+     - The test premise does not hold in the full build. With 16-symbol pilot
+       groups a superframe is six beats long, and the rest of the superframe
+       seen open at the sink has left dl_demap before ``DP_RESET`` reaches
+       the datapath. The beats equal the bit-true model, and
+       ``top_reset_dp_full_p64`` (64-symbol groups) passes.
+   * - KI-28
+     - ``top_throughput_full``: the BER over the throughput window is
+       4.1e-3, above the bound of 3.9e-3.
+     - The full-build loss at rest of KI-7. The throughput checks themselves
+       pass (32 symbols per clock, no slip, drop or abort).
 
 Features not yet built
 ----------------------

@@ -204,8 +204,7 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - dr2_shift
      - Centroid control committed in tracking with threshold 0 and
        persistence 1 until at least three shifts have executed, then switched
-       off.
-       CENT_SHIFT counted, superframes complete and aligned through the
+       off. CENT_SHIFT counted, superframes complete and aligned through the
        shifts, no header miss, loss of lock, cycle slip or slip, BER, model
        match.
      - centroid drop and repeat under traffic
@@ -236,10 +235,10 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - throughput
      - Input valid in every cycle at exactly 2.0 samples per symbol and
        ``tready`` always high, over at least 2\ :sup:`17` symbols after
-       tracking (``+symbols``). Superframe symbols per clock counted between
-       closing beats, at least ``SYMBOLS`` less four cycles over the window,
-       one full beat per clock outside header and pilot positions, no slip,
-       drop or abort, BER.
+       tracking (``+symbols``). The window runs between two closing beats and
+       must last no more than four cycles beyond its symbols divided by
+       ``SYMBOLS``, with every input block accepted, one full beat per clock
+       outside header and pilot positions, no slip, drop or abort, and BER.
      - sustained full rate
      -
 
@@ -341,10 +340,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - dr6_wrap
      - reduced
      - Passed. Commit at REL_SEQ 65422 with target 43, done after the wrap,
-       no header miss. Model match in ``make targets`` (``top_dr6_wrap_model``).
+       no header miss. Model match by hand with the plusargs of
+       ``top_dr6_wrap_model``.
    * - dr7_burst
      - reduced
-     - Passed. Restart at the first slip, the superframe aborted after 123 of
+     - Passed. Restart in the catch-up, the superframe aborted after 123 of
        its 180 pairs, model match.
    * - dr8_pilot
      - reduced
@@ -352,8 +352,35 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - throughput_reduced
      - reduced
      - Passed. 131072 symbols in 32768 cycles, 4.0000 symbols per clock,
-       45 full beats per superframe. Model match in ``make targets``
-       (``top_throughput_red_model``).
+       45 full beats per superframe. Model match by hand with the plusargs
+       of ``top_throughput_red_model``.
+   * - throughput_full
+     - full
+     - Failed on the BER check only (KI-28). 1048576 symbols in 32768
+       cycles, 32.0000 symbols per clock, six full beats per superframe, no
+       slip, drop or abort. BER 4.1e-3 against the bound of 3.9e-3.
+   * - smoke_full
+     - full
+     - Passed, model match (927 beats, two snapshots). BER 3.8e-3.
+   * - backpressure_full
+     - full
+     - Passed, model match (453 beats).
+   * - reset_dp_full
+     - full
+     - Failed (KI-27). No superframe open when ``DP_RESET`` arrives, beats
+       equal to the model.
+   * - reset_dp_full_p64
+     - full
+     - Passed, model match (1499 beats).
+   * - dr7_full
+     - full
+     - Passed, model match (465 beats).
+
+The full-build runs were taken by hand with the plusargs of their
+``make targets`` rows. The simulation ran with ``+model=0`` under the
+full-build lock, and the model replay and comparison followed outside it.
+Each simulation took 3 to 13 s and each replay 26 to 64 s. The throughput
+run, which skips the model, took 347 s including the wait for the lock.
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
