@@ -76,13 +76,13 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "err":
         original = dp.err.step
 
-        def step(cpr_out, eq_run, cfg):
+        def step(cpr_out, eq_run, cfg, ctl_mode=0):
             if cpr_out is None:
                 lines.append("S 0 0 0")
             else:
                 lines.append(f"S {pack_sb(cpr_out.sb):x} {pack_complex(cpr_out.r, 10):x} "
                              f"{pack_phase(cpr_out.theta):x}")
-            out = original(cpr_out, eq_run, cfg)
+            out = original(cpr_out, eq_run, cfg, ctl_mode)
             expect.append(None if out is None else (out[0], pack_complex(out[2], 8)))
             return out
         dp.err.step = step

@@ -49,6 +49,7 @@ SHADOW_FIELDS = [
     (0x070, "foe_ki_shift",     8,  5, False, 18),
     (0x070, "foe_freeze",      16,  1, False, 0),
     (0x074, "cpr_window",       0,  7, False, 32),
+    (0x074, "cpr_bps",          8,  1, False, 0),
     (0x078, "pilot_period",     0,  8, False, 64),
     (0x078, "pilot_groups",     8,  8, False, 31),
     (0x078, "miss_limit",      16,  4, False, 4),
@@ -121,6 +122,7 @@ class Config:
     foe_ki_shift: int = 18
     foe_freeze: int = 0
     cpr_window: int = 32
+    cpr_bps: int = 0
     pilot_period: int = 64
     pilot_groups: int = 31
     miss_limit: int = 4

@@ -1,5 +1,5 @@
 # =============================================================================
-# cpr.py : bit-true model of dl_cpr, Viterbi-Viterbi and unwrap
+# cpr.py : bit-true model of dl_cpr, both estimators and unwrap
 # =============================================================================
 
 import argparse
@@ -9,11 +9,56 @@ from dataclasses import dataclass, replace
 
 import numpy as np
 
+from .fixed import sat
 from .foe import complex_square, derotate, rnd, signed16, vector_angle
+from .qam import decision_code, grid, is_qam
+
+LOOKAHEAD_SYMBOLS = 32
+TEST_PHASES       = 32
+TEST_STEP         = 512
+RAIL_LIMIT        = 128
+DIST_LIMIT        = 31
+
+BPS_COS = np.floor(128 * np.cos(2 * np.pi * np.arange(17) / 128) + 0.5).astype(np.int64)
+BPS_SIN = np.floor(128 * np.sin(2 * np.pi * np.arange(17) / 128) + 0.5).astype(np.int64)
 
 
 def half_window(window):
     return min(max(window >> 1, 4), 32)
+
+
+def uses_search(cfg):
+    return is_qam(cfg.fmt) or bool(cfg.cpr_bps)
+
+
+# =============================================================================
+# Blind phase search
+# =============================================================================
+def rail_distance(u, fmt):
+    """Offset from the nearest level of the half-scale grid, halved and clipped."""
+    half = grid(fmt)[1] // 2
+    error = np.where(u >= RAIL_LIMIT, u - RAIL_LIMIT + half,
+                     np.where(u < -RAIL_LIMIT, u + RAIL_LIMIT - half, (u % (2 * half)) - half))
+    return np.minimum(np.abs(error) >> 1, DIST_LIMIT)
+
+
+def search_distances(x, fmt):
+    """x: [pol][sym][rail]. Returns D_b as [pol][sym][b]."""
+    z = sat(rnd(x, 1), 8)
+    b = np.arange(TEST_PHASES)
+    k = np.abs(b - 16)
+    sign = np.where(b >= 16, 1, -1)
+    c = BPS_COS[k]
+    s = sign * BPS_SIN[k]
+    re, im = z[..., 0, None], z[..., 1, None]
+    y_re = rnd(re * c + im * s, 7)
+    y_im = rnd(im * c - re * s, 7)
+    return rail_distance(y_re, fmt) ** 2 + rail_distance(y_im, fmt) ** 2
+
+
+def search_estimate(window):
+    """window: [pol][sym][b] sums. The smallest b wins a tie."""
+    return (np.argmin(window, axis=-1) - 16) * TEST_STEP
 
 
 @dataclass
@@ -37,6 +82,7 @@ class Cpr:
         self.lookahead = build.cpr_lookahead
         self.block = 0
         self.v_stream = np.zeros((2, 0, 2), dtype=np.int64)
+        self.d_stream = np.zeros((2, 0, TEST_PHASES), dtype=np.int64)
         self.v_start = 0
         self.queue = deque()
         self.e_prev = np.zeros(2, dtype=np.int64)
@@ -54,7 +100,11 @@ class Cpr:
         s = rnd(complex_square(x), 5)
         v = rnd(complex_square(s), 10)
         self.v_stream = np.concatenate([self.v_stream, v], axis=1)
-        self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live))
+
+        # Void symbols add nothing to the search windows either
+        d = search_distances(x, cfg.fmt) if live else np.zeros((2, symbols, TEST_PHASES), dtype=np.int64)
+        self.d_stream = np.concatenate([self.d_stream, d], axis=1)
+        self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live, cfg.fmt, uses_search(cfg)))
 
         # Blocks whose window lookahead is now available
         result = None
@@ -63,21 +113,24 @@ class Cpr:
         self.outputs.append(result)
         return self.outputs.popleft()
 
-    def _finish(self, b, x, foe_out, h, live):
+    def _finish(self, b, x, foe_out, h, live, fmt, search):
         symbols = self.symbols
         first = (b - 1) * symbols
         local = first - self.v_start
-        padded = np.concatenate([np.zeros((2, 32, 2), dtype=np.int64), self.v_stream], axis=1)
-        csum = np.concatenate([np.zeros((2, 1, 2), dtype=np.int64), np.cumsum(padded, axis=1)], axis=1)
-        n = local + 32 + np.arange(symbols)
-        window = csum[:, n + h] - csum[:, n - h]
-        angle = vector_angle(window[..., 0], window[..., 1])
-        e = signed16(angle + 32768) >> 2
+        n = local + LOOKAHEAD_SYMBOLS + np.arange(symbols)
+        if search:
+            window = self._window(self.d_stream, n, h)
+            e = search_estimate(window)
+        else:
+            window = self._window(self.v_stream, n, h)
+            angle = vector_angle(window[..., 0], window[..., 1])
+            e = signed16(angle + 32768) >> 2
 
-        # Trim the stream to what later windows can still reach
-        keep_from = local + symbols - 32
+        # Trim the streams to what later windows can still reach
+        keep_from = local + symbols - LOOKAHEAD_SYMBOLS
         if keep_from > 0:
             self.v_stream = self.v_stream[:, keep_from:]
+            self.d_stream = self.d_stream[:, keep_from:]
             self.v_start += keep_from
 
         if not live:
@@ -102,9 +155,17 @@ class Cpr:
 
         p = (e + 16384 * k) % 65536
         r = derotate(x, p)
-        dec = (r[..., 0] >= 0).astype(np.int64) | ((r[..., 1] >= 0).astype(np.int64) << 3)
+        dec = decision_code(r, fmt)
         theta = (foe_out.phase[None, :] + p) % 65536
         return CprOut(foe_out.sb, r, dec, theta, steps != 0, foe_out.ksb_mark, foe_out.ksb_known, True)
+
+    @staticmethod
+    def _window(stream, n, h):
+        padded = np.concatenate([np.zeros((2, LOOKAHEAD_SYMBOLS) + stream.shape[2:], dtype=np.int64), stream],
+                                axis=1)
+        csum = np.concatenate([np.zeros((2, 1) + stream.shape[2:], dtype=np.int64), np.cumsum(padded, axis=1)],
+                              axis=1)
+        return csum[:, n + h] - csum[:, n - h]
 
 
 # =============================================================================
@@ -132,9 +193,11 @@ def main(argv=None):
     parser.add_argument("vectors_out")
     parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
     parser.add_argument("--window", type=int, default=32, help="cpr_window")
+    parser.add_argument("--fmt", type=int, default=0, choices=range(4), help="fmt code")
+    parser.add_argument("--bps", type=int, default=0, choices=(0, 1), help="cpr_bps")
     args = parser.parse_args(argv)
     sizes = make_build(args.build)
-    cfg = replace(Config(), cpr_window=args.window)
+    cfg = replace(Config(), cpr_window=args.window, fmt=args.fmt, cpr_bps=args.bps)
     s = sizes.symbols
 
     steps = []

@@ -1,5 +1,5 @@
 # =============================================================================
-# err.py : bit-true model of dl_err, CMA error in the equalizer frame
+# err.py : bit-true model of dl_err, CMA, RDE and DD-LMS errors
 # =============================================================================
 
 import math
@@ -9,6 +9,13 @@ import numpy as np
 
 from .fixed import sat
 from .params import LAT_ERR
+from .qam import decision_value, ring_radius
+
+ERR_CMA = 0
+ERR_RDE = 1
+ERR_DD  = 2
+
+DD_GAIN = 1024
 
 
 def err_table():
@@ -21,11 +28,12 @@ def err_table():
 ERR_COS, ERR_SIN = err_table()
 
 
-def cma_error(r, theta, radius):
-    """r: [pol][sym][rail], theta: [pol][sym]. Returns e [pol][sym][rail]."""
-    power = r[..., 0] ** 2 + r[..., 1] ** 2
-    dev = (power >> 6) - radius
-    u = r * dev[..., None]
+def block_mode(cfg, ctl_mode):
+    mode = cfg.err_mode if cfg.err_force else ctl_mode
+    return mode if mode in (ERR_RDE, ERR_DD) else ERR_CMA
+
+
+def rotate_back(u, theta):
     k = ((np.asarray(theta, dtype=np.int64) + 128) >> 8) % 256
     c, s = ERR_COS[k], ERR_SIN[k]
     v_re = u[..., 0] * c - u[..., 1] * s
@@ -34,14 +42,35 @@ def cma_error(r, theta, radius):
     return sat((v + (1 << 17)) >> 18, 8)
 
 
+def modulus_vector(r, radius):
+    q = (r[..., 0] ** 2 + r[..., 1] ** 2) >> 6
+    if callable(radius):
+        radius = radius(q)
+    return r * (q - radius)[..., None]
+
+
+def cma_error(r, theta, radius):
+    """r: [pol][sym][rail], theta: [pol][sym]. Returns e [pol][sym][rail]."""
+    return rotate_back(modulus_vector(r, radius), theta)
+
+
+def mode_vector(mode, r, dec, cfg):
+    if mode == ERR_RDE:
+        return modulus_vector(r, lambda q: ring_radius(q, cfg.fmt))
+    if mode == ERR_DD:
+        return (r - decision_value(dec, cfg.fmt)) * DD_GAIN
+    return modulus_vector(r, cfg.cma_radius)
+
+
 class Err:
     def __init__(self, build):
         self.outputs = deque([None] * LAT_ERR)
 
-    def step(self, cpr_out, eq_run, cfg):
+    def step(self, cpr_out, eq_run, cfg, ctl_mode=ERR_CMA):
         result = None
         if cpr_out is not None:
-            e = cma_error(cpr_out.r, cpr_out.theta, cfg.cma_radius)
+            mode = block_mode(cfg, ctl_mode)
+            e = rotate_back(mode_vector(mode, cpr_out.r, cpr_out.dec, cfg), cpr_out.theta)
             result = (cpr_out.sb.seq, bool(eq_run), e)
         self.outputs.append(result)
         return self.outputs.popleft()

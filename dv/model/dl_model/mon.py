@@ -4,8 +4,10 @@
 
 from dataclasses import dataclass
 
+from .err import ERR_CMA, ERR_DD, ERR_RDE
 from .foe import MARK_HEADER
 from .fixed import seq_add
+from .qam import is_qam
 
 ACQ_AGC    = 0
 ACQ_TIMING = 1
@@ -15,18 +17,35 @@ ACQ_FRAME  = 4
 ACQ_FOE_DA = 5
 ACQ_TRACK  = 6
 
-NEXT_STATE = {ACQ_AGC: ACQ_TIMING, ACQ_TIMING: ACQ_CMA, ACQ_CMA: ACQ_FRAME, ACQ_FRAME: ACQ_TRACK}
+NEXT_STATE = {
+    ACQ_AGC:    ACQ_TIMING,
+    ACQ_TIMING: ACQ_CMA,
+    ACQ_CMA:    ACQ_FRAME,
+    ACQ_RDE:    ACQ_FRAME,
+    ACQ_FRAME:  ACQ_TRACK,
+    ACQ_FOE_DA: ACQ_TRACK,
+}
+NEXT_STATE_QAM = {**NEXT_STATE, ACQ_CMA: ACQ_RDE, ACQ_FRAME: ACQ_FOE_DA}
 
 # agc_run, ted_run, eq_run, foe_run, frame_run, track
 CONTROLS = {
     ACQ_AGC:    (1, 0, 0, 0, 0, 0),
     ACQ_TIMING: (1, 1, 0, 0, 0, 0),
     ACQ_CMA:    (1, 1, 1, 0, 0, 0),
+    ACQ_RDE:    (1, 1, 1, 0, 0, 0),
     ACQ_FRAME:  (1, 1, 1, 1, 1, 0),
+    ACQ_FOE_DA: (1, 1, 1, 1, 1, 0),
     ACQ_TRACK:  (1, 1, 1, 1, 1, 1),
 }
 
 SLIP_WINDOW = 1024
+
+
+def error_mode(state, fmt):
+    """QPSK keeps CMA in every state."""
+    if not is_qam(fmt) or state in (ACQ_AGC, ACQ_TIMING, ACQ_CMA):
+        return ERR_CMA
+    return ERR_DD if state == ACQ_TRACK else ERR_RDE
 
 
 @dataclass
@@ -39,6 +58,7 @@ class Controls:
     foe_run: int = 0
     frame_run: int = 0
     track: int = 0
+    err_mode: int = ERR_CMA
     nv: int = 0
     smp_pend: int = 0
     smp_target: int = 0
@@ -98,10 +118,12 @@ class Mon:
                 ACQ_AGC: bool(agc_settled),
                 ACQ_TIMING: ted_lock < cfg.ted_lock_thresh,
                 ACQ_CMA: True,
+                ACQ_RDE: True,
                 ACQ_FRAME: bool(frame_lock),
+                ACQ_FOE_DA: True,
             }.get(state, False)
             if self.count >= cfg.dwell[state] and lock:
-                new_state = NEXT_STATE[state]
+                new_state = (NEXT_STATE_QAM if is_qam(cfg.fmt) else NEXT_STATE)[state]
             elif cfg.timeout[state] and self.count >= cfg.timeout[state]:
                 restart = True
         self.loss_seen = False
@@ -111,6 +133,7 @@ class Mon:
             self._enter(ACQ_AGC, seq)
         elif new_state != state:
             self._enter(new_state, seq)
+        ctl.err_mode = error_mode(self.state, cfg.fmt)
         if not self.nv_valid:
             ctl.nv = cfg.nv_default
         return ctl

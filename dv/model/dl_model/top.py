@@ -187,7 +187,7 @@ class Top:
         # Error and gradient
         seq_e = cpr_out.sb.seq if cpr_out is not None and cpr_out.sb is not None else None
         err_out = dp.err.step(cpr_out if cpr_out is not None and cpr_out.live else None,
-                              ctl.eq_run, dp.stages["err"].at(seq_e))
+                              ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode)
         tap = TapView(csr)
         dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at)
         if dp.grad.load_done:

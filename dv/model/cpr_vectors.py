@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+# =============================================================================
+# cpr_vectors.py : QAM unit vectors and expected outputs for dl_cpr and dl_err
+# =============================================================================
+
+import argparse
+import math
+import os
+import pickle
+import sys
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from dl_model.config import Config  # noqa: E402
+from dl_model.cpr import Cpr  # noqa: E402
+from dl_model.err import Err  # noqa: E402
+from dl_model.fixed import sat  # noqa: E402
+from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
+from dl_model.interp import Block  # noqa: E402
+from dl_model.params import LAT_ERR, LAT_FOE, LAT_MIMO, SYM_W, build  # noqa: E402
+from dl_model.qam import GRID  # noqa: E402
+from dl_model.unitio import pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase, pack_sb  # noqa: E402
+
+FORMATS = {"qpsk": 0, "16qam": 1, "64qam": 2}
+MODES = {"cma": 0, "rde": 1, "dd": 2}
+
+
+@dataclass
+class Stimulus:
+    steps: list
+    sent_index: np.ndarray
+    phase: np.ndarray
+
+
+# =============================================================================
+# Symbols at the dl_cpr input
+# =============================================================================
+def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=None, void_every=0,
+                 foe_step=0):
+    """Grid symbols with a carrier phase walk and AWGN between void fill steps.
+
+    linewidth is the laser linewidth times the symbol period, phase the start
+    phase in turns, foe_step the NCO phase step per symbol shown on foe_phase.
+    """
+    rng = np.random.default_rng(seed)
+    symbols = sizes.symbols
+    count = blocks * symbols
+    levels, step = GRID[fmt]
+    index = rng.integers(0, levels, size=(2, count, 2))
+    clean = (2 * index - levels + 1) * step
+    walk = np.cumsum(rng.normal(0, math.sqrt(2 * math.pi * linewidth), size=(2, count)), axis=1)
+    angle = 2 * math.pi * phase + walk
+    rotated = (clean[..., 0] + 1j * clean[..., 1]) * np.exp(1j * angle)
+    power = np.mean(np.abs(clean[..., 0] + 1j * clean[..., 1]) ** 2)
+    bits = {0: 2, 1: 4, 2: 6}[fmt]
+    sigma = math.sqrt(power / (10 ** (ebn0_db / 10) * bits) / 2)
+    noisy = rotated + sigma * (rng.normal(size=rotated.shape) + 1j * rng.normal(size=rotated.shape))
+    x = sat(np.floor(np.stack([noisy.real, noisy.imag], axis=-1) + 0.5).astype(np.int64), SYM_W)
+
+    fill = LAT_MIMO + LAT_FOE if fill is None else fill
+    steps = [None] * fill
+    nco = 0
+    for b in range(blocks):
+        seq = fill + b
+        sb = Block(seq)
+        if void_every and b % void_every == void_every - 1:
+            sb.live = 0
+        lanes = slice(b * symbols, (b + 1) * symbols)
+        foe_phase = (nco + foe_step * np.arange(symbols)) % 65536
+        nco = (nco + foe_step * symbols) % 65536
+        mark = np.full((2, symbols), MARK_DATA, dtype=np.int64)
+        steps.append(FoeOut(seq, sb, x[:, lanes], mark, np.zeros_like(mark), foe_phase, bool(sb.live)))
+    steps += [None] * sizes.lat_cpr
+    return Stimulus(steps, index, angle)
+
+
+def staged_config(base, change, target):
+    """Active configuration per block sequence, with one commit at target."""
+    def at(seq):
+        return change if change is not None and seq is not None and seq >= target else base
+    return at
+
+
+# =============================================================================
+# Vector files
+# =============================================================================
+def write_cpr(out_dir, steps, sizes, cfg_at, header):
+    """Returns the live dl_cpr output of every step, None elsewhere."""
+    cpr = Cpr(sizes)
+    lines = list(header)
+    expect, text, outputs = [], [], []
+    for index, step in enumerate(steps):
+        if step is None or not step.live:
+            sb = 0 if step is None else pack_sb(step.sb)
+            lines.append(f"S {sb:x} 0 0 0")
+        else:
+            lines.append(f"S {pack_sb(step.sb):x} {pack_complex(step.data, SYM_W):x} "
+                         f"{pack_ksb(step.ksb_mark, step.ksb_known):x} {pack_phase(step.phase):x}")
+        out = cpr.step(step, cfg_at(None if step is None else step.sb.seq))
+        if out is None or not out.live:
+            expect.append(None)
+            text.append(f"E {index} -")
+            outputs.append(None)
+            continue
+        outputs.append(out)
+        record = (out.sb.seq, pack_complex(out.r, SYM_W), pack_dec(out.dec), pack_phase(out.theta))
+        expect.append(record)
+        text.append(f"E {index} {record[0]:x} {record[1]:x} {record[2]:x} {record[3]:x} "
+                    f"{pack_fields(out.jump.astype(int), 1):x} {pack_ksb(out.ksb_mark, out.ksb_known):x}")
+    save(out_dir, "cpr", lines, expect, text)
+    return outputs
+
+
+def write_err(out_dir, outputs, sizes, cfg_at, modes, header):
+    err = Err(sizes)
+    lines = list(header)
+    expect, text = [], []
+    for index, out in enumerate(outputs + [None] * LAT_ERR):
+        mode = modes(None if out is None else out.sb.seq)
+        if out is None:
+            lines.append(f"S 0 0 0 0 1 {mode}")
+            result = err.step(None, 1, cfg_at(None), mode)
+        else:
+            lines.append(f"S {pack_sb(out.sb):x} {pack_complex(out.r, SYM_W):x} {pack_phase(out.theta):x} "
+                         f"{pack_dec(out.dec):x} 1 {mode}")
+            result = err.step(out, 1, cfg_at(out.sb.seq), mode)
+        if result is None:
+            expect.append(None)
+            text.append(f"E {index} -")
+        else:
+            expect.append((result[0], pack_complex(result[2], 8)))
+            text.append(f"E {index} {result[0]:x} {expect[-1][1]:x}")
+    save(out_dir, "err", lines, expect, text)
+
+
+def save(out_dir, unit, lines, expect, text):
+    with open(os.path.join(out_dir, f"{unit}_in.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(out_dir, f"{unit}_expect.pkl"), "wb") as handle:
+        pickle.dump(expect, handle)
+    with open(os.path.join(out_dir, f"{unit}_expect.txt"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    print(f"{unit}: {len(lines)} lines, {sum(e is not None for e in expect)} expected records")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="dl_cpr and dl_err unit vectors from the model")
+    parser.add_argument("out_dir")
+    parser.add_argument("--build", default="reduced", choices=("full", "reduced"))
+    parser.add_argument("--fmt", default="16qam", choices=sorted(FORMATS))
+    parser.add_argument("--window", type=int, default=32)
+    parser.add_argument("--bps", action="store_true", help="blind phase search for QPSK")
+    parser.add_argument("--blocks", type=int, default=200)
+    parser.add_argument("--ebn0", type=float, default=12.0)
+    parser.add_argument("--linewidth", type=float, default=1e-4, help="linewidth times symbol period")
+    parser.add_argument("--phase", type=float, default=0.1, help="start phase in turns")
+    parser.add_argument("--foe-step", type=int, default=0, help="foe_phase step per symbol")
+    parser.add_argument("--void-every", type=int, default=0, help="make every Nth block void")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--change", nargs=4, metavar=("TARGET", "FMT", "WINDOW", "BPS"),
+                        help="commit a new format, window and search bit at block TARGET")
+    parser.add_argument("--mode", default="dd", choices=sorted(MODES), help="ctl.err_mode of dl_err")
+    parser.add_argument("--mode-change", nargs=2, metavar=("TARGET", "MODE"),
+                        help="ctl.err_mode from block TARGET on")
+    parser.add_argument("--cma-radius", type=int, default=512)
+    args = parser.parse_args()
+
+    sizes = build(args.build)
+    fmt = FORMATS[args.fmt]
+    base = replace(Config(), fmt=fmt, cpr_window=args.window, cpr_bps=int(args.bps),
+                   cma_radius=args.cma_radius)
+    header = [f"F {fmt} {args.window} {int(args.bps)} {args.cma_radius}"]
+    change, target = None, 0
+    if args.change:
+        target = int(args.change[0])
+        change = replace(base, fmt=FORMATS[args.change[1]], cpr_window=int(args.change[2]),
+                         cpr_bps=int(args.change[3]))
+        header.append(f"C {target:x} {change.fmt} {change.cpr_window} {change.cpr_bps}")
+    cfg_at = staged_config(base, change, target)
+
+    mode = MODES[args.mode]
+    if args.mode_change:
+        mode_target, late = int(args.mode_change[0]), MODES[args.mode_change[1]]
+    else:
+        mode_target, late = None, mode
+
+    def modes(seq):
+        return late if mode_target is not None and seq is not None and seq >= mode_target else mode
+
+    stimulus = cpr_stimulus(sizes, fmt, args.blocks, args.ebn0, args.linewidth, args.seed, args.phase,
+                            void_every=args.void_every, foe_step=args.foe_step)
+    os.makedirs(args.out_dir, exist_ok=True)
+
+    # dl_err takes what dl_cpr presents, one record per step
+    outputs = write_cpr(args.out_dir, stimulus.steps, sizes, cfg_at, header)
+    write_err(args.out_dir, outputs, sizes, cfg_at, modes, header)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

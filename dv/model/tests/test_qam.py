@@ -1,0 +1,252 @@
+# =============================================================================
+# test_qam.py : grids, blind phase search, RDE, DD-LMS and QAM acquisition
+# =============================================================================
+
+from dataclasses import replace
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+from cpr_vectors import cpr_stimulus
+from dl_model.config import Config
+from dl_model.cpr import BPS_COS, BPS_SIN, Cpr, search_distances, search_estimate
+from dl_model.err import ERR_CMA, ERR_DD, ERR_RDE, Err, block_mode, mode_vector, rotate_back
+from dl_model.interp import Block
+from dl_model.mon import (ACQ_AGC, ACQ_CMA, ACQ_FOE_DA, ACQ_FRAME, ACQ_RDE, ACQ_TIMING, ACQ_TRACK,
+                          Mon)
+from dl_model.params import build
+from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, RING_RADIUS, RING_THRESHOLD,
+                          decision_code, decision_value, level_index, level_value, ring_radius)
+
+FORMATS = (FMT_QPSK, FMT_16QAM, FMT_64QAM)
+
+
+# =============================================================================
+# Grid decisions
+# =============================================================================
+@pytest.mark.parametrize("fmt", FORMATS)
+def test_level_index_is_nearest_level_ties_up(fmt):
+    levels, step = GRID[fmt]
+    values = np.arange(-512, 512)
+    grid = (2 * np.arange(levels) - levels + 1) * step
+    gap = np.abs(values[:, None] - grid[None, :])
+    # Reversed argmin picks the upper level on a tie
+    nearest = levels - 1 - np.argmin(gap[:, ::-1], axis=1)
+    assert np.array_equal(level_index(values, fmt), nearest)
+    assert np.array_equal(level_value(level_index(grid, fmt), fmt), grid)
+
+
+def test_format_three_is_qpsk():
+    values = np.arange(-512, 512)
+    assert np.array_equal(level_index(values, 3), level_index(values, FMT_QPSK))
+
+
+def test_decision_code_round_trip():
+    r = np.array([[[-224, 224], [32, -96]]])
+    dec = decision_code(r, FMT_64QAM)
+    assert dec.tolist() == [[0 | (7 << 3), 4 | (2 << 3)]]
+    assert np.array_equal(decision_value(dec, FMT_64QAM), r)
+
+
+# =============================================================================
+# Blind phase search arithmetic
+# =============================================================================
+def test_search_tables_follow_the_listed_values():
+    assert BPS_COS.tolist() == [128, 128, 127, 127, 126, 124, 122, 121, 118, 116, 113, 110, 106, 103,
+                                99, 95, 91]
+    assert BPS_SIN.tolist() == [0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91]
+
+
+def rail_distance_reference(u, fmt):
+    levels, step = GRID[fmt]
+    half = step // 2
+    grid = (2 * np.arange(levels) - levels + 1) * half
+    error = u[..., None] - grid
+    nearest = np.take_along_axis(error, np.argmin(np.abs(error), axis=-1)[..., None], axis=-1)[..., 0]
+    return np.minimum(np.abs(nearest) >> 1, 31)
+
+
+def reference_rotation(z):
+    """Rotated rails from an independent table, rounded as specified."""
+    b = np.arange(32)
+    angle = 2 * np.pi * (b - 16) / 128
+    c = np.floor(128 * np.cos(angle) + 0.5)
+    s = np.floor(128 * np.sin(np.abs(angle)) + 0.5) * np.sign(b - 15.5)
+    y_re = np.floor((z[..., 0, None] * c + z[..., 1, None] * s + 64) / 128).astype(np.int64)
+    y_im = np.floor((z[..., 1, None] * c - z[..., 0, None] * s + 64) / 128).astype(np.int64)
+    return y_re, y_im
+
+
+def test_rotated_rails_fit_nine_bits():
+    rails = np.arange(-128, 128)
+    z = np.stack(np.meshgrid(rails, rails, indexing="ij"), axis=-1).reshape(-1, 2)
+    y_re, y_im = reference_rotation(z)
+    assert max(np.abs(y_re).max(), np.abs(y_im).max()) <= 182
+
+
+@pytest.mark.parametrize("fmt", FORMATS)
+def test_search_distances_against_nearest_level(fmt):
+    rng = np.random.default_rng(fmt)
+    corners = np.array([[-128, -128], [-128, 127], [127, -128], [127, 127]])
+    z = np.concatenate([corners, rng.integers(-128, 128, size=(3000, 2))]).reshape(1, -1, 2)
+    d = search_distances(2 * z, fmt)
+    assert d.min() >= 0 and d.max() < 1 << 11
+    y_re, y_im = reference_rotation(z)
+    expect = rail_distance_reference(y_re, fmt) ** 2 + rail_distance_reference(y_im, fmt) ** 2
+    assert np.array_equal(d, expect)
+
+
+def test_search_tie_takes_smallest_phase():
+    window = np.zeros((2, 3, 32), dtype=np.int64)
+    window[0, 1, 20] = -1
+    window[1, 2, 5:] = -7
+    e = search_estimate(window)
+    assert e[0].tolist() == [-8192, 4 * 512, -8192]
+    assert e[1].tolist() == [-8192, -8192, -11 * 512]
+
+
+def run_cpr(sizes, cfg, stimulus, cfg_at=None):
+    cpr = Cpr(sizes)
+    outputs = []
+    for step in stimulus.steps:
+        seq = step.sb.seq if step is not None else None
+        outputs.append(cpr.step(step, cfg_at(seq) if cfg_at else cfg))
+    return [out for out in outputs if out is not None and out.live]
+
+
+@pytest.mark.parametrize("fmt", (FMT_16QAM, FMT_64QAM))
+def test_search_recovers_a_static_phase(fmt):
+    sizes = build("reduced")
+    cfg = replace(Config(), fmt=fmt, cpr_window=32)
+    stimulus = cpr_stimulus(sizes, fmt, blocks=40, ebn0_db=30.0, linewidth=0.0, seed=3, phase=0.2)
+    outputs = run_cpr(sizes, cfg, stimulus)
+    assert len(outputs) == 40
+
+    # Every symbol is decided right after one quarter turn per polarization
+    sent = stimulus.sent_index
+    dec = np.concatenate([o.dec for o in outputs], axis=1)
+    for pol in range(2):
+        best = 0
+        for quarter in range(4):
+            index = np.stack([dec[pol] & 7, dec[pol] >> 3], axis=-1)
+            levels = GRID[fmt][0]
+            for _ in range(quarter):
+                index = np.stack([index[..., 1], levels - 1 - index[..., 0]], axis=-1)
+            best = max(best, int(np.sum(np.all(index == sent[pol], axis=-1))))
+        assert best == dec.shape[1]
+
+
+def test_search_for_qpsk_only_when_enabled():
+    sizes = build("reduced")
+    stimulus = cpr_stimulus(sizes, FMT_QPSK, blocks=30, ebn0_db=12.0, linewidth=0.0, seed=5, phase=0.3)
+    plain = run_cpr(sizes, Config(), stimulus)
+    search = run_cpr(sizes, replace(Config(), cpr_bps=1), stimulus)
+    thetas = [np.concatenate([o.theta for o in outs], axis=1) for outs in (plain, search)]
+    assert not np.array_equal(thetas[0], thetas[1])
+    assert np.all(thetas[1] % 512 == 0)
+
+
+def test_estimator_change_keeps_unwrap_and_windows():
+    sizes = build("reduced")
+    stimulus = cpr_stimulus(sizes, FMT_16QAM, blocks=60, ebn0_db=25.0, linewidth=0.0, seed=7, phase=0.1)
+    switch = 40
+    qpsk_first = replace(Config(), fmt=FMT_QPSK)
+    qam = replace(Config(), fmt=FMT_16QAM)
+    mixed = run_cpr(sizes, None, stimulus, lambda seq: qam if seq is not None and seq >= switch else qpsk_first)
+    alone = run_cpr(sizes, qam, stimulus)
+    # Windows reach half a window back, into distances formed on the QPSK grid
+    settled = switch + 16 // sizes.symbols
+    after = [k for k, o in enumerate(mixed) if o.sb.seq >= settled]
+    assert after
+    for k in after:
+        # The quadrant may differ, the phase modulo a quarter turn may not
+        assert np.array_equal(mixed[k].theta % 16384, alone[k].theta % 16384)
+
+
+# =============================================================================
+# dl_err modes
+# =============================================================================
+def test_ring_thresholds_and_nearest_ring():
+    assert RING_THRESHOLD[FMT_16QAM] == (336, 878)
+    assert RING_THRESHOLD[FMT_64QAM] == (84, 220, 350, 478, 666, 863, 1053, 1370)
+    for fmt in (FMT_16QAM, FMT_64QAM):
+        radii = np.array(RING_RADIUS[fmt])
+        q = np.arange(0, 4096)
+        chosen = ring_radius(q, fmt)
+        nearest = radii[np.argmin(np.abs(np.sqrt(q)[:, None] - np.sqrt(radii)[None, :]), axis=1)]
+        # Only the values next to a threshold can differ, by the rounding up
+        differ = np.nonzero(chosen != nearest)[0]
+        assert all(min(abs(q[i] - t) for t in RING_THRESHOLD[fmt]) <= 1 for i in differ)
+
+
+@pytest.mark.parametrize("fmt", (FMT_16QAM, FMT_64QAM))
+def test_rde_and_dd_vanish_on_the_grid(fmt):
+    levels, step = GRID[fmt]
+    values = (2 * np.arange(levels) - levels + 1) * step
+    r = np.stack(np.meshgrid(values, values, indexing="ij"), axis=-1).reshape(1, -1, 2)
+    dec = decision_code(r, fmt)
+    cfg = replace(Config(), fmt=fmt)
+    assert not np.any(mode_vector(ERR_RDE, r, dec, cfg))
+    assert not np.any(mode_vector(ERR_DD, r, dec, cfg))
+
+
+def test_dd_error_is_the_offset_at_zero_phase():
+    cfg = replace(Config(), fmt=FMT_16QAM)
+    r = np.array([[[70, -60], [-300, 5], [200, 190]]])
+    dec = decision_code(r, FMT_16QAM)
+    e = rotate_back(mode_vector(ERR_DD, r, dec, cfg), np.zeros((1, 3), dtype=np.int64))
+    assert e.tolist() == [[[6, 4], [-108, -59], [8, -2]]]
+
+
+def test_mode_choice_and_override():
+    cfg = Config()
+    assert block_mode(cfg, ERR_DD) == ERR_DD
+    assert block_mode(cfg, 3) == ERR_CMA
+    forced = replace(cfg, err_force=1, err_mode=ERR_RDE)
+    assert block_mode(forced, ERR_DD) == ERR_RDE
+    assert block_mode(replace(forced, err_mode=3), ERR_DD) == ERR_CMA
+
+
+def test_err_mode_follows_the_block():
+    sizes = build("reduced")
+    err = Err(sizes)
+    cfg = replace(Config(), fmt=FMT_16QAM)
+    r = np.full((2, sizes.symbols, 2), 100, dtype=np.int64)
+    block = SimpleNamespace(sb=Block(5), r=r, dec=decision_code(r, FMT_16QAM),
+                            theta=np.zeros((2, sizes.symbols), dtype=np.int64))
+    seen = [err.step(block, 1, cfg, mode) for mode in (ERR_CMA, ERR_RDE, ERR_DD)]
+    seen += [err.step(None, 1, cfg) for _ in range(6)]
+    es = [s[2][0, 0].tolist() for s in seen if s is not None]
+    assert len(es) == 3
+    assert es[2] == [36, 36]
+    assert es[0] != es[1]
+
+
+# =============================================================================
+# Acquisition sequence
+# =============================================================================
+def walk_states(fmt, steps=60):
+    sizes = build("reduced")
+    cfg = replace(Config(), fmt=fmt, dwell=(2, 2, 2, 2, 2, 2, 0), timeout=(0,) * 7, ted_lock_thresh=255)
+    mon = Mon(sizes, cfg)
+    visited = []
+    for seq in range(steps):
+        sb = Block(seq)
+        frm = SimpleNamespace(sb=sb, valid=False)
+        ctl = mon.step(frm, 1, 1, cfg)
+        if not visited or visited[-1][0] != ctl.state:
+            visited.append((ctl.state, ctl.err_mode))
+    return visited
+
+
+def test_qam_sequence_and_error_modes():
+    assert walk_states(FMT_64QAM) == [
+        (ACQ_AGC, ERR_CMA), (ACQ_TIMING, ERR_CMA), (ACQ_CMA, ERR_CMA), (ACQ_RDE, ERR_RDE), (ACQ_FRAME, ERR_RDE),
+        (ACQ_FOE_DA, ERR_RDE), (ACQ_TRACK, ERR_DD)]
+
+
+def test_qpsk_sequence_keeps_cma():
+    assert walk_states(FMT_QPSK) == [
+        (ACQ_AGC, ERR_CMA), (ACQ_TIMING, ERR_CMA), (ACQ_CMA, ERR_CMA), (ACQ_FRAME, ERR_CMA),
+        (ACQ_TRACK, ERR_CMA)]
