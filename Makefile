@@ -76,6 +76,12 @@ top-build-%:
 model-pytest:
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
+# Blind phase search word lengths against the floating-point search
+model-bps:
+	cd dv/model && $(PYTHON) qam_float.py --fmt 16qam --linewidth 1e-4 --variants
+	cd dv/model && $(PYTHON) qam_float.py --fmt 64qam --linewidth 2e-5 --variants
+	cd dv/model && $(PYTHON) qam_float.py --fmt 64qam --linewidth 0 --phase 25.7 --variants
+
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome
 # -----------------------------------------------------------------------------

@@ -13,7 +13,16 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ber_curves import ebn0_for_ber  # noqa: E402
+from dl_model import cpr as cpr_model  # noqa: E402
+from dl_model.config import Config  # noqa: E402
+from dl_model.fixed import sat  # noqa: E402
+from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
+from dl_model.interp import Block  # noqa: E402
+from dl_model.params import SYM_W, build  # noqa: E402
+from dl_model.qam import GRID  # noqa: E402
 from float_model import Constellation  # noqa: E402
+
+FORMAT_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2}
 
 QUARTER = math.pi / 2
 
@@ -102,13 +111,17 @@ def cma_error(r, const, theta):
 # =============================================================================
 # Symbol channel: AWGN and laser phase noise
 # =============================================================================
-def symbol_channel(fmt, count, ebn0_db, linewidth_symbols, rng, pols=2):
-    """Unit-power symbols, their bits, the received symbols and the phase."""
+def symbol_channel(fmt, count, ebn0_db, linewidth_symbols, rng, pols=2, start=None):
+    """Unit-power symbols, their bits, the received symbols and the phase.
+
+    The phase starts at start radians, or anywhere when start is None.
+    """
     const = Constellation(fmt)
     bits = rng.integers(0, 2, size=(pols, count, const.bits))
     sent = const.map(bits)
     steps = rng.normal(0, math.sqrt(2 * math.pi * linewidth_symbols), size=(pols, count))
-    phase = np.cumsum(steps, axis=-1) + rng.uniform(-math.pi, math.pi, size=(pols, 1))
+    offset = rng.uniform(-math.pi, math.pi, size=(pols, 1)) if start is None else start
+    phase = np.cumsum(steps, axis=-1) + offset
     esn0 = 10 ** (ebn0_db / 10) * const.bits
     sigma = math.sqrt(1 / esn0 / 2)
     noise = sigma * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
@@ -128,24 +141,136 @@ def bit_errors(const, r, bits):
     return errors, int(bits.size)
 
 
+# =============================================================================
+# Bit-true search on the same symbols
+# =============================================================================
+def fixed_bps(received, const, fmt, window, build_name="full"):
+    """Run the dl_cpr model on received symbols scaled to the grid of the format.
+
+    Returns the corrected symbols at unit scale and the phase in radians.
+    """
+    sizes = build(build_name)
+    step = GRID[FORMAT_CODES[fmt]][1]
+    scaled = received / const.scale * step
+    x = sat(np.floor(np.stack([scaled.real, scaled.imag], axis=-1) + 0.5).astype(np.int64), SYM_W)
+    symbols = sizes.symbols
+    blocks = x.shape[1] // symbols
+    cfg = Config(fmt=FORMAT_CODES[fmt], cpr_window=window, cpr_bps=1)
+    model = cpr_model.Cpr(sizes)
+    zeros = np.zeros((2, symbols), dtype=np.int64)
+    outputs = []
+    for b in range(blocks + sizes.lat_cpr):
+        step_in = None
+        if b < blocks:
+            lanes = slice(b * symbols, (b + 1) * symbols)
+            step_in = FoeOut(b, Block(b), x[:, lanes], zeros + MARK_DATA, zeros, zeros[0], True)
+        out = model.step(step_in, cfg)
+        if out is not None and out.live:
+            outputs.append(out)
+    r = np.concatenate([o.r for o in outputs], axis=1)
+    theta = np.concatenate([o.theta for o in outputs], axis=1)
+    return (r[..., 0] + 1j * r[..., 1]) * const.scale / step, theta * 2 * math.pi / 65536
+
+
+def search_variant(z_bits=8, shift=1, limit=31, scale=1):
+    """The search distances with other word lengths, for comparison only.
+
+    scale 1 reduces the symbol to half scale as specified, scale 2 to a
+    quarter, where the rail distance takes the error without the halving.
+    """
+    def distances(x, fmt):
+        z = sat(cpr_model.rnd(x, scale), z_bits)
+        b = np.arange(cpr_model.TEST_PHASES)
+        k = np.abs(b - 16)
+        s = np.where(b >= 16, 1, -1) * cpr_model.BPS_SIN[k]
+        c = cpr_model.BPS_COS[k]
+        re, im = z[..., 0, None], z[..., 1, None]
+        half = GRID[fmt][1] >> scale
+        edge = 256 >> scale
+        total = 0
+        for u in (cpr_model.rnd(re * c + im * s, 7), cpr_model.rnd(im * c - re * s, 7)):
+            error = np.where(u >= edge, u - edge + half, np.where(u < -edge, u + edge - half, u % (2 * half) - half))
+            total = total + np.minimum(np.abs(error) >> (shift - scale + 1), limit) ** 2
+        return total
+    return distances
+
+
+VARIANTS = {
+    "spec": search_variant(),
+    "z9": search_variant(z_bits=9),
+    "quarter": search_variant(scale=2),
+}
+
+
+def snr_db(corrected, sent):
+    """Signal to error power after the quarter turn per polarization that fits."""
+    values = []
+    for pol in range(sent.shape[0]):
+        errors = [np.mean(np.abs(corrected[pol] * np.exp(-1j * QUARTER * q) - sent[pol]) ** 2) for q in range(4)]
+        values.append(np.mean(np.abs(sent[pol]) ** 2) / min(errors))
+    return 10 * math.log10(np.mean(values))
+
+
+def judge(fmt, window, linewidth, count, seed, ebn0=None, variants=None, start=None):
+    ebn0 = ebn0 if ebn0 is not None else ebn0_for_ber(fmt, 1e-3)
+    rng = np.random.default_rng(seed)
+    const, bits, sent, received, phase = symbol_channel(fmt, count, ebn0, linewidth, rng, start=start)
+    rows = []
+    corrected, estimate = bps(received, const, window)
+    rows.append(("float", corrected, estimate))
+    for name, distances in (variants or {"spec": cpr_model.search_distances}).items():
+        saved = cpr_model.search_distances
+        cpr_model.search_distances = distances
+        try:
+            corrected, estimate = fixed_bps(received, const, fmt, window)
+        finally:
+            cpr_model.search_distances = saved
+        rows.append((name, corrected, estimate))
+    results = []
+    for name, corrected, estimate in rows:
+        used = corrected.shape[1]
+        errors, total = bit_errors(const, corrected, bits[:, :used])
+        rms = np.mean([phase_error_rms(estimate[p], phase[p, :used]) for p in range(2)])
+        results.append((name, math.degrees(rms), snr_db(corrected, sent[:, :used]), errors / total))
+    return ebn0, results
+
+
 def main():
-    parser = argparse.ArgumentParser(description="floating-point blind phase search")
+    parser = argparse.ArgumentParser(description="floating-point blind phase search against the bit-true model")
     parser.add_argument("--fmt", default="16qam", choices=("16qam", "64qam"))
     parser.add_argument("--window", type=int, default=32)
     parser.add_argument("--linewidth", type=float, default=1e-4, help="linewidth times symbol period")
     parser.add_argument("--symbols", type=int, default=1 << 17)
     parser.add_argument("--ebn0", type=float, help="Eb/N0 in dB (default: BER 1e-3 in AWGN)")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--phase", type=float, help="start phase in degrees (default: random)")
+    parser.add_argument("--float-only", action="store_true")
+    parser.add_argument("--variants", action="store_true",
+                        help="also run a 9-bit reduced symbol and finer rail distances")
     args = parser.parse_args()
 
-    ebn0 = args.ebn0 if args.ebn0 is not None else ebn0_for_ber(args.fmt, 1e-3)
-    rng = np.random.default_rng(args.seed)
-    const, bits, _, received, phase = symbol_channel(args.fmt, args.symbols, ebn0, args.linewidth, rng)
-    corrected, estimate = bps(received, const, args.window)
-    errors, total = bit_errors(const, corrected, bits)
-    rms = np.mean([phase_error_rms(estimate[p], phase[p]) for p in range(2)])
-    print(f"{args.fmt} Eb/N0 {ebn0:.2f} dB W {args.window}: phase error {math.degrees(rms):.2f} deg rms, "
-          f"BER {errors / total:.3e} ({errors} in {total} bits)")
+    if args.float_only:
+        ebn0 = args.ebn0 if args.ebn0 is not None else ebn0_for_ber(args.fmt, 1e-3)
+        rng = np.random.default_rng(args.seed)
+        const, bits, _, received, phase = symbol_channel(args.fmt, args.symbols, ebn0, args.linewidth, rng)
+        corrected, estimate = bps(received, const, args.window)
+        errors, total = bit_errors(const, corrected, bits)
+        rms = np.mean([phase_error_rms(estimate[p], phase[p]) for p in range(2)])
+        print(f"{args.fmt} Eb/N0 {ebn0:.2f} dB W {args.window}: phase error {math.degrees(rms):.2f} deg rms, "
+              f"BER {errors / total:.3e} ({errors} in {total} bits)")
+        return 0
+
+    variants = VARIANTS if args.variants else None
+    start = None if args.phase is None else math.radians(args.phase)
+    ebn0, results = judge(args.fmt, args.window, args.linewidth, args.symbols, args.seed, args.ebn0, variants, start)
+    print(f"{args.fmt} Eb/N0 {ebn0:.2f} dB, W {args.window}, linewidth x T {args.linewidth:g}, "
+          f"{args.symbols} symbols per polarization")
+    # The BER penalty is read off the AWGN curve at the BER of the float search
+    reference_snr, reference_ber = results[0][2], results[0][3]
+    for name, rms, snr, ber in results:
+        penalty = ebn0_for_ber(args.fmt, reference_ber) - ebn0_for_ber(args.fmt, ber)
+        print(f"  {name:8s} phase error {rms:5.2f} deg rms  SNR {snr:6.2f} dB  loss {reference_snr - snr:5.2f} dB  "
+              f"BER {ber:.3e}  penalty {penalty:5.2f} dB")
     return 0
 
 

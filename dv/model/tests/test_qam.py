@@ -18,6 +18,7 @@ from dl_model.mon import (ACQ_AGC, ACQ_CMA, ACQ_FOE_DA, ACQ_FRAME, ACQ_RDE, ACQ_
 from dl_model.params import build
 from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, RING_RADIUS, RING_THRESHOLD,
                           decision_code, decision_value, level_index, level_value, ring_radius)
+from qam_float import bps, fixed_bps, symbol_channel
 
 FORMATS = (FMT_QPSK, FMT_16QAM, FMT_64QAM)
 
@@ -250,3 +251,17 @@ def test_qpsk_sequence_keeps_cma():
     assert walk_states(FMT_QPSK) == [
         (ACQ_AGC, ERR_CMA), (ACQ_TIMING, ERR_CMA), (ACQ_CMA, ERR_CMA), (ACQ_FRAME, ERR_CMA),
         (ACQ_TRACK, ERR_CMA)]
+
+
+# =============================================================================
+# Floating-point reference
+# =============================================================================
+@pytest.mark.parametrize("fmt", ("16qam", "64qam"))
+def test_float_search_agrees_with_the_bit_true_search(fmt):
+    const, _, _, received, phase = symbol_channel(fmt, 1024, 25.0, 0.0, np.random.default_rng(4), start=0.3)
+    _, float_phase = bps(received, const, 32)
+    _, fixed_phase = fixed_bps(received, const, fmt, 32, "reduced")
+    step = 2 * np.pi / 128
+    for estimate in (float_phase, fixed_phase):
+        error = np.angle(np.exp(4j * (estimate - phase))) / 4
+        assert np.max(np.abs(error[:, 64:-64])) <= step
