@@ -18,7 +18,7 @@ from dl_model.mon import (ACQ_AGC, ACQ_CMA, ACQ_FOE_DA, ACQ_FRAME, ACQ_RDE, ACQ_
 from dl_model.params import build
 from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, RING_RADIUS, RING_THRESHOLD,
                           decision_code, decision_value, level_index, level_value, ring_radius)
-from qam_float import bps, fixed_bps, symbol_channel
+from qam_float import bps, dd_error, fixed_bps, rde_error, symbol_channel
 
 FORMATS = (FMT_QPSK, FMT_16QAM, FMT_64QAM)
 
@@ -265,3 +265,27 @@ def test_float_search_agrees_with_the_bit_true_search(fmt):
     for estimate in (float_phase, fixed_phase):
         error = np.angle(np.exp(4j * (estimate - phase))) / 4
         assert np.max(np.abs(error[:, 64:-64])) <= step
+
+
+@pytest.mark.parametrize("fmt,mode", [("16qam", ERR_RDE), ("64qam", ERR_RDE), ("16qam", ERR_DD), ("64qam", ERR_DD)])
+def test_float_errors_follow_the_bit_true_errors(fmt, mode):
+    code = {"16qam": FMT_16QAM, "64qam": FMT_64QAM}[fmt]
+    const, _, _, received, _ = symbol_channel(fmt, 2000, 15.0, 0.0, np.random.default_rng(6), start=0.0)
+    gain = GRID[code][1] / const.scale
+    r = np.floor(np.stack([received.real, received.imag], axis=-1) * gain + 0.5).astype(np.int64)
+    theta = np.random.default_rng(7).integers(0, 65536, size=r.shape[:2])
+    cfg = replace(Config(), fmt=code)
+    fixed = rotate_back(mode_vector(mode, r, decision_code(r, code), cfg), theta)
+    seen = fixed[..., 0] + 1j * fixed[..., 1]
+
+    # Same error in LSB of e: r^3 / 2^16 for the modulus, r - d for DD
+    z = (r[..., 0] + 1j * r[..., 1]) / gain
+    angle = 2 * np.pi * theta / 65536
+    if mode == ERR_RDE:
+        expect = rde_error(z, const, angle) * gain ** 3 / 65536
+    else:
+        expect = dd_error(z, const, angle) * gain
+    inside = np.maximum(np.abs(seen.real), np.abs(seen.imag)) < 127
+    miss = np.abs(seen - expect) > 1 + 0.03 * np.abs(expect)
+    assert inside.mean() > 0.95
+    assert miss[inside].mean() < 0.01
