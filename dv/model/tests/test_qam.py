@@ -289,3 +289,40 @@ def test_float_errors_follow_the_bit_true_errors(fmt, mode):
     miss = np.abs(seen - expect) > 1 + 0.03 * np.abs(expect)
     assert inside.mean() > 0.95
     assert miss[inside].mean() < 0.01
+
+
+@pytest.mark.parametrize("name,window", [("reduced", 8), ("reduced", 64), ("full", 64)])
+def test_search_windows_equal_direct_sums_across_blocks(name, window):
+    sizes = build(name)
+    blocks = 12 if name == "full" else 60
+    stimulus = cpr_stimulus(sizes, FMT_64QAM, blocks=blocks, ebn0_db=14.0, linewidth=1e-4, seed=9,
+                            void_every=7, fill=3)
+    cfg = replace(Config(), fmt=FMT_64QAM, cpr_window=window)
+    outputs = run_cpr(sizes, cfg, stimulus)
+
+    # Whole stream at once, void and leading symbols adding nothing
+    live = [s for s in stimulus.steps if s is not None]
+    distances = np.concatenate([search_distances(s.data, FMT_64QAM) * s.live for s in live], axis=1)
+    lead = 3 * sizes.symbols
+    padded = np.concatenate([np.zeros((2, lead + 32, 32), dtype=np.int64), distances,
+                             np.zeros((2, 32, 32), dtype=np.int64)], axis=1)
+    half = window // 2
+    raw = {}
+    for s in live:
+        if not s.live:
+            continue
+        n = lead + 32 + (s.seq - 3) * sizes.symbols + np.arange(sizes.symbols)
+        sums = np.stack([padded[:, k - half:k + half].sum(axis=1) for k in n], axis=1)
+        raw[s.seq] = search_estimate(sums)
+    assert [o.sb.seq for o in outputs] == sorted(raw)
+
+    # Unwrap over the live blocks only
+    e_prev = np.zeros(2, dtype=np.int64)
+    k = np.zeros(2, dtype=np.int64)
+    for out in outputs:
+        e = raw[out.sb.seq]
+        for lane in range(sizes.symbols):
+            g = e[:, lane] - e_prev
+            k = (k - (g >= 8192) + (g < -8192)) % 4
+            e_prev = e[:, lane]
+            assert np.array_equal(out.theta[:, lane], (e[:, lane] + 16384 * k) % 65536)
