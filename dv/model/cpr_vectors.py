@@ -20,7 +20,7 @@ from dl_model.err import Err  # noqa: E402
 from dl_model.fixed import sat  # noqa: E402
 from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
-from dl_model.params import LAT_ERR, LAT_FOE, LAT_MIMO, SYM_W, build  # noqa: E402
+from dl_model.params import LAT_ERR, SYM_W, build  # noqa: E402
 from dl_model.qam import GRID  # noqa: E402
 from dl_model.unitio import pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase, pack_sb  # noqa: E402
 
@@ -38,7 +38,7 @@ class Stimulus:
 # =============================================================================
 # Symbols at the dl_cpr input
 # =============================================================================
-def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=None, void_every=0,
+def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8, void_every=0,
                  foe_step=0):
     """Grid symbols with a carrier phase walk and AWGN between void fill steps.
 
@@ -60,7 +60,6 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=N
     noisy = rotated + sigma * (rng.normal(size=rotated.shape) + 1j * rng.normal(size=rotated.shape))
     x = sat(np.floor(np.stack([noisy.real, noisy.imag], axis=-1) + 0.5).astype(np.int64), SYM_W)
 
-    fill = LAT_MIMO + LAT_FOE if fill is None else fill
     steps = [None] * fill
     nco = 0
     for b in range(blocks):
