@@ -172,11 +172,11 @@ def fixed_bps(received, const, fmt, window, build_name="full"):
     return (r[..., 0] + 1j * r[..., 1]) * const.scale / step, theta * 2 * math.pi / 65536
 
 
-def search_variant(z_bits=8, shift=1, limit=31, scale=1):
+def search_variant(z_bits=8, scale=2):
     """The search distances with other word lengths, for comparison only.
 
-    scale 1 reduces the symbol to half scale as specified, scale 2 to a
-    quarter, where the rail distance takes the error without the halving.
+    scale 2 reduces the symbol to a quarter scale as specified. scale 1 keeps
+    half scale, where the rail distance halves the error.
     """
     def distances(x, fmt):
         z = sat(cpr_model.rnd(x, scale), z_bits)
@@ -190,15 +190,15 @@ def search_variant(z_bits=8, shift=1, limit=31, scale=1):
         total = 0
         for u in (cpr_model.rnd(re * c + im * s, 7), cpr_model.rnd(im * c - re * s, 7)):
             error = np.where(u >= edge, u - edge + half, np.where(u < -edge, u + edge - half, u % (2 * half) - half))
-            total = total + np.minimum(np.abs(error) >> (shift - scale + 1), limit) ** 2
+            total = total + np.minimum(np.abs(error) >> (2 - scale), 31) ** 2
         return total
     return distances
 
 
 VARIANTS = {
-    "spec": search_variant(),
-    "z9": search_variant(z_bits=9),
-    "quarter": search_variant(scale=2),
+    "spec": cpr_model.search_distances,
+    "half": search_variant(scale=1),
+    "half z9": search_variant(z_bits=9, scale=1),
 }
 
 
@@ -246,7 +246,7 @@ def main():
     parser.add_argument("--phase", type=float, help="start phase in degrees (default: random)")
     parser.add_argument("--float-only", action="store_true")
     parser.add_argument("--variants", action="store_true",
-                        help="also run a 9-bit reduced symbol and finer rail distances")
+                        help="also run the search at half scale with an 8-bit and a 9-bit reduced symbol")
     args = parser.parse_args()
 
     if args.float_only:

@@ -61,7 +61,7 @@ SHADOW_FIELDS = [
     (0x084, "nv_default",       0, 16, False, 0x0400),
 ]
 
-ACQ_DWELL_RESET   = (64, 256, 1024, 0, 0, 0, 0)
+ACQ_DWELL_RESET   = (64, 256, 1024, 1024, 0, 256, 0)
 ACQ_TIMEOUT_RESET = (4096, 8192, 0, 0, 16384, 0, 0)
 ACQ_TIME_BASE     = 0x0A0
 

@@ -16,7 +16,7 @@ from .qam import decision_code, grid, is_qam
 LOOKAHEAD_SYMBOLS = 32
 TEST_PHASES       = 32
 TEST_STEP         = 512
-RAIL_LIMIT        = 128
+RAIL_LIMIT        = 64
 DIST_LIMIT        = 31
 
 BPS_COS = np.floor(128 * np.cos(2 * np.pi * np.arange(17) / 128) + 0.5).astype(np.int64)
@@ -35,16 +35,16 @@ def uses_search(cfg):
 # Blind phase search
 # =============================================================================
 def rail_distance(u, fmt):
-    """Offset from the nearest level of the half-scale grid, halved and clipped."""
-    half = grid(fmt)[1] // 2
+    """Offset from the nearest level of the quarter-scale grid, clipped."""
+    half = grid(fmt)[1] // 4
     error = np.where(u >= RAIL_LIMIT, u - RAIL_LIMIT + half,
                      np.where(u < -RAIL_LIMIT, u + RAIL_LIMIT - half, (u % (2 * half)) - half))
-    return np.minimum(np.abs(error) >> 1, DIST_LIMIT)
+    return np.minimum(np.abs(error), DIST_LIMIT)
 
 
 def search_distances(x, fmt):
     """x: [pol][sym][rail]. Returns D_b as [pol][sym][b]."""
-    z = sat(rnd(x, 1), 8)
+    z = sat(rnd(x, 2), 8)
     b = np.arange(TEST_PHASES)
     k = np.abs(b - 16)
     sign = np.where(b >= 16, 1, -1)

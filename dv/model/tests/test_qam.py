@@ -61,11 +61,11 @@ def test_search_tables_follow_the_listed_values():
 
 def rail_distance_reference(u, fmt):
     levels, step = GRID[fmt]
-    half = step // 2
-    grid = (2 * np.arange(levels) - levels + 1) * half
+    quarter = step // 4
+    grid = (2 * np.arange(levels) - levels + 1) * quarter
     error = u[..., None] - grid
     nearest = np.take_along_axis(error, np.argmin(np.abs(error), axis=-1)[..., None], axis=-1)[..., 0]
-    return np.minimum(np.abs(nearest) >> 1, 31)
+    return np.minimum(np.abs(nearest), 31)
 
 
 def reference_rotation(z):
@@ -91,11 +91,18 @@ def test_search_distances_against_nearest_level(fmt):
     rng = np.random.default_rng(fmt)
     corners = np.array([[-128, -128], [-128, 127], [127, -128], [127, 127]])
     z = np.concatenate([corners, rng.integers(-128, 128, size=(3000, 2))]).reshape(1, -1, 2)
-    d = search_distances(2 * z, fmt)
+    d = search_distances(4 * z, fmt)
     assert d.min() >= 0 and d.max() < 1 << 11
     y_re, y_im = reference_rotation(z)
     expect = rail_distance_reference(y_re, fmt) ** 2 + rail_distance_reference(y_im, fmt) ** 2
     assert np.array_equal(d, expect)
+
+
+def test_rotated_corner_is_not_clipped():
+    corner = np.array([[[0, 317]]])
+    assert search_distances(corner, FMT_64QAM)[0, 0, 0] == 0
+    assert np.array_equal(search_distances(np.array([[[511, -512]]]), FMT_QPSK),
+                          search_distances(np.array([[[508, -512]]]), FMT_QPSK))
 
 
 def test_search_tie_takes_smallest_phase():
