@@ -38,26 +38,38 @@ class Stimulus:
 # =============================================================================
 # Symbols at the dl_cpr input
 # =============================================================================
+def grid_symbols(fmt, count, ebn0_db, rng):
+    """Level indices and grid symbols with AWGN at the Eb/N0 of the format."""
+    levels, step = GRID[fmt]
+    index = rng.integers(0, levels, size=(2, count, 2))
+    clean = (2 * index - levels + 1) * step
+    power = np.mean(np.abs(clean[..., 0] + 1j * clean[..., 1]) ** 2)
+    sigma = math.sqrt(power / (10 ** (ebn0_db / 10) * {0: 2, 1: 4, 2: 6}[fmt]) / 2)
+    noise = sigma * (rng.normal(size=(2, count)) + 1j * rng.normal(size=(2, count)))
+    return index, clean[..., 0] + 1j * clean[..., 1], noise
+
+
 def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8, void_every=0,
-                 foe_step=0):
+                 foe_step=0, switch=None):
     """Grid symbols with a carrier phase walk and AWGN between void fill steps.
 
     linewidth is the laser linewidth times the symbol period, phase the start
     phase in turns, foe_step the NCO phase step per symbol shown on foe_phase.
+    switch (seq, fmt) sends the other format from block seq on.
     """
     rng = np.random.default_rng(seed)
     symbols = sizes.symbols
     count = blocks * symbols
-    levels, step = GRID[fmt]
-    index = rng.integers(0, levels, size=(2, count, 2))
-    clean = (2 * index - levels + 1) * step
+    index, clean, noise = grid_symbols(fmt, count, ebn0_db, rng)
+    if switch is not None:
+        first = max(0, (switch[0] - fill) * symbols)
+        late_index, late_clean, late_noise = grid_symbols(switch[1], count, ebn0_db, rng)
+        index[:, first:] = late_index[:, first:]
+        clean[:, first:] = late_clean[:, first:]
+        noise[:, first:] = late_noise[:, first:]
     walk = np.cumsum(rng.normal(0, math.sqrt(2 * math.pi * linewidth), size=(2, count)), axis=1)
     angle = 2 * math.pi * phase + walk
-    rotated = (clean[..., 0] + 1j * clean[..., 1]) * np.exp(1j * angle)
-    power = np.mean(np.abs(clean[..., 0] + 1j * clean[..., 1]) ** 2)
-    bits = {0: 2, 1: 4, 2: 6}[fmt]
-    sigma = math.sqrt(power / (10 ** (ebn0_db / 10) * bits) / 2)
-    noisy = rotated + sigma * (rng.normal(size=rotated.shape) + 1j * rng.normal(size=rotated.shape))
+    noisy = clean * np.exp(1j * angle) + noise
     x = sat(np.floor(np.stack([noisy.real, noisy.imag], axis=-1) + 0.5).astype(np.int64), SYM_W)
 
     steps = [None] * fill
@@ -189,8 +201,9 @@ def main():
     def modes(seq):
         return late if mode_target is not None and seq is not None and seq >= mode_target else mode
 
+    switch = None if change is None else (target, change.fmt)
     stimulus = cpr_stimulus(sizes, fmt, args.blocks, args.ebn0, args.linewidth, args.seed, args.phase,
-                            void_every=args.void_every, foe_step=args.foe_step)
+                            void_every=args.void_every, foe_step=args.foe_step, switch=switch)
     os.makedirs(args.out_dir, exist_ok=True)
 
     # dl_err takes what dl_cpr presents, one record per step

@@ -114,6 +114,19 @@ def test_search_tie_takes_smallest_phase():
     assert e[1].tolist() == [-8192, -8192, -11 * 512]
 
 
+def decided_right(dec, sent, levels):
+    """Symbols decided right after the best quarter turn of each polarization."""
+    right = []
+    for pol in range(2):
+        index = np.stack([dec[pol] & 7, dec[pol] >> 3], axis=-1)
+        counts = []
+        for _ in range(4):
+            counts.append(int(np.sum(np.all(index == sent[pol], axis=-1))))
+            index = np.stack([index[..., 1], levels - 1 - index[..., 0]], axis=-1)
+        right.append(max(counts))
+    return min(right)
+
+
 def run_cpr(sizes, cfg, stimulus, cfg_at=None):
     cpr = Cpr(sizes)
     outputs = []
@@ -131,18 +144,8 @@ def test_search_recovers_a_static_phase(fmt):
     outputs = run_cpr(sizes, cfg, stimulus)
     assert len(outputs) == 40
 
-    # Every symbol is decided right after one quarter turn per polarization
-    sent = stimulus.sent_index
     dec = np.concatenate([o.dec for o in outputs], axis=1)
-    for pol in range(2):
-        best = 0
-        for quarter in range(4):
-            index = np.stack([dec[pol] & 7, dec[pol] >> 3], axis=-1)
-            levels = GRID[fmt][0]
-            for _ in range(quarter):
-                index = np.stack([index[..., 1], levels - 1 - index[..., 0]], axis=-1)
-            best = max(best, int(np.sum(np.all(index == sent[pol], axis=-1))))
-        assert best == dec.shape[1]
+    assert decided_right(dec, stimulus.sent_index, GRID[fmt][0]) == dec.shape[1]
 
 
 def test_search_for_qpsk_only_when_enabled():
@@ -170,6 +173,22 @@ def test_estimator_change_keeps_unwrap_and_windows():
     for k in after:
         # The quadrant may differ, the phase modulo a quarter turn may not
         assert np.array_equal(mixed[k].theta % 16384, alone[k].theta % 16384)
+
+
+def test_format_change_decides_both_grids():
+    sizes = build("reduced")
+    switch = 40
+    stimulus = cpr_stimulus(sizes, FMT_64QAM, blocks=80, ebn0_db=30.0, linewidth=0.0, seed=8, phase=0.05,
+                            switch=(switch, FMT_16QAM))
+    before = replace(Config(), fmt=FMT_64QAM)
+    after = replace(Config(), fmt=FMT_16QAM, cpr_window=16)
+    outputs = run_cpr(sizes, None, stimulus, lambda seq: after if seq is not None and seq >= switch else before)
+    settled = switch + 16 // sizes.symbols
+    for fmt, keep in ((FMT_64QAM, lambda seq: seq < switch - 8), (FMT_16QAM, lambda seq: seq >= settled)):
+        chosen = [o for o in outputs if keep(o.sb.seq)]
+        dec = np.concatenate([o.dec for o in chosen], axis=1)
+        lanes = np.concatenate([(o.sb.seq - 8) * sizes.symbols + np.arange(sizes.symbols) for o in chosen])
+        assert decided_right(dec, stimulus.sent_index[:, lanes], GRID[fmt][0]) == len(lanes)
 
 
 # =============================================================================
