@@ -78,12 +78,12 @@ def hook(top, unit, lines, expect, cycle_state):
 
         def step(cpr_out, eq_run, cfg, ctl_mode=0):
             if cpr_out is None:
-                lines.append("S 0 0 0")
+                lines.append(f"S 0 0 0 0 {int(eq_run)} {ctl_mode}")
             else:
                 lines.append(f"S {pack_sb(cpr_out.sb):x} {pack_complex(cpr_out.r, 10):x} "
-                             f"{pack_phase(cpr_out.theta):x}")
+                             f"{pack_phase(cpr_out.theta):x} {pack_dec(cpr_out.dec):x} {int(eq_run)} {ctl_mode}")
             out = original(cpr_out, eq_run, cfg, ctl_mode)
-            expect.append(None if out is None else (out[0], pack_complex(out[2], 8)))
+            expect.append(None if out is None or not out[1] else (out[0], pack_complex(out[2], 8)))
             return out
         dp.err.step = step
 

@@ -26,8 +26,12 @@ module tb_cpr_replay;
   );
 
   initial begin
-    string dir, line, kind;
+    string dir, line;
+    string steps[$];
     int fd, fo, code, step;
+    int fmt, window, bps, radius, has_change;
+    logic [15:0] target;
+    int fmt_c, window_c, bps_c;
     logic [ $bits(blk_sb_t)-1:0] sb;
     logic [$bits(sym_blk_t)-1:0] data;
     logic [$bits(ksb_blk_t)-1:0] ksb;
@@ -35,8 +39,26 @@ module tb_cpr_replay;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/cpr_in.txt"}, "r");
     fo = $fopen({dir, "/cpr_rtl.txt"}, "w");
+    fmt = 0;
+    window = 32;
+    bps = 0;
+    has_change = 0;
+
+    // Configuration lines, then one line per step
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "F %d %d %d %d", fmt, window, bps, radius) == 4) continue;
+      if ($sscanf(line, "C %h %d %d %d", target, fmt_c, window_c, bps_c) == 4) begin
+        has_change = 1;
+        continue;
+      end
+      steps.push_back(line);
+    end
     cfg_if.cfg = '0;
-    cfg_if.cfg.cpr_window = 7'd32;
+    cfg_if.cfg.fmt = fmt_e'(fmt);
+    cfg_if.cfg.cpr_window = 7'(window);
+    if (bps != 0 || (has_change && bps_c != 0)) $fatal(1, "cpr_bps is not driven by this harness");
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;
@@ -61,11 +83,15 @@ module tb_cpr_replay;
     rst_n = 0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1;
+    if (has_change) begin
+      cfg_if.cfg.fmt = fmt_e'(fmt_c);
+      cfg_if.cfg.cpr_window = 7'(window_c);
+      cfg_if.pend = 1;
+      cfg_if.target = target;
+    end
     step = 0;
-    while ($fgets(
-        line, fd
-    )) begin
-      code = $sscanf(line, "S %h %h %h %h", sb, data, ksb, phase);
+    foreach (steps[k]) begin
+      code = $sscanf(steps[k], "S %h %h %h %h", sb, data, ksb, phase);
       if (code != 4) continue;
       in_if.step = 1;
       out_if.step = 1;

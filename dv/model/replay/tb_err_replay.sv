@@ -27,15 +27,36 @@ module tb_err_replay;
 
   initial begin
     string dir, line;
+    string steps[$];
     int fd, fo, code, step;
+    int fmt, window, bps, radius, has_change, eq_run, mode;
+    logic [15:0] target;
+    int fmt_c, window_c, bps_c;
     logic [  $bits(blk_sb_t)-1:0] sb;
     logic [ $bits(sym_blk_t)-1:0] r;
     logic [2*SYMBOLS*PHASE_W-1:0] theta;
+    logic [  2*SYMBOLS*DEC_W-1:0] dec;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/err_in.txt"}, "r");
     fo = $fopen({dir, "/err_rtl.txt"}, "w");
+    fmt = 0;
+    radius = 512;
+    has_change = 0;
+
+    // Configuration lines, then one line per step
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "F %d %d %d %d", fmt, window, bps, radius) == 4) continue;
+      if ($sscanf(line, "C %h %d %d %d", target, fmt_c, window_c, bps_c) == 4) begin
+        has_change = 1;
+        continue;
+      end
+      steps.push_back(line);
+    end
     cfg_if.cfg = '0;
-    cfg_if.cfg.cma_radius = 12'd512;
+    cfg_if.cfg.fmt = fmt_e'(fmt);
+    cfg_if.cfg.cma_radius = 12'(radius);
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;
@@ -62,17 +83,27 @@ module tb_err_replay;
     rst_n = 0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1;
+    if (has_change) begin
+      cfg_if.cfg.fmt = fmt_e'(fmt_c);
+      cfg_if.pend = 1;
+      cfg_if.target = target;
+    end
     step = 0;
-    while ($fgets(
-        line, fd
-    )) begin
-      code = $sscanf(line, "S %h %h %h", sb, r, theta);
-      if (code != 3) continue;
+    foreach (steps[k]) begin
+      // Older files carry only sb, r and theta
+      dec = '0;
+      eq_run = 1;
+      mode = 0;
+      code = $sscanf(steps[k], "S %h %h %h %h %d %d", sb, r, theta, dec, eq_run, mode);
+      if (code != 3 && code != 6) continue;
       cpr_if.step = 1;
       err_if.step = 1;
       cpr_if.sb = sb;
       cpr_if.r = r;
       cpr_if.theta = theta;
+      cpr_if.dec = dec;
+      ctl_if.eq_run = 1'(eq_run);
+      ctl_if.err_mode = err_mode_e'(mode);
       @(posedge clk);
       #0.1;
       $fwrite(fo, "O %0d %h %h %h\n", step, err_if.seq, err_if.valid, err_if.e);
