@@ -352,3 +352,17 @@ def test_search_windows_equal_direct_sums_across_blocks(name, window):
             k = (k - (g >= 8192) + (g < -8192)) % 4
             e_prev = e[:, lane]
             assert np.array_equal(out.theta[:, lane], (e[:, lane] + 16384 * k) % 65536)
+
+
+def test_format_change_in_tracking_changes_error_mode_only():
+    sizes = build("reduced")
+    qpsk = replace(Config(), fmt=FMT_QPSK, dwell=(2, 2, 2, 2, 2, 2, 0), timeout=(0,) * 7, ted_lock_thresh=255)
+    qam = replace(qpsk, fmt=FMT_64QAM)
+    mon = Mon(sizes, qpsk)
+    seen = []
+    for seq in range(40):
+        cfg = qam if seq >= 30 else qpsk
+        ctl = mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg)
+        seen.append((ctl.state, ctl.err_mode))
+    assert seen[29] == (ACQ_TRACK, ERR_CMA)
+    assert seen[30:] == [(ACQ_TRACK, ERR_DD)] * 10
