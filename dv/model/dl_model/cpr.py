@@ -83,6 +83,7 @@ class Cpr:
         self.block = 0
         self.v_stream = np.zeros((2, 0, 2), dtype=np.int64)
         self.d_stream = np.zeros((2, 0, TEST_PHASES), dtype=np.int64)
+        self.d_pending = []
         self.v_start = 0
         self.queue = deque()
         self.e_prev = np.zeros(2, dtype=np.int64)
@@ -101,9 +102,12 @@ class Cpr:
         v = rnd(complex_square(s), 10)
         self.v_stream = np.concatenate([self.v_stream, v], axis=1)
 
-        # Void symbols add nothing to the search windows either
-        d = search_distances(x, cfg.fmt) if live else np.zeros((2, symbols, TEST_PHASES), dtype=np.int64)
-        self.d_stream = np.concatenate([self.d_stream, d], axis=1)
+        # Search distances are formed when a window first needs them. Void
+        # symbols add nothing to the search windows either.
+        self.d_stream = np.concatenate([self.d_stream, np.zeros((2, symbols, TEST_PHASES), dtype=np.int64)],
+                                       axis=1)
+        if live:
+            self.d_pending.append(((b - 1) * symbols, x, cfg.fmt))
         self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live, cfg.fmt, uses_search(cfg)))
 
         # Blocks whose window lookahead is now available
@@ -119,6 +123,10 @@ class Cpr:
         local = first - self.v_start
         n = local + LOOKAHEAD_SYMBOLS + np.arange(symbols)
         if search:
+            for start, symbols_in, fmt_in in self.d_pending:
+                offset = start - self.v_start
+                self.d_stream[:, offset:offset + symbols] = search_distances(symbols_in, fmt_in)
+            self.d_pending = []
             window = self._window(self.d_stream, n, h)
             e = search_estimate(window)
         else:
@@ -132,6 +140,7 @@ class Cpr:
             self.v_stream = self.v_stream[:, keep_from:]
             self.d_stream = self.d_stream[:, keep_from:]
             self.v_start += keep_from
+            self.d_pending = [entry for entry in self.d_pending if entry[0] >= self.v_start]
 
         if not live:
             return None if foe_out is None else CprOut(
