@@ -21,11 +21,12 @@ from dl_model.fixed import sat  # noqa: E402
 from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
 from dl_model.params import LAT_ERR, SYM_W, build  # noqa: E402
-from dl_model.qam import GRID  # noqa: E402
+from dl_model.qam import grid  # noqa: E402
 from dl_model.unitio import pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase, pack_sb  # noqa: E402
 
-FORMATS = {"qpsk": 0, "16qam": 1, "64qam": 2}
-MODES = {"cma": 0, "rde": 1, "dd": 2}
+# Code 3 is named to check that it acts as QPSK and CMA
+FORMATS = {"qpsk": 0, "16qam": 1, "64qam": 2, "3": 3}
+MODES = {"cma": 0, "rde": 1, "dd": 2, "3": 3}
 
 
 @dataclass
@@ -40,11 +41,12 @@ class Stimulus:
 # =============================================================================
 def grid_symbols(fmt, count, ebn0_db, rng):
     """Level indices and grid symbols with AWGN at the Eb/N0 of the format."""
-    levels, step = GRID[fmt]
+    levels, step = grid(fmt)
     index = rng.integers(0, levels, size=(2, count, 2))
     clean = (2 * index - levels + 1) * step
     power = np.mean(np.abs(clean[..., 0] + 1j * clean[..., 1]) ** 2)
-    sigma = math.sqrt(power / (10 ** (ebn0_db / 10) * {0: 2, 1: 4, 2: 6}[fmt]) / 2)
+    bits = 2 * (levels.bit_length() - 1)
+    sigma = math.sqrt(power / (10 ** (ebn0_db / 10) * bits) / 2)
     noise = sigma * (rng.normal(size=(2, count)) + 1j * rng.normal(size=(2, count)))
     return index, clean[..., 0] + 1j * clean[..., 1], noise
 
@@ -60,9 +62,14 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8
     rng = np.random.default_rng(seed)
     symbols = sizes.symbols
     count = blocks * symbols
+
+    # Void blocks take no block number, as after a reset
+    void = [bool(void_every) and b % void_every == void_every - 1 for b in range(blocks)]
+    numbers = fill + np.cumsum([0] + [not v for v in void[:-1]])
+
     index, clean, noise = grid_symbols(fmt, count, ebn0_db, rng)
     if switch is not None:
-        first = max(0, (switch[0] - fill) * symbols)
+        first = int(np.searchsorted(numbers, switch[0])) * symbols
         late_index, late_clean, late_noise = grid_symbols(switch[1], count, ebn0_db, rng)
         index[:, first:] = late_index[:, first:]
         clean[:, first:] = late_clean[:, first:]
@@ -75,15 +82,12 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8
     steps = [None] * fill
     nco = 0
     for b in range(blocks):
-        seq = fill + b
-        sb = Block(seq)
-        if void_every and b % void_every == void_every - 1:
-            sb.live = 0
+        sb = Block(0, live=0) if void[b] else Block(int(numbers[b]))
         lanes = slice(b * symbols, (b + 1) * symbols)
         foe_phase = (nco + foe_step * np.arange(symbols)) % 65536
         nco = (nco + foe_step * symbols) % 65536
         mark = np.full((2, symbols), MARK_DATA, dtype=np.int64)
-        steps.append(FoeOut(seq, sb, x[:, lanes], mark, np.zeros_like(mark), foe_phase, bool(sb.live)))
+        steps.append(FoeOut(sb.seq, sb, x[:, lanes], mark, np.zeros_like(mark), foe_phase, bool(sb.live)))
     steps += [None] * sizes.lat_cpr
     return Stimulus(steps, index, angle)
 
@@ -177,13 +181,15 @@ def main():
     parser.add_argument("--mode-change", nargs=2, metavar=("TARGET", "MODE"),
                         help="ctl.err_mode from block TARGET on")
     parser.add_argument("--cma-radius", type=int, default=512)
+    parser.add_argument("--force", choices=sorted(MODES), help="err_force with this err_mode")
     args = parser.parse_args()
 
     sizes = build(args.build)
     fmt = FORMATS[args.fmt]
+    force = MODES[args.force] if args.force else 0
     base = replace(Config(), fmt=fmt, cpr_window=args.window, cpr_bps=int(args.bps),
-                   cma_radius=args.cma_radius)
-    header = [f"F {fmt} {args.window} {int(args.bps)} {args.cma_radius}"]
+                   cma_radius=args.cma_radius, err_force=int(args.force is not None), err_mode=force)
+    header = [f"F {fmt} {args.window} {int(args.bps)} {args.cma_radius} {base.err_force} {force}"]
     change, target = None, 0
     if args.change:
         target = int(args.change[0])

@@ -29,7 +29,7 @@ module tb_err_replay;
     string dir, line;
     string steps[$];
     int fd, fo, code, step;
-    int fmt, window, bps, radius, has_change, eq_run, mode;
+    int fmt, window, bps, radius, has_change, eq_run, mode, forced, forced_mode;
     logic [15:0] target;
     int fmt_c, window_c, bps_c;
     logic [  $bits(blk_sb_t)-1:0] sb;
@@ -41,13 +41,16 @@ module tb_err_replay;
     fo = $fopen({dir, "/err_rtl.txt"}, "w");
     fmt = 0;
     radius = 512;
+    forced = 0;
+    forced_mode = 0;
     has_change = 0;
 
     // Configuration lines, then one line per step
     while ($fgets(
         line, fd
     )) begin
-      if ($sscanf(line, "F %d %d %d %d", fmt, window, bps, radius) == 4) continue;
+      code = $sscanf(line, "F %d %d %d %d %d %d", fmt, window, bps, radius, forced, forced_mode);
+      if (code == 4 || code == 6) continue;
       if ($sscanf(line, "C %h %d %d %d", target, fmt_c, window_c, bps_c) == 4) begin
         has_change = 1;
         continue;
@@ -57,6 +60,8 @@ module tb_err_replay;
     cfg_if.cfg = '0;
     cfg_if.cfg.fmt = fmt_e'(fmt);
     cfg_if.cfg.cma_radius = 12'(radius);
+    cfg_if.cfg.err_force = 1'(forced);
+    cfg_if.cfg.err_mode = err_mode_e'(forced_mode);
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;

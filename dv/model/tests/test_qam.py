@@ -334,10 +334,10 @@ def test_search_windows_equal_direct_sums_across_blocks(name, window):
                              np.zeros((2, 32, 32), dtype=np.int64)], axis=1)
     half = window // 2
     raw = {}
-    for s in live:
+    for block, s in enumerate(live):
         if not s.live:
             continue
-        n = lead + 32 + (s.seq - 3) * sizes.symbols + np.arange(sizes.symbols)
+        n = lead + 32 + block * sizes.symbols + np.arange(sizes.symbols)
         sums = np.stack([padded[:, k - half:k + half].sum(axis=1) for k in n], axis=1)
         raw[s.seq] = search_estimate(sums)
     assert [o.sb.seq for o in outputs] == sorted(raw)
