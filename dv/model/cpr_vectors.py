@@ -20,7 +20,7 @@ from dl_model.err import Err  # noqa: E402
 from dl_model.fixed import sat  # noqa: E402
 from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
-from dl_model.params import LAT_ERR, SYM_W, build  # noqa: E402
+from dl_model.params import SYM_W, build  # noqa: E402
 from dl_model.qam import grid  # noqa: E402
 from dl_model.unitio import pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase, pack_sb  # noqa: E402
 
@@ -51,9 +51,8 @@ def grid_symbols(fmt, count, ebn0_db, rng):
     return index, clean[..., 0] + 1j * clean[..., 1], noise
 
 
-def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8, void_every=0,
-                 foe_step=0, switch=None):
-    """Grid symbols with a carrier phase walk and AWGN between void fill steps.
+def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8, foe_step=0, switch=None):
+    """Void fill steps, then live blocks numbered from 0 as after a reset.
 
     linewidth is the laser linewidth times the symbol period, phase the start
     phase in turns, foe_step the NCO phase step per symbol shown on foe_phase.
@@ -62,14 +61,9 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8
     rng = np.random.default_rng(seed)
     symbols = sizes.symbols
     count = blocks * symbols
-
-    # Void blocks take no block number, as after a reset
-    void = [bool(void_every) and b % void_every == void_every - 1 for b in range(blocks)]
-    numbers = fill + np.cumsum([0] + [not v for v in void[:-1]])
-
     index, clean, noise = grid_symbols(fmt, count, ebn0_db, rng)
     if switch is not None:
-        first = int(np.searchsorted(numbers, switch[0])) * symbols
+        first = switch[0] * symbols
         late_index, late_clean, late_noise = grid_symbols(switch[1], count, ebn0_db, rng)
         index[:, first:] = late_index[:, first:]
         clean[:, first:] = late_clean[:, first:]
@@ -82,13 +76,11 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8
     steps = [None] * fill
     nco = 0
     for b in range(blocks):
-        sb = Block(0, live=0) if void[b] else Block(int(numbers[b]))
         lanes = slice(b * symbols, (b + 1) * symbols)
         foe_phase = (nco + foe_step * np.arange(symbols)) % 65536
         nco = (nco + foe_step * symbols) % 65536
         mark = np.full((2, symbols), MARK_DATA, dtype=np.int64)
-        steps.append(FoeOut(sb.seq, sb, x[:, lanes], mark, np.zeros_like(mark), foe_phase, bool(sb.live)))
-    steps += [None] * sizes.lat_cpr
+        steps.append(FoeOut(b, Block(b), x[:, lanes], mark, np.zeros_like(mark), foe_phase, True))
     return Stimulus(steps, index, angle)
 
 
@@ -133,7 +125,7 @@ def write_err(out_dir, outputs, sizes, cfg_at, modes, header):
     err = Err(sizes)
     lines = list(header)
     expect, text = [], []
-    for index, out in enumerate(outputs + [None] * LAT_ERR):
+    for index, out in enumerate(outputs):
         mode = modes(None if out is None else out.sb.seq)
         if out is None:
             lines.append(f"S 0 0 0 0 1 {mode}")
@@ -173,7 +165,6 @@ def main():
     parser.add_argument("--linewidth", type=float, default=1e-4, help="linewidth times symbol period")
     parser.add_argument("--phase", type=float, default=0.1, help="start phase in turns")
     parser.add_argument("--foe-step", type=int, default=0, help="foe_phase step per symbol")
-    parser.add_argument("--void-every", type=int, default=0, help="make every Nth block void")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--change", nargs=4, metavar=("TARGET", "FMT", "WINDOW", "BPS"),
                         help="commit a new format, window and search bit at block TARGET")
@@ -209,7 +200,7 @@ def main():
 
     switch = None if change is None else (target, change.fmt)
     stimulus = cpr_stimulus(sizes, fmt, args.blocks, args.ebn0, args.linewidth, args.seed, args.phase,
-                            void_every=args.void_every, foe_step=args.foe_step, switch=switch)
+                            foe_step=args.foe_step, switch=switch)
     os.makedirs(args.out_dir, exist_ok=True)
 
     # dl_err takes what dl_cpr presents, one record per step

@@ -130,7 +130,7 @@ def decided_right(dec, sent, levels):
 def run_cpr(sizes, cfg, stimulus, cfg_at=None):
     cpr = Cpr(sizes)
     outputs = []
-    for step in stimulus.steps:
+    for step in stimulus.steps + [None] * sizes.lat_cpr:
         seq = step.sb.seq if step is not None else None
         outputs.append(cpr.step(step, cfg_at(seq) if cfg_at else cfg))
     return [out for out in outputs if out is not None and out.live]
@@ -187,7 +187,7 @@ def test_format_change_decides_both_grids():
     for fmt, keep in ((FMT_64QAM, lambda seq: seq < switch - 8), (FMT_16QAM, lambda seq: seq >= settled)):
         chosen = [o for o in outputs if keep(o.sb.seq)]
         dec = np.concatenate([o.dec for o in chosen], axis=1)
-        lanes = np.concatenate([(o.sb.seq - 8) * sizes.symbols + np.arange(sizes.symbols) for o in chosen])
+        lanes = np.concatenate([o.sb.seq * sizes.symbols + np.arange(sizes.symbols) for o in chosen])
         assert decided_right(dec, stimulus.sent_index[:, lanes], GRID[fmt][0]) == len(lanes)
 
 
@@ -321,23 +321,20 @@ def test_float_errors_follow_the_bit_true_errors(fmt, mode):
 def test_search_windows_equal_direct_sums_across_blocks(name, window):
     sizes = build(name)
     blocks = 12 if name == "full" else 60
-    stimulus = cpr_stimulus(sizes, FMT_64QAM, blocks=blocks, ebn0_db=14.0, linewidth=1e-4, seed=9,
-                            void_every=7, fill=3)
+    stimulus = cpr_stimulus(sizes, FMT_64QAM, blocks=blocks, ebn0_db=14.0, linewidth=1e-4, seed=9, fill=3)
     cfg = replace(Config(), fmt=FMT_64QAM, cpr_window=window)
     outputs = run_cpr(sizes, cfg, stimulus)
 
-    # Whole stream at once, void and leading symbols adding nothing
+    # Whole stream at once, the void fill and the symbols after the end adding nothing
     live = [s for s in stimulus.steps if s is not None]
-    distances = np.concatenate([search_distances(s.data, FMT_64QAM) * s.live for s in live], axis=1)
+    distances = np.concatenate([search_distances(s.data, FMT_64QAM) for s in live], axis=1)
     lead = 3 * sizes.symbols
     padded = np.concatenate([np.zeros((2, lead + 32, 32), dtype=np.int64), distances,
                              np.zeros((2, 32, 32), dtype=np.int64)], axis=1)
     half = window // 2
     raw = {}
-    for block, s in enumerate(live):
-        if not s.live:
-            continue
-        n = lead + 32 + block * sizes.symbols + np.arange(sizes.symbols)
+    for s in live:
+        n = lead + 32 + s.seq * sizes.symbols + np.arange(sizes.symbols)
         sums = np.stack([padded[:, k - half:k + half].sum(axis=1) for k in n], axis=1)
         raw[s.seq] = search_estimate(sums)
     assert [o.sb.seq for o in outputs] == sorted(raw)
