@@ -152,7 +152,8 @@ def hook(top, unit, lines, expect, cycle_state):
                                   pack_complex(frm.r, 10), pack_ksb(frm.ksb_mark, frm.ksb_known))
             out = original(frm, settled, lock, cfg)
             ctl = dp.ctl
-            expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv))
+            expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv,
+                           ctl.err_mode))
             return out
         dp.mon.step = step
 

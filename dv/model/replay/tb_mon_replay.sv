@@ -32,7 +32,12 @@ module tb_mon_replay;
 
   initial begin
     string dir, line;
+    string cycles[$];
     int fd, fo, code, cyc;
+    int fmt, thresh, has_change, fmt_c;
+    int dwell[7];
+    int timeout[7];
+    logic [15:0] target;
     logic step, settled, lock, loss, valid, sf;
     logic [ $bits(blk_sb_t)-1:0] sb;
     logic [$bits(sym_blk_t)-1:0] r;
@@ -40,15 +45,51 @@ module tb_mon_replay;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/mon_in.txt"}, "r");
     fo = $fopen({dir, "/mon_rtl.txt"}, "w");
+    fmt = 0;
+    thresh = 32;
+    dwell = '{64, 256, 1024, 0, 0, 0, 0};
+    timeout = '{4096, 8192, 0, 0, 16384, 0, 0};
+    has_change = 0;
+
+    // Configuration lines, then one line per cycle
+    while ($fgets(
+        line, fd
+    )) begin
+      code = $sscanf(
+          line,
+          "F %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          fmt,
+          thresh,
+          dwell[0],
+          dwell[1],
+          dwell[2],
+          dwell[3],
+          dwell[4],
+          dwell[5],
+          dwell[6],
+          timeout[0],
+          timeout[1],
+          timeout[2],
+          timeout[3],
+          timeout[4],
+          timeout[5],
+          timeout[6]
+      );
+      if (code == 16) continue;
+      if ($sscanf(line, "K %h %d", target, fmt_c) == 2) begin
+        has_change = 1;
+        continue;
+      end
+      cycles.push_back(line);
+    end
     cfg_if.cfg = '0;
-    cfg_if.cfg.ted_lock_thresh = 8'd32;
+    cfg_if.cfg.fmt = fmt_e'(fmt);
+    cfg_if.cfg.ted_lock_thresh = 8'(thresh);
     cfg_if.cfg.nv_default = 16'h0400;
-    cfg_if.cfg.dwell[0] = 16'd64;
-    cfg_if.cfg.dwell[1] = 16'd256;
-    cfg_if.cfg.dwell[2] = 16'd1024;
-    cfg_if.cfg.timeout[0] = 16'd4096;
-    cfg_if.cfg.timeout[1] = 16'd8192;
-    cfg_if.cfg.timeout[4] = 16'd16384;
+    for (int s = 0; s < 7; s++) begin
+      cfg_if.cfg.dwell[s]   = 16'(dwell[s]);
+      cfg_if.cfg.timeout[s] = 16'(timeout[s]);
+    end
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;
@@ -100,12 +141,26 @@ module tb_mon_replay;
     rst_n = 0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1;
+    if (has_change) begin
+      cfg_if.cfg.fmt = fmt_e'(fmt_c);
+      cfg_if.pend = 1;
+      cfg_if.target = target;
+    end
     cyc = 0;
-    while ($fgets(
-        line, fd
-    )) begin
-      code = $sscanf(line, "C %h %h %h %h %h %h %h %h %h", step, settled, lock, loss, sb, valid, sf,
-                     r, ksb);
+    foreach (cycles[k]) begin
+      code = $sscanf(
+          cycles[k],
+          "C %h %h %h %h %h %h %h %h %h",
+          step,
+          settled,
+          lock,
+          loss,
+          sb,
+          valid,
+          sf,
+          r,
+          ksb
+      );
       if (code != 9) continue;
       frm_if.step = step;
       frm_if.sb = sb;
@@ -122,7 +177,7 @@ module tb_mon_replay;
       if (step)
         $fwrite(
             fo,
-            "M %0d %0d %0d %0d %h %0d %0d %h\n",
+            "M %0d %0d %0d %0d %h %0d %0d %h %0d\n",
             cyc,
             ctl_if.state,
             ctl_if.smp_pend,
@@ -130,7 +185,8 @@ module tb_mon_replay;
             ctl_if.smp_target,
             ctl_if.track,
             ctl_if.ted_run,
-            ctl_if.nv
+            ctl_if.nv,
+            ctl_if.err_mode
         );
       cyc++;
     end
