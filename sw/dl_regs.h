@@ -301,6 +301,8 @@
 /* CPR */
 #define DL_CPR_WINDOW_SHIFT                  0u
 #define DL_CPR_WINDOW_MASK                   0x0000007Fu
+#define DL_CPR_BPS_SHIFT                     8u
+#define DL_CPR_BPS_MASK                      0x00000100u
 
 /* FRAME */
 #define DL_FRAME_PILOT_PERIOD_SHIFT          0u

@@ -253,6 +253,7 @@ The following table lists the equalizer and carrier registers.
    "FOE_LOOP", "12:8", "KI_SHIFT", "RW", "18", "yes", "foe_ki_shift"
    "FOE_LOOP", "16", "FREEZE", "RW", "0", "yes", "foe_freeze"
    "CPR", "6:0", "WINDOW", "RW", "32", "yes", "cpr_window"
+   "CPR", "8", "BPS", "RW", "0", "yes", "cpr_bps (blind phase search for QPSK)"
 
 The following table lists the frame and acquisition registers. ACQ_TIME[s]
 is indexed by the acquisition state encoding of the Monitor section.

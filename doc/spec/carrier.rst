@@ -10,10 +10,11 @@ Carrier recovery
 Carrier recovery is made of two symbol-domain units. dl_foe removes the
 frequency offset with a blind fourth-power detector, a PI loop and a per-symbol
 NCO, and attaches the known-symbol sideband of the superframe. dl_cpr removes
-the remaining phase with a Viterbi-Viterbi estimate over a sliding window,
-unwraps it in quarter turns and decides every symbol. Both units take one block
+the remaining phase with a Viterbi-Viterbi estimate (QPSK) or a blind phase
+search (16QAM and 64QAM) over a sliding window, unwraps it in quarter turns
+and decides every symbol on the grid of the format. Both units take one block
 of ``SYMBOLS`` symbols per polarization in every symbol step and hold their
-state between steps. This release supports QPSK.
+state between steps.
 
 Notation used in this section:
 
@@ -94,6 +95,45 @@ CORDIC in vectoring mode. The steps are exact integer operations.
 wide enough that no step overflows. The CORDIC is nine register stages deep:
 the normalization shift, the shift and fold, and seven stages of two
 iterations.
+
+1.4 Constellation grid
+----------------------
+
+Every format places its symbols on a square grid with ``L`` levels per rail.
+The levels are the odd multiples of a step ``G``, ``(2*i - L + 1)*G`` for the
+level index ``i = 0 .. L-1``, as given in the following table. ``L*G`` is 256
+in every format, and the corner level is the amplitude of header and pilot
+symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 52
+
+   * - Format (``fmt``)
+     - ``L``
+     - ``G``
+     - Levels
+   * - QPSK (0)
+     - 2
+     - 128
+     - -128, 128
+   * - 16QAM (1)
+     - 4
+     - 64
+     - -192, -64, 64, 192
+   * - 64QAM (2)
+     - 8
+     - 32
+     - -224, -160, ..., 160, 224
+
+The value 3 of ``fmt`` is treated as QPSK. The decision on a rail value ``v``
+is the level index
+
+* ``i = L - 1`` when ``v >= 256``,
+* ``i = 0`` when ``v < -256``,
+* ``i = (v + 256) >> log2(2*G)`` otherwise,
+
+so a value halfway between two levels is decided to the upper one.
 
 2 dl_foe
 ========
@@ -398,8 +438,8 @@ produced.
 3 dl_cpr
 ========
 
-3.1 Ports
----------
+3.1 Ports and settings
+----------------------
 
 The unit connects as listed in the following table.
 
@@ -429,44 +469,152 @@ The unit connects as listed in the following table.
      - Committed configuration and its target block.
    * - ``ctl``
      - ``dl_ctl_if.sym``
-     - Not used in this release.
+     - Not used.
 
-The active configuration follows the rule of section 2.2. The only field used
-is ``cpr_window`` (``W``, 8 to 64, even). The half window is
-``h = W >> 1`` limited to 4 .. 32.
+The active configuration follows the rule of section 2.2. The fields used are
+listed in the following table.
 
-3.2 Phase estimate
-------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
 
-Each polarization is handled alone. For every symbol ``x[n]`` the unit forms
+   * - Field
+     - Width
+     - Use
+   * - ``cpr_window``
+     - 7
+     - Window ``W``, 8 to 64, even. The half window is ``h = W >> 1``
+       limited to 4 .. 32.
+   * - ``fmt``
+     - 2
+     - Format, which selects the grid (section 1.4) and the estimator.
+   * - ``cpr_bps``
+     - 1
+     - Use blind phase search for QPSK.
+
+A block is estimated by blind phase search when its ``fmt`` is 16QAM or 64QAM
+or its ``cpr_bps`` is set, and by Viterbi-Viterbi otherwise. Both estimators
+run on every block and keep their own window history, so a change of
+estimator at a committed block finds full windows. Each polarization is
+handled alone.
+
+3.2 Viterbi-Viterbi estimate
+----------------------------
+
+For every symbol ``x[n]`` the unit forms
 
 * ``s = round(x^2, 5)`` (16-bit parts),
 * ``v = round(s^2, 10)`` (21-bit parts),
 
 and the window sum ``V[n] = sum of v[i] for i = n-h .. n+h-1`` (27-bit parts,
-exact). Symbols before the first block count as zero. The vector angle of
-``V[n]`` (section 1.3) gives ``A[n]``, and the raw estimate is
+exact). The vector angle of ``V[n]`` (section 1.3) gives ``A[n]``, and the raw
+estimate is
 
 ``e[n] = signed16(A[n] + 32768) >>> 2``, in ``[-8192, 8191]``.
 
-The window spans block edges. It is made from running sums, and the unit looks
-32 symbols ahead, so the latency does not depend on ``W``.
+3.3 Blind phase search
+----------------------
 
-3.3 Unwrap
+The search tries 32 test phases ``phi_b = (b - 16)*512`` for ``b = 0 .. 31``,
+which cover a quarter turn from -1/8 turn in steps of 1/128 turn. It works on
+the symbol reduced to 8 bits per rail,
+
+``z = sat_8(round(x, 1))``.
+
+With ``k = |b - 16|`` and ``sg`` the sign of ``b - 16`` (+1 for ``b >= 16``),
+the symbol is rotated by ``-phi_b`` as
+
+* ``y_b.re = round(z.re*C[k] + sg*z.im*S[k], 7)``
+* ``y_b.im = round(z.im*C[k] - sg*z.re*S[k], 7)``
+
+with the constants ``C[k] = round(128*cos(2*pi*k/128))`` and
+``S[k] = round(128*sin(2*pi*k/128))`` of the following table. The rotated
+rails are exact in 9 bits, so no saturation is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Table
+     - Values for ``k = 0 .. 16``
+   * - ``C``
+     - 128, 128, 127, 127, 126, 124, 122, 121, 118, 116, 113, 110, 106, 103,
+       99, 95, 91
+   * - ``S``
+     - 0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91
+
+Each rail ``u`` of ``y_b`` is compared with the grid of the active format at
+half scale, ``H = G/2``. Its error is
+
+* ``u - 128 + H`` when ``u >= 128``,
+* ``u + 128 - H`` when ``u < -128``,
+* ``(u mod 2*H) - H`` otherwise, with ``u mod 2*H`` in ``0 .. 2*H-1``,
+
+which is the offset from the nearest level as in section 1.4. The rail
+distance is ``t = min(|error| >> 1, 31)``, and the distance of the test phase
+is ``D_b = t(y_b.re)^2 + t(y_b.im)^2`` (11 bits). The window sum
+
+``B_b[n] = sum of D_b[i] for i = n-h .. n+h-1``
+
+is exact in 17 bits. The selected test phase ``m[n]`` is the smallest ``b``
+among those with the smallest ``B_b[n]``, and the raw estimate is
+
+``e[n] = (m[n] - 16)*512``, in ``[-8192, 7680]``.
+
+The word lengths of the search are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Value
+     - Bits
+     - Count per symbol
+   * - ``z``
+     - 8 signed per rail
+     - 1
+   * - Products ``z*C[k]``, ``z*S[k]``
+     - 16 signed
+     - 62 (shared by ``b`` and ``32 - b``)
+   * - ``y_b``
+     - 9 signed per rail
+     - 32
+   * - ``t``
+     - 5 unsigned
+     - 64
+   * - ``D_b``
+     - 11 unsigned
+     - 32
+   * - ``B_b`` and the running sums
+     - 17
+     - 32
+   * - ``m``
+     - 5 unsigned
+     - 1
+
+3.4 Window and lookahead
+------------------------
+
+Symbols before the first block and the symbols of void blocks count as zero
+in both window sums. The windows span block edges. They are made from running
+sums, and the unit looks 32 symbols ahead, so the latency does not depend on
+``W``.
+
+3.5 Unwrap
 ----------
 
-The raw estimate has a quarter-turn ambiguity. With ``g = e[n] - e[n-1]``, the
-quadrant step is ``-1`` when ``g >= 8192``, ``+1`` when ``g < -8192`` and 0
-otherwise. The quadrant count ``k[n]`` is the sum of the steps modulo 4, so the
-phase is
+The raw estimate of the selected estimator has a quarter-turn ambiguity. With
+``g = e[n] - e[n-1]``, the quadrant step is ``-1`` when ``g >= 8192``, ``+1``
+when ``g < -8192`` and 0 otherwise. The quadrant count ``k[n]`` is the sum of
+the steps modulo 4, so the phase is
 
 ``p[n] = (e[n] + 16384*k[n]) mod 65536``.
 
 Within a block ``k`` is a parallel prefix sum of the 2-bit steps. ``e`` and
-``k`` of lane ``S-1`` carry to lane 0 of the next block. ``jump[n]`` is set
-when the step of symbol ``n`` is not zero.
+``k`` of lane ``S-1`` carry to lane 0 of the next block, also across a change
+of estimator. ``jump[n]`` is set when the step of symbol ``n`` is not zero.
 
-3.4 Outputs
+3.6 Outputs
 -----------
 
 The outputs of each polarization and lane are given in the following table.
@@ -480,8 +628,8 @@ The outputs of each polarization and lane are given in the following table.
    * - ``r``
      - ``x`` derotated by ``p[n]`` (section 1.2).
    * - ``dec``
-     - ``dec[2:0]`` is 1 when ``r.re >= 0`` and 0 otherwise. ``dec[5:3]`` is 1
-       when ``r.im >= 0`` and 0 otherwise.
+     - ``dec[2:0]`` is the level index of ``r.re`` and ``dec[5:3]`` the level
+       index of ``r.im`` on the grid of the block's format (section 1.4).
    * - ``theta``
      - ``(foe_phase[n] + p[n]) mod 65536``.
    * - ``jump``
@@ -489,52 +637,60 @@ The outputs of each polarization and lane are given in the following table.
    * - ``ksb``, ``sb``
      - Passed through from the same block.
 
-3.5 Pipeline and latency
+3.7 Pipeline and latency
 ------------------------
 
 The latency is exactly ``LAT_CPR = 27 + CPR_LOOKAHEAD`` steps (28 in the full
-build, 35 in the reduced build). The stages are given in the following table,
-with ``LA = CPR_LOOKAHEAD``.
+build, 35 in the reduced build) for both estimators. The stages are given in
+the following table, with ``LA = CPR_LOOKAHEAD``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 18 41 41
 
    * - Stage
-     - Content
+     - Viterbi-Viterbi
+     - Blind phase search
    * - 1
-     - Input.
+     - Input
+     - Input, reduced symbol
    * - 2 to 5
-     - Square, round, square, round.
+     - Square, round, square, round
+     - Products, rotated rails, rail distances, test-phase distances
    * - 6 to 8
-     - Running sum at every symbol, then ``2*LA`` blocks of history.
+     - Running sum at every symbol, then ``2*LA`` blocks of history
+     - The same for each test phase
    * - ``9+LA``
-     - Window sums.
-   * - ``10+LA`` to ``18+LA``
-     - Vector angle.
+     - Window sums
+     - Window sums
+   * - ``10+LA`` to ``12+LA``
+     - Vector angle
+     - Minimum search, two levels per stage
+   * - ``13+LA`` to ``18+LA``
+     - Vector angle
+     - Raw estimate held
    * - ``19+LA``, ``20+LA``
-     - Quadrant steps, prefix sum, phase.
+     - Quadrant steps, prefix sum, phase
+     - (shared)
    * - ``21+LA`` to ``26+LA``
-     - Table, derotation.
+     - Table, derotation
+     - (shared)
    * - ``27+LA``
-     - Decisions and output register.
+     - Decisions and output register
+     - (shared)
 
-The active configuration applies to the block in stage 1, and the window of
-block ``b`` is formed at stage ``9+LA`` with the ``h`` of block ``b``.
+The vector angle is the longer branch, so the raw estimate of the search is
+held six steps before the selection. The active configuration applies to the
+block in stage 1. The window of block ``b`` is formed at stage ``9+LA`` with
+the ``h`` of block ``b``, and the estimator and the grid of block ``b`` are
+those of its own configuration.
 
-3.6 Start after reset
+3.8 Start after reset
 ---------------------
 
 A block with ``sb.live`` clear is void. Its symbols are replaced by zero at
-the input, so it adds nothing to any window, it leaves the unwrap state alone
+the input, it adds nothing to any window, it leaves the unwrap state alone
 and it takes part in no configuration match. The unwrap starts from ``e = 0``
 and ``k = 0`` at the first live block. ``sb``, ``ksb`` and ``jump`` are
 cleared by reset in every stage. The other outputs of void blocks follow the
 rules above (``r`` is zero).
-
-3.7 Not in this release
------------------------
-
-Blind phase search for 16QAM and 64QAM is not built. The latency already holds
-its depth (32 test phases), so adding it changes neither ``LAT_CPR`` nor the
-update delay.

@@ -197,6 +197,14 @@ from block T. The fields used are listed in the following table.
      - 12
      - err
      - CMA radius R, in units of 64 LSB² of ``r``.
+   * - ``fmt``
+     - 2
+     - err
+     - Format, which selects the rings and the grid.
+   * - ``err_force``, ``err_mode``
+     - 1, 2
+     - err
+     - Error mode override.
    * - ``centroid_en``
      - 1
      - grad
@@ -210,8 +218,7 @@ from block T. The fields used are listed in the following table.
      - grad
      - Consecutive evaluations over the threshold (0 acts as 1).
 
-``err_force``, ``err_mode``, ``sing_en`` and ``sing_thresh`` are read by no
-unit in this release.
+``sing_en`` and ``sing_thresh`` are read by no unit in this release.
 
 4 dl_mimo
 =========
@@ -310,16 +317,23 @@ build, and delay registers make up the rest.
 5 dl_err
 ========
 
-5.1 Error
+5.1 Error mode
+--------------
+
+The error mode of each block is chosen when the block is on ``cpr``. It is
+``err_mode`` of the active configuration when ``err_force`` is set, and
+``ctl.err_mode`` from dl_mon otherwise. The value 3 acts as CMA. Because the
+mode belongs to the block, a change always lands at a block boundary, and
+every mode has the same latency, so the update delay D does not depend on the
+mode.
+
+5.2 Error
 ---------
 
-dl_err computes for each symbol of ``cpr.r`` (10-bit rails) with total phase
-θ = ``cpr.theta`` the CMA error rotated back into the frame of the equalizer
-output::
+Every mode forms a vector ``u`` per symbol of ``cpr.r`` (10-bit rails) and
+rotates it back into the frame of the equalizer output by the total phase
+θ = ``cpr.theta``::
 
-   p    = re(r)² + im(r)²                       (20-bit unsigned)
-   dev  = (p >> 6) - R                          (15-bit signed)
-   u    = r · dev                               (per rail, 25-bit signed)
    k    = ((θ + 128) >> 8) mod 256
    v    = u · (C[k] + j·S[k])                   (complex product, exact)
    e    = sat8((v + 2^17) >> 18)                (per rail)
@@ -327,16 +341,75 @@ output::
 with the constant tables C[k] = round(256·cos(2πk/256)) and
 S[k] = round(256·sin(2πk/256)). The table is built from the 65 values of
 the first quarter and the quadrant symmetries, which gives the same values.
-Every mode of ``ctl.err_mode`` and ``cfg.err_mode`` uses this error in this
-release. RDE and DD-LMS are not built.
+The vector ``u`` of each mode is the following.
 
-5.2 Output
+CMA and RDE use the modulus deviation from a radius ``R``::
+
+   p    = re(r)² + im(r)²                       (20-bit unsigned)
+   q    = p >> 6
+   dev  = q - R                                 (15-bit signed)
+   u    = r · dev                               (per rail, 25-bit signed)
+
+CMA takes ``R = cma_radius``. RDE takes the radius of the nearest ring of the
+format of the block, which is ring ``j``, the largest index with
+``q >= T[j]`` (``T[0] = 0``). The rings of each format are those of its grid
+(Carrier recovery, section 1.4) and are given in units of 64 LSB² in the
+following table, with the thresholds ``T`` placed at the mean of the
+neighbouring ring amplitudes and rounded up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Format
+     - Radius ``R[j]``
+     - Threshold ``T[j]``, ``j >= 1``
+   * - QPSK
+     - 512
+     - none
+   * - 16QAM
+     - 128, 640, 1152
+     - 336, 878
+   * - 64QAM
+     - 32, 160, 288, 416, 544, 800, 928, 1184, 1568
+     - 84, 220, 350, 478, 666, 863, 1053, 1370
+
+DD-LMS subtracts the decision. The decision ``d`` of each rail is the level
+``(2*i - L + 1)*G`` of the level index ``i`` in ``cpr.dec`` (``dec[2:0]`` for
+the real rail, ``dec[5:3]`` for the imaginary rail) on the grid of the format
+of the block, and::
+
+   u    = (r - d) · 1024                        (per rail, 25-bit signed)
+
+The factor 1024 gives DD-LMS the gain that CMA has at the QPSK radius, so the
+same ``mu_shift`` suits both.
+
+5.3 Output
 ----------
 
 The error of block q of ``cpr`` is on ``err`` six steps later (LAT_ERR) with
 ``err.seq`` = ``cpr.sb.seq`` of that block. ``err.valid`` is ``ctl.eq_run``
 sampled in the step in which the block was on ``cpr``, and is 0 after reset
-until the first block has passed.
+until the first block has passed. The stages are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Content
+   * - 1
+     - Squares, table, ``r - d``, mode.
+   * - 2
+     - ``q`` and the ring comparisons.
+   * - 3
+     - Radius and ``dev``.
+   * - 4
+     - ``u``.
+   * - 5
+     - Rotation products.
+   * - 6
+     - Rounded and saturated error.
 
 6 dl_grad
 =========

@@ -75,38 +75,60 @@ Acquisition State Machine
 -------------------------
 
 The state machine has the states of ``acq_e``, listed with their lock tests in
-the following table. ACQ_RDE and ACQ_FOE_DA are not entered in this release.
-The encoding is the one read in STATUS.ACQ_STATE and used as the index of
-ACQ_TIME.
+the following table. The sequence depends on ``fmt``. QPSK runs AGC, timing,
+CMA, frame and tracking. 16QAM and 64QAM add RDE after CMA and data-aided FOE
+after frame lock. The encoding is the one read in STATUS.ACQ_STATE and used as
+the index of ACQ_TIME.
 
 .. list-table:: Acquisition states
    :header-rows: 1
-   :widths: 8 16 38 16
+   :widths: 8 16 38 16 22
 
    * - Code
      - State
      - Lock test
-     - Next state
+     - Next state, QPSK
+     - Next state, 16QAM and 64QAM
    * - 0
      - ACQ_AGC
      - ``stat.agc_settled``
+     - ACQ_TIMING
      - ACQ_TIMING
    * - 1
      - ACQ_TIMING
      - ``frm.sb.ted_lock < ted_lock_thresh`` (unsigned)
      - ACQ_CMA
+     - ACQ_CMA
    * - 2
      - ACQ_CMA
      - always true (dwell only)
+     - ACQ_FRAME
+     - ACQ_RDE
+   * - 3
+     - ACQ_RDE
+     - always true (dwell only)
+     - ACQ_FRAME
      - ACQ_FRAME
    * - 4
      - ACQ_FRAME
      - ``stat.frame_lock``
      - ACQ_TRACK
+     - ACQ_FOE_DA
+   * - 5
+     - ACQ_FOE_DA
+     - always true (dwell only)
+     - ACQ_TRACK
+     - ACQ_TRACK
    * - 6
      - ACQ_TRACK
      - none
      - (restart only)
+     - (restart only)
+
+The format is ``fmt`` of the active configuration of the step, and the value
+3 acts as QPSK. ACQ_RDE and ACQ_FOE_DA are entered only with 16QAM and
+64QAM. A format change while the machine is in one of them does not end the
+state early.
 
 Both resets put the machine in ACQ_AGC. In every step, ``n`` is the number
 of steps since the state was entered, counting the current step and
@@ -142,8 +164,8 @@ Controls
 
 The ``ctl`` outputs are registers that change at the end of the step in
 which the state changes, so every symbol unit sees a new state from its next
-step on. The values per state are given in the following table.
-``ctl.err_mode`` is ERR_CMA in every state in this release.
+step on. The values per state are given in the following table. ACQ_RDE has
+the controls of ACQ_CMA, and ACQ_FOE_DA those of ACQ_FRAME.
 
 .. list-table:: Controls per state
    :header-rows: 1
@@ -170,14 +192,14 @@ step on. The values per state are given in the following table.
      - 0
      - 0
      - 0
-   * - ACQ_CMA
+   * - ACQ_CMA, ACQ_RDE
      - 1
      - 1
      - 1
      - 0
      - 0
      - 0
-   * - ACQ_FRAME
+   * - ACQ_FRAME, ACQ_FOE_DA
      - 1
      - 1
      - 1
@@ -191,6 +213,28 @@ step on. The values per state are given in the following table.
      - 1
      - 1
      - 1
+
+``ctl.err_mode`` is registered with the other controls, from the next state
+and the format of the step, as listed in the following table. With QPSK the
+error stays CMA in every state, and software selects RDE or DD-LMS for QPSK
+through ``err_force``.
+
+.. list-table:: Error mode per state
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - State
+     - QPSK
+     - 16QAM, 64QAM
+   * - ACQ_AGC to ACQ_CMA
+     - ERR_CMA
+     - ERR_CMA
+   * - ACQ_RDE, ACQ_FRAME, ACQ_FOE_DA
+     - ERR_CMA
+     - ERR_RDE
+   * - ACQ_TRACK
+     - ERR_CMA
+     - ERR_DD
 
 ``ctl.eq_init`` is high for exactly the first step in ACQ_CMA, from the edge
 that enters the state to the edge that ends the next step.

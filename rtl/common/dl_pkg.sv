@@ -215,6 +215,7 @@ package dl_pkg;
     logic [4:0]               foe_ki_shift;
     logic                     foe_freeze;
     logic [6:0]               cpr_window;
+    logic                     cpr_bps;
     // Frame
     logic [7:0]               pilot_period;
     logic [7:0]               pilot_groups;

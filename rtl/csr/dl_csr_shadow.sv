@@ -148,7 +148,10 @@ module dl_csr_shadow
         w[12:8] = c.foe_ki_shift;
         w[16]   = c.foe_freeze;
       end
-      A_CPR:        w[6:0] = c.cpr_window;
+      A_CPR: begin
+        w[6:0] = c.cpr_window;
+        w[8]   = c.cpr_bps;
+      end
       A_FRAME: begin
         w[7:0]   = c.pilot_period;
         w[15:8]  = c.pilot_groups;
@@ -235,7 +238,10 @@ module dl_csr_shadow
         n.foe_ki_shift = w[12:8];
         n.foe_freeze   = w[16];
       end
-      A_CPR:        n.cpr_window = w[6:0];
+      A_CPR: begin
+        n.cpr_window = w[6:0];
+        n.cpr_bps    = w[8];
+      end
       A_FRAME: begin
         n.pilot_period = w[7:0];
         n.pilot_groups = w[15:8];
