@@ -517,9 +517,11 @@ estimate is
 
 The search tries 32 test phases ``phi_b = (b - 16)*512`` for ``b = 0 .. 31``,
 which cover a quarter turn from -1/8 turn in steps of 1/128 turn. It works on
-the symbol reduced to 8 bits per rail,
+the symbol reduced to a quarter scale in 8 bits per rail,
 
-``z = sat_8(round(x, 1))``.
+``z = sat_8(round(x, 2))``,
+
+so a rotated corner of the 64QAM grid is never clipped.
 
 With ``k = |b - 16|`` and ``sg`` the sign of ``b - 16`` (+1 for ``b >= 16``),
 the symbol is rotated by ``-phi_b`` as
@@ -543,16 +545,18 @@ rails are exact in 9 bits, so no saturation is needed.
    * - ``S``
      - 0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91
 
-Each rail ``u`` of ``y_b`` is compared with the grid of the active format at
-half scale, ``H = G/2``. Its error is
+Each rail ``u`` of ``y_b`` is compared with the grid at quarter scale,
+``H = G/4``. Its error is
 
-* ``u - 128 + H`` when ``u >= 128``,
-* ``u + 128 - H`` when ``u < -128``,
+* ``u - 64 + H`` when ``u >= 64``,
+* ``u + 64 - H`` when ``u < -64``,
 * ``(u mod 2*H) - H`` otherwise, with ``u mod 2*H`` in ``0 .. 2*H-1``,
 
 which is the offset from the nearest level as in section 1.4. The rail
-distance is ``t = min(|error| >> 1, 31)``, and the distance of the test phase
-is ``D_b = t(y_b.re)^2 + t(y_b.im)^2`` (11 bits). The window sum
+distance is ``t = min(|error|, 31)``, and the distance of the test phase is
+``D_b = t(y_b.re)^2 + t(y_b.im)^2`` (11 bits). The distances of a symbol are
+formed on the grid of the format of its own block, so next to a change of
+format a window sums distances on both grids. The window sum
 
 ``B_b[n] = sum of D_b[i] for i = n-h .. n+h-1``
 
@@ -595,8 +599,8 @@ The word lengths of the search are listed in the following table.
 3.4 Window and lookahead
 ------------------------
 
-Symbols before the first block and the symbols of void blocks count as zero
-in both window sums. The windows span block edges. They are made from running
+Symbols before the first block and the symbols of void blocks add nothing to
+either window. The windows span block edges. They are made from running
 sums, and the unit looks 32 symbols ahead, so the latency does not depend on
 ``W``.
 
