@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_err.sv : CMA error rotated into the equalizer frame
+// dl_err.sv : CMA, RDE and DD-LMS error in the equalizer frame
 // =============================================================================
 
 module dl_err
@@ -18,20 +18,39 @@ module dl_err
   // ===========================================================================
   localparam int SQ_W = 2 * SYM_W;
   localparam int DEV_W = 15;
+  localparam int Q_W = SQ_W + 1 - 6;
   localparam int U_W = SYM_W + DEV_W;
+  localparam int DIFF_W = SYM_W + 1;
   localparam int TRIG_W = 10;
   localparam int ROT_W = U_W + TRIG_W;
   localparam int V_W = ROT_W + 1;
   localparam int POWER_SHIFT = 6;
+  localparam int DD_SHIFT = 10;
   localparam int ERR_SHIFT = 18;
   localparam int STAGES = 6;
+  localparam int LEVEL_W = DEC_W / 2;
 
   typedef logic signed [TRIG_W-1:0] trig_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  // ===========================================================================
+  // Rings in units of 64 LSB^2, thresholds at the mean ring amplitude
+  // ===========================================================================
+  localparam int RINGS = 9;
+  localparam int RADIUS_QPSK = 512;
+
+  typedef logic [Q_W-1:0] ring_t[RINGS];
+
+  localparam ring_t RADIUS_16 = '{128, 640, 1152, 0, 0, 0, 0, 0, 0};
+  localparam ring_t THRESH_16 = '{0, 336, 878, 0, 0, 0, 0, 0, 0};
+  localparam ring_t RADIUS_64 = '{32, 160, 288, 416, 544, 800, 928, 1184, 1568};
+  localparam ring_t THRESH_64 = '{0, 84, 220, 350, 478, 666, 863, 1053, 1370};
+  localparam int USED_16 = 3;
 
   // ===========================================================================
   // Configuration and valid
   // ===========================================================================
-  // Only the CMA radius of the set is used here
+  // Only the error fields of the set are used here
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t cfg_active;
   logic cfg_applied;
@@ -72,38 +91,32 @@ module dl_err
   end
 
   // ===========================================================================
-  // Stage 1: input and phase index
+  // Stage 1: squares, rotation table, decisions
   // ===========================================================================
-  sym_blk_t                         r1;
-  logic     [1:0][SYMBOLS-1:0][7:0] index1;
+  sym_blk_t                                  r1;
+  logic      [1:0][SYMBOLS-1:0][   SQ_W-1:0] sq_re1;
+  logic      [1:0][SYMBOLS-1:0][   SQ_W-1:0] sq_im1;
+  logic      [1:0][SYMBOLS-1:0][LEVEL_W-1:0] level_re1;
+  logic      [1:0][SYMBOLS-1:0][LEVEL_W-1:0] level_im1;
+  trig_t     [1:0][SYMBOLS-1:0]              cos1;
+  trig_t     [1:0][SYMBOLS-1:0]              sin1;
+  trig_t     [1:0][SYMBOLS-1:0]              cos_table;
+  trig_t     [1:0][SYMBOLS-1:0]              sin_table;
+  logic      [1:0][SYMBOLS-1:0][        7:0] index;
+  err_mode_e                                 ctl_mode1;
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
-      r1 <= cpr.r;
-      for (int i = 0; i < 2; i++) begin
-        for (int n = 0; n < SYMBOLS; n++) begin
-          index1[i][n] <= 8'((cpr.theta[i][n] + phase_t'(128)) >> 8);
-        end
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        index[i][n] = 8'((cpr.theta[i][n] + phase_t'(128)) >> 8);
       end
     end
   end
 
-  // ===========================================================================
-  // Stage 2: squares and rotation table
-  // ===========================================================================
-  sym_blk_t                               r2;
-  logic     [ 1:0][SYMBOLS-1:0][SQ_W-1:0] sq_re2;
-  logic     [ 1:0][SYMBOLS-1:0][SQ_W-1:0] sq_im2;
-  trig_t    [ 1:0][SYMBOLS-1:0]           cos2;
-  trig_t    [ 1:0][SYMBOLS-1:0]           sin2;
-  trig_t    [ 1:0][SYMBOLS-1:0]           cos_table;
-  trig_t    [ 1:0][SYMBOLS-1:0]           sin_table;
-  logic     [11:0]                        radius2;
-
   for (genvar i = 0; i < 2; i++) begin : g_trig_out
     for (genvar n = 0; n < SYMBOLS; n++) begin : g_trig_sym
       dl_err_trig u_trig (
-          .index (index1[i][n]),
+          .index (index[i][n]),
           .cosine(cos_table[i][n]),
           .sine  (sin_table[i][n])
       );
@@ -112,52 +125,158 @@ module dl_err
 
   always_ff @(posedge clk) begin
     if (cpr.step) begin
-      r2      <= r1;
-      cos2    <= cos_table;
-      sin2    <= sin_table;
-      radius2 <= cfg_active.cma_radius;
+      r1   <= cpr.r;
+      cos1 <= cos_table;
+      sin1 <= sin_table;
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          sq_re2[i][n] <= SQ_W'(r1[i][n].re * r1[i][n].re);
-          sq_im2[i][n] <= SQ_W'(r1[i][n].im * r1[i][n].im);
+          sq_re1[i][n]    <= SQ_W'(cpr.r[i][n].re * cpr.r[i][n].re);
+          sq_im1[i][n]    <= SQ_W'(cpr.r[i][n].im * cpr.r[i][n].im);
+          level_re1[i][n] <= cpr.dec[i][n][LEVEL_W-1:0];
+          level_im1[i][n] <= cpr.dec[i][n][DEC_W-1:LEVEL_W];
         end
       end
     end
   end
 
-  // ===========================================================================
-  // Stage 3: modulus deviation
-  // ===========================================================================
-  sym_blk_t                                  r3;
-  trig_t       [1:0][SYMBOLS-1:0]            cos3;
-  trig_t       [1:0][SYMBOLS-1:0]            sin3;
-  logic signed [1:0][SYMBOLS-1:0][DEV_W-1:0] dev3;
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctl_mode1 <= ERR_CMA;
+    else if (cpr.step) ctl_mode1 <= ctl.err_mode;
+  end
 
-  logic        [1:0][SYMBOLS-1:0][   SQ_W:0] power2;
+  // ===========================================================================
+  // Stage 2: modulus, ring comparisons, decision error
+  // ===========================================================================
+  // The block's own configuration is active from here on.
+  err_mode_e mode_now;
+  fmt_e      fmt_now;
+
+  assign mode_now = cfg_active.err_force ? cfg_active.err_mode : ctl_mode1;
+  assign fmt_now  = cfg_active.fmt;
+
+  // Decided level of a rail on the grid of the format
+  function automatic diff_t level_value(input fmt_e fmt, input logic [LEVEL_W-1:0] level);
+    unique case (fmt)
+      FMT_16QAM: level_value = diff_t'({level[1:0], 7'd0}) + diff_t'(64 - 256);
+      FMT_64QAM: level_value = diff_t'({level[2:0], 6'd0}) + diff_t'(32 - 256);
+      default:   level_value = diff_t'({level[0], 8'd0}) + diff_t'(128 - 256);
+    endcase
+  endfunction
+
+  sym_blk_t                                 r2;
+  trig_t     [ 1:0][SYMBOLS-1:0]            cos2;
+  trig_t     [ 1:0][SYMBOLS-1:0]            sin2;
+  logic      [ 1:0][SYMBOLS-1:0][  Q_W-1:0] q2;
+  logic      [ 1:0][SYMBOLS-1:0][RINGS-1:0] above2;
+  diff_t     [ 1:0][SYMBOLS-1:0]            diff_re2;
+  diff_t     [ 1:0][SYMBOLS-1:0]            diff_im2;
+  err_mode_e                                mode2;
+  fmt_e                                     fmt2;
+  logic      [11:0]                         radius2;
+
+  logic      [ 1:0][SYMBOLS-1:0][   SQ_W:0] power1;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int n = 0; n < SYMBOLS; n++) begin
-        power2[i][n] = (SQ_W + 1)'(sq_re2[i][n]) + (SQ_W + 1)'(sq_im2[i][n]);
+        power1[i][n] = (SQ_W + 1)'(sq_re1[i][n]) + (SQ_W + 1)'(sq_im1[i][n]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (cpr.step) begin
-      r3   <= r2;
-      cos3 <= cos2;
-      sin3 <= sin2;
+      r2   <= r1;
+      cos2 <= cos1;
+      sin2 <= sin1;
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          dev3[i][n] <= DEV_W'(power2[i][n] >> POWER_SHIFT) - DEV_W'(radius2);
+          q2[i][n] <= Q_W'(power1[i][n] >> POWER_SHIFT);
+          for (int j = 0; j < RINGS; j++) begin
+            if (fmt_now == FMT_64QAM) begin
+              above2[i][n][j] <= power1[i][n] >= ((SQ_W + 1)'(THRESH_64[j]) << POWER_SHIFT);
+            end else begin
+              above2[i][n][j] <= (j < USED_16) &&
+                  (power1[i][n] >= ((SQ_W + 1)'(THRESH_16[j]) << POWER_SHIFT));
+            end
+          end
+          diff_re2[i][n] <= diff_t'(r1[i][n].re) - level_value(fmt_now, level_re1[i][n]);
+          diff_im2[i][n] <= diff_t'(r1[i][n].im) - level_value(fmt_now, level_im1[i][n]);
         end
       end
     end
   end
 
+  // Mode 3 acts as CMA
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode2   <= ERR_CMA;
+      fmt2    <= FMT_QPSK;
+      radius2 <= '0;
+    end else if (cpr.step) begin
+      mode2   <= (mode_now == ERR_RDE || mode_now == ERR_DD) ? mode_now : ERR_CMA;
+      fmt2    <= fmt_now;
+      radius2 <= cfg_active.cma_radius;
+    end
+  end
+
   // ===========================================================================
-  // Stage 4: CMA error
+  // Stage 3: radius and modulus deviation
+  // ===========================================================================
+  logic [Q_W-1:0] radius[2][SYMBOLS];
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        if (mode2 != ERR_RDE) begin
+          radius[i][n] = Q_W'(radius2);
+        end else if (fmt2 == FMT_64QAM) begin
+          radius[i][n] = RADIUS_64[0];
+          for (int j = 1; j < RINGS; j++) begin
+            if (above2[i][n][j]) radius[i][n] = RADIUS_64[j];
+          end
+        end else if (fmt2 == FMT_16QAM) begin
+          radius[i][n] = RADIUS_16[0];
+          for (int j = 1; j < USED_16; j++) begin
+            if (above2[i][n][j]) radius[i][n] = RADIUS_16[j];
+          end
+        end else begin
+          radius[i][n] = Q_W'(RADIUS_QPSK);
+        end
+      end
+    end
+  end
+
+  sym_blk_t                                  r3;
+  trig_t       [1:0][SYMBOLS-1:0]            cos3;
+  trig_t       [1:0][SYMBOLS-1:0]            sin3;
+  logic signed [1:0][SYMBOLS-1:0][DEV_W-1:0] dev3;
+  diff_t       [1:0][SYMBOLS-1:0]            diff_re3;
+  diff_t       [1:0][SYMBOLS-1:0]            diff_im3;
+  logic                                      dd3;
+
+  always_ff @(posedge clk) begin
+    if (cpr.step) begin
+      r3       <= r2;
+      cos3     <= cos2;
+      sin3     <= sin2;
+      diff_re3 <= diff_re2;
+      diff_im3 <= diff_im2;
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          dev3[i][n] <= DEV_W'(q2[i][n]) - DEV_W'(radius[i][n]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dd3 <= 1'b0;
+    else if (cpr.step) dd3 <= (mode2 == ERR_DD);
+  end
+
+  // ===========================================================================
+  // Stage 4: error vector of the mode
   // ===========================================================================
   trig_t [1:0][SYMBOLS-1:0] cos4;
   trig_t [1:0][SYMBOLS-1:0] sin4;
@@ -170,8 +289,13 @@ module dl_err
       sin4 <= sin3;
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          u_re4[i][n] <= U_W'(r3[i][n].re * $signed(dev3[i][n]));
-          u_im4[i][n] <= U_W'(r3[i][n].im * $signed(dev3[i][n]));
+          if (dd3) begin
+            u_re4[i][n] <= U_W'(diff_re3[i][n]) <<< DD_SHIFT;
+            u_im4[i][n] <= U_W'(diff_im3[i][n]) <<< DD_SHIFT;
+          end else begin
+            u_re4[i][n] <= U_W'(r3[i][n].re * $signed(dev3[i][n]));
+            u_im4[i][n] <= U_W'(r3[i][n].im * $signed(dev3[i][n]));
+          end
         end
       end
     end
@@ -233,11 +357,5 @@ module dl_err
   assign err.e     = e6;
   assign err.seq   = seq_pipe[STAGES-1];
   assign err.valid = valid_pipe[STAGES-1];
-
-  // Every mode takes the CMA error until RDE and DD-LMS are built.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused;
-  assign unused = ^{ctl.err_mode};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

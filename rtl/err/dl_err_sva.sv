@@ -11,7 +11,8 @@ module dl_err_sva
     input seq_t cpr_seq,
     input seq_t err_seq,
     input logic err_valid,
-    input logic eq_run
+    input logic eq_run,
+    input logic [1:0] mode
 );
 
   default clocking cb @(posedge clk);
@@ -52,6 +53,33 @@ module dl_err_sva
   a_valid_reset :
   assert property (step && count < LAT_ERR |-> !err_valid);
 
+  // ===========================================================================
+  // Every error mode keeps the same latency
+  // ===========================================================================
+  // The mode is taken from stage 2, so mode_seen[k] belongs to seen[k + 2].
+  localparam int MODE_AT = LAT_ERR - 3;
+
+  logic [1:0] mode_seen[LAT_ERR];
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      mode_seen[0] <= mode;
+      for (int k = 1; k < LAT_ERR; k++) mode_seen[k] <= mode_seen[k-1];
+    end
+  end
+
+  for (genvar m = 0; m < 3; m++) begin : g_mode
+    a_latency_mode :
+    assert property (step && count == LAT_ERR && mode_seen[MODE_AT] == 2'(m)
+        |-> err_seq == seen[LAT_ERR-1]);
+
+    c_mode :
+    cover property (step && count == LAT_ERR && mode_seen[MODE_AT] == 2'(m));
+  end
+
+  c_mode_change :
+  cover property (step && count == LAT_ERR && mode_seen[MODE_AT] != mode_seen[MODE_AT+1]);
+
 endmodule
 
 bind dl_err dl_err_sva u_sva (
@@ -61,5 +89,6 @@ bind dl_err dl_err_sva u_sva (
     .cpr_seq  (cpr.sb.seq),
     .err_seq  (err.seq),
     .err_valid(err.valid),
-    .eq_run   (ctl.eq_run)
+    .eq_run   (ctl.eq_run),
+    .mode     (mode2)
 );
