@@ -283,9 +283,9 @@ The reset values of ACQ_TIME[s] are given in the following table.
    "0", "0x0A0", "ACQ_AGC", "64", "4096"
    "1", "0x0A4", "ACQ_TIMING", "256", "8192"
    "2", "0x0A8", "ACQ_CMA", "1024", "0"
-   "3", "0x0AC", "ACQ_RDE", "0", "0"
+   "3", "0x0AC", "ACQ_RDE", "1024", "0"
    "4", "0x0B0", "ACQ_FRAME", "0", "16384"
-   "5", "0x0B4", "ACQ_FOE_DA", "0", "0"
+   "5", "0x0B4", "ACQ_FOE_DA", "256", "0"
    "6", "0x0B8", "ACQ_TRACK", "0", "0"
 
 Monitor

@@ -77,7 +77,9 @@ module dl_csr_shadow
     c.dwell[ACQ_TIMING]   = 16'd256;
     c.timeout[ACQ_TIMING] = 16'd8192;
     c.dwell[ACQ_CMA]      = 16'd1024;
+    c.dwell[ACQ_RDE]      = 16'd1024;
     c.timeout[ACQ_FRAME]  = 16'd16384;
+    c.dwell[ACQ_FOE_DA]   = 16'd256;
     c.nv_default          = 16'h0400;
     c.ted_lock_thresh     = 8'd32;
     return c;

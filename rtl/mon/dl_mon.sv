@@ -137,6 +137,9 @@ module dl_mon
   logic               burst_now;
   logic               restart;
   logic               enter_track;
+  logic               qam;
+
+  assign qam = (cfg.fmt == FMT_16QAM) || (cfg.fmt == FMT_64QAM);
 
   // Steps in the state, counting this one
   assign blocks_now = (blocks == '1) ? blocks : blocks + 1'b1;
@@ -152,12 +155,15 @@ module dl_mon
     end
   end
 
+  // The data-aided FOE detector has no lock output, so its dwell decides.
   always_comb begin
     unique case (state)
       ACQ_AGC:    lock_ok = stat.agc_settled;
       ACQ_TIMING: lock_ok = frm.sb.ted_lock < cfg.ted_lock_thresh;
       ACQ_CMA:    lock_ok = 1'b1;
+      ACQ_RDE:    lock_ok = 1'b1;
       ACQ_FRAME:  lock_ok = stat.frame_lock;
+      ACQ_FOE_DA: lock_ok = 1'b1;
       default:    lock_ok = 1'b0;
     endcase
   end
@@ -172,8 +178,10 @@ module dl_mon
     unique case (state)
       ACQ_AGC:    state_next = ACQ_TIMING;
       ACQ_TIMING: state_next = ACQ_CMA;
-      ACQ_CMA:    state_next = ACQ_FRAME;
-      ACQ_FRAME:  state_next = ACQ_TRACK;
+      ACQ_CMA:    state_next = qam ? ACQ_RDE : ACQ_FRAME;
+      ACQ_RDE:    state_next = ACQ_FRAME;
+      ACQ_FRAME:  state_next = qam ? ACQ_FOE_DA : ACQ_TRACK;
+      ACQ_FOE_DA: state_next = ACQ_TRACK;
       default:    state_next = ACQ_AGC;
     endcase
     if (state == ACQ_TRACK) begin
@@ -183,7 +191,7 @@ module dl_mon
       restart    = 1'b1;
       state_next = ACQ_AGC;
     end else if (!advance) begin
-      state_next = (state == ACQ_RDE || state == ACQ_FOE_DA) ? ACQ_AGC : state;
+      state_next = state;
     end
   end
 
@@ -247,22 +255,41 @@ module dl_mon
   assign smp_change   = live_step && (ted_run_next != ctl.ted_run);
   assign smp_hit      = regs.form_step && seq_in(regs.start_seq, regs.start_cnt, ctl.smp_target);
 
+  logic      equalize_next;
+  logic      frame_next;
+  err_mode_e err_mode_next;
+
+  assign equalize_next = (state_next == ACQ_CMA) || (state_next == ACQ_RDE) || frame_next;
+  assign frame_next    = (state_next == ACQ_FRAME) || (state_next == ACQ_FOE_DA) ||
+      (state_next == ACQ_TRACK);
+
+  // QPSK keeps CMA in every state
+  always_comb begin
+    err_mode_next = ERR_CMA;
+    if (qam) begin
+      if (state_next == ACQ_TRACK) err_mode_next = ERR_DD;
+      else if (state_next == ACQ_RDE || state_next == ACQ_FRAME || state_next == ACQ_FOE_DA)
+        err_mode_next = ERR_RDE;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
       ctl.state     <= ACQ_AGC;
       ctl.eq_run    <= 1'b0;
       ctl.eq_init   <= 1'b0;
+      ctl.err_mode  <= ERR_CMA;
       ctl.foe_run   <= 1'b0;
       ctl.frame_run <= 1'b0;
       ctl.track     <= 1'b0;
     end else if (live_step) begin
-      ctl.state <= state_next;
-      ctl.eq_run <= (state_next == ACQ_CMA) || (state_next == ACQ_FRAME) ||
-          (state_next == ACQ_TRACK);
-      ctl.eq_init <= (state_next == ACQ_CMA) && (state != ACQ_CMA);
-      ctl.foe_run <= (state_next == ACQ_FRAME) || (state_next == ACQ_TRACK);
-      ctl.frame_run <= (state_next == ACQ_FRAME) || (state_next == ACQ_TRACK);
-      ctl.track <= (state_next == ACQ_TRACK);
+      ctl.state     <= state_next;
+      ctl.eq_run    <= equalize_next;
+      ctl.eq_init   <= (state_next == ACQ_CMA) && (state != ACQ_CMA);
+      ctl.err_mode  <= err_mode_next;
+      ctl.foe_run   <= frame_next;
+      ctl.frame_run <= frame_next;
+      ctl.track     <= (state_next == ACQ_TRACK);
     end
   end
 
@@ -282,8 +309,6 @@ module dl_mon
       ctl.smp_pend <= 1'b0;
     end
   end
-
-  assign ctl.err_mode = ERR_CMA;
 
   // ===========================================================================
   // Noise variance handover

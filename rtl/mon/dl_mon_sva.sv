@@ -5,19 +5,21 @@
 module dl_mon_sva
   import dl_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        dp_rst_n,
-    input logic        step,
-    input acq_e        state,
-    input logic        eq_init,
-    input logic        ted_run,
-    input logic        smp_pend,
-    input seq_t        smp_target,
-    input logic        smp_change,
-    input logic [31:0] status,
-    input logic [31:0] irq_mask,
-    input logic        irq
+    input logic             clk,
+    input logic             rst_n,
+    input logic             dp_rst_n,
+    input logic             step,
+    input acq_e             state,
+    input logic             qam,
+    input err_mode_e        err_mode,
+    input logic             eq_init,
+    input logic             ted_run,
+    input logic             smp_pend,
+    input seq_t             smp_target,
+    input logic             smp_change,
+    input logic      [31:0] status,
+    input logic      [31:0] irq_mask,
+    input logic             irq
 );
 
   default clocking cb @(posedge clk);
@@ -26,8 +28,12 @@ module dl_mon_sva
   // ===========================================================================
   // State machine
   // ===========================================================================
-  a_no_qam_state :
-  assert property (disable iff (!rst_n || !dp_rst_n) (state != ACQ_RDE) && (state != ACQ_FOE_DA));
+  a_qam_entry :
+  assert property (disable iff (!rst_n || !dp_rst_n) $changed(
+      state
+  ) && (state == ACQ_RDE || state == ACQ_FOE_DA) |-> $past(
+      qam
+  ));
   a_state_held :
   assert property (disable iff (!rst_n || !dp_rst_n) !step |=> $stable(state));
   a_eq_init_cma :
@@ -35,6 +41,16 @@ module dl_mon_sva
   a_ted_run :
   assert property (disable iff (!rst_n || !dp_rst_n)
                                     !smp_pend && !smp_change |-> ted_run == (state != ACQ_AGC));
+
+  // Error mode: CMA with QPSK, DD-LMS only in tracking
+  a_err_mode_qpsk :
+  assert property (disable iff (!rst_n || !dp_rst_n) $changed(
+      state
+  ) && !$past(
+      qam
+  ) |-> err_mode == ERR_CMA);
+  a_err_mode_dd :
+  assert property (disable iff (!rst_n || !dp_rst_n) err_mode == ERR_DD |-> state == ACQ_TRACK);
 
   // A pending sample request keeps its target until replaced
   a_smp_target :
@@ -56,6 +72,8 @@ bind dl_mon dl_mon_sva u_sva (
     .dp_rst_n  (dp_rst_n),
     .step      (frm.step),
     .state     (state),
+    .qam       (qam),
+    .err_mode  (ctl.err_mode),
     .eq_init   (ctl.eq_init),
     .ted_run   (ctl.ted_run),
     .smp_pend  (ctl.smp_pend),

@@ -1,0 +1,195 @@
+// =============================================================================
+// tb_mon.sv : dl_mon acquisition sequence and error mode testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mon;
+  import dl_pkg::*;
+
+  localparam int STEPS = 400;
+
+  // ===========================================================================
+  // Clock, resets and unit
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+  logic dp_rst_n;
+  logic irq;
+
+  always #1 clk = ~clk;
+
+  dl_frm_if frm_if ();
+  dl_stat_if stat_if ();
+  dl_ctl_if ctl_if ();
+  dl_cfg_if cfg_if ();
+  dl_mon_if regs_if ();
+
+  dl_mon u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .dp_rst_n(dp_rst_n),
+      .frm     (frm_if),
+      .stat    (stat_if),
+      .ctl     (ctl_if),
+      .cfg_if  (cfg_if),
+      .regs    (regs_if),
+      .irq     (irq)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int shown = 0;
+
+  // ===========================================================================
+  // Reference controls of a state
+  // ===========================================================================
+  function automatic err_mode_e expected_mode(acq_e state, int fmt);
+    if (fmt != 1 && fmt != 2) return ERR_CMA;
+    if (state == ACQ_TRACK) return ERR_DD;
+    if (state == ACQ_RDE || state == ACQ_FRAME || state == ACQ_FOE_DA) return ERR_RDE;
+    return ERR_CMA;
+  endfunction
+
+  function automatic acq_e next_state(acq_e state, int fmt);
+    bit qam;
+    qam = (fmt == 1 || fmt == 2);
+    unique case (state)
+      ACQ_AGC:    return ACQ_TIMING;
+      ACQ_TIMING: return ACQ_CMA;
+      ACQ_CMA:    return qam ? ACQ_RDE : ACQ_FRAME;
+      ACQ_RDE:    return ACQ_FRAME;
+      ACQ_FRAME:  return qam ? ACQ_FOE_DA : ACQ_TRACK;
+      ACQ_FOE_DA: return ACQ_TRACK;
+      default:    return ACQ_TRACK;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // One run: dwell per state, frame lock after a number of steps in ACQ_FRAME
+  // ===========================================================================
+  task automatic run(int fmt, int frame_after, int frame_timeout, string name);
+    acq_e state;
+    int   in_state;
+    int   run_failed;
+    int   restarts;
+    int   dwell      [NUM_ACQ];
+    run_failed = 0;
+    restarts   = 0;
+    for (int s = 0; s < NUM_ACQ; s++) dwell[s] = $urandom_range(6);
+
+    rst_n                      = 1'b0;
+    dp_rst_n                   = 1'b0;
+    cfg_if.cfg                 = '0;
+    cfg_if.cfg.fmt             = fmt_e'(fmt);
+    cfg_if.cfg.ted_lock_thresh = 8'd10;
+    cfg_if.cfg.nv_default      = 16'd100;
+    for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'(dwell[s]);
+    cfg_if.cfg.timeout[ACQ_FRAME] = 16'(frame_timeout);
+    cfg_if.pend                   = 1'b0;
+    cfg_if.smp_pend               = 1'b0;
+    cfg_if.target                 = '0;
+    frm_if.step                   = 1'b0;
+    frm_if.sb                     = '0;
+    frm_if.valid                  = 1'b0;
+    frm_if.sf_start               = 1'b0;
+    frm_if.abort                  = 1'b0;
+    frm_if.r                      = '0;
+    frm_if.dec                    = '0;
+    frm_if.ksb                    = '0;
+    stat_if.agc_settled           = 1'b1;
+    stat_if.frame_lock            = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    rst_n    = 1'b1;
+    dp_rst_n = 1'b1;
+
+    state    = ACQ_AGC;
+    in_state = 0;
+    for (int k = 0; k < STEPS; k++) begin
+      @(posedge clk);
+      #0.5;
+      frm_if.step    = 1'b1;
+      frm_if.sb.live = 1'b1;
+      frm_if.sb.seq  = seq_t'(k);
+      stat_if.frame_lock = (state == ACQ_FRAME) && (in_state >= frame_after);
+
+      // Controls seen in this step belong to the state of this step
+      if (ctl_if.state != state || ctl_if.err_mode != expected_mode(
+              state, fmt
+          ) || ctl_if.eq_run != (state >= ACQ_CMA) || ctl_if.foe_run != (state >= ACQ_FRAME) ||
+              ctl_if.frame_run != (state >= ACQ_FRAME) ||
+              ctl_if.track != (state == ACQ_TRACK)) begin
+        run_failed++;
+        if (shown < 8) begin
+          $display("%s step %0d: state %s mode %0d, expected %s mode %0d", name, k,
+                   ctl_if.state.name(), ctl_if.err_mode, state.name(), expected_mode(state, fmt));
+          shown++;
+        end
+      end
+
+      // Reference transition at the end of the step
+      in_state++;
+      if (state != ACQ_TRACK) begin
+        bit lock;
+        lock = (state != ACQ_FRAME) || stat_if.frame_lock;
+        if (in_state >= dwell[state] && lock) begin
+          state    = next_state(state, fmt);
+          in_state = 0;
+        end else if (state == ACQ_FRAME && frame_timeout != 0 && in_state >= frame_timeout) begin
+          state    = ACQ_AGC;
+          in_state = 0;
+          restarts++;
+        end
+      end
+    end
+    @(posedge clk);
+    #0.5 frm_if.step = 1'b0;
+
+    if (state != ACQ_TRACK && frame_timeout == 0) run_failed++;
+    if (run_failed == 0) passed++;
+    else failed++;
+    $display("%s: final state %s, %0d restarts, %0d step errors", name, state.name(), restarts,
+             run_failed);
+  endtask
+
+  // ===========================================================================
+  // Test list
+  // ===========================================================================
+  initial begin
+    void'($urandom(32'd4411));
+    regs_if.status_clear   = '0;
+    regs_if.irq_mask       = '0;
+    regs_if.count_clear    = 1'b0;
+    regs_if.snap_done      = 1'b0;
+    regs_if.load_done      = 1'b0;
+    regs_if.snap_cancel    = 1'b0;
+    regs_if.load_cancel    = 1'b0;
+    regs_if.commit_done    = 1'b0;
+    regs_if.form_step      = 1'b0;
+    regs_if.start_seq      = '0;
+    regs_if.start_cnt      = '0;
+    stat_if.ted_clamp      = 1'b0;
+    stat_if.eb_slip        = 1'b0;
+    stat_if.eb_slip_syms   = '0;
+    stat_if.shift_done     = 1'b0;
+    stat_if.cent_shift     = 1'b0;
+    stat_if.sing_event     = 1'b0;
+    stat_if.foe_clamp      = 1'b0;
+    stat_if.frame_hdr_seen = 1'b0;
+    stat_if.frame_hdr_miss = 1'b0;
+    stat_if.frame_loss     = 1'b0;
+    stat_if.frame_cslip    = 1'b0;
+    stat_if.fifo_drop      = 1'b0;
+
+    for (int fmt = 0; fmt < 4; fmt++) begin
+      run(fmt, 3, 0, $sformatf("sequence_fmt%0d", fmt));
+      run(fmt, 1000, 20, $sformatf("frame_timeout_fmt%0d", fmt));
+    end
+
+    $display("TEST tb_mon: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_mon failed");
+    $finish;
+  end
+
+endmodule
