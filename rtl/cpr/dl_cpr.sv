@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_cpr.sv : Viterbi-Viterbi carrier phase recovery
+// dl_cpr.sv : carrier phase recovery by Viterbi-Viterbi or BPS
 // =============================================================================
 
 module dl_cpr
@@ -17,9 +17,13 @@ module dl_cpr
   localparam int WS_W = 27;
   localparam int HALF_W = 6;
   localparam int LA = CPR_LOOKAHEAD;
+  localparam int EST_W = PHASE_W - 2;
+  localparam int INDEX_W = 5;
+  localparam int LEVEL_W = DEC_W / 2;
 
   // Stage numbers of the pipeline
   localparam int ST_WINDOW = 9 + LA;
+  localparam int ST_SEARCH = ST_WINDOW + 3;
   localparam int ST_ANGLE = ST_WINDOW + 9;
   localparam int ST_PHASE = ST_ANGLE + 2;
   localparam int ST_THETA = ST_PHASE + 1;
@@ -36,7 +40,7 @@ module dl_cpr
   // ===========================================================================
   // Active configuration
   // ===========================================================================
-  // Only the carrier fields of the set are read here.
+  // Only the carrier and format fields of the set are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t active;
   logic applied;
@@ -124,6 +128,70 @@ module dl_cpr
   end
 
   // ===========================================================================
+  // Blind phase search
+  // ===========================================================================
+  logic [1:0][SYMBOLS-1:0][INDEX_W-1:0] search;
+  logic [1:0][SYMBOLS-1:0][INDEX_W-1:0] search_late;
+  logic                                 bps_sel;
+  logic                                 bps_late;
+
+  dl_cpr_bps u_bps (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step   (step),
+      .sym_in (in.data),
+      .live_in(live_in),
+      .fmt_in (active.fmt),
+      .half_in(active.cpr_window[HALF_W:1]),
+      .index  (search)
+  );
+
+  // The vector angle is the longer branch, so the search result waits for it.
+  dl_step_delay #(
+      .WIDTH($bits(search)),
+      .DEPTH(ST_ANGLE - ST_SEARCH)
+  ) u_search_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (search),
+      .dout (search_late)
+  );
+
+  assign bps_sel = (active.fmt == FMT_16QAM) || (active.fmt == FMT_64QAM) || active.cpr_bps;
+
+  dl_step_delay #(
+      .WIDTH(1),
+      .DEPTH(ST_ANGLE - 1),
+      .CLEAR(1'b1)
+  ) u_select_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (bps_sel),
+      .dout (bps_late)
+  );
+
+  // ===========================================================================
+  // Raw estimate of the selected estimator
+  // ===========================================================================
+  // Half a turn is added to the angle because the QPSK fourth power points
+  // at -1. A test phase index maps to (index - 16) * 512.
+  logic signed [EST_W-1:0] est[2][SYMBOLS];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        if (bps_late) begin
+          est[p][n] = {~search_late[p][n][INDEX_W-1], search_late[p][n][INDEX_W-2:0], 9'd0};
+        end else begin
+          est[p][n] = {~angle[p][n][PHASE_W-1], angle[p][n][PHASE_W-2:2]};
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Unwrap
   // ===========================================================================
   phase_t phase[2][SYMBOLS];
@@ -133,7 +201,7 @@ module dl_cpr
       .clk    (clk),
       .rst_n  (rst_n),
       .step   (step),
-      .angle  (angle),
+      .est_in (est),
       .live_in(live_q[ST_ANGLE-1]),
       .phase  (phase),
       .jump   (jump)
@@ -240,8 +308,10 @@ module dl_cpr
   // ===========================================================================
   // Sideband
   // ===========================================================================
-  blk_sb_t  sb_late;
-  ksb_blk_t ksb_late;
+  blk_sb_t        sb_late;
+  ksb_blk_t       ksb_late;
+
+  logic     [1:0] fmt_late;
 
   dl_step_delay #(
       .WIDTH($bits(blk_sb_t) + $bits(ksb_blk_t)),
@@ -255,9 +325,37 @@ module dl_cpr
       .dout ({sb_late, ksb_late})
   );
 
+  dl_step_delay #(
+      .WIDTH($bits(fmt_e)),
+      .DEPTH(ST_OUT - 2),
+      .CLEAR(1'b1)
+  ) u_fmt_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (active.fmt),
+      .dout (fmt_late)
+  );
+
   // ===========================================================================
   // Output: decisions and registers
   // ===========================================================================
+  // Level index of a rail on the grid of the format
+  localparam logic signed [SYM_W-1:0] GRID_EDGE = SYM_W'(256);
+
+  function automatic logic [LEVEL_W-1:0] level(input fmt_e fmt,
+                                               input logic signed [SYM_W-1:0] value);
+    logic [2:0] top;
+    top = 3'((value + GRID_EDGE) >> 6);
+    if (value >= GRID_EDGE) top = 3'd7;
+    if (value < -GRID_EDGE) top = 3'd0;
+    unique case (fmt)
+      FMT_16QAM: return LEVEL_W'(top[2:1]);
+      FMT_64QAM: return LEVEL_W'(top);
+      default:   return LEVEL_W'(top[2]);
+    endcase
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out.jump <= '0;
@@ -276,7 +374,9 @@ module dl_cpr
       out.theta <= theta_late;
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          out.dec[p][n] <= {3'(!sym_rot[p][n].im[SYM_W-1]), 3'(!sym_rot[p][n].re[SYM_W-1])};
+          out.dec[p][n] <= {
+            level(fmt_e'(fmt_late), sym_rot[p][n].im), level(fmt_e'(fmt_late), sym_rot[p][n].re)
+          };
         end
       end
     end

@@ -20,7 +20,8 @@ module dl_cpr_sva
     input sym_blk_t                               out_r,
     input logic     [1:0][SYMBOLS-1:0][DEC_W-1:0] out_dec,
     input phase_t   [1:0][SYMBOLS-1:0]            out_theta,
-    input logic     [1:0][SYMBOLS-1:0]            out_jump
+    input logic     [1:0][SYMBOLS-1:0]            out_jump,
+    input logic     [1:0]                         out_fmt
 );
 
   // ===========================================================================
@@ -40,6 +41,22 @@ module dl_cpr_sva
   assert property (@(posedge clk) disable iff (!rst_n) unwrap_live |-> live_in);
 
   // ===========================================================================
+  // Decisions name the nearest level of the block's grid
+  // ===========================================================================
+  function automatic logic nearest(input logic [1:0] fmt, input logic signed [SYM_W-1:0] value,
+                                   input logic [2:0] level);
+    int grid_step;
+    int levels;
+    int offset;
+    grid_step = (fmt == FMT_16QAM) ? 64 : (fmt == FMT_64QAM) ? 32 : 128;
+    levels = 256 / grid_step;
+    if (int'(level) >= levels) return 1'b0;
+    offset = int'(value) - (2 * int'(level) - levels + 1) * grid_step;
+    if (offset >= -grid_step && offset < grid_step) return 1'b1;
+    return (int'(level) == levels - 1 && int'(value) >= 256) || (level == 0 && int'(value) < -256);
+  endfunction
+
+  // ===========================================================================
   // Quadrant steps are one quarter turn at most
   // ===========================================================================
   for (genvar p = 0; p < 2; p++) begin : g_pol
@@ -48,10 +65,11 @@ module dl_cpr_sva
       assert property (@(posedge clk) disable iff (!rst_n) step |=> delta[p][n] != 2'b10);
 
       a_dec_matches_r :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          step |=> (out_dec[p][n][0] == !out_r[p][n].re[SYM_W-1])
-          && (out_dec[p][n][3] == !out_r[p][n].im[SYM_W-1])
-          && (out_dec[p][n][2:1] == 2'b00) && (out_dec[p][n][5:4] == 2'b00));
+      assert property (@(posedge clk) disable iff (!rst_n) step |=> nearest(
+          $past(out_fmt), out_r[p][n].re, out_dec[p][n][2:0]
+      ) && nearest(
+          $past(out_fmt), out_r[p][n].im, out_dec[p][n][5:3]
+      ));
     end
   end
 
@@ -88,5 +106,6 @@ bind dl_cpr dl_cpr_sva u_cpr_sva (
     .out_r      (out.r),
     .out_dec    (out.dec),
     .out_theta  (out.theta),
-    .out_jump   (out.jump)
+    .out_jump   (out.jump),
+    .out_fmt    (fmt_late)
 );

@@ -10,7 +10,7 @@ module dl_cpr_unwrap
     input logic clk,
     input logic rst_n,
     input logic step,
-    input phase_t angle[2][SYMBOLS],
+    input logic signed [EST_W-1:0] est_in[2][SYMBOLS],
     input logic live_in,
     output phase_t phase[2][SYMBOLS],
     output logic jump[2][SYMBOLS]
@@ -22,28 +22,18 @@ module dl_cpr_unwrap
   // ===========================================================================
   // Stage 1: raw estimate and quadrant steps
   // ===========================================================================
-  logic signed [EST_W-1:0] est    [2] [SYMBOLS];
   logic signed [EST_W-1:0] est_q  [2] [SYMBOLS];
   logic signed [EST_W-1:0] last_q [2];
   logic        [      1:0] delta_q[2] [SYMBOLS];
   logic                    live_q;
-
-  // Half a turn is added because the QPSK fourth power points at -1.
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int n = 0; n < SYMBOLS; n++) begin
-        est[p][n] = {~angle[p][n][PHASE_W-1], angle[p][n][PHASE_W-2:2]};
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           logic signed [EST_W:0] gap;
-          gap = (EST_W + 1)'(est[p][n]) - (EST_W + 1)'((n == 0) ? last_q[p] : est[p][n-1]);
-          est_q[p][n] <= est[p][n];
+          gap = (EST_W + 1)'(est_in[p][n]) - (EST_W + 1)'((n == 0) ? last_q[p] : est_in[p][n-1]);
+          est_q[p][n] <= est_in[p][n];
           if (gap >= EIGHTH) delta_q[p][n] <= 2'b11;
           else if (gap < -EIGHTH) delta_q[p][n] <= 2'b01;
           else delta_q[p][n] <= 2'b00;
@@ -59,7 +49,7 @@ module dl_cpr_unwrap
     end else if (step) begin
       live_q <= live_in;
       if (live_in) begin
-        for (int p = 0; p < 2; p++) last_q[p] <= est[p][SYMBOLS-1];
+        for (int p = 0; p < 2; p++) last_q[p] <= est_in[p][SYMBOLS-1];
       end
     end
   end

@@ -44,19 +44,24 @@ module tb_cpr;
   // ===========================================================================
   // Stimulus and captured output
   // ===========================================================================
-  longint                                 sym_re     [       2] [LEN];
-  longint                                 sym_im     [       2] [LEN];
-  int                                     foe_phase  [     LEN];
-  int                                     sent_quad  [       2] [LEN];
-  ksb_blk_t                               ksb_in     [BLOCKS+1];
-  blk_sb_t                                sb_in      [BLOCKS+1];
+  longint                                 sym_re            [       2] [LEN];
+  longint                                 sym_im            [       2] [LEN];
+  int                                     foe_phase         [     LEN];
+  int                                     sent_quad         [       2] [LEN];
+  ksb_blk_t                               ksb_in            [BLOCKS+1];
+  blk_sb_t                                sb_in             [BLOCKS+1];
 
-  sym_blk_t                               got_r      [BLOCKS+1];
-  logic     [1:0][SYMBOLS-1:0][DEC_W-1:0] got_dec    [BLOCKS+1];
-  phase_t   [1:0][SYMBOLS-1:0]            got_theta  [BLOCKS+1];
-  logic     [1:0][SYMBOLS-1:0]            got_jump   [BLOCKS+1];
-  ksb_blk_t                               got_ksb    [BLOCKS+1];
-  blk_sb_t                                got_sb     [BLOCKS+1];
+  sym_blk_t                               got_r             [BLOCKS+1];
+  logic     [1:0][SYMBOLS-1:0][DEC_W-1:0] got_dec           [BLOCKS+1];
+  phase_t   [1:0][SYMBOLS-1:0]            got_theta         [BLOCKS+1];
+  logic     [1:0][SYMBOLS-1:0]            got_jump          [BLOCKS+1];
+  ksb_blk_t                               got_ksb           [BLOCKS+1];
+  blk_sb_t                                got_sb            [BLOCKS+1];
+
+  int                                     fmt_first = 0;
+  int                                     fmt_second = 0;
+  bit                                     bps_first = 1'b0;
+  bit                                     bps_second = 1'b0;
 
   int                                     passed = 0;
   int                                     failed = 0;
@@ -83,7 +88,7 @@ module tb_cpr;
   // ---------------------------------------------------------------------------
   // Symbol streams: ramps, jumps, noise and saturation
   // ---------------------------------------------------------------------------
-  task automatic make_stimulus(int scenario);
+  task automatic make_stimulus(int scenario, int fmt);
     real amp;
     real rate;
     real noise;
@@ -108,6 +113,18 @@ module tb_cpr;
         if (scenario == 2) begin
           sym_re[p][i] = quantize(amp * gauss());
           sym_im[p][i] = quantize(amp * gauss());
+        end else if (fmt != 0) begin
+          real level_re;
+          real level_im;
+          real size;
+          size = real'(grid_step(fmt)) * (0.85 + 0.3 * amp / 400.0);
+          level_re = size * real'(2 * $urandom_range(grid_levels(fmt) - 1) - grid_levels(fmt) + 1);
+          level_im = size * real'(2 * $urandom_range(grid_levels(fmt) - 1) - grid_levels(fmt) + 1);
+          angle = TURN * phase;
+          sym_re[p][i] = quantize(
+              level_re * $cos(angle) - level_im * $sin(angle) + 0.3 * noise * size * gauss());
+          sym_im[p][i] = quantize(
+              level_re * $sin(angle) + level_im * $cos(angle) + 0.3 * noise * size * gauss());
         end else begin
           sym_re[p][i] = quantize(amp * ($cos(angle) + noise * gauss()));
           sym_im[p][i] = quantize(amp * ($sin(angle) + noise * gauss()));
@@ -139,6 +156,7 @@ module tb_cpr;
   task automatic check_run(int w_first, int w_second, int switch_block, string name);
     longint v_re       [2] [LEN];
     longint v_im       [2] [LEN];
+    int     distance   [2] [LEN] [32];
     int     est        [2] [LEN];
     int     last       [2];
     int     carry      [2];
@@ -151,11 +169,16 @@ module tb_cpr;
 
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < LEN; i++) begin
+        int fmt;
+        fmt = (i / SYMBOLS + 1 >= switch_block) ? fmt_second : fmt_first;
         if (i / SYMBOLS + 1 <= FILL) begin
           v_re[p][i] = 0;
           v_im[p][i] = 0;
+          for (int t = 0; t < 32; t++) distance[p][i][t] = 0;
         end else begin
           fourth(sym_re[p][i], sym_im[p][i], v_re[p][i], v_im[p][i]);
+          for (int t = 0; t < 32; t++)
+          distance[p][i][t] = bps_distance(sym_re[p][i], sym_im[p][i], fmt, t);
         end
       end
       last[p]  = 0;
@@ -165,8 +188,12 @@ module tb_cpr;
     for (int b = 1; b <= CHECK; b++) begin
       int h;
       int ok;
-      h  = half_of((b >= switch_block) ? w_second : w_first);
-      ok = 1;
+      int fmt;
+      bit bps;
+      h   = half_of((b >= switch_block) ? w_second : w_first);
+      fmt = (b >= switch_block) ? fmt_second : fmt_first;
+      bps = (fmt == 1 || fmt == 2) || ((b >= switch_block) ? bps_second : bps_first);
+      ok  = 1;
       for (int p = 0; p < 2; p++) begin
         int count;
         int prev;
@@ -199,6 +226,24 @@ module tb_cpr;
           raw   = (angle + 32768) & 65535;
           raw   = (raw >= 32768) ? raw - 65536 : raw;
           raw   = raw >>> 2;
+          if (bps) begin
+            longint best;
+            int     best_index;
+            best       = -1;
+            best_index = 0;
+            for (int t = 0; t < 32; t++) begin
+              longint total;
+              total = 0;
+              for (int j = i - h; j < i + h; j++) begin
+                if (j >= 0) total += distance[p][j][t];
+              end
+              if (best < 0 || total < best) begin
+                best       = total;
+                best_index = t;
+              end
+            end
+            raw = (best_index - 16) * 512;
+          end
           gap   = raw - prev;
           delta = (gap >= 8192) ? -1 : (gap < -8192) ? 1 : 0;
           if (b > FILL && delta != 0) jumps++;
@@ -208,8 +253,8 @@ module tb_cpr;
           xr    = (b <= FILL) ? 0 : sym_re[p][i];
           xi    = (b <= FILL) ? 0 : sym_im[p][i];
           derotate(xr, xi, phase, rr, ri);
-          dec = {3'(ri >= 0), 3'(rr >= 0)};
-          if (b > FILL + 4) begin
+          dec = {3'(level_index(ri, fmt)), 3'(level_index(rr, fmt))};
+          if (b > FILL + 4 && fmt_first == 0 && fmt_second == 0) begin
             int got_quad;
             got_quad = (rr >= 0) ? ((ri >= 0) ? 0 : 3) : ((ri >= 0) ? 1 : 2);
             agree[p][(got_quad-sent_quad[p][i]+4)%4]++;
@@ -252,11 +297,13 @@ module tb_cpr;
                      string name);
     int sent;
     int steps;
-    make_stimulus(scenario);
+    make_stimulus(scenario, fmt_first);
 
     rst_n                 = 1'b0;
     cfg_if.cfg            = '0;
     cfg_if.cfg.cpr_window = 7'(w_first);
+    cfg_if.cfg.fmt        = fmt_e'(fmt_first);
+    cfg_if.cfg.cpr_bps    = bps_first;
     cfg_if.pend           = 1'b0;
     cfg_if.smp_pend       = 1'b0;
     cfg_if.target         = '0;
@@ -264,6 +311,8 @@ module tb_cpr;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
     cfg_if.cfg.cpr_window = 7'(w_second);
+    cfg_if.cfg.fmt        = fmt_e'(fmt_second);
+    cfg_if.cfg.cpr_bps    = bps_second;
     cfg_if.pend           = (switch_block <= BLOCKS);
     cfg_if.target         = seq_t'(switch_block - 1);
 
@@ -340,6 +389,40 @@ module tb_cpr;
     // Saturated symbols and long noise
     run(16, 16, BLOCKS + 1, 3, 1, "saturation");
     run(40, 40, BLOCKS + 1, 2, 1, "noise");
+
+    // Blind phase search: every even window, ramps, jumps and noise
+    for (int fmt = 1; fmt <= 2; fmt++) begin
+      fmt_first  = fmt;
+      fmt_second = fmt;
+      for (int w = 8; w <= 64; w += 2) begin
+        run(w, w, BLOCKS + 1, (w / 2) % 3, w % 4, $sformatf(
+            "bps_%0dqam_window_%0d", (fmt == 1) ? 16 : 64, w));
+      end
+      run(12, 56, FILL + 9, 0, 1, $sformatf("bps_%0dqam_switch", (fmt == 1) ? 16 : 64));
+      run(64, 64, BLOCKS + 1, 3, 1, $sformatf("bps_%0dqam_saturation", (fmt == 1) ? 16 : 64));
+    end
+
+    // Estimator and format changes at a named block
+    fmt_first  = 0;
+    fmt_second = 1;
+    run(32, 32, FILL + 12, 1, 1, "qpsk_to_16qam");
+    fmt_first  = 2;
+    fmt_second = 0;
+    run(24, 40, FILL + 17, 0, 1, "64qam_to_qpsk");
+    fmt_first  = 1;
+    fmt_second = 2;
+    run(16, 16, FILL + 5, 1, 0, "16qam_to_64qam");
+
+    // Blind phase search selected for QPSK
+    fmt_first  = 0;
+    fmt_second = 0;
+    bps_first  = 1'b1;
+    bps_second = 1'b1;
+    run(32, 32, BLOCKS + 1, 0, 1, "qpsk_bps");
+    run(8, 8, BLOCKS + 1, 1, 1, "qpsk_bps_jumps");
+    bps_first = 1'b0;
+    run(20, 20, FILL + 11, 0, 1, "qpsk_vv_to_bps");
+    bps_second = 1'b0;
 
     $display("TEST tb_cpr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cpr failed");

@@ -122,4 +122,84 @@ package tb_cpr_model;
     vi = round_shift(2 * sr * si, 10);
   endfunction
 
+  // ===========================================================================
+  // Format grid
+  // ===========================================================================
+  function automatic int grid_step(int fmt);
+    return (fmt == 1) ? 64 : (fmt == 2) ? 32 : 128;
+  endfunction
+
+  function automatic int grid_levels(int fmt);
+    return 256 / grid_step(fmt);
+  endfunction
+
+  function automatic int level_index(longint value, int fmt);
+    if (value >= 256) return grid_levels(fmt) - 1;
+    if (value < -256) return 0;
+    return int'((value + 256) / (2 * grid_step(fmt)));
+  endfunction
+
+  // ===========================================================================
+  // Blind phase search distance of one symbol and test phase
+  // ===========================================================================
+  function automatic longint reduce8(longint value);
+    return clip(round_shift(value, 2), 8);
+  endfunction
+
+  function automatic int rail_distance(longint value, int fmt);
+    longint quarter;
+    longint error;
+    longint offset;
+    quarter = grid_step(fmt) / 4;
+    if (value >= 64) error = value - 64 + quarter;
+    else if (value < -64) error = value + 64 - quarter;
+    else begin
+      offset = value % (2 * quarter);
+      if (offset < 0) offset += 2 * quarter;
+      error = offset - quarter;
+    end
+    if (error < 0) error = -error;
+    return (error > 31) ? 31 : int'(error);
+  endfunction
+
+  function automatic int bps_distance(longint xr, longint xi, int fmt, int b);
+    int c_table[17] = '{
+        128,
+        128,
+        127,
+        127,
+        126,
+        124,
+        122,
+        121,
+        118,
+        116,
+        113,
+        110,
+        106,
+        103,
+        99,
+        95,
+        91
+    };
+    int s_table[17] = '{0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91};
+    longint zr;
+    longint zi;
+    longint sg;
+    longint yr;
+    longint yi;
+    int k;
+    int tr;
+    int ti;
+    zr = reduce8(xr);
+    zi = reduce8(xi);
+    k  = (b >= 16) ? b - 16 : 16 - b;
+    sg = (b >= 16) ? 1 : -1;
+    yr = round_shift(zr * c_table[k] + sg * zi * s_table[k], 7);
+    yi = round_shift(zi * c_table[k] - sg * zr * s_table[k], 7);
+    tr = rail_distance(yr, fmt);
+    ti = rail_distance(yi, fmt);
+    return tr * tr + ti * ti;
+  endfunction
+
 endpackage

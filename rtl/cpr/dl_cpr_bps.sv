@@ -1,0 +1,247 @@
+// =============================================================================
+// dl_cpr_bps.sv : blind phase search over 32 test phases
+// =============================================================================
+
+module dl_cpr_bps
+  import dl_pkg::*;
+#(
+    localparam int HALF_W  = 6,
+    localparam int INDEX_W = 5
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            step,
+    input  sym_blk_t                                        sym_in,
+    input  logic                                            live_in,
+    input  fmt_e                                            fmt_in,
+    input  logic     [HALF_W-1:0]                           half_in,
+    output logic     [       1:0][SYMBOLS-1:0][INDEX_W-1:0] index
+);
+
+  localparam int PHASES = 32;
+  localparam int CENTRE = PHASES / 2;
+  localparam int Z_W = 8;
+  localparam int CONST_W = 9;
+  localparam int PROD_W = 16;
+  localparam int ROT_W = 9;
+  localparam int ROT_SHIFT = 7;
+  localparam int DIST_W = 5;
+  localparam int DIST_MAX = 31;
+  localparam int D_W = 11;
+  localparam int SUM_W = 17;
+  localparam int EDGE = 64;
+
+  typedef logic signed [Z_W-1:0] z_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ROT_W-1:0] rot_t;
+  typedef logic [DIST_W-1:0] dist_t;
+
+  // ===========================================================================
+  // Rotation constants, round(128 cos) and round(128 sin) of k/128 turn
+  // ===========================================================================
+  // verilog_format: off
+  localparam int C_TABLE[CENTRE+1] = '{128, 128, 127, 127, 126, 124, 122, 121, 118,
+                                       116, 113, 110, 106, 103,  99,  95,  91};
+  localparam int S_TABLE[CENTRE+1] = '{  0,   6,  13,  19,  25,  31,  37,  43,  49,
+                                        55,  60,  66,  71,  76,  81,  86,  91};
+  // verilog_format: on
+
+  // ===========================================================================
+  // Stage 1: reduced symbol
+  // ===========================================================================
+  // Symbols and live enter with the step, the settings one step later from
+  // the active configuration of the block in stage 1.
+  localparam logic signed [SYM_W-1:0] Z_MAX = SYM_W'(127);
+
+  function automatic z_t reduce(input logic signed [SYM_W-1:0] value);
+    logic signed [SYM_W-1:0] quarter;
+    quarter = (value >>> 2) + $signed(SYM_W'(value[1]));
+    if (quarter > Z_MAX) return Z_MAX[Z_W-1:0];
+    return quarter[Z_W-1:0];
+  endfunction
+
+  z_t z_re[2][SYMBOLS];
+  z_t z_im[2][SYMBOLS];
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          z_re[p][n] <= live_in ? reduce(sym_in[p][n].re) : '0;
+          z_im[p][n] <= live_in ? reduce(sym_in[p][n].im) : '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Per-block settings along the pipe
+  // ===========================================================================
+  fmt_e              fmt_q  [2];
+  logic [HALF_W-1:0] half_q [4];
+  logic [       4:0] live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fmt_q  <= '{default: FMT_QPSK};
+      half_q <= '{default: '0};
+      live_q <= '0;
+    end else if (step) begin
+      fmt_q[0]  <= fmt_in;
+      fmt_q[1]  <= fmt_q[0];
+      half_q[0] <= half_in;
+      live_q    <= {live_q[3:0], live_in};
+      for (int k = 1; k < 4; k++) half_q[k] <= half_q[k-1];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: products of the reduced symbol with the constants
+  // ===========================================================================
+  // Test phases b and 32 - b share their products and differ in sign only.
+  prod_t re_cos[2][SYMBOLS][CENTRE+1];
+  prod_t im_cos[2][SYMBOLS][CENTRE+1];
+  prod_t re_sin[2][SYMBOLS][CENTRE+1];
+  prod_t im_sin[2][SYMBOLS][CENTRE+1];
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int k = 0; k <= CENTRE; k++) begin
+            re_cos[p][n][k] <= PROD_W'(z_re[p][n] * $signed(CONST_W'(C_TABLE[k])));
+            im_cos[p][n][k] <= PROD_W'(z_im[p][n] * $signed(CONST_W'(C_TABLE[k])));
+            re_sin[p][n][k] <= PROD_W'(z_re[p][n] * $signed(CONST_W'(S_TABLE[k])));
+            im_sin[p][n][k] <= PROD_W'(z_im[p][n] * $signed(CONST_W'(S_TABLE[k])));
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: rotated rails of every test phase
+  // ===========================================================================
+  rot_t rot_re[2][SYMBOLS][PHASES];
+  rot_t rot_im[2][SYMBOLS][PHASES];
+
+  function automatic rot_t round_rot(input prod_t value);
+    return rot_t'((value + PROD_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int b = 0; b < PHASES; b++) begin
+            logic [4:0] k;
+            k = 5'((b >= CENTRE) ? b - CENTRE : CENTRE - b);
+            if (b >= CENTRE) begin
+              rot_re[p][n][b] <= round_rot(re_cos[p][n][k] + im_sin[p][n][k]);
+              rot_im[p][n][b] <= round_rot(im_cos[p][n][k] - re_sin[p][n][k]);
+            end else begin
+              rot_re[p][n][b] <= round_rot(re_cos[p][n][k] - im_sin[p][n][k]);
+              rot_im[p][n][b] <= round_rot(im_cos[p][n][k] + re_sin[p][n][k]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: rail distances to the grid at quarter scale
+  // ===========================================================================
+  function automatic dist_t rail_distance(input fmt_e fmt, input rot_t value);
+    rot_t offset;
+    rot_t step_quarter;
+    rot_t error;
+    rot_t magnitude;
+    unique case (fmt)
+      FMT_16QAM: begin
+        step_quarter = rot_t'(16);
+        offset       = rot_t'({4'd0, value[4:0]});
+      end
+      FMT_64QAM: begin
+        step_quarter = rot_t'(8);
+        offset       = rot_t'({5'd0, value[3:0]});
+      end
+      default: begin
+        step_quarter = rot_t'(32);
+        offset       = rot_t'({3'd0, value[5:0]});
+      end
+    endcase
+    if (value >= rot_t'(EDGE)) error = value - rot_t'(EDGE) + step_quarter;
+    else if (value < -rot_t'(EDGE)) error = value + rot_t'(EDGE) - step_quarter;
+    else error = offset - step_quarter;
+    magnitude = error[ROT_W-1] ? -error : error;
+    return (magnitude > rot_t'(DIST_MAX)) ? dist_t'(DIST_MAX) : dist_t'(magnitude);
+  endfunction
+
+  dist_t dist_re[2][SYMBOLS][PHASES];
+  dist_t dist_im[2][SYMBOLS][PHASES];
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int b = 0; b < PHASES; b++) begin
+            dist_re[p][n][b] <= rail_distance(fmt_q[1], rot_re[p][n][b]);
+            dist_im[p][n][b] <= rail_distance(fmt_q[1], rot_im[p][n][b]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: distance of every test phase
+  // ===========================================================================
+  logic [1:0][SYMBOLS-1:0][PHASES-1:0][D_W-1:0] distance;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int b = 0; b < PHASES; b++) begin
+            distance[p][n][b] <= D_W'(dist_re[p][n][b]) * D_W'(dist_re[p][n][b]) +
+                D_W'(dist_im[p][n][b]) * D_W'(dist_im[p][n][b]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stages 6 to 9+LA: window sums
+  // ===========================================================================
+  logic [1:0][SYMBOLS-1:0][PHASES-1:0][SUM_W-1:0] sum;
+
+  dl_cpr_slide #(
+      .CHANNELS(PHASES),
+      .VALUE_W (D_W),
+      .SUM_W   (SUM_W)
+  ) u_slide (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step    (step),
+      .value_in(distance),
+      .live_in (live_q[4]),
+      .half_in (half_q[3]),
+      .sum     (sum)
+  );
+
+  // ===========================================================================
+  // Stages 10+LA to 12+LA: minimum search
+  // ===========================================================================
+  dl_cpr_min #(
+      .COUNT  (PHASES),
+      .VALUE_W(SUM_W)
+  ) u_min (
+      .clk  (clk),
+      .step (step),
+      .value(sum),
+      .index(index)
+  );
+
+endmodule

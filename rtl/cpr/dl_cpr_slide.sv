@@ -1,0 +1,203 @@
+// =============================================================================
+// dl_cpr_slide.sv : sliding window sums of blind-search distances
+// =============================================================================
+
+module dl_cpr_slide
+  import dl_pkg::*;
+#(
+    parameter  int CHANNELS = 32,
+    parameter  int VALUE_W  = 11,
+    parameter  int SUM_W    = 17,
+    localparam int HALF_W   = 6
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      step,
+    input  logic [       1:0][SYMBOLS-1:0][CHANNELS-1:0][VALUE_W-1:0] value_in,
+    input  logic                                                      live_in,
+    input  logic [HALF_W-1:0]                                         half_in,
+    output logic [       1:0][SYMBOLS-1:0][CHANNELS-1:0][  SUM_W-1:0] sum
+);
+
+  localparam int LA = CPR_LOOKAHEAD;
+  localparam int HIST = 2 * LA + 1;
+  localparam int CENTRE = LA * SYMBOLS;
+  localparam int HALF_MIN = 4;
+  localparam int HALF_MAX = 32;
+  localparam int LEVELS = $clog2(SYMBOLS);
+
+  typedef logic [SUM_W-1:0] acc_t;
+  typedef acc_t [1:0][SYMBOLS-1:0][CHANNELS-1:0] lanes_t;
+
+  // ===========================================================================
+  // Live flags of the prefix stages
+  // ===========================================================================
+  logic [1:0] live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live_q <= '0;
+    else if (step) live_q <= {live_q[0], live_in};
+  end
+
+  // ===========================================================================
+  // Inclusive prefix by Sklansky levels
+  // ===========================================================================
+  // Levels 0 and 1 in the first stage, 2 and 3 in the second, the rest with
+  // the running total in the third, as in the Viterbi-Viterbi window.
+  function automatic lanes_t prefix_levels(input lanes_t value, input int first, input int last);
+    lanes_t result;
+    result = value;
+    for (int l = 0; l < LEVELS; l++) begin
+      if (l >= first && l <= last) begin
+        lanes_t next;
+        next = result;
+        for (int p = 0; p < 2; p++) begin
+          for (int n = 0; n < SYMBOLS; n++) begin
+            if (n[l]) begin
+              for (int c = 0; c < CHANNELS; c++) begin
+                next[p][n][c] = result[p][n][c] + result[p][((n>>l)<<l)-1][c];
+              end
+            end
+          end
+        end
+        result = next;
+      end
+    end
+    return result;
+  endfunction
+
+  lanes_t value_wide;
+  lanes_t pre_q;
+  lanes_t mid_q;
+  lanes_t inc;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        for (int c = 0; c < CHANNELS; c++) value_wide[p][n][c] = SUM_W'(value_in[p][n][c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      pre_q <= prefix_levels(value_wide, 0, 1);
+      mid_q <= prefix_levels(pre_q, 2, 3);
+    end
+  end
+
+  assign inc = prefix_levels(mid_q, 4, LEVELS - 1);
+
+  // ===========================================================================
+  // Running sum before every symbol
+  // ===========================================================================
+  // The running totals wrap modulo 2^SUM_W. A window sum fits in SUM_W bits,
+  // so the wrap cancels in the difference.
+  acc_t [1:0][CHANNELS-1:0] run_q;
+  lanes_t hist_q[HIST];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else if (step && live_q[1]) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < CHANNELS; c++) run_q[p][c] <= run_q[p][c] + inc[p][SYMBOLS-1][c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          hist_q[0][p][0][c] <= run_q[p][c];
+          for (int n = 1; n < SYMBOLS; n++) begin
+            hist_q[0][p][n][c] <= live_q[1] ? run_q[p][c] + inc[p][n-1][c] : run_q[p][c];
+          end
+        end
+      end
+      for (int b = 1; b < HIST; b++) hist_q[b] <= hist_q[b-1];
+    end
+  end
+
+  // ===========================================================================
+  // Window sums of the centre block
+  // ===========================================================================
+  logic [HALF_W-1:0] half_late;
+  logic [HALF_W-1:0] half;
+
+  dl_step_delay #(
+      .WIDTH(HALF_W),
+      .DEPTH(3 + LA),
+      .CLEAR(1'b1)
+  ) u_half_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  (half_in),
+      .dout (half_late)
+  );
+
+  assign half = (half_late < HALF_W'(HALF_MIN)) ? HALF_W'(HALF_MIN) :
+                (half_late > HALF_W'(HALF_MAX)) ? HALF_W'(HALF_MAX) : half_late;
+
+  // Lead and lag values of all lanes are cut from the history by one shared
+  // log shifter per channel, as in the Viterbi-Viterbi window.
+  localparam int RANGE = HALF_MAX - HALF_MIN;
+  localparam int SHIFT_W = $clog2(RANGE + 1);
+  localparam int SEG = SYMBOLS + RANGE;
+  localparam int LEAD_BASE = CENTRE + HALF_MIN;
+  localparam int LAG_BASE = CENTRE - HALF_MAX;
+
+  typedef acc_t [SEG-1:0] seg_t;
+
+  function automatic seg_t slide(input seg_t value, input logic [SHIFT_W-1:0] amount);
+    seg_t result;
+    result = value;
+    for (int k = 0; k < SHIFT_W; k++) begin
+      if (amount[k]) begin
+        for (int i = 0; i < SEG; i++) result[i] = (i + (1 << k) < SEG) ? result[i+(1<<k)] : '0;
+      end
+    end
+    return result;
+  endfunction
+
+  // Oldest block first
+  function automatic acc_t flat(input int p, input int k, input int c);
+    return hist_q[HIST-1-k/SYMBOLS][p][k%SYMBOLS][c];
+  endfunction
+
+  logic [SHIFT_W-1:0] lead_shift;
+  logic [SHIFT_W-1:0] lag_shift;
+  seg_t               lead       [2][CHANNELS];
+  seg_t               lag        [2][CHANNELS];
+
+  assign lead_shift = SHIFT_W'(half - HALF_W'(HALF_MIN));
+  assign lag_shift  = SHIFT_W'(HALF_W'(HALF_MAX) - half);
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        seg_t cut_lead;
+        seg_t cut_lag;
+        for (int i = 0; i < SEG; i++) begin
+          cut_lead[i] = flat(p, LEAD_BASE + i, c);
+          cut_lag[i]  = flat(p, LAG_BASE + i, c);
+        end
+        lead[p][c] = slide(cut_lead, lead_shift);
+        lag[p][c]  = slide(cut_lag, lag_shift);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int c = 0; c < CHANNELS; c++) sum[p][n][c] <= lead[p][c][n] - lag[p][c][n];
+        end
+      end
+    end
+  end
+
+endmodule
