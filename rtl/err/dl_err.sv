@@ -17,14 +17,14 @@ module dl_err
   // Word lengths
   // ===========================================================================
   localparam int SQ_W = 2 * SYM_W;
+  localparam int POWER_SHIFT = 6;
   localparam int DEV_W = 15;
-  localparam int Q_W = SQ_W + 1 - 6;
+  localparam int Q_W = SQ_W + 1 - POWER_SHIFT;
   localparam int U_W = SYM_W + DEV_W;
   localparam int DIFF_W = SYM_W + 1;
   localparam int TRIG_W = 10;
   localparam int ROT_W = U_W + TRIG_W;
   localparam int V_W = ROT_W + 1;
-  localparam int POWER_SHIFT = 6;
   localparam int DD_SHIFT = 10;
   localparam int ERR_SHIFT = 18;
   localparam int STAGES = 6;
