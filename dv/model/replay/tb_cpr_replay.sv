@@ -58,7 +58,7 @@ module tb_cpr_replay;
     cfg_if.cfg = '0;
     cfg_if.cfg.fmt = fmt_e'(fmt);
     cfg_if.cfg.cpr_window = 7'(window);
-    if (bps != 0 || (has_change && bps_c != 0)) $fatal(1, "cpr_bps is not driven by this harness");
+    cfg_if.cfg.cpr_bps = 1'(bps);
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;
@@ -86,6 +86,7 @@ module tb_cpr_replay;
     if (has_change) begin
       cfg_if.cfg.fmt = fmt_e'(fmt_c);
       cfg_if.cfg.cpr_window = 7'(window_c);
+      cfg_if.cfg.cpr_bps = 1'(bps_c);
       cfg_if.pend = 1;
       cfg_if.target = target;
     end
