@@ -75,7 +75,8 @@ def main():
     for cycle in range(args.cycles):
         sb = Block(cycle, ted_lock=int(ted_lock[cycle]))
         frm = SimpleNamespace(sb=sb, valid=False, sf_start=False, r=zero, ksb_mark=marks, ksb_known=marks)
-        cfg = change if change is not None and cycle >= target else base
+        # The step of the target block still decides with the old values
+        cfg = change if change is not None and cycle > target else base
         lines.append(f"C 1 {settled[cycle]} {lock[cycle]} {loss[cycle]} {pack_sb(sb):x} 0 0 0 0")
         if loss[cycle]:
             mon.note_loss()

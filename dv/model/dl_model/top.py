@@ -39,6 +39,15 @@ class CfgStage:
             self.active = csr.cfg
         return self.active
 
+    def before(self, seq):
+        """The value of a step that decides in the step of the block itself.
+
+        The target block's own step still sees the old value.
+        """
+        active = self.active
+        self.at(seq)
+        return active
+
 
 def pack_taps(bank, max_taps):
     word = 0
@@ -210,7 +219,7 @@ class Top:
         seq_d = frm.sb.seq if live_d else None
         dp.demap_seq = seq_d
         if live_d:
-            dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].at(seq_d))
+            dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].before(seq_d))
 
     # =========================================================================
     # One clock cycle
