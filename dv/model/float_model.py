@@ -491,8 +491,7 @@ def framed_symbols(num_frames, fmt, frame, codes, rng):
 
 def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
                 pilot_period=64, pilot_groups=31, num_taps=8, num_samp=4, mu_shift=13,
-                offset_symbols=0, rotation=0.0, freq_offset=0.0, timing_offset=0.0, snap_target=None,
-                cpr_bps=False):
+                offset_symbols=0, rotation=0.0, freq_offset=0.0, timing_offset=0.0, snap_target=None):
     rng = np.random.default_rng(seed)
     frame = FrameFormat(pilot_period, pilot_groups)
     codes = pilot_codes(rng, frame)
@@ -517,8 +516,6 @@ def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
         (0x078, (110 << 24) | (4 << 16) | (pilot_groups << 8) | pilot_period),
     ]
     writes += [(0x880 + 4 * w, word) for w, word in enumerate(pilot_words(codes))]
-    if cpr_bps:
-        writes.append((0x074, 0x100 | 32))
     writes += [(0x07C, 1), (0x008, 2), (0x008, 0)]
     if snap_target is not None:
         writes += [(0x208, snap_target), (0x200, 0x101)]
@@ -568,14 +565,13 @@ def main():
     parser.add_argument("--mu-shift", type=int, default=13)
     parser.add_argument("--timing-offset", type=float, default=0.0, help="sample delay of the input")
     parser.add_argument("--snap", type=int, help="request a tap snapshot of this block")
-    parser.add_argument("--cpr-bps", action="store_true", help="blind phase search for QPSK (CPR.BPS)")
     args = parser.parse_args()
 
     if args.write_input:
         write_input(args.write_input, args.lanes, args.frames, args.ebn0, args.seed,
                     pilot_period=args.pilot_period, pilot_groups=args.pilot_groups, mu_shift=args.mu_shift,
                     rotation=args.rotation, freq_offset=args.freq, timing_offset=args.timing_offset,
-                    snap_target=args.snap, cpr_bps=args.cpr_bps)
+                    snap_target=args.snap)
         return 0
 
     if args.tracking:

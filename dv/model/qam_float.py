@@ -235,6 +235,17 @@ def judge(fmt, window, linewidth, count, seed, ebn0=None, variants=None, start=N
     return ebn0, results
 
 
+def add_search_write(run_dir, window=32):
+    """Write CPR with the search bit ahead of the pilot bank write of input.txt."""
+    path = os.path.join(run_dir, "input.txt")
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    at = next(k for k, line in enumerate(lines) if line.startswith("W 07c "))
+    lines[at:at] = [f"W 074 {0x100 | window:08x} f", "G", "G"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description="floating-point blind phase search against the bit-true model")
     parser.add_argument("--fmt", default="16qam", choices=("16qam", "64qam"))
@@ -247,7 +258,12 @@ def main():
     parser.add_argument("--float-only", action="store_true")
     parser.add_argument("--variants", action="store_true",
                         help="also run the search at half scale with an 8-bit and a 9-bit reduced symbol")
+    parser.add_argument("--bps-input", metavar="DIR", help="add the CPR.BPS write to DIR/input.txt and stop")
     args = parser.parse_args()
+
+    if args.bps_input:
+        add_search_write(args.bps_input, args.window)
+        return 0
 
     if args.float_only:
         ebn0 = args.ebn0 if args.ebn0 is not None else ebn0_for_ber(args.fmt, 1e-3)

@@ -18,7 +18,7 @@ from dl_model.mon import (ACQ_AGC, ACQ_CMA, ACQ_FOE_DA, ACQ_FRAME, ACQ_RDE, ACQ_
 from dl_model.params import build
 from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, RING_RADIUS, RING_THRESHOLD,
                           decision_code, decision_value, level_index, level_value, ring_radius)
-from qam_float import bps, dd_error, fixed_bps, rde_error, symbol_channel
+from qam_float import add_search_write, bps, dd_error, fixed_bps, rde_error, symbol_channel
 
 FORMATS = (FMT_QPSK, FMT_16QAM, FMT_64QAM)
 
@@ -363,3 +363,10 @@ def test_format_change_in_tracking_changes_error_mode_only():
         seen.append((ctl.state, ctl.err_mode))
     assert seen[29] == (ACQ_TRACK, ERR_CMA)
     assert seen[30:] == [(ACQ_TRACK, ERR_DD)] * 10
+
+
+def test_search_write_goes_ahead_of_the_bank_write(tmp_path):
+    (tmp_path / "input.txt").write_text("G\nW 880 00000000 f\nG\nG\nW 07c 00000001 f\nG\nI 00\n")
+    add_search_write(str(tmp_path))
+    lines = (tmp_path / "input.txt").read_text().split("\n")
+    assert lines[4:8] == ["W 074 00000120 f", "G", "G", "W 07c 00000001 f"]
