@@ -496,7 +496,9 @@ A block is estimated by blind phase search when its ``fmt`` is 16QAM or 64QAM
 or its ``cpr_bps`` is set, and by Viterbi-Viterbi otherwise. Both estimators
 run on every block and keep their own window history, so a change of
 estimator at a committed block finds full windows. Each polarization is
-handled alone.
+handled alone. The format applies to whole blocks of both polarizations. The
+per-lane selection at a superframe start (Frame, Format Changes at the
+Superframe Start) is not built.
 
 3.2 Viterbi-Viterbi estimate
 ----------------------------

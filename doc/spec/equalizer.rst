@@ -325,7 +325,7 @@ The error mode of each block is chosen when the block is on ``cpr``. It is
 ``ctl.err_mode`` from dl_mon otherwise. The value 3 acts as CMA. Because the
 mode belongs to the block, a change always lands at a block boundary, and
 every mode has the same latency, so the update delay D does not depend on the
-mode.
+mode. Like the mode, the format applies to whole blocks of both polarizations.
 
 5.2 Error
 ---------

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_cpr.sv : dl_cpr unit testbench against the behavioral model
+// tb_cpr.sv : dl_cpr unit testbench, Viterbi-Viterbi and BPS
 // =============================================================================
 
 `timescale 1ns / 1ps
@@ -63,6 +63,7 @@ module tb_cpr;
   bit                                     bps_first = 1'b0;
   bit                                     bps_second = 1'b0;
 
+  int                                     log_fd;
   int                                     passed = 0;
   int                                     failed = 0;
   int                                     shown = 0;
@@ -279,6 +280,10 @@ module tb_cpr;
         end
       end
       if (got_ksb[b] != ksb_in[b] || got_sb[b] != sb_in[b]) ok = 0;
+      if (b > FILL) begin
+        $fwrite(log_fd, "O %h %h %h %h %h %h\n", got_sb[b].seq, got_r[b], got_dec[b], got_theta[b],
+                got_jump[b], got_ksb[b]);
+      end
       if (ok != 0) passed++;
       else begin
         failed++;
@@ -298,6 +303,8 @@ module tb_cpr;
     int sent;
     int steps;
     make_stimulus(scenario, fmt_first);
+    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d\n", name, w_first, w_second, switch_block,
+            fmt_first, fmt_second, bps_first, bps_second);
 
     rst_n                 = 1'b0;
     cfg_if.cfg            = '0;
@@ -335,6 +342,7 @@ module tb_cpr;
             in_if.data[p][n].im = SYM_W'(sym_im[p][(sent-1)*SYMBOLS+n]);
           end
         end
+        $fwrite(log_fd, "S %h %h %h %h\n", in_if.sb, in_if.data, in_if.ksb, in_if.foe_phase);
       end
       @(negedge clk);
       if (in_if.step) begin
@@ -359,6 +367,7 @@ module tb_cpr;
   // ===========================================================================
   initial begin
     void'($urandom(32'd20261));
+    log_fd           = $fopen("cpr_log.txt", "w");
     ctl_if.state     = ACQ_TRACK;
     ctl_if.eq_run    = 1'b0;
     ctl_if.eq_init   = 1'b0;
@@ -424,6 +433,7 @@ module tb_cpr;
     run(20, 20, FILL + 11, 0, 1, "qpsk_vv_to_bps");
     bps_second = 1'b0;
 
+    $fclose(log_fd);
     $display("TEST tb_cpr: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cpr failed");
     $finish;
