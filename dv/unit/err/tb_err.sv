@@ -47,6 +47,7 @@ module tb_err;
   seq_t                                   got_seq    [BLOCKS+1];
   int                                     mode_count [       3];
 
+  int                                     log_fd;
   int                                     passed = 0;
   int                                     failed = 0;
   int                                     shown = 0;
@@ -163,6 +164,9 @@ module tb_err;
     int radius_second;
     radius_first  = 256 + $urandom_range(511);
     radius_second = 256 + $urandom_range(511);
+    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", name, fmt_first, force_first,
+            mode_first, radius_first, fmt_second, force_second, mode_second, radius_second,
+            switch_block);
 
     // Symbols near the grid of the block's format, some far off
     for (int b = 1; b <= BLOCKS; b++) begin
@@ -246,6 +250,8 @@ module tb_err;
         cpr_if.theta    = theta_in[sent];
         ctl_if.err_mode = err_mode_e'(ctl_mode[sent]);
         ctl_if.eq_run   = run_in[sent];
+        $fwrite(log_fd, "S %h %h %h %h %0d %0d\n", cpr_if.sb, cpr_if.r, cpr_if.dec, cpr_if.theta,
+                ctl_mode[sent], run_in[sent]);
       end
       @(negedge clk);
       if (cpr_if.step) begin
@@ -273,6 +279,7 @@ module tb_err;
       mode = (force_mode != 0) ? ((b >= switch_block) ? mode_second : mode_first) : ctl_mode[b];
       radius = (b >= switch_block) ? radius_second : radius_first;
       ok = (got_seq[b] == seq_t'(b - 1)) && (got_valid[b] == run_in[b]);
+      $fwrite(log_fd, "O %h %0d %h\n", got_seq[b], got_valid[b], got_e[b]);
       mode_count[(mode==3)?0 : mode]++;
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
@@ -304,6 +311,7 @@ module tb_err;
   // ===========================================================================
   initial begin
     void'($urandom(32'd7301));
+    log_fd           = $fopen("err_log.txt", "w");
     ctl_if.state     = ACQ_TRACK;
     ctl_if.eq_run    = 1'b0;
     ctl_if.eq_init   = 1'b0;
@@ -335,6 +343,7 @@ module tb_err;
 
     $display("blocks per mode: CMA %0d RDE %0d DD %0d", mode_count[0], mode_count[1],
              mode_count[2]);
+    $fclose(log_fd);
     $display("TEST tb_err: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_err failed");
     $finish;
