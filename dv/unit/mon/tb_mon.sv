@@ -37,6 +37,7 @@ module tb_mon;
       .irq     (irq)
   );
 
+  int log_fd;
   int passed = 0;
   int failed = 0;
   int shown = 0;
@@ -77,6 +78,8 @@ module tb_mon;
     run_failed = 0;
     restarts   = 0;
     for (int s = 0; s < NUM_ACQ; s++) dwell[s] = $urandom_range(6);
+    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", name, fmt, frame_timeout,
+            dwell[0], dwell[1], dwell[2], dwell[3], dwell[4], dwell[5], dwell[6]);
 
     rst_n                      = 1'b0;
     dp_rst_n                   = 1'b0;
@@ -128,6 +131,10 @@ module tb_mon;
         end
       end
 
+      @(negedge clk);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
+              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
+
       // Reference transition at the end of the step
       in_state++;
       if (state != ACQ_TRACK) begin
@@ -158,6 +165,7 @@ module tb_mon;
   // ===========================================================================
   initial begin
     void'($urandom(32'd4411));
+    log_fd                 = $fopen("mon_log.txt", "w");
     regs_if.status_clear   = '0;
     regs_if.irq_mask       = '0;
     regs_if.count_clear    = 1'b0;
@@ -187,6 +195,7 @@ module tb_mon;
       run(fmt, 1000, 20, $sformatf("frame_timeout_fmt%0d", fmt));
     end
 
+    $fclose(log_fd);
     $display("TEST tb_mon: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mon failed");
     $finish;
