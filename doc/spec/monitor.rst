@@ -14,7 +14,10 @@ on ``frm``. They are reset by the datapath reset. The counters, the sticky
 bits, the power registers and ``irq`` are reset by ``rst_n`` only, so they
 survive ``CTRL.DP_RESET``. dl_mon applies the committed configuration at its
 own block (``frm.sb.seq``) with a symbol-stage ``dl_cfg_stage``, and every
-configuration field named below is that stage's active value.
+configuration field named below is that stage's active value. The state
+machine decides in the step of the block itself, so a committed value is used
+from the step after the one in which block ``target`` is on ``frm``, and that
+step still uses the old value.
 
 A void block, one with ``frm.sb.live`` low, is ignored. It is not a step of
 the state machine, it holds no header symbol or superframe start for the
