@@ -56,8 +56,8 @@ The following table lists the tests that fail and the targets not met.
      - Mutants M28 and M29 survive their unit testbenches.
      - Both change logic that only the full build reaches (the block total
        over four vote groups, a third pilot in one block), and the unit
-       testbenches run the reduced build. Thirteen rows are proved equivalent
-       by eqy (``dv/mutants/eqy``), and the other 38 of the 53 rows are
+       testbenches run the reduced build. Twelve rows are proved equivalent
+       by eqy (``dv/mutants/eqy``), and the other 38 of the 52 rows are
        killed (``make mutants``).
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
