@@ -238,7 +238,7 @@ The following table lists the equalizer and carrier registers.
    "EQ_CTRL", "4", "FREEZE", "RW", "0", "yes", "eq_freeze"
    "EQ_CTRL", "12:8", "NUM_TAPS", "RW", "8", "yes", "num_taps"
    "EQ_CTRL", "21:16", "NUM_SAMP", "RW", "4", "yes", "num_samp"
-   "EQ_CTRL", "28:24", "MU_SHIFT", "RW", "13", "yes", "mu_shift"
+   "EQ_CTRL", "28:24", "MU_SHIFT", "RW", "11", "yes", "mu_shift"
    "EQ_LEAK", "0", "LEAK_EN", "RW", "0", "yes", "leak_en"
    "EQ_LEAK", "12:8", "LEAK_SHIFT", "RW", "20", "yes", "leak_shift"
    "ERR_CTRL", "1:0", "ERR_MODE", "RW", "0", "yes", "err_mode (0 CMA, 1 RDE, 2 DD)"

@@ -58,7 +58,7 @@ module dl_csr_shadow
     c.fmt                 = FMT_QPSK;
     c.num_taps            = 5'd8;
     c.num_samp            = 6'd4;
-    c.mu_shift            = 5'd13;
+    c.mu_shift            = 5'd11;
     c.leak_shift          = 5'd20;
     c.err_mode            = ERR_CMA;
     c.cma_radius          = 12'h200;
