@@ -30,13 +30,6 @@ The following table lists the tests that fail and the targets not met.
        superframe the known symbols fall on the same lanes every superframe,
        so the lane balance points spread from -61 to -2 LSB. The test compares
        with the common imbalance instead of the lane balance point.
-   * - KI-3
-     - ``top_foe``: with a carrier offset of 0.01 of the symbol rate the
-       frequency estimate settles low and the BER is far above the curve.
-     - The detector bias and the integrator dead zone are fixed. The
-       estimate now averages 642 against 655 over nine seeds, but a single
-       read spreads by about 100, outside the test's window of 49, on six of
-       nine seeds. Two seeds still show cycle slips during acquisition.
    * - KI-4
      - ``top_tracking_red``: the reduced build loses lock at 100 krad/s.
      - The reduced build runs at an eighth of the full symbol rate, so the
@@ -148,3 +141,11 @@ are not yet fixed.
        commit, a pilot change under traffic, a slip-burst restart and a
        top-level centroid shift in tracking are not yet tests.
      - Listed in the design review table.
+   * - KI-27
+     - ``top_foe`` passes with the regression seed, but with ``+seed`` 6 and
+       14 of seeds 1 to 20 the single read of ``FOE_STAT`` falls outside the
+       test's window of 49.
+     - The read is taken about 2000 loop updates after the loop starts. On
+       the reduced build at Eb/N0 = 7 dB the fourth-power detector leaves a
+       standard deviation of about 28 on the estimate at that point (mean 657
+       against 655 over the 20 seeds).
