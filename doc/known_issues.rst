@@ -26,10 +26,14 @@ The following table lists the tests that fail and the targets not met.
    * - KI-2
      - ``top_ingress``: the blind IQ gain and phase estimates miss the
        front-end imbalance by more than the test's 8 LSB.
-     - Each lane settles where its own samples balance. With a 256-symbol
-       superframe the known symbols fall on the same lanes every superframe,
-       so the lane balance points spread from -61 to -2 LSB. The test compares
-       with the common imbalance instead of the lane balance point.
+     - The DC and IQ estimates are common to the lanes of a polarization, so
+       the lane balance points no longer apply. The test runs with a steady
+       carrier phase, and the header and pilots repeat in every superframe,
+       so the received samples keep a pseudo-covariance of a few percent of
+       the signal power that a blind estimate cannot tell from an IQ
+       imbalance. With ``+seed`` 1 to 6 the X gain estimate settles 2 to 37
+       LSB from the imbalance and stays there. A carrier frequency offset or
+       laser linewidth turns the residue around so that it averages out.
    * - KI-4
      - ``top_tracking_red``: the reduced build loses lock at 100 krad/s.
      - The reduced build runs at an eighth of the full symbol rate, so the
