@@ -8,6 +8,7 @@ module dl_foe_sva
     localparam int LEN_W = 17,
     localparam int PHASE_G = 10,
     localparam int COUNT_W = 9,
+    localparam int AVG_W = 27,
     localparam logic signed [15:0] FREQ_MAX = 16'sd8191
 ) (
     input logic                                 clk,
@@ -17,6 +18,9 @@ module dl_foe_sva
     input logic                                 update,
     input logic                                 run,
     input logic        [        4:0]            gear,
+    input logic                                 avg_load,
+    input logic        [  AVG_W-1:0]            avg_re,
+    input logic        [  AVG_W-1:0]            avg_im,
     input logic signed [PHASE_W-1:0]            freq,
     input logic                                 mapped,
     input logic                                 load,
@@ -51,6 +55,13 @@ module dl_foe_sva
 
   a_gear_steps_on_update :
   assert property (@(posedge clk) disable iff (!rst_n) !(step && update && run) |=> $stable(gear));
+
+  a_average_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !avg_load |=> $stable(
+      avg_re
+  ) && $stable(
+      avg_im
+  ));
 
   logic [4:0] gear_last;
 
@@ -157,6 +168,9 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .update     (u_det.update_q),
     .run        (ctl.foe_run),
     .gear       (u_det.gear_q),
+    .avg_load   (u_det.step && u_det.live_sum),
+    .avg_re     (u_det.avg_re_q),
+    .avg_im     (u_det.avg_im_q),
     .freq       (freq),
     .mapped     (mapped),
     .load       (u_ksb.load),
