@@ -181,6 +181,7 @@ module dl_foe_det
   localparam int FINE_STEPS = 3;
   localparam int FINE_W = 2;
   localparam int Z_SH = SQ_SH - 2;
+  // 2^22.5, 2^23 and 2^23.5, rounded
   localparam int FINE_LIMIT[FINE_STEPS] = '{5931642, 8388608, 11863283};
   localparam int P1_W = 2 * NORM_W + 2;
   localparam int P2_W = 2 * SQ1_W + 2;
