@@ -208,16 +208,15 @@ values are 2\ :sup:`22.5`, 2\ :sup:`23` and 2\ :sup:`23.5` rounded, so
 ``k`` places ``m`` within its octave in half-octave steps and ``|z|`` lies
 between 2\ :sup:`10` and 2\ :sup:`11` for every product. Without ``k`` the
 weight of a product would range from 1 to 16 with the magnitude of ``d``,
-which is noise to the angle and raises the variance of the estimate by a
-factor of about 2.4.
+which adds noise to the estimate.
 
 The sum ``Z_b`` of ``z`` over both polarizations and all lanes (23-bit parts)
 is averaged as a vector,
 
 ``V_b = V_{b-1} - (V_{b-1} >>> 4) + Z_b`` (27-bit parts, reset 0),
 
-for live blocks, and ``V`` holds for void blocks. The vector angle of section
-1.3 of ``V_b`` gives ``A_b``. The angle of a single block sum is heavy-tailed
+for live blocks, and ``V`` holds for void blocks. The vector angle
+(section 1.3) of ``V_b`` gives ``A_b``. The angle of a single block sum is heavy-tailed
 at low SNR, and averaging the vectors before the angle is taken removes the
 tails, which no averaging of angles in the loop does. For a QPSK signal with a
 frequency offset of ``f`` turns per symbol, ``A_b`` is close to ``4f`` (modulo
@@ -269,9 +268,10 @@ The integral shift ``g`` is 6 for the first 128 updates, 7 for the next 128,
 8 for the next 256, and so on up to ``ki``. Until it reaches ``ki`` the
 integral gain ``2^-g`` lies between ``1/U`` and ``2/U``, so the integrator
 stays close to the running mean of the detector and the offset at the start
-decays at least as fast as ``1/U``. A gain below ``1/U`` would leave an offset
-that decays only with the square root of ``U``, and a fixed integral shift
-would need several times 2\ :sup:`ki` updates. After ``2^ki`` updates the loop
+decays at least as fast as ``1/U``. Half that gain, as a shift of the full
+bit length gives, would leave an offset that decays only with the square root
+of ``U``, and a fixed integral shift would need several times
+2\ :sup:`ki` updates. After ``2^ki`` updates the loop
 runs with the programmed gains, and ``kp`` sets how much detector noise
 reaches ``F`` directly. ``U`` is cleared only by reset.
 

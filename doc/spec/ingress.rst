@@ -234,8 +234,8 @@ Note that a per-lane estimate would not remove the front-end offset alone. At
 exactly two samples per symbol a superframe of L symbols spans 2L samples, and
 when 2L is a multiple of LANES every known symbol returns to the same lane in
 every superframe. A lane mean then holds the mean of the known symbols that
-visit that lane (about 3 % of the signal power on a 256-symbol superframe),
-and subtracting it distorts every sample of the lane.
+visit that lane (a few percent of the signal power on a 256-symbol
+superframe), and subtracting it distorts every sample of the lane.
 
 6 IQ correction
 ===============

@@ -175,8 +175,7 @@ module dl_foe_det
   //
   // The second square drops 0 to 3 more bits by where |dn|^2 falls within its
   // octave, in half-octave steps, so every fourth power is 2^10 to 2^11 in
-  // magnitude. Left at 1 to 16, the weight is noise to the angle and costs
-  // more than half the detector's efficiency.
+  // magnitude. Left at 1 to 16 with |d|, the weight adds noise to the angle.
   localparam int HALVE_LIMIT = 1 << (2 * NORM_B);
   localparam int FINE_STEPS = 3;
   localparam int FINE_W = 2;
