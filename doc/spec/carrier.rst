@@ -179,11 +179,15 @@ on. The following table lists the fields used.
 
 The detector works on the input symbols ``y`` of block ``b`` before
 derotation. For each polarization and lane ``n`` it forms the product with the
-previous symbol of the same polarization, which for lane 0 is lane ``S-1`` of
-the previous block (zero after a void block, whose symbols are replaced by
-zero at the input):
+symbol two places earlier in the same polarization, which for lanes 0 and 1 is
+lane ``S-2`` or ``S-1`` of the previous block (zero after a void block, whose
+symbols are replaced by zero at the input):
 
-``d = y[n] * conj(y[n-1])``, exact (21-bit parts).
+``d = y[n] * conj(y[n-2])``, exact (21-bit parts).
+
+Symbols two apart turn by twice the offset against the same noise as
+neighbours, which halves the standard deviation of the estimate. The price is
+half the unambiguous range, which is 1/16 turn per symbol (section 2.4).
 
 Each product is normalized to a 12-bit magnitude so that the detector does not
 depend on the signal level. With ``u`` and ``v`` the parts of ``d`` with their
@@ -219,7 +223,7 @@ for live blocks, and ``V`` holds for void blocks. The vector angle
 (section 1.3) of ``V_b`` gives ``A_b``. The angle of a single block sum is heavy-tailed
 at low SNR, and averaging the vectors before the angle is taken removes the
 tails, which no averaging of angles in the loop does. For a QPSK signal with a
-frequency offset of ``f`` turns per symbol, ``A_b`` is close to ``4f`` (modulo
+frequency offset of ``f`` turns per symbol, ``A_b`` is close to ``8f`` (modulo
 one turn).
 
 2.4 Loop filter
@@ -252,7 +256,7 @@ table. All of it is reset to zero.
 
 The update from block ``b`` is
 
-* ``e = signed16(A_b - 4*F') >>> 2`` (14-bit range),
+* ``e = signed16(A_b - 8*F') >>> 3`` (13-bit range),
 * ``g = min(ki, max(6, bitlength(U) - 1))``, with ``U`` before this update,
 * ``ei = (e << 16) >>> g`` and ``ep = (e << 16) >>> kp``,
 * ``I = clip(I + ei)``, ``W = clip(I_old + ei + ep)`` and ``U = U + 1``,
@@ -260,9 +264,10 @@ The update from block ``b`` is
 where ``F'`` is the frequency after the update from block ``b-2`` and
 ``I_old`` is the integrator before this update. ``clip`` limits to
 ``[-8191*65536, 8191*65536]``, so ``|F| <= 8191``, just under 1/8 turn per
-symbol. At the slowest symbol rate of the full build (9.216 GBd at 2.5 samples
-per symbol) an offset of 500 MHz is 0.054 turn per symbol, so the range is
-more than twice the required one.
+symbol. The detector itself is unambiguous for offsets below 1/16 turn per
+symbol (``|8f| < 1/2``). At the slowest symbol rate of the full build
+(9.216 GBd at 2.5 samples per symbol) an offset of 500 MHz is 0.054 turn per
+symbol, which is inside that range.
 
 The integral shift ``g`` is 6 for the first 128 updates, 7 for the next 128,
 8 for the next 256, and so on up to ``ki``. Until it reaches ``ki`` the
