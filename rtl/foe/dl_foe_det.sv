@@ -34,7 +34,9 @@ module dl_foe_det
   localparam int SUM_W = SQ2_W + 6;
   localparam int AVG_SHIFT = 4;
   localparam int AVG_W = SUM_W + AVG_SHIFT;
-  localparam int E_W = PHASE_W - 2;
+  localparam int LAG = 2;
+  localparam int ANGLE_SHIFT = 3;
+  localparam int E_W = PHASE_W - ANGLE_SHIFT;
   localparam int CORDIC_DEPTH = 9;
   localparam int SUM_STAGE = 11;
   localparam int CTRL_DEPTH = SUM_STAGE + 1 + CORDIC_DEPTH;
@@ -85,18 +87,21 @@ module dl_foe_det
   // ===========================================================================
   // Differential products
   // ===========================================================================
-  sym_t [1:0] prev_q;
+  // Symbols two apart turn by twice the offset for the same noise, which
+  // halves the spread of the estimate. The detector range drops to 1/16 turn
+  // per symbol, still above the 0.054 that 500 MHz is at the slowest rate.
+  sym_t [1:0][LAG-1:0] prev_q;
   prod_t [1:0][SYMBOLS-1:0] prod_q;
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int p = 0; p < 2; p++) begin
-        prev_q[p] <= sym_in[p][SYMBOLS-1];
+        for (int k = 0; k < LAG; k++) prev_q[p][k] <= sym_in[p][SYMBOLS-LAG+k];
         for (int n = 0; n < SYMBOLS; n++) begin
           sym_t now_sym;
           sym_t old_sym;
           now_sym = sym_in[p][n];
-          old_sym = (n == 0) ? prev_q[p] : sym_in[p][n-1];
+          old_sym = (n < LAG) ? prev_q[p][n] : sym_in[p][n-LAG];
           prod_q[p][n].rr <= now_sym.re * old_sym.re;
           prod_q[p][n].ii <= now_sym.im * old_sym.im;
           prod_q[p][n].ir <= now_sym.im * old_sym.re;
@@ -386,8 +391,8 @@ module dl_foe_det
   logic signed [LOOP_W-1:0] integ_step_q;
   logic                     update_q;
 
-  assign residual   = angle - phase_t'(freq <<< 2);
-  assign error      = E_W'($signed(residual) >>> 2);
+  assign residual   = angle - phase_t'(freq <<< ANGLE_SHIFT);
+  assign error      = E_W'($signed(residual) >>> ANGLE_SHIFT);
   assign error_wide = LOOP_W'(error) <<< FREQ_FRAC;
 
   always_ff @(posedge clk) begin

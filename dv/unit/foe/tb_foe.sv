@@ -177,8 +177,8 @@ module tb_foe;
           i  = (b - 1) * SYMBOLS + n;
           ar = (b <= FILL) ? 0 : sym_re[p][i];
           ai = (b <= FILL) ? 0 : sym_im[p][i];
-          br = (i == 0 || (i - 1) / SYMBOLS + 1 <= FILL) ? 0 : sym_re[p][i-1];
-          bi = (i == 0 || (i - 1) / SYMBOLS + 1 <= FILL) ? 0 : sym_im[p][i-1];
+          br = (i < 2 || (i - 2) / SYMBOLS + 1 <= FILL) ? 0 : sym_re[p][i-2];
+          bi = (i < 2 || (i - 2) / SYMBOLS + 1 <= FILL) ? 0 : sym_im[p][i-2];
           dr = ar * br + ai * bi;
           di = ai * br - ar * bi;
           normalize(dr, di, dr, di);
@@ -200,7 +200,7 @@ module tb_foe;
       angle = vector_angle(avg_re, avg_im);
 
       // Loop update from this block
-      error = signed16(angle - 4 * ((b > DET_DELAY) ? freq_after[b-DET_DELAY] : 0)) >>> 2;
+      error = signed16(angle - 8 * ((b > DET_DELAY) ? freq_after[b-DET_DELAY] : 0)) >>> 3;
       shift = bit_length(updates) - 1;
       if (shift < 6) shift = 6;
       if (shift > ki) shift = ki;
