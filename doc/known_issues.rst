@@ -145,11 +145,3 @@ are not yet fixed.
        commit, a pilot change under traffic, a slip-burst restart and a
        top-level centroid shift in tracking are not yet tests.
      - Listed in the design review table.
-   * - KI-27
-     - ``top_foe`` passes with the regression seed, but with ``+seed`` 6 and
-       14 of seeds 1 to 20 the single read of ``FOE_STAT`` falls outside the
-       test's window of 49.
-     - The read is taken about 2000 loop updates after the loop starts. On
-       the reduced build at Eb/N0 = 7 dB the fourth-power detector leaves a
-       standard deviation of about 28 on the estimate at that point (mean 657
-       against 655 over the 20 seeds).
