@@ -282,3 +282,144 @@ passes its model comparison. With Verilator seeds 2 to 4 every test stops at
 time zero on a dl_frame assertion, so the regression runs on seed 1 only. The
 sequence-number wrap during a pending commit (the second test of DR-6) and
 formats other than QPSK are not yet tested.
+
+Penalty Attribution
+-------------------
+
+The distance of the full build from the AWGN curve is split into stages by
+running the bit-true model and the floating-point model of ``dv/model`` on the
+same sample file. The floating-point model has the algorithms, windows, tap
+counts, loop gains, loop delays, error saturation and acquisition dwells of
+the block, so it bounds what this implementation can reach. The bit-true
+model runs once with probes on the outputs of dl_ingress, the gearbox,
+dl_mimo, dl_foe and dl_cpr. Each probed stream is handed to the
+floating-point chain from the next stage on, and the output beats are scored
+as they leave dl_demap. The penalty of a run is its Eb/N0 less the Eb/N0 at
+which the QPSK AWGN curve of SciPy reaches the measured BER, and the loss of a
+stage is the rise in penalty when that stage turns bit-true. Every run is
+scored over the same transmitted superframes, from superframe 250 (about six
+superframes after the bit-true model reports tracking) to the end, which is
+2\ :sup:`21` bits.
+
+The sample files are written by ``float_model.py`` with the transmitter and
+fiber model of the floating-point model, because ``input.txt`` of a
+top-level run does not hold the transmitted bits. The link matches the
+top-level tests: QPSK, RRC roll-off 0.25 at two samples per symbol, 8-bit
+quantization at 32 LSB RMS, superframes of P = 16 and M = 12, 8 taps,
+N_samp = 32, step shift 13, CPR window 32, full build, seed 1. The model
+follows the specification with the equalizer, ingress and carrier changes of
+this release (D = 52 in the full build, one DC and IQ estimate per
+polarization).
+
+The following table gives the stage losses at Eb/N0 = 7 dB without rotation,
+measured by ``make penalty``.
+
+.. list-table:: Stage losses at 7 dB (``make penalty``)
+   :header-rows: 1
+   :widths: 40 16 22 22
+
+   * - Bit-true up to
+     - BER
+     - Penalty (dB)
+     - Stage loss (dB)
+   * - None (floating-point chain)
+     - 1.155e-3
+     - 0.33
+     - 0.33
+   * - dl_ingress
+     - 1.162e-3
+     - 0.34
+     - 0.00
+   * - dl_ted, dl_interp
+     - 1.169e-3
+     - 0.34
+     - 0.01
+   * - dl_mimo, dl_grad
+     - 1.166e-3
+     - 0.34
+     - 0.00
+   * - dl_foe
+     - 1.170e-3
+     - 0.34
+     - 0.00
+   * - dl_cpr
+     - 1.171e-3
+     - 0.34
+     - 0.00
+   * - dl_frame, dl_demap (output beats)
+     - 1.168e-3
+     - 0.34
+     - 0.00
+
+Every fixed-point stage adds at most 0.01 dB, which is within the spread of
+2\ :sup:`21` bits (about 0.015 dB at this BER). The distance of the
+floating-point chain itself is split by replacing its stages, one at a time
+and in order, by ideal ones on the same sample file. The following table
+gives these steps, measured by the same run.
+
+.. list-table:: Distance of the floating-point chain at 7 dB (``make penalty``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Chain
+     - Penalty (dB)
+     - Step (dB)
+   * - Least-squares 2x2 taps (8 taps, T/2), ideal timing and phase
+     - 0.13
+     - 0.13
+   * - CMA taps at step shift 13 instead of least squares
+     - 0.21
+     - 0.08
+   * - Gardner loop and Farrow instead of ideal timing
+     - 0.21
+     - 0.00
+   * - Viterbi-Viterbi window of 32 instead of 1024
+     - 0.33
+     - 0.12
+   * - Frequency loop ahead of the window (whole chain)
+     - 0.33
+     - 0.00
+   * - Whole chain with one DC estimate per lane
+     - 1.49
+     - 1.15
+
+The 8-tap filter and the 8-bit input cost 0.13 dB, because 8 taps at T/2
+span four symbols of an RRC pulse. CMA gradient noise costs 0.08 dB and the
+phase estimate over 32 symbols 0.12 dB. The last row is the DC removal of
+the earlier Ingress specification, with one estimate per lane: at exactly two
+samples per symbol every known symbol returns to the same lane in every
+superframe, the lane means hold about 3 % of the signal power, and removing
+them cost 1.15 dB. This was the loss ahead of the equalizer that the earlier
+full-build runs showed.
+
+Penalty target
+~~~~~~~~~~~~~~
+
+The penalty target is measured by ``make penalty-target``, the row
+``penalty_qpsk`` of ``dv/targets.txt``. It runs both models at Eb/N0 = 7, 8
+and 9 dB over 2\ :sup:`21` bits each with residual dispersion
+(β\ :sub:`2`\ L = 500 ps\ :sup:`2`), DGD of 0.25 symbol, laser phase noise
+of 200 kHz combined linewidth and 8-bit quantization, and interpolates the
+Eb/N0 of BER 1e-3 between the two points around it. The following table
+gives the result.
+
+.. list-table:: Eb/N0 for BER 1e-3, QPSK (``make penalty-target``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Receiver
+     - Eb/N0 (dB)
+     - Distance (dB)
+   * - AWGN curve
+     - 6.79
+     -
+   * - Floating-point model
+     - 7.13
+     - 0.34
+   * - Bit-true model
+     - 7.16
+     - 0.37
+
+The bit-true model is 0.03 dB from the floating-point model, within the
+limit of 0.5 dB. Only QPSK is built in this release, so 16QAM and 64QAM are
+not measured.
