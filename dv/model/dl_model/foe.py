@@ -174,7 +174,7 @@ class Foe:
         self.build = build
         self.symbols = build.symbols
         self.block = 0
-        self.prev = np.zeros((2, 2), dtype=np.int64)
+        self.prev = np.zeros((2, 2, 2), dtype=np.int64)
         self.average = np.zeros(2, dtype=np.int64)
         self.pending = {}
         self.f_after = {}
@@ -191,9 +191,9 @@ class Foe:
         self.foe_bank = 0
 
     def detector(self, y, live):
-        ext = np.concatenate([self.prev[:, None, :], y], axis=1)
-        self.prev = y[:, -1].copy()
-        cur, old = ext[:, 1:], ext[:, :-1]
+        ext = np.concatenate([self.prev, y], axis=1)
+        self.prev = y[:, -2:].copy()
+        cur, old = ext[:, 2:], ext[:, :-2]
         d_re = cur[..., 0] * old[..., 0] + cur[..., 1] * old[..., 1]
         d_im = cur[..., 1] * old[..., 0] - cur[..., 0] * old[..., 1]
         b = bit_length(ones_magnitude(d_re) | ones_magnitude(d_im))
@@ -219,7 +219,7 @@ class Foe:
     def update(self, b, angle, cfg, run):
         f_lag = self.f_after.get(b - F_LAG, 0)
         if run and not cfg.foe_freeze:
-            e = int(signed16(angle - 4 * f_lag)) >> 2
+            e = int(signed16(angle - 8 * f_lag)) >> 3
             gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length() - 1))
             ei = (e << LOOP_FRAC) >> gear
             ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift

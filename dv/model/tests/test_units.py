@@ -176,7 +176,7 @@ def test_foe_first_updates_follow_the_running_mean():
 
     cfg = reset_config()
     foe = Foe(build("reduced"))
-    foe.update(1, 4000, cfg, True)
+    foe.update(1, 8000, cfg, True)
     first = (1000 << 16) >> GEAR_START
     assert foe.integ == first and foe.updates == 1
     assert foe.freq == (first + ((1000 << 16) >> cfg.foe_kp_shift)) >> 16
@@ -184,9 +184,9 @@ def test_foe_first_updates_follow_the_running_mean():
     # Update 2^(GEAR_START + 1) + 1: the integral shift moves one gear up
     last = 1 << (GEAR_START + 1)
     for block in range(2, last + 1):
-        foe.update(block, 4 * foe.f_after[block - 2] if block > 2 else 0, cfg, True)
+        foe.update(block, 8 * foe.f_after[block - 2] if block > 2 else 0, cfg, True)
     before = foe.integ
-    foe.update(last + 1, 4 * foe.f_after[last - 1] + 64, cfg, True)
+    foe.update(last + 1, 8 * foe.f_after[last - 1] + 128, cfg, True)
     assert foe.updates == last + 1 and foe.integ - before == (16 << 16) >> (GEAR_START + 1)
 
     # Integrator and word clip at the loop limit
@@ -213,7 +213,7 @@ def test_foe_detector_weights_and_vector_average():
 
     unit = foe_model.Foe(build("reduced"))
     unit.detector(y, True)
-    unit.prev = np.zeros((2, 2), dtype=np.int64)
+    unit.prev = np.zeros((2, 2, 2), dtype=np.int64)
     unit.detector(y, True)
     assert np.array_equal(unit.average, first - (first >> 4) + first)
 
@@ -263,3 +263,18 @@ def test_dc_estimate_is_common_to_the_lanes():
         # Block 2 is the first to see the update of block 0: lane sum 76, shift 10 + 3
         expect = (4096 * 76) >> 13 if block == 2 else 0
         assert unit.dc[0, 0] == expect and not unit.dc[1].any() and unit.dc[0, 1] == 0
+
+
+def test_foe_detector_turns_by_eight_times_the_offset():
+    from dl_model import foe as foe_model
+
+    unit = foe_model.Foe(build("reduced"))
+    turns = 0.01
+    n = np.arange(3 * unit.symbols)
+    wave = 180 * np.exp(2j * np.pi * turns * n)
+    rails = np.stack([np.round(wave.real), np.round(wave.imag)], axis=-1).astype(np.int64)
+    block = np.stack([rails, rails])
+    angle = 0
+    for start in range(0, len(n), unit.symbols):
+        angle = unit.detector(block[:, start:start + unit.symbols], True)
+    assert abs(angle - round(8 * turns * 65536)) < 60
