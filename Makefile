@@ -83,7 +83,7 @@ penalty:
 	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --ebn0 7
 
 penalty-target:
-	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8 9
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome

@@ -385,8 +385,11 @@ gives these steps, measured by the same run.
 
 The 8-tap filter and the 8-bit input cost 0.13 dB, because 8 taps at T/2
 span four symbols of an RRC pulse. CMA gradient noise costs 0.08 dB and the
-phase estimate over 32 symbols 0.12 dB. The last row is the DC removal of
-the earlier Ingress specification, with one estimate per lane: at exactly two
+phase estimate over 32 symbols 0.12 dB. The floating-point frequency detector
+takes products of neighbouring symbols and the angle of each block sum, not
+the products two apart and the vector average of dl_foe, so it bounds dl_foe
+only at rest, where neither loop costs anything measurable. The last row is
+the DC removal of the earlier Ingress specification, with one estimate per lane: at exactly two
 samples per symbol every known symbol returns to the same lane in every
 superframe, the lane means hold about 3 % of the signal power, and removing
 them cost 1.15 dB. This was the loss ahead of the equalizer that the earlier
@@ -396,11 +399,12 @@ Penalty target
 ~~~~~~~~~~~~~~
 
 The penalty target is measured by ``make penalty-target``, the row
-``penalty_qpsk`` of ``dv/targets.txt``. It runs both models at Eb/N0 = 7, 8
-and 9 dB over 2\ :sup:`21` bits each with residual dispersion
+``penalty_qpsk`` of ``dv/targets.txt``. It runs both models at Eb/N0 = 7 and
+8 dB over 2\ :sup:`21` bits each with residual dispersion
 (β\ :sub:`2`\ L = 500 ps\ :sup:`2`), DGD of 0.25 symbol, laser phase noise
 of 200 kHz combined linewidth and 8-bit quantization, and interpolates the
-Eb/N0 of BER 1e-3 between the two points around it. The following table
+Eb/N0 of BER 1e-3 between them on a logarithmic BER scale. A run that does not
+bracket BER 1e-3 fails. The following table
 gives the result.
 
 .. list-table:: Eb/N0 for BER 1e-3, QPSK (``make penalty-target``)
