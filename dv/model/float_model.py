@@ -263,9 +263,7 @@ class RxConfig:
     def symbols(self):
         return self.lanes // 2
 
-    # Loop gains of the block for unit-power signals. The interpolants and
-    # the equalizer input sit at the AGC target, and the equalizer output at
-    # the CMA radius of 0x200 (|r|^2 = 2^15).
+    # Timing loop gains for unit-power interpolants at the AGC target
     @property
     def ted_gains(self):
         scale = self.agc_target * 2.0 ** -9 / (2 * self.lanes)
