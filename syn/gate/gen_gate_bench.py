@@ -16,9 +16,10 @@ PORT_RE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s
 
 def read_ports(netlist, design):
     text = netlist.read_text()
-    start = text.find(f"module {design}(")
-    if start < 0:
+    found = re.search(rf"^module {design}\s*\(", text, re.M)
+    if not found:
         sys.exit(f"module {design} not found in {netlist}")
+    start = found.start()
     body = text[start:text.find("endmodule", start)]
     ports = []
     for direction, msb, lsb, name in PORT_RE.findall(body):
@@ -34,10 +35,10 @@ def rtl_name(name):
 
 
 def slices(ports, direction):
-    # Bits are packed from the first port upwards, so the first port is the
-    # least significant field of the vector.
+    # Ports are packed in name order from the least significant bit, so one
+    # trace fits every netlist of the unit whatever its port order.
     result, offset = [], 0
-    for port_direction, name, width in ports:
+    for port_direction, name, width in sorted(ports, key=lambda port: port[1]):
         if port_direction == direction and name != "clk":
             result.append((name, offset, width))
             offset += width
