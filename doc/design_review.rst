@@ -94,7 +94,7 @@ test is not yet in the regression says so.
      - Medium
      - Layout unit by unit on the reduced build, synthesis per unit at full
        size, targets on the full build, mutants on unit testbenches.
-     - ``make synth-<unit>`` on the reduced build for eleven units and at full size for three (README). Layout is not yet run
+     - ``make synth-<unit>`` on the reduced build for eleven units and at full size for three (README). ``make pnr UNIT=csr`` took dl_csr through global route (Implementation chapter). Detailed routing and the other units are not yet run
    * - DR-11
      - At 8 lanes a 500 MHz offset exceeds the fourth-power estimator range.
      - Low

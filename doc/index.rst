@@ -22,6 +22,7 @@ Dalian-DSP Subcarrier Receiver (dl_top)
    spec/demap
    spec/monitor
    spec/csr
+   implementation
    verification
    design_review
    known_issues

@@ -122,18 +122,24 @@ are not yet fixed.
      - ``make formal`` runs the bounded gearbox proofs outside CI because they
        take several minutes each.
    * - KI-21
-     - Synthesis and timing are not closed at 360 MHz, and no layout was run.
-     - See the README for the figures that exist.
+     - Synthesis and timing are not closed at 360 MHz. Only dl_csr has been
+       laid out, and its detailed routing did not finish. dl_top has not been
+       synthesized whole, so the paths between units are not timed.
+     - The reduced dl_top holds about 2.2 million cells, far more than the
+       build host routes in a working session. The figures that exist are in
+       the Implementation chapter and the README.
    * - KI-22
      - Register banks use plain step enables, and the clock-gate wrapper is
        not instantiated.
      - Clock gating of the step-enabled banks is left to a later pass.
    * - KI-23
-     - The elastic buffer, the pilot banks, the dl_foe and dl_cpr delay lines
-       and the full-build delay lines of dl_frame are flops, not RAM macros.
+     - The elastic buffer, the pilot banks and the dl_foe and dl_cpr delay
+       lines are flops, not RAM macros.
      - Each step writes up to ``LANES+2`` samples at any offset (elastic
-       buffer), and dl_foe reads both pilot banks in parallel. The RAM wrapper
-       maps nothing to macros yet.
+       buffer), and dl_foe reads both pilot banks in parallel. The dl_foe and
+       dl_cpr delay lines are a few steps deep and align pipeline stages, so
+       they are register chains. The RAM wrapper places macros for every
+       array of its own over 4,096 bits.
    * - KI-24
      - With the sample clock slow at two samples per symbol, the elastic
        buffer fill, and with it the latency in cycles, grows by one block per

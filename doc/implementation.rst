@@ -1,0 +1,205 @@
+..
+   =============================================================================
+   implementation.rst : ASAP7 synthesis, RAM macros and layout
+   =============================================================================
+
+Implementation
+==============
+
+The block is implemented on the ASAP7 predictive PDK with
+OpenROAD-flow-scripts, Yosys with the slang front end and the RVT cell
+library. Every figure below is at the clock of 2,777 ps (360 MHz). The reduced
+build (8 lanes, 8 taps) is the implementation vehicle because the full build
+exceeds what the build host can synthesize whole. The flow files are in
+``syn``.
+
+RAM Macros
+----------
+
+The RAM wrappers ``dl_ram_1r1w`` and ``dl_ram_1p`` keep an array of up to
+4,096 bits in flops and place ASAP7 macros for a larger one. The macro is chosen
+by depth, and as many macros are placed side by side as the width needs. The
+selection is given in the following table.
+
+.. list-table:: Macro selection
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Wrapper
+     - Depth
+     - Macro
+   * - ``dl_ram_1r1w``
+     - up to 32
+     - ``fakeregfile_32x46``
+   * - ``dl_ram_1r1w``
+     - 33 to 128
+     - ``fakeregfile_64x64`` up to 64 words, ``fakeregfile_128x64`` above
+   * - ``dl_ram_1p``
+     - up to 2,048
+     - ``fakeram7_64x256``, ``fakeram7_128x64``, ``fakeram7_256x32`` or
+       ``fakeram7_2048x39``, the smallest that holds the depth
+
+A deeper array stops elaboration with an error. In both the flop and the macro
+form the read is registered, ``rdata`` holds while no read is made, and a read
+of the address being written returns the old word. dl_frame_delay reads and
+writes one row on every step and depends on this last rule. The macros have no
+simulation model in the PDK, so one per macro is kept under
+``rtl/common/asap7`` and left out of the synthesis file lists.
+
+The arrays behind the wrappers are listed in the following table.
+
+.. list-table:: Arrays behind the RAM wrappers
+   :header-rows: 1
+   :widths: 34 14 22 30
+
+   * - Array
+     - Build
+     - Words x bits
+     - Implementation
+   * - dl_grad delay line
+     - reduced
+     - 64 x 576
+     - 9 x ``fakeregfile_64x64``
+   * - dl_grad delay line
+     - full
+     - 64 x 3,456
+     - 54 x ``fakeregfile_64x64``
+   * - dl_demap output FIFO
+     - reduced
+     - 16 x 249
+     - flops
+   * - dl_demap output FIFO
+     - full
+     - 16 x 1,957
+     - 43 x ``fakeregfile_32x46``
+   * - dl_frame segment buffer
+     - reduced
+     - 32 x 124
+     - flops
+   * - dl_frame segment buffer
+     - full
+     - 5 blocks
+     - register chain
+
+The elastic buffer, the pilot banks and the dl_foe and dl_cpr delay lines stay
+in flops outside the wrappers. The elastic buffer takes up to ``LANES+2``
+samples per step at any offset, and dl_foe reads both pilot banks in parallel,
+which no macro of the PDK offers.
+
+Constraints
+-----------
+
+One constraint file serves dl_top and every unit. Each port is taken to face a
+flop on the same clock tree, and the other side keeps a fifth of the period.
+The constraints are given in the following table.
+
+.. list-table:: Layout constraints
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Clock
+     - ``clk``, 2,777 ps, uncertainty 50 ps (setup) and 10 ps (hold)
+   * - Corners
+     - WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C)
+   * - Input delay
+     - 555 ps maximum, 140 ps minimum
+   * - Output delay
+     - 555 ps maximum, 0 ps minimum
+   * - Input drive and output load
+     - ``BUFx2_ASAP7_75t_R`` and 2 fF
+   * - Exceptions
+     - None
+
+The minimum input delay covers the clock insertion delay that the unit's own
+tree adds after CTS, so the inputs need no hold buffers. The resets and the
+block steps are timed like any other net because the flow buffers them in
+placement. The synthesis-only flow (``make synth-<unit>``) times before
+placement and excludes them instead.
+
+Layout
+------
+
+``make pnr`` runs the stock flow on dl_top of the reduced build and
+``make pnr UNIT=<unit>`` on one unit, both from the same configuration and
+constraint file. The reduced dl_top holds about 2.2 million cells, while about
+30,000 cells route in an hour on the build host, so the reduced build is laid
+out unit by unit. Only dl_csr, the smallest unit, has been run so far. The
+core is sized for 35 % utilization because the unit has 4,134 boundary pins,
+which are placed one track apart on M4 and M5.
+
+The dl_csr run completed placement, CTS and global route. Detailed routing was
+stopped during its first iteration, at 70 % with 3,242 open violations,
+because the further iterations could not finish in the time available, so no
+DRC count exists. The timing and power of the global-route database are given
+in the following table. They come from ``make pnr-report UNIT=csr`` and use
+placement-based parasitics.
+
+.. list-table:: dl_csr timing and power, reduced build, after global route
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack
+     - +476 ps
+     - +1,060 ps
+   * - Worst hold slack
+     - +0.1 ps
+     - +0.9 ps
+   * - Total power
+     - 3.19 mW
+     - 5.14 mW
+
+The size of the same database is given in the following table.
+
+.. list-table:: dl_csr size, reduced build
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells after synthesis
+     - 25,893
+   * - Cells after CTS
+     - 31,727
+   * - Cell area after global route
+     - 3,998 µm²
+   * - Core area
+     - 9,953 µm²
+   * - Utilization
+     - 40 %
+
+CTS inserted 1,916 hold buffers and reached a setup skew of 91 ps. The flow's
+own timing of the global-route database, with global-route parasitics, gives
++453 ps setup and +35 ps hold as the worst over both corners.
+
+Netlist Check
+-------------
+
+``make gate UNIT=<unit>`` runs a top-level test on the RTL with a recorder
+bound to the unit, then replays the recorded inputs into the unit netlist in
+Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
+must be known on the first cycle after ``rst_n`` is released and must equal
+the recording on every later cycle.
+
+The check was run on dl_csr after global route, with the clock tree and the
+hold buffers in the netlist, and with ``top_regs`` as the test. The result is
+given in the following table.
+
+.. list-table:: dl_csr netlist check (``make gate UNIT=csr``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Netlist
+     - after global route (``5_1_grt``)
+   * - Cycles replayed, compared after reset
+     - 1,044, 1,028
+   * - Mismatching cycles
+     - 0
+   * - Outputs unknown after reset
+     - 0

@@ -60,6 +60,9 @@ make lint elab test mutants
 | `make unit-<name>` | One unit testbench from `dv/unit/<name>` |
 | `make formal` | The SymbiYosys proofs of `dv/tests.txt` |
 | `make mutants` | The mutant rows of `dv/mutants/mutants.tsv` that are enabled for CI |
+| `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of one unit (`SYN_BUILD=reduced` or `full`), see `syn/README.md` |
+| `make pnr` | ASAP7 layout of dl_top of the reduced build, or of one unit with `UNIT=<unit>`, and its two-corner summary |
+| `make gate UNIT=<unit>` | Replay of a top-level test at the boundary of the unit's routed netlist in Icarus, starting from X |
 
 Tools: Verilator 5.052, slang, Yosys with the slang front end, SymbiYosys,
 Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
@@ -106,8 +109,29 @@ are missing from the counts. dl_ingress did not finish on a loaded machine.
 | dl_demap | full | 209,049 | +1644 |
 
 These figures come from `make synth-<unit>` (`syn/synth.mk`) on the RTL of
-about 13:30, before the last dl_foe change. No layout has been run yet, so
-`make pnr` does not exist.
+about 13:30, before the last dl_foe change and before the RAM wrappers placed
+macros. The wrappers now place ASAP7 register-file macros for every array over
+4,096 bits (nine `fakeregfile_64x64` for the reduced dl_grad delay line), and
+the flow reads them as library cells (`syn/README.md`, section 4).
+
+`make pnr UNIT=csr` took dl_csr of the reduced build through placement, CTS
+and global route. Detailed routing was stopped in its first iteration with
+3,242 open violations because it could not finish in the session, so there is
+no DRC count. The reduced dl_top (about 2.2 million cells) was not laid out
+and not synthesized whole, because the build host routes about 30,000 cells
+an hour. The layout figures are listed in the following table and in the
+Implementation chapter of the datasheet.
+
+| Figure, dl_csr after global route | WC | BC | Target |
+|---|---|---|---|
+| Worst setup slack | +476 ps | +1,060 ps | `make pnr-report UNIT=csr` |
+| Worst hold slack | +0.1 ps | +0.9 ps | `make pnr-report UNIT=csr` |
+| Total power | 3.19 mW | 5.14 mW | `make pnr-report UNIT=csr` |
+| Cell area, utilization | 3,998 µm², 40 % | | `make pnr-report UNIT=csr` |
+
+The dl_csr netlist after global route, started from X in Icarus, left reset
+with every output known and matched the RTL on all 1,028 cycles of `top_regs`
+after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`).
 
 CI runs `make lint elab test mutants`. On an eight-core machine it takes
 longer than the ten-minute aim, mostly for the top-level compile and the
