@@ -87,3 +87,5 @@ The layout constraints differ from the synthesis ones in the following items.
 ## 6. Netlist check
 
 `make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
+
+A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
