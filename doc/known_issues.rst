@@ -52,14 +52,14 @@ The following table lists the tests that fail and the targets not met.
        about 0.02 rad at 100 krad/s.
 
    * - KI-6
-     - Mutants M10, M27, M28 and M29 survive their unit testbenches.
-     - M27, M28 and M29 change logic that only the full build reaches (the
-       tree depth for 32 symbols, the block total over four vote groups, a
-       third pilot in one block), and the unit testbenches run the reduced
-       build. M10 changes the reset value of a flag that is read only after
-       it has been written. It looks equivalent, but the register needs a
-       sequential proof. Ten rows are proved equivalent by eqy
-       (``dv/mutants/eqy``), and 38 of the 52 rows are killed.
+     - Mutants M10, M27 and M29 survive their unit testbenches.
+     - M27 and M29 change logic that only the full build reaches (the tree
+       depth for 32 symbols, a third pilot in one block), and their unit
+       testbenches run the reduced build. M10 changes the reset value of a
+       flag that is read only after it has been written. It looks
+       equivalent, but the register needs a sequential proof. Ten rows are
+       proved equivalent by eqy (``dv/mutants/eqy``), and 39 of the 52 rows
+       are killed.
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
        curve at rest.

@@ -78,7 +78,7 @@ target, and have not been repeated on the final RTL.
 | Latency, input sample to LLR, reduced build | 136 to 137 cycles in every mode of this release (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 101 to 102 cycles in all five modes tried (target 200) | `make targets` (`top_latency_full`), by hand |
 | Tracking, full build, QPSK at Eb/N0 7 dB, 2^21 bits, 100 krad/s | BER rise of 8.2 % at N_samp 8, 10.8 % at 16, 10.4 % at 32 on seed 1 (target 10 %); BER at rest above the AWGN bound | `make targets` (`top_tracking_n*`), by hand |
-| Mutants | 38 of 52 killed, 10 proved equivalent with eqy, 4 not killed (known issue KI-6), in 43 min at `JOBS=4` on a shared machine | `make mutants` |
+| Mutants | 38 of 52 killed, 10 proved equivalent with eqy, 4 not killed, in 43 min at `JOBS=4` on a shared machine. M28 then moved to the vote testbench, which kills it, so 3 remain (known issue KI-6) | `make mutants`, then `scripts/run_mutants.py --only M28` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit | `make formal` |
 
 Synthesis ran per unit on the reduced build with Yosys and the slang front
