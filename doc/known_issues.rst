@@ -50,12 +50,11 @@ The following table lists the tests that fail and the targets not met.
        shift that keeps the loop stable with D = 64 (13) leaves a lag of
        about 0.02 rad at 100 krad/s.
    * - KI-6
-     - Mutants M28 and M29 survive their unit testbenches.
-     - Both change logic that only the full build reaches (the block total
-       over four vote groups, a third pilot in one block), and the unit
-       testbenches run the reduced build. Twelve rows are proved equivalent
-       by eqy (``dv/mutants/eqy``), and the other 38 of the 52 rows are
-       killed (``make mutants``).
+     - Mutant M29 survives its unit testbench.
+     - It changes logic that only the full build reaches (a third pilot in
+       one block), and the dl_foe unit testbench runs the reduced build.
+       Twelve rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
+       other 39 of the 52 rows are killed (``make mutants``).
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
        curve at rest.
