@@ -307,11 +307,11 @@ shifted, so the output stream drops or repeats one symbol at the block edge.
 -----------
 
 The output of block q is on ``out`` in step q + LAT_MIMO. Block q is held
-in the window registers until block q + 1 supplies its lookahead, and the
-products, the adder tree and the rounding take one step each per stage. The
-tree adds four terms per stage (two adder levels), so the 2·MAX_TAPS terms of
-one output take three stages in the full build and two in the reduced build.
-There are no delay registers.
+in the window registers until block q + 1 supplies its lookahead. The
+products and the rounding take one step each, and the adder tree one step
+per stage. The tree adds four terms per stage (two adder levels), so the
+2·MAX_TAPS terms of one output take three stages in the full build and two
+in the reduced build. There are no delay registers.
 
 5 dl_err
 ========
