@@ -12,9 +12,9 @@ module tb_eq;
   // ===========================================================================
   localparam int CARRIER_LAT = LAT_FOE + LAT_CPR;
   localparam int CENTRE = MAX_TAPS / 2;
-  localparam int STREAM_LEN = 1 << 17;
-  localparam int AMPLITUDE = 100;
   localparam bit FULL = MAX_TAPS > 8;
+  localparam int STREAM_LEN = FULL ? 1 << 18 : 1 << 17;
+  localparam int AMPLITUDE = 100;
 
   // ===========================================================================
   // Clock, reset and links
