@@ -41,9 +41,8 @@ The following table lists the tests that fail and the targets not met.
      - ``top_tracking_red``: the reduced build loses lock at 100 krad/s.
      - The reduced build runs at an eighth of the full symbol rate, so the
        same rotation in rad/s is eight times faster per symbol. The tracking
-       target is a property of the full build. At step shift 13 (seed 1) the
-       BER rises from 1.7e-3 at rest to 6.9e-2. ``top_tracking_red_sym`` runs
-       the full build's rotation per symbol (12.5 krad/s) and passes.
+       target is a property of the full build. ``top_tracking_red_sym`` runs
+       the full build's rotation per symbol (12.5 krad/s).
    * - KI-5
      - Tracking target on the full build (``make targets``): the BER at rest
        is about 2.3 dB above the AWGN curve, and the rise at 100 krad/s is
@@ -71,19 +70,6 @@ The following table lists the tests that fail and the targets not met.
        13 with the shorter update delay. About 0.8 dB is lost ahead of the
        equalizer and is not yet attributed. The dl_cpr window sensitivity is
        larger than a fourth-power estimate predicts.
-   * - KI-8
-     - ``top_reset_rst``, ``top_reset_dp`` and ``top_dr7`` fail on stimulus
-       seed 1 at step shift 13 with the update delay of 60 blocks.
-       ``top_reset_rst`` locks on an output that matches no transmitted
-       superframe (BER 0.50), ``top_reset_dp`` measures a BER of 3.0e-2 and
-       ``top_dr7`` 4.2e-3, against the bound of 3.9e-3.
-     - The equalizer reacquires on a different path after the delay change.
-       On seeds 2 to 6 all three tests pass. At the old delay and gain the
-       same tests pass on seed 1 but put out a superframe that matches no
-       transmitted one on seed 3 (all three) and seed 4 (``top_reset_rst``).
-       The BER windows after reacquisition
-       are short (7,200 and 4,320 bits), and the singularity guard (KI-13) is
-       not built, so one poor acquisition decides the test.
 
 Features not yet built
 ----------------------
