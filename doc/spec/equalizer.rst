@@ -473,7 +473,8 @@ Not built in this release. ``stat.sing_event`` is 0.
 Near convergence with symbols of power ``P = |s|²`` at the equalizer output,
 consider a tap error Δh that mixes the two polarizations, which is the error
 that a polarization rotation causes. The CMA error is then
-``e ≈ P·δ/2^16`` with ``δ = Δh·x/256``, and ``E[e·x*] ≈ Δh·P²/2^24``. The
+``e ≈ P·δ/2^16`` with ``δ = Δh·x/256``, and ``E[e·x*] ≈ Δh·P²/2^24`` when
+the equalizer input has the power P as well. The
 gradient of section 6.2 is the mean over the N_samp positions, so
 ``g ≈ P²·Δh/2^24`` in every build and at every N_samp, and the loop gain of
 this mode per block is::
@@ -518,33 +519,36 @@ The last column is the residual crosstalk of the bit-true loop of sections 4
 to 6 (16 taps, N_samp = 8, QPSK at rail amplitude 128, noise of 4 LSB rms
 per rail) under a 100 krad/s S3 rotation, after 3,500 to 4,500 blocks of
 rotation (``python3 dv/unit/eq/track.py --mu 13``). Without rotation it
-stays below 0.004 rad at both settings. NORM[8] = 256 is exact, and the largest NORM rounding error over
-N_samp = 4..32 is 0.54 %.
+stays below 0.004 rad at both settings. NORM[8] = 256 is exact, and the
+largest NORM rounding error over N_samp = 4..32 is 0.54 %.
 
-The step shift therefore has the same meaning in every build, and the
-settings in the following table apply to both.
+The step shift therefore has the same meaning in every build. In the
+top-level link the loop tolerates more gain than this estimate allows. The
+link acquires and tracks at mu = 10 and 11, where the estimate gives
+2k·D above 3, and at mu = 13 it loses lock at 100 krad/s. The settings are
+therefore taken from top-level runs, and the following table gives them for
+both builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 55
+   :widths: 30 10 60
 
-   * - Phase
+   * - Use
      - mu
-     - Reason
-   * - Acquisition (CMA)
-     - 13
-     - Largest stable step, converges in a few hundred blocks.
-   * - Tracking, up to 100 krad/s
-     - 13
-     - Lag about 0.036 rad per 100 krad/s in the full build.
-   * - Tracking, slow rotation
-     - 14
-     - Half the gradient noise, twice the lag.
+     - Measured behaviour
+   * - Acquisition and every run without fast rotation
+     - 11
+     - The reduced-build tests of ``make test`` pass on stimulus seeds 1 to
+       4. At mu = 13 three of them fail on seed 1.
+   * - Tracking up to 100 krad/s
+     - 10
+     - Full build, N_samp = 8, seed 1 (``make targets``): BER 4.81e-3 at
+       rest and 4.85e-3 at 100 krad/s. At mu = 13 the link loses lock
+       (BER 3.5e-2).
 
 The reduced build carries an eighth of the symbols per block, so the same
-rotation per symbol is an eighth of the rotation per block, and its lag is
-an eighth of the full build's at the same mu. A reduced-build rotation of
-12.5 krad/s matches the full build at 100 krad/s per symbol.
+rotation per symbol is an eighth of the rotation per block. A reduced-build
+rotation of 12.5 krad/s matches the full build at 100 krad/s per symbol.
 
 8 Reset
 =======
