@@ -38,11 +38,15 @@ The following table lists the tests that fail and the targets not met.
        read spreads by about 100, outside the test's window of 49, on six of
        nine seeds. Two seeds still show cycle slips during acquisition.
    * - KI-4
-     - ``top_tracking_red``: the reduced build loses lock at 100 krad/s.
+     - ``top_tracking_red``: the reduced build lost lock at 100 krad/s at
+       step shifts 13 and above.
      - The reduced build runs at an eighth of the full symbol rate, so the
        same rotation in rad/s is eight times faster per symbol. The tracking
-       target is a property of the full build. ``top_tracking_red_sym`` runs
-       the full build's rotation per symbol (12.5 krad/s).
+       target is a property of the full build, and ``top_tracking_red_sym``
+       runs the full build's rotation per symbol (12.5 krad/s). At step shift
+       10 the test passed on seeds 1 and 2 (BER change -4 % and +5 %), and at
+       11 it failed (+14 % and +25 %). It stays listed until it has passed on
+       more seeds.
    * - KI-5
      - Tracking target on the full build (``make targets``): the BER at rest
        is about 2.3 dB above the AWGN curve, and the rise at 100 krad/s is
