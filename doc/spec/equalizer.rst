@@ -51,13 +51,13 @@ centre index is c = MAX_TAPS/2.
      - 5, 6
      - 5, 6
    * - UPD_DELAY (D)
+     - 52
      - 56
-     - 60
-     - 68
+     - 64
    * - LEAD_K
-     - 88
-     - 122
-     - 162
+     - 84
+     - 118
+     - 158
    * - Delay-line depth DL_DEPTH
      - 64
      - 64
@@ -449,7 +449,7 @@ and clears the count. The request is held until ``done`` or ``reject``. From
 the request on, updates of blocks n with n < B <= n + D are discarded, and
 evaluations of banks with tag t < B + D are held (count 0), whether the
 gearbox executes the request or rejects it. A sustained imbalance therefore
-gives one request every D + ``centroid_persist`` + 6 + LEAD_K blocks (204 in
+gives one request every D + ``centroid_persist`` + 6 + LEAD_K blocks (196 in
 the reduced build with persistence 16). At the landing block B the
 accumulators and the active bank shift (sections 4.3 and 6.4), and
 ``stat.cent_shift`` pulses for one cycle after step B.
@@ -470,64 +470,59 @@ Not built in this release. ``stat.sing_event`` is 0.
 7 Tracking
 ==========
 
-Near convergence with symbols of power ``P = |s|²`` at the equalizer output,
-consider a tap error Δh that mixes the two polarizations, which is the error
-that a polarization rotation causes. The CMA error is then
-``e ≈ P·δ/2^16`` with ``δ = Δh·x/256``, and ``E[e·x*] ≈ Δh·P²/2^24`` when
-the equalizer input has the power P as well. The
-gradient of section 6.2 is the mean over the N_samp positions, so
-``g ≈ P²·Δh/2^24`` in every build and at every N_samp, and the loop gain of
-this mode per block is::
+Near convergence with symbols of power ``P = |s|²`` at the equalizer output
+and input samples of power ``Px = |x|²``, consider a tap error Δh that mixes
+the two polarizations, which is the error that a polarization rotation
+causes. The CMA error is then ``e ≈ P·δ/2^16`` with ``δ = Δh·x/256``, and
+``E[e·x*] ≈ Δh·P·Px/2^24``. The gradient of section 6.2 is the mean over the
+N_samp positions, so the loop gain of this mode per block is::
 
-   k = P² / 2^(24 + mu)
+   k = P·Px / 2^(24 + mu)
 
-A tap error along the wanted signal sees the QPSK term ``s²·δ*`` as well and
-has the gain 2k. The loop is delayed by D blocks and is stable while its
-largest gain stays below π/(2D), that is 2k < 0.028 in the full build
-(D = 56) and 2k < 0.026 in the reduced build (D = 60). With QPSK at rail
-amplitude 128 (P = 2^15, R = 512), k = 2^(6 - mu) in both builds. An S3
-rotation of 100 krad/s turns the Jones matrix by 1e5 · 2.78 ns = 2.78e-4 rad
-per block of the full build at 360 MHz, and a first-order loop lags a ramp by
-rate/k. The following table gives these figures for the full build.
+in every build and at every N_samp. A tap error along the wanted signal sees
+the QPSK term ``s²·δ*`` as well and has the gain 2k. The loop is delayed by D
+blocks and is stable while its largest gain stays below π/(2D), that is
+2k < 0.030 in the full build (D = 52) and 2k < 0.028 in the reduced build
+(D = 56). With QPSK at the CMA radius 0x200 (P = 2^15) and the input at the
+AGC target (Px = 2^12), k = 2^(3 - mu) in both builds. An S3 rotation of
+100 krad/s turns the Jones matrix by 1e5 · 2.78 ns = 2.78e-4 rad per block of
+the full build at 360 MHz, and a first-order loop lags a ramp by rate/k. The
+following table gives these figures for the full build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 22 22 22
+   :widths: 20 20 30 30
 
    * - mu
      - k per block
-     - 2k·D (D = 56)
-     - Lag, first order
-     - Lag, bit-true loop
-   * - 12
+     - 2k·D (D = 52)
+     - Lag at 100 krad/s
+   * - 9
      - 1/64
-     - 1.75 (unstable)
+     - 1.63 (unstable)
      - none
-     - none
-   * - 13
+   * - 10
      - 1/128
-     - 0.88
+     - 0.81
      - 0.036 rad
-     - 0.027 rad
-   * - 14
+   * - 11
      - 1/256
-     - 0.44
+     - 0.41
      - 0.071 rad
-     - 0.050 rad
+   * - 13
+     - 1/1024
+     - 0.10
+     - 0.28 rad
 
-The last column is the residual crosstalk of the bit-true loop of sections 4
-to 6 (16 taps, N_samp = 8, QPSK at rail amplitude 128, noise of 4 LSB rms
-per rail) under a 100 krad/s S3 rotation, after 3,500 to 4,500 blocks of
-rotation (``python3 dv/unit/eq/track.py --mu 13``). Without rotation it
-stays below 0.004 rad at both settings. NORM[8] = 256 is exact, and the
-largest NORM rounding error over N_samp = 4..32 is 0.54 %.
+The bit-true loop of sections 4 to 6 with its input at the output level
+(``python3 dv/unit/eq/track.py``, 16 taps, N_samp = 8, D = 56, noise of
+4 LSB rms per rail) has k = 2^(6 - mu). At its mu = 13, which is the gain
+of mu = 10 in the link, the residual crosstalk under a 100 krad/s rotation
+is 0.027 rad, and at the gain of mu = 11 it is 0.050 rad. Without rotation
+it stays below 0.004 rad. NORM[8] = 256 is exact, and the largest NORM
+rounding error over N_samp = 4..32 is 0.54 %.
 
-The step shift therefore has the same meaning in every build. In the
-top-level link the loop tolerates more gain than this estimate allows. The
-link acquires and tracks at mu = 10 and 11, where the estimate gives
-2k·D above 3, and at mu = 13 it loses lock at 100 krad/s. The settings are
-therefore taken from top-level runs, and the following table gives them for
-both builds.
+The recommended settings are given in the following table for both builds.
 
 .. list-table::
    :header-rows: 1
@@ -538,13 +533,14 @@ both builds.
      - Measured behaviour
    * - Acquisition and every run without fast rotation
      - 11
-     - The reduced-build tests of ``make test`` pass on stimulus seeds 1 to
-       4. At mu = 13 three of them fail on seed 1.
+     - The reduced-build top-level tests of ``make test`` pass on stimulus
+       seeds 1 to 4 (D = 60). At mu = 13 the loop is too slow and three of
+       them fail on seed 1.
    * - Tracking up to 100 krad/s
      - 10
-     - Full build, N_samp = 8, seed 1 (``make targets``): BER 4.81e-3 at
-       rest and 4.85e-3 at 100 krad/s. At mu = 13 the link loses lock
-       (BER 3.5e-2).
+     - Full build (``make targets``, D = 56), N_samp = 8, seed 1: BER
+       4.81e-3 at rest and 4.85e-3 at 100 krad/s. At mu = 11 the BER rises
+       by 18 %, and at mu = 13 the link loses lock.
 
 The reduced build carries an eighth of the symbols per block, so the same
 rotation per symbol is an eighth of the rotation per block. A reduced-build
