@@ -8,7 +8,8 @@ Design Review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
-requirements added the rows R2-1 to R2-5. Each row gives the failing case,
+requirements added the rows R2-1 to R2-5, and a review of the signal quality
+of the first release added R3-1 to R3-4. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -99,7 +100,7 @@ test is not yet in the regression says so.
      - At 8 lanes a 500 MHz offset exceeds the fourth-power estimator range.
      - Low
      - Reduced-build tests state the offset as a fraction of the symbol rate.
-     - ``unit_foe`` states offsets as turns per symbol. ``top_foe`` fails (KI-3)
+     - ``unit_foe`` states offsets as turns per symbol. ``top_foe`` runs at 0.01 of the symbol rate in the reduced build
    * - R2-1
      - With the step shift applied after a fixed top-of-accumulator tap, the
        taps could not follow 100 krad/s at any setting.
@@ -135,3 +136,45 @@ test is not yet in the regression says so.
      - Superframe starts are published per output as block and lane, and
        format-dependent settings are selected per lane ahead of the alignment.
      - Not built in this release (one format)
+   * - R3-1
+     - At exactly two samples per symbol a superframe of 256 symbols puts
+       every header and pilot symbol on the same lane in every superframe.
+       The per-lane DC and IQ estimates held the mean of those known
+       symbols, and subtracting it cost 1.15 dB at 7 dB.
+     - High
+     - One DC estimate per polarization and rail and one IQ gain and phase
+       estimate per polarization, each from the sum over the lanes of the
+       block. The correction is still applied in every lane.
+     - ``make penalty`` (stage loss of dl_ingress), ``unit_ingress``.
+       ``top_ingress`` still fails for another cause (KI-2)
+   * - R3-2
+     - The gradient was normalized to ``S`` positions, so the update gain per
+       block of the full build was eight times that of the reduced build at
+       the same step shift, and at step shift 10 the full-build taps swung
+       with a period of four update delays.
+     - Medium
+     - The gradient is the mean over the used positions, so a step shift
+       means the same adaptation per symbol in both builds. The settings for
+       acquisition (11) and tracking (10) are stated in the equalizer
+       section.
+     - ``unit_eq``, ``top_tracking_red_sym``, tracking rows of
+       ``make targets``
+   * - R3-3
+     - The update delay held delay registers that computed nothing (D = 64
+       full, 71 reduced), which adds lag under fast rotation.
+     - Medium
+     - The padding stages of dl_mimo, dl_grad and dl_foe are removed. D is
+       52 in the full build and 56 in the reduced build, the same in every
+       error mode, with the depth of blind phase search kept in dl_cpr.
+     - ``formal_eq_landing`` (update lands at n + D), ``unit_err`` (same
+       latency in every mode), ``top_latency``
+   * - R3-4
+     - With a carrier offset of 0.01 of the symbol rate a single read of the
+       frequency estimate spread by about 100 LSB, and two seeds slipped a
+       cycle during acquisition.
+     - Medium
+     - The fourth powers are brought to one scale by half-octave steps, the
+       block sums are averaged as vectors, the products are taken between
+       symbols two apart, and the integrator shift follows the update count.
+     - ``top_foe`` (seeds 1 to 20 by hand, seed 1 in ``make test``),
+       ``unit_foe``
