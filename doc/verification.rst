@@ -335,24 +335,25 @@ measured by ``make penalty``.
      - 0.34
      - 0.01
    * - dl_mimo, dl_grad
-     - 1.166e-3
-     - 0.34
-     - 0.00
-   * - dl_foe
-     - 1.170e-3
-     - 0.34
-     - 0.00
-   * - dl_cpr
      - 1.171e-3
      - 0.34
      - 0.00
-   * - dl_frame, dl_demap (output beats)
-     - 1.168e-3
-     - 0.34
+   * - dl_foe
+     - 1.175e-3
+     - 0.35
      - 0.00
+   * - dl_cpr
+     - 1.185e-3
+     - 0.35
+     - 0.01
+   * - dl_frame, dl_demap (output beats)
+     - 1.178e-3
+     - 0.35
+     - -0.01
 
-Every fixed-point stage adds at most 0.01 dB, which is within the spread of
-2\ :sup:`21` bits (about 0.015 dB at this BER). The distance of the
+Every fixed-point stage adds at most 0.01 dB and all of them together add
+0.02 dB, close to the spread of 2\ :sup:`21` bits (about 0.015 dB at this
+BER). The distance of the
 floating-point chain itself is split by replacing its stages, one at a time
 and in order, by ideal ones on the same sample file. The following table
 gives these steps, measured by the same run.
