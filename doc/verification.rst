@@ -422,9 +422,9 @@ gives the result.
      - 7.13
      - 0.34
    * - Bit-true model
-     - 7.16
-     - 0.37
+     - 7.17
+     - 0.38
 
-The bit-true model is 0.03 dB from the floating-point model, within the
+The bit-true model is 0.04 dB from the floating-point model, within the
 limit of 0.5 dB. Only QPSK is built in this release, so 16QAM and 64QAM are
 not measured.
