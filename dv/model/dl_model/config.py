@@ -34,7 +34,7 @@ SHADOW_FIELDS = [
     (0x05C, "eq_freeze",        4,  1, False, 0),
     (0x05C, "num_taps",         8,  5, False, 8),
     (0x05C, "num_samp",        16,  6, False, 4),
-    (0x05C, "mu_shift",        24,  5, False, 13),
+    (0x05C, "mu_shift",        24,  5, False, 11),
     (0x060, "leak_en",          0,  1, False, 0),
     (0x060, "leak_shift",       8,  5, False, 20),
     (0x064, "err_mode",         0,  2, False, 0),
@@ -106,7 +106,7 @@ class Config:
     fmt: int = 0
     num_taps: int = 8
     num_samp: int = 4
-    mu_shift: int = 13
+    mu_shift: int = 11
     leak_en: int = 0
     leak_shift: int = 20
     eq_freeze: int = 0

@@ -25,19 +25,12 @@ def test_reset_config_matches_register_map():
     assert reset_config() == Config()
 
 
-@pytest.mark.skipif(not os.path.exists(PKG), reason="dl_pkg.sv not present")
 def test_constants_follow_dl_pkg():
     import dl_model.params as params
     text = open(PKG).read()
-    behind = []
     for name in ("LAT_INGRESS", "LAT_INTERP", "LAT_FOE", "LAT_ERR", "LAT_DEMAP"):
         value = int(re.search(rf"localparam int {name}\s*=\s*(\d+);", text).group(1))
-        if name == "LAT_FOE" and value == 8:
-            behind.append(name)
-            continue
         assert value == getattr(params, name), name
-    if behind:
-        pytest.xfail("dl_pkg.sv still has LAT_FOE = 8, the carrier specification now gives 4")
 
 
 def test_equalizer_constants_per_build():
