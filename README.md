@@ -112,7 +112,10 @@ These figures come from `make synth-<unit>` (`syn/synth.mk`) on the RTL of
 about 13:30, before the last dl_foe change and before the RAM wrappers placed
 macros. The wrappers now place ASAP7 register-file macros for every array over
 4,096 bits (nine `fakeregfile_64x64` for the reduced dl_grad delay line), and
-the flow reads them as library cells (`syn/README.md`, section 4).
+the flow reads them as library cells (`syn/README.md`, section 4). A new
+`make synth-grad SYN_BUILD=reduced` with the macros reached ABC mapping and was
+stopped by its time limit after 38 minutes on a loaded host, and dl_ingress
+was not run again, so both have no figures.
 
 `make pnr UNIT=csr` took dl_csr of the reduced build through placement, CTS
 and global route. Detailed routing was stopped in its first iteration with
