@@ -45,13 +45,14 @@ The following table lists the tests that fail and the targets not met.
        11 it failed (+14 % and +25 %). It stays listed until it has passed on
        more seeds.
    * - KI-5
-     - Tracking target on the full build (``make targets``): the BER at rest
-       is about 2.3 dB above the AWGN curve, and the rise at 100 krad/s is
-       8.2 % at N_samp 8, 10.8 % at 16 and 10.4 % at 32 on seed 1 (target
-       10 %).
-     - The rest penalty is not yet attributed to a unit. The equalizer step
-       shift that keeps the loop stable with D = 64 (13) leaves a lag of
-       about 0.02 rad at 100 krad/s.
+     - Tracking target on the full build (``make targets``): every tracking
+       point fails the test's check of the BER at rest against the AWGN bound
+       of 3.9e-3 (KI-7), and not every point has been run.
+     - At step shift 10 the BER change from rest to 100 krad/s is within the
+       target at all 16 points run (N_samp 8, 10, 12, 14, 16, 18, 20, 24, 28
+       and 32 on seed 1, and N_samp 8, 16 and 32 on seeds 2 and 3), from -5.8
+       % to +7.2 %. The BER at rest is 3.9e-3 to 5.7e-3. These runs used the
+       full build with D = 56, before LAT_FOE was shortened to 4.
 
    * - KI-6
      - Mutants M01, M14, M16, M23, M28, M29 and M30 survive their unit
@@ -67,8 +68,8 @@ The following table lists the tests that fail and the targets not met.
        update gain per block was eight times that of the reduced build at the
        same step shift. At step shift 10 the taps swung with a period of four
        update delays, and at 12 they settled short of the least-squares taps
-       (0.7 dB). The loss at rest has not been measured again at step shift
-       13 with the shorter update delay. About 0.8 dB is lost ahead of the
+       (0.7 dB). At step shift 10 with D = 56 the BER at rest is 3.9e-3 to
+       5.7e-3 (KI-5). About 0.8 dB is lost ahead of the
        equalizer and is not yet attributed. The dl_cpr window sensitivity is
        larger than a fourth-power estimate predicts.
 
