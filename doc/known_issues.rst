@@ -49,12 +49,10 @@ The following table lists the tests that fail and the targets not met.
        point fails the test's check of the BER at rest against the AWGN bound
        of 3.9e-3 (KI-7), and not every point has been run.
      - At step shift 10 the BER change from rest to 100 krad/s is within the
-       target at all 40 points run (N_samp 8, 9, 10, 11, 12, 13, 14, 15, 16,
-       17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31 and 32 on
-       seed 1, and N_samp 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18 and 32 on
-       seed 2, and N_samp 8, 16 and 32 on seed 3), from -5.8 % to +7.2 %. The
-       BER at rest is 3.9e-3 to 5.7e-3. These runs used the full build with D
-       = 56, before LAT_FOE was shortened to 4.
+       target at all 40 points run (every N_samp from 8 to 32 on seed 1,
+       N_samp 8 to 18 and 32 on seed 2, and N_samp 8, 16 and 32 on seed 3),
+       from -5.8 % to +7.2 %. The BER at rest is 3.9e-3 to 5.7e-3. These runs
+       used the full build with D = 56, before LAT_FOE was shortened to 4.
 
    * - KI-6
      - Mutants M01, M14, M16, M23, M28, M29 and M30 survive their unit
