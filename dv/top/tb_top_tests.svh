@@ -1541,7 +1541,7 @@ task automatic run_test(string name);
   if (!$value$plusargs("taps=%d", taps)) taps = 8;
   if (!$value$plusargs("nsamp=%d", nsamp)) nsamp = SYMBOLS;
   if (!$value$plusargs("window=%d", window)) window = 32;
-  if (!$value$plusargs("mu=%d", mu)) mu = 13;
+  if (!$value$plusargs("mu=%d", mu)) mu = 11;
   if (!$value$plusargs("ebn0=%f", ebn0)) ebn0 = 7.0;
   if (!$value$plusargs("penalty=%f", penalty_db)) penalty_db = 1.5;
   if (!$value$plusargs("settle=%d", settle)) settle = 10;

@@ -94,7 +94,8 @@ module dl_cpr_slide
   // The running totals wrap modulo 2^SUM_W. A window sum fits in SUM_W bits,
   // so the wrap cancels in the difference.
   acc_t [1:0][CHANNELS-1:0] run_q;
-  lanes_t hist_q[HIST];
+  // Packed, so each constant read below is a bit slice and not a memory port
+  lanes_t [HIST-1:0] hist_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
