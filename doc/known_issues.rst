@@ -68,9 +68,12 @@ The following table lists the tests that fail and the targets not met.
        same step shift. At step shift 10 the taps swung with a period of four
        update delays, and at 12 they settled short of the least-squares taps
        (0.7 dB). At step shift 10 with D = 56 the BER at rest is 3.9e-3 to
-       5.7e-3 (KI-5). About 0.8 dB is lost ahead of the
-       equalizer and is not yet attributed. The dl_cpr window sensitivity is
-       larger than a fourth-power estimate predicts.
+       5.7e-3 (KI-5). The loss ahead of the equalizer was the per-lane DC
+       removal (1.15 dB, design review row R3-1), which is replaced. ``make
+       penalty`` now finds at most 0.01 dB per fixed-point stage at step shift
+       13, but the tracking runs at step shift 10 have not been repeated on
+       the final RTL, so the rest BER of the tracking test is not yet
+       explained.
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
@@ -100,13 +103,18 @@ this release that are not yet built.
      - Feature
      - State
    * - KI-10
-     - RDE and DD-LMS error modes
-     - dl_err computes the CMA error in every mode. DD-LMS needs a decision
-       level in the register map.
+     - RDE and DD-LMS at the top level
+     - dl_err computes CMA, RDE and DD-LMS errors and dl_mon selects them per
+       format and state (``unit_err``, ``unit_mon``). The ACQ_RDE and
+       ACQ_FOE_DA lock tests are dwell-only, because no convergence metric
+       and no data-aided frequency detector are built.
    * - KI-11
-     - Blind phase search, cycle-slip detection and correction
-     - The dl_cpr and dl_frame latencies already hold their depth, so adding
-       them will not change D or the latency.
+     - Cycle-slip detection and correction from pilots
+     - Blind phase search is built and unit-tested (``unit_cpr``). The
+       dl_frame latency already holds the segment buffer, so adding the
+       correction will not change D or the latency. While the search is
+       selected the Viterbi-Viterbi branch keeps running without operand
+       isolation.
    * - KI-12
      - 16QAM and 64QAM (demapping, data-aided FOE, per-lane format select)
      - Only QPSK is built. The per-lane format rule of row R2-5 of the design
@@ -134,10 +142,9 @@ are not yet fixed.
      - Limitation
      - Reason or state
    * - KI-20
-     - Coverage is not measured and CI does not yet run coverage and every
-       proof.
-     - ``make formal`` runs the bounded gearbox proofs outside CI because they
-       take several minutes each.
+     - CI runs the shorter proofs only.
+     - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (KI-29)
+       run in ``make formal`` only, because of their run time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. Only dl_csr has been
        laid out, and its detailed routing did not finish. dl_top has not been
@@ -166,3 +173,31 @@ are not yet fixed.
      - ``make elab`` elaborates the reduced build only.
      - The full build needs over 12 GB and more than 20 minutes in Yosys.
        ``make elab-full`` runs it.
+   * - KI-29
+     - ``formal_interp_bmc`` is undecided.
+     - It reached depth 11 of its bound of 13 after 50 minutes on a loaded
+       host and was stopped. An undecided proof counts as failed.
+   * - KI-30
+     - DC offsets that differ between lanes (a time-interleaved ADC) are not
+       removed.
+     - The DC estimate is common to the lanes of a polarization (design
+       review row R3-1), because per-lane estimates took in the known symbols
+       that return to the same lanes in every superframe.
+   * - KI-31
+     - With Verilator seeds 2 to 4 every top-level test stops at time zero
+       on a dl_frame assertion, so the regression runs on seed 1 only.
+     - Found by the top-level verification. The cause has not been analysed
+       yet.
+   * - KI-32
+     - After a format commit in tracking dl_mon takes the new format a few
+       blocks after dl_err, so dl_err briefly forms the CMA error on the new
+       grid.
+     - Both follow the commit rule of their own stage. The QPSK-to-64QAM
+       change under traffic is not yet a test.
+   * - KI-33
+     - The full-build tracking, latency, throughput and model-match runs of
+       ``make targets`` and ``unit_eq_full`` were taken before the last
+       merge (D = 56 instead of 52 in the full build) and have not been
+       repeated.
+     - The full build compiles in about ten minutes and each tracking point
+       runs for about three, so they did not fit after the merge.

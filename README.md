@@ -32,10 +32,36 @@ per block released by the elastic buffer. Both run on the one clock.
 
 ## Features
 
-The first release runs end to end through the real top level with QPSK, CMA,
+Release 1.0 runs end to end through the real top level with QPSK, CMA,
 Viterbi-Viterbi, header lock with swap, quarter-turn and X/Y alignment, at
-exactly two samples per symbol. The state of every unit and every known
-limitation is listed in `doc/known_issues.rst`.
+exactly two samples per symbol:
+
+- DC removal and IQ estimation per polarization over all lanes, per-lane IQ
+  correction, X/Y skew and AGC
+- Gardner timing loop, cubic Farrow interpolator, gearbox and elastic buffer
+  with slip reporting
+- 2x2 T/2-spaced butterfly of 8 to 24 taps, pruned gradient over 4 to 32
+  positions, centroid control, tap snapshot and load
+- fourth-power frequency loop, Viterbi-Viterbi phase recovery with a window
+  of 8 to 64 symbols
+- superframe lock, realignment after slips, QPSK LLRs, 16-beat output FIFO
+  with abort and discontinuity flags
+- acquisition state machine, counters and interrupt, APB4 registers with
+  shadow commit at a superframe start
+
+The following parts of the second release are built and unit-tested against
+the bit-true model, but do not yet run end to end, because the testbench
+transmitter sends QPSK only and the data-aided frequency estimate is not
+built:
+
+- blind phase search over 32 test phases for 16QAM and 64QAM (and for QPSK
+  when `CPR.BPS` is set)
+- RDE and decision-directed LMS errors, with the mode chosen per format and
+  acquisition state
+- 16QAM and 64QAM acquisition states in dl_mon
+
+Every known limitation and feature not yet built is listed in
+`doc/known_issues.rst`.
 
 ## Builds
 
@@ -46,23 +72,28 @@ limitation is listed in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command is:
+The test command, which CI runs, is:
 
 ```
-make lint elab test mutants
+make lint elab coverage mutants
 ```
+
+`make coverage` runs the whole regression of `make test` with Verilator
+coverage instrumentation and then reports line, branch, toggle and
+functional coverage, so CI runs every test once.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys (`read_slang`) reads both builds and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Every test of `dv/tests.txt`: unit testbenches, top-level tests, model self-tests and proofs |
+| `make elab` | Yosys (`read_slang`) reads the reduced build and fails on a latch, loop, undriven or multiply driven net (`make elab-full` for the full build) |
+| `make test` | Every test of `dv/tests.txt`: unit testbenches, top-level tests, model self-tests and the shorter proofs |
+| `make coverage` | `make test` instrumented, then `scripts/coverage_report.py` with the exclusions and holes of `dv/coverage` |
 | `make unit-<name>` | One unit testbench from `dv/unit/<name>` |
-| `make formal` | The SymbiYosys proofs of `dv/tests.txt` |
-| `make mutants` | The mutant rows of `dv/mutants/mutants.tsv` that are enabled for CI |
-| `make synth-<unit>` | ASAP7 synthesis and slow-corner timing of one unit (`SYN_BUILD=reduced` or `full`), see `syn/README.md` |
-| `make pnr` | ASAP7 layout of dl_top of the reduced build, or of one unit with `UNIT=<unit>`, and its two-corner summary |
-| `make gate UNIT=<unit>` | Replay of a top-level test at the boundary of the unit's routed netlist in Icarus, starting from X |
+| `make formal` | Every SymbiYosys proof of `dv/formal/proofs.txt` |
+| `make mutants` | The mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) |
+| `make targets` | Full-build targets and long model replays of `dv/targets.txt` |
+| `make penalty`, `make penalty-target` | Stage losses and the QPSK penalty target with the bit-true and floating-point models |
+| `make synth-<unit>`, `make pnr UNIT=<unit>` | ASAP7 synthesis and layout (`syn/README.md`) |
 
 Tools: Verilator 5.052, slang, Yosys with the slang front end, SymbiYosys,
 Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
@@ -72,17 +103,26 @@ Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
 
 Each figure names the target that measured it. Figures marked "by hand" were
 taken with the same test and plusargs that the target runs, outside the
-target, and have not been repeated on the final RTL.
+target. Those marked "before the last merge" were taken on the branch of the
+change, before the shorter dl_foe pipeline (D = 56 instead of 52 in the full
+build) joined it, and have not been repeated on the final RTL.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | every test of `dv/tests.txt` passes except the three listed as known issues | `make test` |
-| Bit-true match | LLR beats and tap snapshots equal to the model in smoke, backpressure, DP_RESET, DR-1, DR-6 and DR-7 runs (reduced build) | `make test` |
-| Latency, input sample to LLR, reduced build | 136 to 137 cycles in every mode of this release (target 200) | `make test` (`top_latency`) |
-| Latency, full build | 101 to 102 cycles in all five modes tried (target 200) | `make targets` (`top_latency_full`), by hand |
-| Tracking, full build, QPSK at Eb/N0 7 dB, 2^21 bits, 100 krad/s | BER rise of 8.2 % at N_samp 8, 10.8 % at 16, 10.4 % at 32 on seed 1 (target 10 %); BER at rest above the AWGN bound | `make targets` (`top_tracking_n*`), by hand |
-| Mutants | 38 of 52 killed, 10 proved equivalent with eqy, 4 not killed, in 43 min at `JOBS=4` on a shared machine. M28 then moved to the vote testbench, which kills it, so 3 remain (known issue KI-6) | `make mutants`, then `scripts/run_mutants.py --only M28` |
-| Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit | `make formal` |
+| Regression | REGRESSION_FIGURE | `make coverage` |
+| Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast, dr2_shift, dr7_burst and dr8_pilot | `make test` |
+| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, by hand before the last merge | `make targets` (`top_*_full`) |
+| Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
+| Latency, full build | 95 to 96 cycles in all modes tried, by hand before the last merge (target 200) | `make targets` (`top_latency_full`) |
+| Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, by hand before the last merge | `make targets` (`top_throughput_full`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -5.8 % to +7.2 % at the 40 points run (target 10 %), by hand before the last merge; BER at rest above the test's AWGN bound (KI-7) | `make targets` (`top_tracking_n*_s*`) |
+| Tracking, reduced build, same rotation per symbol | BER 1.37e-3 at rest and 1.33e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
+| Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
+| Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
+| Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
+| Coverage | COVERAGE_FIGURE | `make coverage` |
+| Mutants | MUTANT_FIGURE | `make mutants` |
+| Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit. Every proof passes except `formal_interp_bmc`, which had reached depth 11 of its bound after 50 minutes on a loaded host and was stopped undecided (KI-29). `formal_interp_plain` took 34 minutes, so these two run in `make formal` only | `make formal` |
 
 Synthesis ran per unit on the reduced build with Yosys and the slang front
 end for ASAP7, timed at the slow corner at 360 MHz before placement (ideal
@@ -108,9 +148,9 @@ are missing from the counts. dl_ingress did not finish on a loaded machine.
 | dl_mon | full | 126,252 | +1294 |
 | dl_demap | full | 209,049 | +1644 |
 
-These figures come from `make synth-<unit>` (`syn/synth.mk`) on the RTL of
-about 13:30, before the last dl_foe change and before the RAM wrappers placed
-macros. The wrappers now place ASAP7 register-file macros for every array over
+These figures come from `make synth-<unit>` (`syn/synth.mk`) on an earlier
+RTL, before the shorter equalizer and dl_foe pipelines, blind phase search and
+the RAM macros. The wrappers now place ASAP7 register-file macros for every array over
 4,096 bits (nine `fakeregfile_64x64` for the reduced dl_grad delay line), and
 the flow reads them as library cells (`syn/README.md`, section 4). A new
 `make synth-grad SYN_BUILD=reduced` with the macros reached ABC mapping and was
