@@ -19,24 +19,37 @@ LLR Order in a Slot
 
 Every LLR is 5 bits, two's complement, ``-15`` to ``15`` and never 0. A
 positive value stands for bit 0. A slot holds the ``2*m`` LLRs of its pair
-from its low end (``m = 2`` bits per symbol and polarization for QPSK), the X
-symbol first. The following table gives the QPSK slot.
+from its low end, the X symbol first, with ``m`` bits per symbol and
+polarization (2 for QPSK, 4 for 16QAM, 6 for 64QAM). The bits ``c[0 .. m-1]``
+of a symbol and their Gray labels are given in the Soft Demapping chapter,
+LLR Computation section. The following table gives the slot layout.
 
-.. list-table:: QPSK slot
+.. list-table:: Slot layout
    :header-rows: 1
 
    * - Slot bits
-     - LLR
-   * - ``[4:0]``
-     - X, bit of the I component (1 when I is negative)
-   * - ``[9:5]``
-     - X, bit of the Q component
-   * - ``[14:10]``
-     - Y, bit of the I component
-   * - ``[19:15]``
-     - Y, bit of the Q component
-   * - ``[59:20]``
-     - 0
+     - QPSK
+     - 16QAM
+     - 64QAM
+   * - ``[5*j +: 5]``, ``j < m``
+     - X, ``c[j]``
+     - X, ``c[j]``
+     - X, ``c[j]``
+   * - ``[5*(m+j) +: 5]``, ``j < m``
+     - Y, ``c[j]``
+     - Y, ``c[j]``
+     - Y, ``c[j]``
+   * - Unused, 0
+     - ``[59:20]``
+     - ``[59:40]``
+     - none
+
+For QPSK ``c[0]`` is the bit of the I component (1 when I is negative) and
+``c[1]`` that of the Q component. For 16QAM ``c[0]`` and ``c[1]`` belong to
+I and ``c[2]`` and ``c[3]`` to Q, and for 64QAM ``c[0 .. 2]`` to I and
+``c[3 .. 5]`` to Q. The first bit of each rail is its sign. The format can
+change between blocks, and every slot is laid out for the format of the
+block that its pair came from.
 
 Sideband
 ~~~~~~~~

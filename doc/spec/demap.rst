@@ -36,7 +36,7 @@ The unit has the following ports.
      - Framed blocks from dl_frame
    * - ``cfg_if``
      - ``dl_cfg_if.unit``
-     - Not used in this release (QPSK only)
+     - ``fmt`` of the committed configuration and its target block
    * - ``ctl``
      - ``dl_ctl_if.sym``
      - ``track`` and ``nv``
@@ -50,11 +50,76 @@ The unit has the following ports.
 LLR Computation
 ---------------
 
-Every component ``x`` (``r.re`` or ``r.im`` of a symbol, 10-bit signed) gives
-one LLR. The QPSK bit of a component is 1 when the component is negative, as
-for a known symbol, and a positive LLR stands for bit 0. The LLR is the
-max-log value ``4*A*x/nv`` for a component amplitude of ``A = 128`` LSB, that
-is ``512*x/nv``, formed with a table-based reciprocal.
+The format of a block selects the grid of its symbols (Carrier Recovery,
+section 1.4, with ``L`` levels of step ``G`` per rail) and ``m``, the number of
+bits per symbol and polarization (2 for QPSK, 4 for 16QAM, 6 for 64QAM). The
+value 3 of ``fmt`` is taken as QPSK. dl_demap keeps its own active
+configuration, replaced at the end of the step in which live block
+``cfg_if.target`` is on ``in`` while ``cfg_if.pend`` is set, so a new format
+applies from the target block on.
+
+Every rail value ``x`` (``r.re`` or ``r.im`` of a symbol, 10-bit signed)
+carries ``m/2`` bits ``b0``, ``b1`` and ``b2``. The hard decision on ``x`` is
+the level index ``i`` of Carrier Recovery, section 1.4, and the bits of the
+rail are the Gray label ``g = (i ^ (i >> 1)) ^ (L/2)``, with ``b0`` its top bit
+and the last bit its lowest. ``b0`` is therefore the sign (1 for a negative
+level). The following table gives the labels.
+
+.. list-table:: Rail labels ``b0 b1 b2`` per level
+   :header-rows: 1
+
+   * - Format
+     - Levels from the most negative
+     - Labels
+   * - QPSK
+     - -128, 128
+     - 1, 0
+   * - 16QAM
+     - -192, -64, 64, 192
+     - 10, 11, 01, 00
+   * - 64QAM
+     - -224, -160, -96, -32, 32, 96, 160, 224
+     - 100, 101, 111, 110, 010, 011, 001, 000
+
+The bits of one symbol are numbered ``c[0] .. c[m-1]``. The I rail carries
+``c[0 .. m/2-1]`` and the Q rail ``c[m/2 .. m-1]``, each in the order ``b0``,
+``b1``, ``b2``.
+
+Each bit gets the max-log LLR ``(D1 - D0)/nv``, where ``D1`` and ``D0`` are
+the squared distances from ``x`` to the nearest level whose label has the bit
+at 1 and at 0. With ``a = abs(x)`` (0 to 512) this is ``4*G*t/nv``, where the
+magnitude ``t`` is given in the following table. The value at a region edge
+is the same on both sides.
+
+.. list-table:: LLR magnitude ``t`` per bit
+   :header-rows: 1
+
+   * - Format
+     - Bit
+     - ``t``
+   * - QPSK
+     - ``b0``
+     - ``a``
+   * - 16QAM
+     - ``b0``
+     - ``a`` for ``a < 128``, else ``2*a - 128``
+   * - 16QAM
+     - ``b1``
+     - ``abs(a - 128)``
+   * - 64QAM
+     - ``b0``
+     - ``a``, ``2*a - 64``, ``3*a - 192``, ``4*a - 384`` for ``a`` in
+       ``[0, 64)``, ``[64, 128)``, ``[128, 192)``, ``[192, 512]``
+   * - 64QAM
+     - ``b1``
+     - ``192 - 2*a`` for ``a < 64``, ``abs(a - 128)`` for ``64 <= a < 192``,
+       ``2*a - 320`` for ``a >= 192``
+   * - 64QAM
+     - ``b2``
+     - ``abs(abs(a - 128) - 64)``
+
+With ``k = 0, 1, 2`` for QPSK, 16QAM and 64QAM (``G = 128 >> k``) the LLR is
+``512*t/(2^k*nv)``, formed with a table-based reciprocal.
 
 ``nv`` is ``ctl.nv``, the noise power per complex symbol in LSB² of ``r``
 (16-bit unsigned), sampled with each block as it enters the unit. A value of 0
@@ -64,18 +129,20 @@ is taken as 1. With ``e`` the position of the leading one of ``nv``
 
 ``RT(f) = floor(2^14 / (64 + f) + 1/2)``, for ``f = 0 .. 63``,
 
-a 9-bit value from 256 down to 129. With ``a = abs(x)`` (0 to 512) the LLR is
-formed as follows.
+a 9-bit value from 256 down to 129. With ``E = e + k`` the LLR is formed as
+follows.
 
-1. ``p = a * RT(f)``, 19 bits.
-2. ``u = 2*p`` when ``e = 0``, ``p`` when ``e = 1``, and
-   ``floor((p + 2^(e-2)) / 2^(e-1))`` when ``e >= 2``.
+1. ``p = t * RT(f)``, 20 bits.
+2. ``u = 2*p`` when ``E = 0``, ``p`` when ``E = 1``, and
+   ``floor((p + 2^(E-2)) / 2^(E-1))`` when ``E >= 2``.
 3. ``mag = min(15, max(1, u))``.
-4. ``LLR = -mag`` when ``x < 0``, else ``+mag``, as a 5-bit two's complement
-   value.
+4. ``LLR = -mag`` when the bit of the decided label is 1, else ``+mag``, as a
+   5-bit two's complement value.
 
-The LLR therefore lies in ``-15 .. -1`` or ``1 .. 15``. It is never 0, so its
-sign always agrees with the hard decision (``x >= 0`` decides bit 0).
+The LLR therefore lies in ``-15 .. -1`` or ``1 .. 15``, and its sign always
+agrees with the hard decision. Away from a decision threshold this is the sign
+of ``D1 - D0``. At a threshold ``t`` is 0 and the decision breaks the tie
+toward the upper level.
 
 Pilot Removal and Packing
 -------------------------
@@ -83,9 +150,11 @@ Pilot Removal and Packing
 A pair is the X and Y symbol at the same lane of a block. A pair is data when
 the mark of its X symbol, ``in.ksb[0][l].mark``, is MARK_DATA. After the
 alignment in dl_frame both marks are equal. The data pairs of a block are
-compacted in lane order, and each becomes one slot with the LLRs of
-``X.re, X.im, Y.re, Y.im`` at slot bits ``[4:0]``, ``[9:5]``, ``[14:10]`` and
-``[19:15]``. The other slot bits are 0.
+compacted in lane order, and each becomes one slot. The LLR of bit ``c[j]``
+of the X symbol is placed at slot bits ``[5*j +: 5]`` and that of the Y symbol
+at ``[5*(m+j) +: 5]``. The slot bits above ``10*m`` are 0. Every slot is laid
+out for the format of its own block, so a beat that spans a format change
+holds slots of both formats.
 
 A block is usable when ``in.sb.live`` and ``in.valid`` are set, ``in.abort``
 is clear and ``ctl.track`` was 1 when it entered. The packer is idle or has an open superframe. The following table
