@@ -6,8 +6,6 @@ module dl_demap
   import dl_pkg::*;
 #(
     localparam int S            = SYMBOLS,
-    localparam int COMP         = 4,
-    localparam int PAIR_W       = COMP * LLR_W,
     localparam int BEAT_W       = S * SLOT_W,
     localparam int LLR_STAGES   = 6,
     localparam int LEVELS       = $clog2(S),
@@ -18,10 +16,7 @@ module dl_demap
     input  logic                          rst_n,
     input  logic                          dp_rst_n,
            dl_frm_if.dst                  in,
-    // Formats other than QPSK take their settings from here later
-    /* verilator lint_off UNUSEDSIGNAL */
            dl_cfg_if.unit                 cfg_if,
-    /* verilator lint_on UNUSEDSIGNAL */
            dl_ctl_if.sym                  ctl,
            dl_stat_if.demap               stat,
     output logic                          m_axis_tvalid,
@@ -38,6 +33,29 @@ module dl_demap
   } blk_flag_t;
 
   typedef logic [S-1:0][GAP_W-1:0] gap_blk_t;
+
+  // ===========================================================================
+  // Active configuration
+  // ===========================================================================
+  // Only the format is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t cfg_active;
+  logic cfg_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The new set is taken with the target block, so it applies from stage 1 on
+  dl_cfg_stage #(
+      .SAMPLE(1'b0)
+  ) u_cfg (
+      .clk      (clk),
+      .rst_n    (dp_rst_n),
+      .step     (in.step && in.sb.live),
+      .seq      (in.sb.seq),
+      .start_cnt(2'd0),
+      .cfg_if   (cfg_if),
+      .active   (cfg_active),
+      .applied  (cfg_applied)
+  );
 
   // ===========================================================================
   // Stage 1: input register
@@ -66,18 +84,18 @@ module dl_demap
   // ===========================================================================
   // Stages 2 to 7: LLRs, with marks and flags alongside
   // ===========================================================================
-  logic      [       S-1:0][  COMP-1:0][LLR_W-1:0] llr7;
-  logic      [       S-1:0][PAIR_W-1:0]            pair7;
-  logic      [LLR_STAGES:1][     S-1:0]            data_line;
-  gap_blk_t  [LLR_STAGES:1]                        gap_line;
-  blk_flag_t [LLR_STAGES:1]                        flag_line;
+  logic      [       S-1:0][SLOT_W-1:0] pair7;
+  logic      [LLR_STAGES:1][     S-1:0] data_line;
+  gap_blk_t  [LLR_STAGES:1]             gap_line;
+  blk_flag_t [LLR_STAGES:1]             flag_line;
 
   dl_demap_llr u_llr (
       .clk (clk),
       .step(in.step),
       .r   (r1),
+      .fmt (cfg_active.fmt),
       .nv  (nv1),
-      .llr (llr7)
+      .slot(pair7)
   );
 
   // Gap counts by a parallel prefix over two stages
@@ -118,10 +136,6 @@ module dl_demap
       flag_line[1] <= flag1;
       for (int i = 2; i <= LLR_STAGES; i++) flag_line[i] <= flag_line[i-1];
     end
-  end
-
-  always_comb begin
-    for (int l = 0; l < S; l++) pair7[l] = llr7[l];
   end
 
   // ===========================================================================

@@ -1,25 +1,32 @@
 // =============================================================================
-// dl_demap_llr.sv : QPSK max-log LLRs scaled by inverse noise
+// dl_demap_llr.sv : Gray max-log LLRs scaled by inverse noise
 // =============================================================================
 
 module dl_demap_llr
   import dl_pkg::*;
 #(
     localparam int S       = SYMBOLS,
-    localparam int COMP    = 4,
+    localparam int RAILS   = 4,
+    localparam int BITS    = 3,
     localparam int MAG_W   = SYM_W,
+    localparam int T_W     = 11,
     localparam int RT_W    = 9,
     localparam int FRAC_W  = 6,
-    localparam int EXP_W   = 4,
-    localparam int PROD_W  = MAG_W + RT_W,
+    localparam int LEAD_W  = 4,
+    localparam int EXP_W   = 5,
+    localparam int PROD_W  = T_W + RT_W,
     localparam int LLR_MAX = 15
 ) (
-    input  logic                                     clk,
-    input  logic                                     step,
-    input  sym_blk_t                                 r,
-    input  logic     [NV_W-1:0]                      nv,
-    output logic     [   S-1:0][COMP-1:0][LLR_W-1:0] llr
+    input  logic                            clk,
+    input  logic                            step,
+    input  sym_blk_t                        r,
+    input  fmt_e                            fmt,
+    input  logic     [NV_W-1:0]             nv,
+    output logic     [   S-1:0][SLOT_W-1:0] slot
 );
+
+  typedef logic [RAILS-1:0][BITS-1:0] rail_bits_t;
+  typedef logic [RAILS-1:0][BITS-1:0][T_W-1:0] rail_t_t;
 
   // ===========================================================================
   // Reciprocal table, RT(f) = round(2^14 / (64 + f))
@@ -34,9 +41,12 @@ module dl_demap_llr
 
   localparam logic [63:0][RT_W-1:0] RECIP = make_table();
 
-  // Component order within a lane: X.re, X.im, Y.re, Y.im
-  function automatic logic signed [SYM_W-1:0] component(input sym_blk_t blk, input int l,
-                                                        input int c);
+  // ===========================================================================
+  // Rails and formats
+  // ===========================================================================
+  // Rail order within a lane: X.re, X.im, Y.re, Y.im
+  function automatic logic signed [SYM_W-1:0] rail_value(input sym_blk_t blk, input int l,
+                                                         input int c);
     unique case (c)
       0:       return blk[0][l].re;
       1:       return blk[0][l].im;
@@ -45,74 +55,174 @@ module dl_demap_llr
     endcase
   endfunction
 
-  // ===========================================================================
-  // Stage 2: magnitude, sign and noise exponent
-  // ===========================================================================
-  logic [     S-1:0][COMP-1:0][MAG_W-1:0] mag2;
-  logic [     S-1:0][COMP-1:0]            neg2;
-  logic [ EXP_W-1:0]                      exp2;
-  logic [FRAC_W-1:0]                      frac2;
+  // The unused code 3 is QPSK
+  function automatic fmt_e grid_format(input fmt_e value);
+    if (value == FMT_16QAM || value == FMT_64QAM) return value;
+    return FMT_QPSK;
+  endfunction
 
-  logic [ EXP_W-1:0]                      lead;
+  function automatic int rail_bits(input fmt_e value);
+    unique case (value)
+      FMT_16QAM: return 2;
+      FMT_64QAM: return 3;
+      default:   return 1;
+    endcase
+  endfunction
+
+  // Gray label of the decided level, b0 (the sign) in bit 0
+  function automatic logic [BITS-1:0] decide_label(input logic signed [SYM_W-1:0] x,
+                                                   input fmt_e value);
+    logic signed [SYM_W:0] offset;
+    logic        [    2:0] index;
+    logic        [    2:0] gray;
+    offset = (SYM_W + 1)'(x) + (SYM_W + 1)'(256);
+    unique case (value)
+      FMT_16QAM: index = {1'b0, offset[8:7]};
+      FMT_64QAM: index = offset[8:6];
+      default:   index = {2'b00, offset[8]};
+    endcase
+    if (offset[SYM_W]) index = '0;
+    else if (offset[9]) index = 3'(2 ** rail_bits(value) - 1);
+
+    gray = index ^ (index >> 1);
+    unique case (value)
+      FMT_16QAM: return {1'b0, gray[0], ~gray[1]};
+      FMT_64QAM: return {gray[0], gray[1], ~gray[2]};
+      default:   return {2'b00, ~gray[0]};
+    endcase
+  endfunction
+
+  // Max-log magnitudes of b0, b1, b2, each a linear piece chosen by a[9:6]
+  function automatic logic [BITS-1:0][T_W-1:0] magnitude(input logic [MAG_W-1:0] a,
+                                                         input fmt_e value);
+    logic signed [T_W+1:0] a_s;
+    logic        [    3:0] region;
+    // Every piece is 0 to 1664 in its own region, so the top bits are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [T_W+1:0] bit0;
+    logic signed [T_W+1:0] bit1;
+    logic signed [T_W+1:0] bit2;
+    /* verilator lint_on UNUSEDSIGNAL */
+    a_s    = (T_W + 2)'(a);
+    region = a[MAG_W-1:6];
+    bit1   = '0;
+    bit2   = '0;
+    unique case (value)
+      FMT_16QAM: begin
+        bit0 = region < 4'd2 ? a_s : 2 * a_s - 128;
+        bit1 = region < 4'd2 ? 128 - a_s : a_s - 128;
+      end
+      FMT_64QAM: begin
+        unique case (region)
+          4'd0: begin
+            bit0 = a_s;
+            bit1 = 192 - 2 * a_s;
+            bit2 = 64 - a_s;
+          end
+          4'd1: begin
+            bit0 = 2 * a_s - 64;
+            bit1 = 128 - a_s;
+            bit2 = a_s - 64;
+          end
+          4'd2: begin
+            bit0 = 3 * a_s - 192;
+            bit1 = a_s - 128;
+            bit2 = 192 - a_s;
+          end
+          default: begin
+            bit0 = 4 * a_s - 384;
+            bit1 = 2 * a_s - 320;
+            bit2 = a_s - 192;
+          end
+        endcase
+      end
+      default: begin
+        bit0 = a_s;
+      end
+    endcase
+    return {T_W'(bit2), T_W'(bit1), T_W'(bit0)};
+  endfunction
+
+  // ===========================================================================
+  // Stage 2: magnitude, label and noise exponent
+  // ===========================================================================
+  logic       [     S-1:0][RAILS-1:0][MAG_W-1:0] mag2;
+  rail_bits_t [     S-1:0]                       label2;
+  fmt_e                                          fmt2;
+  logic       [ EXP_W-1:0]                       exp2;
+  logic       [FRAC_W-1:0]                       frac2;
+
+  fmt_e                                          fmt_grid;
+  logic       [LEAD_W-1:0]                       lead;
   // Only the six bits below the leading one address the table
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  NV_W-1:0]                      nv_norm;
+  logic       [  NV_W-1:0]                       nv_norm;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    lead = '0;
+    fmt_grid = grid_format(fmt);
+    lead     = '0;
     for (int b = 0; b < NV_W; b++) begin
-      if (nv[b]) lead = EXP_W'(b);
+      if (nv[b]) lead = LEAD_W'(b);
     end
-    nv_norm = nv << (EXP_W'(NV_W - 1) - lead);
+    nv_norm = nv << (LEAD_W'(NV_W - 1) - lead);
   end
 
   always_ff @(posedge clk) begin
     if (step) begin
-      exp2  <= lead;
+      fmt2  <= fmt_grid;
+      exp2  <= EXP_W'(lead) + EXP_W'(rail_bits(fmt_grid) - 1);
       frac2 <= nv_norm[NV_W-2-:FRAC_W];
       for (int l = 0; l < S; l++) begin
-        for (int c = 0; c < COMP; c++) begin
+        for (int c = 0; c < RAILS; c++) begin
           logic signed [SYM_W-1:0] value;
-          value = component(r, l, c);
-          neg2[l][c] <= value[SYM_W-1];
-          mag2[l][c] <= value[SYM_W-1] ? MAG_W'(-value) : MAG_W'(value);
+          value = rail_value(r, l, c);
+          mag2[l][c]   <= value[SYM_W-1] ? MAG_W'(-value) : MAG_W'(value);
+          label2[l][c] <= decide_label(value, fmt_grid);
         end
       end
     end
   end
 
   // ===========================================================================
-  // Stage 3: table
+  // Stage 3: piecewise magnitudes and table
   // ===========================================================================
-  logic [    S-1:0][COMP-1:0][MAG_W-1:0] mag3;
-  logic [    S-1:0][COMP-1:0]            neg3;
-  logic [EXP_W-1:0]                      exp3;
-  logic [ RT_W-1:0]                      recip3;
+  rail_t_t    [    S-1:0] t3;
+  rail_bits_t [    S-1:0] label3;
+  fmt_e                   fmt3;
+  logic       [EXP_W-1:0] exp3;
+  logic       [ RT_W-1:0] recip3;
 
   always_ff @(posedge clk) begin
     if (step) begin
-      mag3   <= mag2;
-      neg3   <= neg2;
+      label3 <= label2;
+      fmt3   <= fmt2;
       exp3   <= exp2;
       recip3 <= RECIP[frac2];
+      for (int l = 0; l < S; l++) begin
+        for (int c = 0; c < RAILS; c++) t3[l][c] <= magnitude(mag2[l][c], fmt2);
+      end
     end
   end
 
   // ===========================================================================
   // Stage 4: product
   // ===========================================================================
-  logic [    S-1:0][COMP-1:0][PROD_W-1:0] prod4;
-  logic [    S-1:0][COMP-1:0]             neg4;
-  logic [EXP_W-1:0]                       exp4;
+  logic       [    S-1:0][RAILS-1:0][BITS-1:0][PROD_W-1:0] prod4;
+  rail_bits_t [    S-1:0]                                  label4;
+  fmt_e                                                    fmt4;
+  logic       [EXP_W-1:0]                                  exp4;
 
   always_ff @(posedge clk) begin
     if (step) begin
-      neg4 <= neg3;
-      exp4 <= exp3;
+      label4 <= label3;
+      fmt4   <= fmt3;
+      exp4   <= exp3;
       for (int l = 0; l < S; l++) begin
-        for (int c = 0; c < COMP; c++) begin
-          prod4[l][c] <= PROD_W'(mag3[l][c]) * PROD_W'(recip3);
+        for (int c = 0; c < RAILS; c++) begin
+          for (int b = 0; b < BITS; b++) begin
+            prod4[l][c][b] <= PROD_W'(t3[l][c][b]) * PROD_W'(recip3);
+          end
         end
       end
     end
@@ -121,10 +231,11 @@ module dl_demap_llr
   // ===========================================================================
   // Stage 5: rounding offset
   // ===========================================================================
-  logic [    S-1:0][COMP-1:0][PROD_W:0] sum5;
-  logic [    S-1:0][COMP-1:0]           neg5;
-  logic [EXP_W-1:0]                     exp5;
-  logic [ PROD_W:0]                     half;
+  logic       [    S-1:0][RAILS-1:0][BITS-1:0][PROD_W:0] sum5;
+  rail_bits_t [    S-1:0]                                label5;
+  fmt_e                                                  fmt5;
+  logic       [EXP_W-1:0]                                exp5;
+  logic       [ PROD_W:0]                                half;
 
   always_comb begin
     half = '0;
@@ -133,11 +244,14 @@ module dl_demap_llr
 
   always_ff @(posedge clk) begin
     if (step) begin
-      neg5 <= neg4;
-      exp5 <= exp4;
+      label5 <= label4;
+      fmt5   <= fmt4;
+      exp5   <= exp4;
       for (int l = 0; l < S; l++) begin
-        for (int c = 0; c < COMP; c++) begin
-          sum5[l][c] <= (PROD_W + 1)'(prod4[l][c]) + half;
+        for (int c = 0; c < RAILS; c++) begin
+          for (int b = 0; b < BITS; b++) begin
+            sum5[l][c][b] <= (PROD_W + 1)'(prod4[l][c][b]) + half;
+          end
         end
       end
     end
@@ -146,8 +260,9 @@ module dl_demap_llr
   // ===========================================================================
   // Stage 6: scale and clip
   // ===========================================================================
-  logic [S-1:0][COMP-1:0][LLR_W-2:0] mag6;
-  logic [S-1:0][COMP-1:0]            neg6;
+  logic       [S-1:0][RAILS-1:0][BITS-1:0][LLR_W-2:0] mag6;
+  rail_bits_t [S-1:0]                                 label6;
+  fmt_e                                               fmt6;
 
   function automatic logic [LLR_W-2:0] scale_clip(input logic [PROD_W:0] sum,
                                                   input logic [EXP_W-1:0] exponent);
@@ -161,25 +276,39 @@ module dl_demap_llr
 
   always_ff @(posedge clk) begin
     if (step) begin
-      neg6 <= neg5;
+      label6 <= label5;
+      fmt6   <= fmt5;
       for (int l = 0; l < S; l++) begin
-        for (int c = 0; c < COMP; c++) begin
-          mag6[l][c] <= scale_clip(sum5[l][c], exp5);
+        for (int c = 0; c < RAILS; c++) begin
+          for (int b = 0; b < BITS; b++) mag6[l][c][b] <= scale_clip(sum5[l][c][b], exp5);
         end
       end
     end
   end
 
   // ===========================================================================
-  // Stage 7: sign
+  // Stage 7: sign and slot layout
   // ===========================================================================
+  // LLR of rail c, bit b sits at position c * (m/2) + b of the slot
+  function automatic logic [SLOT_W-1:0] place(input logic [RAILS-1:0][BITS-1:0][LLR_W-2:0] mag,
+                                              input rail_bits_t label, input fmt_e value);
+    logic [SLOT_W-1:0] result;
+    logic [ LLR_W-1:0] llr;
+    int                width;
+    result = '0;
+    width  = rail_bits(value);
+    for (int c = 0; c < RAILS; c++) begin
+      for (int b = 0; b < BITS; b++) begin
+        llr = label[c][b] ? -{1'b0, mag[c][b]} : {1'b0, mag[c][b]};
+        if (b < width) result[(c*width+b)*LLR_W+:LLR_W] = llr;
+      end
+    end
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (step) begin
-      for (int l = 0; l < S; l++) begin
-        for (int c = 0; c < COMP; c++) begin
-          llr[l][c] <= neg6[l][c] ? -{1'b0, mag6[l][c]} : {1'b0, mag6[l][c]};
-        end
-      end
+      for (int l = 0; l < S; l++) slot[l] <= place(mag6[l], label6[l], fmt6);
     end
   end
 

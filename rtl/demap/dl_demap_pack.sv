@@ -9,7 +9,7 @@ module dl_demap_pack
     localparam int LANE_W = (S > 1) ? $clog2(S) : 1,
     localparam int LEVELS = $clog2(S),
     localparam int FIRST  = (LEVELS + 1) / 2,
-    localparam int PAIR_W = 4 * LLR_W,
+    localparam int PAIR_W = SLOT_W,
     localparam int FILL_W = LANE_W + 2,
     localparam int GAP_W  = $clog2(S + 1),
     localparam int BEAT_W = S * SLOT_W

@@ -7,11 +7,17 @@ module dl_demap_sva
 #(
     localparam int S      = SYMBOLS,
     localparam int BEAT_W = S * SLOT_W,
-    localparam int PAIR_W = 4 * LLR_W
+    localparam int LLRS   = SLOT_W / LLR_W,
+    localparam int DEPTH  = 6
 ) (
     input logic clk,
     input logic rst_n,
     input logic step,
+
+    // Demapper
+    input sym_blk_t                     r,
+    input fmt_e                         fmt,
+    input logic     [S-1:0][SLOT_W-1:0] slot,
 
     // Port
     input logic               tvalid,
@@ -74,17 +80,22 @@ module dl_demap_sva
   a_keep_full :
   assert property (tvalid && !tlast |-> &tkeep);
 
-  // Kept slots hold four non-zero LLRs, empty bits are zero
+  // Kept slots hold 4, 8 or 12 non-zero LLRs from the low end, the rest zero
   logic slots_ok;
+
+  function automatic logic slot_valid(input logic [SLOT_W-1:0] value);
+    int used;
+    used = 0;
+    while (used < LLRS && value[used*LLR_W+:LLR_W] != '0) used++;
+    if (used != 4 && used != 8 && used != 12) return 1'b0;
+    return used == LLRS || (value >> (used * LLR_W)) == '0;
+  endfunction
 
   always_comb begin
     slots_ok = 1'b1;
     for (int j = 0; j < S; j++) begin
       if (tkeep[j]) begin
-        for (int c = 0; c < 4; c++) begin
-          if (tdata[j*SLOT_W+c*LLR_W+:LLR_W] == '0) slots_ok = 1'b0;
-        end
-        if (tdata[j*SLOT_W+PAIR_W+:SLOT_W-PAIR_W] != '0) slots_ok = 1'b0;
+        if (!slot_valid(tdata[j*SLOT_W+:SLOT_W])) slots_ok = 1'b0;
       end else if (tdata[j*SLOT_W+:SLOT_W] != '0) begin
         slots_ok = 1'b0;
       end
@@ -93,6 +104,91 @@ module dl_demap_sva
 
   a_slots :
   assert property (tvalid |-> slots_ok);
+
+  // ===========================================================================
+  // LLR signs against the hard decision
+  // ===========================================================================
+  typedef struct packed {
+    logic [1:0]             width;
+    logic [S-1:0][LLRS-1:0] bits;
+  } expect_t;
+
+  // Label bits of every slot position, the level taken by counting thresholds
+  function automatic expect_t decide(input sym_blk_t value, input fmt_e format);
+    expect_t                 result;
+    int                      levels;
+    int                      step_size;
+    int                      index;
+    int                      rail;
+    logic signed [SYM_W-1:0] x;
+    unique case (format)
+      FMT_16QAM: begin
+        levels    = 4;
+        step_size = 64;
+        result.width = 2'd2;
+      end
+      FMT_64QAM: begin
+        levels    = 8;
+        step_size = 32;
+        result.width = 2'd3;
+      end
+      default: begin
+        levels    = 2;
+        step_size = 128;
+        result.width = 2'd1;
+      end
+    endcase
+    result.bits = '0;
+    for (int l = 0; l < S; l++) begin
+      for (int c = 0; c < 4; c++) begin
+        x     = c[0] ? value[c/2][l].im : value[c/2][l].re;
+        index = 0;
+        for (int k = 1; k < levels; k++) begin
+          if (int'(x) >= (2 * k - levels) * step_size) index++;
+        end
+        rail = (levels - 1 - index) ^ ((levels - 1 - index) >> 1);
+        for (int b = 0; b < int'(result.width); b++) begin
+          result.bits[l][c*int'(result.width)+b] = rail[int'(result.width)-1-b];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  expect_t [DEPTH:1] expect_line;
+  logic    [    2:0] filled;
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      expect_line[1] <= decide(r, fmt);
+      for (int i = 2; i <= DEPTH; i++) expect_line[i] <= expect_line[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) filled <= '0;
+    else if (step && filled != 3'(DEPTH)) filled <= filled + 3'd1;
+  end
+
+  logic signs_ok;
+
+  always_comb begin
+    logic signed [LLR_W-1:0] llr;
+    signs_ok = 1'b1;
+    for (int l = 0; l < S; l++) begin
+      for (int j = 0; j < LLRS; j++) begin
+        llr = slot[l][j*LLR_W+:LLR_W];
+        if (j < 4 * int'(expect_line[DEPTH].width)) begin
+          if (llr == '0 || (llr < 0) != expect_line[DEPTH].bits[l][j]) signs_ok = 1'b0;
+        end else if (llr != '0) begin
+          signs_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_llr_sign :
+  assert property (filled == 3'(DEPTH) |-> signs_ok);
 
   // ===========================================================================
   // Superframe framing on the port
@@ -135,6 +231,9 @@ bind dl_demap dl_demap_sva u_demap_sva (
     .clk     (clk),
     .rst_n   (rst_n),
     .step    (in.step),
+    .r       (u_llr.r),
+    .fmt     (u_llr.fmt),
+    .slot    (u_llr.slot),
     .tvalid  (m_axis_tvalid),
     .tready  (m_axis_tready),
     .tdata   (m_axis_tdata),

@@ -14,7 +14,7 @@ module tb_demap;
   localparam int L = HDR_LEN + M * P;
   localparam int LB = L / S;
   localparam int BEAT_W = S * SLOT_W;
-  localparam int PAIR_W = 4 * LLR_W;
+  localparam int PAIR_W = SLOT_W;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -69,30 +69,89 @@ module tb_demap;
   endtask
 
   // ===========================================================================
-  // Reference LLR, from the specification
+  // Reference slot, max-log distances searched over the levels
   // ===========================================================================
-  function automatic logic [LLR_W-1:0] ref_llr(input logic signed [SYM_W-1:0] x,
-                                               input logic [NV_W-1:0] nv);
+  function automatic int bits_per_rail(input fmt_e fmt);
+    if (fmt == FMT_16QAM) return 2;
+    if (fmt == FMT_64QAM) return 3;
+    return 1;
+  endfunction
+
+  // LLR of bit b (0 is the sign) of rail value x
+  function automatic logic [LLR_W-1:0] ref_llr(
+      input logic signed [SYM_W-1:0] x, input logic [NV_W-1:0] nv, input fmt_e fmt, input int b);
+    int width;
+    int levels;
+    int step_size;
+    int nearest;
+    int best;
+    int one_best;
+    int zero_best;
+    int t;
     int nvv;
     int e;
+    int ex;
     int f;
     int rt;
-    int a;
     int p;
     int u;
     int mag;
+    bit bit_one;
+    width     = bits_per_rail(fmt);
+    levels    = 1 << width;
+    step_size = 256 / levels;
+    nearest   = 0;
+    best      = 1 << 30;
+    one_best  = 1 << 30;
+    zero_best = 1 << 30;
+    for (int i = 0; i < levels; i++) begin
+      int level;
+      int label;
+      int distance;
+      level    = (2 * i - levels + 1) * step_size;
+      label    = (i ^ (i >> 1)) ^ (levels / 2);
+      distance = (int'(x) - level) * (int'(x) - level);
+      if (distance <= best) begin
+        best    = distance;
+        nearest = label;
+      end
+      if ((label >> (width - 1 - b)) & 1) begin
+        if (distance < one_best) one_best = distance;
+      end else if (distance < zero_best) begin
+        zero_best = distance;
+      end
+    end
+    bit_one = 1'((nearest >> (width - 1 - b)) & 1);
+    t       = (one_best - zero_best) / (4 * step_size);
+    if (t < 0) t = -t;
+
     nvv = (nv == 0) ? 1 : int'(nv);
     e   = 0;
-    for (int b = 0; b < 16; b++) if ((nvv >> b) & 1) e = b;
+    for (int k = 0; k < 16; k++) if ((nvv >> k) & 1) e = k;
     f  = ((nvv << (15 - e)) >> 9) & 63;
     rt = (2 * 16384 + 64 + f) / (2 * (64 + f));
-    a  = (x < 0) ? -int'(x) : int'(x);
-    p  = a * rt;
-    if (e == 0) u = 2 * p;
-    else if (e == 1) u = p;
-    else u = (p + (1 << (e - 2))) >> (e - 1);
+    ex = e + width - 1;
+    p  = t * rt;
+    if (ex == 0) u = 2 * p;
+    else if (ex == 1) u = p;
+    else u = (p + (1 << (ex - 2))) >> (ex - 1);
     mag = (u > 15) ? 15 : (u < 1 ? 1 : u);
-    return LLR_W'((x < 0) ? -mag : mag);
+    return LLR_W'(bit_one ? -mag : mag);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] ref_slot(input sym_t x, input sym_t y,
+                                                 input logic [NV_W-1:0] nv, input fmt_e fmt);
+    logic signed [SYM_W-1:0] rails[4];
+    logic [SLOT_W-1:0] slot;
+    int width;
+    rails = '{x.re, x.im, y.re, y.im};
+    width = bits_per_rail(fmt);
+    slot  = '0;
+    for (int c = 0; c < 4; c++) begin
+      for (int b = 0; b < width; b++)
+      slot[(c*width+b)*LLR_W+:LLR_W] = ref_llr(rails[c], nv, fmt, b);
+    end
+    return slot;
   endfunction
 
   // ===========================================================================
@@ -199,6 +258,9 @@ module tb_demap;
   int unsigned lcg;
   int          step_count;
   int          blk_step     [int];
+  fmt_e        model_fmt;
+  int          fmt_period;
+  int          near_grid;
 
   function automatic int unsigned next_rand();
     lcg = lcg * 1103515245 + 12345;
@@ -209,6 +271,14 @@ module tb_demap;
     if (position < HDR_LEN) return MARK_HEADER;
     if ((position - HDR_LEN) % P == 0) return MARK_PILOT;
     return MARK_DATA;
+  endfunction
+
+  // Whole 10-bit range, or a level of the widest grid with a small offset
+  function automatic logic [SYM_W-1:0] rail_draw();
+    int level;
+    if (near_grid == 0 || next_rand() % 2 == 0) return SYM_W'(next_rand());
+    level = (2 * int'(next_rand() % 8) - 7) * 32;
+    return SYM_W'(level + int'(next_rand() % 65) - 32);
   endfunction
 
   task automatic drive_cycle();
@@ -222,20 +292,31 @@ module tb_demap;
 
     step_count++;
 
+    // A commit is held until its target block has been shown
+    if (cfg_link.pend && frm_if.sb.seq == cfg_link.target) cfg_link.pend = 1'b0;
+
     // Block contents
     frm_if.sb      = '0;
     frm_if.sb.live = 1'b1;
     frm_if.sb.seq  = seq_t'(blk_index);
     for (int o = 0; o < 2; o++) begin
       for (int l = 0; l < S; l++) begin
-        frm_if.r[o][l].re      = SYM_W'(next_rand());
-        frm_if.r[o][l].im      = SYM_W'(next_rand());
+        frm_if.r[o][l].re      = rail_draw();
+        frm_if.r[o][l].im      = rail_draw();
         frm_if.dec[o][l]       = '0;
         frm_if.ksb[o][l].mark  = mark_of(sf_pos + l);
         frm_if.ksb[o][l].known = '0;
       end
     end
     if (next_rand() % 16 == 0) ctl_link.nv = NV_W'(next_rand() % (next_rand() % 2 ? 70000 : 300));
+
+    // Format commits, taken with their target block
+    if (cfg_link.pend && frm_if.sb.seq == cfg_link.target) model_fmt = fmt_e'(cfg_link.cfg.fmt);
+    if (fmt_period > 0 && !cfg_link.pend && next_rand() % fmt_period == 0) begin
+      cfg_link.cfg.fmt = fmt_e'(next_rand() % 4);
+      cfg_link.target  = seq_t'(blk_index + 1 + next_rand() % 3);
+      cfg_link.pend    = 1'b1;
+    end
 
     if (blk_index == abort_at) valid_on = 0;
     if (blk_index == track_off_at) ctl_link.track = 1'b0;
@@ -248,12 +329,7 @@ module tb_demap;
 
     // Model of the block as the unit sees it
     for (int l = 0; l < S; l++) begin
-      cur.pair[l] = {
-        ref_llr(frm_if.r[1][l].im, ctl_link.nv),
-        ref_llr(frm_if.r[1][l].re, ctl_link.nv),
-        ref_llr(frm_if.r[0][l].im, ctl_link.nv),
-        ref_llr(frm_if.r[0][l].re, ctl_link.nv)
-      };
+      cur.pair[l] = ref_slot(frm_if.r[0][l], frm_if.r[1][l], ctl_link.nv, model_fmt);
       cur.data[l] = frm_if.ksb[0][l].mark == MARK_DATA;
     end
     cur.usable   = frm_if.valid && !frm_if.abort && ctl_link.track;
@@ -376,6 +452,8 @@ module tb_demap;
     sf_aborted   = 0;
     sf_dropped   = 0;
     drops        = 0;
+    fmt_period   = 0;
+    near_grid    = 0;
     model_reset();
     running = 1;
   endtask
@@ -408,6 +486,9 @@ module tb_demap;
     cfg_link.pend      = 1'b0;
     cfg_link.smp_pend  = 1'b0;
     cfg_link.target    = '0;
+    model_fmt          = FMT_QPSK;
+    fmt_period         = 0;
+    near_grid          = 0;
     ctl_link.track     = 1'b1;
     ctl_link.nv        = NV_W'(1024);
     ctl_link.frame_run = 1'b1;
@@ -487,6 +568,23 @@ module tb_demap;
     drain();
     report("rst");
     check(sf_done >= 1, $sformatf("rst: %0d complete superframes after it", sf_done));
+
+    // Format changes between blocks, symbols on and beyond every grid
+    for (int fmt = 1; fmt < 4; fmt++) begin
+      start_run(100, 100);
+      cfg_link.cfg.fmt = fmt_e'(fmt);
+      cfg_link.target  = seq_t'(blk_index + 2);
+      cfg_link.pend    = 1'b1;
+      near_grid        = 1;
+      wait_blocks(4 * LB);
+      fmt_period = 2 * LB;
+      wait_blocks(12 * LB);
+      fmt_period = 0;
+      drain();
+      report($sformatf("format %0d", fmt));
+      check(sf_done >= 8, $sformatf("format %0d: %0d complete superframes", fmt, sf_done));
+      check(sf_dropped == 0 && drops == 0, $sformatf("format %0d: nothing dropped", fmt));
+    end
 
     running = 0;
     $display("TEST tb_demap: %0d passed, %0d failed", passed, failed);
