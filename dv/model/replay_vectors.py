@@ -159,15 +159,18 @@ def hook(top, unit, lines, expect, cycle_state):
 
     elif unit == "demap":
         original = dp.packer.step
+        lines.append(f"F {dp.stages['demap'].active.fmt}")
 
-        def step(frm, track, nv):
+        def step(frm, track, nv, fmt):
+            csr = top.csr
+            tail = f"{int(track)} {nv:x} {int(csr.pend)} {csr.target:x} {csr.cfg.fmt}"
             if frm is None or frm.sb is None:
-                lines.append(f"S 0 0 0 0 0 0 0 {int(track)} {nv:x}")
+                lines.append(f"S 0 0 0 0 0 0 0 {tail}")
             else:
                 lines.append(f"S {pack_sb(frm.sb):x} {int(frm.valid)} {int(frm.sf_start)} {int(frm.abort)} "
                              f"{pack_complex(frm.r, 10):x} {pack_dec(frm.dec):x} "
-                             f"{pack_ksb(frm.ksb_mark, frm.ksb_known):x} {int(track)} {nv:x}")
-            return original(frm, track, nv)
+                             f"{pack_ksb(frm.ksb_mark, frm.ksb_known):x} {tail}")
+            return original(frm, track, nv, fmt)
         dp.packer.step = step
 
 

@@ -9,6 +9,7 @@ import numpy as np
 
 from .foe import MARK_DATA
 from .params import LAT_DEMAP, LLR_W, SLOT_W
+from .qam import FMT_16QAM, FMT_64QAM, FMT_QPSK, grid, grid_format, level_index, level_value
 
 FIFO_DEPTH = 16
 
@@ -18,22 +19,103 @@ TUSER_ABORT = 4
 
 RECIPROCAL = [int(np.floor(2 ** 14 / (64 + f) + 0.5)) for f in range(64)]
 
+# Bits per rail and the reciprocal shift k, G = 128 >> k
+RAIL_BITS = {FMT_QPSK: 1, FMT_16QAM: 2, FMT_64QAM: 3}
 
-def llr(x, nv):
-    """5-bit LLR of one component, positive for bit 0, never 0."""
-    x = np.asarray(x, dtype=np.int64)
+
+# -----------------------------------------------------------------------------
+# Labels and magnitudes
+# -----------------------------------------------------------------------------
+def rail_labels(fmt):
+    """Label of each level index, the carrier Gray code with its top bit inverted."""
+    levels, _ = grid(fmt)
+    return np.array([(i ^ (i >> 1)) ^ (levels // 2) for i in range(levels)], dtype=np.int64)
+
+
+def magnitude(a, fmt, bit):
+    """t of bit b0, b1 or b2 of a rail, so that |D1 - D0| = 4*G*t."""
+    a = np.asarray(a, dtype=np.int64)
+    fmt = grid_format(fmt)
+    if fmt == FMT_QPSK:
+        return a
+    if fmt == FMT_16QAM:
+        if bit == 0:
+            return np.where(a < 128, a, 2 * a - 128)
+        return np.abs(a - 128)
+    if bit == 0:
+        return np.select([a < 64, a < 128, a < 192], [a, 2 * a - 64, 3 * a - 192], 4 * a - 384)
+    if bit == 1:
+        return np.select([a < 64, a < 192], [192 - 2 * a, np.abs(a - 128)], 2 * a - 320)
+    return np.abs(np.abs(a - 128) - 64)
+
+
+def distance_gap(x, fmt, bit):
+    """D1 - D0 over the grid, for the model's own checks."""
+    levels, _ = grid(fmt)
+    x = np.asarray(x, dtype=np.int64)[..., None]
+    points = level_value(np.arange(levels), fmt)
+    ones = (rail_labels(fmt) >> (RAIL_BITS[grid_format(fmt)] - 1 - bit)) & 1 == 1
+    squared = (x - points) ** 2
+    return squared[..., ones].min(axis=-1) - squared[..., ~ones].min(axis=-1)
+
+
+# -----------------------------------------------------------------------------
+# LLRs
+# -----------------------------------------------------------------------------
+def scale(t, nv, shift):
+    """512*t/(2^shift*nv) through the reciprocal table, clipped to 1 .. 15."""
     nv = max(int(nv), 1)
     e = nv.bit_length() - 1
     f = ((nv << (15 - e)) >> 9) & 63
-    p = np.abs(x) * RECIPROCAL[f]
-    if e == 0:
+    total = e + shift
+    p = np.asarray(t, dtype=np.int64) * RECIPROCAL[f]
+    if total == 0:
         u = 2 * p
-    elif e == 1:
+    elif total == 1:
         u = p
     else:
-        u = (p + (1 << (e - 2))) >> (e - 1)
-    mag = np.clip(u, 1, 15)
-    return np.where(x < 0, -mag, mag)
+        u = (p + (1 << (total - 2))) >> (total - 1)
+    return np.clip(u, 1, 15)
+
+
+def rail_llrs(x, nv, fmt):
+    """LLRs b0 .. b2 of rail values x, last axis, positive for bit 0."""
+    fmt = grid_format(fmt)
+    bits = RAIL_BITS[fmt]
+    x = np.asarray(x, dtype=np.int64)
+    a = np.abs(x)
+    label = rail_labels(fmt)[level_index(x, fmt)]
+    values = []
+    for bit in range(bits):
+        t = magnitude(a, fmt, bit)
+        decided = (label >> (bits - 1 - bit)) & 1
+        value = np.where(decided == 1, -scale(t, nv, bits - 1), scale(t, nv, bits - 1))
+
+        # The sign comes from the decision, so it is held against the distances
+        gap = distance_gap(x, fmt, bit)
+        assert np.array_equal(np.abs(gap), 4 * grid(fmt)[1] * t), "LLR magnitude off the max-log value"
+        assert not np.any((gap > 0) & (value < 0)) and not np.any((gap < 0) & (value > 0)), \
+            "LLR sign against the hard decision"
+        values.append(value)
+    return np.stack(values, axis=-1)
+
+
+def llr(x, nv):
+    """5-bit QPSK LLR of one component, positive for bit 0, never 0."""
+    return rail_llrs(x, nv, FMT_QPSK)[..., 0]
+
+
+def symbol_llrs(r, nv, fmt):
+    """c[0 .. m-1] of symbols r[..., rail]: the I bits, then the Q bits."""
+    values = rail_llrs(r, nv, fmt)
+    return values.reshape(values.shape[:-2] + (-1,))
+
+
+def slot_word(x_llrs, y_llrs):
+    word = 0
+    for k, value in enumerate(list(x_llrs) + list(y_llrs)):
+        word |= (int(value) & ((1 << LLR_W) - 1)) << (LLR_W * k)
+    return word
 
 
 @dataclass
@@ -57,22 +139,15 @@ class Packer:
         self.pipe = deque()
         self.outputs = deque([] for _ in range(LAT_DEMAP - 1))
 
-    def slot(self, r, lane, nv):
-        values = [llr(r[0, lane, 0], nv), llr(r[0, lane, 1], nv), llr(r[1, lane, 0], nv), llr(r[1, lane, 1], nv)]
-        word = 0
-        for k, value in enumerate(values):
-            word |= (int(value) & ((1 << LLR_W) - 1)) << (LLR_W * k)
-        return word
-
-    def step(self, frm, track, nv):
-        """frm: FrmOut on in this step. Returns the beats offered this step."""
+    def step(self, frm, track, nv, fmt=FMT_QPSK):
+        """frm: FrmOut on in this step, fmt of its block. Returns the beats offered this step."""
         usable = frm is not None and frm.valid and not frm.abort and bool(track)
-        self.pipe.append((frm, usable, nv))
+        self.pipe.append((frm, usable, nv, fmt))
         beats = []
         if len(self.pipe) == 2:
-            block, block_usable, block_nv = self.pipe.popleft()
-            nxt, nxt_usable, _ = self.pipe[0]
-            beats = self._pack(block, block_usable, block_nv, nxt, nxt_usable)
+            block, block_usable, block_nv, block_fmt = self.pipe.popleft()
+            nxt, nxt_usable, _, _ = self.pipe[0]
+            beats = self._pack(block, block_usable, block_nv, block_fmt, nxt, nxt_usable)
         self.outputs.append(beats)
         return self.outputs.popleft()
 
@@ -84,7 +159,7 @@ class Packer:
         self.first_beat = False
         return beat
 
-    def _pack(self, block, usable, nv, nxt, nxt_usable):
+    def _pack(self, block, usable, nv, fmt, nxt, nxt_usable):
         beats = []
         if not self.open:
             if usable and block.sf_start:
@@ -100,9 +175,10 @@ class Packer:
             self.open = False
             return beats
 
+        values = symbol_llrs(block.r, nv, fmt)
         for lane in range(self.symbols):
             if block.ksb_mark[0, lane] == MARK_DATA:
-                self.held.append(self.slot(block.r, lane, nv))
+                self.held.append(slot_word(values[0, lane], values[1, lane]))
         closing = nxt_usable and nxt.sf_start
         while len(self.held) > self.symbols or (len(self.held) == self.symbols and not closing):
             beats.append(self._emit(self.held[:self.symbols], False, False))

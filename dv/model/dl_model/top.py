@@ -95,7 +95,7 @@ class Datapath:
         self.packer = Packer(build)
         self.mon = Mon(build, cfg)
         self.ctl = self.mon.ctl
-        self.stages = {name: CfgStage(csr) for name in ("mimo", "grad", "err", "foe", "cpr", "frame", "mon")}
+        self.stages = {name: CfgStage(csr) for name in ("mimo", "grad", "err", "foe", "cpr", "frame", "demap", "mon")}
         self.coef = None
         self.released = None
         self.accepted = None
@@ -213,10 +213,10 @@ class Top:
         frm = dp.frame.output_step(cpr_out)
 
         # Demapper, monitor
-        beats = dp.packer.step(frm, ctl.track, ctl.nv)
-        dp.pending_beats.extend(beats)
         live_d = frm is not None and frm.sb is not None and bool(frm.sb.live)
         seq_d = frm.sb.seq if live_d else None
+        beats = dp.packer.step(frm, ctl.track, ctl.nv, dp.stages["demap"].at(seq_d).fmt)
+        dp.pending_beats.extend(beats)
         dp.demap_seq = seq_d
         if live_d:
             dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].before(seq_d))

@@ -48,10 +48,14 @@ module tb_demap_replay;
     logic [2*SYMBOLS*DEC_W-1:0] dec;
     logic [$bits(ksb_blk_t)-1:0] ksb;
     logic [15:0] nv;
+    logic pend;
+    logic [15:0] target;
+    int fmt;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/demap_in.txt"}, "r");
     fo = $fopen({dir, "/beats.txt"}, "w");
     cfg_if.cfg = '0;
+    if ($fgets(line, fd) && $sscanf(line, "F %d", fmt) == 1) cfg_if.cfg.fmt = fmt_e'(fmt);
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;
@@ -84,9 +88,26 @@ module tb_demap_replay;
     while ($fgets(
         line, fd
     )) begin
-      code =
-          $sscanf(line, "S %h %h %h %h %h %h %h %h %h", sb, valid, sf, ab, r, dec, ksb, track, nv);
-      if (code != 9) continue;
+      code = $sscanf(
+          line,
+          "S %h %h %h %h %h %h %h %h %h %h %h %d",
+          sb,
+          valid,
+          sf,
+          ab,
+          r,
+          dec,
+          ksb,
+          track,
+          nv,
+          pend,
+          target,
+          fmt
+      );
+      if (code != 12) begin
+        $display("tb_demap_replay: unparsed line: %s", line);
+        $finish;
+      end
       frm_if.step = 1;
       frm_if.sb = sb;
       frm_if.valid = valid;
@@ -97,6 +118,9 @@ module tb_demap_replay;
       frm_if.ksb = ksb;
       ctl_if.track = track;
       ctl_if.nv = nv;
+      cfg_if.pend = pend;
+      cfg_if.target = target;
+      cfg_if.cfg.fmt = fmt_e'(fmt);
       @(posedge clk);
       if (m_valid && m_ready) $fwrite(fo, "%h %h %0d %h\n", m_data, m_keep, m_last, m_user);
       #0.1;
