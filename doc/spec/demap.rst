@@ -54,9 +54,10 @@ The format of a block selects the grid of its symbols (Carrier Recovery,
 section 1.4, with ``L`` levels of step ``G`` per rail) and ``m``, the number of
 bits per symbol and polarization (2 for QPSK, 4 for 16QAM, 6 for 64QAM). The
 value 3 of ``fmt`` is taken as QPSK. dl_demap keeps its own active
-configuration, replaced at the end of the step in which live block
-``cfg_if.target`` is on ``in`` while ``cfg_if.pend`` is set, so a new format
-applies from the target block on.
+configuration. It is loaded from ``cfg_if.cfg`` while ``dp_rst_n`` is low and
+replaced at the end of the step in which live block ``cfg_if.target`` is on
+``in`` while ``cfg_if.pend`` is set, so a new format applies from the target
+block on.
 
 Every rail value ``x`` (``r.re`` or ``r.im`` of a symbol, 10-bit signed)
 carries ``m/2`` bits ``b0``, ``b1`` and ``b2``. The hard decision on ``x`` is
@@ -132,7 +133,7 @@ is taken as 1. With ``e`` the position of the leading one of ``nv``
 a 9-bit value from 256 down to 129. With ``E = e + k`` the LLR is formed as
 follows.
 
-1. ``p = t * RT(f)``, 20 bits.
+1. ``p = t * RT(f)``, 19 bits (``t`` is at most 1664).
 2. ``u = 2*p`` when ``E = 0``, ``p`` when ``E = 1``, and
    ``floor((p + 2^(E-2)) / 2^(E-1))`` when ``E >= 2``.
 3. ``mag = min(15, max(1, u))``.
@@ -141,8 +142,8 @@ follows.
 
 The LLR therefore lies in ``-15 .. -1`` or ``1 .. 15``, and its sign always
 agrees with the hard decision. Away from a decision threshold this is the sign
-of ``D1 - D0``. At a threshold ``t`` is 0 and the decision breaks the tie
-toward the upper level.
+of ``D1 - D0``. At a threshold ``t`` is 0, and the LLR is +1 or -1 by the
+label bit of the level index of Carrier Recovery, section 1.4.
 
 Pilot Removal and Packing
 -------------------------
