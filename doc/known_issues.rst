@@ -120,9 +120,10 @@ this release that are not yet built.
      - The dl_cpr and dl_frame latencies already hold their depth, so adding
        them will not change D or the latency.
    * - KI-12
-     - 16QAM and 64QAM (demapping, data-aided FOE, per-lane format select)
-     - Only QPSK is built. The per-lane format rule of row R2-5 of the design
-       review is in the frame specification.
+     - 16QAM and 64QAM (data-aided FOE, per-lane format select)
+     - The soft demapper handles all three formats, with the format taken per
+       block. The per-lane format rule of row R2-5 of the design review is in
+       the frame specification.
    * - KI-13
      - Singularity guard
      - ``stat.sing_event`` is tied low.
