@@ -26,7 +26,7 @@ module dl_demap_llr
 );
 
   typedef logic [RAILS-1:0][BITS-1:0] rail_bits_t;
-  typedef logic [RAILS-1:0][BITS-1:0][T_W-1:0] rail_t_t;
+  typedef logic [RAILS-1:0][BITS-1:0][T_W-1:0] rail_mag_t;
 
   // ===========================================================================
   // Reciprocal table, RT(f) = round(2^14 / (64 + f))
@@ -187,7 +187,7 @@ module dl_demap_llr
   // ===========================================================================
   // Stage 3: piecewise magnitudes and table
   // ===========================================================================
-  rail_t_t    [    S-1:0] t3;
+  rail_mag_t  [    S-1:0] t3;
   rail_bits_t [    S-1:0] label3;
   fmt_e                   fmt3;
   logic       [EXP_W-1:0] exp3;

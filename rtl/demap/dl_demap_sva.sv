@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_demap_sva.sv : output port, FIFO and framing checks
+// dl_demap_sva.sv : port, FIFO, framing and LLR sign checks
 // =============================================================================
 
 module dl_demap_sva
