@@ -82,7 +82,7 @@ def stimulus(sizes, args, rng):
         elif position % 2 == 0:
             mark[:, rng.integers(0, symbols)] = MARK_PILOT
         r = rail_values(current, (2, symbols, 2), rng)
-        frm = FrmOut(Block(seq), True, position == 1, seq == args.abort_at, r,
+        frm = FrmOut(Block(seq), True, position == 0, seq == args.abort_at, r,
                      decision_code(r, current), mark, np.zeros_like(mark))
         track = int(not (args.stop_at <= seq < args.stop_at + 2))
         lines.append(Line(frm, track, noise_value(rng), pend, target, committed))
@@ -149,6 +149,12 @@ def expected_beats(sizes, reset_fmt, lines):
     return [Beat(*entry) for entry in fifo.accepted]
 
 
+def show(beat):
+    if beat is None:
+        return "none"
+    return f"data {beat.tdata:x} keep {beat.tkeep:x} last {beat.tlast} user {beat.tuser:x}"
+
+
 def compare(expected, seen, report):
     passed = failed = 0
     for index in range(max(len(expected), len(seen))):
@@ -159,7 +165,7 @@ def compare(expected, seen, report):
             continue
         failed += 1
         if failed <= 5:
-            report(f"beat {index}: rtl {got} model {want}")
+            report(f"beat {index}: rtl {show(got)} model {show(want)}")
     return passed, failed
 
 
@@ -174,7 +180,7 @@ def main():
     write.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
     write.add_argument("--fmt", default="16qam", choices=sorted(FORMATS))
     write.add_argument("--change-fmt", choices=sorted(FORMATS), help="format committed later")
-    write.add_argument("--change-at", type=int, default=60, help="target block of the commit")
+    write.add_argument("--change-at", type=int, default=67, help="target block of the commit")
     write.add_argument("--blocks", type=int, default=160)
     write.add_argument("--superframe", type=int, default=20, help="blocks per superframe")
     write.add_argument("--abort-at", type=int, default=-1, help="block with in.abort set")
