@@ -19,7 +19,7 @@ TUSER_ABORT = 4
 
 RECIPROCAL = [int(np.floor(2 ** 14 / (64 + f) + 0.5)) for f in range(64)]
 
-# Bits per rail and the reciprocal shift k, G = 128 >> k
+# Bits per rail, one more than the reciprocal shift k (G = 128 >> k)
 RAIL_BITS = {FMT_QPSK: 1, FMT_16QAM: 2, FMT_64QAM: 3}
 
 
