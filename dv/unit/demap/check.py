@@ -11,7 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 MODEL = ROOT / "dv" / "model"
 
-# Format at reset, format committed at block 60
+# Format at reset, format committed in mid-superframe
 RUNS = [
     ("qpsk", "16qam"),
     ("16qam", "64qam"),
@@ -50,7 +50,7 @@ def main():
         vectors = work / name
         write = [sys.executable, str(MODEL / "demap_vectors.py"), "write", str(vectors),
                  "--build", "reduced", "--fmt", first, "--change-fmt", second,
-                 "--change-at", "60", "--abort-at", "45", "--stop-at", "100"]
+                 "--abort-at", "45", "--stop-at", "100"]
         if run(write, ROOT, work / f"{name}_write.log") != 0:
             sys.exit(f"check.py: vector writer failed for {name}")
         if run([str(work / "obj" / "sim"), f"+dir={vectors}"], work, work / f"{name}_sim.log") != 0:
