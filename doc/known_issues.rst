@@ -116,9 +116,10 @@ this release that are not yet built.
        selected the Viterbi-Viterbi branch keeps running without operand
        isolation.
    * - KI-12
-     - 16QAM and 64QAM (demapping, data-aided FOE, per-lane format select)
-     - Only QPSK is built. The per-lane format rule of row R2-5 of the design
-       review is in the frame specification.
+     - 16QAM and 64QAM (data-aided FOE, per-lane format select)
+     - The soft demapper handles all three formats, with the format taken per
+       block. The per-lane format rule of row R2-5 of the design review is in
+       the frame specification.
    * - KI-13
      - Singularity guard
      - ``stat.sing_event`` is tied low.
