@@ -59,6 +59,8 @@ built:
 - RDE and decision-directed LMS errors, with the mode chosen per format and
   acquisition state
 - 16QAM and 64QAM acquisition states in dl_mon
+- Gray max-log LLRs for 16QAM and 64QAM in dl_demap, with the format taken
+  per block
 
 Every known limitation and feature not yet built is listed in
 `doc/known_issues.rst`.
