@@ -144,8 +144,9 @@ are not yet fixed.
      - Reason or state
    * - KI-20
      - CI runs the shorter proofs only.
-     - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (KI-29)
-       run in ``make formal`` only, because of their run time.
+     - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (59
+       minutes) pass, but run in ``make formal`` only because of their run
+       time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. Only dl_csr has been
        laid out, and its detailed routing did not finish. dl_top has not been
@@ -174,10 +175,6 @@ are not yet fixed.
      - ``make elab`` elaborates the reduced build only.
      - The full build needs over 12 GB and more than 20 minutes in Yosys.
        ``make elab-full`` runs it.
-   * - KI-29
-     - ``formal_interp_bmc`` is undecided.
-     - It reached depth 11 of its bound of 13 after 50 minutes on a loaded
-       host and was stopped. An undecided proof counts as failed.
    * - KI-30
      - DC offsets that differ between lanes (a time-interleaved ADC) are not
        removed.

@@ -259,6 +259,22 @@ build folder.
 ``+model=0`` skips the bit-true model comparison. Where ``dv/model/compare.py``
 is missing the comparison is reported as not run.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``dv/tests.txt`` with Verilator line,
+branch, toggle and functional coverage, merges the ``coverage.dat`` of every
+run and reports the figures per unit with ``scripts/coverage_report.py``. Line
+and branch coverage of the RTL must each reach 90 %. The bound checker
+modules are left out, as ``dv/coverage/exclusions.txt`` states. The
+functional cover points are the covergroups of ``dv/top/tb_top_cov.sv``,
+bound into dl_top. They sample the tap count, N_samp, CPR window and step
+shift at every commit, and count slips, gearbox shifts, centroid shifts,
+aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
+cancellation, frame lock and loss, reacquisition and every acquisition state
+of QPSK. A bin left empty fails the report unless ``dv/coverage/holes.txt``
+gives its reason.
+
 Results
 -------
 

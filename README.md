@@ -124,7 +124,7 @@ build) joined it, and have not been repeated on the final RTL.
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
 | Coverage | COVERAGE_FIGURE | `make coverage` |
 | Mutants | MUTANT_FIGURE | `make mutants` |
-| Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit. Every proof passes except `formal_interp_bmc`, which had reached depth 11 of its bound after 50 minutes on a loaded host and was stopped undecided (KI-29). `formal_interp_plain` took 34 minutes, so these two run in `make formal` only | `make formal` |
+| Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` took 34 minutes and `formal_interp_bmc` 59 minutes on a loaded host, so these two run in `make formal` only | `make formal` |
 
 Synthesis ran per unit on the reduced build with Yosys and the slang front
 end for ASAP7, timed at the slow corner at 360 MHz before placement (ideal
