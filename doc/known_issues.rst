@@ -152,7 +152,7 @@ are not yet fixed.
        laid out, and its detailed routing did not finish. dl_top has not been
        synthesized whole, so the paths between units are not timed.
      - The reduced dl_top holds about 2.2 million cells, far more than the
-       build host routes in a working session. The figures that exist are in
+       build host routes in a few hours. The figures that exist are in
        the Implementation chapter and the README.
    * - KI-22
      - Register banks use plain step enables, and the clock-gate wrapper is

@@ -161,7 +161,7 @@ was not run again, so both have no figures.
 
 `make pnr UNIT=csr` took dl_csr of the reduced build through placement, CTS
 and global route. Detailed routing was stopped in its first iteration with
-3,242 open violations because it could not finish in the session, so there is
+3,242 open violations because its remaining passes would have taken hours longer, so there is
 no DRC count. The reduced dl_top (about 2.2 million cells) was not laid out
 and not synthesized whole, because the build host routes about 30,000 cells
 an hour. The layout figures are listed in the following table and in the
