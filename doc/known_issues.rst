@@ -199,3 +199,10 @@ are not yet fixed.
        repeated.
      - The full build compiles in about ten minutes and each tracking point
        runs for about three, so they did not fit after the merge.
+   * - KI-34
+     - The settings cover points sample the configuration only when a commit
+       lands, so settings that the tests apply through ``DP_RESET`` are not
+       counted, and four settings bins and the frame-loss bin are empty.
+     - The holes are listed with their reasons in ``dv/coverage/holes.txt``.
+       The cover points should also sample when the datapath leaves reset,
+       and a test should lose frame lock through missed headers.
