@@ -58,8 +58,8 @@ The following table lists the tests that fail and the targets not met.
      - Mutant M29 survives its unit testbench.
      - It changes logic that only the full build reaches (a third pilot in
        one block), and the dl_foe unit testbench runs the reduced build.
-       Twelve rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
-       other 39 of the 52 rows are killed (``make mutants``).
+       Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
+       other 40 of the 52 rows are killed (``make mutants``).
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
        curve at rest.

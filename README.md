@@ -111,19 +111,19 @@ build) joined it, and have not been repeated on the final RTL.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | REGRESSION_FIGURE | `make coverage` |
+| Regression | 45 of the 46 tests of `dv/tests.txt` pass; `top_ingress` fails as listed (KI-2), and `top_tracking_red`, listed as KI-4, passes | `make coverage` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast, dr2_shift, dr7_burst and dr8_pilot | `make test` |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, by hand before the last merge | `make targets` (`top_*_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 95 to 96 cycles in all modes tried, by hand before the last merge (target 200) | `make targets` (`top_latency_full`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, by hand before the last merge | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -5.8 % to +7.2 % at the 40 points run (target 10 %), by hand before the last merge; BER at rest above the test's AWGN bound (KI-7) | `make targets` (`top_tracking_n*_s*`) |
-| Tracking, reduced build, same rotation per symbol | BER 1.37e-3 at rest and 1.33e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
+| Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
-| Coverage | COVERAGE_FIGURE | `make coverage` |
-| Mutants | MUTANT_FIGURE | `make mutants` |
+| Coverage | 96.2 % of RTL lines, 93.6 % of branches (goal 90 %), 87.8 % of toggles; 22 of 32 functional bins hit, the 10 holes listed with reasons in `dv/coverage/holes.txt` (KI-34) | `make coverage` |
+| Mutants | 52 rows, at least four per unit: 40 killed, 11 proved equivalent with eqy, M29 not killed (KI-6), in 8.5 minutes on eight cores | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` took 34 minutes and `formal_interp_bmc` 59 minutes on a loaded host, so these two run in `make formal` only | `make formal` |
 
 Synthesis ran per unit on the reduced build with Yosys and the slang front
@@ -178,6 +178,7 @@ The dl_csr netlist after global route, started from X in Icarus, left reset
 with every output known and matched the RTL on all 1,028 cycles of `top_regs`
 after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`).
 
-CI runs `make lint elab test mutants`. On an eight-core machine it takes
-longer than the ten-minute aim, mostly for the top-level compile and the
-mutant runs.
+CI runs `make lint elab coverage mutants`. On an eight-core machine lint,
+elaboration and the instrumented regression took 33 minutes and the mutants
+8.5 minutes, against an aim of half an hour. Most of the regression time is
+the compile of the instrumented top-level testbench.
