@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_cpr_slide.sv : sliding window sums of blind-search distances
+// dl_cpr_slide.sv : sliding window sums over symbol metrics
 // =============================================================================
 
 module dl_cpr_slide
@@ -43,7 +43,7 @@ module dl_cpr_slide
   // Inclusive prefix by Sklansky levels
   // ===========================================================================
   // Levels 0 and 1 in the first stage, 2 and 3 in the second, the rest with
-  // the running total in the third, as in the Viterbi-Viterbi window.
+  // the running total in the third, so that no stage holds more than two adds.
   function automatic lanes_t prefix_levels(input lanes_t value, input int first, input int last);
     lanes_t result;
     result = value;
@@ -142,8 +142,9 @@ module dl_cpr_slide
   assign half = (half_late < HALF_W'(HALF_MIN)) ? HALF_W'(HALF_MIN) :
                 (half_late > HALF_W'(HALF_MAX)) ? HALF_W'(HALF_MAX) : half_late;
 
-  // Lead and lag values of all lanes are cut from the history by one shared
-  // log shifter per channel, as in the Viterbi-Viterbi window.
+  // The lead and lag values of all lanes are two windows of the history that
+  // slide with the half window. Each is cut out by one shared log shifter per
+  // channel rather than by a separate index mux per lane.
   localparam int RANGE = HALF_MAX - HALF_MIN;
   localparam int SHIFT_W = $clog2(RANGE + 1);
   localparam int SEG = SYMBOLS + RANGE;

@@ -24,24 +24,6 @@ module dl_cpr_window
   localparam int P_W = 2 * S_W;
   localparam int V_W = 21;
   localparam int V_SH = 10;
-  localparam int LA = CPR_LOOKAHEAD;
-  localparam int HIST = 2 * LA + 1;
-  localparam int SPAN = HIST * SYMBOLS;
-  localparam int CENTRE = LA * SYMBOLS;
-  localparam int HALF_MIN = 4;
-  localparam int HALF_MAX = 32;
-
-  typedef logic signed [WS_W-1:0] acc_t;
-
-  // ===========================================================================
-  // Void blocks do not move the running sum
-  // ===========================================================================
-  logic [5:0] live_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) live_q <= '0;
-    else if (step) live_q <= {live_q[4:0], live_in};
-  end
 
   // ===========================================================================
   // Stages 2 to 5: fourth power by two complex squares
@@ -122,192 +104,60 @@ module dl_cpr_window
   end
 
   // ===========================================================================
-  // Stages 6 to 8: inclusive prefix by Sklansky levels
+  // Stages 6 to 9+LA: running sums and window of the shared slide
   // ===========================================================================
-  // Levels 0 and 1 in stage 6, levels 2 and 3 in stage 7, level 4 with the
-  // running total in stage 8, so that no stage holds more than two adds.
-  localparam int LEVELS = $clog2(SYMBOLS);
-
-  typedef acc_t lanes_t[2][SYMBOLS];
-
-  function automatic lanes_t prefix_levels(input lanes_t value, input int first, input int last);
-    lanes_t result;
-    result = value;
-    for (int l = 0; l < LEVELS; l++) begin
-      if (l >= first && l <= last) begin
-        lanes_t next;
-        next = result;
-        for (int p = 0; p < 2; p++) begin
-          for (int n = 0; n < SYMBOLS; n++) begin
-            if (n[l]) next[p][n] = result[p][n] + result[p][((n>>l)<<l)-1];
-          end
-        end
-        result = next;
-      end
-    end
-    return result;
-  endfunction
-
-  lanes_t v_re_wide;
-  lanes_t v_im_wide;
-  lanes_t pre_re_q;
-  lanes_t pre_im_q;
-  lanes_t mid_re_q;
-  lanes_t mid_im_q;
-  lanes_t inc_re;
-  lanes_t inc_im;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int n = 0; n < SYMBOLS; n++) begin
-        v_re_wide[p][n] = WS_W'(vre_q[p][n]);
-        v_im_wide[p][n] = WS_W'(vim_q[p][n]);
-      end
-    end
-  end
+  // The live flag and the half window are delayed four steps to meet the
+  // fourth power of their block.
+  logic [       3:0]                             live_q;
+  logic [HALF_W-1:0]                             half_q;
+  logic [       1:0][SYMBOLS-1:0][1:0][WS_W-1:0] power;
+  logic [       1:0][SYMBOLS-1:0][1:0][WS_W-1:0] window;
 
   always_ff @(posedge clk) begin
-    if (step) begin
-      pre_re_q <= prefix_levels(v_re_wide, 0, 1);
-      pre_im_q <= prefix_levels(v_im_wide, 0, 1);
-      mid_re_q <= prefix_levels(pre_re_q, 2, 3);
-      mid_im_q <= prefix_levels(pre_im_q, 2, 3);
-    end
+    if (!rst_n) live_q <= '0;
+    else if (step) live_q <= {live_q[2:0], live_in};
   end
-
-  assign inc_re = prefix_levels(mid_re_q, 4, LEVELS - 1);
-  assign inc_im = prefix_levels(mid_im_q, 4, LEVELS - 1);
-
-  // ===========================================================================
-  // Stage 8: running sum before every symbol
-  // ===========================================================================
-  // The running total wraps modulo 2^WS_W. Window sums are differences of two
-  // running values and fit in WS_W bits, so the wrap cancels.
-  acc_t run_re_q[2];
-  acc_t run_im_q[2];
-  acc_t [HIST-1:0][1:0][SYMBOLS-1:0] hist_re_q;
-  acc_t [HIST-1:0][1:0][SYMBOLS-1:0] hist_im_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      run_re_q <= '{default: '0};
-      run_im_q <= '{default: '0};
-    end else if (step && live_q[5]) begin
-      for (int p = 0; p < 2; p++) begin
-        run_re_q[p] <= run_re_q[p] + inc_re[p][SYMBOLS-1];
-        run_im_q[p] <= run_im_q[p] + inc_im[p][SYMBOLS-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int p = 0; p < 2; p++) begin
-        hist_re_q[0][p][0] <= run_re_q[p];
-        hist_im_q[0][p][0] <= run_im_q[p];
-        for (int n = 1; n < SYMBOLS; n++) begin
-          hist_re_q[0][p][n] <= live_q[5] ? run_re_q[p] + inc_re[p][n-1] : run_re_q[p];
-          hist_im_q[0][p][n] <= live_q[5] ? run_im_q[p] + inc_im[p][n-1] : run_im_q[p];
-        end
-      end
-      for (int b = 1; b < HIST; b++) begin
-        hist_re_q[b] <= hist_re_q[b-1];
-        hist_im_q[b] <= hist_im_q[b-1];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage 9+LA: window sums of the centre block
-  // ===========================================================================
-  logic [HALF_W-1:0] half_late;
-  logic [HALF_W-1:0] half;
-  acc_t [1:0][SPAN-1:0] flat_re;
-  acc_t [1:0][SPAN-1:0] flat_im;
 
   dl_step_delay #(
       .WIDTH(HALF_W),
-      .DEPTH(7 + LA),
+      .DEPTH(4),
       .CLEAR(1'b1)
   ) u_half_delay (
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
       .din  (half_in),
-      .dout (half_late)
+      .dout (half_q)
   );
 
-  assign half = (half_late < HALF_W'(HALF_MIN)) ? HALF_W'(HALF_MIN) :
-                (half_late > HALF_W'(HALF_MAX)) ? HALF_W'(HALF_MAX) : half_late;
-
-  // Oldest block first
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      for (int k = 0; k < SPAN; k++) begin
-        flat_re[p][k] = hist_re_q[HIST-1-k/SYMBOLS][p][k%SYMBOLS];
-        flat_im[p][k] = hist_im_q[HIST-1-k/SYMBOLS][p][k%SYMBOLS];
+      for (int n = 0; n < SYMBOLS; n++) begin
+        power[p][n][0] = WS_W'(vre_q[p][n]);
+        power[p][n][1] = WS_W'(vim_q[p][n]);
       end
     end
   end
 
-  // The lead and lag values of all lanes are two windows of the history that
-  // slide with the half window. Each is cut out by one shared log shifter
-  // rather than by a separate index mux per lane.
-  localparam int RANGE = HALF_MAX - HALF_MIN;
-  localparam int SHIFT_W = $clog2(RANGE + 1);
-  localparam int SEG = SYMBOLS + RANGE;
-  localparam int LEAD_BASE = CENTRE + HALF_MIN;
-  localparam int LAG_BASE = CENTRE - HALF_MAX;
-
-  typedef acc_t [SEG-1:0] seg_t;
-
-  function automatic seg_t slide(input seg_t value, input logic [SHIFT_W-1:0] amount);
-    seg_t result;
-    result = value;
-    for (int k = 0; k < SHIFT_W; k++) begin
-      if (amount[k]) begin
-        for (int i = 0; i < SEG; i++) result[i] = (i + (1 << k) < SEG) ? result[i+(1<<k)] : '0;
-      end
-    end
-    return result;
-  endfunction
-
-  logic [SHIFT_W-1:0] lead_shift;
-  logic [SHIFT_W-1:0] lag_shift;
-  seg_t               lead_re    [2];
-  seg_t               lead_im    [2];
-  seg_t               lag_re     [2];
-  seg_t               lag_im     [2];
-
-  assign lead_shift = SHIFT_W'(half - HALF_W'(HALF_MIN));
-  assign lag_shift  = SHIFT_W'(HALF_W'(HALF_MAX) - half);
+  dl_cpr_slide #(
+      .CHANNELS(2),
+      .VALUE_W (WS_W),
+      .SUM_W   (WS_W)
+  ) u_slide (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step    (step),
+      .value_in(power),
+      .live_in (live_q[3]),
+      .half_in (half_q),
+      .sum     (window)
+  );
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      seg_t cut_lead_re;
-      seg_t cut_lead_im;
-      seg_t cut_lag_re;
-      seg_t cut_lag_im;
-      for (int i = 0; i < SEG; i++) begin
-        cut_lead_re[i] = flat_re[p][LEAD_BASE+i];
-        cut_lead_im[i] = flat_im[p][LEAD_BASE+i];
-        cut_lag_re[i]  = flat_re[p][LAG_BASE+i];
-        cut_lag_im[i]  = flat_im[p][LAG_BASE+i];
-      end
-      lead_re[p] = slide(cut_lead_re, lead_shift);
-      lead_im[p] = slide(cut_lead_im, lead_shift);
-      lag_re[p]  = slide(cut_lag_re, lag_shift);
-      lag_im[p]  = slide(cut_lag_im, lag_shift);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int n = 0; n < SYMBOLS; n++) begin
-          sum_re[p][n] <= lead_re[p][n] - lag_re[p][n];
-          sum_im[p][n] <= lead_im[p][n] - lag_im[p][n];
-        end
+      for (int n = 0; n < SYMBOLS; n++) begin
+        sum_re[p][n] = signed'(window[p][n][0]);
+        sum_im[p][n] = signed'(window[p][n][1]);
       end
     end
   end
