@@ -7,8 +7,9 @@ of LANES samples per polarization, removes the DC offset of every rail,
 corrects the IQ gain and phase imbalance, both with blind estimates common to
 the lanes of a polarization, aligns the two polarizations in time, and
 scales both polarizations with one common AGC gain. The output is a block of
-10-bit complex samples per lane and polarization. The unit has a fixed latency
-of LAT_INGRESS = 14 sample steps.
+10-bit complex samples per lane and polarization. Once dl_frame has locked,
+the IQ estimates leave out the blocks near the superframe header. The unit has
+a fixed latency of LAT_INGRESS = 14 sample steps.
 
 1 Ports
 =======
@@ -50,7 +51,9 @@ following table.
      - Acquisition control ``agc_run`` and its target block.
    * - ``stat``
      - ``dl_stat_if.ingress``
-     - AGC gain, AGC settled flag and IQ estimates.
+     - AGC gain, AGC settled flag and IQ estimates (outputs). Superframe lock
+       ``sf_valid`` and superframe start ``sf_seq`` of dl_frame (inputs,
+       section 6.3).
 
 2 Input block
 =============
@@ -198,6 +201,9 @@ The following table lists the fields of ``cfg_t`` used by the unit.
    * - ``agc_shift``
      - 4
      - Loop shift of the AGC.
+   * - ``pilot_period``, ``pilot_groups``
+     - 8 each
+     - Superframe length for the zones of the IQ estimate (section 6.3).
 
 Polarization index p is 0 for X and 1 for Y here and in ``out.data[p][l]``.
 
@@ -285,9 +291,11 @@ corrected output of block n, stage E1 (beside stage 7) forms per lane
 
 and stages E2 to E4 add them over the lanes of the polarization in three
 levels of four-input adds, which gives the block sums E_g and E_p. Stage E5
-scales the sums and the accumulators are updated in step s(n)+11 as in the
-following table (sat24 clips to -2^23..2^23-1, r = ``iq_shift`` of block n,
-c = log2(LANES), which is 3 in the reduced build and 6 in the full build).
+scales the sums. The scaled sums and the IQ settings of block n then wait in
+the delay stages E6 to E18 until the zone flag z(n) of section 6.3 is known,
+and the accumulators are updated in step s(n)+24 as in the following table
+(sat24 clips to -2^23..2^23-1, r = ``iq_shift`` of block n, c = log2(LANES),
+which is 3 in the reduced build and 6 in the full build).
 
 .. list-table::
    :header-rows: 1
@@ -299,11 +307,13 @@ c = log2(LANES), which is 3 in the reduced build and 6 in the full build).
      - A_g and A_p hold
    * - ``iq_en`` = 1, ``iq_override`` = 1
      - A_g = ``iq_gain[p]``·2^14, A_p = ``iq_phase[p]``·2^14
+   * - ``iq_en`` = 1, ``iq_override`` = 0, ``iq_freeze`` = 0, z(n) = 1
+     - A_g and A_p hold
    * - otherwise
      - A_g = sat24(A_g + ((E_g·256) >>> (r+c))), A_p = sat24(A_p + ((E_p·256) >>> (r+c)))
 
-Override takes priority over freeze. The shift by c makes the step the lane
-mean, so the loop gain does not depend on the build.
+Override takes priority over freeze and over the zone flag. The shift by c
+makes the step the lane mean, so the loop gain does not depend on the build.
 
 The loops rest where the samples of the whole block give E[I·I] = E[Q2·Q2] and
 E[I·Q2] = 0. With P_I = E[I·I] in DC-stage units (LSB 1/4 of the input LSB),
@@ -320,20 +330,114 @@ within 5 % of their fixed point after about 3100 and 6200 blocks. Each block
 contributes LANES samples, so for a noise-like signal at that level the
 standard deviation of the estimates is about 6/sqrt(LANES) LSB for the gain and
 11/sqrt(LANES) LSB for the phase. Raising r by one doubles the time constants
-and halves the variance.
+and halves the variance. The time constants count updated blocks, so while
+the zones of section 6.3 hold a fraction f of the blocks they grow by
+1/(1 - f) in blocks, and the variance does not change.
 
-Note that a blind estimate cannot tell a front-end imbalance from an unequal
-I and Q power of the signal itself. The known symbols of the superframe repeat
-in every superframe, so with a steady carrier phase they leave such a residue
-(a pseudo-covariance of a few percent of the power for a 256-symbol
-superframe). A carrier frequency offset or laser phase noise turns the residue
-around and it averages out.
-
-Because the update of block n is written in step s(n)+11 and the estimates are
+Because the update of block n is written in step s(n)+24 and the estimates are
 read in stage 3, block n is corrected with the accumulators that contain the
-updates of blocks 0 to n-10. The estimates of each polarization (``A_g >>> 14``
+updates of blocks 0 to n-23. The estimates of each polarization (``A_g >>> 14``
 and ``A_p >>> 14``) are presented on ``stat.iq_gain_est`` and
 ``stat.iq_phase_est``.
+
+6.3 Superframe zones
+--------------------
+
+A blind estimate cannot tell a front-end imbalance from an unequal I and Q
+power of the signal itself. The 64 header symbols repeat in every superframe,
+so with a steady carrier phase they hold a pseudo-covariance that does not
+average out (a few percent of the power for a 256-symbol superframe, which
+moves the estimates by tens of LSB). A carrier frequency offset or laser
+phase noise turns it around so that it averages out, but a steady phase is
+allowed. Once dl_frame has
+locked, the unit therefore leaves out of the estimate every block whose
+samples lie near a header, and the blind estimate is formed from the other
+blocks. Before the first lock every block is used.
+
+The gearbox reports in every sample step the blocks started by the write of
+the previous step (``form.start_seq`` = a, ``form.start_cnt`` = c). With the
+fixed latencies of dl_ingress and dl_interp, the samples of block n leave stage
+6 in step s(n)+5 and are written by the gearbox in steps s(n)+21 and s(n)+22,
+the second for the last samples of block n, which the interpolator window of
+the next block still uses. Those writes are reported in steps s(n)+22 and
+s(n)+23. A write reported with a and c fills the end of block a-1 and starts
+blocks a to a+c-1, so it lies within blocks a-1 to a+1. The zones are judged
+on these block numbers, which hold at every ratio of samples per symbol.
+
+The superframe length in blocks is Lb = (64 + ``pilot_groups``·``pilot_period``)
+>> log2(SYMBOLS), and the header is HB = 64/SYMBOLS blocks long. A zone covers
+the header blocks of a superframe, ZL = ceil(12/SYMBOLS) blocks before them and
+ZT = ceil(4/SYMBOLS) blocks after them. The lead margin covers the delay of the
+skew stage (up to 15 samples) and the pulse tails, because a sample of stage 6
+reaches the gearbox up to 15 samples later than the others of its block. The
+trail margin covers the pulse tails. The following table gives the margins
+per build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - HB
+     - ZL
+     - ZT
+   * - Full (SYMBOLS = 32)
+     - 2
+     - 1
+     - 1
+   * - Reduced (SYMBOLS = 4)
+     - 16
+     - 3
+     - 1
+   * - Formal (SYMBOLS = 2)
+     - 32
+     - 6
+     - 2
+
+6.4 Lattice and zone flag
+-------------------------
+
+The unit registers ``stat.sf_valid`` in every cycle. In a cycle in
+which ``stat.sf_valid`` is high and its registered value is low (a lock), the
+unit takes the anchor A = ``stat.sf_seq``, starts a search with T = A and
+drops a start found by an earlier search that has not yet been reached. In each
+following cycle the search ends with the start T_on = T when
+seq_ge(T, A + HB - 1 + LEAD_K) holds, and otherwise adds Lb to T. The search
+uses the Lb of the active settings of that cycle. Because A is at least HB - 1
+blocks behind the block that confirmed the lock, T_on is at least LEAD_K blocks
+ahead of it, so the gearbox has not started it when the search ends (an
+assertion checks this).
+
+In a step in which a start T_on has been found and
+seq_in(a, c, T_on) holds, the lattice starts, and the distance used in that
+step is d = T_on - a. Otherwise, once a lattice has started, d is the 16-bit
+register D, which holds the number of blocks from block a to the next
+superframe start. At the end of every step of a started lattice, D takes d - c
+when d >= c and d - c + Lb' otherwise. Lb' is the Lb of the settings that the
+active copy holds after the step, so a commit that lands at a superframe start
+sets the length of the superframe that begins there. A lattice stays in use
+until the next lock replaces it or the datapath is reset, so it outlasts a loss
+of lock.
+
+With Lb taken from the active settings at the start of the step,
+the write reported in step t lies in a zone, k(t) = 1, when a lattice has
+started (in this step or before), Lb > ZL + HB + ZT + 2, and either
+d <= ZL + 1 or d + HB + ZT >= Lb. The first condition finds blocks a-1 to a+1
+within ZL blocks ahead of a superframe start, the second finds them within the
+header and the ZT blocks after it. When the zones would cover every block of a
+superframe, no block is left out. k is 0 in every step before the first lattice
+starts and after a reset. The zone flag of block n is z(n) = k(s(n)+22) or
+k(s(n)+23).
+
+In the reduced build with a 256-symbol superframe, Lb = 64, k is 1 for 22 of
+the 64 values of d, and at two samples per symbol the zones leave out 23 of
+every 64 blocks.
+
+The pilots are not left out. In the full build two pilots can share a block and
+in the reduced build a pilot group spans four blocks at P = 16, so a zone with
+the margins above would cover every block. Their pseudo-covariance stays in the
+estimate, at the share of the pilots among the used symbols. For M pilots of
+random QPSK values it is of the order of sqrt(M)/(L - 64) of the power.
 
 7 Skew correction
 =================
@@ -463,7 +567,7 @@ a register or a direct function of one.
      - Power within tolerance for the last 16 blocks.
    * - ``stat.iq_gain_est[p]``
      - γ estimate of polarization p (``A_g >>> 14``), including the updates of
-       blocks 0 to n after step s(n)+11.
+       blocks 0 to n after step s(n)+24.
    * - ``stat.iq_phase_est[p]``
      - φ estimate of polarization p (``A_p >>> 14``), with the same timing.
 
@@ -485,6 +589,6 @@ contains the updates of blocks 0 to n-d.
    * - DC estimate
      - 2 blocks
    * - IQ estimates
-     - 10 blocks
+     - 23 blocks
    * - AGC gain
      - 9 blocks
