@@ -35,7 +35,14 @@ interface dl_stat_if;
   logic                          demap_step;
   seq_t                          demap_seq;
 
-  modport ingress(output agc_gain, output agc_settled, output iq_gain_est, output iq_phase_est);
+  modport ingress(
+      output agc_gain,
+      output agc_settled,
+      output iq_gain_est,
+      output iq_phase_est,
+      input sf_valid,
+      input sf_seq
+  );
   modport ted(output ted_clamp, output ted_lock);
   modport interp(output eb_slip, output eb_slip_syms, output shift_done);
   modport grad(output cent_shift, output sing_event);

@@ -27,6 +27,8 @@ module dl_ingress
   logic                     agc_run;
   logic                     mark_pend;
   logic                     ctl_hit;
+  logic                     cfg_hit;
+  logic                     zone_skip;
   raw_t                     raw       [POLS] [LANES][RAILS];
   blk_set_t                 set_entry;
 
@@ -81,6 +83,7 @@ module dl_ingress
   );
 
   assign ctl_hit = ctl.smp_pend && seq_in(form.start_seq, form.start_cnt, ctl.smp_target);
+  assign cfg_hit = cfg_if.smp_pend && seq_in(form.start_seq, form.start_cnt, cfg_if.target);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,12 +130,27 @@ module dl_ingress
       .set_out(dc_set)
   );
 
+  dl_ingress_sf u_sf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step),
+      .start_seq(form.start_seq),
+      .start_cnt(form.start_cnt),
+      .sf_valid (stat.sf_valid),
+      .sf_seq   (stat.sf_seq),
+      .period   (cfg_if.cfg.pilot_period),
+      .groups   (cfg_if.cfg.pilot_groups),
+      .apply    (step && cfg_hit),
+      .skip     (zone_skip)
+  );
+
   dl_ingress_iq u_iq (
       .clk      (clk),
       .rst_n    (rst_n),
       .step     (step),
       .corr_in  (dc_out),
       .set_in   (dc_set),
+      .zone_skip(zone_skip),
       .corr_out (iq_out),
       .set_out  (iq_set),
       .gain_est (gain_est),

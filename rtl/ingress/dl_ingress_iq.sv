@@ -11,6 +11,7 @@ module dl_ingress_iq
     input  logic     step,
     input  corr_t    corr_in  [POLS][LANES][RAILS],
     input  blk_set_t set_in,
+    input  logic     zone_skip,
     output corr_t    corr_out [POLS][LANES][RAILS],
     output blk_set_t set_out,
     output iq_est_t  gain_est [POLS],
@@ -47,42 +48,45 @@ module dl_ingress_iq
   end
 
   // Estimates
-  iq_acc_t    acc          [POLS][ ESTS];
+  iq_acc_t    acc          [   POLS] [ ESTS];
 
   // Correction pipeline
-  prod_t      phase_prod_q3[POLS][LANES];
-  corr_t      i_q3         [POLS][LANES];
-  corr_t      q_q3         [POLS][LANES];
-  iq_est_t    gamma_q3     [POLS][LANES];
-  corr_t      i_q4         [POLS][LANES];
-  corr_t      q_q4         [POLS][LANES];
-  gain_term_t factor_q4    [POLS][LANES];
-  corr_t      i_q5         [POLS][LANES];
-  gprod_t     gain_prod_q5 [POLS][LANES];
-  corr_t      i_q6         [POLS][LANES];
-  corr_t      q_q6         [POLS][LANES];
+  prod_t      phase_prod_q3[   POLS] [LANES];
+  corr_t      i_q3         [   POLS] [LANES];
+  corr_t      q_q3         [   POLS] [LANES];
+  iq_est_t    gamma_q3     [   POLS] [LANES];
+  corr_t      i_q4         [   POLS] [LANES];
+  corr_t      q_q4         [   POLS] [LANES];
+  gain_term_t factor_q4    [   POLS] [LANES];
+  corr_t      i_q5         [   POLS] [LANES];
+  gprod_t     gain_prod_q5 [   POLS] [LANES];
+  corr_t      i_q6         [   POLS] [LANES];
+  corr_t      q_q6         [   POLS] [LANES];
   blk_set_t   set_q3;
   blk_set_t   set_q4;
   blk_set_t   set_q5;
   blk_set_t   set_q6;
 
   // Estimation pipeline
-  term_t      term_e1      [POLS][ ESTS] [      LANES];
-  sum_t       term_pad     [POLS][ ESTS] [IQ_GROUP*N1];
-  sum_t       tree1_e2     [POLS][ ESTS] [         N1];
-  sum_t       tree1_pad    [POLS][ ESTS] [IQ_GROUP*N2];
-  sum_t       tree2_e3     [POLS][ ESTS] [         N2];
-  sum_t       tree2_pad    [POLS][ ESTS] [   IQ_GROUP];
-  sum_t       total_e4     [POLS][ ESTS];
-  err_t       step_e5      [POLS][ ESTS];
+  term_t      term_e1      [   POLS] [ ESTS] [      LANES];
+  sum_t       term_pad     [   POLS] [ ESTS] [IQ_GROUP*N1];
+  sum_t       tree1_e2     [   POLS] [ ESTS] [         N1];
+  sum_t       tree1_pad    [   POLS] [ ESTS] [IQ_GROUP*N2];
+  sum_t       tree2_e3     [   POLS] [ ESTS] [         N2];
+  sum_t       tree2_pad    [   POLS] [ ESTS] [   IQ_GROUP];
+  sum_t       total_e4     [   POLS] [ ESTS];
+  err_t       step_e5      [   POLS] [ ESTS];
   blk_set_t   set_e1;
   blk_set_t   set_e2;
   blk_set_t   set_e3;
-  blk_set_t   set_e4;
   // The estimator reads only the IQ fields of the block settings
   /* verilator lint_off UNUSEDSIGNAL */
-  blk_set_t   set_e5;
+  blk_set_t   set_e4;
   /* verilator lint_on UNUSEDSIGNAL */
+  iq_set_t    set_e5;
+  err_t       step_wait    [IQ_WAIT] [ POLS] [       ESTS];
+  iq_set_t    set_wait     [IQ_WAIT];
+  iq_set_t    set_update;
 
   // ===========================================================================
   // Stage 3: pick the correction and form phi * I
@@ -241,33 +245,74 @@ module dl_ingress_iq
   end
 
   // ===========================================================================
-  // Stages E5 and E6: scaled step and accumulators
+  // Stage E5: scaled step
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_e5 <= '0;
       for (int p = 0; p < POLS; p++) begin
-        for (int k = 0; k < ESTS; k++) begin
-          step_e5[p][k] <= '0;
-          acc[p][k]     <= '0;
-        end
+        for (int k = 0; k < ESTS; k++) step_e5[p][k] <= '0;
       end
     end else if (step) begin
-      set_e5 <= set_e4;
+      set_e5.valid       <= set_e4.valid;
+      set_e5.iq_en       <= set_e4.iq_en;
+      set_e5.iq_freeze   <= set_e4.iq_freeze;
+      set_e5.iq_override <= set_e4.iq_override;
+      set_e5.iq_gain     <= set_e4.iq_gain;
+      set_e5.iq_phase    <= set_e4.iq_phase;
       for (int p = 0; p < POLS; p++) begin
         for (int k = 0; k < ESTS; k++) begin
           step_e5[p][k] <= err_step(
               err_wide_t'(total_e4[p][k]),
               step_shift_t'(set_e4.iq_shift) + step_shift_t'(IQ_LANE_SHIFT)
           );
+        end
+      end
+    end
+  end
 
-          if (set_e5.valid && set_e5.iq_en) begin
-            if (set_e5.iq_override) begin
-              acc[p][k] <= iq_acc_t'(iq_est_t'(override_value(set_e5.iq_gain[p], set_e5.iq_phase[p],
-                                                              k))) <<< IQ_ACC_SHR;
-            end else if (!set_e5.iq_freeze) begin
-              acc[p][k] <= sat_acc(acc_sum_t'(acc[p][k]) + acc_sum_t'(step_e5[p][k]));
-            end
+  // ===========================================================================
+  // Stages E6 to E18: wait for the superframe flags of the block
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < IQ_WAIT; w++) begin
+        set_wait[w] <= '0;
+        for (int p = 0; p < POLS; p++) begin
+          for (int k = 0; k < ESTS; k++) step_wait[w][p][k] <= '0;
+        end
+      end
+    end else if (step) begin
+      set_wait[0]  <= set_e5;
+      step_wait[0] <= step_e5;
+      for (int w = 1; w < IQ_WAIT; w++) begin
+        set_wait[w]  <= set_wait[w-1];
+        step_wait[w] <= step_wait[w-1];
+      end
+    end
+  end
+
+  assign set_update = set_wait[IQ_WAIT-1];
+
+  // ===========================================================================
+  // Accumulators
+  // ===========================================================================
+  // A block near known symbols of the superframe leaves the blind estimate
+  // alone, while an override still loads it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < ESTS; k++) acc[p][k] <= '0;
+      end
+    end else if (step && set_update.valid && set_update.iq_en) begin
+      for (int p = 0; p < POLS; p++) begin
+        for (int k = 0; k < ESTS; k++) begin
+          if (set_update.iq_override) begin
+            acc[p][k] <= iq_acc_t
+                '(iq_est_t'(override_value(set_update.iq_gain[p], set_update.iq_phase[p], k))) <<<
+                IQ_ACC_SHR;
+          end else if (!set_update.iq_freeze && !zone_skip) begin
+            acc[p][k] <= sat_acc(acc_sum_t'(acc[p][k]) + acc_sum_t'(step_wait[IQ_WAIT-1][p][k]));
           end
         end
       end

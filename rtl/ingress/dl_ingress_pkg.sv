@@ -49,6 +49,20 @@ package dl_ingress_pkg;
   localparam int EST_PHASE = 1;
   localparam int ESTS = 2;
 
+  // Steps from the scaled step to the update, to see the superframe flags
+  localparam int IQ_WAIT = 13;
+
+  // ---------------------------------------------------------------------------
+  // Superframe zones of the IQ estimate
+  // ---------------------------------------------------------------------------
+  localparam int ZONE_LEAD_SYMBOLS = 12;
+  localparam int ZONE_TRAIL_SYMBOLS = 4;
+  localparam int ZONE_LEAD = (ZONE_LEAD_SYMBOLS + SYMBOLS - 1) / SYMBOLS;
+  localparam int ZONE_TRAIL = (ZONE_TRAIL_SYMBOLS + SYMBOLS - 1) / SYMBOLS;
+  localparam int HDR_BLOCKS = HDR_LEN / SYMBOLS;
+  localparam int ZONE_BLOCKS = ZONE_LEAD + HDR_BLOCKS + ZONE_TRAIL + 2;
+  localparam int ZONE_START_LEAD = HDR_BLOCKS - 1 + LEAD_K;
+
   // ---------------------------------------------------------------------------
   // Skew filter
   // ---------------------------------------------------------------------------
@@ -113,5 +127,15 @@ package dl_ingress_pkg;
     logic [TARGET_W-1:0]             agc_target;
     logic [3:0]                      agc_shift;
   } blk_set_t;
+
+  // Settings of a block waiting for its IQ update
+  typedef struct packed {
+    logic                            valid;
+    logic                            iq_en;
+    logic                            iq_freeze;
+    logic                            iq_override;
+    logic signed [1:0][IQ_EST_W-1:0] iq_gain;
+    logic signed [1:0][IQ_EST_W-1:0] iq_phase;
+  } iq_set_t;
 
 endpackage

@@ -21,7 +21,12 @@ module dl_ingress_sva
     input logic                          iq_hold,
     input logic     [          1:0][9:0] iq_gain_est,
     input logic     [          1:0][9:0] iq_phase_est,
-    input logic                          agc_update
+    input logic                          agc_update,
+    input logic                          zone_skip,
+    input logic                          search_on,
+    input seq_t                          search_bound,
+    input seq_t                          start_seq,
+    input logic     [          1:0]      start_cnt
 );
 
   // ===========================================================================
@@ -78,6 +83,18 @@ module dl_ingress_sva
   a_agc_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) step && !agc_update |=> $stable(gain_now));
 
+  // ===========================================================================
+  // Superframe zones
+  // ===========================================================================
+  // The start of a new lattice is found before the gearbox reaches it
+  a_zone_search_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) search_on |-> !seq_ge(
+      start_seq + seq_t'(start_cnt), search_bound
+  ));
+
+  c_zone_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) step && zone_skip);
+
   c_settled :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(settled));
 
@@ -96,9 +113,14 @@ bind dl_ingress dl_ingress_sva u_ingress_sva (
     .mark_pend(mark_pend),
     .gain_now(stat.agc_gain),
     .settled(stat.agc_settled),
-    .iq_hold(u_iq.set_e5.valid && (!u_iq.set_e5.iq_en ||
-             (u_iq.set_e5.iq_freeze && !u_iq.set_e5.iq_override))),
+    .iq_hold(u_iq.set_update.valid && (!u_iq.set_update.iq_en ||
+             (!u_iq.set_update.iq_override && (u_iq.set_update.iq_freeze || zone_skip)))),
     .iq_gain_est(stat.iq_gain_est),
     .iq_phase_est(stat.iq_phase_est),
-    .agc_update(u_agc.update_m6)
+    .agc_update(u_agc.update_m6),
+    .zone_skip(zone_skip),
+    .search_on(u_sf.search_on),
+    .search_bound(u_sf.search_bound),
+    .start_seq(form.start_seq),
+    .start_cnt(form.start_cnt)
 );

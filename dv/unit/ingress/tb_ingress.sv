@@ -10,10 +10,19 @@ module tb_ingress;
   // ===========================================================================
   localparam int BLOCKS = 2600;
   localparam int DC_DELAY = 2;
-  localparam int IQ_DELAY = 10;
+  localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
   localparam int MAX_J = BLOCKS * LANES;
+
+  // Superframe of 64 + 12*16 symbols and the zones around its header
+  localparam int PILOT_PERIOD = 16;
+  localparam int PILOT_GROUPS = 12;
+  localparam int FRAME_BLOCKS = (64 + PILOT_PERIOD * PILOT_GROUPS) / SYMBOLS;
+  localparam int HEADER_BLOCKS = 64 / SYMBOLS;
+  localparam int LEAD_BLOCKS = (12 + SYMBOLS - 1) / SYMBOLS;
+  localparam int TRAIL_BLOCKS = (4 + SYMBOLS - 1) / SYMBOLS;
+  localparam int STEPS = BLOCKS + 40;
 
   // Fractional-delay taps, from the table formula of the specification
   int coef[16][8];
@@ -159,6 +168,8 @@ module tb_ingress;
         if (old.iq_en && old.iq_override) begin
           acc_g[p] = old.iq_gain[p] * 16384;
           acc_p[p] = old.iq_phase[p] * 16384;
+        end else if (old.iq_en && !old.iq_freeze && zone_skip(n - IQ_DELAY)) begin
+          if (p == 0) skipped_blocks++;
         end else if (old.iq_en && !old.iq_freeze) begin
           acc_g[p] = sat(
               longint'(acc_g[p]) + ((err_g[n-IQ_DELAY][p] <<< 8) >>> (old.iq_shift + LANE_SHIFT)),
@@ -299,25 +310,79 @@ module tb_ingress;
     c.agc_target = 16'(s.agc_target);
     c.agc_shift = 4'(s.agc_shift);
     c.sps = 16'h8000;
+    c.pilot_period = 8'(PILOT_PERIOD);
+    c.pilot_groups = 8'(PILOT_GROUPS);
     return c;
   endfunction
 
   // ===========================================================================
   // Stimulus
   // ===========================================================================
-  int block_in;
-  int step_index;
-  int dc_off[2][LANES][2];
-  set_t set_pending;
-  bit cfg_armed;
-  bit ctl_armed;
-  bit run_pending;
-  int phase;
-  int seen_block;
-  int dut_gain[BLOCKS+2];
-  bit dut_settled[BLOCKS+2];
-  int dut_iq_gain[BLOCKS+2][2];
-  int dut_iq_phase[BLOCKS+2][2];
+  int     block_in;
+  int     step_index;
+  int     dc_off             [       2] [LANES] [2];
+  set_t   set_pending;
+  bit     cfg_armed;
+  bit     ctl_armed;
+  bit     run_pending;
+  int     phase;
+  int     seen_block;
+  int     dut_gain           [BLOCKS+2];
+  bit     dut_settled        [BLOCKS+2];
+  int     dut_iq_gain        [BLOCKS+2] [    2];
+  int     dut_iq_phase       [BLOCKS+2] [    2];
+
+  // ===========================================================================
+  // Superframe zones, from the positions of the gearbox blocks
+  // ===========================================================================
+  // Each lock names an anchor; its lattice starts at the first superframe
+  // start at least LEAD_K blocks past the confirming block and replaces the
+  // lattice before it.
+  seq_t   form_seq           [   STEPS];
+  int     form_cnt           [   STEPS];
+  bit     lattice_on;
+  longint lattice_start;
+  longint pending_start;
+  bit     pending;
+  bit     zone_of_step       [   STEPS];
+  int     skipped_blocks = 0;
+
+  function automatic longint first_start(input longint anchor);
+    longint start;
+    start = anchor;
+    while (start < anchor + HEADER_BLOCKS - 1 + LEAD_K) start += FRAME_BLOCKS;
+    return start;
+  endfunction
+
+  // Position in the superframe of block q, 0 at a superframe start
+  function automatic int position(input longint q);
+    return int'(((q - lattice_start) % FRAME_BLOCKS + FRAME_BLOCKS) % FRAME_BLOCKS);
+  endfunction
+
+  function automatic bit near_known(input longint q);
+    int pos;
+    pos = position(q);
+    return pos >= FRAME_BLOCKS - LEAD_BLOCKS || pos < HEADER_BLOCKS + TRAIL_BLOCKS;
+  endfunction
+
+  // Step t shows the write of step t-1; the blocks around its first block count
+  task automatic zone_step(input int t);
+    longint first;
+    first = longint'(form_seq[t]);
+    if (pending && first <= pending_start && pending_start < first + form_cnt[t]) begin
+      lattice_on    = 1;
+      lattice_start = pending_start;
+      pending       = 0;
+    end
+    zone_of_step[t] = lattice_on &&
+        (near_known(first - 1) || near_known(first) || near_known(first + 1));
+  endtask
+
+  // Block n leaves the input register in step n+1 and its writes are shown
+  // in steps n+23 and n+24
+  function automatic bit zone_skip(input int n);
+    return zone_of_step[n+23] || zone_of_step[n+24];
+  endfunction
 
   task automatic make_block(input int n);
     real theta;
@@ -344,6 +409,10 @@ module tb_ingress;
     in_valid = 1'b0;
     in_data = '0;
     form.start_seq = '0;
+    stat.sf_valid = 1'b0;
+    stat.sf_seq = '0;
+    lattice_on = 0;
+    pending = 0;
     form.start_cnt = 2'd1;
     form.rel_seq = '0;
     form.rel_valid = 1'b0;
@@ -403,6 +472,21 @@ module tb_ingress;
         block_in++;
       end
 
+      // Frame lock, loss and lock again at another position
+      if (block_in == 200 && !stat.sf_valid && !pending && !lattice_on) begin
+        stat.sf_valid = 1'b1;
+        stat.sf_seq = form.start_seq - seq_t'(21);
+        pending_start = first_start(longint'(stat.sf_seq));
+        pending = 1;
+      end
+      if (block_in == 700 && stat.sf_valid) stat.sf_valid = 1'b0;
+      if (block_in == 705 && !stat.sf_valid) begin
+        stat.sf_valid = 1'b1;
+        stat.sf_seq = form.start_seq - seq_t'(37);
+        pending_start = first_start(longint'(stat.sf_seq));
+        pending = 1;
+      end
+
       // Named-block changes: run the AGC, then three new sets
       if (!ctl_armed && !cfg_armed && phase < 4 && block_in > 300 + 700 * phase) begin
         phase++;
@@ -445,6 +529,9 @@ module tb_ingress;
         set_now.mark = 0;
         if (step_index < BLOCKS) set_of[step_index] = s;
         step_index++;
+        form_seq[step_index] = form.start_seq;
+        form_cnt[step_index] = int'(form.start_cnt);
+        zone_step(step_index);
         if (ctl_armed && seq_in(form.start_seq, form.start_cnt, ctl.smp_target)) begin
           set_now.agc_run = ctl.agc_run;
           ctl_armed = 0;
@@ -524,6 +611,8 @@ module tb_ingress;
       end
     end
     check("settled seen", BLOCKS, longint'(settled_blocks > 0), 1);
+    $display("tb_ingress: %0d blind IQ updates left out near known symbols", skipped_blocks);
+    check("zone skips seen", BLOCKS, longint'(skipped_blocks > 100), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;
