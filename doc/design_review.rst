@@ -9,7 +9,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
 requirements added the rows R2-1 to R2-5, and a review of the signal quality
-of the first release added R3-1 to R3-4. Each row gives the failing case,
+of the first release added R3-1 to R3-5. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -178,3 +178,18 @@ test is not yet in the regression says so.
        symbols two apart, and the integrator shift follows the update count.
      - ``top_foe`` (seeds 1 to 20 by hand, seed 1 in ``make test``),
        ``unit_foe``
+   * - R3-5
+     - With a steady carrier phase the header and pilots, which repeat in
+       every superframe, left a pseudo-covariance in the samples that the
+       blind IQ estimate took for an imbalance. The X gain estimate of
+       ``top_ingress`` settled 2 to 37 LSB away from the imbalance on seeds 1
+       to 6.
+     - Medium
+     - After frame lock the blocks whose samples lie near a superframe
+       header, with margins for the skew stage and the pulse tails, are left
+       out of the estimate. The unit takes the superframe start from dl_frame
+       and places it on the gearbox block starts, and the update waits for
+       those flags (IQ loop delay 23 blocks).
+     - ``unit_ingress`` (zones after a lock and a relock). ``top_ingress``
+       still fails on four seeds for the pilot residue and the estimate noise
+       (KI-2)

@@ -24,16 +24,23 @@ The following table lists the tests that fail and the targets not met.
      - Item
      - Reason
    * - KI-2
-     - ``top_ingress``: the blind IQ gain and phase estimates miss the
-       front-end imbalance by more than the test's 8 LSB.
-     - The DC and IQ estimates are common to the lanes of a polarization, so
-       the lane balance points no longer apply. The test runs with a steady
-       carrier phase, and the header and pilots repeat in every superframe,
-       so the received samples keep a pseudo-covariance of a few percent of
-       the signal power that a blind estimate cannot tell from an IQ
-       imbalance. With ``+seed`` 1 to 6 the X gain estimate settles 2 to 37
-       LSB from the imbalance and stays there. A carrier frequency offset or
-       laser linewidth turns the residue around so that it averages out.
+     - ``top_ingress``: the blind IQ gain and phase estimates of X miss the
+       front-end imbalance by more than the test's 8 LSB on four of the seeds
+       1 to 6.
+     - The test runs with a steady carrier phase, so the known symbols, which
+       repeat in every superframe, keep a pseudo-covariance that a blind
+       estimate cannot tell from an IQ imbalance. After frame lock the
+       estimate leaves out the blocks near the superframe header (Ingress,
+       section 6.3), which removed the larger part (the X gain error of
+       ``+seed=2`` went from 37 to 8 LSB). The 12 pilots of the test's
+       superframe cannot be left out at block granularity and keep a residue
+       of up to about 8 LSB on these seeds, and the estimate noise of the
+       reduced build is about 2 LSB (gain) and 4 LSB (phase) standard
+       deviation. With ``+seed`` 1 to 6 the X gain is off by -10, -8, -1, +4,
+       +8 and -2 LSB and the X phase by -7, -2, -11, -12, -4 and -1 LSB, so
+       seeds 5 and 6 pass. The phase sits lower than the pilots explain on
+       four seeds, and that cause has not been found. Seed 4 also fails
+       "AGC settled" at the read, as it did before the zones.
    * - KI-4
      - ``top_tracking_red``: the reduced build lost lock at 100 krad/s at
        step shifts 13 and above.
