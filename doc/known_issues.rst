@@ -38,9 +38,13 @@ The following table lists the tests that fail and the targets not met.
        reduced build is about 2 LSB (gain) and 4 LSB (phase) standard
        deviation. With ``+seed`` 1 to 6 the X gain is off by -10, -8, -1, +4,
        +8 and -2 LSB and the X phase by -7, -2, -11, -12, -4 and -1 LSB, so
-       seeds 5 and 6 pass. The phase sits lower than the pilots explain on
-       four seeds, and that cause has not been found. Seed 4 also fails
-       "AGC settled" at the read, as it did before the zones.
+       seeds 5 and 6 pass. The test reads the estimates about 4,000 blocks
+       after the link starts, a little over two time constants of the phase
+       loop at its input level (rail RMS about 35 LSB), and the zones hold
+       back about a third of the updates after lock. The phase estimate,
+       which starts from zero, therefore sits a few LSB below its fixed point
+       as well. Seed 4 also fails "AGC settled" at the read, as it did before
+       the zones.
    * - KI-4
      - ``top_tracking_red``: the reduced build lost lock at 100 krad/s at
        step shifts 13 and above.
