@@ -105,9 +105,15 @@ this release that are not yet built.
    * - KI-10
      - RDE and DD-LMS at the top level
      - dl_err computes CMA, RDE and DD-LMS errors and dl_mon selects them per
-       format and state (``unit_err``, ``unit_mon``). The ACQ_RDE and
-       ACQ_FOE_DA lock tests are dwell-only, because no convergence metric
-       and no data-aided frequency detector are built.
+       format and state (``unit_err``, ``unit_mon``). The lock tests of
+       ACQ_RDE (mean error magnitude over a window) and ACQ_FOE_DA (frequency
+       loaded and pilot phase error within a bound) are built and checked in
+       ``unit_mon`` against the testbench's reference of the specification.
+       The bit-true model of dl_mon still has dwell-only tests there, so the
+       model comparison of ``unit_mon`` covers only runs in which both tests
+       pass from the first step they are evaluated. The top level does not
+       reach these states, because the testbench transmitter sends QPSK
+       only.
    * - KI-11
      - Cycle-slip detection and correction from pilots
      - Blind phase search is built and unit-tested (``unit_cpr``). The
@@ -116,10 +122,14 @@ this release that are not yet built.
        selected the Viterbi-Viterbi branch keeps running without operand
        isolation.
    * - KI-12
-     - 16QAM and 64QAM (data-aided FOE, per-lane format select)
+     - 16QAM and 64QAM at the top level (per-lane format select)
      - The soft demapper handles all three formats, with the format taken per
-       block. The per-lane format rule of row R2-5 of the design review is in
-       the frame specification.
+       block. The data-aided frequency detector (coarse estimate from the
+       header, pilot tracking) is built and checked in ``unit_foe`` against
+       the testbench's reference of the specification, in the reduced build
+       only. It is not yet compared with the bit-true model. The per-lane
+       format rule of row R2-5 of the design review is in the frame
+       specification and is not built.
    * - KI-13
      - Singularity guard
      - ``stat.sing_event`` is tied low.

@@ -242,6 +242,7 @@ module dl_top
       .rst_n   (rst_n),
       .dp_rst_n(dp_rst_n),
       .frm     (frm_link),
+      .err     (err_link),
       .stat    (stat_link),
       .ctl     (ctl_link),
       .cfg_if  (cfg_link),

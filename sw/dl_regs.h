@@ -48,6 +48,7 @@
 #define DL_PILOT_SEL                         0x07Cu
 #define DL_ACQ_LIMIT                         0x080u
 #define DL_NV_DEFAULT                        0x084u
+#define DL_ACQ_LOCK                          0x088u
 #define DL_ACQ_TIME(s)                       (0x0A0u + 4u * (s))
 #define DL_SIG_X                             0x100u
 #define DL_NOISE_X                           0x104u
@@ -333,6 +334,14 @@
 #define DL_NV_NV_MASK                        0x0000FFFFu
 #define DL_EST_COUNT_COUNT_SHIFT             0u
 #define DL_EST_COUNT_COUNT_MASK              0x0000FFFFu
+
+/* ACQ_LOCK */
+#define DL_ACQ_LOCK_RDE_THRESH_SHIFT         0u
+#define DL_ACQ_LOCK_RDE_THRESH_MASK          0x000001FFu
+#define DL_ACQ_LOCK_RDE_WINDOW_SHIFT         12u
+#define DL_ACQ_LOCK_RDE_WINDOW_MASK          0x0000F000u
+#define DL_ACQ_LOCK_DA_BOUND_SHIFT           16u
+#define DL_ACQ_LOCK_DA_BOUND_MASK            0xFFFF0000u
 
 /* ACQ_TIME[s] */
 #define DL_ACQ_TIME_DWELL_SHIFT              0u

@@ -65,6 +65,7 @@ in the full build and 8 in the reduced build.
    "0x07C", "PILOT_SEL", "RW", "Active pilot bank (shadowed)"
    "0x080", "ACQ_LIMIT", "RW", "SNR floor, slip burst, timing lock (shadowed)"
    "0x084", "NV_DEFAULT", "RW", "Noise variance before the first estimate (shadowed)"
+   "0x088", "ACQ_LOCK", "RW", "RDE and data-aided FOE lock tests (shadowed)"
    "0x0A0 + 4*s", "ACQ_TIME[s]", "RW", "Dwell and timeout of state s = 0..6 (shadowed)"
    "0x100", "SIG_X", "RO", "Signal power, X"
    "0x104", "NOISE_X", "RO", "Noise power, X"
@@ -271,6 +272,9 @@ is indexed by the acquisition state encoding of the Monitor section.
    "ACQ_LIMIT", "23:16", "SLIP_BURST", "RW", "0", "yes", "slip_burst"
    "ACQ_LIMIT", "31:24", "TED_LOCK_TH", "RW", "32", "yes", "ted_lock_thresh"
    "NV_DEFAULT", "15:0", "NV", "RW", "0x0400", "yes", "nv_default"
+   "ACQ_LOCK", "8:0", "RDE_THRESH", "RW", "32", "yes", "rde_thresh"
+   "ACQ_LOCK", "15:12", "RDE_WINDOW", "RW", "8", "yes", "rde_window"
+   "ACQ_LOCK", "31:16", "DA_BOUND", "RW", "2048", "yes", "da_bound"
    "ACQ_TIME[s]", "15:0", "DWELL", "RW", "see below", "yes", "dwell[s]"
    "ACQ_TIME[s]", "31:16", "TIMEOUT", "RW", "see below", "yes", "timeout[s]"
 

@@ -8,8 +8,10 @@ Carrier recovery
 ================
 
 Carrier recovery is made of two symbol-domain units. dl_foe removes the
-frequency offset with a blind fourth-power detector, a PI loop and a per-symbol
-NCO, and attaches the known-symbol sideband of the superframe. dl_cpr removes
+frequency offset with a PI loop and a per-symbol NCO, driven by a blind
+fourth-power detector for QPSK and by a data-aided detector on the header and
+pilots for 16QAM and 64QAM, and attaches the known-symbol sideband of the
+superframe. dl_cpr removes
 the remaining phase with a Viterbi-Viterbi estimate (QPSK) or a blind phase
 search (16QAM and 64QAM) over a sliding window, unwraps it in quarter turns
 and decides every symbol on the grid of the format. Both units take one block
@@ -321,10 +323,14 @@ runs with the programmed gains, and ``kp`` sets how much detector noise
 reaches ``F`` directly. ``U`` is cleared only by reset.
 
 The update from block ``b`` is made only when block ``b`` is live
-(section 2.8), ``foe_freeze`` of the active configuration of block ``b`` is
-clear, and ``ctl.foe_run`` is high in the step in which the update is made,
-which is the step in which block ``b + 23`` is on ``in``. ``kp`` and ``ki``
-are those of block ``b``. Otherwise ``I``, ``W``, ``U`` and the status hold.
+(section 2.8), its format is QPSK (``fmt`` 0 or 3), ``foe_freeze`` of the
+active configuration of block ``b`` is clear, and ``ctl.foe_run`` is high in
+the step in which the update is made, which is the step in which block
+``b + 23`` is on ``in``. ``kp`` and ``ki`` are those of block ``b``. A
+data-aided load or pilot update due in the same step (sections 2.11 and 2.12)
+displaces this update, whether or not it is then made. Otherwise ``I``,
+``W``, ``U`` and the status hold. The format
+and every other setting of a block are those of its own active configuration.
 
 2.5 NCO and derotation
 ----------------------
@@ -418,6 +424,31 @@ The detector branch leaves stage 1 and is 22 stages deep up to ``A_b``, with
 one more stage for the shifted error. This sets the delays of 2 and 25 blocks
 in sections 2.4 and 2.5.
 
+The data-aided branch leaves the output register. Its stages are given in the
+following table, and the update is made in stage 21.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Content
+   * - 5
+     - Differential products, pilot vectors of output 0.
+   * - 6
+     - Product sums. Pilot sum, first level.
+   * - 7
+     - Header rotation and collection mask. Pilot sum, second level.
+   * - 8 to 10
+     - Header sum over both outputs and all lanes. Pilot sum, third level.
+   * - 11
+     - ``C``, and the vector for the angle (``C`` at a completion, the
+       pilot vector otherwise).
+   * - 12 to 20
+     - Vector angle.
+   * - 21
+     - Shifted error, update.
+
 2.8 Start after reset
 ---------------------
 
@@ -446,15 +477,114 @@ The status outputs are given in the following table.
      - ``F``, signed, in 2\ :sup:`-16` turn per symbol.
    * - ``stat.foe_clamp``
      - 1
-     - Set by an update in which ``I`` or ``W`` was clipped, cleared by an
-       update without clipping. dl_mon holds the sticky bit.
+     - Set by an update or load in which ``I`` or ``W`` was clipped, cleared
+       by one without clipping. dl_mon holds the sticky bit.
+   * - ``stat.foe_loaded``
+     - 1
+     - ``N``, the coarse estimate has been loaded (section 2.10).
+   * - ``stat.foe_perr``
+     - 16
+     - ``E >>> 3``, the mean magnitude of the pilot phase error in
+       2\ :sup:`-16` turn (section 2.12).
 
-2.10 Not in this release
+2.10 Data-aided detector
 ------------------------
 
-The data-aided detector for 16QAM and 64QAM and the coarse estimate from the
-header are not built. The known-symbol sideband that they will use is already
-produced.
+Blocks of 16QAM and 64QAM do not drive the fourth-power loop, whose detector
+fails on these grids. Their frequency is found from the known symbols in two
+steps. A coarse estimate from the header of both outputs loads the loop once
+after a mapping is taken, and from then on the pilots of output 0 track the
+phase with the PI loop of section 2.4. The detector works on the derotated
+output ``r`` of the unit together with its ``ksb``, in the stages after the
+output register (section 2.7). A known symbol ``q`` is the point
+``h = (1 - 2*q[0]) + j*(1 - 2*q[1])``, and its quadrant is
+``Q(q) = 2*q[1] + (q[0] xor q[1])``.
+
+The load flag ``N`` and the pilot error filter ``E`` are part of the loop
+state. ``N`` is cleared by reset and by a mapping taken, and set by the load.
+In this section, block ``b`` is on ``out`` in the step in which block
+``b + 4`` is on ``in``.
+
+2.11 Coarse estimate from the header
+------------------------------------
+
+For symbol ``i`` of output ``o`` that is header symbol ``j >= 1`` of its
+superframe, with ``r'`` the symbol before it on the same output (lane
+``S-1`` of the previous block for lane 0), the product is
+
+``z = (r * conj(r')) * (-j)^Q``, with ``Q = (Q(known) - Q(known')) mod 4``,
+
+which removes the known modulation ``h * conj(h')`` exactly (21-bit parts).
+The differential product turns by the offset per symbol against the current
+NCO frequency and is unambiguous up to half a turn per symbol.
+
+Each output collects the products of one whole header. An output that is
+idle starts to collect at its header symbol 0, collects the products of
+header symbols 1 to 63, and is done after header symbol 63. A done output
+collects nothing more. The collected products of both outputs are summed
+into ``C`` (28-bit parts, exact). In the block in which the second output
+becomes done, ``C`` including the products of that block is complete. Its
+vector angle (section 1.3) gives the estimate ``c``, in turns per symbol,
+and ``C`` returns to zero and both outputs to idle. When ``N`` is set in the
+step in which a block is on ``out``, that block is not collected and both
+outputs return to idle.
+
+A mapping taken (section 2.6) at block ``m`` sets both outputs idle and
+clears ``C`` before the products of block ``m`` are collected, and ``N`` is
+taken as clear for block ``m``. ``N`` and ``E`` are cleared at the end of
+the step in which block ``m`` is on ``out``, and a load or pilot update made
+in that step leaves them cleared. Products before the mapping are not used,
+because the mapping is the first point at which the header positions are
+known.
+
+The load from a completion in block ``b`` is made in the step in which block
+``b + 21`` is on ``in``, when block ``b`` is live and of format 16QAM or
+64QAM, ``foe_freeze`` of block ``b`` is clear, and ``N`` is clear and
+``ctl.foe_run`` is high in that step. It sets
+
+* ``I = W = clip(W + (signed16(c) << 16))``, with ``W`` before the load,
+* ``N = 1``,
+
+and sets ``stat.foe_clamp`` as an update does. ``U`` holds. A completion
+that is not loaded is discarded, and the next header is collected. Only the
+first load after a mapping is made, because later completions were measured
+before it.
+
+2.12 Pilot tracking
+-------------------
+
+For each block ``b`` the pilot vector is the sum over the lanes of output 0
+marked as pilot of ``r * conj(h)`` (12-bit parts per symbol, 17-bit sum),
+where ``h`` is the known symbol of the lane. Its vector angle (section 1.3)
+is the phase error ``e = signed16(angle)``. The pilots of output 1 are not
+used, because the equalizer leaves an arbitrary phase between its outputs
+and the sum of both can cancel.
+
+The pilot update from block ``b`` is made in the step in which block
+``b + 21`` is on ``in``, when block ``b`` is live, of format 16QAM or 64QAM,
+has at least one pilot on output 0, has ``foe_freeze`` clear and was not the
+block of a completion, ``N`` was set at the end of the step in which block
+``b - 2`` was on ``in``, and ``ctl.foe_run`` is high in the step of the
+update. The condition on ``N`` admits exactly the blocks derotated with the
+loaded frequency (section 2.5). With ``kp`` and ``ki`` of block ``b`` it
+sets
+
+* ``ei = (e << 16) >>> ki`` and ``ep = (e << 16) >>> kp``,
+* ``I = clip(I + ei)`` and ``W = clip(I_old + ei + ep)``,
+* ``E = E - (E >> 3) + |e|`` (19 bits unsigned),
+
+and ``stat.foe_clamp`` as the detector update does. ``U`` holds. ``E`` is
+set to 524287 by reset and by a mapping taken, so ``stat.foe_perr`` reads
+65535 until the pilots have been tracked.
+
+The loop delay is about 23 blocks from the NCO to the update, which is 736
+symbols in the full build. The phase gain of one update is ``P * 2^-kp`` of
+the error, where ``P`` is the pilot period, so ``kp`` must be chosen for the
+number of pilots within the loop delay. ``kp`` of at least
+``log2(P) + log2(23*S/P) + 1`` keeps the loop stable, for example 12 in the
+full build and 9 in the reduced build, with ``ki`` two to four above ``kp``.
+The coarse estimate must leave a residual below ``1/(2*P)`` turn per symbol,
+because the phase moves by ``P`` times the residual between pilots.
 
 3 dl_cpr
 ========

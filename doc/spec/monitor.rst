@@ -53,6 +53,10 @@ The following table lists the ports of dl_mon.
      - in
      - ``dl_frm_if.dst``
      - Framed blocks from dl_frame
+   * - ``err``
+     - in
+     - ``dl_err_if.dst``
+     - Equalizer error from dl_err, for the RDE lock test
    * - ``stat``
      - in
      - ``dl_stat_if.mon``
@@ -109,7 +113,7 @@ the index of ACQ_TIME.
      - ACQ_RDE
    * - 3
      - ACQ_RDE
-     - always true (dwell only)
+     - a window has closed in the state and ``M <= rde_thresh``
      - ACQ_FRAME
      - ACQ_FRAME
    * - 4
@@ -119,7 +123,7 @@ the index of ACQ_TIME.
      - ACQ_FOE_DA
    * - 5
      - ACQ_FOE_DA
-     - always true (dwell only)
+     - ``stat.foe_loaded`` and ``stat.foe_perr <= da_bound``
      - ACQ_TRACK
      - ACQ_TRACK
    * - 6
@@ -161,6 +165,57 @@ AGC settling is a level from the sample domain, sampled in the step. Its
 block of arrival therefore depends on input gaps. The AGC dwell should be
 programmed longer than the settling time so that the dwell decides the
 transition.
+
+Lock Tests of RDE and Data-Aided FOE
+------------------------------------
+
+The RDE lock test measures how far the equalizer has converged by the mean
+magnitude of its error. In every step the level
+
+``lambda = sum of |e.re| + |e.im|`` over both outputs and all lanes of
+``err.e``
+
+is taken when ``err.valid`` is set, and is 0 otherwise. It is exact in
+``ERR_W + 1 + log2(2*SYMBOLS)`` bits. The level of step ``n`` enters the
+window in step ``n + 2``, after the lane sums and the group sums. Every step
+in which the machine enters a state, including a restart, starts a new
+window, which holds no level. Each later step adds the level that enters in
+it, and the step that adds the ``2^rde_window``-th level closes the window.
+It sets
+
+``M = floor(S_w / 2^(rde_window + log2(2*SYMBOLS)))``,
+
+where ``S_w`` is the window sum, and the next window starts empty. ``M`` is
+the mean error magnitude per symbol in error LSBs, 9 bits. The lock test in
+a step uses ``M`` and the closed flag as they were before the step. The
+error magnitude (L1) is taken instead of the error power, because it needs no
+multiplier per symbol and falls in the same way as the power.
+
+The lock test of ACQ_FOE_DA reads two status outputs of dl_foe (Carrier
+recovery, section 2.9): ``stat.foe_loaded``, set when the coarse estimate from the
+header has loaded the frequency loop, and ``stat.foe_perr``, the filtered
+magnitude of the pilot phase error. ``da_bound`` is in the same unit as
+``stat.foe_perr``, 2\ :sup:`-16` turn.
+
+The settings of the lock tests are given in the following table, all in
+ACQ_LOCK.
+
+.. list-table:: Lock test settings
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Width
+     - Use
+   * - ``rde_window``
+     - 4
+     - Window of ``2^rde_window`` steps, 1 to 32768.
+   * - ``rde_thresh``
+     - 9
+     - Largest ``M`` that passes.
+   * - ``da_bound``
+     - 16
+     - Largest ``stat.foe_perr`` that passes.
 
 Controls
 --------

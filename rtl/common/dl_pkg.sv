@@ -230,6 +230,9 @@ package dl_pkg;
     logic [7:0]               slip_burst;
     logic [NV_W-1:0]          nv_default;
     logic [LOCK_W-1:0]        ted_lock_thresh;
+    logic [8:0]               rde_thresh;
+    logic [3:0]               rde_window;
+    logic [15:0]              da_bound;
   } cfg_t;
 
   // ---------------------------------------------------------------------------

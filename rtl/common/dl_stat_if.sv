@@ -21,6 +21,8 @@ interface dl_stat_if;
   logic                          sing_event;
   logic                          foe_clamp;
   logic signed [      15:0]      foe_freq;
+  logic                          foe_loaded;
+  logic        [      15:0]      foe_perr;
   logic                          frame_lock;
   logic                          frame_hdr_seen;
   logic                          frame_hdr_miss;
@@ -39,7 +41,7 @@ interface dl_stat_if;
   modport ted(output ted_clamp, output ted_lock);
   modport interp(output eb_slip, output eb_slip_syms, output shift_done);
   modport grad(output cent_shift, output sing_event);
-  modport foe(output foe_clamp, output foe_freq);
+  modport foe(output foe_clamp, output foe_freq, output foe_loaded, output foe_perr);
   modport frame(
       output frame_lock,
       output frame_hdr_seen,
@@ -67,6 +69,8 @@ interface dl_stat_if;
       input sing_event,
       input foe_clamp,
       input foe_freq,
+      input foe_loaded,
+      input foe_perr,
       input frame_lock,
       input frame_hdr_seen,
       input frame_hdr_miss,

@@ -38,6 +38,7 @@ module dl_csr_shadow
   localparam logic [PADDR_W-1:0] A_PILOT_SEL = 12'h07C;
   localparam logic [PADDR_W-1:0] A_ACQ_LIMIT = 12'h080;
   localparam logic [PADDR_W-1:0] A_NV_DEFAULT = 12'h084;
+  localparam logic [PADDR_W-1:0] A_ACQ_LOCK = 12'h088;
   localparam logic [PADDR_W-1:0] A_ACQ_TIME = 12'h0A0;
 
   // ===========================================================================
@@ -82,11 +83,14 @@ module dl_csr_shadow
     c.dwell[ACQ_FOE_DA]   = 16'd256;
     c.nv_default          = 16'h0400;
     c.ted_lock_thresh     = 8'd32;
+    c.rde_thresh          = 9'd32;
+    c.rde_window          = 4'd8;
+    c.da_bound            = 16'd2048;
     return c;
   endfunction
 
   function automatic logic config_hit(input logic [PADDR_W-1:0] where);
-    return ((where >= A_INGRESS) && (where <= A_NV_DEFAULT)) ||
+    return ((where >= A_INGRESS) && (where <= A_ACQ_LOCK)) ||
            ((where >= A_ACQ_TIME) && (where < A_ACQ_TIME + 12'(4 * NUM_ACQ)));
   endfunction
 
@@ -167,6 +171,11 @@ module dl_csr_shadow
         w[31:24] = c.ted_lock_thresh;
       end
       A_NV_DEFAULT: w[15:0] = c.nv_default;
+      A_ACQ_LOCK: begin
+        w[8:0]   = c.rde_thresh;
+        w[15:12] = c.rde_window;
+        w[31:16] = c.da_bound;
+      end
       default: begin
         for (int s = 0; s < NUM_ACQ; s++) begin
           if (where == A_ACQ_TIME + 12'(4 * s)) begin
@@ -257,6 +266,11 @@ module dl_csr_shadow
         n.ted_lock_thresh = w[31:24];
       end
       A_NV_DEFAULT: n.nv_default = w[15:0];
+      A_ACQ_LOCK: begin
+        n.rde_thresh = w[8:0];
+        n.rde_window = w[15:12];
+        n.da_bound   = w[31:16];
+      end
       default: begin
         for (int s = 0; s < NUM_ACQ; s++) begin
           if (where == A_ACQ_TIME + 12'(4 * s)) begin

@@ -109,6 +109,18 @@ module dl_foe
   // ===========================================================================
   // Frequency loop
   // ===========================================================================
+  logic qam;
+  logic da_load;
+  logic da_update;
+  phase_t da_angle;
+  logic [4:0] da_kp_shift;
+  logic [4:0] da_ki_shift;
+  logic loaded;
+  logic load_made;
+  logic pilot_made;
+
+  assign qam = (active.fmt == FMT_16QAM) || (active.fmt == FMT_64QAM);
+
   dl_foe_det u_det (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -116,21 +128,34 @@ module dl_foe
       .sym_in     (sym_q),
       .live_in    (live_q),
       .freeze_in  (active.foe_freeze),
+      .qam_in     (qam),
       .kp_shift_in(active.foe_kp_shift),
       .ki_shift_in(active.foe_ki_shift),
       .run        (ctl.foe_run),
+      .da_load    (da_load),
+      .da_update  (da_update),
+      .da_angle   (da_angle),
+      .da_kp_shift(da_kp_shift),
+      .da_ki_shift(da_ki_shift),
+      .loaded     (loaded),
+      .load_made  (load_made),
+      .pilot_made (pilot_made),
       .freq       (freq),
       .clamp      (clamp)
   );
 
-  assign stat.foe_freq  = freq;
-  assign stat.foe_clamp = clamp;
+  assign stat.foe_freq   = freq;
+  assign stat.foe_clamp  = clamp;
+  assign stat.foe_loaded = loaded;
 
   // ===========================================================================
   // Known-symbol sideband
   // ===========================================================================
-  ksb_blk_t ksb_read;
-  logic     mapped;
+  ksb_blk_t                    ksb_read;
+  logic     [1:0][SYMBOLS-1:0] first_read;
+  logic     [1:0][SYMBOLS-1:0] last_read;
+  logic                        taken;
+  logic                        mapped;
 
   dl_foe_ksb u_ksb (
       .clk       (clk),
@@ -145,6 +170,9 @@ module dl_foe
       .map       (map),
       .pilot     (pilot),
       .ksb       (ksb_read),
+      .hdr_first (first_read),
+      .hdr_last  (last_read),
+      .taken     (taken),
       .mapped    (mapped)
   );
 
@@ -158,6 +186,90 @@ module dl_foe
       .step (step),
       .din  (ksb_read),
       .dout (out.ksb)
+  );
+
+  // ===========================================================================
+  // Data-aided detector
+  // ===========================================================================
+  // Each block is stamped with the load flag as the NCO saw it, so only
+  // blocks derotated with the loaded frequency steer the pilot loop.
+  localparam int DA_CTRL_W = 14;
+
+  logic                              nco_loaded_q;
+  logic                              stamp_q;
+  logic                              taken_q;
+  logic [          1:0][SYMBOLS-1:0] first_out;
+  logic [          1:0][SYMBOLS-1:0] last_out;
+  logic [DA_CTRL_W-1:0]              da_ctrl;
+  logic                              da_taken;
+  logic                              da_stamp;
+  logic                              da_qam;
+  logic                              da_freeze;
+  logic [          4:0]              da_kp_in;
+  logic [          4:0]              da_ki_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nco_loaded_q <= 1'b0;
+      stamp_q      <= 1'b0;
+      taken_q      <= 1'b0;
+    end else if (step) begin
+      nco_loaded_q <= loaded;
+      stamp_q      <= nco_loaded_q;
+      taken_q      <= taken;
+    end
+  end
+
+  dl_step_delay #(
+      .WIDTH(DA_CTRL_W),
+      .DEPTH(LAT_FOE - 1),
+      .CLEAR(1'b1)
+  ) u_da_ctrl_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  ({taken_q, stamp_q, qam, active.foe_freeze, active.foe_kp_shift, active.foe_ki_shift}),
+      .dout (da_ctrl)
+  );
+
+  assign {da_taken, da_stamp, da_qam, da_freeze, da_kp_in, da_ki_in} = da_ctrl;
+
+  dl_step_delay #(
+      .WIDTH(4 * SYMBOLS),
+      .DEPTH(LAT_FOE - KSB_READ),
+      .CLEAR(1'b1)
+  ) u_edge_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (step),
+      .din  ({first_read, last_read}),
+      .dout ({first_out, last_out})
+  );
+
+  dl_foe_da u_da (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (step),
+      .sym_in     (out.data),
+      .ksb_in     (out.ksb),
+      .first_in   (first_out),
+      .last_in    (last_out),
+      .live_in    (out.sb.live),
+      .taken_in   (da_taken),
+      .stamp_in   (da_stamp),
+      .qam_in     (da_qam),
+      .freeze_in  (da_freeze),
+      .kp_shift_in(da_kp_in),
+      .ki_shift_in(da_ki_in),
+      .load_made  (load_made),
+      .pilot_made (pilot_made),
+      .load       (da_load),
+      .update     (da_update),
+      .angle      (da_angle),
+      .kp_shift   (da_kp_shift),
+      .ki_shift   (da_ki_shift),
+      .loaded     (loaded),
+      .perr       (stat.foe_perr)
   );
 
   // ===========================================================================

@@ -15,9 +15,18 @@ module dl_foe_det
     input  sym_blk_t                  sym_in,
     input  logic                      live_in,
     input  logic                      freeze_in,
+    input  logic                      qam_in,
     input  logic        [        4:0] kp_shift_in,
     input  logic        [        4:0] ki_shift_in,
     input  logic                      run,
+    input  logic                      da_load,
+    input  logic                      da_update,
+    input  phase_t                    da_angle,
+    input  logic        [        4:0] da_kp_shift,
+    input  logic        [        4:0] da_ki_shift,
+    input  logic                      loaded,
+    output logic                      load_made,
+    output logic                      pilot_made,
     output logic signed [PHASE_W-1:0] freq,
     output logic                      clamp
 );
@@ -41,6 +50,7 @@ module dl_foe_det
   localparam int SUM_STAGE = 11;
   localparam int CTRL_DEPTH = SUM_STAGE + 1 + CORDIC_DEPTH;
   localparam int SHIFT_W = 5;
+  localparam int CTRL_W = 12;
   localparam int GEAR_MAX = (1 << SHIFT_W) - 1;
   localparam int GEAR_MIN = 6;
   localparam int COUNT_W = GEAR_MAX;
@@ -57,9 +67,10 @@ module dl_foe_det
   // Control carried with the block
   // ===========================================================================
   logic [CTRL_DEPTH-1:0] live_q;
-  logic [          10:0] ctrl_in;
-  logic [          10:0] ctrl_out;
+  logic [    CTRL_W-1:0] ctrl_in;
+  logic [    CTRL_W-1:0] ctrl_out;
   logic                  freeze_d;
+  logic                  qam_d;
   logic [           4:0] kp_shift_d;
   logic [           4:0] ki_shift_d;
 
@@ -68,10 +79,10 @@ module dl_foe_det
     else if (step) live_q <= {live_q[CTRL_DEPTH-2:0], live_in};
   end
 
-  assign ctrl_in = {freeze_in, kp_shift_in, ki_shift_in};
+  assign ctrl_in = {qam_in, freeze_in, kp_shift_in, ki_shift_in};
 
   dl_step_delay #(
-      .WIDTH(11),
+      .WIDTH(CTRL_W),
       .DEPTH(CTRL_DEPTH),
       .CLEAR(1'b1)
   ) u_ctrl_delay (
@@ -82,7 +93,7 @@ module dl_foe_det
       .dout (ctrl_out)
   );
 
-  assign {freeze_d, kp_shift_d, ki_shift_d} = ctrl_out;
+  assign {qam_d, freeze_d, kp_shift_d, ki_shift_d} = ctrl_out;
 
   // ===========================================================================
   // Differential products
@@ -389,15 +400,27 @@ module dl_foe_det
   logic signed [LOOP_W-1:0] integ_step;
   logic signed [  LOOP_W:0] word_step_q;
   logic signed [LOOP_W-1:0] integ_step_q;
+  logic signed [LOOP_W-1:0] da_wide;
   logic                     update_q;
+  logic                     da_q;
+  logic                     coarse_q;
 
   assign residual   = angle - phase_t'(freq <<< ANGLE_SHIFT);
   assign error      = E_W'($signed(residual) >>> ANGLE_SHIFT);
   assign error_wide = LOOP_W'(error) <<< FREQ_FRAC;
+  assign da_wide    = LOOP_W'($signed(da_angle)) <<< FREQ_FRAC;
 
+  // 16QAM and 64QAM blocks leave the detector update to the data-aided path
   always_ff @(posedge clk) begin
-    if (!rst_n) update_q <= 1'b0;
-    else if (step) update_q <= live_q[CTRL_DEPTH-1] && !freeze_d;
+    if (!rst_n) begin
+      update_q <= 1'b0;
+      da_q     <= 1'b0;
+      coarse_q <= 1'b0;
+    end else if (step) begin
+      update_q <= (live_q[CTRL_DEPTH-1] && !freeze_d && !qam_d) || da_load || da_update;
+      da_q     <= da_load || da_update;
+      coarse_q <= da_load;
+    end
   end
 
   // ===========================================================================
@@ -417,9 +440,14 @@ module dl_foe_det
   logic [SHIFT_W-1:0] shift_hold;
   logic [SHIFT_W-1:0] shift_up;
   logic               loop_load;
+  logic               detector_load;
 
-  assign loop_load = step && update_q && run;
-  assign gear_up = loop_load && (gear_q != SHIFT_W'(GEAR_MAX)) && (count_q == mask_q);
+  // The coarse estimate loads once, and only the detector counts updates.
+  assign loop_load = step && update_q && run && !(coarse_q && loaded);
+  assign detector_load = loop_load && !da_q;
+  assign load_made = loop_load && coarse_q;
+  assign pilot_made = loop_load && da_q && !coarse_q;
+  assign gear_up = detector_load && (gear_q != SHIFT_W'(GEAR_MAX)) && (count_q == mask_q);
 
   // An update in this step may raise the gear for the error formed now.
   assign gear_hold = (gear_q <= SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q - SHIFT_W'(1);
@@ -432,7 +460,7 @@ module dl_foe_det
       gear_q  <= '0;
       count_q <= '0;
       mask_q  <= '0;
-    end else if (loop_load && (gear_q != SHIFT_W'(GEAR_MAX))) begin
+    end else if (detector_load && (gear_q != SHIFT_W'(GEAR_MAX))) begin
       count_q <= count_q + COUNT_W'(1);
       if (gear_up) begin
         gear_q <= gear_q + SHIFT_W'(1);
@@ -443,11 +471,21 @@ module dl_foe_det
 
   assign integ_step = gear_up ? (error_wide >>> shift_up) : (error_wide >>> shift_hold);
 
-  // The sum of both terms is registered so the loop update is one add.
+  // The sum of both terms is registered so the loop update is one add. A
+  // coarse estimate waits in the integrator step.
   always_ff @(posedge clk) begin
     if (step) begin
-      integ_step_q <= integ_step;
-      word_step_q  <= (LOOP_W + 1)'(integ_step) + (LOOP_W + 1)'(error_wide >>> kp_shift_d);
+      if (da_load) begin
+        integ_step_q <= da_wide;
+        word_step_q  <= '0;
+      end else if (da_update) begin
+        integ_step_q <= da_wide >>> da_ki_shift;
+        word_step_q <= (LOOP_W + 1)'(da_wide >>> da_ki_shift) +
+            (LOOP_W + 1)'(da_wide >>> da_kp_shift);
+      end else begin
+        integ_step_q <= integ_step;
+        word_step_q  <= (LOOP_W + 1)'(integ_step) + (LOOP_W + 1)'(error_wide >>> kp_shift_d);
+      end
     end
   end
 
@@ -458,13 +496,18 @@ module dl_foe_det
   logic signed [LOOP_W-1:0] word_q;
   logic signed [LOOP_W+1:0] integ_sum;
   logic signed [LOOP_W+1:0] word_sum;
+  logic signed [LOOP_W+1:0] coarse_sum;
   logic                     integ_over;
   logic                     word_over;
+  logic                     coarse_over;
 
-  assign integ_sum  = (LOOP_W + 2)'(integ_q) + (LOOP_W + 2)'(integ_step_q);
-  assign word_sum   = (LOOP_W + 2)'(integ_q) + (LOOP_W + 2)'(word_step_q);
+  assign integ_sum = (LOOP_W + 2)'(integ_q) + (LOOP_W + 2)'(integ_step_q);
+  assign word_sum = (LOOP_W + 2)'(integ_q) + (LOOP_W + 2)'(word_step_q);
   assign integ_over = (integ_sum > LIMIT) || (integ_sum < -LIMIT);
-  assign word_over  = (word_sum > LIMIT) || (word_sum < -LIMIT);
+  assign word_over = (word_sum > LIMIT) || (word_sum < -LIMIT);
+
+  assign coarse_sum = (LOOP_W + 2)'(word_q) + (LOOP_W + 2)'(integ_step_q);
+  assign coarse_over = (coarse_sum > LIMIT) || (coarse_sum < -LIMIT);
 
   function automatic logic signed [LOOP_W-1:0] clip(input logic signed [LOOP_W+1:0] value);
     if (value > LIMIT) return LOOP_W'(LIMIT);
@@ -477,6 +520,10 @@ module dl_foe_det
       integ_q <= '0;
       word_q  <= '0;
       clamp   <= 1'b0;
+    end else if (loop_load && coarse_q) begin
+      integ_q <= clip(coarse_sum);
+      word_q  <= clip(coarse_sum);
+      clamp   <= coarse_over;
     end else if (loop_load) begin
       integ_q <= clip(integ_sum);
       word_q  <= clip(word_sum);

@@ -10,19 +10,22 @@ module dl_foe_ksb
     localparam int COUNT_W = 9,
     localparam int INDEX_W = 7
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 step,
-    input  logic                 live,
-    input  seq_t                 seq,
-    input  logic           [7:0] period,
-    input  logic           [7:0] groups,
-    input  logic                 bank_sel,
-    input  logic                 bank_reset,
-           dl_map_if.foe         map,
-           dl_pilot_if.foe       pilot,
-    output ksb_blk_t             ksb,
-    output logic                 mapped
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              step,
+    input  logic                              live,
+    input  seq_t                              seq,
+    input  logic           [7:0]              period,
+    input  logic           [7:0]              groups,
+    input  logic                              bank_sel,
+    input  logic                              bank_reset,
+           dl_map_if.foe                      map,
+           dl_pilot_if.foe                    pilot,
+    output ksb_blk_t                          ksb,
+    output logic           [1:0][SYMBOLS-1:0] hdr_first,
+    output logic           [1:0][SYMBOLS-1:0] hdr_last,
+    output logic                              taken,
+    output logic                              mapped
 );
 
   localparam int DIV_STAGES = 3;
@@ -94,6 +97,7 @@ module dl_foe_ksb
   logic load;
 
   assign load = live && map.valid && (seq == map.target) && !(taken_q && (taken_target_q == map.target));
+  assign taken = load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,6 +256,22 @@ module dl_foe_ksb
       header_seq[o] = seq_sel_q[o] ? bank_bits[HDR_BITS+:HDR_BITS] : bank_bits[0+:HDR_BITS];
       pilot_seq[o]  = seq_sel_q[o] ? bank_bits[PIL_BASE+PIL_BITS+:PIL_BITS]
                                    : bank_bits[PIL_BASE+:PIL_BITS];
+    end
+  end
+
+  // Header edges for the coarse estimate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_first <= '0;
+      hdr_last  <= '0;
+    end else if (step) begin
+      for (int o = 0; o < 2; o++) begin
+        for (int i = 0; i < SYMBOLS; i++) begin
+          hdr_first[o][i] <= (mark_q[o][i] == MARK_HEADER) && (index_q[o][i] == '0);
+          hdr_last[o][i]  <= (mark_q[o][i] == MARK_HEADER) &&
+              (index_q[o][i] == INDEX_W'(HDR_LEN - 1));
+        end
+      end
     end
   end
 

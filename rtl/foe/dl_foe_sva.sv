@@ -22,7 +22,13 @@ module dl_foe_sva
     input logic        [  AVG_W-1:0]            avg_re,
     input logic        [  AVG_W-1:0]            avg_im,
     input logic signed [PHASE_W-1:0]            freq,
+    input logic                                 da_load,
+    input logic                                 da_update,
+    input logic                                 load_made,
+    input logic                                 pilot_made,
+    input logic                                 loaded,
     input logic                                 mapped,
+    input logic                                 map_taken,
     input logic                                 load,
     input logic        [  POS_W-1:0]            first      [2],
     input logic signed [PHASE_G-1:0]            phase      [2],
@@ -62,6 +68,27 @@ module dl_foe_sva
   ) && $stable(
       avg_im
   ));
+
+  // ===========================================================================
+  // Data-aided path
+  // ===========================================================================
+  a_da_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(da_load && da_update));
+
+  a_load_once :
+  assert property (@(posedge clk) disable iff (!rst_n) load_made |-> !loaded);
+
+  a_load_sets_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) load_made && !(step && map_taken) |=> loaded);
+
+  a_pilot_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot_made |-> !load_made);
+
+  c_coarse_loaded :
+  cover property (@(posedge clk) disable iff (!rst_n) load_made);
+
+  c_pilot_update :
+  cover property (@(posedge clk) disable iff (!rst_n) pilot_made);
 
   logic [4:0] gear_last;
 
@@ -172,6 +199,12 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .avg_re     (u_det.avg_re_q),
     .avg_im     (u_det.avg_im_q),
     .freq       (freq),
+    .da_load    (u_da.load),
+    .da_update  (u_da.update),
+    .load_made  (load_made),
+    .pilot_made (pilot_made),
+    .loaded     (loaded),
+    .map_taken  (da_taken),
     .mapped     (mapped),
     .load       (u_ksb.load),
     .first      (u_ksb.first_q),

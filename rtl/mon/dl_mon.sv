@@ -9,6 +9,7 @@ module dl_mon
     input  logic          rst_n,
     input  logic          dp_rst_n,
            dl_frm_if.dst  frm,
+           dl_err_if.dst  err,
            dl_stat_if.mon stat,
            dl_ctl_if.mon  ctl,
            dl_cfg_if.unit cfg_if,
@@ -57,6 +58,17 @@ module dl_mon
   localparam int DWELL_W = 16;
   localparam int WINDOW_W = 10;
   localparam int BURST_W = 8;
+
+  localparam int PAIRS = 2 * SYMBOLS;
+  localparam int PAIR_SHIFT = $clog2(PAIRS);
+  localparam int GROUP = 8;
+  localparam int GROUPS = (PAIRS + GROUP - 1) / GROUP;
+  localparam int ABS_W = ERR_W + 1;
+  localparam int GROUP_W = ABS_W + $clog2(GROUP);
+  localparam int LEVEL_W = ABS_W + PAIR_SHIFT;
+  localparam int RDE_COUNT_W = 15;
+  localparam int RDE_SUM_W = LEVEL_W + RDE_COUNT_W;
+  localparam int RDE_MEAN_W = 9;
 
   // ===========================================================================
   // Live blocks
@@ -155,15 +167,17 @@ module dl_mon
     end
   end
 
-  // The data-aided FOE detector has no lock output, so its dwell decides.
+  logic rde_ready;
+  logic [RDE_MEAN_W-1:0] rde_mean;
+
   always_comb begin
     unique case (state)
       ACQ_AGC:    lock_ok = stat.agc_settled;
       ACQ_TIMING: lock_ok = frm.sb.ted_lock < cfg.ted_lock_thresh;
       ACQ_CMA:    lock_ok = 1'b1;
-      ACQ_RDE:    lock_ok = 1'b1;
+      ACQ_RDE:    lock_ok = rde_ready && (rde_mean <= cfg.rde_thresh);
       ACQ_FRAME:  lock_ok = stat.frame_lock;
-      ACQ_FOE_DA: lock_ok = 1'b1;
+      ACQ_FOE_DA: lock_ok = stat.foe_loaded && (stat.foe_perr <= cfg.da_bound);
       default:    lock_ok = 1'b0;
     endcase
   end
@@ -212,6 +226,82 @@ module dl_mon
     if (!dp_rst_n) loss_seen <= 1'b0;
     else if (live_step) loss_seen <= 1'b0;
     else if (stat.frame_loss) loss_seen <= 1'b1;
+  end
+
+  // ===========================================================================
+  // Equalizer error level for the RDE lock test
+  // ===========================================================================
+  // The level of a step reaches the window two steps later, after the lane
+  // sums and the group sums.
+  function automatic logic [ABS_W-1:0] magnitude(input logic signed [ERR_W-1:0] value);
+    logic signed [ABS_W-1:0] wide;
+    wide = ABS_W'(value);
+    return wide[ABS_W-1] ? ABS_W'(-wide) : ABS_W'(wide);
+  endfunction
+
+  logic [GROUP_W-1:0] group_q [GROUPS];
+  logic [LEVEL_W-1:0] level_q;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      group_q <= '{default: '0};
+      level_q <= '0;
+    end else if (live_step) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        logic [GROUP_W-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < GROUP; k++) begin
+          int index;
+          index = g * GROUP + k;
+          if (err.valid && index < PAIRS) begin
+            err_t e;
+            e   = err.e[index/SYMBOLS][index%SYMBOLS];
+            sum = sum + GROUP_W'(magnitude(e.re)) + GROUP_W'(magnitude(e.im));
+          end
+        end
+        group_q[g] <= sum;
+      end
+      begin
+        logic [LEVEL_W-1:0] total;
+        total = '0;
+        for (int g = 0; g < GROUPS; g++) total = total + LEVEL_W'(group_q[g]);
+        level_q <= total;
+      end
+    end
+  end
+
+  // Windows of 2^rde_window steps, restarted in every state
+  logic [RDE_COUNT_W-1:0] rde_count;
+  logic [  RDE_SUM_W-1:0] rde_sum;
+  logic [  RDE_SUM_W-1:0] rde_total;
+  logic [RDE_COUNT_W-1:0] rde_last;
+  logic                   rde_close;
+
+  assign rde_total = rde_sum + RDE_SUM_W'(level_q);
+  assign rde_last  = RDE_COUNT_W'((1 << cfg.rde_window) - 1);
+  assign rde_close = (rde_count == rde_last);
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) begin
+      rde_count <= '0;
+      rde_sum   <= '0;
+      rde_ready <= 1'b0;
+      rde_mean  <= '0;
+    end else if (live_step) begin
+      if (state_next != state || restart) begin
+        rde_count <= '0;
+        rde_sum   <= '0;
+        rde_ready <= 1'b0;
+      end else if (rde_close) begin
+        rde_count <= '0;
+        rde_sum   <= '0;
+        rde_ready <= 1'b1;
+        rde_mean  <= RDE_MEAN_W'(rde_total >> (PAIR_SHIFT + int'(cfg.rde_window)));
+      end else begin
+        rde_count <= rde_count + 1'b1;
+        rde_sum   <= rde_total;
+      end
+    end
   end
 
   // ===========================================================================

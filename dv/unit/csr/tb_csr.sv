@@ -63,6 +63,7 @@ module tb_csr;
     add(12'h07C, 32'h0, 32'h0000_0001, K_RW);
     add(12'h080, 32'h2000_0000, 32'hFFFF_FFFF, K_RW);
     add(12'h084, 32'h0000_0400, 32'h0000_FFFF, K_RW);
+    add(12'h088, 32'h0800_8020, 32'hFFFF_F1FF, K_RW);
     add(12'h0A0, 32'h1000_0040, 32'hFFFF_FFFF, K_RW);
     add(12'h0A4, 32'h2000_0100, 32'hFFFF_FFFF, K_RW);
     add(12'h0A8, 32'h0000_0400, 32'hFFFF_FFFF, K_RW);
@@ -106,6 +107,7 @@ module tb_csr;
   always #5 clk = ~clk;
 
   dl_frm_if frm ();
+  dl_err_if err ();
   dl_stat_if stat ();
   dl_ctl_if ctl ();
   dl_cfg_if cfg_if ();
@@ -121,6 +123,7 @@ module tb_csr;
       .rst_n   (rst_n),
       .dp_rst_n(dp_rst_n),
       .frm     (frm),
+      .err     (err),
       .stat    (stat),
       .ctl     (ctl),
       .cfg_if  (cfg_if),
@@ -239,6 +242,12 @@ module tb_csr;
     stat.sing_event     = 1'b0;
     stat.foe_clamp      = 1'b0;
     stat.foe_freq       = '0;
+    stat.foe_loaded     = 1'b0;
+    stat.foe_perr       = '0;
+    err.step            = 1'b0;
+    err.seq             = '0;
+    err.valid           = 1'b0;
+    err.e               = '0;
     stat.frame_lock     = 1'b0;
     stat.frame_hdr_seen = 1'b0;
     stat.frame_hdr_miss = 1'b0;
@@ -361,7 +370,7 @@ module tb_csr;
     logic [11:0] unmapped[$] = '{
         12'h024,
         12'h03C,
-        12'h088,
+        12'h08C,
         12'h0BC,
         12'h0FC,
         12'h144,

@@ -397,6 +397,415 @@ module tb_foe;
   endtask
 
   // ===========================================================================
+  // Data-aided runs: 16QAM or 64QAM superframes
+  // ===========================================================================
+  localparam int DA_REQ_DELAY = 21;
+  localparam int OUT_DELAY = 4;
+  localparam int PERR_START = 524287;
+  localparam int OFF = 8;
+  // The pilot loop gain per update grows with the pilots in the loop delay
+  localparam int DA_KP = 9 + $clog2(SYMBOLS / 4);
+
+  int     da_pos    [       2];
+  int     da_sel    [       2];
+  int     da_target [       2];
+  logic   got_loaded[BLOCKS+1];
+  int     got_perr  [BLOCKS+1];
+  longint out_re    [BLOCKS+1] [2][SYMBOLS];
+  longint out_im    [BLOCKS+1] [2][SYMBOLS];
+  ksb_t   exp_ksb   [BLOCKS+1] [2][SYMBOLS];
+  int     exp_index [BLOCKS+1] [2][SYMBOLS];
+
+  function automatic int frame_pos(int o, int n);
+    int j;
+    j = (da_pos[o] + n - (da_target[0] - 1) * SYMBOLS) % FRAME;
+    return (j < 0) ? j + FRAME : j;
+  endfunction
+
+  function automatic logic [1:0] known_at(bit [1:0][PILOT_BITS-1:0] banks, int bank, int sel,
+                                          int j);
+    if (j < HDR_LEN) return banks[bank][2*HDR_LEN*sel+2*j+:2];
+    return banks[bank][4*HDR_LEN+2*MAX_PILOTS*sel+2*((j-HDR_LEN)/PERIOD)+:2];
+  endfunction
+
+  function automatic int quadrant(logic [1:0] q);
+    return 2 * q[1] + (q[0] ^ q[1]);
+  endfunction
+
+  task automatic make_qam(real offset, int fmt, real noise, bit [1:0][PILOT_BITS-1:0] banks,
+                          int bank);
+    int levels;
+    int grid;
+    int corner;
+    levels = grid_levels(fmt);
+    grid   = grid_step(fmt);
+    corner = 256 - grid;
+    for (int p = 0; p < 2; p++) begin
+      real start;
+      start = uniform();
+      for (int i = 0; i < LEN; i++) begin
+        int  j;
+        real re;
+        real im;
+        real angle;
+        j = frame_pos(p, i);
+        if (j < HDR_LEN || (j - HDR_LEN) % PERIOD == 0) begin
+          logic [1:0] q;
+          q  = known_at(banks, bank, da_sel[p], j);
+          re = q[0] ? -corner : corner;
+          im = q[1] ? -corner : corner;
+        end else begin
+          re = (2 * $urandom_range(levels - 1) - levels + 1) * grid;
+          im = (2 * $urandom_range(levels - 1) - levels + 1) * grid;
+        end
+        angle = TURN * (start + offset * i);
+        sym_re[p][i] = clip(
+            longint'($floor(re * $cos(angle) - im * $sin(angle) + noise * gauss() + 0.5)), SYM_W);
+        sym_im[p][i] = clip(
+            longint'($floor(re * $sin(angle) + im * $cos(angle) + noise * gauss() + 0.5)), SYM_W);
+      end
+    end
+  endtask
+
+  // Model of the loop, NCO, derotation and data-aided detector by steps
+  task automatic check_da(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int kp, int ki);
+    int     f_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     n_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    longint e_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     req_kind  [               BLOCKS+1];
+    int     req_angle [               BLOCKS+1];
+    int     collect   [                      2];
+    longint integ;
+    longint word;
+    longint filter;
+    longint coarse_re;
+    longint coarse_im;
+    longint limit;
+    int     phi;
+    int     bad;
+    int     loads;
+    limit     = 8191 * 65536;
+    integ     = 0;
+    word      = 0;
+    filter    = PERR_START;
+    coarse_re = 0;
+    coarse_im = 0;
+    phi       = 0;
+    bad       = 0;
+    loads     = 0;
+    collect   = '{0, 0};
+    for (int k = 0; k < BLOCKS + DA_REQ_DELAY + OFF; k++) begin
+      f_after[k] = 0;
+      n_after[k] = 0;
+      e_after[k] = PERR_START;
+    end
+    for (int b = 0; b <= BLOCKS; b++) req_kind[b] = 0;
+
+    for (int k = 1; k <= BLOCKS + DA_REQ_DELAY; k++) begin
+      int loaded_now;
+      int set_now;
+      int b;
+      loaded_now = n_after[k-1+OFF];
+      set_now    = 0;
+
+      // Loop update made in step k
+      b          = k - DA_REQ_DELAY;
+      if (b >= 1 && b <= BLOCKS && req_kind[b] == 1 && loaded_now == 0) begin
+        longint sum;
+        sum = word + (longint'(signed16(req_angle[b])) <<< 16);
+        sum = (sum > limit) ? limit : (sum < -limit) ? -limit : sum;
+        integ = sum;
+        word = sum;
+        set_now = 1;
+        loads++;
+      end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 2) begin
+        longint e;
+        longint ei;
+        longint ep;
+        longint isum;
+        longint wsum;
+        e    = signed16(req_angle[b]);
+        ei   = (e <<< 16) >>> ki;
+        ep   = (e <<< 16) >>> kp;
+        isum = integ + ei;
+        wsum = integ + ei + ep;
+        integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
+        word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
+        filter = filter - (filter >>> 3) + ((e < 0) ? -e : e);
+      end
+      if ((k - OUT_DELAY == da_target[0]) || (k - OUT_DELAY == da_target[1])) begin
+        loaded_now = 0;
+        filter = PERR_START;
+      end else if (set_now != 0) begin
+        loaded_now = 1;
+      end
+      n_after[k+OFF] = loaded_now;
+      f_after[k+OFF] = int'(word >>> 16);
+      e_after[k+OFF] = filter;
+
+      // Block k on the output
+      if (k <= BLOCKS) begin
+        int ok;
+        int w;
+        int m;
+        ok = 1;
+        w  = f_after[k-2+OFF];
+        m  = (k >= da_target[1]) ? 1 : (k >= da_target[0]) ? 0 : -1;
+        for (int n = 0; n < SYMBOLS; n++) begin
+          int theta;
+          theta = (phi + n * w) & 65535;
+          if (got_phase[k][n] != phase_t'(theta)) ok = 0;
+          for (int p = 0; p < 2; p++) begin
+            int     i;
+            longint rr;
+            longint ri;
+            ksb_t   exp;
+            i = (k - 1) * SYMBOLS + n;
+            derotate((k <= FILL) ? 0 : sym_re[p][i], (k <= FILL) ? 0 : sym_im[p][i], theta, rr, ri);
+            out_re[k][p][n] = rr;
+            out_im[k][p][n] = ri;
+            if (got_data[k][p][n].re != SYM_W'(rr) || got_data[k][p][n].im != SYM_W'(ri)) ok = 0;
+            exp = '{mark: MARK_DATA, known: 2'b00};
+            exp_index[k][p][n] = -1;
+            if (m >= 0 && k > FILL) begin
+              int j;
+              j = frame_pos(p, i);
+              if (j < HDR_LEN) begin
+                exp.mark = MARK_HEADER;
+                exp_index[k][p][n] = j;
+              end else if ((j - HDR_LEN) % PERIOD == 0) begin
+                exp.mark = MARK_PILOT;
+              end
+              if (exp.mark != MARK_DATA) exp.known = known_at(banks, bank, da_sel[p], j);
+            end
+            exp_ksb[k][p][n] = exp;
+            if (got_ksb[k][p][n] != exp) ok = 0;
+          end
+        end
+        phi = (phi + SYMBOLS * w) & 65535;
+        if (got_freq[k] != f_after[k-1+OFF]) ok = 0;
+        if (got_loaded[k] != n_after[k-1+OFF][0]) ok = 0;
+        if (got_perr[k] != int'(e_after[k-1+OFF] >>> 3)) ok = 0;
+        if (ok != 0) passed++;
+        else begin
+          failed++;
+          bad++;
+          if (shown < 6) begin
+            $display("%s block %0d: phase %0d freq %0d exp %0d loaded %0d exp %0d perr %0d exp %0d",
+                     name, k, got_phase[k][0], got_freq[k], f_after[k-1+OFF], got_loaded[k],
+                     n_after[k-1+OFF], got_perr[k], e_after[k-1+OFF] >>> 3);
+            shown++;
+          end
+        end
+      end
+
+      // Detector front of the block on the output in step k
+      b = k - OUT_DELAY;
+      if (b >= 1 && b <= BLOCKS) begin
+        int     taken;
+        int     hold_off;
+        int     next      [2];
+        int     complete;
+        longint pilot_re;
+        longint pilot_im;
+        int     pilot_any;
+        taken    = (b == da_target[0]) || (b == da_target[1]);
+        hold_off = (n_after[k-1+OFF] != 0) && !taken;
+        if (taken) begin
+          coarse_re = 0;
+          coarse_im = 0;
+        end
+        for (int o = 0; o < 2; o++) begin
+          int state;
+          int start;
+          int finish;
+          state  = taken ? 0 : collect[o];
+          start  = 0;
+          finish = 0;
+          for (int n = 0; n < SYMBOLS; n++) begin
+            if (exp_index[b][o][n] == 0) start = 1;
+            if (exp_index[b][o][n] == HDR_LEN - 1) finish = 1;
+          end
+          for (int n = 0; n < SYMBOLS; n++) begin
+            int counted;
+            counted = 0;
+            if (exp_ksb[b][o][n].mark == MARK_HEADER && !hold_off) begin
+              if (state == 1) counted = 1;
+              if (state == 0 && start != 0 && exp_index[b][o][n] != 0) counted = 1;
+            end
+            if (counted != 0) begin
+              longint ar;
+              longint ai;
+              longint br;
+              longint bi;
+              longint dr;
+              longint di;
+              int     turn;
+              ar = out_re[b][o][n];
+              ai = out_im[b][o][n];
+              br = (n == 0) ? out_re[b-1][o][SYMBOLS-1] : out_re[b][o][n-1];
+              bi = (n == 0) ? out_im[b-1][o][SYMBOLS-1] : out_im[b][o][n-1];
+              dr = ar * br + ai * bi;
+              di = ai * br - ar * bi;
+              turn = (quadrant(exp_ksb[b][o][n].known) - quadrant(
+                      (n == 0) ? exp_ksb[b-1][o][SYMBOLS-1].known : exp_ksb[b][o][n-1].known)) & 3;
+              case (turn)
+                0: begin
+                  coarse_re += dr;
+                  coarse_im += di;
+                end
+                1: begin
+                  coarse_re += di;
+                  coarse_im -= dr;
+                end
+                2: begin
+                  coarse_re -= dr;
+                  coarse_im -= di;
+                end
+                default: begin
+                  coarse_re -= di;
+                  coarse_im += dr;
+                end
+              endcase
+            end
+          end
+          if (hold_off) next[o] = 0;
+          else if (state == 0 && start != 0) next[o] = 1;
+          else if (state == 1 && finish != 0) next[o] = 2;
+          else next[o] = state;
+        end
+        complete  = (next[0] == 2) && (next[1] == 2);
+        pilot_re  = 0;
+        pilot_im  = 0;
+        pilot_any = 0;
+        for (int n = 0; n < SYMBOLS; n++) begin
+          if (exp_ksb[b][0][n].mark == MARK_PILOT) begin
+            longint hr;
+            longint hi;
+            hr = exp_ksb[b][0][n].known[0] ? -1 : 1;
+            hi = exp_ksb[b][0][n].known[1] ? -1 : 1;
+            pilot_re += out_re[b][0][n] * hr + out_im[b][0][n] * hi;
+            pilot_im += out_im[b][0][n] * hr - out_re[b][0][n] * hi;
+            pilot_any = 1;
+          end
+        end
+        if (complete != 0) begin
+          if (b > FILL) begin
+            req_kind[b]  = 1;
+            req_angle[b] = vector_angle(coarse_re, coarse_im);
+          end
+          coarse_re = 0;
+          coarse_im = 0;
+          collect   = '{0, 0};
+        end else begin
+          collect = next;
+          if (b > FILL && pilot_any != 0 && n_after[b-2+OFF] != 0) begin
+            req_kind[b]  = 2;
+            req_angle[b] = vector_angle(pilot_re, pilot_im);
+          end
+        end
+      end
+    end
+    settled = 0.0;
+    for (int b = BLOCKS - 399; b <= BLOCKS; b++) settled += real'(got_freq[b]) / 400.0;
+    $display(
+        "%s: %0d loads, mean frequency over the last 400 blocks %0.1f, pilot error %0d, %0d block errors",
+        name, loads, settled, got_perr[BLOCKS], bad);
+  endtask
+
+  task automatic run_da(real offset, int fmt, real noise, int kp, int ki, int bank, int remap,
+                        string name);
+    bit [1:0][PILOT_BITS-1:0] banks;
+    int                       sent;
+    int                       steps;
+    for (int k = 0; k < PILOT_BITS; k += 32) begin
+      banks[0][k+:32] = $urandom;
+      banks[1][k+:32] = $urandom;
+    end
+    da_target[0] = FILL + 30;
+    da_target[1] = (remap != 0) ? BLOCKS / 2 : BLOCKS + 100;
+    make_qam(offset, fmt, noise, banks, bank);
+
+    rst_n                   = 1'b0;
+    cfg_if.cfg              = '0;
+    cfg_if.cfg.fmt          = fmt_e'(fmt);
+    cfg_if.cfg.foe_kp_shift = 5'(kp);
+    cfg_if.cfg.foe_ki_shift = 5'(ki);
+    cfg_if.cfg.pilot_period = 8'(PERIOD);
+    cfg_if.cfg.pilot_groups = 8'(GROUPS);
+    cfg_if.cfg.pilot_bank   = bank[0];
+    cfg_if.pend             = 1'b0;
+    cfg_if.smp_pend         = 1'b0;
+    cfg_if.target           = '0;
+    pilot_if.bank           = banks;
+    map_if.valid            = 1'b0;
+    map_if.target           = '0;
+    map_if.pos              = '0;
+    map_if.hdr_sel          = '0;
+    in_if.step              = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    sent  = 0;
+    steps = 0;
+    while (sent < BLOCKS + LAT) begin
+      @(posedge clk);
+      #0.5;
+      if ($urandom_range(4) == 0) begin
+        in_if.step = 1'b0;
+      end else begin
+        sent++;
+        in_if.step = 1'b1;
+        in_if.sb = '0;
+        in_if.sb.seq = seq_t'(sent - 1);
+        in_if.sb.live = (sent > FILL);
+        for (int n = 0; n < SYMBOLS; n++) begin
+          for (int p = 0; p < 2; p++) begin
+            in_if.data[p][n].re = SYM_W'(sym_re[p][((sent-1)%BLOCKS)*SYMBOLS+n]);
+            in_if.data[p][n].im = SYM_W'(sym_im[p][((sent-1)%BLOCKS)*SYMBOLS+n]);
+          end
+        end
+        for (int m = 0; m < 2; m++) begin
+          if (sent == da_target[m] - 6) begin
+            map_if.valid  = 1'b1;
+            map_if.target = seq_t'(da_target[m] - 1);
+            for (int o = 0; o < 2; o++) begin
+              map_if.pos[o] = POS_W'((da_pos[o] + (da_target[m] - da_target[0]) * SYMBOLS) % FRAME);
+              map_if.hdr_sel[o] = da_sel[o][0];
+            end
+          end
+        end
+      end
+      @(negedge clk);
+      if (in_if.step) begin
+        steps++;
+        if (steps > LAT && steps - LAT <= BLOCKS) begin
+          got_data[steps-LAT] = out_if.data;
+          got_phase[steps-LAT] = out_if.foe_phase;
+          got_ksb[steps-LAT] = out_if.ksb;
+          got_sb[steps-LAT] = out_if.sb;
+        end
+        if (steps <= BLOCKS) begin
+          got_freq[steps]   = int'(stat_if.foe_freq);
+          got_loaded[steps] = stat_if.foe_loaded;
+          got_perr[steps]   = int'(stat_if.foe_perr);
+        end
+      end
+    end
+    @(posedge clk);
+    #0.5 in_if.step = 1'b0;
+    check_da(name, banks, bank, kp, ki);
+    if (settled - offset * 65536.0 > 8.0 || offset * 65536.0 - settled > 8.0 ||
+        got_loaded[BLOCKS] != 1'b1 || got_perr[BLOCKS] > 1200) begin
+      failed++;
+      $display("%s: loop settled at %0.1f, offset is %0.1f, pilot error %0d", name, settled,
+               offset * 65536.0, got_perr[BLOCKS]);
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // ===========================================================================
   // Test list
   // ===========================================================================
   initial begin
@@ -419,6 +828,17 @@ module tb_foe;
     // Narrow loop at a low SNR, as programmed at the top level
     run(0.01, 200.0, 0.15, 6, 12, 0, BLOCKS + 1, "narrow_noisy");
     run(-0.02, 200.0, 0.05, 10, 18, 1, BLOCKS + 1, "reset_gains");
+
+    // Data-aided acquisition near 500 MHz at two samples per symbol
+    da_pos = '{70, 5};
+    da_sel = '{1, 0};
+    run_da(0.0434, 1, 4.0, DA_KP, DA_KP + 3, 0, 0, "da_16qam_plus");
+    da_pos = '{100, 90};
+    da_sel = '{0, 1};
+    run_da(-0.0434, 1, 4.0, DA_KP, DA_KP + 3, 1, 1, "da_16qam_minus_remap");
+    da_pos = '{3, 20};
+    da_sel = '{0, 0};
+    run_da(0.021, 2, 3.0, DA_KP, DA_KP + 4, 0, 0, "da_64qam");
 
     $display("TEST tb_foe: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_foe failed");

@@ -20,6 +20,7 @@ module tb_mon;
   always #1 clk = ~clk;
 
   dl_frm_if frm_if ();
+  dl_err_if err_if ();
   dl_stat_if stat_if ();
   dl_ctl_if ctl_if ();
   dl_cfg_if cfg_if ();
@@ -30,6 +31,7 @@ module tb_mon;
       .rst_n   (rst_n),
       .dp_rst_n(dp_rst_n),
       .frm     (frm_if),
+      .err     (err_if),
       .stat    (stat_if),
       .ctl     (ctl_if),
       .cfg_if  (cfg_if),
@@ -78,6 +80,8 @@ module tb_mon;
     run_failed = 0;
     restarts   = 0;
     for (int s = 0; s < NUM_ACQ; s++) dwell[s] = $urandom_range(6);
+    // A one-step window of zero error first closes in the first step of ACQ_RDE
+    if (dwell[ACQ_RDE] < 2) dwell[ACQ_RDE] = 2;
     $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", name, fmt, frame_timeout,
             dwell[0], dwell[1], dwell[2], dwell[3], dwell[4], dwell[5], dwell[6]);
 
@@ -87,6 +91,13 @@ module tb_mon;
     cfg_if.cfg.fmt             = fmt_e'(fmt);
     cfg_if.cfg.ted_lock_thresh = 8'd10;
     cfg_if.cfg.nv_default      = 16'd100;
+    cfg_if.cfg.rde_window      = 4'd0;
+    cfg_if.cfg.rde_thresh      = 9'd0;
+    cfg_if.cfg.da_bound        = 16'd0;
+    err_if.valid               = 1'b0;
+    err_if.e                   = '0;
+    stat_if.foe_loaded         = 1'b1;
+    stat_if.foe_perr           = '0;
     for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'(dwell[s]);
     cfg_if.cfg.timeout[ACQ_FRAME] = 16'(frame_timeout);
     cfg_if.pend                   = 1'b0;
@@ -161,6 +172,164 @@ module tb_mon;
   endtask
 
   // ===========================================================================
+  // Lock tests of ACQ_RDE and ACQ_FOE_DA against a reference of the windows
+  // ===========================================================================
+  localparam int PAIRS = 2 * SYMBOLS;
+  localparam int PAIR_SHIFT = $clog2(PAIRS);
+
+  task automatic run_lock(int fmt, int window, int thresh, int bound, int rde_fall, int da_fall,
+                          int timeout, string name);
+    acq_e state;
+    int   in_state;
+    int   run_failed;
+    int   restarts;
+    int   count;
+    int   sum;
+    int   ready;
+    int   mean;
+    int   level      [STEPS+2];
+    int   loaded_at;
+    int   visits     [NUM_ACQ];
+    run_failed                 = 0;
+    restarts                   = 0;
+    count                      = 0;
+    sum                        = 0;
+    ready                      = 0;
+    mean                       = 0;
+    loaded_at                  = -1;
+    visits                     = '{default: 0};
+
+    rst_n                      = 1'b0;
+    dp_rst_n                   = 1'b0;
+    cfg_if.cfg                 = '0;
+    cfg_if.cfg.fmt             = fmt_e'(fmt);
+    cfg_if.cfg.ted_lock_thresh = 8'd10;
+    cfg_if.cfg.nv_default      = 16'd100;
+    cfg_if.cfg.rde_window      = 4'(window);
+    cfg_if.cfg.rde_thresh      = 9'(thresh);
+    cfg_if.cfg.da_bound        = 16'(bound);
+    for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
+    cfg_if.cfg.timeout[ACQ_RDE] = 16'(timeout);
+    cfg_if.cfg.timeout[ACQ_FOE_DA] = 16'(timeout);
+    cfg_if.pend = 1'b0;
+    cfg_if.smp_pend = 1'b0;
+    cfg_if.target = '0;
+    frm_if.step = 1'b0;
+    frm_if.sb = '0;
+    frm_if.valid = 1'b0;
+    frm_if.sf_start = 1'b0;
+    frm_if.abort = 1'b0;
+    frm_if.r = '0;
+    frm_if.dec = '0;
+    frm_if.ksb = '0;
+    err_if.valid = 1'b0;
+    err_if.e = '0;
+    stat_if.agc_settled = 1'b1;
+    stat_if.frame_lock = 1'b0;
+    stat_if.foe_loaded = 1'b0;
+    stat_if.foe_perr = 16'hFFFF;
+    repeat (4) @(posedge clk);
+    #0.5;
+    rst_n    = 1'b1;
+    dp_rst_n = 1'b1;
+    level[0] = 0;
+    level[1] = 0;
+
+    state    = ACQ_AGC;
+    in_state = 0;
+    for (int k = 0; k < STEPS; k++) begin
+      int lock;
+      int next;
+      int scale;
+      @(posedge clk);
+      #0.5;
+      frm_if.step        = 1'b1;
+      frm_if.sb.live     = 1'b1;
+      frm_if.sb.seq      = seq_t'(k);
+      stat_if.frame_lock = (state == ACQ_FRAME);
+
+      // Error falls to zero over rde_fall steps, with an empty block at times
+      scale              = (k >= rde_fall) ? 0 : 120 * (rde_fall - k) / rde_fall;
+      err_if.valid       = ($urandom_range(7) != 0);
+      level[k+2]         = 0;
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          int re;
+          int im;
+          re = $urandom_range(2 * scale) - scale;
+          im = $urandom_range(2 * scale) - scale;
+          if ($urandom_range(15) == 0) re = -128;
+          err_if.e[p][n].re = ERR_W'(re);
+          err_if.e[p][n].im = ERR_W'(im);
+          if (err_if.valid) level[k+2] += ((re < 0) ? -re : re) + ((im < 0) ? -im : im);
+        end
+      end
+
+      // Pilot error falls after the load, which comes in ACQ_FOE_DA
+      if (state == ACQ_FOE_DA && loaded_at < 0 && in_state >= 3) loaded_at = k;
+      stat_if.foe_loaded = (loaded_at >= 0) && (k < loaded_at + da_fall + 40);
+      stat_if.foe_perr = (loaded_at < 0) ? 16'hFFFF :
+          16'((k - loaded_at >= da_fall) ? 100 : 4000 - (3900 * (k - loaded_at)) / da_fall);
+
+      if (ctl_if.state != state) begin
+        run_failed++;
+        if (shown < 8) begin
+          $display("%s step %0d: state %s, expected %s", name, k, ctl_if.state.name(),
+                   state.name());
+          shown++;
+        end
+      end
+      @(negedge clk);
+
+      // Reference transition and window at the end of the step
+      in_state++;
+      next = state;
+      unique case (state)
+        ACQ_RDE:    lock = (ready != 0) && (mean <= thresh);
+        ACQ_FOE_DA: lock = stat_if.foe_loaded && (int'(stat_if.foe_perr) <= bound);
+        ACQ_TRACK:  lock = 0;
+        default:    lock = 1;
+      endcase
+      if (state != ACQ_TRACK) begin
+        if (in_state >= 2 && lock != 0) begin
+          next = next_state(state, fmt);
+        end else if ((state == ACQ_RDE || state == ACQ_FOE_DA) && timeout != 0 &&
+                     in_state >= timeout) begin
+          next = ACQ_AGC;
+          restarts++;
+        end
+      end
+      if (next != state) begin
+        count = 0;
+        sum   = 0;
+        ready = 0;
+      end else if (count == (1 << window) - 1) begin
+        mean  = (sum + level[k]) >> (PAIR_SHIFT + window);
+        ready = 1;
+        count = 0;
+        sum   = 0;
+      end else begin
+        count++;
+        sum += level[k];
+      end
+      if (next != state) begin
+        visits[next]++;
+        in_state = 0;
+        if (next == ACQ_AGC) loaded_at = -1;
+      end
+      state = acq_e'(next);
+    end
+    @(posedge clk);
+    #0.5 frm_if.step = 1'b0;
+    err_if.valid = 1'b0;
+
+    if (run_failed == 0) passed++;
+    else failed++;
+    $display("%s: final state %s, %0d restarts, %0d entries of ACQ_RDE, %0d step errors", name,
+             state.name(), restarts, visits[ACQ_RDE], run_failed);
+  endtask
+
+  // ===========================================================================
   // Test list
   // ===========================================================================
   initial begin
@@ -189,11 +358,19 @@ module tb_mon;
     stat_if.frame_loss     = 1'b0;
     stat_if.frame_cslip    = 1'b0;
     stat_if.fifo_drop      = 1'b0;
+    err_if.step            = 1'b0;
+    err_if.seq             = '0;
 
     for (int fmt = 0; fmt < 4; fmt++) begin
       run(fmt, 3, 0, $sformatf("sequence_fmt%0d", fmt));
       run(fmt, 1000, 20, $sformatf("frame_timeout_fmt%0d", fmt));
     end
+
+    // Lock tests: converging error and pilot phase, then a timeout of each
+    run_lock(1, 2, 20, 1000, 60, 40, 0, "lock_16qam");
+    run_lock(2, 4, 30, 500, 120, 80, 0, "lock_64qam");
+    run_lock(1, 3, 0, 1000, 1000, 40, 50, "rde_timeout");
+    run_lock(2, 1, 200, 50, 10, 1000, 60, "foe_da_timeout");
 
     $fclose(log_fd);
     $display("TEST tb_mon: %0d passed, %0d failed", passed, failed);

@@ -51,14 +51,16 @@ exactly two samples per symbol:
 
 The following parts of the second release are built and unit-tested against
 the bit-true model, but do not yet run end to end, because the testbench
-transmitter sends QPSK only and the data-aided frequency estimate is not
-built:
+transmitter sends QPSK only:
 
 - blind phase search over 32 test phases for 16QAM and 64QAM (and for QPSK
   when `CPR.BPS` is set)
 - RDE and decision-directed LMS errors, with the mode chosen per format and
   acquisition state
-- 16QAM and 64QAM acquisition states in dl_mon
+- 16QAM and 64QAM acquisition states in dl_mon (the RDE and data-aided
+  frequency lock tests against the testbench's reference only)
+- data-aided frequency estimate for 16QAM and 64QAM, a coarse estimate from
+  the header and pilot tracking (against the testbench's reference only)
 - Gray max-log LLRs for 16QAM and 64QAM in dl_demap, with the format taken
   per block
 
