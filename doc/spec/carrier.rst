@@ -327,9 +327,12 @@ The update from block ``b`` is made only when block ``b`` is live
 active configuration of block ``b`` is clear, and ``ctl.foe_run`` is high in
 the step in which the update is made, which is the step in which block
 ``b + 23`` is on ``in``. ``kp`` and ``ki`` are those of block ``b``. A
-data-aided load or pilot update due in the same step (sections 2.11 and 2.12)
-displaces this update, whether or not it is then made. Otherwise ``I``,
-``W``, ``U`` and the status hold. The format
+data-aided load or pilot update due in the same step displaces this update,
+whether or not ``N`` and ``ctl.foe_run`` then let it be made. A load is due
+from a live 16QAM or 64QAM block with ``foe_freeze`` clear that holds a
+completion (section 2.11), and a pilot update from such a block that holds
+no completion, has a pilot on output 0 and meets the condition on ``N`` of
+section 2.12. Otherwise ``I``, ``W``, ``U`` and the status hold. The format
 and every other setting of a block are those of its own active configuration.
 
 2.5 NCO and derotation
