@@ -127,7 +127,8 @@ this release that are not yet built.
        block. The data-aided frequency detector (coarse estimate from the
        header, pilot tracking) is built and checked in ``unit_foe`` against
        the testbench's reference of the specification, in the reduced build
-       only. It is not yet compared with the bit-true model. The per-lane
+       only. The testbench writes a log for the bit-true model, but
+       ``unit_foe`` does not yet run that comparison. The per-lane
        format rule of row R2-5 of the design review is in the frame
        specification and is not built.
    * - KI-13

@@ -52,6 +52,31 @@ module tb_foe;
   );
 
   // ===========================================================================
+  // Log for the model
+  // ===========================================================================
+  int log_fd;
+  bit log_on = 1'b0;
+
+  // The output of a step is the one shown in it, and the status is the one
+  // its clock edge leaves, as the model reports them.
+  always @(posedge clk) begin
+    if (log_on && rst_n && in_if.step) begin
+      string line;
+      $fwrite(log_fd, "S %h %h %h %h %h %h %h\n", in_if.sb, in_if.data, ctl_if.foe_run,
+              map_if.valid, map_if.target, map_if.hdr_sel, map_if.pos);
+      line = $sformatf("O %h %h %h %h", out_if.sb.seq, out_if.data, out_if.ksb, out_if.foe_phase);
+      #0.1;
+      $fwrite(log_fd, "%s %h %h %h\n", line, stat_if.foe_freq, stat_if.foe_loaded,
+              stat_if.foe_perr);
+    end
+  end
+
+  task automatic log_run(string name, int fmt, int kp, int ki, bit [PILOT_BITS-1:0] bank_bits);
+    $fwrite(log_fd, "X %s %h %h %h %h %h %h %h\n", name, fmt, kp, ki, 0, PERIOD, GROUPS, bank_bits);
+    log_on = 1'b1;
+  endtask
+
+  // ===========================================================================
   // Stimulus, mapping plan and captured output
   // ===========================================================================
   longint sym_re[2][LEN];
@@ -322,6 +347,7 @@ module tb_foe;
     end else begin
       passed++;
     end
+    if (freeze_block > BLOCKS) log_run(name, 0, kp, ki, banks[bank]);
     cfg_if.cfg.foe_freeze = 1'b1;
     cfg_if.pend           = (freeze_block <= BLOCKS);
     cfg_if.target         = seq_t'(freeze_block - 1);
@@ -381,6 +407,7 @@ module tb_foe;
     end
     @(posedge clk);
     #0.5 in_if.step = 1'b0;
+    log_on = 1'b0;
     check(name, banks, bank, freeze_block, kp, ki);
     if (pilot_if.foe_bank != bank[0]) begin
       failed++;
@@ -745,6 +772,7 @@ module tb_foe;
     in_if.step              = 1'b0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
+    log_run(name, fmt, kp, ki, banks[bank]);
 
     sent  = 0;
     steps = 0;
@@ -794,6 +822,7 @@ module tb_foe;
     end
     @(posedge clk);
     #0.5 in_if.step = 1'b0;
+    log_on = 1'b0;
     check_da(name, banks, bank, kp, ki);
     if (settled - offset * 65536.0 > 8.0 || offset * 65536.0 - settled > 8.0 ||
         got_loaded[BLOCKS] != 1'b1 || got_perr[BLOCKS] > 1200) begin
@@ -810,6 +839,7 @@ module tb_foe;
   // ===========================================================================
   initial begin
     void'($urandom(32'd5511));
+    log_fd           = $fopen("foe_log.txt", "w");
     ctl_if.state     = ACQ_TRACK;
     ctl_if.eq_run    = 1'b0;
     ctl_if.eq_init   = 1'b0;
@@ -840,6 +870,7 @@ module tb_foe;
     da_sel = '{0, 0};
     run_da(0.021, 2, 3.0, DA_KP, DA_KP + 4, 0, 0, "da_64qam");
 
+    $fclose(log_fd);
     $display("TEST tb_foe: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_foe failed");
     $finish;
