@@ -25,12 +25,17 @@ FOE_GEAR_START = 6
 # Constellations
 # =============================================================================
 def gray_levels(bits):
-    """PAM levels indexed by Gray code, unit spacing 2, centred on zero."""
+    """PAM levels indexed by label, unit spacing 2, centred on zero.
+
+    The label of level index i is the Gray code of i with its top bit
+    inverted, as in the output format, so the top bit is 1 on the negative
+    levels.
+    """
     count = 1 << bits
     levels = np.empty(count)
     for index in range(count):
-        gray = index ^ (index >> 1)
-        levels[gray] = 2 * index - (count - 1)
+        label = (index ^ (index >> 1)) ^ (count >> 1)
+        levels[label] = 2 * index - (count - 1)
     return levels
 
 
@@ -45,6 +50,17 @@ class Constellation:
         self.corner = (side - 1) * self.scale
         points = self.levels[:, None] + 1j * self.levels[None, :]
         self.radius_cma = float(np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)) * self.scale ** 2
+
+    def random_bits(self, rng, shape):
+        """Bits of shape + (self.bits,) for map().
+
+        The sign bits are inverted after the draw, which keeps the symbol
+        sequence of a seed, and the BER figures recorded with it, as they
+        were with the plain Gray code.
+        """
+        bits = rng.integers(0, 2, size=tuple(shape) + (self.bits,))
+        bits[..., [0, self.dim_bits]] ^= 1
+        return bits
 
     def map(self, bits):
         """bits: (..., self.bits) ints, first half I, second half Q, MSB first."""
@@ -120,7 +136,7 @@ def transmit(num_frames, fmt, frame, rng, sps=2, rolloff=0.25):
     length = frame.length * num_frames
     marks = np.tile(frame.marks(), num_frames)
 
-    bits = rng.integers(0, 2, size=(2, length, const.bits))
+    bits = const.random_bits(rng, (2, length))
     symbols = const.map(bits)
 
     # Header and pilots are QPSK points on the corners
@@ -608,7 +624,7 @@ def framed_symbols(num_frames, fmt, frame, codes, rng):
     const = Constellation(fmt)
     marks = frame.marks()
     length = frame.length
-    bits = rng.integers(0, 2, size=(2, length * num_frames, const.bits))
+    bits = const.random_bits(rng, (2, length * num_frames))
     symbols = const.map(bits)
     for pol in range(2):
         for f in range(num_frames):

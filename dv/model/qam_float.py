@@ -117,7 +117,7 @@ def symbol_channel(fmt, count, ebn0_db, linewidth_symbols, rng, pols=2, start=No
     The phase starts at start radians, or anywhere when start is None.
     """
     const = Constellation(fmt)
-    bits = rng.integers(0, 2, size=(pols, count, const.bits))
+    bits = const.random_bits(rng, (pols, count))
     sent = const.map(bits)
     steps = rng.normal(0, math.sqrt(2 * math.pi * linewidth_symbols), size=(pols, count))
     offset = rng.uniform(-math.pi, math.pi, size=(pols, 1)) if start is None else start
