@@ -8,11 +8,12 @@ import math
 
 import numpy as np
 
-from .fixed import sat
-from .params import LAT_INGRESS
+from .fixed import sat, seq_ge, seq_in
+from .params import HDR_LEN, LAT_INGRESS, SEQ_MOD
 
 DC_LOOP_DELAY  = 2
-IQ_LOOP_DELAY  = 10
+IQ_LOOP_DELAY  = 23
+ZONE_WRITES    = (22, 23)
 AGC_LOOP_DELAY = 9
 SETTLE_DELAY   = 18
 V_HISTORY      = 8
@@ -43,6 +44,72 @@ def unpack_block(tdata, lanes):
     return raw.astype(np.int64).reshape(lanes, 2, 2).transpose(1, 0, 2).copy()
 
 
+# =============================================================================
+# Superframe zones of the IQ estimate
+# =============================================================================
+class SuperframeZones:
+    """Lattice of superframe starts in gearbox block numbers, from the lock."""
+
+    def __init__(self, build):
+        symbols = build.symbols
+        self.symbol_bits = symbols.bit_length() - 1
+        self.header = HDR_LEN // symbols
+        self.lead = -(-12 // symbols)
+        self.trail = -(-4 // symbols)
+        self.lead_k = build.lead_k
+        self.valid_prev = False
+        self.search = None
+        self.start = None
+        self.started = False
+        self.distance = 0
+        self.step_distance = None
+
+    def blocks(self, cfg):
+        return (HDR_LEN + cfg.pilot_groups * cfg.pilot_period) >> self.symbol_bits
+
+    def cycle(self, sf_valid, sf_seq, cfg):
+        """Lock edge and start search, every cycle after the sample step."""
+        if sf_valid and not self.valid_prev:
+            self.search = (sf_seq, sf_seq)
+            self.start = None
+        elif self.search is not None:
+            anchor, target = self.search
+            if seq_ge(target, (anchor + self.header - 1 + self.lead_k) % SEQ_MOD):
+                self.start = target
+                self.search = None
+            else:
+                self.search = (anchor, (target + self.blocks(cfg)) % SEQ_MOD)
+        self.valid_prev = bool(sf_valid)
+
+    def flag(self, first, count, cfg):
+        """k of a sample step, from the blocks its write report names."""
+        if self.start is not None and seq_in(first, count, self.start):
+            distance = (self.start - first) % SEQ_MOD
+            self.started = True
+            self.start = None
+        elif self.started:
+            distance = self.distance
+        else:
+            distance = None
+        self.step_distance = distance
+        if distance is None:
+            return False
+        length = self.blocks(cfg)
+        if length <= self.lead + self.header + self.trail + 2:
+            return False
+        return distance <= self.lead + 1 or distance + self.header + self.trail >= length
+
+    def end_step(self, count, cfg):
+        """D at the end of the step, with the length after any load."""
+        distance = self.step_distance
+        if distance is None:
+            return
+        if distance >= count:
+            self.distance = distance - count
+        else:
+            self.distance = (distance - count + self.blocks(cfg)) % SEQ_MOD
+
+
 @dataclass
 class IngressOut:
     data: np.ndarray
@@ -55,8 +122,10 @@ class Ingress:
 
     latency = LAT_INGRESS
 
-    def __init__(self, lanes):
+    def __init__(self, lanes, build=None):
         self.lanes = lanes
+        self.zones = SuperframeZones(build) if build is not None else None
+        self.zone_flags = {}
         self.dc = np.zeros((2, 2), dtype=np.int64)
         self.dc_updates = deque()
         self.lane_bits = lanes.bit_length() - 1
@@ -75,9 +144,13 @@ class Ingress:
     # -------------------------------------------------------------------------
     # One block
     # -------------------------------------------------------------------------
-    def process(self, raw, cfg, agc_run, cfg_mark=False):
+    def process(self, raw, cfg, agc_run, cfg_mark=False, zone=False):
+        """zone is k of this step, which is step s(n) = n + 1 for block n."""
         lanes = self.lanes
         x = raw
+        step = self.blocks + 1
+        self.zone_flags[step] = bool(zone)
+        self.zone_flags.pop(step - 2 * IQ_LOOP_DELAY, None)
 
         # DC removal with the estimate holding updates up to block n-2
         while self.dc_updates and self.dc_updates[0][0] <= self.blocks - DC_LOOP_DELAY:
@@ -89,9 +162,13 @@ class Ingress:
             y = 4 * x
         self.dc_updates.append((self.blocks, np.sum(x, axis=1), cfg.dc_shift))
 
-        # IQ correction with estimates holding updates up to block n-7
+        # IQ correction with estimates holding updates up to block n-23. A
+        # blind update holds when a write of its block lay in a zone.
         while self.iq_updates and self.iq_updates[0][0] <= self.blocks - IQ_LOOP_DELAY:
-            self._apply_iq(self.iq_updates.popleft()[1])
+            block, update = self.iq_updates.popleft()
+            zoned = any(self.zone_flags.get(block + 1 + k, False) for k in ZONE_WRITES)
+            if update[0] == "set" or not zoned:
+                self._apply_iq(update)
         i_rail = y[:, :, 0]
         q_rail = y[:, :, 1]
         if not cfg.iq_en:

@@ -67,7 +67,7 @@ class Datapath:
         cfg = csr.cfg
 
         # Sample domain
-        self.ingress = Ingress(build.lanes)
+        self.ingress = Ingress(build.lanes, build)
         self.ted = Ted(build)
         self.front = InterpFront(build)
         self.gearbox = Gearbox(build)
@@ -139,7 +139,9 @@ class Top:
         hit_ctl = ctl.smp_pend and seq_in(start_seq, start_cnt, ctl.smp_target)
 
         # Ingress takes the block that leaves its input register
-        result = dp.ingress.process(unpack_block(raw, self.build.lanes), dp.smp_cfg, dp.agc_run, dp.mark_next)
+        zone = dp.ingress.zones.flag(start_seq, start_cnt, dp.smp_cfg)
+        result = dp.ingress.process(unpack_block(raw, self.build.lanes), dp.smp_cfg, dp.agc_run, dp.mark_next,
+                                    zone)
         dp.mark_next = False
         dp.ingress_out[t + LAT_INGRESS] = result
         presented = dp.ingress_out.pop(t, dp.zero_block)
@@ -166,6 +168,7 @@ class Top:
             dp.ted_run = ctl.ted_run
             if dp.ctl.smp_target == ctl.smp_target:
                 dp.ctl.smp_pend = 0
+        dp.ingress.zones.end_step(start_cnt, dp.smp_cfg)
         return lost
 
     # =========================================================================
@@ -247,6 +250,7 @@ class Top:
             self.agc_settled = dp.ingress.agc_settled
             self.ctl_start = replace(dp.ctl)
             gearbox = dp.gearbox
+            frame_seen = (dp.frame.sf_valid, dp.frame.sf_seq, dp.smp_cfg)
 
             # Answers to shift requests pulse in this cycle
             raised_next = {}
@@ -272,6 +276,7 @@ class Top:
                 gearbox.no_write(int(release))
             if release:
                 dp.released = gearbox.release()
+            dp.ingress.zones.cycle(*frame_seen)
 
             # Requests raised last cycle are examined after this cycle's write
             for port, (target, direction) in dp.raised.items():

@@ -278,3 +278,81 @@ def test_foe_detector_turns_by_eight_times_the_offset():
     for start in range(0, len(n), unit.symbols):
         angle = unit.detector(block[:, start:start + unit.symbols], True)
     assert abs(angle - round(8 * turns * 65536)) < 60
+
+
+# -----------------------------------------------------------------------------
+# Superframe zones of the IQ estimate
+# -----------------------------------------------------------------------------
+def zone_config(period=16, groups=12):
+    from dataclasses import replace
+
+    from dl_model.config import reset_config
+
+    return replace(reset_config(), pilot_period=period, pilot_groups=groups)
+
+
+def test_zone_search_lands_lead_k_ahead():
+    from dl_model.ingress import SuperframeZones
+
+    sizes = build("reduced")
+    cfg = zone_config()
+    zones = SuperframeZones(sizes)
+    zones.cycle(0, 0, cfg)
+    zones.cycle(1, 500, cfg)
+    for _ in range(10):
+        zones.cycle(1, 500, cfg)
+    lb = zones.blocks(cfg)
+    expect = 500 + lb * -(-(zones.header - 1 + sizes.lead_k) // lb)
+    assert lb == 64 and zones.start == expect and zones.search is None
+
+
+def test_zone_flags_per_distance_and_per_block():
+    from dl_model.ingress import ZONE_WRITES, SuperframeZones
+
+    cfg = zone_config()
+    zones = SuperframeZones(build("reduced"))
+    assert (zones.header, zones.lead, zones.trail) == (16, 3, 1)
+    zones.start = 1000
+    flags = []
+    # One block per step, as at two samples per symbol
+    for step in range(200):
+        first = 900 + step
+        flags.append(zones.flag(first, 1, cfg))
+        zones.end_step(1, cfg)
+    started = flags[100:]
+    distance = [(1000 - (900 + step)) % 64 for step in range(100, 200)]
+    assert not any(flags[:100])
+    assert all(flag == (d <= 4 or d >= 47) for flag, d in zip(started, distance))
+    assert sum(started[:64]) == 22
+    # Block n is zoned by the writes reported in steps s(n) + 22 and s(n) + 23
+    assert ZONE_WRITES == (22, 23)
+    zoned = [flags[step] or flags[step + 1] for step in range(100, 164)]
+    assert sum(zoned) == 23
+
+
+def test_zone_flags_off_when_zones_cover_the_superframe():
+    from dl_model.ingress import SuperframeZones
+
+    zones = SuperframeZones(build("reduced"))
+    cfg = zone_config(16, 1)
+    zones.start = 10
+    assert zones.blocks(cfg) == 20
+    assert not any(zones.flag(10 + step, 1, cfg) or zones.end_step(1, cfg) for step in range(40))
+
+
+def test_blind_iq_update_holds_in_a_zone():
+    from dl_model.config import reset_config
+    from dl_model.ingress import IQ_LOOP_DELAY, Ingress
+
+    cfg = reset_config()
+    raw = np.zeros((2, 8, 2), dtype=np.int64)
+    raw[0, :, 0] = 10
+    raw[0, :, 1] = 5
+    gains = {}
+    for zoned_step in (None, 24, 25):
+        unit = Ingress(8)
+        for block in range(IQ_LOOP_DELAY + 1):
+            unit.process(raw, cfg, 1, zone=block + 1 == zoned_step)
+        gains[zoned_step] = unit.acc_gain[0]
+    # Block 0 is written in steps 23 and 24 and reaches block 23
+    assert gains[None] == 300 and gains[24] == 0 and gains[25] == 300
