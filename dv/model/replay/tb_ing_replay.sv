@@ -67,6 +67,8 @@ module tb_ing_replay;
     form_if.start_seq = '0;
     form_if.rel_seq = '0;
     form_if.rel_valid = 0;
+    stat_if.sf_valid = 0;
+    stat_if.sf_seq = '0;
     in_valid = 0;
     in_data = '0;
     rst_n = 0;

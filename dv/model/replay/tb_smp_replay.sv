@@ -118,6 +118,8 @@ module tb_smp_replay;
     shift_eq.req = 0;
     shift_eq.target = '0;
     shift_eq.dir = SHIFT_NONE;
+    stat_if.sf_valid = 0;
+    stat_if.sf_seq = '0;
     in_valid = 0;
     in_data = '0;
     rst_n = 0;
