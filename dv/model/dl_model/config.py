@@ -59,6 +59,9 @@ SHADOW_FIELDS = [
     (0x080, "slip_burst",      16,  8, False, 0),
     (0x080, "ted_lock_thresh", 24,  8, False, 32),
     (0x084, "nv_default",       0, 16, False, 0x0400),
+    (0x088, "rde_thresh",       0,  9, False, 32),
+    (0x088, "rde_window",      12,  4, False, 8),
+    (0x088, "da_bound",        16, 16, False, 2048),
 ]
 
 ACQ_DWELL_RESET   = (64, 256, 1024, 1024, 0, 256, 0)
@@ -132,6 +135,9 @@ class Config:
     slip_burst: int = 0
     ted_lock_thresh: int = 32
     nv_default: int = 0x0400
+    rde_thresh: int = 32
+    rde_window: int = 8
+    da_bound: int = 2048
     dwell: tuple = ACQ_DWELL_RESET
     timeout: tuple = ACQ_TIMEOUT_RESET
 

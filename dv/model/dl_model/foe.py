@@ -10,6 +10,7 @@ import numpy as np
 
 from .fixed import sat
 from .params import HDR_LEN, LAT_FOE
+from .qam import is_qam
 
 MARK_DATA   = 0
 MARK_HEADER = 1
@@ -27,6 +28,8 @@ LOOP_FRAC    = 16
 LOOP_LIMIT   = 8191 << LOOP_FRAC
 UPDATE_HOLD  = 1 << 30
 GEAR_START   = 6
+DA_DELAY     = 21
+PERR_RESET   = (1 << 19) - 1
 
 
 # =============================================================================
@@ -145,6 +148,18 @@ def superframe_marks(position, period, groups):
     return mark, np.where(header, position, offset // period)
 
 
+def quadrant(code):
+    """Quarter turns of a known symbol from the first quadrant."""
+    code = int(code)
+    return 2 * (code >> 1) + ((code & 1) ^ (code >> 1))
+
+
+def known_points(code):
+    """h of 2-bit known symbols, [..., rail] in +-1."""
+    code = np.asarray(code, dtype=np.int64)
+    return np.stack([1 - 2 * (code & 1), 1 - 2 * ((code >> 1) & 1)], axis=-1)
+
+
 def known_symbol(bank_bits, output_sequence, mark, index):
     """2-bit known symbol from a pilot bank held as an int."""
     if mark == MARK_HEADER:
@@ -165,6 +180,7 @@ class FoeOut:
     ksb_known: np.ndarray
     phase: np.ndarray
     live: bool
+    position: np.ndarray = None
 
 
 class Foe:
@@ -177,7 +193,6 @@ class Foe:
         self.prev = np.zeros((2, 2, 2), dtype=np.int64)
         self.average = np.zeros(2, dtype=np.int64)
         self.pending = {}
-        self.f_after = {}
         self.integ = 0
         self.word = 0
         self.updates = 0
@@ -189,6 +204,19 @@ class Foe:
         self.mapping = None
         self.map_taken = None
         self.foe_bank = 0
+
+        # Data-aided detector
+        self.freq_end = {}
+        self.cfg_of = {}
+        self.loaded = 0
+        self.loaded_end = {}
+        self.perr_filter = PERR_RESET
+        self.collect_sum = np.zeros(2, dtype=np.int64)
+        self.collecting = ["idle", "idle"]
+        self.da_prev = None
+        self.da_events = {}
+        self.map_out_step = None
+        self.loaded_start = 0
 
     def detector(self, y, live):
         ext = np.concatenate([self.prev, y], axis=1)
@@ -217,7 +245,7 @@ class Foe:
         return int(vector_angle(self.average[0], self.average[1])[0])
 
     def update(self, b, angle, cfg, run):
-        f_lag = self.f_after.get(b - F_LAG, 0)
+        f_lag = self.freq_end.get(self.block - F_LAG, 0)
         if run and not cfg.foe_freeze:
             e = int(signed16(angle - 8 * f_lag)) >> 3
             gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length() - 1))
@@ -231,23 +259,58 @@ class Foe:
             self.word = min(max(word, -LOOP_LIMIT), LOOP_LIMIT)
             self.clamp = int(self.integ != integ or self.word != word)
             self.freq = self.word >> LOOP_FRAC
-        self.f_after[b] = self.freq
-        self.f_after.pop(b - 8, None)
+
+    def pilot_update(self, e, cfg):
+        ei = (e << LOOP_FRAC) >> cfg.foe_ki_shift
+        ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift
+        integ_old = self.integ
+        integ = integ_old + ei
+        word = integ_old + ei + ep
+        self.integ = min(max(integ, -LOOP_LIMIT), LOOP_LIMIT)
+        self.word = min(max(word, -LOOP_LIMIT), LOOP_LIMIT)
+        self.clamp = int(self.integ != integ or self.word != word)
+        self.freq = self.word >> LOOP_FRAC
+        self.perr_filter = self.perr_filter - (self.perr_filter >> 3) + abs(e)
+
+    def load(self, c):
+        word = self.word + (int(signed16(c)) << LOOP_FRAC)
+        clipped = min(max(word, -LOOP_LIMIT), LOOP_LIMIT)
+        self.integ = self.word = clipped
+        self.clamp = int(clipped != word)
+        self.freq = self.word >> LOOP_FRAC
+        self.loaded = 1
+
+    @property
+    def perr(self):
+        return self.perr_filter >> 3
 
     def step(self, mimo_out, cfg, foe_run, map_state, pilot_banks):
         self.block += 1
         b = self.block
         live = mimo_out is not None and mimo_out[1].live
 
-        # Loop update from block b - 23, with foe_run of this step
+        self.cfg_of[b] = cfg
+        self.cfg_of.pop(b - 2 * NCO_DELAY, None)
+        self.loaded_start = self.loaded
+
+        # Data-aided load or pilot update from block b - 21, which displaces
+        # the detector update from block b - 23
+        event = self.da_events.pop(b - DA_DELAY, None)
         if b - UPDATE_DELAY in self.pending:
             angle, block_cfg = self.pending.pop(b - UPDATE_DELAY)
-            self.update(b - UPDATE_DELAY, angle, block_cfg, foe_run)
-        elif (b - UPDATE_DELAY) >= 1:
-            self.f_after[b - UPDATE_DELAY] = self.freq
+            if not is_qam(block_cfg.fmt) and event is None:
+                self.update(b - UPDATE_DELAY, angle, block_cfg, foe_run)
+        if event is not None and foe_run and not event[2].foe_freeze:
+            kind, value, block_cfg, loaded_before = event
+            if kind == "load" and not self.loaded:
+                self.load(value)
+            elif kind == "pilot" and loaded_before:
+                self.pilot_update(value, block_cfg)
+        self.freq_end[b] = self.freq
+        self.freq_end.pop(b - 8, None)
 
         # NCO frequency of this block holds updates up to block b - 25
-        w = self.f_after.get(b - NCO_DELAY, 0) if b - NCO_DELAY >= 1 else 0
+        w = self.freq_end.get(b - NCO_DELAY + UPDATE_DELAY, 0) if b - NCO_DELAY >= 1 else 0
         if live:
             y = mimo_out[0]
             sb = mimo_out[1]
@@ -263,10 +326,90 @@ class Foe:
         self.phi = (self.phi + self.symbols * w) % 65536
         data = derotate(y, phase[None, :])
 
-        mark, known = self.known(sb, cfg, map_state, pilot_banks)
-        result = FoeOut(sb.seq if sb is not None else None, sb, data, mark, known, phase, live)
+        mark, known, position = self.known(sb, cfg, map_state, pilot_banks)
+        result = FoeOut(sb.seq if sb is not None else None, sb, data, mark, known, phase, live, position)
         self.outputs.append(result)
-        return self.outputs.popleft()
+        out = self.outputs.popleft()
+        self.data_aided(out, b)
+        self.loaded_end[b] = self.loaded
+        self.loaded_end.pop(b - 8, None)
+        return out
+
+    # -------------------------------------------------------------------------
+    # Data-aided detector on the output block of step b
+    # -------------------------------------------------------------------------
+    def data_aided(self, out, b):
+        block = b - LAT_FOE
+        mapped = self.map_out_step == b
+        loaded = 0 if mapped else self.loaded_start
+        if mapped:
+            self.collecting = ["idle", "idle"]
+            self.collect_sum[:] = 0
+        event = None
+        if out is not None and out.sb is not None and out.position is not None:
+            completion = None
+            if loaded:
+                self.collecting = ["idle", "idle"]
+            else:
+                completion = self.collect(out)
+            cfg = self.cfg_of.get(block)
+            if out.live and cfg is not None and is_qam(cfg.fmt):
+                pilots = out.ksb_mark[0] == MARK_PILOT
+                if completion is not None:
+                    event = ("load", completion, cfg, None)
+                elif pilots.any():
+                    h = known_points(out.ksb_known[0])
+                    r = out.data[0]
+                    re = int(np.sum((r[:, 0] * h[:, 0] + r[:, 1] * h[:, 1])[pilots]))
+                    im = int(np.sum((r[:, 1] * h[:, 0] - r[:, 0] * h[:, 1])[pilots]))
+                    e = int(signed16(vector_angle_scalar(re, im)))
+                    event = ("pilot", e, cfg, self.loaded_end.get(block - 2, 0))
+        if out is not None:
+            self.da_prev = (out.data[:, -1].copy(), out.ksb_known[:, -1].copy())
+        else:
+            self.da_prev = None
+        if event is not None:
+            self.da_events[block] = event
+        if mapped:
+            self.loaded = 0
+            self.perr_filter = PERR_RESET
+
+    def collect(self, out):
+        """Header products of both outputs. Returns the angle at a completion."""
+        s = self.symbols
+        if self.da_prev is None:
+            prev_r = np.zeros((2, 2), dtype=np.int64)
+            prev_known = np.zeros(2, dtype=np.int64)
+        else:
+            prev_r, prev_known = self.da_prev
+        r = np.concatenate([prev_r[:, None], out.data], axis=1)
+        known = np.concatenate([prev_known[:, None], out.ksb_known], axis=1)
+        done_in_block = False
+        for o in range(2):
+            for lane in range(s):
+                if out.ksb_mark[o, lane] != MARK_HEADER:
+                    continue
+                j = int(out.position[o, lane])
+                state = self.collecting[o]
+                if state == "idle" and j == 0:
+                    self.collecting[o] = "collect"
+                elif state == "collect" and j >= 1:
+                    cur, old = r[o, lane + 1], r[o, lane]
+                    re = int(cur[0] * old[0] + cur[1] * old[1])
+                    im = int(cur[1] * old[0] - cur[0] * old[1])
+                    turn = (quadrant(known[o, lane + 1]) - quadrant(known[o, lane])) % 4
+                    for _ in range(turn):
+                        re, im = im, -re
+                    self.collect_sum += (re, im)
+                    if j == HDR_LEN - 1:
+                        self.collecting[o] = "done"
+                        done_in_block = True
+        if done_in_block and self.collecting == ["done", "done"]:
+            angle = vector_angle_scalar(*self.collect_sum.tolist())
+            self.collect_sum[:] = 0
+            self.collecting = ["idle", "idle"]
+            return angle
+        return None
 
     # -------------------------------------------------------------------------
     # Known-symbol sideband
@@ -281,17 +424,20 @@ class Foe:
             if valid and sb.seq == target and self.map_taken != target:
                 self.map_taken = target
                 self.mapping = (list(hdr_sel), list(pos), sb.seq)
+                self.map_out_step = self.block + LAT_FOE
         if self.mapping is None or sb is None:
-            return mark, known
+            return mark, known, None
         # Positions count from the mapped block with the current L, so a change
         # of P or M is only right once a new mapping has been taken.
         hdr_sel, pos, first = self.mapping
         length = cfg.superframe_len
         bank = pilot_banks[cfg.pilot_bank]
         blocks = (sb.seq - first) % 65536
+        positions = np.zeros((2, symbols), dtype=np.int64)
         for out in range(2):
             position = (pos[out] + blocks * symbols + np.arange(symbols)) % length
             m, index = superframe_marks(position, cfg.pilot_period, cfg.pilot_groups)
             mark[out] = m
             known[out] = [known_symbol(bank, hdr_sel[out], m[i], index[i]) for i in range(symbols)]
-        return mark, known
+            positions[out] = position
+        return mark, known, positions

@@ -2,7 +2,10 @@
 # mon.py : bit-true model of dl_mon acquisition and noise variance
 # =============================================================================
 
+from collections import deque
 from dataclasses import dataclass
+
+import numpy as np
 
 from .err import ERR_CMA, ERR_DD, ERR_RDE
 from .foe import MARK_HEADER
@@ -39,6 +42,7 @@ CONTROLS = {
 }
 
 SLIP_WINDOW = 1024
+LEVEL_DELAY = 2
 
 
 def error_mode(state, fmt):
@@ -83,6 +87,12 @@ class Mon:
         self.loss_seen = False
         self.cslip_seen = False
         self.restarts = 0
+        self.lane_bits = (2 * build.symbols).bit_length() - 1
+        self.levels = deque([0] * LEVEL_DELAY)
+        self.window_sum = 0
+        self.window_count = 0
+        self.window_closed = False
+        self.window_mean = 0
 
     def note_loss(self):
         self.loss_seen = True
@@ -90,8 +100,12 @@ class Mon:
     def note_cslip(self):
         self.cslip_seen = True
 
-    def step(self, frm, agc_settled, frame_lock, cfg):
-        """One frm.step. Returns the controls for the next step."""
+    def step(self, frm, agc_settled, frame_lock, cfg, err=None, foe_loaded=1, foe_perr=0):
+        """One frm.step. Returns the controls for the next step.
+
+        err is the dl_err output (seq, valid, e) of the step, foe_loaded and
+        foe_perr the dl_foe status.
+        """
         self.steps += 1
         self.count = min(self.count + 1, 65535)
         ctl = self.ctl
@@ -124,9 +138,9 @@ class Mon:
                 ACQ_AGC: bool(agc_settled),
                 ACQ_TIMING: ted_lock < cfg.ted_lock_thresh,
                 ACQ_CMA: True,
-                ACQ_RDE: True,
+                ACQ_RDE: self.window_closed and self.window_mean <= cfg.rde_thresh,
                 ACQ_FRAME: bool(frame_lock),
-                ACQ_FOE_DA: True,
+                ACQ_FOE_DA: bool(foe_loaded) and foe_perr <= cfg.da_bound,
             }.get(state, False)
             if self.count >= cfg.dwell[state] and lock:
                 new_state = (NEXT_STATE_QAM if is_qam(cfg.fmt) else NEXT_STATE)[state]
@@ -136,10 +150,22 @@ class Mon:
         self.cslip_seen = False
         self.snr_fail_at = [s for s in self.snr_fail_at if s > self.steps]
 
+        # Error level of this step, entering the window two steps later
+        level = 0 if err is None or not err[1] else int(np.abs(err[2]).sum())
+        self.levels.append(level)
+        entering = self.levels.popleft()
+
         if restart:
             self._enter(ACQ_AGC, seq)
         elif new_state != state:
             self._enter(new_state, seq)
+        else:
+            self.window_sum += entering
+            self.window_count += 1
+            if self.window_count == 1 << cfg.rde_window:
+                self.window_mean = self.window_sum >> (cfg.rde_window + self.lane_bits)
+                self.window_closed = True
+                self.window_sum = self.window_count = 0
         ctl.err_mode = error_mode(self.state, cfg.fmt)
         if not self.nv_valid:
             ctl.nv = cfg.nv_default
@@ -153,6 +179,8 @@ class Mon:
         self.state = state
         self.count = 0
         self.window_left = 0
+        self.window_sum = self.window_count = 0
+        self.window_closed = False
         ctl = self.ctl
         ctl.state = state
         ctl.agc_run, _, ctl.eq_run, ctl.foe_run, ctl.frame_run, ctl.track = new

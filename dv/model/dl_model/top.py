@@ -190,6 +190,7 @@ class Top:
             csr.snap.pending = False
 
         # Carrier recovery
+        foe_status = (dp.foe.loaded, dp.foe.perr)
         seq_f = mimo_out[1].seq if mimo_out is not None else None
         foe_out = dp.foe.step(mimo_out, dp.stages["foe"].at(seq_f), ctl.foe_run,
                               dp.frame.map_state, csr.pilot)
@@ -224,7 +225,8 @@ class Top:
         dp.pending_beats.extend(beats)
         dp.demap_seq = seq_d
         if live_d:
-            dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].before(seq_d))
+            dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].before(seq_d), err_out,
+                        *foe_status)
 
     # =========================================================================
     # One clock cycle

@@ -255,7 +255,8 @@ def test_err_mode_follows_the_block():
 # =============================================================================
 def walk_states(fmt, steps=60):
     sizes = build("reduced")
-    cfg = replace(Config(), fmt=fmt, dwell=(2, 2, 2, 2, 2, 2, 0), timeout=(0,) * 7, ted_lock_thresh=255)
+    cfg = replace(Config(), fmt=fmt, dwell=(2, 2, 2, 2, 2, 2, 0), timeout=(0,) * 7, ted_lock_thresh=255,
+                  rde_window=0)
     mon = Mon(sizes, cfg)
     visited = []
     for seq in range(steps):
@@ -370,3 +371,43 @@ def test_search_write_goes_ahead_of_the_bank_write(tmp_path):
     add_search_write(str(tmp_path))
     lines = (tmp_path / "input.txt").read_text().split("\n")
     assert lines[4:8] == ["W 074 00000120 f", "G", "G", "W 07c 00000001 f"]
+
+
+def test_rde_lock_waits_for_a_window_below_the_threshold():
+    sizes = build("reduced")
+    cfg = replace(Config(), fmt=FMT_16QAM, dwell=(1, 1, 1, 1, 1, 1, 0), timeout=(0,) * 7, ted_lock_thresh=255,
+                  rde_window=2, rde_thresh=20)
+    mon = Mon(sizes, cfg)
+    states = []
+    for seq in range(40):
+        # |e.re| + |e.im| of 10 per symbol until step 20, 5 after
+        e = np.full((2, sizes.symbols, 2), 5 if seq < 20 else 2)
+        e[..., 1] = -5 if seq < 20 else -3
+        ctl = mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, (seq, True, e))
+        states.append(ctl.state)
+    entry = states.index(ACQ_RDE)
+    assert mon.window_mean == 5
+    # Thresholds of 20 pass the first window closed in the state: levels enter
+    # two steps late, four levels close a window, and the test sees it a step later
+    assert states.index(ACQ_FRAME) == entry + 5
+    cfg = replace(cfg, rde_thresh=9)
+    mon = Mon(sizes, cfg)
+    states = []
+    for seq in range(40):
+        e = np.full((2, sizes.symbols, 2), 5 if seq < 20 else 2)
+        e[..., 1] = -5 if seq < 20 else -3
+        states.append(mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, (seq, True, e)).state)
+    assert states.index(ACQ_FRAME) > 20
+
+
+def test_foe_da_lock_needs_the_load_and_a_small_pilot_error():
+    sizes = build("reduced")
+    cfg = replace(Config(), fmt=FMT_64QAM, dwell=(1, 1, 1, 1, 1, 1, 0), timeout=(0,) * 7, ted_lock_thresh=255,
+                  rde_window=0, da_bound=100)
+    mon = Mon(sizes, cfg)
+    states = []
+    for seq in range(30):
+        loaded, perr = (0, 0) if seq < 10 else ((1, 500) if seq < 20 else (1, 100))
+        states.append(mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, None, loaded, perr).state)
+    assert ACQ_FOE_DA in states
+    assert states.index(ACQ_TRACK) == 20

@@ -176,7 +176,14 @@ def test_foe_first_updates_follow_the_running_mean():
 
     cfg = reset_config()
     foe = Foe(build("reduced"))
-    foe.update(1, 8000, cfg, True)
+
+    # One update per step, F' being the frequency at the end of step - 2
+    def update(step, angle):
+        foe.block = step
+        foe.update(step, angle, cfg, True)
+        foe.freq_end[step] = foe.freq
+
+    update(1, 8000)
     first = (1000 << 16) >> GEAR_START
     assert foe.integ == first and foe.updates == 1
     assert foe.freq == (first + ((1000 << 16) >> cfg.foe_kp_shift)) >> 16
@@ -184,9 +191,9 @@ def test_foe_first_updates_follow_the_running_mean():
     # Update 2^(GEAR_START + 1) + 1: the integral shift moves one gear up
     last = 1 << (GEAR_START + 1)
     for block in range(2, last + 1):
-        foe.update(block, 8 * foe.f_after[block - 2] if block > 2 else 0, cfg, True)
+        update(block, 8 * foe.freq_end.get(block - 2, 0))
     before = foe.integ
-    foe.update(last + 1, 8 * foe.f_after[last - 1] + 128, cfg, True)
+    update(last + 1, 8 * foe.freq_end[last - 1] + 128)
     assert foe.updates == last + 1 and foe.integ - before == (16 << 16) >> (GEAR_START + 1)
 
     # Integrator and word clip at the loop limit

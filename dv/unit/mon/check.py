@@ -39,8 +39,9 @@ def check_run(run, sizes):
     fmt, frame_timeout, *dwell = run["setting"]
     timeout = [0] * 7
     timeout[ACQ_FRAME] = frame_timeout
+    # The lock tests of ACQ_RDE and ACQ_FOE_DA pass from the first step they are evaluated
     cfg = replace(Config(), fmt=fmt, dwell=tuple(dwell), timeout=tuple(timeout), ted_lock_thresh=10,
-                  nv_default=100, slip_burst=0, snr_floor=0)
+                  nv_default=100, slip_burst=0, snr_floor=0, rde_window=0)
     mon = Mon(sizes, cfg)
     passed = failed = 0
     for index, (frame_lock, *seen) in enumerate(run["steps"]):
