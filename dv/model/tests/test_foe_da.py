@@ -2,6 +2,7 @@
 # test_foe_da.py : data-aided frequency estimate of dl_foe for 16QAM
 # =============================================================================
 
+import os
 from dataclasses import replace
 
 import numpy as np
@@ -80,3 +81,42 @@ def test_qpsk_blocks_never_load():
     foe, history = run(FMT_QPSK, 0.0, blocks=200)
     assert not any(loaded for loaded, _, _ in history)
     assert foe.perr == PERR_RESET >> 3
+
+
+def test_check_script_round_trip(tmp_path):
+    import subprocess
+    import sys
+
+    from dl_model.params import POS_W
+    from dl_model.unitio import pack_complex, pack_ksb, pack_phase, pack_sb
+
+    rng = np.random.default_rng(4)
+    bits, codes = bank_and_codes(rng)
+    y = superframe_symbols(150 * S, codes, rng, 0.004)
+    cfg = replace(reset_config(), fmt=FMT_16QAM, pilot_period=PERIOD, pilot_groups=GROUPS,
+                  foe_kp_shift=9, foe_ki_shift=12)
+    pos = (TARGET * S) % LENGTH
+    foe = Foe(SIZES)
+    lines = [f"X da {FMT_16QAM:x} 9 c 0 {PERIOD:x} {GROUPS:x} {bits:x}"]
+    outputs = []
+    for n in range(150):
+        block = Block(n)
+        lines.append(f"S {pack_sb(block):x} {pack_complex(y[:, n * S:(n + 1) * S], 10):x} 1 1 {TARGET:x} 2 "
+                     f"{pos | (pos << POS_W):x}")
+        out = foe.step((y[:, n * S:(n + 1) * S], block), cfg, 1, (1, TARGET, [0, 1], [pos, pos]), [bits, bits])
+        if out is not None:
+            outputs.append(f"O {out.sb.seq:x} {pack_complex(out.data, 10):x} "
+                           f"{pack_ksb(out.ksb_mark, out.ksb_known):x} {pack_phase(out.phase):x} "
+                           f"{foe.freq & 0xFFFF:x} {foe.loaded:x} {foe.perr:x}")
+        else:
+            outputs.append("O 0 0 0 0 0 0 7fff")
+    assert foe.loaded
+    log = tmp_path / "foe_log.txt"
+    log.write_text("\n".join(lines + outputs) + "\n")
+    script = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "foe_check.py")
+    result = subprocess.run([sys.executable, script, str(log)], capture_output=True, text=True)
+    assert result.returncode == 0 and " 0 failed" in result.stdout
+    outputs[120] = outputs[120][:-1] + ("0" if outputs[120][-1] != "0" else "1")
+    log.write_text("\n".join(lines + outputs) + "\n")
+    result = subprocess.run([sys.executable, script, str(log)], capture_output=True, text=True)
+    assert result.returncode == 1 and " 1 failed" in result.stdout
