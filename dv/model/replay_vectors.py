@@ -147,10 +147,13 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "mon":
         original = dp.mon.step
 
-        def step(frm, settled, lock, cfg):
+        def step(frm, settled, lock, cfg, err=None, foe_loaded=1, foe_perr=0):
+            err_valid = int(err is not None and bool(err[1]))
+            err_word = pack_complex(err[2], 8) if err is not None else 0
             cycle_state["mon"] = (int(settled), int(lock), pack_sb(frm.sb), int(frm.valid), int(frm.sf_start),
-                                  pack_complex(frm.r, 10), pack_ksb(frm.ksb_mark, frm.ksb_known))
-            out = original(frm, settled, lock, cfg)
+                                  pack_complex(frm.r, 10), pack_ksb(frm.ksb_mark, frm.ksb_known),
+                                  err_valid, err_word, int(foe_loaded), int(foe_perr))
+            out = original(frm, settled, lock, cfg, err, foe_loaded, foe_perr)
             ctl = dp.ctl
             expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv,
                            ctl.err_mode))
@@ -224,9 +227,10 @@ def main():
             # The loss pulse reaches dl_mon in the cycle after the evaluating step
             if "mon" in state:
                 m = state["mon"]
-                lines.append(f"C 1 {m[0]} {m[1]} {loss} {m[2]:x} {m[3]} {m[4]} {m[5]:x} {m[6]:x}")
+                lines.append(f"C 1 {m[0]} {m[1]} {loss} {m[2]:x} {m[3]} {m[4]} {m[5]:x} {m[6]:x} "
+                             f"{m[7]} {m[8]:x} {m[9]} {m[10]:x}")
             else:
-                lines.append(f"C 0 {settled_now} {lock_now} {loss} 0 0 0 0 0")
+                lines.append(f"C 0 {settled_now} {lock_now} {loss} 0 0 0 0 0 0 0 0 0")
             loss = int(top.dp.frame.loss_pulse and "mon" in state)
         elif args.unit == "frame" and top.dp is hooked:
             if "search" in state:

@@ -17,12 +17,14 @@ module tb_mon_replay;
   dl_ctl_if ctl_if ();
   dl_cfg_if cfg_if ();
   dl_mon_if regs_if ();
+  dl_err_if err_if ();
 
   dl_mon dut (
       .clk(clk),
       .rst_n(rst_n),
       .dp_rst_n(rst_n),
       .frm(frm_if.dst),
+      .err(err_if.dst),
       .stat(stat_if.mon),
       .ctl(ctl_if.mon),
       .cfg_if(cfg_if.unit),
@@ -38,8 +40,10 @@ module tb_mon_replay;
     int dwell[7];
     int timeout[7];
     logic [15:0] target;
-    logic step, settled, lock, loss, valid, sf;
-    logic [ $bits(blk_sb_t)-1:0] sb;
+    logic step, settled, lock, loss, valid, sf, err_valid, loaded;
+    logic [15:0] perr;
+    err_t [1:0][SYMBOLS-1:0] e;
+    logic [$bits(blk_sb_t)-1:0] sb;
     logic [$bits(sym_blk_t)-1:0] r;
     logic [$bits(ksb_blk_t)-1:0] ksb;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
@@ -86,6 +90,9 @@ module tb_mon_replay;
     cfg_if.cfg.fmt = fmt_e'(fmt);
     cfg_if.cfg.ted_lock_thresh = 8'(thresh);
     cfg_if.cfg.nv_default = 16'h0400;
+    cfg_if.cfg.rde_thresh = 9'd32;
+    cfg_if.cfg.rde_window = 4'd8;
+    cfg_if.cfg.da_bound = 16'd2048;
     for (int s = 0; s < 7; s++) begin
       cfg_if.cfg.dwell[s]   = 16'(dwell[s]);
       cfg_if.cfg.timeout[s] = 16'(timeout[s]);
@@ -106,6 +113,8 @@ module tb_mon_replay;
     stat_if.sing_event = 0;
     stat_if.foe_clamp = 0;
     stat_if.foe_freq = '0;
+    stat_if.foe_loaded = 0;
+    stat_if.foe_perr = '0;
     stat_if.frame_lock = 0;
     stat_if.frame_hdr_seen = 0;
     stat_if.frame_hdr_miss = 0;
@@ -138,6 +147,10 @@ module tb_mon_replay;
     frm_if.r = '0;
     frm_if.dec = '0;
     frm_if.ksb = '0;
+    err_if.step = 0;
+    err_if.seq = '0;
+    err_if.valid = 0;
+    err_if.e = '0;
     rst_n = 0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1;
@@ -150,7 +163,7 @@ module tb_mon_replay;
     foreach (cycles[k]) begin
       code = $sscanf(
           cycles[k],
-          "C %h %h %h %h %h %h %h %h %h",
+          "C %h %h %h %h %h %h %h %h %h %h %h %h %h",
           step,
           settled,
           lock,
@@ -159,9 +172,13 @@ module tb_mon_replay;
           valid,
           sf,
           r,
-          ksb
+          ksb,
+          err_valid,
+          e,
+          loaded,
+          perr
       );
-      if (code != 9) continue;
+      if (code != 13) continue;
       frm_if.step = step;
       frm_if.sb = sb;
       frm_if.valid = valid;
@@ -172,6 +189,11 @@ module tb_mon_replay;
       stat_if.frame_lock = lock;
       stat_if.frame_loss = loss;
       stat_if.sf_valid = lock;
+      err_if.step = step;
+      err_if.valid = err_valid;
+      err_if.e = e;
+      stat_if.foe_loaded = loaded;
+      stat_if.foe_perr = perr;
       @(posedge clk);
       #0.1;
       if (step)
