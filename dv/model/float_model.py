@@ -443,6 +443,125 @@ def frequency_recovery(y, cfg, start=None, order=4):
     return out
 
 
+# =============================================================================
+# Data-aided frequency recovery and cycle slips for 16QAM and 64QAM
+# =============================================================================
+def header_position(y, header, start, length):
+    """Start of the first header at or after start, and its sequence.
+
+    The differential correlation does not depend on the frequency offset.
+    """
+    d = y[1:] * np.conj(y[:-1])
+    best = None
+    for sequence in range(2):
+        known = header[sequence, 1:] * np.conj(header[sequence, :-1])
+        corr = np.abs(np.correlate(d[start:start + length + HEADER], known, mode="valid"))
+        peak = int(np.argmax(corr[:length]))
+        if best is None or corr[peak] > best[2]:
+            best = (start + peak, sequence, corr[peak])
+    return best[0], best[1]
+
+
+def data_aided_frequency(y, cfg, known, start=0):
+    """Coarse estimate from one header of both outputs, then pilot tracking.
+
+    known: [pol][L] known symbols of one superframe (0 on data). The loop
+    has the gains of the block in turns per symbol and its delay in blocks.
+    Returns the derotated symbols and the frequency of each block.
+    """
+    frame = cfg.frame
+    length = frame.length
+    symbols = cfg.symbols
+    marks = frame.marks()
+    header = known[:, :HEADER]
+    found = [header_position(y[out], header, start, length) for out in range(2)]
+
+    # Coarse estimate from the header of each output, loaded after the later one
+    total = 0j
+    for out, (position, sequence) in enumerate(found):
+        seg = y[out, position:position + HEADER]
+        total += np.sum(seg[1:] * np.conj(seg[:-1]) * np.conj(header[sequence, 1:] * np.conj(header[sequence, :-1])))
+    coarse = np.angle(total) / (2 * math.pi)
+    load_block = (max(p for p, _ in found) + HEADER) // symbols + 1
+
+    position0, sequence0 = found[0]
+    pilot_known = known[sequence0]
+    kp, ki = cfg.foe_gains
+    blocks = y.shape[1] // symbols
+    out = np.zeros((2, blocks * symbols), dtype=complex)
+    freqs = np.zeros(blocks)
+    queue = [0.0] * cfg.foe_delay
+    phase = 0.0
+    integ = 0.0
+    for block in range(blocks):
+        freq = queue.pop(0)
+        lanes = np.arange(block * symbols, (block + 1) * symbols)
+        seg = y[:, lanes] * np.exp(-2j * math.pi * (phase + freq * np.arange(symbols)))
+        out[:, lanes] = seg
+        freqs[block] = freq
+        phase += freq * symbols
+        if block == load_block:
+            integ = coarse
+            queue = [coarse] * cfg.foe_delay
+            continue
+        if block < load_block + cfg.foe_delay:
+            queue.append(queue[-1] if queue else freq)
+            continue
+        offset = (lanes - position0) % length
+        pilots = (lanes >= position0) & (marks[offset] == 2)
+        if not pilots.any():
+            queue.append(queue[-1] if queue else freq)
+            continue
+        error = np.angle(np.sum(seg[0, pilots] * np.conj(pilot_known[offset[pilots]]))) / (2 * math.pi)
+        integ += error * ki
+        queue.append(integ + error * kp)
+    return out, freqs, found
+
+
+def quarter_jumps(phase):
+    """Quarter-turn steps of an unwrapped phase in radians."""
+    raw = np.mod(phase + math.pi / 4, math.pi / 2) - math.pi / 4
+    quarters = np.round((phase - raw) / (math.pi / 2)).astype(np.int64)
+    return np.diff(quarters, axis=-1, prepend=quarters[..., :1]) != 0
+
+
+def correct_cycle_slips(r, jumps, pilot_known, reach=127):
+    """Pilot decisions and correction tags of dl_frame on each output.
+
+    pilot_known: [out][n] known pilot symbols, 0 elsewhere. Returns the
+    corrected symbols and the number of slips per output.
+    """
+    out = r.copy()
+    slips = [0, 0]
+    for o in range(r.shape[0]):
+        tags = np.zeros(r.shape[1], dtype=np.int64)
+        primed, turn, flag, pend, prev = False, 0, None, None, 0
+        for n in np.flatnonzero(jumps[o] | (pilot_known[o] != 0)):
+            if jumps[o, n]:
+                flag = n
+            if pilot_known[o, n] == 0:
+                continue
+            q = int(np.round(np.angle(r[o, n] * np.conj(pilot_known[o, n])) / (math.pi / 2))) % 4
+            begin = None
+            if not primed:
+                turn, primed = q, True
+            elif q == turn:
+                pend = None
+            elif flag is not None:
+                begin = flag
+            elif pend == q:
+                begin = prev
+            else:
+                pend = q
+            if begin is not None:
+                tags[max(begin, n - reach):] += (q - turn) % 4
+                turn, pend = q, None
+                slips[o] += 1
+            flag, prev = None, n
+        out[o] = r[o] * (-1j) ** (tags % 4)
+    return out, slips
+
+
 def viterbi_viterbi(y, window):
     """Sliding 4th-power phase estimate centred on each symbol, unwrapped."""
     power = y ** 4

@@ -46,3 +46,61 @@ def test_bits_round_trip(name):
     sign = bits[..., 0] == 1
     assert np.array_equal(sign, symbols.real < 0)
     assert np.array_equal(bits[..., const.dim_bits] == 1, symbols.imag < 0)
+
+
+# -----------------------------------------------------------------------------
+# Data-aided frequency recovery and cycle slips
+# -----------------------------------------------------------------------------
+def known_superframe(frame, rng, const):
+    marks = frame.marks()
+    codes = rng.integers(0, 4, size=(2, frame.length))
+    corners = const.corner * np.exp(1j * (np.pi / 4 + np.pi / 2 * codes))
+    return np.where(marks > 0, corners, 0), marks
+
+
+def test_data_aided_frequency_finds_and_tracks_the_offset():
+    from float_model import FrameFormat, RxConfig, data_aided_frequency
+
+    rng = np.random.default_rng(2)
+    cfg = RxConfig(fmt="16qam", lanes=8, frame=FrameFormat(16, 12), foe_kp_shift=9, foe_ki_shift=12,
+                   foe_delay=24)
+    const = Constellation("16qam")
+    known, marks = known_superframe(cfg.frame, rng, const)
+    frames = 30
+    count = frames * cfg.frame.length
+    data = const.map(const.random_bits(rng, (2, count)))
+    tiled = np.tile(known, (1, frames))
+    sent = np.where(np.tile(marks, frames) > 0, tiled, data)
+    offset = 0.003
+    noise = 0.05 * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
+    received = np.roll(sent, 37, axis=1) * np.exp(2j * np.pi * (offset * np.arange(count) + 0.1)) + noise
+    out, freqs, found = data_aided_frequency(received, cfg, known, start=100)
+    assert [sequence for _, sequence in found] == [0, 1]
+    assert all((position - 37) % cfg.frame.length == 0 for position, _ in found)
+    # The pilot loop rings at these gains as the bit-true loop does
+    assert abs(np.mean(freqs[-300:]) - offset) < 3e-5
+    # The derotated pilots of output 0 hold one phase at the end
+    tail = np.arange(count - 1024, count)
+    pilots = tail[(np.tile(marks, frames)[(tail - 37) % count] == 2)]
+    phases = np.angle(out[0, pilots] * np.conj(np.roll(sent, 37, axis=1)[0, pilots]))
+    assert np.std(phases) < 0.15
+
+
+def test_cycle_slip_correction_follows_the_pilot_rules():
+    from float_model import correct_cycle_slips
+
+    rng = np.random.default_rng(6)
+    count = 400
+    sent = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, size=(2, count))))
+    pilot_known = np.where(np.arange(count) % 16 == 0, sent, 0)
+    turn = np.ones((2, count), dtype=complex)
+    turn[0, 150:] = 1j
+    turn[1, 155:] = -1
+    jumps = np.zeros((2, count), dtype=bool)
+    jumps[0, 150] = True
+    r, slips = correct_cycle_slips(sent * turn, jumps, pilot_known)
+    assert slips == [1, 1]
+    assert np.allclose(r[0], sent[0])
+    # Without a flag the correction starts at the pilot at 160, repeated at 176
+    assert np.allclose(r[1, :155], sent[1, :155]) and np.allclose(r[1, 160:], sent[1, 160:])
+    assert np.allclose(r[1, 155:160], -sent[1, 155:160])
