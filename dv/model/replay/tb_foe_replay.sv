@@ -42,6 +42,9 @@ module tb_foe_replay;
     logic [2*POS_W-1:0] pos;
     logic [PILOT_BITS-1:0] bank;
     logic [31:0] frame_word;
+    logic [1:0] fmt;
+    logic [4:0] kp, ki;
+    logic have_line;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/foe_in.txt"}, "r");
     fo = $fopen({dir, "/foe_rtl.txt"}, "w");
@@ -55,6 +58,16 @@ module tb_foe_replay;
     cfg_if.cfg.pilot_bank = 1;
     cfg_if.cfg.foe_kp_shift = 5'd10;
     cfg_if.cfg.foe_ki_shift = 5'd18;
+
+    // An optional F line after P sets the format and the loop shifts
+    have_line = 0;
+    if ($fgets(line, fd)) begin
+      if ($sscanf(line, "F %h %h %h", fmt, kp, ki) == 3) begin
+        cfg_if.cfg.fmt = fmt_e'(fmt);
+        cfg_if.cfg.foe_kp_shift = kp;
+        cfg_if.cfg.foe_ki_shift = ki;
+      end else have_line = 1;
+    end
     cfg_if.pend = 0;
     cfg_if.smp_pend = 0;
     cfg_if.target = '0;
@@ -82,9 +95,10 @@ module tb_foe_replay;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1;
     step = 0;
-    while ($fgets(
+    while (have_line || $fgets(
         line, fd
     )) begin
+      have_line = 0;
       code = $sscanf(line, "S %h %h %h %h %h %h %h", sb, data, run, mvalid, mtarget, hdr_sel, pos);
       if (code != 7) continue;
       in_if.step = 1;
