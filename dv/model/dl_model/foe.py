@@ -300,11 +300,11 @@ class Foe:
             angle, block_cfg = self.pending.pop(b - UPDATE_DELAY)
             if not is_qam(block_cfg.fmt) and event is None:
                 self.update(b - UPDATE_DELAY, angle, block_cfg, foe_run)
-        if event is not None and foe_run and not event[2].foe_freeze:
-            kind, value, block_cfg, loaded_before = event
+        if event is not None and foe_run:
+            kind, value, block_cfg = event
             if kind == "load" and not self.loaded:
                 self.load(value)
-            elif kind == "pilot" and loaded_before:
+            elif kind == "pilot":
                 self.pilot_update(value, block_cfg)
         self.freq_end[b] = self.freq
         self.freq_end.pop(b - 8, None)
@@ -352,18 +352,20 @@ class Foe:
                 self.collecting = ["idle", "idle"]
             else:
                 completion = self.collect(out)
+            # A request is due for a live QAM block without foe_freeze, and
+            # displaces the detector update even when N or foe_run stop it
             cfg = self.cfg_of.get(block)
-            if out.live and cfg is not None and is_qam(cfg.fmt):
+            if out.live and cfg is not None and is_qam(cfg.fmt) and not cfg.foe_freeze:
                 pilots = out.ksb_mark[0] == MARK_PILOT
                 if completion is not None:
-                    event = ("load", completion, cfg, None)
-                elif pilots.any():
+                    event = ("load", completion, cfg)
+                elif pilots.any() and self.loaded_end.get(block - 2, 0):
                     h = known_points(out.ksb_known[0])
                     r = out.data[0]
                     re = int(np.sum((r[:, 0] * h[:, 0] + r[:, 1] * h[:, 1])[pilots]))
                     im = int(np.sum((r[:, 1] * h[:, 0] - r[:, 0] * h[:, 1])[pilots]))
                     e = int(signed16(vector_angle_scalar(re, im)))
-                    event = ("pilot", e, cfg, self.loaded_end.get(block - 2, 0))
+                    event = ("pilot", e, cfg)
         if out is not None:
             self.da_prev = (out.data[:, -1].copy(), out.ksb_known[:, -1].copy())
         else:
