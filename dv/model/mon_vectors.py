@@ -18,7 +18,7 @@ from dl_model.config import Config  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
 from dl_model.mon import Mon  # noqa: E402
 from dl_model.params import build  # noqa: E402
-from dl_model.unitio import pack_sb  # noqa: E402
+from dl_model.unitio import pack_complex, pack_sb  # noqa: E402
 
 FORMATS = {"qpsk": 0, "16qam": 1, "64qam": 2, "3": 3}
 DWELL   = (4, 6, 8, 5, 3, 7, 0)
@@ -47,6 +47,27 @@ def lock_script(cycles, seed):
     return settled, ted_lock, lock, loss
 
 
+def error_script(cycles, symbols, seed):
+    """Runs of equalizer error levels and of the dl_foe lock status."""
+    rng = np.random.default_rng(seed + 1000)
+    valid = np.zeros(cycles, dtype=np.int64)
+    error = np.zeros((cycles, 2, symbols, 2), dtype=np.int64)
+    loaded = np.zeros(cycles, dtype=np.int64)
+    perr = np.zeros(cycles, dtype=np.int64)
+    position = 0
+    while position < cycles:
+        length = int(rng.integers(20, 400))
+        span = slice(position, position + length)
+        count = len(range(cycles)[span])
+        limit = int(rng.choice((3, 12, 30, 127)))
+        valid[span] = rng.random(count) < 0.9
+        error[span] = rng.integers(-limit, limit + 1, size=(count, 2, symbols, 2))
+        loaded[span] = rng.random() < 0.7
+        perr[span] = rng.integers(0, 1800) if rng.random() < 0.6 else rng.integers(2049, 65536)
+        position += length
+    return valid, error, loaded, perr
+
+
 def main():
     parser = argparse.ArgumentParser(description="dl_mon acquisition vectors from the model")
     parser.add_argument("out_dir")
@@ -68,6 +89,7 @@ def main():
         header.append(f"K {target:x} {change.fmt}")
 
     settled, ted_lock, lock, loss = lock_script(args.cycles, args.seed)
+    err_valid, error, loaded, perr = error_script(args.cycles, sizes.symbols, args.seed)
     mon = Mon(sizes, base)
     zero = np.zeros((2, sizes.symbols, 2), dtype=np.int64)
     marks = np.zeros((2, sizes.symbols), dtype=np.int64)
@@ -77,10 +99,12 @@ def main():
         frm = SimpleNamespace(sb=sb, valid=False, sf_start=False, r=zero, ksb_mark=marks, ksb_known=marks)
         # The step of the target block still decides with the old values
         cfg = change if change is not None and cycle > target else base
-        lines.append(f"C 1 {settled[cycle]} {lock[cycle]} {loss[cycle]} {pack_sb(sb):x} 0 0 0 0")
+        lines.append(f"C 1 {settled[cycle]} {lock[cycle]} {loss[cycle]} {pack_sb(sb):x} 0 0 0 0 "
+                     f"{err_valid[cycle]} {pack_complex(error[cycle], 8):x} {loaded[cycle]} {perr[cycle]:x}")
         if loss[cycle]:
             mon.note_loss()
-        ctl = mon.step(frm, settled[cycle], lock[cycle], cfg)
+        ctl = mon.step(frm, settled[cycle], lock[cycle], cfg, (cycle, bool(err_valid[cycle]), error[cycle]),
+                       int(loaded[cycle]), int(perr[cycle]))
         expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv, ctl.err_mode))
 
     os.makedirs(args.out_dir, exist_ok=True)
