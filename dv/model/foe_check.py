@@ -64,11 +64,11 @@ def model_run(run, sizes):
     return expected
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser(description="compare a dl_foe testbench log with the model")
     parser.add_argument("log")
     parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
-    args = parser.parse_args()
+    args = parser.parse_args(argv)
     runs = read_runs(args.log)
     if not runs:
         sys.exit("foe_check.py: no runs in the log")

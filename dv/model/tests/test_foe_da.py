@@ -2,7 +2,6 @@
 # test_foe_da.py : data-aided frequency estimate of dl_foe for 16QAM
 # =============================================================================
 
-import os
 from dataclasses import replace
 
 import numpy as np
@@ -83,9 +82,8 @@ def test_qpsk_blocks_never_load():
     assert foe.perr == PERR_RESET >> 3
 
 
-def test_check_script_round_trip(tmp_path):
-    import subprocess
-    import sys
+def test_check_script_round_trip(tmp_path, capsys):
+    import foe_check
 
     from dl_model.params import POS_W
     from dl_model.unitio import pack_complex, pack_ksb, pack_phase, pack_sb
@@ -113,10 +111,7 @@ def test_check_script_round_trip(tmp_path):
     assert foe.loaded
     log = tmp_path / "foe_log.txt"
     log.write_text("\n".join(lines + outputs) + "\n")
-    script = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "foe_check.py")
-    result = subprocess.run([sys.executable, script, str(log)], capture_output=True, text=True)
-    assert result.returncode == 0 and " 0 failed" in result.stdout
+    assert foe_check.main([str(log)]) == 0 and " 0 failed" in capsys.readouterr().out
     outputs[120] = outputs[120][:-1] + ("0" if outputs[120][-1] != "0" else "1")
     log.write_text("\n".join(lines + outputs) + "\n")
-    result = subprocess.run([sys.executable, script, str(log)], capture_output=True, text=True)
-    assert result.returncode == 1 and " 1 failed" in result.stdout
+    assert foe_check.main([str(log)]) == 1 and " 1 failed" in capsys.readouterr().out
