@@ -133,9 +133,9 @@ def hook(top, unit, lines, expect, cycle_state):
             return search(foe_out, cfg_of_seq, frame_run, bank)
 
         def output_step(cpr_out):
-            cycle_state["in"] = (0, 0, 0, 0) if cpr_out is None or cpr_out.sb is None else (
+            cycle_state["in"] = (0, 0, 0, 0, 0) if cpr_out is None or cpr_out.sb is None else (
                 pack_sb(cpr_out.sb), pack_complex(cpr_out.r, 10), pack_dec(cpr_out.dec),
-                pack_ksb(cpr_out.ksb_mark, cpr_out.ksb_known))
+                pack_ksb(cpr_out.ksb_mark, cpr_out.ksb_known), pack_fields(cpr_out.jump.astype(int), 1))
             out = output(cpr_out)
             if out is not None and out.sb is not None:
                 expect.append((out.sb.seq, int(out.valid), int(out.sf_start), int(out.abort),
@@ -147,10 +147,13 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "mon":
         original = dp.mon.step
 
-        def step(frm, settled, lock, cfg):
+        def step(frm, settled, lock, cfg, err=None, foe_loaded=1, foe_perr=0):
+            err_valid = int(err is not None and bool(err[1]))
+            err_word = pack_complex(err[2], 8) if err is not None else 0
             cycle_state["mon"] = (int(settled), int(lock), pack_sb(frm.sb), int(frm.valid), int(frm.sf_start),
-                                  pack_complex(frm.r, 10), pack_ksb(frm.ksb_mark, frm.ksb_known))
-            out = original(frm, settled, lock, cfg)
+                                  pack_complex(frm.r, 10), pack_ksb(frm.ksb_mark, frm.ksb_known),
+                                  err_valid, err_word, int(foe_loaded), int(foe_perr))
+            out = original(frm, settled, lock, cfg, err, foe_loaded, foe_perr)
             ctl = dp.ctl
             expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv,
                            ctl.err_mode))
@@ -224,18 +227,19 @@ def main():
             # The loss pulse reaches dl_mon in the cycle after the evaluating step
             if "mon" in state:
                 m = state["mon"]
-                lines.append(f"C 1 {m[0]} {m[1]} {loss} {m[2]:x} {m[3]} {m[4]} {m[5]:x} {m[6]:x}")
+                lines.append(f"C 1 {m[0]} {m[1]} {loss} {m[2]:x} {m[3]} {m[4]} {m[5]:x} {m[6]:x} "
+                             f"{m[7]} {m[8]:x} {m[9]} {m[10]:x}")
             else:
-                lines.append(f"C 0 {settled_now} {lock_now} {loss} 0 0 0 0 0")
+                lines.append(f"C 0 {settled_now} {lock_now} {loss} 0 0 0 0 0 0 0 0 0")
             loss = int(top.dp.frame.loss_pulse and "mon" in state)
         elif args.unit == "frame" and top.dp is hooked:
             if "search" in state:
                 s, i = state["search"], state["in"]
                 lines.append(f"C 1 {state['run']} {state.get('done', 0)} {state.get('reject', 0)} "
-                             f"{s[0]:x} {s[1]:x} {i[0]:x} {i[1]:x} {i[2]:x} {i[3]:x}")
+                             f"{s[0]:x} {s[1]:x} {i[0]:x} {i[1]:x} {i[2]:x} {i[3]:x} {i[4]:x}")
             else:
                 lines.append(f"C 0 {top.dp.ctl.frame_run} {state.get('done', 0)} {state.get('reject', 0)} "
-                             "0 0 0 0 0 0")
+                             "0 0 0 0 0 0 0")
 
     os.makedirs(args.out_dir, exist_ok=True)
     header = ""
