@@ -242,21 +242,67 @@ module dl_grad
   end
 
   // ===========================================================================
-  // Stage 2: error times conjugate sample, pruned lanes and taps isolated
+  // Stage 2: error times conjugate sample, summed in groups of four lanes
   // ===========================================================================
-  logic signed [1:0][1:0][MAX_TAPS-1:0][SYMBOLS-1:0][PROD_W-1:0] prod_re;
-  logic signed [1:0][1:0][MAX_TAPS-1:0][SYMBOLS-1:0][PROD_W-1:0] prod_im;
+  // Each product e·conj(x) uses three real products (integer Gauss form):
+  //   k1 = er·(xr - xi), k2 = xr·(ei - er), k3 = xi·(er + ei)
+  //   re = k1 + k3,      im = k1 + k2
+  // The three are summed over the lanes separately and recombined after the
+  // adder tree. Pruned lanes and taps have both operands forced to zero.
+  localparam int PRE_E_W = ERR_W + 1;
+  localparam int PRE_X_W = SMP_W + 1;
+  localparam int GROUPS = (SYMBOLS + 3) / 4;
+  localparam int GROUP_W = PROD_W + 2;
+
+  if (tree_latency(GROUPS) + 1 != TREE_LAT) begin : g_group_check
+    $error("dl_grad lane groups do not match the gradient tree");
+  end
+
+  typedef struct packed {
+    logic signed [PRE_E_W-1:0] plus;
+    logic signed [PRE_E_W-1:0] minus;
+    logic signed [ERR_W-1:0]   re;
+  } err_op_t;
+
+  typedef struct packed {
+    logic signed [PRE_X_W-1:0] minus;
+    logic signed [SMP_W-1:0]   im;
+    logic signed [SMP_W-1:0]   re;
+  } smp_op_t;
+
+  logic signed [1:0][1:0][MAX_TAPS-1:0][GROUPS-1:0][GROUP_W-1:0] part_k1;
+  logic signed [1:0][1:0][MAX_TAPS-1:0][GROUPS-1:0][GROUP_W-1:0] part_k2;
+  logic signed [1:0][1:0][MAX_TAPS-1:0][GROUPS-1:0][GROUP_W-1:0] part_k3;
   upd_cfg_t cfg_pipe[LAT_GRAD-2];
 
-  err_t [1:0][SYMBOLS-1:0] error_op;
-  smp_t [1:0][MAX_TAPS-1:0][SYMBOLS-1:0] sample_op;
+  smp_op_t [1:0][WIN-1:0] window_op;
+  err_op_t [1:0][SYMBOLS-1:0] error_op;
+  smp_op_t [1:0][MAX_TAPS-1:0][SYMBOLS-1:0] sample_op;
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      for (int w = 0; w < WIN; w++) begin
+        window_op[j][w].re = line_window[j][w].re;
+        window_op[j][w].im = line_window[j][w].im;
+        window_op[j][w].minus = PRE_X_W'(line_window[j][w].re) - PRE_X_W'(line_window[j][w].im);
+      end
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      for (int i = 0; i < 2; i++) error_op[i][n] = lane_used[n] ? e1[i][n] : '0;
+      for (int i = 0; i < 2; i++) begin
+        if (lane_used[n]) begin
+          error_op[i][n].re = e1[i][n].re;
+          error_op[i][n].minus = PRE_E_W'(e1[i][n].im) - PRE_E_W'(e1[i][n].re);
+          error_op[i][n].plus = PRE_E_W'(e1[i][n].re) + PRE_E_W'(e1[i][n].im);
+        end else begin
+          error_op[i][n] = '0;
+        end
+      end
       for (int j = 0; j < 2; j++) begin
         for (int m = 0; m < MAX_TAPS; m++) begin
-          if (lane_used[n] && tap_used[m]) sample_op[j][m][n] = line_window[j][2*n+MAX_TAPS-1-m];
+          if (lane_used[n] && tap_used[m]) sample_op[j][m][n] = window_op[j][2*n+MAX_TAPS-1-m];
           else sample_op[j][m][n] = '0;
         end
       end
@@ -268,11 +314,22 @@ module dl_grad
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
           for (int m = 0; m < MAX_TAPS; m++) begin
-            for (int n = 0; n < SYMBOLS; n++) begin
-              prod_re[i][j][m][n] <= PROD_W'(error_op[i][n].re * sample_op[j][m][n].re)
-                  + PROD_W'(error_op[i][n].im * sample_op[j][m][n].im);
-              prod_im[i][j][m][n] <= PROD_W'(error_op[i][n].im * sample_op[j][m][n].re)
-                  - PROD_W'(error_op[i][n].re * sample_op[j][m][n].im);
+            for (int g = 0; g < GROUPS; g++) begin
+              logic signed [GROUP_W-1:0] group_k1;
+              logic signed [GROUP_W-1:0] group_k2;
+              logic signed [GROUP_W-1:0] group_k3;
+
+              group_k1 = '0;
+              group_k2 = '0;
+              group_k3 = '0;
+              for (int n = 4 * g; n < 4 * g + 4 && n < SYMBOLS; n++) begin
+                group_k1 = group_k1 + GROUP_W'(error_op[i][n].re * sample_op[j][m][n].minus);
+                group_k2 = group_k2 + GROUP_W'(error_op[i][n].minus * sample_op[j][m][n].re);
+                group_k3 = group_k3 + GROUP_W'(error_op[i][n].plus * sample_op[j][m][n].im);
+              end
+              part_k1[i][j][m][g] <= group_k1;
+              part_k2[i][j][m][g] <= group_k2;
+              part_k3[i][j][m][g] <= group_k3;
             end
           end
         end
@@ -298,27 +355,57 @@ module dl_grad
   for (genvar i = 0; i < 2; i++) begin : g_out
     for (genvar j = 0; j < 2; j++) begin : g_in
       for (genvar m = 0; m < MAX_TAPS; m++) begin : g_tap
-        dl_mimo_tree #(
-            .NUM  (SYMBOLS),
-            .IN_W (PROD_W),
-            .OUT_W(GRAD_W)
-        ) u_tree_re (
-            .clk  (clk),
-            .step (err.step),
-            .terms(prod_re[i][j][m]),
-            .sum  (grad_re[i][j][m])
-        );
+        logic signed [GRAD_W-1:0] sum_k1;
+        logic signed [GRAD_W-1:0] sum_k2;
+        logic signed [GRAD_W-1:0] sum_k3;
 
-        dl_mimo_tree #(
-            .NUM  (SYMBOLS),
-            .IN_W (PROD_W),
-            .OUT_W(GRAD_W)
-        ) u_tree_im (
-            .clk  (clk),
-            .step (err.step),
-            .terms(prod_im[i][j][m]),
-            .sum  (grad_im[i][j][m])
-        );
+        // One group is already the whole sum
+        if (GROUPS == 1) begin : g_direct
+          assign sum_k1 = GRAD_W'(part_k1[i][j][m][0]);
+          assign sum_k2 = GRAD_W'(part_k2[i][j][m][0]);
+          assign sum_k3 = GRAD_W'(part_k3[i][j][m][0]);
+        end else begin : g_tree
+          dl_mimo_tree #(
+              .NUM  (GROUPS),
+              .IN_W (GROUP_W),
+              .OUT_W(GRAD_W)
+          ) u_tree_k1 (
+              .clk  (clk),
+              .step (err.step),
+              .terms(part_k1[i][j][m]),
+              .sum  (sum_k1)
+          );
+
+          dl_mimo_tree #(
+              .NUM  (GROUPS),
+              .IN_W (GROUP_W),
+              .OUT_W(GRAD_W)
+          ) u_tree_k2 (
+              .clk  (clk),
+              .step (err.step),
+              .terms(part_k2[i][j][m]),
+              .sum  (sum_k2)
+          );
+
+          dl_mimo_tree #(
+              .NUM  (GROUPS),
+              .IN_W (GROUP_W),
+              .OUT_W(GRAD_W)
+          ) u_tree_k3 (
+              .clk  (clk),
+              .step (err.step),
+              .terms(part_k3[i][j][m]),
+              .sum  (sum_k3)
+          );
+        end
+
+        // The sums wrap in GRAD_W bits, which is exact because re and im fit
+        always_ff @(posedge clk) begin
+          if (err.step) begin
+            grad_re[i][j][m] <= sum_k1 + sum_k3;
+            grad_im[i][j][m] <= sum_k1 + sum_k2;
+          end
+        end
       end
     end
   end

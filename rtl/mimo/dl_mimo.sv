@@ -21,8 +21,8 @@ module dl_mimo
   localparam int PROD_W = TAP_W + SMP_W + 1;
   localparam int TERMS = 2 * MAX_TAPS;
   localparam int SUM_W = PROD_W + $clog2(TERMS);
-  localparam int TREE_LAT = tree_latency(TERMS);
-  localparam int CORE_LAT = 3 + TREE_LAT;
+  localparam int TREE_LAT = tree_latency((TERMS + 3) / 4);
+  localparam int CORE_LAT = 4 + TREE_LAT;
   localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1);
   localparam int TAPS_MIN = 8;
 
@@ -132,20 +132,79 @@ module dl_mimo
   assign coef.active = active;
 
   // ===========================================================================
-  // Complex products with operand isolation
+  // Operands with pre-additions
   // ===========================================================================
-  logic signed [1:0][SYMBOLS-1:0][TERMS-1:0][PROD_W-1:0] prod_re;
-  logic signed [1:0][SYMBOLS-1:0][TERMS-1:0][PROD_W-1:0] prod_im;
+  // Each complex product uses three real products (integer Gauss form):
+  //   k1 = tr·(xr + xi), k2 = xr·(ti - tr), k3 = xi·(tr + ti)
+  //   re = k1 - k3,      im = k1 + k2
+  // and the three are summed over the taps separately, so the butterfly
+  // holds three real filters per output instead of four.
+  localparam int PRE_W = SMP_W + 1;
 
-  taps_t tap_op;
-  smp_t [1:0][SYMBOLS-1:0][MAX_TAPS-1:0] sample_op;
+  typedef struct packed {
+    logic signed [PRE_W-1:0] plus;
+    logic signed [SMP_W-1:0] im;
+    logic signed [SMP_W-1:0] re;
+  } smp_op_t;
 
+  typedef struct packed {
+    logic signed [PRE_W-1:0] plus;
+    logic signed [PRE_W-1:0] minus;
+    logic signed [TAP_W-1:0] re;
+  } tap_op_t;
+
+  smp_op_t [         1:0][WIN-1:0]               smp_op;
+  tap_op_t [         1:0][    1:0][MAX_TAPS-1:0] tap_op;
+  logic    [MAX_TAPS-1:0]                        tap_used_op;
+
+  always_ff @(posedge clk) begin
+    if (in.step) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int w = 0; w < WIN; w++) begin
+          smp_op[j][w].re   <= window[j][w].re;
+          smp_op[j][w].im   <= window[j][w].im;
+          smp_op[j][w].plus <= PRE_W'(window[j][w].re) + PRE_W'(window[j][w].im);
+        end
+      end
+
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          for (int m = 0; m < MAX_TAPS; m++) begin
+            if (tap_used[m]) begin
+              tap_op[i][j][m].re <= active[i][j][m].re;
+              tap_op[i][j][m].minus <= PRE_W'(active[i][j][m].im) - PRE_W'(active[i][j][m].re);
+              tap_op[i][j][m].plus <= PRE_W'(active[i][j][m].re) + PRE_W'(active[i][j][m].im);
+            end else begin
+              tap_op[i][j][m] <= '0;
+            end
+          end
+        end
+      end
+
+      tap_used_op <= tap_used;
+    end
+  end
+
+  // ===========================================================================
+  // Products summed in groups of four terms
+  // ===========================================================================
+  // Each group is one multiply-add, so synthesis builds one compressor tree
+  // and one carry-propagate adder per group and filter.
+  localparam int GROUPS = (TERMS + 3) / 4;
+  localparam int GROUP_W = PROD_W + 2;
+
+  logic signed [1:0][SYMBOLS-1:0][GROUPS-1:0][GROUP_W-1:0] part_k1;
+  logic signed [1:0][SYMBOLS-1:0][GROUPS-1:0][GROUP_W-1:0] part_k2;
+  logic signed [1:0][SYMBOLS-1:0][GROUPS-1:0][GROUP_W-1:0] part_k3;
+
+  smp_op_t [1:0][SYMBOLS-1:0][MAX_TAPS-1:0] sample_op;
+
+  // Samples of unused taps are isolated as well, with the mask of their block
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      for (int m = 0; m < MAX_TAPS; m++) begin
-        for (int i = 0; i < 2; i++) tap_op[i][j][m] = tap_used[m] ? active[i][j][m] : '0;
-        for (int n = 0; n < SYMBOLS; n++) begin
-          sample_op[j][n][m] = tap_used[m] ? window[j][2*n+MAX_TAPS-1-m] : '0;
+      for (int n = 0; n < SYMBOLS; n++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          sample_op[j][n][m] = tap_used_op[m] ? smp_op[j][2*n+MAX_TAPS-1-m] : '0;
         end
       end
     end
@@ -155,13 +214,25 @@ module dl_mimo
     if (in.step) begin
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          for (int j = 0; j < 2; j++) begin
-            for (int m = 0; m < MAX_TAPS; m++) begin
-              prod_re[i][n][j*MAX_TAPS+m] <= PROD_W'(tap_op[i][j][m].re * sample_op[j][n][m].re)
-                  - PROD_W'(tap_op[i][j][m].im * sample_op[j][n][m].im);
-              prod_im[i][n][j*MAX_TAPS+m] <= PROD_W'(tap_op[i][j][m].re * sample_op[j][n][m].im)
-                  + PROD_W'(tap_op[i][j][m].im * sample_op[j][n][m].re);
+          for (int g = 0; g < GROUPS; g++) begin
+            logic signed [GROUP_W-1:0] group_k1;
+            logic signed [GROUP_W-1:0] group_k2;
+            logic signed [GROUP_W-1:0] group_k3;
+
+            group_k1 = '0;
+            group_k2 = '0;
+            group_k3 = '0;
+            for (int t = 4 * g; t < 4 * g + 4 && t < TERMS; t++) begin
+              group_k1 = group_k1 + GROUP_W'(tap_op[i][t/MAX_TAPS][t%MAX_TAPS].re
+                  * sample_op[t/MAX_TAPS][n][t%MAX_TAPS].plus);
+              group_k2 = group_k2 + GROUP_W'(tap_op[i][t/MAX_TAPS][t%MAX_TAPS].minus
+                  * sample_op[t/MAX_TAPS][n][t%MAX_TAPS].re);
+              group_k3 = group_k3 + GROUP_W'(tap_op[i][t/MAX_TAPS][t%MAX_TAPS].plus
+                  * sample_op[t/MAX_TAPS][n][t%MAX_TAPS].im);
             end
+            part_k1[i][n][g] <= group_k1;
+            part_k2[i][n][g] <= group_k2;
+            part_k3[i][n][g] <= group_k3;
           end
         end
       end
@@ -169,13 +240,14 @@ module dl_mimo
   end
 
   // ===========================================================================
-  // Adder trees, rounding and saturation
+  // Adder trees, recombination, rounding and saturation
   // ===========================================================================
   localparam int SCALED_W = SUM_W - 8;
   localparam logic signed [SUM_W-1:0] HALF = SUM_W'(128);
   localparam logic signed [SCALED_W-1:0] SYM_MAX = SCALED_W'((1 << (SYM_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] SYM_MIN = -SCALED_W'(1 << (SYM_W - 1));
 
+  // The filter sums wrap in SUM_W bits, which is exact because re and im fit
   function automatic logic signed [SYM_W-1:0] round_sat(input logic signed [SUM_W-1:0] value);
     logic signed [SCALED_W-1:0] scaled;
     scaled = SCALED_W'((value + HALF) >>> 8);
@@ -188,35 +260,47 @@ module dl_mimo
 
   for (genvar i = 0; i < 2; i++) begin : g_out
     for (genvar n = 0; n < SYMBOLS; n++) begin : g_sym
-      logic signed [SUM_W-1:0] sum_re;
-      logic signed [SUM_W-1:0] sum_im;
+      logic signed [SUM_W-1:0] sum_k1;
+      logic signed [SUM_W-1:0] sum_k2;
+      logic signed [SUM_W-1:0] sum_k3;
 
       dl_mimo_tree #(
-          .NUM  (TERMS),
-          .IN_W (PROD_W),
+          .NUM  (GROUPS),
+          .IN_W (GROUP_W),
           .OUT_W(SUM_W)
-      ) u_tree_re (
+      ) u_tree_k1 (
           .clk  (clk),
           .step (in.step),
-          .terms(prod_re[i][n]),
-          .sum  (sum_re)
+          .terms(part_k1[i][n]),
+          .sum  (sum_k1)
       );
 
       dl_mimo_tree #(
-          .NUM  (TERMS),
-          .IN_W (PROD_W),
+          .NUM  (GROUPS),
+          .IN_W (GROUP_W),
           .OUT_W(SUM_W)
-      ) u_tree_im (
+      ) u_tree_k2 (
           .clk  (clk),
           .step (in.step),
-          .terms(prod_im[i][n]),
-          .sum  (sum_im)
+          .terms(part_k2[i][n]),
+          .sum  (sum_k2)
+      );
+
+      dl_mimo_tree #(
+          .NUM  (GROUPS),
+          .IN_W (GROUP_W),
+          .OUT_W(SUM_W)
+      ) u_tree_k3 (
+          .clk  (clk),
+          .step (in.step),
+          .terms(part_k3[i][n]),
+          .sum  (sum_k3)
       );
 
       always_ff @(posedge clk) begin
         if (in.step) begin
-          y[i][n].re <= round_sat(sum_re);
-          y[i][n].im <= round_sat(sum_im);
+          y[i][n].re <= round_sat(sum_k1 - sum_k3);
+          y[i][n].im <= round_sat(sum_k1 + sum_k2);
         end
       end
     end
