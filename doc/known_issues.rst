@@ -155,9 +155,12 @@ are not yet fixed.
        build host routes in a few hours. The figures that exist are in
        the Implementation chapter and the README.
    * - KI-22
-     - Register banks use plain step enables, and the clock-gate wrapper is
-       not instantiated.
-     - Clock gating of the step-enabled banks is left to a later pass.
+     - Only the equalizer banks listed in the Equalizer section (Clock
+       gating) are clock-gated. The banks of the other units use plain step
+       enables, and the clock-gate wrapper is a latch and an AND gate rather
+       than the platform's integrated clock-gate cell.
+     - The other units have not been reviewed for rarely loaded banks. The
+       wrapper is the one place to map the gate to a library cell.
    * - KI-23
      - The elastic buffer, the pilot banks and the dl_foe and dl_cpr delay
        lines are flops, not RAM macros.

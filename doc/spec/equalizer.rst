@@ -293,6 +293,17 @@ on-time sample 2n of the block. The complex product is the plain product
 have both operands forced to zero. ``out.data[i][n]`` = y and ``out.sb`` is
 the sideband of block b.
 
+Each complex product is built from three real products in the integer Gauss
+form. With h = hr + j·hi and x = xr + j·xi::
+
+   k1 = hr · (xr + xi)     k2 = xr · (hi - hr)     k3 = xi · (hr + hi)
+   re = k1 - k3            im = k1 + k2
+
+The pre-additions are one bit wider than their operands. The sums of k1, k2
+and k3 over the taps are kept apart through the adder tree and combined in
+the rounding step. Every sum wraps in the width of acc, which is exact
+because re and im fit in it.
+
 4.3 Coefficient banks
 ---------------------
 
@@ -315,10 +326,13 @@ shifted, so the output stream drops or repeats one symbol at the block edge.
 
 The output of block q is on ``out`` in step q + LAT_MIMO. Block q is held
 in the window registers until block q + 1 supplies its lookahead. The
-products and the rounding take one step each, and the adder tree one step
-per stage. The tree adds four terms per stage (two adder levels), so the
-2·MAX_TAPS terms of one output take three stages in the full build and two
-in the reduced build. There are no delay registers.
+operand registers, which hold the pre-added samples and taps, take the next
+step. The products are then summed in groups of four terms in the same step,
+each group one multiply-add, and the rest of the adder tree takes one step
+per stage of four terms. So the 2·MAX_TAPS terms of one output take three
+stages in the full build and two in the reduced build, the first of them
+together with the products. The recombination and the rounding take the last
+step. There are no delay registers.
 
 5 dl_err
 ========
@@ -443,7 +457,10 @@ each tap m inside the window of N (section 4.2)::
 
    G_ij[m] = sum_{n in P} e_i[n] · conj(win_n[j][2n + MAX_TAPS - 1 - m])   (exact)
 
-Taps outside the window get G = 0. G is then divided by N_samp, through a
+The products use the Gauss form of section 4.2 with e·conj(x), so that
+k1 = er·(xr - xi), k2 = xr·(ei - er), k3 = xi·(er + ei), re = k1 + k3 and
+im = k1 + k2. The three sums are recombined in the step after the adder
+tree. Taps outside the window get G = 0. G is then divided by N_samp, through a
 constant multiplier, and brought to the accumulator scale::
 
    NORM[N_samp] = round(2048 / N_samp)
@@ -490,9 +507,10 @@ The next value in step q is chosen in the following order of priority:
 So the update of block n is used by block n + D, and a loaded bank is used by
 block ``load_target``. The error of block n is on ``err`` in step
 n + D - LAT_GRAD. The LAT_GRAD steps to the bank are the error register
-(with the delay-line read), the products, the adder tree (one stage in the
-reduced build, three in the full build), the normalization, the scaling and
-the accumulator.
+(with the delay-line read), the products summed in groups of four lanes, the
+rest of the adder tree (no stage in the reduced build, two in the full
+build), the recombination, the normalization, the scaling and the
+accumulator.
 
 6.5 Centroid control
 --------------------
@@ -647,8 +665,50 @@ The checkers assert the following:
   holds target and direction until ``done`` or ``reject``, at most one
   request is outstanding, and a landing block only arrives as the target of
   the last request.
+* Gated banks: the active bank of dl_mimo, the accumulators and the
+  snapshot of dl_grad stay unchanged in the step after their gate enable
+  (section 10) is 0.
 
 A SymbiYosys proof of the formal build shows that the schedule of dl_grad
 puts the update of block n into the bank tagged n + D and that dl_mimo loads
 that bank in step n + D, with the block numbers of ``in`` and ``err`` assumed
 to step together at a distance of D - LAT_GRAD.
+
+10 Clock gating
+===============
+
+The banks that load only on a bank change, an update or a block step are
+clocked through the clock-gate wrapper dl_clkgate, whose enable is latched
+while the clock is low. The gated banks are listed in the following table.
+
+.. list-table:: Gated banks
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Bank
+     - Gate enable
+   * - dl_mimo
+     - Active bank A
+     - Step with a bank load or a landing block
+   * - dl_mimo, dl_grad
+     - Window registers (tail, history and held block)
+     - Step
+   * - dl_grad
+     - Accumulators
+     - Step with a tap load, ``eq_init``, a landing block or an applied
+       update
+   * - dl_grad
+     - Snapshot (``tap.snap_taps``, ``tap.snap_seq``)
+     - Step with an armed snapshot
+
+A bank with a reset has its gate enabled while ``rst_n`` is 0, so the
+synchronous reset still reaches it. The test enable of every gate is tied
+to 0.
+
+The gates are built when ``CLOCK_GATING`` in dl_pkg is 1, which is the
+default. With the define ``DL_NO_CLOCK_GATING`` every bank is clocked by
+``clk`` and loads under its enable, and the two builds give the same outputs.
+The equalizer testbench runs in both builds (``unit_eq`` gated,
+``unit_eq_ungated`` ungated), each compared with the bit-true model, and the
+top-level tests run the gated build.

@@ -2,20 +2,32 @@
 // dl_clkgate.sv : clock gate wrapper
 // =============================================================================
 
-module dl_clkgate (
+module dl_clkgate
+  import dl_pkg::*;
+(
     input  logic clk,
     input  logic en,
     input  logic test_en,
     output logic gclk
 );
 
-  // Behavioral model: enable latched while the clock is low.
-  logic en_latched;
+  if (CLOCK_GATING) begin : g_gate
+    // Behavioral model: enable latched while the clock is low.
+    logic en_latched;
 
-  always_latch begin
-    if (!clk) en_latched = en | test_en;
+    always_latch begin
+      if (!clk) en_latched = en | test_en;
+    end
+
+    assign gclk = clk & en_latched;
+  end else begin : g_pass
+    // The ungated build runs every bank on the clock and keeps its enable
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_enable;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_enable = en | test_en;
+    assign gclk = clk;
   end
-
-  assign gclk = clk & en_latched;
 
 endmodule

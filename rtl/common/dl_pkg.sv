@@ -22,6 +22,15 @@ package dl_pkg;
   localparam int WIN_LEN = LANES + 3;
 
   // ---------------------------------------------------------------------------
+  // Clock gating of the rarely loaded banks, off with DL_NO_CLOCK_GATING
+  // ---------------------------------------------------------------------------
+`ifdef DL_NO_CLOCK_GATING
+  localparam bit CLOCK_GATING = 1'b0;
+`else
+  localparam bit CLOCK_GATING = 1'b1;
+`endif
+
+  // ---------------------------------------------------------------------------
   // Word lengths
   // ---------------------------------------------------------------------------
   localparam int IN_W = 8;

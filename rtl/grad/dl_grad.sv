@@ -569,9 +569,23 @@ module dl_grad
     else acc_next = acc;
   end
 
-  always_ff @(posedge clk) begin
+  // The accumulators hold on every step without an update, so their clock is gated
+  logic acc_en;
+  logic acc_clk;
+
+  assign acc_en = in.step && (load_hit || ctl.eq_init || landing || applied);
+
+  dl_clkgate u_acc_gate (
+      .clk    (clk),
+      .en     (acc_en || !rst_n),
+      .test_en(1'b0),
+      .gclk   (acc_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge acc_clk) begin
     if (!rst_n) acc <= '0;
-    else if (in.step) acc <= acc_next;
+    else if (acc_en || CLOCK_GATING) acc <= acc_next;
   end
 
   // Gradients of blocks before the shift target that would land after it
@@ -681,8 +695,20 @@ module dl_grad
 
   // dl_mimo writes the bank of the target block at the target step, so the
   // copy is taken at the next step, before the bank changes again.
-  always_ff @(posedge clk) begin
-    if (in.step && snap_armed) begin
+  logic snap_en;
+  logic snap_clk;
+
+  assign snap_en = in.step && snap_armed;
+
+  dl_clkgate u_snap_gate (
+      .clk    (clk),
+      .en     (snap_en),
+      .test_en(1'b0),
+      .gclk   (snap_clk)
+  );
+
+  always_ff @(posedge snap_clk) begin
+    if (snap_en || CLOCK_GATING) begin
       tap.snap_taps <= coef.active;
       tap.snap_seq  <= in.sb.seq - 1'b1;
     end

@@ -4,26 +4,32 @@
 
 module dl_grad_sva
   import dl_pkg::*;
-(
-    input logic   clk,
-    input logic   rst_n,
-    input logic   step,
-    input seq_t   in_seq,
-    input logic   landing,
-    input logic   err_valid,
-    input seq_t   read_seq,
-    input seq_t   line_seq,
-    input logic   primed,
-    input seq_t   upd_seq,
-    input logic   upd_valid,
-    input logic   coef_load,
-    input seq_t   coef_tag,
-    input logic   req,
-    input seq_t   target,
+#(
+    localparam int ACC_BITS = 2 * 2 * MAX_TAPS * 2 * ACC_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+    input seq_t in_seq,
+    input logic landing,
+    input logic err_valid,
+    input seq_t read_seq,
+    input seq_t line_seq,
+    input logic primed,
+    input seq_t upd_seq,
+    input logic upd_valid,
+    input logic coef_load,
+    input seq_t coef_tag,
+    input logic req,
+    input seq_t target,
     input shift_e dir,
-    input logic   done,
-    input logic   reject,
-    input logic   issue
+    input logic done,
+    input logic reject,
+    input logic issue,
+    input logic acc_en,
+    input logic [ACC_BITS-1:0] acc,
+    input logic snap_en,
+    input taps_t snap_taps
 );
 
   default clocking cb @(posedge clk);
@@ -73,6 +79,15 @@ module dl_grad_sva
   a_landing_named :
   assert property (step && landing |-> issued && target == in_seq);
 
+  // ===========================================================================
+  // Gated banks
+  // ===========================================================================
+  a_acc_gated :
+  assert property (!acc_en |=> $stable(acc));
+
+  a_snap_gated :
+  assert property (!snap_en |=> $stable(snap_taps));
+
 endmodule
 
 bind dl_grad dl_grad_sva u_sva (
@@ -94,5 +109,9 @@ bind dl_grad dl_grad_sva u_sva (
     .dir      (shift.dir),
     .done     (shift.done),
     .reject   (shift.reject),
-    .issue    (issue)
+    .issue    (issue),
+    .acc_en   (acc_en),
+    .acc      (acc),
+    .snap_en  (snap_en),
+    .snap_taps(tap.snap_taps)
 );

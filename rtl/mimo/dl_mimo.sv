@@ -124,9 +124,23 @@ module dl_mimo
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The bank changes only on a load or a landing, so its clock is gated
+  logic bank_en;
+  logic bank_clk;
+
+  assign bank_en = in.step && (bank_hit || landing);
+
+  dl_clkgate u_bank_gate (
+      .clk    (clk),
+      .en     (bank_en || !rst_n),
+      .test_en(1'b0),
+      .gclk   (bank_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge bank_clk) begin
     if (!rst_n) active <= '0;
-    else if (in.step) active <= bank_next;
+    else if (bank_en || CLOCK_GATING) active <= bank_next;
   end
 
   assign coef.active = active;

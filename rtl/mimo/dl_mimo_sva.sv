@@ -11,6 +11,7 @@ module dl_mimo_sva
     input seq_t  in_seq,
     input seq_t  out_seq,
     input logic  bank_hit,
+    input logic  bank_en,
     input logic  landing,
     input taps_t coef_taps,
     input taps_t active
@@ -52,6 +53,10 @@ module dl_mimo_sva
   a_bank_quiet :
   assert property (!step |=> $stable(active));
 
+  // The bank sits behind a clock gate and changes only with its enable
+  a_bank_gated :
+  assert property (!bank_en |=> $stable(active));
+
 endmodule
 
 bind dl_mimo dl_mimo_sva u_sva (
@@ -61,6 +66,7 @@ bind dl_mimo dl_mimo_sva u_sva (
     .in_seq   (in.sb.seq),
     .out_seq  (out.sb.seq),
     .bank_hit (bank_hit),
+    .bank_en  (bank_en),
     .landing  (landing),
     .coef_taps(coef.taps),
     .active   (active)

@@ -62,8 +62,17 @@ module dl_mimo_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  logic window_clk;
+
+  dl_clkgate u_window_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (window_clk)
+  );
+
+  always_ff @(posedge window_clk) begin
+    if (step || CLOCK_GATING) begin
       tail   <= tail_next;
       hist_q <= hist;
       data_q <= data;
