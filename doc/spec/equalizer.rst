@@ -460,7 +460,9 @@ each tap m inside the window of N (section 4.2)::
 The products use the Gauss form of section 4.2 with e·conj(x), so that
 k1 = er·(xr - xi), k2 = xr·(ei - er), k3 = xi·(er + ei), re = k1 + k3 and
 im = k1 + k2. The three sums are recombined in the step after the adder
-tree. Taps outside the window get G = 0. G is then divided by N_samp, through a
+tree.
+
+Taps outside the window get G = 0. G is then divided by N_samp, through a
 constant multiplier, and brought to the accumulator scale::
 
    NORM[N_samp] = round(2048 / N_samp)
