@@ -28,7 +28,8 @@ ifeq ($(COVERAGE),1)
 VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
-.PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target
+.PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target \
+        penalty-target-16qam penalty-target-64qam
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -98,6 +99,13 @@ penalty:
 
 penalty-target:
 	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8
+
+# The QAM formats run without frequency offset, at step shift 11
+penalty-target-16qam:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --fmt 16qam --mu 11 --ebn0 10.5 12
+
+penalty-target-64qam:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --fmt 64qam --mu 11 --ebn0 15.5 17.5
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome

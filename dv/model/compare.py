@@ -10,6 +10,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from dl_model.params import LLR_W, SLOT_W  # noqa: E402
 from dl_model.vectors import read_beats, read_snapshots  # noqa: E402
 
 BEAT_FIELDS = ("tdata", "tkeep", "tlast", "tuser")
@@ -37,10 +38,38 @@ def compare_lists(name, expected, seen, fields, report):
     return passed, failed
 
 
+def compare_signs(run_dir, report):
+    """Sign of every LLR on the port against the label of the model's decision."""
+    with open(os.path.join(run_dir, "model_labels.txt")) as handle:
+        labels = [tuple(int(v, 16) for v in line.split()) for line in handle if line.strip()]
+    pairs = []
+    for beat in read_beats(os.path.join(run_dir, "beats.txt")):
+        for slot in range(beat.tkeep.bit_length()):
+            if beat.tkeep >> slot & 1:
+                pairs.append((beat.tdata >> (SLOT_W * slot)) & ((1 << SLOT_W) - 1))
+    if len(pairs) != len(labels):
+        report(f"signs: {len(pairs)} pairs on the port, {len(labels)} taken by the model")
+        return 0, 1
+    passed = failed = 0
+    for index, (slot, (bits, label)) in enumerate(zip(pairs, labels)):
+        signs = 0
+        for j in range(2 * bits):
+            if slot >> (LLR_W * j + LLR_W - 1) & 1:
+                signs |= 1 << j
+        if signs == label:
+            passed += 1
+        else:
+            failed += 1
+            report(f"signs: pair {index} LLR signs {signs:x}, decision labels {label:x} ({bits} bits)")
+    return passed, failed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("run_dir")
     parser.add_argument("--rerun", action="store_true", help="run the model even if its output exists")
+    parser.add_argument("--signs", action="store_true",
+                        help="check only the LLR signs on the port against the model's hard decisions")
     args = parser.parse_args()
 
     model_beats = os.path.join(args.run_dir, "model_beats.txt")
@@ -57,10 +86,14 @@ def main():
         messages.append(message)
 
     passed = failed = 0
-    pairs = (
-        ("beat", "model_beats.txt", "beats.txt", read_beats, BEAT_FIELDS),
-        ("snapshot", "model_snapshots.txt", "snapshots.txt", read_snapshots, ("seq", "taps")),
-    )
+    if args.signs:
+        passed, failed = compare_signs(args.run_dir, report)
+        pairs = ()
+    else:
+        pairs = (
+            ("beat", "model_beats.txt", "beats.txt", read_beats, BEAT_FIELDS),
+            ("snapshot", "model_snapshots.txt", "snapshots.txt", read_snapshots, ("seq", "taps")),
+        )
     for name, model_file, rtl_file, reader, fields in pairs:
         model_path = os.path.join(args.run_dir, model_file)
         rtl_path = os.path.join(args.run_dir, rtl_file)

@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from ber_curves import BITS_PER_SYMBOL, ber_awgn  # noqa: E402
 
 CLOCK_HZ       = 360e6
+FORMAT_CODES   = {"qpsk": 0, "16qam": 1, "64qam": 2}
 HEADER         = 64
 FOE_GEAR_START = 6
 
@@ -629,11 +630,11 @@ def framed_symbols(num_frames, fmt, frame, codes, rng):
 def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
                 pilot_period=64, pilot_groups=31, num_taps=8, num_samp=4, mu_shift=13,
                 offset_symbols=0, rotation=0.0, freq_offset=0.0, timing_offset=0.0, snap_target=None,
-                rms_lsb=16.0, extra_writes=(), **fiber_kw):
+                rms_lsb=16.0, extra_writes=(), fmt="qpsk", cma_radius=0x200, **fiber_kw):
     rng = np.random.default_rng(seed)
     frame = FrameFormat(pilot_period, pilot_groups)
     codes = pilot_codes(rng, frame)
-    symbols, _ = framed_symbols(frames, "qpsk", frame, codes, rng)
+    symbols, _ = framed_symbols(frames, fmt, frame, codes, rng)
     symbols = np.roll(symbols, offset_symbols, axis=1)
     tx = TxOut(symbols, None, None, None, None)
     taps = rrc_taps(0.25, 2, 16)
@@ -644,13 +645,13 @@ def write_input(run_dir, lanes=64, frames=4, ebn0_db=12.0, seed=1, gap_every=0,
         tx.samples = np.stack([fractional_delay(tx.samples[p], timing_offset) for p in range(2)])
     fiber = Fiber(ebn0_db=ebn0_db, rms_lsb=rms_lsb, rotation_rad_s=rotation, freq_offset_hz=freq_offset,
                   baud=lanes / 2 * CLOCK_HZ, **fiber_kw)
-    samples = channel(tx, fiber, "qpsk", rng).astype(np.complex128)
+    samples = channel(tx, fiber, fmt, rng).astype(np.complex128)
 
     os.makedirs(run_dir, exist_ok=True)
     lines = []
     writes = [
-        (0x054, 0x8000), (0x064, 512 << 16),
-        (0x05C, (mu_shift << 24) | (num_samp << 16) | (num_taps << 8)),
+        (0x054, 0x8000), (0x064, cma_radius << 16),
+        (0x05C, (mu_shift << 24) | (num_samp << 16) | (num_taps << 8) | FORMAT_CODES[fmt]),
         (0x078, (110 << 24) | (4 << 16) | (pilot_groups << 8) | pilot_period),
     ]
     writes += [(0x880 + 4 * w, word) for w, word in enumerate(pilot_words(codes))]

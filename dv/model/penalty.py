@@ -5,15 +5,18 @@
 
 import argparse
 import concurrent.futures
+import math
 import os
 import sys
+from dataclasses import replace
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import float_model as fm  # noqa: E402
-from ber_curves import ber_awgn, ebn0_for_ber  # noqa: E402
+import qam_float  # noqa: E402
+from ber_curves import BITS_PER_SYMBOL, ber_awgn, ebn0_for_ber  # noqa: E402
 from dl_model import cpr, foe, ingress, mimo, top  # noqa: E402
 from dl_model.params import LLR_W, SLOT_W, build  # noqa: E402
 from dl_model.vectors import read_input  # noqa: E402
@@ -24,6 +27,11 @@ NUM_TAPS     = 8
 NUM_SAMP     = 32
 FIRST_FRAME  = 250
 EXTRA_FRAMES = 260
+
+# The QAM formats reach DD-LMS after the CMA, RDE and data-aided FOE dwells,
+# about 340 superframes after the start, so their count starts later
+QAM_FIRST_FRAME  = 420
+QAM_EXTRA_FRAMES = 430
 
 # Channel of the penalty target
 IMPAIRED = {
@@ -51,14 +59,19 @@ def frame_format():
     return fm.FrameFormat(PILOT_PERIOD, PILOT_GROUPS)
 
 
-def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes):
+# Godard radius of the grid of each format, in units of 64 LSB^2 (CMA_RADIUS)
+CMA_RADIUS = {"qpsk": 0x200, "16qam": 845, "64qam": 928}
+
+
+def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qpsk"):
     frame = frame_format()
-    data_bits = int(np.sum(frame.marks() == 0)) * 4
-    frames = bits // data_bits + EXTRA_FRAMES
+    data_bits = int(np.sum(frame.marks() == 0)) * 2 * BITS_PER_SYMBOL[fmt]
+    frames = bits // data_bits + (EXTRA_FRAMES if fmt == "qpsk" else QAM_EXTRA_FRAMES)
     fiber_kw = IMPAIRED if impaired else {}
     fm.write_input(run_dir, lanes=64, frames=frames, ebn0_db=ebn0_db, seed=seed,
                    pilot_period=PILOT_PERIOD, pilot_groups=PILOT_GROUPS, num_taps=NUM_TAPS,
-                   num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0, extra_writes=writes, **fiber_kw)
+                   num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0, extra_writes=writes,
+                   fmt=fmt, cma_radius=CMA_RADIUS[fmt], **fiber_kw)
 
 
 def input_samples(cycles, lanes):
@@ -116,8 +129,8 @@ class Probe:
         return data[..., 0] + 1j * data[..., 1]
 
 
-def superframes(beats, symbols):
-    """LLRs of every complete superframe on the port, [pairs][4]."""
+def superframes(beats, symbols, fields=4):
+    """LLRs of every complete superframe on the port, [pairs][fields]."""
     mask = (1 << LLR_W) - 1
     frames = []
     current = None
@@ -129,8 +142,8 @@ def superframes(beats, symbols):
         for slot in range(symbols):
             if beat.tkeep >> slot & 1:
                 word = beat.tdata >> (SLOT_W * slot)
-                fields = [(word >> (LLR_W * k)) & mask for k in range(4)]
-                current.append([value - (1 << LLR_W) if value >> (LLR_W - 1) else value for value in fields])
+                values = [(word >> (LLR_W * k)) & mask for k in range(fields)]
+                current.append([value - (1 << LLR_W) if value >> (LLR_W - 1) else value for value in values])
         if beat.tlast:
             if not beat.tuser & 4 and current:
                 frames.append(np.array(current, dtype=np.int64))
@@ -138,7 +151,7 @@ def superframes(beats, symbols):
     return frames
 
 
-def run_bit_true(run_dir, sizes):
+def run_bit_true(run_dir, sizes, fmt="qpsk"):
     cycles, _ = read_input(os.path.join(run_dir, "input.txt"))
     with Probe() as probe:
         model = top.Top(sizes)
@@ -146,23 +159,157 @@ def run_bit_true(run_dir, sizes):
             model.step_cycle(cycle)
     streams = {name: probe.stream(name) for name in probe.streams}
     streams["input"] = input_samples(cycles, sizes.lanes)
-    return streams, superframes(model.beats(), sizes.symbols)
+    return streams, superframes(model.beats(), sizes.symbols, 2 * BITS_PER_SYMBOL[fmt])
 
 
 # =============================================================================
 # Attribution
 # =============================================================================
-def receiver_config(sizes, mu_shift):
-    return fm.RxConfig(lanes=sizes.lanes, num_taps=NUM_TAPS, num_samp=NUM_SAMP, mu_shift=mu_shift,
-                       update_delay=sizes.upd_delay, foe_delay=foe.NCO_DELAY, frame=frame_format())
+def receiver_config(sizes, mu_shift, fmt="qpsk"):
+    return fm.RxConfig(fmt=fmt, lanes=sizes.lanes, num_taps=NUM_TAPS, num_samp=NUM_SAMP, mu_shift=mu_shift,
+                       update_delay=sizes.upd_delay, foe_delay=foe.NCO_DELAY, frame=frame_format(),
+                       cma_radius=CMA_RADIUS[fmt])
 
 
 def run_float(args):
     stage, data, symbols, cfg = args
     if stage in dict(CAUSES):
         return cause_counts(args)
-    scorer = fm.Scorer(symbols, "qpsk", cfg.frame)
+    scorer = fm.Scorer(symbols, cfg.fmt, cfg.frame)
+    if cfg.fmt != "qpsk":
+        return stage, scorer.errors_by_frame(qam_receive(data, cfg))
     return stage, scorer.errors_by_frame(fm.receive(data, cfg, stage))
+
+
+# =============================================================================
+# Floating-point chain for 16QAM and 64QAM
+# =============================================================================
+# The equalizer error follows the acquisition states of the block: CMA for
+# the CMA dwell, RDE through the RDE dwell, frame lock and the data-aided FOE
+# dwell, then DD-LMS on the decisions after a blind phase search over the
+# block. The error gains are those of dl_err relative to CMA at CMA_RADIUS.
+FRAME_LOCK_BLOCKS = 64
+
+
+class QamEqualizer(fm.Equalizer):
+    def __init__(self, cfg):
+        self.const = fm.Constellation(cfg.fmt)
+        super().__init__(cfg, self.const.radius_cma)
+        ratio = cfg.cma_radius / self.const.radius_cma
+        self.step = ratio ** 2 * 2.0 ** (-12 - cfg.mu_shift)
+        self.limit = 127 * 1024 / (math.sqrt(64 * ratio) * ratio) if cfg.err_saturate else 0.0
+        self.dd_gain = 1024 / ratio
+        self.radii = qam_float.ring_radii(self.const)
+        self.rde_start = cfg.eq_start + cfg.dwell[2]
+        self.dd_start = self.rde_start + 1024 + FRAME_LOCK_BLOCKS + 256
+        self.test = (np.arange(32) / 32 - 0.5) * qam_float.QUARTER
+        self.phase = np.zeros(2)
+
+    def block_phase(self, y):
+        """Blind phase search over the block, within an eighth turn of the last phase."""
+        rotated = y[:, None, :] * np.exp(-1j * (self.phase[:, None, None] + self.test[None, :, None]))
+        distance = np.sum(np.abs(rotated - qam_float.decide(self.const, rotated)) ** 2, axis=-1)
+        self.phase = self.phase + self.test[np.argmin(distance, axis=-1)]
+        return self.phase
+
+    def error(self, block, y):
+        if block < self.rde_start:
+            return y * (np.abs(y) ** 2 - self.radius)
+        if block < self.dd_start:
+            nearest = self.radii[np.argmin(np.abs(np.abs(y)[..., None] - self.radii), axis=-1)]
+            return y * (np.abs(y) ** 2 - nearest ** 2)
+        turn = np.exp(1j * self.phase)[:, None]
+        return self.dd_gain * (y - qam_float.decide(self.const, y / turn) * turn)
+
+    def run(self, x):
+        cfg = self.cfg
+        symbols = cfg.symbols
+        taps_n = cfg.num_taps
+        count = (x.shape[1] - taps_n) // 2
+        blocks = count // symbols
+        padded = np.concatenate([np.zeros((2, taps_n), complex), x], axis=1)
+        queue = [None] * cfg.update_delay
+        out = np.zeros((2, blocks * symbols), dtype=complex)
+        pick = self.positions
+        for block in range(blocks):
+            n = np.arange(block * symbols, (block + 1) * symbols)
+            index = 2 * n[:, None] + self.centre + taps_n - np.arange(taps_n)[None, :]
+            window = padded[:, index]
+            y = np.einsum("ijm,jnm->in", self.taps, window)
+            out[:, n] = y
+
+            update = queue.pop(0)
+            if update is not None:
+                self.taps -= update
+            if block < cfg.eq_start:
+                queue.append(None)
+                continue
+            if block >= self.dd_start - 64:
+                self.block_phase(y)
+            error = self.error(block, y[:, pick]) if block >= self.dd_start else self.error(block, y)[:, pick]
+            if self.limit:
+                error = np.clip(error.real, -self.limit, self.limit) + 1j * np.clip(
+                    error.imag, -self.limit, self.limit)
+            grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
+            queue.append(self.step * grad / len(pick))
+        return out
+
+
+def frame_normalize(y, const, frame):
+    """Unit data power, given that header and pilots sit on the corners."""
+    marks = frame.marks()
+    power = (np.sum(marks == 0) + np.sum(marks > 0) * 2 * const.corner ** 2) / frame.length
+    return fm.normalize(y) * math.sqrt(power)
+
+
+def qam_receive(samples, cfg):
+    """Floating-point chain of a QAM format: timing, equalizer, frequency loop, phase search."""
+    const = fm.Constellation(cfg.fmt)
+    x = fm.timing_recovery(fm.dc_agc(samples), cfg)
+    y = QamEqualizer(cfg).run(fm.normalize(x) * cfg.eq_input_scale)
+    y = fm.frequency_recovery(y, cfg)
+    r, _ = qam_float.bps(frame_normalize(y, const, cfg.frame), const, cfg.cpr_window)
+    return r
+
+
+def sent_labels(symbols, fmt, frame):
+    """Bits c[0 .. m-1] per data symbol of the sent superframes, [pol][frame][pair][m].
+
+    The rail labels are those of the Soft Demapping chapter, so they can be
+    compared with the LLR signs on the port.
+    """
+    const = fm.Constellation(fmt)
+    side = 1 << const.dim_bits
+    frames = symbols.shape[1] // frame.length
+    data = symbols[:, :frames * frame.length].reshape(2, frames, frame.length)[:, :, frame.marks() == 0]
+    rails = []
+    for value in (data.real, data.imag):
+        index = np.clip(np.round((value / const.scale + side - 1) / 2), 0, side - 1).astype(np.int64)
+        label = (index ^ (index >> 1)) ^ (side // 2)
+        rails += [(label >> (const.dim_bits - 1 - k)) & 1 for k in range(const.dim_bits)]
+    return np.stack(rails, axis=-1).astype(bool)
+
+
+def beat_errors(sent, frames, bits):
+    """Errors per transmitted superframe of the port superframes, [pairs][2*bits] LLRs."""
+    result = {}
+    index = None
+    count = sent.shape[1]
+    for llr in frames:
+        if llr.shape[0] != sent.shape[2]:
+            continue
+        decided = np.stack([llr[:, :bits], llr[:, bits:]]) < 0
+        if index is None or index >= count or np.mean(decided != sent[:, index]) > 0.25:
+            misses = np.sum(decided[:, None] != sent, axis=(0, 2, 3))
+            if misses.min() >= 0.25 * decided.size:
+                index = None
+                continue
+            index = int(np.argmin(misses))
+        errors = int(np.sum(decided != sent[:, index]))
+        old = result.get(index, (0, 0))
+        result[index] = (old[0] + errors, old[1] + decided.size)
+        index += 1
+    return result
 
 
 # =============================================================================
@@ -225,13 +372,13 @@ def cause_counts(args):
     return cause, fm.Scorer(symbols, "qpsk", cfg.frame).errors_by_frame(r)
 
 
-def penalty_db(ebn0_db, errors, bits):
+def penalty_db(ebn0_db, errors, bits, fmt="qpsk"):
     if bits == 0 or not 0 < errors / bits < 0.1:
         return float("nan")
-    return ebn0_db - ebn0_for_ber("qpsk", errors / bits)
+    return ebn0_db - ebn0_for_ber(fmt, errors / bits)
 
 
-def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift):
+def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift, fmt="qpsk"):
     """Errors and bits of every chain over the same transmitted superframes.
 
     Counting starts at superframe FIRST_FRAME, about six superframes after
@@ -239,12 +386,15 @@ def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift):
     """
     sizes = build("full")
     symbols = np.load(os.path.join(run_dir, "tx_symbols.npy"))
-    cfg = receiver_config(sizes, mu_shift)
-    scorer = fm.Scorer(symbols, "qpsk", cfg.frame)
+    cfg = receiver_config(sizes, mu_shift, fmt)
+    scorer = fm.Scorer(symbols, fmt, cfg.frame)
     counts = {}
     if any(stage != "input" for stage in stages):
-        streams, frames = run_bit_true(run_dir, sizes)
-        counts["beats"] = scorer.beat_errors(frames)
+        streams, frames = run_bit_true(run_dir, sizes, fmt)
+        if fmt == "qpsk":
+            counts["beats"] = scorer.beat_errors(frames)
+        else:
+            counts["beats"] = beat_errors(sent_labels(symbols, fmt, cfg.frame), frames, BITS_PER_SYMBOL[fmt])
     else:
         cycles, _ = read_input(os.path.join(run_dir, "input.txt"))
         streams = {"input": input_samples(cycles, sizes.lanes)}
@@ -257,16 +407,16 @@ def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift):
     if "frequency" in causes:
         counts["frequency"] = counts["input"]
 
-    span = range(FIRST_FRAME, scorer.frames)
+    span = range(FIRST_FRAME if fmt == "qpsk" else QAM_FIRST_FRAME, scorer.frames)
     result = {}
     for stage in list(stages) + list(causes):
         errors, bits = fm.total(counts[stage], span)
-        result[stage] = (errors, bits, penalty_db(ebn0_db, errors, bits))
+        result[stage] = (errors, bits, penalty_db(ebn0_db, errors, bits, fmt))
     return result
 
 
-def report(result, ebn0_db):
-    print(f"Eb/N0 {ebn0_db:.2f} dB, AWGN BER {float(ber_awgn('qpsk', ebn0_db)):.3e}")
+def report(result, ebn0_db, fmt="qpsk"):
+    print(f"{fmt} Eb/N0 {ebn0_db:.2f} dB, AWGN BER {float(ber_awgn(fmt, ebn0_db)):.3e}")
     for title, rows in (("bit-true up to", STAGES), ("float chain", CAUSES)):
         print(f"{title:<14} {'stage':<48} {'errors':>8} {'bits':>9} {'BER':>10} {'penalty':>8} {'loss':>7}")
         previous = None
@@ -310,7 +460,12 @@ def main():
     parser.add_argument("--write", action="append", default=[], metavar="ADDR=DATA",
                         help="extra register write before the datapath reset, hexadecimal")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--fmt", default="qpsk", choices=sorted(BITS_PER_SYMBOL),
+                        help="format; 16QAM and 64QAM run without frequency offset")
     args = parser.parse_args()
+    if args.fmt != "qpsk" and not args.target:
+        print("FAIL the stage attribution is built for QPSK only, use --target for 16QAM and 64QAM")
+        return 1
     writes = [tuple(int(v, 16) for v in item.split("=")) for item in args.write]
 
     stages = ["input", "beats"] if args.target else [name for name, _ in STAGES]
@@ -319,11 +474,12 @@ def main():
         stages = ["input"]
     points = {"input": [], "beats": []}
     for ebn0_db in args.ebn0:
-        run_dir = os.path.join(args.dir, f"ebn0_{ebn0_db:g}" + ("_impaired" if args.impaired else ""))
+        prefix = "" if args.fmt == "qpsk" else f"{args.fmt}_"
+        run_dir = os.path.join(args.dir, f"{prefix}ebn0_{ebn0_db:g}" + ("_impaired" if args.impaired else ""))
         if not args.float_only:
-            make_link(run_dir, ebn0_db, args.bits, args.seed, args.impaired, args.mu, writes)
-        result = measure(run_dir, ebn0_db, stages, causes, args.jobs, args.mu)
-        report(result, ebn0_db)
+            make_link(run_dir, ebn0_db, args.bits, args.seed, args.impaired, args.mu, writes, args.fmt)
+        result = measure(run_dir, ebn0_db, stages, causes, args.jobs, args.mu, args.fmt)
+        report(result, ebn0_db, args.fmt)
         for stage in points:
             if stage not in result:
                 continue
@@ -337,12 +493,12 @@ def main():
         return 0
     reference = required_ebn0(points["input"])
     design = required_ebn0(points["beats"])
-    bound = ebn0_for_ber("qpsk", 1e-3)
+    bound = ebn0_for_ber(args.fmt, 1e-3)
     if reference is None or design is None:
         print("FAIL BER 1e-3 is not bracketed by the Eb/N0 points")
         return 1
     gap = design - reference
-    print(f"Eb/N0 for BER 1e-3: AWGN {bound:.2f} dB, floating-point {reference:.2f} dB, "
+    print(f"{args.fmt} Eb/N0 for BER 1e-3: AWGN {bound:.2f} dB, floating-point {reference:.2f} dB, "
           f"bit-true {design:.2f} dB, difference {gap:.2f} dB (limit 0.50 dB)")
     print(("PASS" if gap <= 0.5 else "FAIL") + " penalty target")
     return 0 if gap <= 0.5 else 1

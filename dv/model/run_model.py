@@ -50,6 +50,8 @@ def main():
     taps_bits = 4 * sizes.max_taps * 20
     write_beats(os.path.join(args.run_dir, "model_beats.txt"), top.beats(), sizes.symbols, SLOT_W, TUSER_W)
     write_snapshots(os.path.join(args.run_dir, "model_snapshots.txt"), top.snapshots, taps_bits)
+    with open(os.path.join(args.run_dir, "model_labels.txt"), "w") as handle:
+        handle.writelines(f"{bits} {word:x}\n" for bits, word in top.labels)
     print(f"model: {len(cycles)} cycles, {len(top.fifo.accepted)} beats, "
           f"{len(top.snapshots)} snapshots, build {sizes.name}")
     return 0

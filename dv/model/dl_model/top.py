@@ -11,7 +11,7 @@ from .cpr import Cpr
 from .csr import Csr
 from .demap import OutputFifo, Packer
 from .fixed import seq_in
-from .foe import Foe
+from .foe import MARK_DATA, Foe
 from .frame import Frame
 from .grad import Err, Grad
 from .ingress import Ingress, IngressOut, unpack_block
@@ -49,6 +49,58 @@ class CfgStage:
         return active
 
 
+# =============================================================================
+# Hard decisions of the packed pairs
+# =============================================================================
+# The slicer and the Gray labels are written out here from Carrier Recovery,
+# section 1.4, and the Soft Demapping chapter, apart from dl_model.demap, so
+# the LLR signs on the port are checked against a second reading of the spec.
+LEVELS = {1: 4, 2: 8}
+
+
+def pair_bits(fmt):
+    return 2 * (LEVELS.get(fmt, 2).bit_length() - 1)
+
+
+def rail_label(value, fmt):
+    levels = LEVELS.get(fmt, 2)
+    step = 256 // levels
+    if value >= 256:
+        index = levels - 1
+    elif value < -256:
+        index = 0
+    else:
+        index = (value + 256) // (2 * step)
+    return (index ^ (index >> 1)) ^ (levels // 2)
+
+
+def pair_label(r, lane, fmt):
+    """c[0 .. m-1] of X at bits 0 .. m-1 and of Y at bits m .. 2m-1."""
+    m = pair_bits(fmt)
+    half = m // 2
+    word = 0
+    for pol in range(2):
+        for rail in range(2):
+            label = rail_label(int(r[pol, lane, rail]), fmt)
+            for k in range(half):
+                if label >> (half - 1 - k) & 1:
+                    word |= 1 << (pol * m + rail * half + k)
+    return m, word
+
+
+def record_labels(packer, labels):
+    """Wrap the packer so that every pair it takes leaves its label in labels."""
+    pack = packer._pack
+
+    def wrapped(block, usable, nv, fmt, nxt, nxt_usable):
+        if usable and (packer.open or block.sf_start):
+            for lane in range(packer.symbols):
+                if block.ksb_mark[0, lane] == MARK_DATA:
+                    labels.append(pair_label(block.r, lane, fmt))
+        return pack(block, usable, nv, fmt, nxt, nxt_usable)
+    packer._pack = wrapped
+
+
 def pack_taps(bank, max_taps):
     word = 0
     for i in range(2):
@@ -62,7 +114,7 @@ def pack_taps(bank, max_taps):
 class Datapath:
     """Every register behind the datapath reset."""
 
-    def __init__(self, build, csr):
+    def __init__(self, build, csr, labels=None):
         self.build = build
         cfg = csr.cfg
 
@@ -93,6 +145,8 @@ class Datapath:
         self.cpr = Cpr(build)
         self.frame = Frame(build, cfg)
         self.packer = Packer(build)
+        if labels is not None:
+            record_labels(self.packer, labels)
         self.mon = Mon(build, cfg)
         self.ctl = self.mon.ctl
         self.stages = {name: CfgStage(csr) for name in ("mimo", "grad", "err", "foe", "cpr", "frame", "demap", "mon")}
@@ -115,13 +169,14 @@ class Top:
         self.fifo = OutputFifo(build)
         # The sink is taken as ready until the input file says otherwise.
         self.tready = True
-        self.dp = Datapath(build, self.csr)
         self.in_reset = False
         self.dp_reset_q = False
         self.reset_seen = False
         self.smp_hit = False
         self.snapshots = []
         self.cycle = 0
+        self.labels = []
+        self.dp = Datapath(build, self.csr, self.labels)
 
     # =========================================================================
     # Sample domain, one step
@@ -241,7 +296,7 @@ class Top:
             if not self.reset_seen:
                 fifo.abort_open()
             self.reset_seen = True
-            self.dp = dp = Datapath(build, csr)
+            self.dp = dp = Datapath(build, csr, self.labels)
         else:
             self.reset_seen = False
             self.agc_settled = dp.ingress.agc_settled
