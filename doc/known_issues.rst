@@ -88,6 +88,28 @@ The following table lists the tests that fail and the targets not met.
        4.1e-3, above the bound of 3.9e-3.
      - The full-build loss at rest of KI-7. The throughput checks themselves
        pass (32 symbols per clock, no slip, drop or abort).
+   * - KI-40
+     - Penalty target for 64QAM (``penalty_64qam``): the bit-true model
+       does not reach BER 1e-3 at 15.5 or 17.5 dB, where the floating-point
+       model needs 16.29 dB. ``top_qam64`` and ``top_qam64_full`` are listed
+       against the same cause.
+     - The bit-true model reaches tracking, but its BER stays near 0.16. The
+       equalizer output settles at 0.87 of the amplitude of the 64QAM grid,
+       so the outer levels sit on the decision threshold. 16QAM meets the
+       target (0.23 dB).
+   * - KI-41
+     - ``top_cycle_slip``: a quarter turn of the carrier between two pilots
+       is neither counted nor corrected.
+     - Cycle-slip detection and correction from pilots is not built in this
+       release (KI-11), so the symbols after the turn stay rotated until
+       the rotation votes of the next header.
+   * - KI-42
+     - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
+       behind X.
+     - The per-lane format select of design review row R2-5 is not built, so
+       the units ahead of the X/Y alignment take the new format for the
+       earlier output up to 16 symbols late (Superframe Handling, Format
+       Changes at the Superframe Start).
 
 Features not yet built
 ----------------------

@@ -26,15 +26,20 @@ process of ``tb_top``. The following table lists them.
    * - Model
      - Behavior
    * - Transmitter
-     - Gray QPSK with unit symbol energy, superframes of a 64-symbol header
-       per polarization and ``M`` groups of ``P`` symbols that start with a
-       pilot, header and pilots from the programmed pilot sequence. RRC
+     - Gray QPSK, 16QAM or 64QAM (``+fmt``) with unit mean data energy and
+       the rail labels of the Soft Demapping chapter, superframes of a
+       64-symbol header per polarization and ``M`` groups of ``P`` symbols
+       that start with a pilot, header and pilots from the programmed pilot
+       sequence on the corner level of the grid. The format can change at a
+       chosen superframe. RRC
        shaping with roll-off 0.25 at two samples per symbol, 16 symbols each
        side, normalized to unit power per polarization.
    * - Fiber
      - Residual dispersion as a 15-tap all-pass FIR, DGD between two
        principal axes at 30 degrees, rotation about S3, laser phase noise
-       (Wiener) and frequency offset, all at two samples per symbol.
+       (Wiener) and frequency offset, all at two samples per symbol. A
+       phase-noise burst and a forced quarter turn can be placed at chosen
+       channel samples.
    * - Front end
      - Sampling clock offset in ppm by 24-tap windowed-sinc interpolation,
        X/Y skew, receiver IQ gain and phase imbalance, DC offset, AWGN at a
@@ -108,10 +113,37 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - Cover points
      - Review row
    * - env
-     - Channel BER against the QPSK AWGN curve within 25% at 6 dB,
-       quantizer clipping under 1%.
-     - AWGN scale, RRC, Gray map
+     - Channel BER of an ideal receiver that slices on the grid of the
+       format, against the AWGN curve of the format within 25 % (QPSK at
+       6 dB, 16QAM at 10 dB, 64QAM at 14 dB), header and pilot amplitude
+       within 2 % of the corner level, quantizer clipping under 1 %.
+     - AWGN scale, RRC, Gray labels of every format
      -
+   * - qam
+     - 16QAM or 64QAM (``+fmt``) from reset to tracking through CMA, RDE,
+       frame lock and data-aided FOE, 40 superframes, BER within the AWGN
+       curve of the format at Eb/N0 less 1.5 dB (16QAM at 10.5 dB, 64QAM at
+       14.8 dB), no loss of lock, abort or slip, two tap snapshots, model
+       match, every LLR sign equal to the Gray label of the hard decision
+       on its symbol.
+     - every acquisition state of 16QAM and 64QAM
+     -
+   * - cycle_slip
+     - A quarter turn of the carrier forced in the middle of a pilot group,
+       inside a phase-noise burst of 300 kHz, at 12 dB. The slip is counted
+       in CNT_ACQ.CYCLE_SLIP and flagged in ERR_STATUS.CYCLE_SLIP, no pair of
+       that superframe after the next pilot is wrong, no abort, loss of lock
+       or slip, model match.
+     - cycle slip in a phase-noise burst
+     -
+   * - fmt_switch
+     - QPSK to 64QAM committed in tracking on a superframe start, with Y
+       16 symbols behind X, at 26 dB for QPSK (the same noise is 21.2 dB
+       for 64QAM). X/Y offset of 16 symbols found, every superframe after
+       the change laid out and decided as 64QAM without a bit error, no
+       header miss, loss of lock, abort or slip, model match.
+     - format change under traffic
+     - R2-5
    * - regs
      - Header offsets equal the register map. Reset value of every register,
        RW fields hold ones and zeros and obey ``pstrb``, RO registers refuse
@@ -406,7 +438,10 @@ The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. With
 Verilator seeds 2 to 4 every test stops at
 time zero on a dl_frame assertion, so the regression runs on seed 1 only.
-Formats other than QPSK are not yet tested.
+The QAM rows (env with ``+fmt``, qam, cycle_slip and fmt_switch) and their
+full-build rows have not yet been run on the RTL. The 64QAM rows are listed
+against KI-40, which the bit-true model shows, and cycle_slip and
+fmt_switch against the features not yet built (KI-41, KI-42).
 
 Penalty Attribution
 -------------------
@@ -551,5 +586,53 @@ gives the result.
      - 0.38
 
 The bit-true model is 0.04 dB from the floating-point model, within the
-limit of 0.5 dB. Only QPSK is built in this release, so 16QAM and 64QAM are
-not measured.
+limit of 0.5 dB.
+
+The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
+and ``make penalty-target-64qam``, the rows ``penalty_16qam`` and
+``penalty_64qam`` of ``dv/targets.txt``. They use the same link and
+impairments as the QPSK target, with the format and the Godard radius of its
+grid (CMA_RADIUS 845 for 16QAM and 928 for 64QAM) committed before the
+first block, and step shift 11. There is no frequency offset, because the
+data-aided frequency detector is not built. Counting starts at superframe
+420, after the CMA, RDE and data-aided FOE dwells, and runs over
+2\ :sup:`21` bits. The Eb/N0 points are 10.5 and 12 dB for 16QAM and 15.5
+and 17.5 dB for 64QAM.
+
+The floating-point chain for these formats has the timing loop and the
+frequency loop of the QPSK chain. Its equalizer takes the CMA error for the
+CMA dwell, the RDE error on the rings of the grid up to the end of the
+data-aided FOE dwell, and then the DD-LMS error on the decisions after a
+blind phase search over each block, with the error gains of dl_err relative
+to CMA at CMA_RADIUS. Its carrier phase comes from a floating-point blind
+phase search with the window of 32. Both chains are scored on the Gray
+labels of the Soft Demapping chapter. The following table gives the
+results.
+
+.. list-table:: Eb/N0 for BER 1e-3, 16QAM and 64QAM (``make penalty-target-16qam``, ``make penalty-target-64qam``)
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Format
+     - AWGN curve (dB)
+     - Floating-point model (dB)
+     - Bit-true model (dB)
+   * - 16QAM
+     - 10.52
+     - 10.90
+     - 11.13
+   * - 64QAM
+     - 14.77
+     - 16.29
+     - not reached
+
+For 16QAM the bit-true model is 0.23 dB from the floating-point model, within
+the limit of 0.5 dB. At 10.5 dB the BER is 1.61e-3 for the floating-point
+chain and 1.96e-3 for the bit-true model, and at 12 dB 2.69e-4 and 3.98e-4.
+
+For 64QAM the target is missed (KI-40). The bit-true model reaches tracking,
+but its BER stays near 1.6e-1 at both points, so BER 1e-3 is not bracketed.
+The equalizer output settles at 0.87 of the amplitude of the grid (mean
+power 44,900 LSB² against 60,000 for the grid with its header and pilot
+corners), so the outer levels sit at the decision threshold. The
+floating-point chain reaches 1.93e-3 at 15.5 dB and 3.70e-4 at 17.5 dB.

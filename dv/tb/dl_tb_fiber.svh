@@ -33,18 +33,25 @@ class dl_fiber;
   real    full_scale_rms;
   real    phase_start;
   real    skew_samples;
-  real    dc_offset        [      2] [      2];
-  real    iq_gain          [      2];
-  real    iq_angle         [      2];
+  real    dc_offset          [      2] [      2];
+  real    iq_gain            [      2];
+  real    iq_angle           [      2];
+
+  // Phase-noise burst and forced quarter turn, in channel samples
+  real    burst_linewidth_hz;
+  longint burst_from;
+  longint burst_until;
+  longint jump_at;
+  int     jump_quarters;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  cplx_t  cd_taps          [CD_TAPS];
-  real    fd_taps          [      2] [FD_TAPS];
-  cplx_t  cd_line          [      2] [CD_TAPS];
-  cplx_t  fd_line          [      2] [FD_TAPS];
-  cplx_t  chan             [      2] [      $];
+  cplx_t  cd_taps            [CD_TAPS];
+  real    fd_taps            [      2] [FD_TAPS];
+  cplx_t  cd_line            [      2] [CD_TAPS];
+  cplx_t  fd_line            [      2] [FD_TAPS];
+  cplx_t  chan               [      2] [      $];
   longint chan_base;
   longint chan_count;
   real    laser_phase;
@@ -55,27 +62,32 @@ class dl_fiber;
   int     clip_count;
 
   function new(dl_tx source, int unsigned seed);
-    tx               = source;
-    rng              = new(seed);
-    symbol_rate      = real'(dl_pkg::SYMBOLS) * 360.0e6;
-    dispersion_ps_nm = 0.0;
-    dgd_symbols      = 0.0;
-    dgd_angle        = PI / 6.0;
-    rotation_rad_s   = 0.0;
-    rotation_start   = 0.3;
-    linewidth_hz     = 0.0;
-    freq_offset      = 0.0;
-    ebn0_db          = 30.0;
-    noise_on         = 0;
-    clock_ppm        = 0.0;
-    start_delay      = 0.0;
-    full_scale_rms   = 32.0;
-    phase_start      = 0.7;
-    skew_samples     = 0.0;
-    dc_offset        = '{'{0.0, 0.0}, '{0.0, 0.0}};
-    iq_gain          = '{1.0, 1.0};
-    iq_angle         = '{0.0, 0.0};
-    clip_count       = 0;
+    tx                 = source;
+    rng                = new(seed);
+    symbol_rate        = real'(dl_pkg::SYMBOLS) * 360.0e6;
+    dispersion_ps_nm   = 0.0;
+    dgd_symbols        = 0.0;
+    dgd_angle          = PI / 6.0;
+    rotation_rad_s     = 0.0;
+    rotation_start     = 0.3;
+    linewidth_hz       = 0.0;
+    freq_offset        = 0.0;
+    ebn0_db            = 30.0;
+    noise_on           = 0;
+    clock_ppm          = 0.0;
+    start_delay        = 0.0;
+    full_scale_rms     = 32.0;
+    phase_start        = 0.7;
+    skew_samples       = 0.0;
+    dc_offset          = '{'{0.0, 0.0}, '{0.0, 0.0}};
+    iq_gain            = '{1.0, 1.0};
+    iq_angle           = '{0.0, 0.0};
+    clip_count         = 0;
+    burst_linewidth_hz = 0.0;
+    burst_from         = -1;
+    burst_until        = -1;
+    jump_at            = -1;
+    jump_quarters      = 1;
   endfunction
 
   // Call after the settings and before the first sample
@@ -200,6 +212,12 @@ class dl_fiber;
     end
     laser_phase += PI * freq_offset;
     if (linewidth_hz > 0.0) laser_phase += $sqrt(PI * linewidth_hz / symbol_rate) * rng.gauss();
+
+    // Burst and quarter turn. The burst draws on the noise generator only
+    // while it is active, so runs without it keep their noise.
+    if (chan_count >= burst_from && chan_count < burst_until)
+      laser_phase += $sqrt(PI * burst_linewidth_hz / symbol_rate) * rng.gauss();
+    if (chan_count == jump_at) laser_phase += real'(jump_quarters) * PI / 2.0;
     chan_count++;
   endfunction
 

@@ -27,6 +27,35 @@ package dl_tb_pkg;
     return 0.5 * erfc($sqrt(10.0 ** (ebn0_db / 10.0)));
   endfunction
 
+  // Gray square QAM bit error rate in AWGN, exact (Cho and Yoon), m bits
+  // per symbol and polarization
+  function automatic real qam_ber(int bits, real ebn0_db);
+    int  side;
+    int  order;
+    int  turns;
+    real scale;
+    real part;
+    real total;
+    if (bits <= 2) return qpsk_ber(ebn0_db);
+    order = 1 << bits;
+    side  = 1 << (bits / 2);
+    scale = $sqrt(3.0 * real'(bits) * (10.0 ** (ebn0_db / 10.0)) / (2.0 * real'(order - 1)));
+    total = 0.0;
+    for (int k = 1; k <= bits / 2; k++) begin
+      part = 0.0;
+      for (int i = 0; i < side - side / (1 << k); i++) begin
+        turns = (i << (k - 1)) / side;
+        part += ((turns % 2 == 0) ? 1.0 : -1.0) *
+            real'((1 << (k - 1)) - ((2 * (i << (k - 1)) + side) / (2 * side))) *
+            erfc(
+            real'(2 * i + 1) * scale
+        );
+      end
+      total += part / real'(side);
+    end
+    return total / real'(bits / 2);
+  endfunction
+
   `include "dl_tb_rng.svh"
   `include "dl_tb_tx.svh"
   `include "dl_tb_fiber.svh"

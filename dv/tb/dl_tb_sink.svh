@@ -45,8 +45,8 @@ class dl_fec_sink;
   // ---------------------------------------------------------------------------
   // Frame assembly and results
   // ---------------------------------------------------------------------------
-  int                                              frame_pairs      [$];
-  longint                                          frame_cycles     [$];
+  logic       [                     SLOT_BITS-1:0] frame_slots         [$];
+  longint                                          frame_cycles        [$];
   bit                                              frame_discont;
   bit                                              in_frame;
   bit                                              expect_discont;
@@ -71,16 +71,29 @@ class dl_fec_sink;
   string                                           first_error;
   int                                              verbose;
 
+  // Wrong pairs of one transmitted superframe, and superframes per format
+  longint                                          track_frame;
+  bit                                              tracked_seen;
+  int                                              tracked_wrong;
+  int                                              tracked_first;
+  int                                              tracked_last;
+  longint                                          frames_of_bits[int];
+
   function new(dl_tx source, dl_frontend front, int unsigned seed);
-    tx         = source;
-    frontend   = front;
-    rng        = new(seed);
-    pattern    = READY_ALWAYS;
-    ready_pct  = 70;
-    hold_from  = -1;
-    hold_until = -1;
-    ready      = 1;
-    verbose    = 0;
+    tx            = source;
+    frontend      = front;
+    rng           = new(seed);
+    pattern       = READY_ALWAYS;
+    ready_pct     = 70;
+    hold_from     = -1;
+    hold_until    = -1;
+    ready         = 1;
+    verbose       = 0;
+    track_frame   = -1;
+    tracked_seen  = 0;
+    tracked_wrong = 0;
+    tracked_first = -1;
+    tracked_last  = -1;
     reset_state();
     beats            = 0;
     close_cycle      = -1;
@@ -107,7 +120,7 @@ class dl_fec_sink;
     frame_discont  = 0;
     expect_discont = 1;
     aligned        = 0;
-    frame_pairs.delete();
+    frame_slots.delete();
     frame_cycles.delete();
   endfunction
 
@@ -186,9 +199,8 @@ class dl_fec_sink;
         seen_zero = 1;
         if (data[s*SLOT_BITS+:SLOT_BITS] !== '0)
           fail($sformatf("cycle %0d: empty slot %0d not zero", cycle, s));
-      end else begin
-        if (seen_zero) fail($sformatf("cycle %0d: tkeep %h not contiguous", cycle, keep));
-        check_slot(cycle, s, data[s*SLOT_BITS+:SLOT_BITS]);
+      end else if (seen_zero) begin
+        fail($sformatf("cycle %0d: tkeep %h not contiguous", cycle, keep));
       end
     end
 
@@ -196,7 +208,7 @@ class dl_fec_sink;
     in_frame = 1;
     for (int s = 0; s < dl_pkg::SYMBOLS; s++) begin
       if (keep[s]) begin
-        frame_pairs.push_back(hard_pair(data[s*SLOT_BITS+:SLOT_BITS]));
+        frame_slots.push_back(data[s*SLOT_BITS+:SLOT_BITS]);
         frame_cycles.push_back(cycle);
       end
     end
@@ -204,7 +216,8 @@ class dl_fec_sink;
     if (last) begin
       if (user[USER_ABORT]) begin
         frames_aborted++;
-        abort_pairs    = frame_pairs.size();
+        abort_pairs = frame_slots.size();
+        check_slots(cycle, aligned ? next_bits() : tx.bits_per_symbol);
         expect_discont = 1;
         aligned        = 0;
       end else begin
@@ -214,17 +227,27 @@ class dl_fec_sink;
         close_frame(cycle);
       end
       in_frame = 0;
-      frame_pairs.delete();
+      frame_slots.delete();
       frame_cycles.delete();
     end
   endfunction
 
+  // Format of the superframe after the last aligned one
+  function int next_bits();
+    if (aligned_frame + 1 < tx.frame_bits.size()) return tx.frame_bits[aligned_frame+1];
+    return tx.bits_per_symbol;
+  endfunction
+
+  function void check_slots(longint cycle, int bits);
+    foreach (frame_slots[i]) check_slot(frame_cycles[i], i, frame_slots[i], bits);
+  endfunction
+
   // LLRs in -15..15 and never 0, unused slot bits zero
-  function void check_slot(longint cycle, int index, logic [SLOT_BITS-1:0] slot);
+  function void check_slot(longint cycle, int index, logic [SLOT_BITS-1:0] slot, int bits);
     logic signed [LLR_BITS-1:0] llr;
     int used;
-    used = 2 * tx.bits_per_symbol * LLR_BITS;
-    for (int j = 0; j < 2 * tx.bits_per_symbol; j++) begin
+    used = 2 * bits * LLR_BITS;
+    for (int j = 0; j < 2 * bits; j++) begin
       llr = slot[j*LLR_BITS+:LLR_BITS];
       if (llr == 0 || llr == -16) begin
         fail($sformatf("cycle %0d: slot %0d LLR %0d out of range", cycle, index, llr));
@@ -239,15 +262,19 @@ class dl_fec_sink;
   // Hard decisions of one slot
   // ---------------------------------------------------------------------------
   // LLR j sits at bits [5j +: 5], X first, I before Q. A negative LLR is bit 1.
-  function int hard_pair(logic [SLOT_BITS-1:0] slot);
+  function int hard_pair(logic [SLOT_BITS-1:0] slot, int bits_per_symbol);
     int bits;
     logic signed [LLR_BITS-1:0] llr;
     bits = 0;
-    for (int j = 0; j < 2 * tx.bits_per_symbol; j++) begin
+    for (int j = 0; j < 2 * bits_per_symbol; j++) begin
       llr = slot[j*LLR_BITS+:LLR_BITS];
       if (llr < 0) bits |= 1 << j;
     end
     return bits;
+  endfunction
+
+  function int frame_pair(int index, int bits_per_symbol);
+    return hard_pair(frame_slots[index], bits_per_symbol);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -257,22 +284,24 @@ class dl_fec_sink;
     longint base;
     int     wrong;
     int     count;
+    int     bits;
+    int     pair_wrong;
     if (frame_discont || !aligned) align();
     else aligned_frame++;
     if (!aligned) begin
       fail(
           $sformatf(
-          "cycle %0d: superframe of %0d pairs matches no transmitted one", cycle, frame_pairs.size()
+          "cycle %0d: superframe of %0d pairs matches no transmitted one", cycle, frame_slots.size()
           ));
       return;
     end
     if (aligned_frame >= tx.frame_first.size() ||
-        frame_pairs.size() != tx.frame_size[aligned_frame]) begin
+        frame_slots.size() != tx.frame_size[aligned_frame]) begin
       frames_bad_len++;
       fail($sformatf(
            "cycle %0d: superframe of %0d symbol pairs, expected %0d",
            cycle,
-           frame_pairs.size(),
+           frame_slots.size(),
            aligned_frame < tx.frame_size.size() ? tx.frame_size[aligned_frame] : -1
            ));
       aligned = 0;
@@ -280,21 +309,32 @@ class dl_fec_sink;
     end
 
     base = tx.frame_first[aligned_frame] - tx.log_base;
-    if (base < 0 || base + frame_pairs.size() > tx.data_log.size()) begin
+    bits = tx.frame_bits[aligned_frame];
+    check_slots(cycle, bits);
+    if (base < 0 || base + frame_slots.size() > tx.data_log.size()) begin
       fail($sformatf("cycle %0d: superframe %0d not in the transmit log", cycle, aligned_frame));
       aligned = 0;
       return;
     end
     wrong = 0;
     count = 0;
-    for (int i = 0; i < frame_pairs.size(); i++) begin
-      wrong += $countones(frame_pairs[i] ^ tx.data_log[base+i]);
-      count += 2 * tx.bits_per_symbol;
+    if (aligned_frame == track_frame) tracked_seen = 1;
+    for (int i = 0; i < frame_slots.size(); i++) begin
+      pair_wrong = $countones(frame_pair(i, bits) ^ tx.data_log[base+i]);
+      wrong += pair_wrong;
+      count += 2 * bits;
+      if (aligned_frame == track_frame && pair_wrong != 0) begin
+        if (tracked_wrong == 0) tracked_first = i;
+        tracked_last = i;
+        tracked_wrong++;
+      end
       measure_latency(i, frame_cycles[i], tx.data_index[base+i]);
     end
     bit_errors += wrong;
     bit_count += count;
     frames_ok++;
+    if (frames_of_bits.exists(bits)) frames_of_bits[bits]++;
+    else frames_of_bits[bits] = 1;
     if (verbose)
       $display(
           "SINK: superframe %0d at cycle %0d, %0d of %0d bits wrong",
@@ -313,15 +353,17 @@ class dl_fec_sink;
     int     wrong;
     int     span;
     longint base;
-    span       = frame_pairs.size() < SEARCH ? frame_pairs.size() : SEARCH;
+    span       = frame_slots.size() < SEARCH ? frame_slots.size() : SEARCH;
     best       = -1;
     best_wrong = 1 << 30;
     for (int f = tx.frame_first.size() - 1; f >= 0; f--) begin
       base = tx.frame_first[f] - tx.log_base;
       if (base < 0) break;
-      if (tx.frame_size[f] != frame_pairs.size() || base + span > tx.data_log.size()) continue;
+      if (tx.frame_size[f] != frame_slots.size() || base + span > tx.data_log.size()) continue;
       wrong = 0;
-      for (int i = 0; i < span; i++) wrong += $countones(frame_pairs[i] ^ tx.data_log[base+i]);
+      for (int i = 0; i < span; i++)
+      wrong += $countones(frame_pair(i, tx.frame_bits[f]) ^ tx.data_log[base+i]);
+      wrong = wrong * 2 / tx.frame_bits[f];
       if (wrong < best_wrong) begin
         best_wrong = wrong;
         best       = f;
@@ -329,9 +371,9 @@ class dl_fec_sink;
     end
     // Unrelated data gives half the bits wrong. A superframe with a cycle
     // slip still aligns and its errors count in the BER.
-    aligned = best >= 0 && best_wrong * 5 < span * 2 * tx.bits_per_symbol * 2;
+    aligned = best >= 0 && best_wrong * 5 < span * 4 * 2;
     if (aligned) aligned_frame = best;
-    else if (errors < 3) diagnose(span);
+    else if (errors < 3 && tx.bits_per_symbol == 2) diagnose(span);
     if (verbose)
       $display(
           "SINK: align to superframe %0d, %0d wrong in first %0d pairs", best, best_wrong, span
@@ -357,7 +399,7 @@ class dl_fec_sink;
         for (int v = 0; v < 8; v++) begin
           wrong = 0;
           for (int i = 0; i < span; i++) begin
-            pair = frame_pairs[i];
+            pair = frame_pair(i, 2);
             if (v[0]) pair = ((pair & 3) << 2) | ((pair >> 2) & 3);
             if (v[1]) pair = pair ^ 4'b0101;
             if (v[2]) pair = pair ^ 4'b1010;
@@ -401,6 +443,10 @@ class dl_fec_sink;
     if (latency > latency_max) latency_max = latency;
     if (!latency_of.exists(position)) latency_of[position] = latency;
     else if (latency_of[position] != latency) latency_drift++;
+  endfunction
+
+  function longint format_frames(int bits);
+    return frames_of_bits.exists(bits) ? frames_of_bits[bits] : 0;
   endfunction
 
   function real ber();

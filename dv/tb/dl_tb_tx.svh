@@ -32,12 +32,15 @@ class dl_tx;
   longint       log_base;
   longint       frame_first     [      $];
   int           frame_size      [      $];
+  int           frame_bits      [      $];
   int           next_period;
   int           next_groups;
   bit           next_pending;
   longint       next_frame;
   bit     [1:0] next_header     [      2] [   dl_pkg::HDR_LEN];
   bit     [1:0] next_pilots     [      2] [dl_pkg::MAX_PILOTS];
+  int           next_bits;
+  longint       next_bits_frame;
 
   // ---------------------------------------------------------------------------
   // Shaping
@@ -51,13 +54,15 @@ class dl_tx;
     rng             = new(seed);
     bits_per_symbol = bits;
     set_frame(period, groups);
-    symbol_count = 0;
-    frame_pos    = 0;
-    frame_count  = 0;
-    log_base     = 0;
-    sample_count = 0;
-    next_pending = 0;
-    next_frame   = -1;
+    symbol_count    = 0;
+    frame_pos       = 0;
+    frame_count     = 0;
+    log_base        = 0;
+    sample_count    = 0;
+    next_pending    = 0;
+    next_frame      = -1;
+    next_bits       = bits;
+    next_bits_frame = -1;
     foreach (header[p, i]) header[p][i] = 2'(rng.next32());
     foreach (pilots[p, i]) pilots[p][i] = 2'(rng.next32());
     foreach (history[p, i]) history[p][i] = '{0.0, 0.0};
@@ -69,6 +74,26 @@ class dl_tx;
     pilot_groups   = groups;
     frame_len      = dl_pkg::HDR_LEN + period * groups;
     data_per_frame = groups * (period - 1);
+  endfunction
+
+  // Bits per symbol and polarization of an EQ_CTRL.FMT code, 3 being QPSK
+  static function int format_bits(int fmt);
+    case (fmt)
+      1:       return 4;
+      2:       return 6;
+      default: return 2;
+    endcase
+  endfunction
+
+  function void set_format(int fmt);
+    bits_per_symbol = format_bits(fmt);
+    next_bits       = bits_per_symbol;
+  endfunction
+
+  // Payload format from superframe at_frame on
+  function void change_format(int fmt, longint at_frame);
+    next_bits       = format_bits(fmt);
+    next_bits_frame = at_frame;
   endfunction
 
   static function real magnitude(real value);
@@ -159,8 +184,13 @@ class dl_tx;
         pilots       = next_pilots;
         next_pending = 0;
       end
+      if (next_bits_frame >= 0 && frame_count >= next_bits_frame) begin
+        bits_per_symbol = next_bits;
+        next_bits_frame = -1;
+      end
       frame_first.push_back(log_base + data_log.size());
       frame_size.push_back(data_per_frame);
+      frame_bits.push_back(bits_per_symbol);
     end
     pos = frame_pos - dl_pkg::HDR_LEN;
     if (frame_pos < dl_pkg::HDR_LEN) begin

@@ -5,6 +5,7 @@
 string root;
 string model_limit;
 bit want_model;
+bit check_signs;
 logic [31:0] scratch;
 
 // ===========================================================================
@@ -219,6 +220,9 @@ function automatic void model_compare();
   if (status != 0) return;
   status = $system({"timeout ", model_limit, " python3 ", compare, " ", outdir});
   check(status == 0, "beats and snapshots equal to the bit-true model");
+  if (!check_signs) return;
+  status = $system({"timeout ", model_limit, " python3 ", compare, " ", outdir, " --signs"});
+  check(status == 0, "every LLR sign equal to the hard decision on its symbol");
 endfunction
 
 // Link under test with the settings of the plusargs
@@ -958,20 +962,40 @@ endtask
 // ===========================================================================
 // Matched filter at the symbol centres of the quantized samples, without
 // the design, so the noise scale, shaping and Gray map are checked alone.
+// Each rail is sliced on the grid of the format and labelled as the Soft
+// Demapping chapter gives, and the header and pilot symbols are measured
+// against the corner level of that grid.
 task automatic test_env();
   localparam int SYMS = 24000;
-  real               rail   [2][2] [$];
-  real               acc    [2][2];
+  real               rail         [2][2] [$];
+  real               acc          [2][2];
   real               scale;
-  logic signed [7:0] value  [2][2];
+  logic signed [7:0] value        [2][2];
   int                first;
   int                center;
   int                bits;
+  int                half;
+  int                levels;
+  int                index;
+  int                label;
+  int                position;
   longint            errors;
   longint            count;
   real               ber;
   real               theory;
-  ebn0 = 6.0;
+  real               data_power;
+  real               known_power;
+  real               corner_ratio;
+  real               noise_rail;
+  int                data_count;
+  int                known_count;
+  half   = tx.bits_per_symbol / 2;
+  levels = 1 << half;
+  case (tx.bits_per_symbol)
+    4:       ebn0 = 10.0;
+    6:       ebn0 = 14.0;
+    default: ebn0 = 6.0;
+  endcase
   fiber.rotation_start = 0.0;
   fiber.phase_start    = 0.0;
   fiber.noise_on = 1;
@@ -984,10 +1008,37 @@ task automatic test_env();
       rail[p][1].push_back(real'(value[p][1]));
     end
   end
+
+  // Matched filter gain and rail scale, in grid steps of the format
   scale = 0.0;
   for (int k = 0; k < dl_tx::RRC_LEN; k++) scale += tx.rrc[k] * tx.rrc[k];
-  errors = 0;
-  count  = 0;
+  scale *= fiber.full_scale_rms * $sqrt(2.0) * dl_tx::norm_scale(tx.bits_per_symbol);
+
+  errors      = 0;
+  count       = 0;
+  data_power  = 0.0;
+  known_power = 0.0;
+  data_count  = 0;
+  known_count = 0;
+  for (int c = dl_tx::RRC_SPAN; c + dl_tx::RRC_SPAN < SYMS; c++) begin
+    center = 2 * c;
+    first  = center - 2 * dl_tx::RRC_SPAN;
+    for (int p = 0; p < 2; p++)
+    for (int r = 0; r < 2; r++) begin
+      acc[p][r] = 0.0;
+      for (int k = 0; k < dl_tx::RRC_LEN; k++) acc[p][r] += rail[p][r][first+k] * tx.rrc[k];
+      acc[p][r] /= scale;
+    end
+    position = c % tx.frame_len;
+    if (position < HDR_LEN || (position - HDR_LEN) % tx.pilot_period == 0) begin
+      foreach (acc[p, r]) known_power += acc[p][r] * acc[p][r];
+      known_count += 4;
+    end else begin
+      foreach (acc[p, r]) data_power += acc[p][r] * acc[p][r];
+      data_count += 4;
+    end
+  end
+
   foreach (tx.data_index[i]) begin
     center = 2 * int'(tx.data_index[i]);
     first  = center - 2 * dl_tx::RRC_SPAN;
@@ -997,18 +1048,39 @@ task automatic test_env();
     for (int r = 0; r < 2; r++) begin
       acc[p][r] = 0.0;
       for (int k = 0; k < dl_tx::RRC_LEN; k++) acc[p][r] += rail[p][r][first+k] * tx.rrc[k];
-      if (acc[p][r] < 0.0) bits |= 1 << (2 * p + r);
+      index = int'($floor((acc[p][r] / scale + real'(levels)) / 2.0));
+      if (index < 0) index = 0;
+      if (index > levels - 1) index = levels - 1;
+      label = (index ^ (index >> 1)) ^ (levels / 2);
+      for (int b = 0; b < half; b++)
+      if (label[half-1-b]) bits |= 1 << (p * tx.bits_per_symbol + r * half + b);
     end
     errors += $countones(bits ^ tx.data_log[i]);
-    count += 4;
+    count += 2 * tx.bits_per_symbol;
   end
   ber    = real'(errors) / real'(count);
-  theory = qpsk_ber(ebn0);
-  $display("INFO env: %0d errors in %0d bits, BER %e, theory %e, %0d clipped", errors, count, ber,
-           theory, fiber.clip_count);
+  theory = qam_ber(tx.bits_per_symbol, ebn0);
+  $display("INFO env: %0d bits per symbol, %0d errors in %0d bits, BER %e, theory %e, %0d clipped",
+           tx.bits_per_symbol, errors, count, ber, theory, fiber.clip_count);
   check(ber > 0.75 * theory && ber < 1.25 * theory, "channel BER on the AWGN curve");
   check(fiber.clip_count < SYMS / 100, "quantizer clips under 1% of samples");
+
+  // Known symbols on the corners of the grid, both powers less the noise
+  // per rail, 1/(2*m*Eb/N0) at unit mean data power
+  noise_rail = 1.0 / (2.0 * real'(tx.bits_per_symbol) * (10.0 ** (ebn0 / 10.0)) *
+                      dl_tx::norm_scale(tx.bits_per_symbol) ** 2);
+  corner_ratio = $sqrt((known_power / real'(known_count) - noise_rail) /
+                       (data_power / real'(data_count) - noise_rail));
+  $display("INFO env: header and pilot amplitude %0.3f of the data RMS, corner %0.3f",
+           corner_ratio, real'(levels - 1) / $sqrt(real'(levels * levels - 1) / 3.0));
+  check(magnitude_within(
+        corner_ratio, real'(levels - 1) / $sqrt(real'(levels * levels - 1) / 3.0), 0.02),
+        "header and pilots at the corner level of the grid");
 endtask
+
+function automatic bit magnitude_within(real value, real reference, real fraction);
+  return value > reference * (1.0 - fraction) && value < reference * (1.0 + fraction);
+endfunction
 
 // ===========================================================================
 // Block and superframe bookkeeping
@@ -1530,9 +1602,278 @@ task automatic test_throughput();
 endtask
 
 // ===========================================================================
+// QAM formats: acquisition, tracking, slips and format changes
+// ===========================================================================
+int fmt_code;
+
+function automatic int format_code(string name);
+  case (name)
+    "16qam": return 1;
+    "64qam": return 2;
+    default: return 0;
+  endcase
+endfunction
+
+// Godard radius E|x|^4/E|x|^2 of the grid of the Carrier Recovery chapter,
+// in the units of 64 LSB^2 of CMA_RADIUS
+function automatic int cma_radius_of(int bits);
+  int  levels;
+  int  step;
+  real level_i;
+  real level_q;
+  real power;
+  real second;
+  real fourth;
+  levels = 1 << (bits / 2);
+  step   = 256 / levels;
+  second = 0.0;
+  fourth = 0.0;
+  for (int i = 0; i < levels; i++)
+  for (int q = 0; q < levels; q++) begin
+    level_i = real'((2 * i - levels + 1) * step);
+    level_q = real'((2 * q - levels + 1) * step);
+    power   = level_i * level_i + level_q * level_q;
+    second += power;
+    fourth += power * power;
+  end
+  return int'(fourth / second / 64.0);
+endfunction
+
+// Format and CMA radius into the shadow registers
+task automatic write_format(int code);
+  logic [31:0] word;
+  rd("EQ_CTRL", word);
+  wr("EQ_CTRL", (word & ~mask_of("EQ_CTRL_FMT")) | put("EQ_CTRL_FMT", code));
+  rd("ERR_CTRL", word);
+  wr("ERR_CTRL", (word & ~mask_of("ERR_CTRL_CMA_RADIUS")) | put(
+     "ERR_CTRL_CMA_RADIUS", cma_radius_of(dl_tx::format_bits(code))));
+endtask
+
+// Acquisition with every state change seen on STATUS.ACQ_STATE
+task automatic wait_track_path(longint limit, output bit tracking, ref int path[$]);
+  longint start;
+  longint state;
+  start    = cycle;
+  tracking = 0;
+  path.delete();
+  while (cycle - start < limit) begin
+    rd_field("STATUS", "STATUS_ACQ_STATE", state);
+    if (path.size() == 0 || path[$] != int'(state)) path.push_back(int'(state));
+    if (state == longint'(regs.get("DL_ACQ_TRACK"))) begin
+      tracking = 1;
+      return;
+    end
+    wait_cycles(16);
+  end
+endtask
+
+// The last states before tracking are CMA, RDE, frame and data-aided FOE
+function automatic bit qam_path(int path[$]);
+  string names[5] = '{"DL_ACQ_CMA", "DL_ACQ_RDE", "DL_ACQ_FRAME", "DL_ACQ_FOE_DA", "DL_ACQ_TRACK"};
+  if (path.size() < 5) return 0;
+  for (int k = 0; k < 5; k++) if (path[path.size()-5+k] != int'(regs.get(names[k]))) return 0;
+  return 1;
+endfunction
+
+function automatic string path_text(int path[$]);
+  string text;
+  text = "";
+  foreach (path[i]) text = {text, $sformatf("%0s%0d", i == 0 ? "" : " ", path[i])};
+  return text;
+endfunction
+
+// qam: the format of +fmt from reset to tracking, BER and model match
+task automatic test_qam();
+  bit tracking;
+  bit done;
+  int frames;
+  int path[$];
+  if (!$value$plusargs("frames=%d", frames)) frames = 40;
+  want_model  = 1;
+  check_signs = 1;
+  write_format(fmt_code);
+  configure_link();
+  start_link(1);
+  wait_track_path(80000, tracking, path);
+  $display("INFO qam: %0d bits per symbol, acquisition states %s", tx.bits_per_symbol, path_text(
+           path));
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  check(qam_path(path), "CMA, RDE, frame lock and data-aided FOE ahead of tracking");
+  take_snapshot(done);
+  check(done, "tap snapshot captured");
+  settle_ber();
+  wait_frames(frames, 400000);
+  check(sink.frames_ok >= frames, $sformatf("%0d superframes received", sink.frames_ok));
+  take_snapshot(done);
+  check(done, "second tap snapshot captured");
+  check_ber("qam", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
+  rd("CNT_LOCK", scratch);
+  check(get(scratch, "CNT_LOCK_LOSS") == 0, "no loss of lock");
+  check(sink.frames_aborted == 0, "no superframe aborted");
+  check_no_slip("qam");
+endtask
+
+// ---------------------------------------------------------------------------
+// cycle_slip: a quarter turn forced between two pilots in a phase-noise burst
+// ---------------------------------------------------------------------------
+// The turn lands in the middle of a pilot group of a superframe a few ahead
+// of the transmitter. With correction the slip is found at the next pilot
+// and the symbols from the last jump flag on are turned back, so no pair
+// after that pilot may be wrong, at an Eb/N0 where the link is error free.
+task automatic test_cycle_slip();
+  bit            tracking;
+  int            path          [$];
+  longint        slip_frame;
+  longint        slip_symbol;
+  longint        group;
+  longint        slips_before;
+  longint        slips_after;
+  longint        frames_before;
+  longint        first_clean;
+  real           burst;
+  logic   [31:0] word;
+  if (!$value$plusargs("burst=%f", burst)) burst = 300.0e3;
+  if (!$value$plusargs("group=%d", group)) group = 5;
+  want_model = 1;
+  write_format(fmt_code);
+  configure_link();
+  start_link(1);
+  wait_track_path(80000, tracking, path);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(2, 60000);
+  read_counter("CNT_ACQ", "CYCLE_SLIP", slips_before);
+  wr("ERR_STATUS", mask_of("ERR_CYCLE_SLIP"));
+
+  // Jump and burst in the channel, in channel samples
+  slip_frame = tx.frame_count + 3;
+  slip_symbol = slip_frame * tx.frame_len + HDR_LEN + group * tx.pilot_period + tx.pilot_period / 2;
+  fiber.jump_at = 2 * slip_symbol;
+  fiber.jump_quarters = 1;
+  fiber.burst_linewidth_hz = burst;
+  fiber.burst_from = 2 * (slip_symbol - 2 * tx.pilot_period);
+  fiber.burst_until = 2 * (slip_symbol + 2 * tx.pilot_period);
+  sink.track_frame = slip_frame;
+  $display("INFO cycle_slip: quarter turn at symbol %0d, superframe %0d, pilot group %0d",
+           slip_symbol, slip_frame, group);
+  frames_before = sink.frames_ok;
+  wait_frames(6, 100000);
+  check(sink.frames_ok - frames_before >= 6, "superframes received after the slip");
+
+  // Pairs of the slipped superframe from the pilot after the turn on
+  first_clean = (group + 1) * (tx.pilot_period - 1);
+  check(sink.tracked_seen, $sformatf("superframe %0d of the slip received", slip_frame));
+  $display("INFO cycle_slip: %0d wrong pairs in the slipped superframe, first at %0d, last at %0d",
+           sink.tracked_wrong, sink.tracked_first, sink.tracked_last);
+  check(sink.tracked_seen && (sink.tracked_wrong == 0 || sink.tracked_last < first_clean),
+        $sformatf("no wrong pair from pair %0d on (after the next pilot)", first_clean));
+  check(sink.frames_aborted == 0, "no superframe aborted");
+  read_counter("CNT_ACQ", "CYCLE_SLIP", slips_after);
+  check(slips_after == slips_before + 1, $sformatf(
+        "one cycle slip counted (%0d)", slips_after - slips_before));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_CYCLE_SLIP") == 1, "CYCLE_SLIP set");
+  rd("CNT_LOCK", scratch);
+  check(get(scratch, "CNT_LOCK_LOSS") == 0, "no loss of lock");
+  check_no_slip("cycle_slip");
+endtask
+
+// ---------------------------------------------------------------------------
+// fmt_switch: QPSK to 64QAM committed in traffic, Y 16 symbols behind X
+// ---------------------------------------------------------------------------
+// The commit lands on a superframe start of the later output, so the first
+// 16 symbols of the earlier output's superframe reach the units ahead of
+// the alignment with the old setting unless the format is taken per lane.
+task automatic format_commit(int code, output logic [15:0] target);
+  logic   [31:0] word;
+  logic   [31:0] seq_word;
+  longint        read_cycle;
+  longint        start_frame;
+  longint        ahead;
+  longint        blocks_per_frame;
+  real           residual;
+  write_format(code);
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  for (int poll = 0; poll < 64; poll++) begin
+    rd("STATUS", word);
+    if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
+  end
+  check(get(word, "STATUS_COMMIT_PEND") == 1, "commit pending after the COMMIT write");
+  rd("COMMIT_SEQ", word);
+  target = word[15:0];
+  rd("SEQ", seq_word);
+  read_cycle = cycle;
+  blocks_per_frame = tx.frame_len / SYMBOLS;
+  ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
+  check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
+  start_frame = frame_of_release(
+      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
+        "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
+  $display("INFO format commit to %0d: target %0d, superframe %0d", code, target,
+           start_frame + ahead / blocks_per_frame);
+  tx.change_format(code, start_frame + ahead / blocks_per_frame);
+  check(tx.frame_count < start_frame + ahead / blocks_per_frame,
+        "target superframe not yet transmitted");
+endtask
+
+task automatic test_fmt_switch();
+  bit            tracking;
+  bit            done;
+  int            path          [$];
+  int            to_code;
+  logic   [15:0] target;
+  longint        misses;
+  longint        losses;
+  longint        errors_before;
+  longint        bits_before;
+  string         to_name;
+  if (!$value$plusargs("to=%s", to_name)) to_name = "64qam";
+  to_code            = format_code(to_name);
+  want_model         = 1;
+  fiber.skew_samples = 32.0;
+  write_format(fmt_code);
+  configure_link();
+  start_link(1);
+  wait_track_path(80000, tracking, path);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  rd("FRAME_STAT", scratch);
+  $display("INFO fmt_switch: X/Y offset %0d symbols", $signed(6'(get(scratch, "FRAME_STAT_OFFSET"
+                                                                  ))));
+  check($signed(6'(get(scratch, "FRAME_STAT_OFFSET"))) == 16 || $signed(
+        6'(get(scratch, "FRAME_STAT_OFFSET"))) == -16, "X/Y offset of 16 symbols found");
+  settle_ber();
+  wait_frames(2, 60000);
+  read_counter("CNT_HDR", "HDR_MISS", misses);
+  read_counter("CNT_LOCK", "LOSS", losses);
+  check(sink.bit_errors == 0, $sformatf("%0d bit errors before the change", sink.bit_errors));
+
+  format_commit(to_code, target);
+  wait_commit(20000, done);
+  check(done, "format commit passed the last stage");
+  errors_before = sink.bit_errors;
+  bits_before   = sink.bit_count;
+  wait_frames(8, 200000);
+  check_lock_kept("format change", misses, losses);
+  check(sink.frames_aborted == 0, "no superframe aborted across the change");
+  check(
+      sink.format_frames(dl_tx::format_bits(to_code)) >= 6, $sformatf(
+      "%0d superframes received in the new format", sink.format_frames(dl_tx::format_bits(to_code))
+      ));
+  $display("INFO fmt_switch: %0d bit errors in %0d bits after the change",
+           sink.bit_errors - errors_before, sink.bit_count - bits_before);
+  check(sink.bit_errors - errors_before == 0, "no bit decided on the wrong grid after the change");
+  check_no_slip("fmt_switch");
+endtask
+
+// ===========================================================================
 // Test selection
 // ===========================================================================
 task automatic run_test(string name);
+  string fmt_name;
   if (!$value$plusargs("root=%s", root)) root = ".";
   if (!$value$plusargs("model_limit=%s", model_limit)) model_limit = "900";
   if (!$value$plusargs("verbose=%d", sink.verbose)) sink.verbose = 0;
@@ -1552,6 +1893,10 @@ task automatic run_test(string name);
   if (!$value$plusargs("fo=%f", freq_offset)) freq_offset = 0.01;
   if (!$value$plusargs("foe_kp=%d", foe_kp)) foe_kp = 6;
   if (!$value$plusargs("foe_ki=%d", foe_ki)) foe_ki = 12;
+  if ($value$plusargs("fmt=%s", fmt_name)) fmt_code = format_code(fmt_name);
+  else fmt_code = 0;
+  tx.set_format(fmt_code);
+  check_signs = 0;
   tx.set_frame(period, groups);
   want_model = 0;
   logging    = 1;
@@ -1577,6 +1922,9 @@ task automatic run_test(string name);
     "dr6_wrap": test_dr6_wrap();
     "dr7_burst": test_dr7_burst();
     "dr8_pilot": test_dr8_pilot();
+    "qam": test_qam();
+    "cycle_slip": test_cycle_slip();
+    "fmt_switch": test_fmt_switch();
     default: check(0, {"known test name: ", name});
   endcase
 endtask
