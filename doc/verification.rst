@@ -241,6 +241,17 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        outside header and pilot positions, no slip, drop or abort, and BER.
      - sustained full rate
      -
+   * - frame_loss
+     - Random headers sent by the transmitter in as many consecutive
+       superframes as FRAME.MISS_LIMIT gives, with only FRAME_LOSS enabled in
+       IRQ_MASK. ``irq`` high, STATUS.FRAME_LOCK clear and the acquisition out
+       of tracking, FRAME_LOSS and ACQ_RESTART set, one loss in CNT_LOCK.LOSS,
+       MISS_LIMIT misses in CNT_HDR.HDR_MISS and one restart in
+       CNT_ACQ.RESTART. ``irq`` low after FRAME_LOSS is cleared, lock again
+       with one more entry in CNT_LOCK.LOCK, no further loss, 20 superframes
+       (``+frames``), BER, no slip, model match.
+     - loss of superframe lock, reacquisition
+     -
 
 Running
 -------
@@ -269,7 +280,8 @@ and branch coverage of the RTL must each reach 90 %. The bound checker
 modules are left out, as ``dv/coverage/exclusions.txt`` states. The
 functional cover points are the covergroups of ``dv/top/tb_top_cov.sv``,
 bound into dl_top. They sample the tap count, N_samp, CPR window and step
-shift at every commit, and count slips, gearbox shifts, centroid shifts,
+shift at every commit and two cycles after the datapath leaves reset,
+when the configuration holds the shadow set, and count slips, gearbox shifts, centroid shifts,
 aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
 cancellation, frame lock and loss, reacquisition and every acquisition state
 of QPSK. A bin left empty fails the report unless ``dv/coverage/holes.txt``

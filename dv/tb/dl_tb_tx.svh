@@ -40,6 +40,13 @@ class dl_tx;
   bit     [1:0] next_pilots     [      2] [dl_pkg::MAX_PILOTS];
 
   // ---------------------------------------------------------------------------
+  // Header corruption
+  // ---------------------------------------------------------------------------
+  int           corrupt_left;
+  bit           corrupt_now;
+  dl_rng        corrupt_rng;
+
+  // ---------------------------------------------------------------------------
   // Shaping
   // ---------------------------------------------------------------------------
   real          rrc             [RRC_LEN];
@@ -58,6 +65,9 @@ class dl_tx;
     sample_count = 0;
     next_pending = 0;
     next_frame   = -1;
+    corrupt_left = 0;
+    corrupt_now  = 0;
+    corrupt_rng  = new(seed ^ 32'h00C0_FFEE);
     foreach (header[p, i]) header[p][i] = 2'(rng.next32());
     foreach (pilots[p, i]) pilots[p][i] = 2'(rng.next32());
     foreach (history[p, i]) history[p][i] = '{0.0, 0.0};
@@ -161,10 +171,14 @@ class dl_tx;
       end
       frame_first.push_back(log_base + data_log.size());
       frame_size.push_back(data_per_frame);
+      corrupt_now = corrupt_left > 0;
+      if (corrupt_now) corrupt_left--;
     end
     pos = frame_pos - dl_pkg::HDR_LEN;
     if (frame_pos < dl_pkg::HDR_LEN) begin
-      for (int p = 0; p < 2; p++) symbol[p] = map_known(header[p][frame_pos]);
+      for (int p = 0; p < 2; p++) begin
+        symbol[p] = map_known(corrupt_now ? 2'(corrupt_rng.next32()) : header[p][frame_pos]);
+      end
     end else if (pos % pilot_period == 0) begin
       for (int p = 0; p < 2; p++) symbol[p] = map_known(pilots[p][pos/pilot_period]);
     end else begin
@@ -193,6 +207,11 @@ class dl_tx;
     foreach (next_header[p, i]) next_header[p][i] = 2'(draw.next32());
     foreach (next_pilots[p, i]) next_pilots[p][i] = 2'(draw.next32());
     next_pending = 1;
+  endfunction
+
+  // Random header symbols in the next count superframes, pilots unchanged
+  function void corrupt_headers(int count);
+    corrupt_left = count;
   endfunction
 
   // Bank image of the pilot memory layout

@@ -25,10 +25,12 @@ module tb_top_cov
     input logic [TUSER_W-1:0] tuser
 );
 
-  logic beat;
-  logic track_seen;
-  logic reacquired;
-  acq_e acq_last;
+  logic       beat;
+  logic       track_seen;
+  logic       reacquired;
+  acq_e       acq_last;
+  logic [2:0] reset_history;
+  logic       reset_left;
 
   assign beat = tvalid && tready;
 
@@ -48,10 +50,23 @@ module tb_top_cov
     end
   end
 
+  // Datapath out of reset
+  // The settings are sampled two cycles after dp_reset falls, because dl_csr
+  // loads the shadow set into the configuration until the cycle after.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_history <= '1;
+    end else begin
+      reset_history <= {reset_history[1:0], dp_reset};
+    end
+  end
+
+  assign reset_left = reset_history[2] && !reset_history[1];
+
   // ===========================================================================
-  // Settings in force at each commit
+  // Settings in force at each commit and when the datapath leaves reset
   // ===========================================================================
-  covergroup cg_settings @(posedge clk iff (rst_n && commit_done));
+  covergroup cg_settings @(posedge clk iff (rst_n && (commit_done || reset_left)));
     cp_taps: coverpoint cfg.num_taps {
       bins taps_8 = {8};
       bins taps_12 = {12};

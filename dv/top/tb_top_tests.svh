@@ -914,6 +914,21 @@ endtask
 // ===========================================================================
 // tracking: BER at rest and at 100 krad/s rotation about S3
 // ===========================================================================
+int err_mode;
+
+// Error mode forced by a commit in tracking, so that acquisition runs on CMA
+task automatic force_error_mode(int mode);
+  logic [31:0] word;
+  bit          done;
+  rd("ERR_CTRL", word);
+  word = (word & ~(mask_of("ERR_CTRL_ERR_MODE") | mask_of("ERR_CTRL_ERR_FORCE"))) |
+      put("ERR_CTRL_ERR_MODE", mode) | put("ERR_CTRL_ERR_FORCE", 1);
+  wr("ERR_CTRL", word);
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(20000, done);
+  check(done, $sformatf("error mode %0d forced by a commit in tracking", mode));
+endtask
+
 task automatic test_tracking();
   bit     tracking;
   longint bits;
@@ -929,6 +944,7 @@ task automatic test_tracking();
   wait_track(80000, tracking);
   check(tracking, "acquisition reaches tracking at rest");
   if (!tracking) return;
+  if ($value$plusargs("err_mode=%d", err_mode)) force_error_mode(err_mode);
   settle_ber();
 
   // At rest, then at speed on the same stream after the taps have followed
@@ -1530,6 +1546,88 @@ task automatic test_throughput();
 endtask
 
 // ===========================================================================
+// frame_loss: superframe lock lost through missed headers
+// ===========================================================================
+// The transmitter sends random headers in as many consecutive superframes as
+// the miss limit, so the lock controller loses lock at the last of them.
+task automatic test_frame_loss();
+  bit            locked;
+  logic   [31:0] word;
+  longint        miss_limit;
+  longint        losses;
+  longint        locks;
+  longint        misses;
+  longint        restarts;
+  longint        value;
+  longint        start;
+  int            frames;
+  if (!$value$plusargs("frames=%d", frames)) frames = 20;
+  want_model = 1;
+  configure_link();
+  wr("IRQ_MASK", mask_of("ERR_FRAME_LOSS"));
+  start_link(1);
+  wait_frame_lock(80000, locked);
+  check(locked, "superframe lock before the corrupted headers");
+  if (!locked) return;
+  wait_frames(4, 100000);
+
+  // Counters before the loss
+  rd_field("FRAME", "FRAME_MISS_LIMIT", miss_limit);
+  if (miss_limit < 1) miss_limit = 1;
+  read_counter("CNT_LOCK", "LOSS", losses);
+  read_counter("CNT_LOCK", "LOCK", locks);
+  read_counter("CNT_HDR", "HDR_MISS", misses);
+  read_counter("CNT_ACQ", "RESTART", restarts);
+  wr("ERR_STATUS", 32'hFFFF_FFFF);
+  wait_cycles(2);
+  check(irq === 1'b0, "irq low before the corrupted headers");
+
+  // Headers missed up to the limit
+  tx.corrupt_headers(int'(miss_limit));
+  start = cycle;
+  while (irq !== 1'b1 && cycle - start < 100000) @(posedge clk);
+  $display("INFO frame_loss: irq %0d cycles after the first corrupted header was queued",
+           cycle - start);
+  check(irq === 1'b1, "irq raised by FRAME_LOSS");
+  if (irq !== 1'b1) return;
+  rd("STATUS", word);
+  check(get(word, "STATUS_FRAME_LOCK") == 0, "STATUS.FRAME_LOCK clear after the loss");
+  check(get(word, "STATUS_ACQ_STATE") != longint'(regs.get("DL_ACQ_TRACK")), $sformatf(
+        "acquisition left tracking (state %0d)", get(word, "STATUS_ACQ_STATE")));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FRAME_LOSS") == 1, "ERR_STATUS.FRAME_LOSS set");
+  check(get(word, "ERR_ACQ_RESTART") == 1, "ERR_STATUS.ACQ_RESTART set");
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == losses + 1, $sformatf("one loss counted in CNT_LOCK.LOSS (%0d)", value - losses));
+  read_counter("CNT_HDR", "HDR_MISS", value);
+  check(value == misses + miss_limit, $sformatf(
+        "%0d header misses counted (%0d)", miss_limit, value - misses));
+  read_counter("CNT_ACQ", "RESTART", value);
+  check(value == restarts + 1, $sformatf(
+        "one restart counted in CNT_ACQ.RESTART (%0d)", value - restarts));
+  wr("ERR_STATUS", mask_of("ERR_FRAME_LOSS"));
+  wait_cycles(2);
+  check(irq === 1'b0, "irq low after FRAME_LOSS is cleared");
+
+  // Acquisition again on clean headers
+  wait_frame_lock(80000, locked);
+  check(locked, "superframe lock again after the restart");
+  if (!locked) return;
+  read_counter("CNT_LOCK", "LOCK", value);
+  check(value == locks + 1, $sformatf("one more lock counted in CNT_LOCK.LOCK (%0d)", value - locks
+        ));
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == losses + 1, "no further loss after the restart");
+  settle_ber();
+  start = sink.frames_ok;
+  wait_frames(frames, 200000);
+  check(sink.frames_ok - start >= frames, $sformatf(
+        "%0d superframes received after the restart", sink.frames_ok - start));
+  check_ber("frame_loss", qpsk_ber(ebn0 - penalty_db));
+  check_no_slip("frame_loss");
+endtask
+
+// ===========================================================================
 // Test selection
 // ===========================================================================
 task automatic run_test(string name);
@@ -1577,6 +1675,7 @@ task automatic run_test(string name);
     "dr6_wrap": test_dr6_wrap();
     "dr7_burst": test_dr7_burst();
     "dr8_pilot": test_dr8_pilot();
+    "frame_loss": test_frame_loss();
     default: check(0, {"known test name: ", name});
   endcase
 endtask
