@@ -28,7 +28,7 @@ ifeq ($(COVERAGE),1)
 VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
-.PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target
+.PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target rest-loss
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -98,6 +98,10 @@ penalty:
 
 penalty-target:
 	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8
+
+# Full-build BER at rest by cause: step shift, update delay, CPR window, DD-LMS
+rest-loss:
+	$(PYTHON) scripts/rest_loss.py --dir $(BUILD)/rest_loss --bit-true --jobs 2
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome

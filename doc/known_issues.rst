@@ -71,9 +71,15 @@ The following table lists the tests that fail and the targets not met.
        5.7e-3 (KI-5). The loss ahead of the equalizer was the per-lane DC
        removal (1.15 dB, design review row R3-1), which is replaced. ``make
        penalty`` now finds at most 0.01 dB per fixed-point stage at step shift
-       13, but the tracking runs at step shift 10 have not been repeated on
-       the final RTL, so the rest BER of the tracking test is not yet
-       explained.
+       13. ``make rest-loss`` runs both models at the settings of the
+       tracking runs and finds 1.1e-3 to 1.2e-3 with CMA at step shifts 10,
+       11 and 13, and 1.8e-3 with DD-LMS forced at step shift 10, all within
+       the bound.
+       Step size, update delay, CPR window and fixed point together cost
+       0.20 dB at step shift 10 (Verification, Loss at Rest). The rest BER
+       of the tracking test is therefore not explained by the receive chain.
+       The testbench does not record the transmitted symbols, so the model
+       cannot yet score a tracking run's own input.
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
@@ -88,6 +94,15 @@ The following table lists the tests that fail and the targets not met.
        4.1e-3, above the bound of 3.9e-3.
      - The full-build loss at rest of KI-7. The throughput checks themselves
        pass (32 symbols per clock, no slip, drop or abort).
+   * - KI-43
+     - ``top_frame_loss``: after the restart by frame loss the beats differ
+       from the bit-true model, from the tenth beat after the output resumes.
+     - Every register check of the test passes in the RTL (interrupt,
+       FRAME_LOSS, ACQ_RESTART, one loss, four header misses, one restart,
+       lock again, BER). The beats up to the loss are equal to the model, so
+       the RTL and the model leave the restart by frame loss in different
+       states. A restart by slip burst (``top_dr7_burst``) matches. The
+       cause has not been analysed yet.
 
 Features not yet built
 ----------------------
@@ -200,9 +215,10 @@ are not yet fixed.
      - The full build compiles in about ten minutes and each tracking point
        runs for about three, so they did not fit after the merge.
    * - KI-34
-     - The settings cover points sample the configuration only when a commit
-       lands, so settings that the tests apply through ``DP_RESET`` are not
-       counted, and four settings bins and the frame-loss bin are empty.
-     - The holes are listed with their reasons in ``dv/coverage/holes.txt``.
-       The cover points should also sample when the datapath leaves reset,
-       and a test should lose frame lock through missed headers.
+     - Four settings bins and the frame-loss bin were empty in the last
+       ``make coverage``, and no coverage run has been made since the fix.
+     - The settings cover points now also sample two cycles after the
+       datapath leaves reset, which covers the settings that the tests apply
+       through ``DP_RESET``, and ``top_frame_loss`` loses frame lock through
+       missed headers. The bins stay in ``dv/coverage/holes.txt`` until a
+       coverage run hits them.

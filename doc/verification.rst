@@ -382,6 +382,12 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. 131072 symbols in 32768 cycles, 4.0000 symbols per clock,
        45 full beats per superframe. Model match by hand with the plusargs
        of ``top_throughput_red_model``.
+   * - frame_loss
+     - reduced
+     - Failed on the model match only (KI-43). Loss after four missed
+       headers, interrupt, flags, counters and re-lock as specified, BER
+       1.2e-3. The beats differ from the model from the tenth beat after the
+       output resumes.
    * - throughput_full
      - full
      - Failed on the BER check only (KI-28). 1048576 symbols in 32768
@@ -419,6 +425,81 @@ latency and tracking do not run it. With
 Verilator seeds 2 to 4 every test stops at
 time zero on a dl_frame assertion, so the regression runs on seed 1 only.
 Formats other than QPSK are not yet tested.
+
+Loss at Rest
+------------
+
+The tracking runs of the full build have measured a BER at rest of 3.9e-3 to
+5.7e-3, against the test's bound of 3.86e-3 (the AWGN curve at 5.5 dB). The
+causes inside the receive chain are measured by ``make rest-loss``
+(``scripts/rest_loss.py``), which runs the floating-point chain and the
+bit-true model on a full-build sample file written by ``float_model.py``
+with the link of the tracking test at rest: QPSK at Eb/N0 = 7 dB, superframes
+of P = 16 and M = 12, 8 taps, N_samp = 32, CPR window 32, seed 1 and
+2\ :sup:`20` bits, counted from superframe 250. DD-LMS is forced through
+ERR_CTRL (ERR_FORCE, ERR_MODE = 2) by a commit at input block 2200, after
+tracking is reached, and counted from superframe 315. The floating-point
+DD-LMS takes its phase from a fourth-power estimate over each block and
+scales its error by 2, the radial gain of CMA at unit radius. The following
+table gives the results, with the distance from the AWGN curve in
+parentheses.
+
+.. list-table:: BER at rest, 7 dB, N_samp 32 (``make rest-loss``)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Chain
+     - Step shift 10
+     - Step shift 11
+     - Step shift 13
+   * - Least-squares taps, ideal timing and phase
+     - 8.7e-4 (0.10 dB)
+     - 8.7e-4 (0.10 dB)
+     - 8.7e-4 (0.10 dB)
+   * - Float CMA without update delay, window 1024
+     - 9.2e-4 (0.14 dB)
+     - 9.2e-4 (0.14 dB)
+     - 1.08e-3 (0.28 dB)
+   * - Float CMA with D = 52, window 1024
+     - 9.3e-4 (0.15 dB)
+     - 9.2e-4 (0.14 dB)
+     - 1.09e-3 (0.28 dB)
+   * - Float CMA with D = 52, window 32 (whole chain)
+     - 1.08e-3 (0.27 dB)
+     - 1.07e-3 (0.27 dB)
+     - 1.26e-3 (0.41 dB)
+   * - Bit-true, CMA
+     - 1.12e-3 (0.30 dB)
+     - 1.11e-3 (0.30 dB)
+     - 1.18e-3 (0.35 dB, ``make penalty``, 2\ :sup:`21` bits)
+   * - Float DD-LMS in tracking, D = 52, window 32
+     - 2.2e-3 (0.92 dB)
+     - 1.08e-3 (0.28 dB)
+     - 1.12e-3 (0.30 dB)
+   * - Bit-true, DD-LMS forced in tracking
+     - 1.8e-3 (0.74 dB)
+     - 1.10e-3 (0.29 dB)
+     - not run
+
+Every configuration meets the bound. At step shift 10 the step size costs
+0.04 dB against the least-squares taps, the update delay 0.01 dB, the CPR
+window of 32 symbols 0.12 dB and the fixed point 0.03 dB. Step shift 13
+is worse than 10 at rest in this link, probably because it settles more
+slowly and its count still holds part of the convergence. DD-LMS at step
+shift 10 loses 0.4 to 0.7 dB against CMA. At step shift 11 DD-LMS equals
+CMA within 0.01 dB in both models, and at 13 the floating-point DD-LMS is
+0.11 dB better than CMA. Forcing DD-LMS therefore does not lower the BER at
+rest at step shift 10, the setting of the tracking runs. With the Jones rotation (0.3 rad) and carrier phase (0.7 rad)
+at which the testbench fiber starts added to the sample file, the bit-true model at step shift 10 gives 1.15e-3 with CMA and
+1.7e-3 with DD-LMS (``make rest-loss`` with ``--angle 0.3 --phase 0.7``).
+
+The receive chain therefore reaches about 1.1e-3 at the settings of the
+tracking runs, and the rest BER of those runs is not explained by the step
+size, the update delay, the CPR window or the fixed point. Because the RTL
+equals the bit-true model on every replayed run, the difference lies between
+the testbench link and the sample file of ``float_model.py`` or in the count
+of the test. The testbench does not record the transmitted symbols, so the
+bit-true model cannot yet score a tracking run's own input (KI-7).
 
 Penalty Attribution
 -------------------

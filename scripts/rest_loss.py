@@ -1,0 +1,241 @@
+#!/usr/bin/env python3
+# =============================================================================
+# rest_loss.py : full-build BER at rest split by cause
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import dataclasses
+import math
+import os
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import float_model as fm  # noqa: E402
+import penalty  # noqa: E402
+from ber_curves import ber_awgn, ebn0_for_ber  # noqa: E402
+from dl_model.params import build  # noqa: E402
+
+LONG_WINDOW = 1024
+ERR_CTRL    = 0x064
+CTRL        = 0x008
+CMA_RADIUS  = 0x200
+ERR_DD      = 2
+ERR_FORCE   = 1 << 4
+
+# DD-LMS is committed in tracking, at this input block, and the count of a
+# DD run starts SETTLE_FRAMES superframes after it
+DD_BLOCK      = 2200
+SETTLE_FRAMES = 40
+
+# Float chains: name, update delay (0 for the build's D), CPR window, error
+CHAINS = [
+    ("cma_nodelay_long", 1, LONG_WINDOW, "cma"),
+    ("cma_long",         0, LONG_WINDOW, "cma"),
+    ("cma",              0, 32,          "cma"),
+    ("dd",               0, 32,          "dd"),
+]
+
+
+# =============================================================================
+# Floating-point DD-LMS equalizer
+# =============================================================================
+class DdEqualizer(fm.Equalizer):
+    """CMA before dd_start, then DD-LMS on decisions after a per-block phase.
+
+    The phase is the fourth-power estimate over the block, so the error has
+    no carrier loop ahead of it. The error is scaled by 2 to give DD-LMS the
+    radial gain of CMA at unit radius, as the block does.
+    """
+
+    def __init__(self, cfg, radius, dd_start):
+        super().__init__(cfg, radius)
+        self.dd_start = dd_start
+
+    def run(self, x):
+        cfg = self.cfg
+        symbols = cfg.symbols
+        taps_n = cfg.num_taps
+        count = (x.shape[1] - taps_n) // 2
+        blocks = count // symbols
+        padded = np.concatenate([np.zeros((2, taps_n), complex), x], axis=1)
+        queue = [None] * cfg.update_delay
+        out = np.zeros((2, blocks * symbols), dtype=complex)
+        pick = self.positions
+        for block in range(blocks):
+            n = np.arange(block * symbols, (block + 1) * symbols)
+            index = 2 * n[:, None] + self.centre + taps_n - np.arange(taps_n)[None, :]
+            window = padded[:, index]
+            y = np.einsum("ijm,jnm->in", self.taps, window)
+            out[:, n] = y
+
+            update = queue.pop(0)
+            if update is not None:
+                self.taps -= update
+            if block < cfg.eq_start:
+                queue.append(None)
+                continue
+            z = y[:, pick]
+            if block < self.dd_start:
+                error = z * (np.abs(z) ** 2 - self.radius)
+            else:
+                theta = np.angle(-np.sum(y ** 4, axis=1)) / 4
+                turn = np.exp(-1j * theta)[:, None]
+                rotated = z * turn
+                decision = (np.sign(rotated.real) + 1j * np.sign(rotated.imag)) / math.sqrt(2)
+                error = 2 * (rotated - decision) * np.conj(turn)
+            if cfg.err_limit:
+                error = np.clip(error.real, -cfg.err_limit, cfg.err_limit) + 1j * np.clip(
+                    error.imag, -cfg.err_limit, cfg.err_limit)
+            grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
+            queue.append(cfg.eq_step * grad / len(pick))
+        return out
+
+
+def float_chain(args):
+    name, samples, symbols, cfg, window, error = args
+    const = fm.Constellation("qpsk")
+    x = fm.timing_recovery(fm.dc_agc(samples), cfg)
+    if error == "dd":
+        equalizer = DdEqualizer(cfg, const.radius_cma, DD_BLOCK)
+    else:
+        equalizer = fm.Equalizer(cfg, const.radius_cma)
+    y = equalizer.run(fm.normalize(x) * cfg.eq_input_scale)
+
+    # The long window stands for an ideal phase at rest, so it runs without
+    # the frequency loop, whose jitter it could not follow
+    if window != LONG_WINDOW:
+        y = fm.frequency_recovery(y, cfg)
+    r, _ = fm.viterbi_viterbi(fm.normalize(y), window)
+    return name, fm.Scorer(symbols, "qpsk", cfg.frame).errors_by_frame(r)
+
+
+def least_squares(args):
+    name, samples, symbols, cfg = args
+    r = penalty.least_squares(fm.dc_agc(samples), symbols, cfg)
+    return name, fm.Scorer(symbols, "qpsk", cfg.frame).errors_by_frame(r)
+
+
+def bit_true(args):
+    name, run_dir, symbols, cfg = args
+    _, frames = penalty.run_bit_true(run_dir, build("full"))
+    return name, fm.Scorer(symbols, "qpsk", cfg.frame).beat_errors(frames)
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+def static_channel(angle, phase):
+    """Channel of the float model after a fixed Jones rotation and carrier phase."""
+    original = fm.channel
+
+    def channel(tx, fiber, fmt, rng, sps=2):
+        x = tx.samples
+        cos, sin = math.cos(angle), math.sin(angle)
+        tx.samples = np.stack([cos * x[0] - sin * x[1], sin * x[0] + cos * x[1]]) * np.exp(1j * phase)
+        return original(tx, fiber, fmt, rng, sps)
+    return channel
+
+
+def add_dd_commit(run_dir):
+    """Force DD-LMS through ERR_CTRL and a commit at input block DD_BLOCK."""
+    path = os.path.join(run_dir, "input.txt")
+    lines = open(path).read().splitlines()
+    blocks = 0
+    for index, line in enumerate(lines):
+        if line.startswith("I "):
+            blocks += 1
+            if blocks == DD_BLOCK:
+                word = (CMA_RADIUS << 16) | ERR_FORCE | ERR_DD
+                lines[index:index] = [f"W {ERR_CTRL:03x} {word:08x} f", "G", "G",
+                                      f"W {CTRL:03x} 00000001 f", "G", "G"]
+                break
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+# =============================================================================
+# Report
+# =============================================================================
+def figures(counts, span, ebn0_db):
+    errors, bits = fm.total(counts, span)
+    ber = errors / bits if bits else float("nan")
+    loss = ebn0_db - ebn0_for_ber("qpsk", ber) if bits and 0 < ber < 0.1 else float("nan")
+    return errors, bits, ber, loss
+
+
+def main():
+    parser = argparse.ArgumentParser(description="BER at rest of the full build, split by cause")
+    parser.add_argument("--dir", default="build/rest_loss")
+    parser.add_argument("--ebn0", type=float, default=7.0)
+    parser.add_argument("--bits", type=int, default=1 << 20)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mu", type=int, nargs="+", default=[10, 11, 13])
+    parser.add_argument("--samp", type=int, default=32, help="N_samp of every run")
+    parser.add_argument("--bit-true", action="store_true", help="also run the bit-true model")
+    parser.add_argument("--angle", type=float, default=0.0, help="fixed Jones rotation in rad")
+    parser.add_argument("--phase", type=float, default=0.0, help="fixed carrier phase in rad")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    if args.angle or args.phase:
+        fm.channel = static_channel(args.angle, args.phase)
+
+    sizes = build("full")
+    penalty.NUM_SAMP = args.samp
+    work = []
+    spans = {}
+    for mu in args.mu:
+        run_dir = os.path.join(args.dir, f"mu{mu}")
+        penalty.make_link(run_dir, args.ebn0, args.bits, args.seed, False, mu, [])
+        symbols = np.load(os.path.join(run_dir, "tx_symbols.npy"))
+        frames = symbols.shape[1] // penalty.frame_format().length
+        cfg = penalty.receiver_config(sizes, mu)
+        dd_first = DD_BLOCK * sizes.symbols // penalty.frame_format().length + SETTLE_FRAMES
+        samples = None
+        for name, delay, window, error in CHAINS:
+            if samples is None:
+                cycles, _ = penalty.read_input(os.path.join(run_dir, "input.txt"))
+                samples = penalty.input_samples(cycles, sizes.lanes)
+            chain_cfg = dataclasses.replace(cfg, update_delay=delay or sizes.upd_delay)
+            key = (mu, name)
+            spans[key] = range(dd_first if error == "dd" else penalty.FIRST_FRAME, frames)
+            work.append((float_chain, (key, samples, symbols, chain_cfg, window, error)))
+        if mu == args.mu[0]:
+            spans[(0, "least_squares")] = range(penalty.FIRST_FRAME, frames)
+            work.append((least_squares, ((0, "least_squares"), samples, symbols, cfg)))
+        if args.bit_true:
+            dd_dir = os.path.join(args.dir, f"mu{mu}_dd")
+            penalty.make_link(dd_dir, args.ebn0, args.bits, args.seed, False, mu, [])
+            add_dd_commit(dd_dir)
+            spans[(mu, "bit_true")] = range(penalty.FIRST_FRAME, frames)
+            spans[(mu, "bit_true_dd")] = range(dd_first, frames)
+            work.append((bit_true, ((mu, "bit_true"), run_dir, symbols, cfg)))
+            work.append((bit_true, ((mu, "bit_true_dd"), dd_dir, symbols, cfg)))
+
+    results = {}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(function, item) for function, item in work]
+        for job in concurrent.futures.as_completed(jobs):
+            key, counts = job.result()
+            results[key] = figures(counts, spans[key], args.ebn0)
+            errors, bits, ber, loss = results[key]
+            print(f"mu {key[0]:>2} {key[1]:<18} {errors:>7} {bits:>9} BER {ber:.3e} loss {loss:5.2f} dB",
+                  flush=True)
+
+    bound = float(ber_awgn("qpsk", args.ebn0 - 1.5))
+    print(f"\nEb/N0 {args.ebn0:g} dB, N_samp {args.samp}, AWGN BER {float(ber_awgn('qpsk', args.ebn0)):.3e}, "
+          f"test bound {bound:.3e}")
+    print(f"{'mu':>3} {'chain':<18} {'BER':>10} {'loss dB':>8} {'bound':>6}")
+    for key in sorted(results):
+        _, _, ber, loss = results[key]
+        print(f"{key[0]:>3} {key[1]:<18} {ber:>10.3e} {loss:>8.2f} {'met' if ber <= bound else 'missed':>6}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
