@@ -45,14 +45,14 @@ The following table lists the tests that fail and the targets not met.
        11 it failed (+14 % and +25 %). It stays listed until it has passed on
        more seeds.
    * - KI-5
-     - Tracking target on the full build (``make targets``): every tracking
-       point fails the test's check of the BER at rest against the AWGN bound
-       of 3.9e-3 (KI-7), and not every point has been run.
-     - At step shift 10 the BER change from rest to 100 krad/s is within the
-       target at all 40 points run (every N_samp from 8 to 32 on seed 1,
-       N_samp 8 to 18 and 32 on seed 2, and N_samp 8, 16 and 32 on seed 3),
-       from -5.8 % to +7.2 %. The BER at rest is 3.9e-3 to 5.7e-3. These runs
-       used the full build with D = 56, before LAT_FOE was shortened to 4.
+     - Tracking target on the full build (``make targets``): the BER rise
+       from rest to 100 krad/s exceeds 10 % at N_samp 8 on seed 1 (+10.8 %), and
+       61 of the 75 points have not been run.
+     - At step shift 10 on the current RTL (D = 52), 14 of the 75 points ran
+       (Verification, Tracking Figures). The rise is -1.2 % to +10.8 %,
+       and the points above the target lie within the standard deviation of
+       one measurement (about 3 %) of it. The BER at rest is 1.09e-3 to
+       1.38e-3, within the test's bound of 3.86e-3.
 
    * - KI-6
      - Mutant M29 survives its unit testbench.
@@ -60,26 +60,6 @@ The following table lists the tests that fail and the targets not met.
        one block), and the dl_foe unit testbench runs the reduced build.
        Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
        other 40 of the 52 rows are killed (``make mutants``).
-   * - KI-7
-     - The full build loses more than the reduced build against the AWGN
-       curve at rest.
-     - Before the gradient was normalized to one position, the full-build
-       update gain per block was eight times that of the reduced build at the
-       same step shift. At step shift 10 the taps swung with a period of four
-       update delays, and at 12 they settled short of the least-squares taps
-       (0.7 dB). At step shift 10 with D = 56 the BER at rest is 3.9e-3 to
-       5.7e-3 (KI-5). The loss ahead of the equalizer was the per-lane DC
-       removal (1.15 dB, design review row R3-1), which is replaced. ``make
-       penalty`` now finds at most 0.01 dB per fixed-point stage at step shift
-       13. ``make rest-loss`` runs both models at the settings of the
-       tracking runs and finds 1.1e-3 to 1.2e-3 with CMA at step shifts 10,
-       11 and 13, and 1.8e-3 with DD-LMS forced at step shift 10, all within
-       the bound.
-       Step size, update delay, CPR window and fixed point together cost
-       0.20 dB at step shift 10 (Verification, Loss at Rest). The rest BER
-       of the tracking test is therefore not explained by the receive chain.
-       The testbench does not record the transmitted symbols, so the model
-       cannot yet score a tracking run's own input.
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
@@ -89,11 +69,6 @@ The following table lists the tests that fail and the targets not met.
        seen open at the sink has left dl_demap before ``DP_RESET`` reaches
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
-   * - KI-28
-     - ``top_throughput_full``: the BER over the throughput window is
-       4.1e-3, above the bound of 3.9e-3.
-     - The full-build loss at rest of KI-7. The throughput checks themselves
-       pass (32 symbols per clock, no slip, drop or abort).
    * - KI-43
      - ``top_frame_loss``: after the restart by frame loss the beats differ
        from the bit-true model, from the tenth beat after the output resumes.
@@ -208,12 +183,13 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is not yet a test.
    * - KI-33
-     - The full-build tracking, latency, throughput and model-match runs of
-       ``make targets`` and ``unit_eq_full`` were taken before the last
-       merge (D = 56 instead of 52 in the full build) and have not been
-       repeated.
-     - The full build compiles in about ten minutes and each tracking point
-       runs for about three, so they did not fit after the merge.
+     - ``unit_eq_full`` and 61 of the 75 tracking points of ``make
+       targets`` have not been run on the current RTL (D = 52).
+     - The full build took 90 minutes to compile on the shared host, and the
+       tracking sweep was stopped when its time ran out. The latency,
+       throughput and model-match rows of the full build and 14 tracking
+       points ran on the current RTL (Verification, Results and Tracking
+       Figures).
    * - KI-34
      - Four settings bins and the frame-loss bin were empty in the last
        ``make coverage``, and no coverage run has been made since the fix.

@@ -188,7 +188,8 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - tracking
      - BER at Eb/N0 = 7 dB at rest and at 100 krad/s about S3, over
        2\ :sup:`21` bits each, no more than 10% apart (full build, ``N_samp``
-       8, 16 and 32).
+       8, 16 and 32). ``+err_mode`` forces an error mode through
+       ERR_CTRL.ERR_FORCE by a commit once tracking is reached.
      - fast rotation
      - DR-10
    * - slip
@@ -339,22 +340,15 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, 136 to 137 cycles in every mode.
    * - latency_full
      - full
-     - Passed, 101 to 102 cycles in every mode.
+     - Passed, 91 to 92 cycles in every mode.
    * - tracking_reduced
      - reduced
      - Failed. 1.7e-3 at rest, 8.9e-2 and a loss of lock at 100 krad/s,
        which is eight times the full-build rotation per symbol.
-   * - tracking_n8
+   * - tracking_n8, tracking_n16, tracking_n32
      - full
-     - Rotation target met (+8.2%). BER at rest 5.1e-3 above the bound.
-   * - tracking_n16
-     - full
-     - Failed. +10.8% (-0.8% with ``+seed=2``), BER at rest 4.3e-3 above
-       the bound.
-   * - tracking_n32
-     - full
-     - Failed. +10.4% (+3.2% with ``+seed=2``), BER at rest 4.0e-3 above
-       the bound.
+     - Not run on the current RTL at step shift 11. The step shift 10 rows
+       of ``make targets`` are given in Tracking Figures.
    * - slip_slow
      - reduced
      - Passed. Eight slips of one symbol in the catch-up, the superframe
@@ -390,31 +384,30 @@ tests, on fixed seed 1. A test marked failed has an open case.
        output resumes.
    * - throughput_full
      - full
-     - Failed on the BER check only (KI-28). 1048576 symbols in 32768
-       cycles, 32.0000 symbols per clock, six full beats per superframe, no
-       slip, drop or abort. BER 4.1e-3 against the bound of 3.9e-3.
+     - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
+       six full beats per superframe, no slip, drop or abort, BER 1.07e-3.
    * - smoke_full
      - full
-     - Passed, model match (927 beats, two snapshots). BER 3.8e-3.
+     - Passed, model match (747 beats, two snapshots). BER 1.5e-3.
    * - backpressure_full
      - full
-     - Passed, model match (453 beats).
+     - Passed, model match (323 beats).
    * - reset_dp_full
      - full
      - Failed (KI-27). No superframe open when ``DP_RESET`` arrives, beats
-       equal to the model.
+       equal to the model (219 beats).
    * - reset_dp_full_p64
      - full
-     - Passed, model match (1499 beats).
+     - Passed, model match (1519 beats).
    * - dr7_full
      - full
-     - Passed, model match (465 beats).
+     - Passed, model match (211 beats).
 
-The full-build runs were taken by hand with the plusargs of their
-``make targets`` rows. The simulation ran with ``+model=0`` under the
-full-build lock, and the model replay and comparison followed outside it.
-Each simulation took 3 to 13 s and each replay 26 to 64 s. The throughput
-run, which skips the model, took 347 s including the wait for the lock.
+The full-build rows ran on the current RTL (D = 52) by hand, with the
+commands of their ``make targets`` rows and up to three at a time. Each
+model-match run took 23 to 60 s including the model replay, the throughput
+run 102 s and each tracking point 90 to 210 s on the shared host.
+``unit_eq_full`` has not been run on the current RTL (KI-33).
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
@@ -426,12 +419,168 @@ Verilator seeds 2 to 4 every test stops at
 time zero on a dl_frame assertion, so the regression runs on seed 1 only.
 Formats other than QPSK are not yet tested.
 
+Tracking Figures
+----------------
+
+The tracking rows of ``make targets`` (``top_tracking_n<N>_s<seed>``) run
+the tracking test on the full build at step shift 10, Eb/N0 = 7 dB and
+2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They ran on the
+current RTL (D = 52) with the commands of their rows, three at a time, and
+14 of the 75 points finished before the runs were stopped. The following
+table gives the BER at rest and at 100 krad/s and the rise per seed, and the
+spread of the rise across the seeds run. The target is a rise of at most
+10 % at every N_samp on every seed, and the test's bound on the BER at rest
+is 3.86e-3.
+
+.. list-table:: Tracking at 100 krad/s, full build, step shift 10 (``make targets``)
+   :header-rows: 1
+   :widths: 10 26 26 26 12
+
+   * - N_samp
+     - Seed 1: rest / 100 krad/s (rise)
+     - Seed 2
+     - Seed 3
+     - Spread (%)
+   * - 8
+     - 1.22e-3 / 1.35e-3 (+10.8 %)
+     - 1.21e-3 / 1.31e-3 (+8.6 %)
+     - 1.38e-3 / 1.41e-3 (+1.7 %)
+     - 9.1
+   * - 9
+     - not run
+     - not run
+     - not run
+     -
+   * - 10
+     - not run
+     - not run
+     - not run
+     -
+   * - 11
+     - not run
+     - not run
+     - not run
+     -
+   * - 12
+     - 1.18e-3 / 1.28e-3 (+8.6 %)
+     - 1.17e-3 / 1.26e-3 (+7.7 %)
+     - 1.33e-3 / 1.31e-3 (-1.2 %)
+     - 9.7
+   * - 13
+     - not run
+     - not run
+     - not run
+     -
+   * - 14
+     - not run
+     - not run
+     - not run
+     -
+   * - 15
+     - not run
+     - not run
+     - not run
+     -
+   * - 16
+     - 1.14e-3 / 1.24e-3 (+8.1 %)
+     - 1.12e-3 / 1.21e-3 (+7.7 %)
+     - 1.28e-3 / 1.30e-3 (+1.8 %)
+     - 6.3
+   * - 17
+     - not run
+     - not run
+     - not run
+     -
+   * - 18
+     - not run
+     - not run
+     - not run
+     -
+   * - 19
+     - not run
+     - not run
+     - not run
+     -
+   * - 20
+     - 1.12e-3 / 1.22e-3 (+9.5 %)
+     - 1.13e-3 / 1.19e-3 (+5.3 %)
+     - not run
+     - 4.1
+   * - 21
+     - not run
+     - not run
+     - not run
+     -
+   * - 22
+     - not run
+     - not run
+     - not run
+     -
+   * - 23
+     - not run
+     - not run
+     - not run
+     -
+   * - 24
+     - not run
+     - not run
+     - not run
+     -
+   * - 25
+     - not run
+     - not run
+     - not run
+     -
+   * - 26
+     - not run
+     - not run
+     - not run
+     -
+   * - 27
+     - not run
+     - not run
+     - not run
+     -
+   * - 28
+     - not run
+     - not run
+     - not run
+     -
+   * - 29
+     - not run
+     - not run
+     - not run
+     -
+   * - 30
+     - not run
+     - not run
+     - not run
+     -
+   * - 31
+     - not run
+     - not run
+     - not run
+     -
+   * - 32
+     - 1.09e-3 / 1.19e-3 (+9.7 %)
+     - 1.11e-3 / 1.17e-3 (+5.6 %)
+     - 1.23e-3 / 1.22e-3 (-0.8 %)
+     - 10.4
+
+Every point run meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest
+and 1.17e-3 to 1.41e-3 at 100 krad/s. The rise is -1.2 % to +10.8 % over
+the points run, and one of them exceeds the target (N_samp 8 on seed 1). The rise of one point is
+the ratio of two counts of about 2,500 errors, so it has a standard deviation
+of about 3 %, and the spread across the seeds of one N_samp reaches
+10.4 points.
+
 Loss at Rest
 ------------
 
-The tracking runs of the full build have measured a BER at rest of 3.9e-3 to
-5.7e-3, against the test's bound of 3.86e-3 (the AWGN curve at 5.5 dB). The
-causes inside the receive chain are measured by ``make rest-loss``
+The tracking runs of the full build taken with D = 56, before the last
+merge, measured a BER at rest of 3.9e-3 to 5.7e-3, against the test's bound
+of 3.86e-3 (the AWGN curve at 5.5 dB). The causes inside the receive chain
+are measured by ``make rest-loss``
 (``scripts/rest_loss.py``), which runs the floating-point chain and the
 bit-true model on a full-build sample file written by ``float_model.py``
 with the link of the tracking test at rest: QPSK at Eb/N0 = 7 dB, superframes
@@ -494,12 +643,10 @@ at which the testbench fiber starts added to the sample file, the bit-true model
 1.7e-3 with DD-LMS (``make rest-loss`` with ``--angle 0.3 --phase 0.7``).
 
 The receive chain therefore reaches about 1.1e-3 at the settings of the
-tracking runs, and the rest BER of those runs is not explained by the step
-size, the update delay, the CPR window or the fixed point. Because the RTL
-equals the bit-true model on every replayed run, the difference lies between
-the testbench link and the sample file of ``float_model.py`` or in the count
-of the test. The testbench does not record the transmitted symbols, so the
-bit-true model cannot yet score a tracking run's own input (KI-7).
+tracking runs. The tracking runs on the current RTL agree with this (1.1e-3
+to 1.4e-3 at rest, Tracking Figures), and so does ``throughput_full`` at
+1.07e-3. The earlier rest BER therefore came from the RTL before the last
+merge and is not reproduced by the current chain.
 
 Penalty Attribution
 -------------------

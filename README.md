@@ -113,11 +113,11 @@ build) joined it, and have not been repeated on the final RTL.
 |---|---|---|
 | Regression | 45 of the 46 tests of `dv/tests.txt` pass; `top_ingress` fails as listed (KI-2), and `top_tracking_red`, listed as KI-4, passes | `make coverage` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast, dr2_shift, dr7_burst and dr8_pilot | `make test` |
-| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, by hand before the last merge | `make targets` (`top_*_full`) |
+| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model; reset_dp with 16-symbol groups equal to the model but failing its abort check (KI-27), by hand | `make targets` (`top_*_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
-| Latency, full build | 95 to 96 cycles in all modes tried, by hand before the last merge (target 200) | `make targets` (`top_latency_full`) |
-| Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, by hand before the last merge | `make targets` (`top_throughput_full`) |
-| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -5.8 % to +7.2 % at the 40 points run (target 10 %), by hand before the last merge; BER at rest above the test's AWGN bound (KI-7) | `make targets` (`top_tracking_n*_s*`) |
+| Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand | `make targets` (`top_latency_full`) |
+| Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand | `make targets` (`top_throughput_full`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -1.2 % to +10.8 % at the 14 of 75 points run (target 10 %), above 10 % at 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand | `make targets` (`top_tracking_n*_s*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
