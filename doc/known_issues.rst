@@ -46,13 +46,17 @@ The following table lists the tests that fail and the targets not met.
        more seeds.
    * - KI-5
      - Tracking target on the full build (``make targets``): the BER rise
-       from rest to 100 krad/s exceeds 10 % at N_samp 8 on seed 1 (+10.8 %), and
-       61 of the 75 points have not been run.
-     - At step shift 10 on the current RTL (D = 52), 14 of the 75 points ran
-       (Verification, Tracking Figures). The rise is -1.2 % to +10.8 %,
-       and the points above the target lie within the standard deviation of
-       one measurement (about 3 %) of it. The BER at rest is 1.09e-3 to
-       1.38e-3, within the test's bound of 3.86e-3.
+       from rest to 100 krad/s exceeds 10 % on seed 1 at N_samp 8, 13, 19,
+       21, 22, 23, 27, 30, 31, and 39 of the 75 points have not been run.
+     - At step shift 10 on the current RTL (D = 52), 36 of the 75 points ran
+       (Verification, Tracking Figures). On seed 1 the rise is +7.8 % to
+       +11.2 % over 25 points, 9 of them above 10 %. On seed 2 the rise is
+       +5.3 % to +8.6 % over 6 points, none of them above 10 %. On seed 3 the
+       rise is -1.2 % to +1.8 % over 5 points, none of them above 10 %. The
+       points of one seed share their data and noise, so the rise depends
+       mostly on the seed, and on seed 1 it lies close to the target at every
+       N_samp. The BER at rest is 1.09e-3 to 1.38e-3, within the test's bound
+       of 3.86e-3.
 
    * - KI-6
      - Mutant M29 survives its unit testbench.
@@ -183,11 +187,11 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is not yet a test.
    * - KI-33
-     - ``unit_eq_full`` and 61 of the 75 tracking points of ``make
+     - ``unit_eq_full`` and 39 of the 75 tracking points of ``make
        targets`` have not been run on the current RTL (D = 52).
      - The full build took 90 minutes to compile on the shared host, and the
        tracking sweep was stopped when its time ran out. The latency,
-       throughput and model-match rows of the full build and 14 tracking
+       throughput and model-match rows of the full build and 36 tracking
        points ran on the current RTL (Verification, Results and Tracking
        Figures).
    * - KI-34

@@ -426,7 +426,7 @@ The tracking rows of ``make targets`` (``top_tracking_n<N>_s<seed>``) run
 the tracking test on the full build at step shift 10, Eb/N0 = 7 dB and
 2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They ran on the
 current RTL (D = 52) with the commands of their rows, three at a time, and
-14 of the 75 points finished before the runs were stopped. The following
+36 of the 75 points finished before the runs were stopped. The following
 table gives the BER at rest and at 100 krad/s and the rise per seed, and the
 spread of the rise across the seeds run. The target is a rise of at most
 10 % at every N_samp on every seed, and the test's bound on the BER at rest
@@ -447,17 +447,17 @@ is 3.86e-3.
      - 1.38e-3 / 1.41e-3 (+1.7 %)
      - 9.1
    * - 9
-     - not run
+     - 1.21e-3 / 1.30e-3 (+7.8 %)
      - not run
      - not run
      -
    * - 10
-     - not run
+     - 1.21e-3 / 1.31e-3 (+7.9 %)
      - not run
      - not run
      -
    * - 11
-     - not run
+     - 1.17e-3 / 1.27e-3 (+8.6 %)
      - not run
      - not run
      -
@@ -467,17 +467,17 @@ is 3.86e-3.
      - 1.33e-3 / 1.31e-3 (-1.2 %)
      - 9.7
    * - 13
-     - not run
+     - 1.15e-3 / 1.27e-3 (+11.2 %)
      - not run
      - not run
      -
    * - 14
-     - not run
+     - 1.15e-3 / 1.25e-3 (+8.6 %)
      - not run
      - not run
      -
    * - 15
-     - not run
+     - 1.13e-3 / 1.23e-3 (+8.5 %)
      - not run
      - not run
      -
@@ -487,77 +487,77 @@ is 3.86e-3.
      - 1.28e-3 / 1.30e-3 (+1.8 %)
      - 6.3
    * - 17
-     - not run
+     - 1.16e-3 / 1.26e-3 (+8.1 %)
      - not run
      - not run
      -
    * - 18
-     - not run
+     - 1.12e-3 / 1.23e-3 (+9.6 %)
      - not run
      - not run
      -
    * - 19
-     - not run
+     - 1.13e-3 / 1.25e-3 (+10.0 %)
      - not run
      - not run
      -
    * - 20
      - 1.12e-3 / 1.22e-3 (+9.5 %)
      - 1.13e-3 / 1.19e-3 (+5.3 %)
-     - not run
-     - 4.1
+     - 1.24e-3 / 1.24e-3 (-0.2 %)
+     - 9.7
    * - 21
-     - not run
+     - 1.12e-3 / 1.23e-3 (+10.1 %)
      - not run
      - not run
      -
    * - 22
-     - not run
+     - 1.11e-3 / 1.23e-3 (+10.5 %)
      - not run
      - not run
      -
    * - 23
-     - not run
+     - 1.11e-3 / 1.22e-3 (+10.5 %)
      - not run
      - not run
      -
    * - 24
+     - 1.11e-3 / 1.21e-3 (+9.2 %)
+     - 1.11e-3 / 1.19e-3 (+7.2 %)
      - not run
-     - not run
-     - not run
-     -
+     - 2.0
    * - 25
-     - not run
+     - 1.09e-3 / 1.20e-3 (+10.0 %)
      - not run
      - not run
      -
    * - 26
-     - not run
+     - 1.10e-3 / 1.20e-3 (+9.3 %)
      - not run
      - not run
      -
    * - 27
-     - not run
+     - 1.10e-3 / 1.21e-3 (+10.0 %)
      - not run
      - not run
      -
    * - 28
-     - not run
+     - 1.10e-3 / 1.21e-3 (+9.6 %)
      - not run
      - not run
      -
    * - 29
-     - not run
+     - 1.10e-3 / 1.21e-3 (+9.9 %)
      - not run
      - not run
      -
    * - 30
-     - not run
+     - 1.09e-3 / 1.20e-3 (+10.0 %)
      - not run
      - not run
      -
    * - 31
-     - not run
+     - 1.09e-3 / 1.20e-3 (+10.2 %)
      - not run
      - not run
      -
@@ -567,12 +567,13 @@ is 3.86e-3.
      - 1.23e-3 / 1.22e-3 (-0.8 %)
      - 10.4
 
-Every point run meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest
-and 1.17e-3 to 1.41e-3 at 100 krad/s. The rise is -1.2 % to +10.8 % over
-the points run, and one of them exceeds the target (N_samp 8 on seed 1). The rise of one point is
-the ratio of two counts of about 2,500 errors, so it has a standard deviation
-of about 3 %, and the spread across the seeds of one N_samp reaches
-10.4 points.
+Every point run meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest and
+1.17e-3 to 1.41e-3 at 100 krad/s. The rise is -1.2 % to +11.2 % over the
+points run, and nine of them exceed the target (N_samp 8, 13, 19, 21, 22,
+23, 27, 30, 31 on seed 1). The points of one seed share their data and
+noise, so the rise depends mostly on the seed. Across the seeds of one
+N_samp it spreads by up to 10.4 points, and on seed 1 it lies close to 10 %
+at every N_samp.
 
 Loss at Rest
 ------------

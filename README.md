@@ -105,9 +105,7 @@ Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
 
 Each figure names the target that measured it. Figures marked "by hand" were
 taken with the same test and plusargs that the target runs, outside the
-target. Those marked "before the last merge" were taken on the branch of the
-change, before the shorter dl_foe pipeline (D = 56 instead of 52 in the full
-build) joined it, and have not been repeated on the final RTL.
+target.
 
 | Figure | Value | Target |
 |---|---|---|
@@ -117,7 +115,7 @@ build) joined it, and have not been repeated on the final RTL.
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand | `make targets` (`top_latency_full`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand | `make targets` (`top_throughput_full`) |
-| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -1.2 % to +10.8 % at the 14 of 75 points run (target 10 %), above 10 % at 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand | `make targets` (`top_tracking_n*_s*`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -1.2 % to +11.2 % at the 36 of 75 points run (target 10 %), above 10 % at 9 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand | `make targets` (`top_tracking_n*_s*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
