@@ -29,7 +29,7 @@ VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
 .PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target \
-        penalty-target-16qam penalty-target-64qam
+        penalty-target-16qam penalty-target-64qam rest-loss model-bps
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -106,6 +106,10 @@ penalty-target-16qam:
 
 penalty-target-64qam:
 	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --fmt 64qam --mu 11 --ebn0 15.5 17.5
+
+# Full-build BER at rest by cause: step shift, update delay, CPR window, DD-LMS
+rest-loss:
+	$(PYTHON) scripts/rest_loss.py --dir $(BUILD)/rest_loss --bit-true --jobs 2
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome

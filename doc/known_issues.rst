@@ -56,14 +56,18 @@ The following table lists the tests that fail and the targets not met.
        11 it failed (+14 % and +25 %). It stays listed until it has passed on
        more seeds.
    * - KI-5
-     - Tracking target on the full build (``make targets``): every tracking
-       point fails the test's check of the BER at rest against the AWGN bound
-       of 3.9e-3 (KI-7), and not every point has been run.
-     - At step shift 10 the BER change from rest to 100 krad/s is within the
-       target at all 40 points run (every N_samp from 8 to 32 on seed 1,
-       N_samp 8 to 18 and 32 on seed 2, and N_samp 8, 16 and 32 on seed 3),
-       from -5.8 % to +7.2 %. The BER at rest is 3.9e-3 to 5.7e-3. These runs
-       used the full build with D = 56, before LAT_FOE was shortened to 4.
+     - Tracking target on the full build (``make targets``): the BER rise
+       from rest to 100 krad/s exceeds 10 % on seed 1 at N_samp 8, 13, 19,
+       21, 22, 23, 27, 30, 31, and 39 of the 75 points have not been run.
+     - At step shift 10 on the current RTL (D = 52), 36 of the 75 points ran
+       (Verification, Tracking Figures). On seed 1 the rise is +7.8 % to
+       +11.2 % over 25 points, 9 of them above 10 %. On seed 2 the rise is
+       +5.3 % to +8.6 % over 6 points, none of them above 10 %. On seed 3 the
+       rise is -1.2 % to +1.8 % over 5 points, none of them above 10 %. The
+       points of one seed share their data and noise, so the rise depends
+       mostly on the seed, and on seed 1 it lies close to the target at every
+       N_samp. The BER at rest is 1.09e-3 to 1.38e-3, within the test's bound
+       of 3.86e-3.
 
    * - KI-6
      - Mutant M29 survives its unit testbench.
@@ -71,20 +75,6 @@ The following table lists the tests that fail and the targets not met.
        one block), and the dl_foe unit testbench runs the reduced build.
        Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
        other 40 of the 52 rows are killed (``make mutants``).
-   * - KI-7
-     - The full build loses more than the reduced build against the AWGN
-       curve at rest.
-     - Before the gradient was normalized to one position, the full-build
-       update gain per block was eight times that of the reduced build at the
-       same step shift. At step shift 10 the taps swung with a period of four
-       update delays, and at 12 they settled short of the least-squares taps
-       (0.7 dB). At step shift 10 with D = 56 the BER at rest is 3.9e-3 to
-       5.7e-3 (KI-5). The loss ahead of the equalizer was the per-lane DC
-       removal (1.15 dB, design review row R3-1), which is replaced. ``make
-       penalty`` now finds at most 0.01 dB per fixed-point stage at step shift
-       13, but the tracking runs at step shift 10 have not been repeated on
-       the final RTL, so the rest BER of the tracking test is not yet
-       explained.
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
@@ -121,6 +111,15 @@ The following table lists the tests that fail and the targets not met.
        the units ahead of the X/Y alignment take the new format for the
        earlier output up to 16 symbols late (Superframe Handling, Format
        Changes at the Superframe Start).
+   * - KI-43
+     - ``top_frame_loss``: after the restart by frame loss the beats differ
+       from the bit-true model, from the tenth beat after the output resumes.
+     - Every register check of the test passes in the RTL (interrupt,
+       FRAME_LOSS, ACQ_RESTART, one loss, four header misses, one restart,
+       lock again, BER). The beats up to the loss are equal to the model, so
+       the RTL and the model leave the restart by frame loss in different
+       states. A restart by slip burst (``top_dr7_burst``) matches. The
+       cause has not been analysed yet.
 
 Features not yet built
 ----------------------
@@ -235,16 +234,18 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is not yet a test.
    * - KI-33
-     - The full-build tracking, latency, throughput and model-match runs of
-       ``make targets`` and ``unit_eq_full`` were taken before the last
-       merge (D = 56 instead of 52 in the full build) and have not been
-       repeated.
-     - The full build compiles in about ten minutes and each tracking point
-       runs for about three, so they did not fit after the merge.
+     - ``unit_eq_full`` and 39 of the 75 tracking points of ``make
+       targets`` have not been run on the current RTL (D = 52).
+     - The full build took 90 minutes to compile on the shared host, and the
+       tracking sweep was stopped when its time ran out. The latency,
+       throughput and model-match rows of the full build and 36 tracking
+       points ran on the current RTL (Verification, Results and Tracking
+       Figures).
    * - KI-34
-     - The settings cover points sample the configuration only when a commit
-       lands, so settings that the tests apply through ``DP_RESET`` are not
-       counted, and four settings bins and the frame-loss bin are empty.
-     - The holes are listed with their reasons in ``dv/coverage/holes.txt``.
-       The cover points should also sample when the datapath leaves reset,
-       and a test should lose frame lock through missed headers.
+     - Four settings bins and the frame-loss bin were empty in the last
+       ``make coverage``, and no coverage run has been made since the fix.
+     - The settings cover points now also sample two cycles after the
+       datapath leaves reset, which covers the settings that the tests apply
+       through ``DP_RESET``, and ``top_frame_loss`` loses frame lock through
+       missed headers. The bins stay in ``dv/coverage/holes.txt`` until a
+       coverage run hits them.

@@ -220,7 +220,8 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - tracking
      - BER at Eb/N0 = 7 dB at rest and at 100 krad/s about S3, over
        2\ :sup:`21` bits each, no more than 10% apart (full build, ``N_samp``
-       8, 16 and 32).
+       8, 16 and 32). ``+err_mode`` forces an error mode through
+       ERR_CTRL.ERR_FORCE by a commit once tracking is reached.
      - fast rotation
      - DR-10
    * - slip
@@ -273,6 +274,17 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        outside header and pilot positions, no slip, drop or abort, and BER.
      - sustained full rate
      -
+   * - frame_loss
+     - Random headers sent by the transmitter in as many consecutive
+       superframes as FRAME.MISS_LIMIT gives, with only FRAME_LOSS enabled in
+       IRQ_MASK. ``irq`` high, STATUS.FRAME_LOCK clear and the acquisition out
+       of tracking, FRAME_LOSS and ACQ_RESTART set, one loss in CNT_LOCK.LOSS,
+       MISS_LIMIT misses in CNT_HDR.HDR_MISS and one restart in
+       CNT_ACQ.RESTART. ``irq`` low after FRAME_LOSS is cleared, lock again
+       with one more entry in CNT_LOCK.LOCK, no further loss, 20 superframes
+       (``+frames``), BER, no slip, model match.
+     - loss of superframe lock, reacquisition
+     -
 
 Running
 -------
@@ -301,7 +313,8 @@ and branch coverage of the RTL must each reach 90 %. The bound checker
 modules are left out, as ``dv/coverage/exclusions.txt`` states. The
 functional cover points are the covergroups of ``dv/top/tb_top_cov.sv``,
 bound into dl_top. They sample the tap count, N_samp, CPR window and step
-shift at every commit, and count slips, gearbox shifts, centroid shifts,
+shift at every commit and two cycles after the datapath leaves reset,
+when the configuration holds the shadow set, and count slips, gearbox shifts, centroid shifts,
 aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
 cancellation, frame lock and loss, reacquisition and every acquisition state
 of QPSK. A bin left empty fails the report unless ``dv/coverage/holes.txt``
@@ -359,22 +372,15 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, 136 to 137 cycles in every mode.
    * - latency_full
      - full
-     - Passed, 101 to 102 cycles in every mode.
+     - Passed, 91 to 92 cycles in every mode.
    * - tracking_reduced
      - reduced
      - Failed. 1.7e-3 at rest, 8.9e-2 and a loss of lock at 100 krad/s,
        which is eight times the full-build rotation per symbol.
-   * - tracking_n8
+   * - tracking_n8, tracking_n16, tracking_n32
      - full
-     - Rotation target met (+8.2%). BER at rest 5.1e-3 above the bound.
-   * - tracking_n16
-     - full
-     - Failed. +10.8% (-0.8% with ``+seed=2``), BER at rest 4.3e-3 above
-       the bound.
-   * - tracking_n32
-     - full
-     - Failed. +10.4% (+3.2% with ``+seed=2``), BER at rest 4.0e-3 above
-       the bound.
+     - Not run on the current RTL at step shift 11. The step shift 10 rows
+       of ``make targets`` are given in Tracking Figures.
    * - slip_slow
      - reduced
      - Passed. Eight slips of one symbol in the catch-up, the superframe
@@ -402,33 +408,38 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. 131072 symbols in 32768 cycles, 4.0000 symbols per clock,
        45 full beats per superframe. Model match by hand with the plusargs
        of ``top_throughput_red_model``.
+   * - frame_loss
+     - reduced
+     - Failed on the model match only (KI-43). Loss after four missed
+       headers, interrupt, flags, counters and re-lock as specified, BER
+       1.2e-3. The beats differ from the model from the tenth beat after the
+       output resumes.
    * - throughput_full
      - full
-     - Failed on the BER check only (KI-28). 1048576 symbols in 32768
-       cycles, 32.0000 symbols per clock, six full beats per superframe, no
-       slip, drop or abort. BER 4.1e-3 against the bound of 3.9e-3.
+     - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
+       six full beats per superframe, no slip, drop or abort, BER 1.07e-3.
    * - smoke_full
      - full
-     - Passed, model match (927 beats, two snapshots). BER 3.8e-3.
+     - Passed, model match (747 beats, two snapshots). BER 1.5e-3.
    * - backpressure_full
      - full
-     - Passed, model match (453 beats).
+     - Passed, model match (323 beats).
    * - reset_dp_full
      - full
      - Failed (KI-27). No superframe open when ``DP_RESET`` arrives, beats
-       equal to the model.
+       equal to the model (219 beats).
    * - reset_dp_full_p64
      - full
-     - Passed, model match (1499 beats).
+     - Passed, model match (1519 beats).
    * - dr7_full
      - full
-     - Passed, model match (465 beats).
+     - Passed, model match (211 beats).
 
-The full-build runs were taken by hand with the plusargs of their
-``make targets`` rows. The simulation ran with ``+model=0`` under the
-full-build lock, and the model replay and comparison followed outside it.
-Each simulation took 3 to 13 s and each replay 26 to 64 s. The throughput
-run, which skips the model, took 347 s including the wait for the lock.
+The full-build rows ran on the current RTL (D = 52) by hand, with the
+commands of their ``make targets`` rows and up to three at a time. Each
+model-match run took 23 to 60 s including the model replay, the throughput
+run 102 s and each tracking point 90 to 210 s on the shared host.
+``unit_eq_full`` has not been run on the current RTL (KI-33).
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
@@ -440,6 +451,236 @@ and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
 the bit-true model shows, and cycle_slip and fmt_switch against the features
 not yet built (KI-41, KI-42).
+
+Tracking Figures
+----------------
+
+The tracking rows of ``make targets`` (``top_tracking_n<N>_s<seed>``) run
+the tracking test on the full build at step shift 10, Eb/N0 = 7 dB and
+2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They ran on the
+current RTL (D = 52) with the commands of their rows, three at a time, and
+36 of the 75 points finished before the runs were stopped. The following
+table gives the BER at rest and at 100 krad/s and the rise per seed, and the
+spread of the rise across the seeds run. The target is a rise of at most
+10 % at every N_samp on every seed, and the test's bound on the BER at rest
+is 3.86e-3.
+
+.. list-table:: Tracking at 100 krad/s, full build, step shift 10 (``make targets``)
+   :header-rows: 1
+   :widths: 10 26 26 26 12
+
+   * - N_samp
+     - Seed 1: rest / 100 krad/s (rise)
+     - Seed 2
+     - Seed 3
+     - Spread (%)
+   * - 8
+     - 1.22e-3 / 1.35e-3 (+10.8 %)
+     - 1.21e-3 / 1.31e-3 (+8.6 %)
+     - 1.38e-3 / 1.41e-3 (+1.7 %)
+     - 9.1
+   * - 9
+     - 1.21e-3 / 1.30e-3 (+7.8 %)
+     - not run
+     - not run
+     -
+   * - 10
+     - 1.21e-3 / 1.31e-3 (+7.9 %)
+     - not run
+     - not run
+     -
+   * - 11
+     - 1.17e-3 / 1.27e-3 (+8.6 %)
+     - not run
+     - not run
+     -
+   * - 12
+     - 1.18e-3 / 1.28e-3 (+8.6 %)
+     - 1.17e-3 / 1.26e-3 (+7.7 %)
+     - 1.33e-3 / 1.31e-3 (-1.2 %)
+     - 9.7
+   * - 13
+     - 1.15e-3 / 1.27e-3 (+11.2 %)
+     - not run
+     - not run
+     -
+   * - 14
+     - 1.15e-3 / 1.25e-3 (+8.6 %)
+     - not run
+     - not run
+     -
+   * - 15
+     - 1.13e-3 / 1.23e-3 (+8.5 %)
+     - not run
+     - not run
+     -
+   * - 16
+     - 1.14e-3 / 1.24e-3 (+8.1 %)
+     - 1.12e-3 / 1.21e-3 (+7.7 %)
+     - 1.28e-3 / 1.30e-3 (+1.8 %)
+     - 6.3
+   * - 17
+     - 1.16e-3 / 1.26e-3 (+8.1 %)
+     - not run
+     - not run
+     -
+   * - 18
+     - 1.12e-3 / 1.23e-3 (+9.6 %)
+     - not run
+     - not run
+     -
+   * - 19
+     - 1.13e-3 / 1.25e-3 (+10.0 %)
+     - not run
+     - not run
+     -
+   * - 20
+     - 1.12e-3 / 1.22e-3 (+9.5 %)
+     - 1.13e-3 / 1.19e-3 (+5.3 %)
+     - 1.24e-3 / 1.24e-3 (-0.2 %)
+     - 9.7
+   * - 21
+     - 1.12e-3 / 1.23e-3 (+10.1 %)
+     - not run
+     - not run
+     -
+   * - 22
+     - 1.11e-3 / 1.23e-3 (+10.5 %)
+     - not run
+     - not run
+     -
+   * - 23
+     - 1.11e-3 / 1.22e-3 (+10.5 %)
+     - not run
+     - not run
+     -
+   * - 24
+     - 1.11e-3 / 1.21e-3 (+9.2 %)
+     - 1.11e-3 / 1.19e-3 (+7.2 %)
+     - not run
+     - 2.0
+   * - 25
+     - 1.09e-3 / 1.20e-3 (+10.0 %)
+     - not run
+     - not run
+     -
+   * - 26
+     - 1.10e-3 / 1.20e-3 (+9.3 %)
+     - not run
+     - not run
+     -
+   * - 27
+     - 1.10e-3 / 1.21e-3 (+10.0 %)
+     - not run
+     - not run
+     -
+   * - 28
+     - 1.10e-3 / 1.21e-3 (+9.6 %)
+     - not run
+     - not run
+     -
+   * - 29
+     - 1.10e-3 / 1.21e-3 (+9.9 %)
+     - not run
+     - not run
+     -
+   * - 30
+     - 1.09e-3 / 1.20e-3 (+10.0 %)
+     - not run
+     - not run
+     -
+   * - 31
+     - 1.09e-3 / 1.20e-3 (+10.2 %)
+     - not run
+     - not run
+     -
+   * - 32
+     - 1.09e-3 / 1.19e-3 (+9.7 %)
+     - 1.11e-3 / 1.17e-3 (+5.6 %)
+     - 1.23e-3 / 1.22e-3 (-0.8 %)
+     - 10.4
+
+Every point run meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest and
+1.17e-3 to 1.41e-3 at 100 krad/s. The rise is -1.2 % to +11.2 % over the
+points run, and nine of them exceed the target (N_samp 8, 13, 19, 21, 22,
+23, 27, 30, 31 on seed 1). The points of one seed share their data and
+noise, so the rise depends mostly on the seed. Across the seeds of one
+N_samp it spreads by up to 10.4 points, and on seed 1 it lies close to 10 %
+at every N_samp.
+
+Loss at Rest
+------------
+
+The tracking runs of the full build taken with D = 56, before the last
+merge, measured a BER at rest of 3.9e-3 to 5.7e-3, against the test's bound
+of 3.86e-3 (the AWGN curve at 5.5 dB). The causes inside the receive chain
+are measured by ``make rest-loss``
+(``scripts/rest_loss.py``), which runs the floating-point chain and the
+bit-true model on a full-build sample file written by ``float_model.py``
+with the link of the tracking test at rest: QPSK at Eb/N0 = 7 dB, superframes
+of P = 16 and M = 12, 8 taps, N_samp = 32, CPR window 32, seed 1 and
+2\ :sup:`20` bits, counted from superframe 250. DD-LMS is forced through
+ERR_CTRL (ERR_FORCE, ERR_MODE = 2) by a commit at input block 2200, after
+tracking is reached, and counted from superframe 315. The floating-point
+DD-LMS takes its phase from a fourth-power estimate over each block and
+scales its error by 2, the radial gain of CMA at unit radius. The following
+table gives the results, with the distance from the AWGN curve in
+parentheses.
+
+.. list-table:: BER at rest, 7 dB, N_samp 32 (``make rest-loss``)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Chain
+     - Step shift 10
+     - Step shift 11
+     - Step shift 13
+   * - Least-squares taps, ideal timing and phase
+     - 8.7e-4 (0.10 dB)
+     - 8.7e-4 (0.10 dB)
+     - 8.7e-4 (0.10 dB)
+   * - Float CMA without update delay, window 1024
+     - 9.2e-4 (0.14 dB)
+     - 9.2e-4 (0.14 dB)
+     - 1.08e-3 (0.28 dB)
+   * - Float CMA with D = 52, window 1024
+     - 9.3e-4 (0.15 dB)
+     - 9.2e-4 (0.14 dB)
+     - 1.09e-3 (0.28 dB)
+   * - Float CMA with D = 52, window 32 (whole chain)
+     - 1.08e-3 (0.27 dB)
+     - 1.07e-3 (0.27 dB)
+     - 1.26e-3 (0.41 dB)
+   * - Bit-true, CMA
+     - 1.12e-3 (0.30 dB)
+     - 1.11e-3 (0.30 dB)
+     - 1.18e-3 (0.35 dB, ``make penalty``, 2\ :sup:`21` bits)
+   * - Float DD-LMS in tracking, D = 52, window 32
+     - 2.2e-3 (0.92 dB)
+     - 1.08e-3 (0.28 dB)
+     - 1.12e-3 (0.30 dB)
+   * - Bit-true, DD-LMS forced in tracking
+     - 1.8e-3 (0.74 dB)
+     - 1.10e-3 (0.29 dB)
+     - not run
+
+Every configuration meets the bound. At step shift 10 the step size costs
+0.04 dB against the least-squares taps, the update delay 0.01 dB, the CPR
+window of 32 symbols 0.12 dB and the fixed point 0.03 dB. Step shift 13
+is worse than 10 at rest in this link, probably because it settles more
+slowly and its count still holds part of the convergence. DD-LMS at step
+shift 10 loses 0.4 to 0.7 dB against CMA. At step shift 11 DD-LMS equals
+CMA within 0.01 dB in both models, and at 13 the floating-point DD-LMS is
+0.11 dB better than CMA. Forcing DD-LMS therefore does not lower the BER at
+rest at step shift 10, the setting of the tracking runs. With the Jones rotation (0.3 rad) and carrier phase (0.7 rad)
+at which the testbench fiber starts added to the sample file, the bit-true model at step shift 10 gives 1.15e-3 with CMA and
+1.7e-3 with DD-LMS (``make rest-loss`` with ``--angle 0.3 --phase 0.7``).
+
+The receive chain therefore reaches about 1.1e-3 at the settings of the
+tracking runs. The tracking runs on the current RTL agree with this (1.1e-3
+to 1.4e-3 at rest, Tracking Figures), and so does ``throughput_full`` at
+1.07e-3. The earlier rest BER therefore came from the RTL before the last
+merge and is not reproduced by the current chain.
 
 Penalty Attribution
 -------------------

@@ -107,22 +107,21 @@ Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
 
 Each figure names the target that measured it. Figures marked "by hand" were
 taken with the same test and plusargs that the target runs, outside the
-target. Those marked "before the last merge" were taken on the branch of the
-change, before the shorter dl_foe pipeline (D = 56 instead of 52 in the full
-build) joined it, and have not been repeated on the final RTL.
+target.
 
 | Figure | Value | Target |
 |---|---|---|
 | Regression | 45 of the 46 tests of `dv/tests.txt` pass; `top_ingress` fails as listed (KI-2), and `top_tracking_red`, listed as KI-4, passes | `make coverage` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast, dr2_shift, dr7_burst and dr8_pilot | `make test` |
-| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, by hand before the last merge | `make targets` (`top_*_full`) |
+| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model; reset_dp with 16-symbol groups equal to the model but failing its abort check (KI-27), by hand | `make targets` (`top_*_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
-| Latency, full build | 95 to 96 cycles in all modes tried, by hand before the last merge (target 200) | `make targets` (`top_latency_full`) |
-| Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, by hand before the last merge | `make targets` (`top_throughput_full`) |
-| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -5.8 % to +7.2 % at the 40 points run (target 10 %), by hand before the last merge; BER at rest above the test's AWGN bound (KI-7) | `make targets` (`top_tracking_n*_s*`) |
+| Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand | `make targets` (`top_latency_full`) |
+| Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand | `make targets` (`top_throughput_full`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -1.2 % to +11.2 % at the 36 of 75 points run (target 10 %), above 10 % at 9 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand | `make targets` (`top_tracking_n*_s*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
+| BER at rest, full build, 7 dB, N_samp 32, step shift 10 | bit-true model 1.12e-3 with CMA and 1.8e-3 with DD-LMS forced in tracking, against the tracking test's bound of 3.86e-3 | `make rest-loss` |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
 | Coverage | 96.2 % of RTL lines, 93.6 % of branches (goal 90 %), 87.8 % of toggles; 22 of 32 functional bins hit, the 10 holes listed with reasons in `dv/coverage/holes.txt` (KI-34) | `make coverage` |
 | Mutants | 52 rows, at least four per unit: 40 killed, 11 proved equivalent with eqy, M29 not killed (KI-6), in 8.5 minutes on eight cores | `make mutants` |
