@@ -1883,17 +1883,29 @@ task automatic test_fmt_switch();
            sink.bit_errors - errors_before, sink.bit_count - bits_before);
   check(sink.bit_errors - errors_before == 0, "no bit decided on the wrong grid after the change");
   check_no_slip("fmt_switch");
+endtask
+
+// ===========================================================================
 // frame_loss: superframe lock lost through missed headers
+// ===========================================================================
 // The transmitter sends random headers in as many consecutive superframes as
 // the miss limit, so the lock controller loses lock at the last of them.
 task automatic test_frame_loss();
   bit            locked;
+  logic   [31:0] word;
   longint        miss_limit;
+  longint        losses;
   longint        locks;
+  longint        misses;
   longint        restarts;
   longint        value;
+  longint        start;
+  int            frames;
   if (!$value$plusargs("frames=%d", frames)) frames = 20;
+  want_model = 1;
+  configure_link();
   wr("IRQ_MASK", mask_of("ERR_FRAME_LOSS"));
+  start_link(1);
   wait_frame_lock(80000, locked);
   check(locked, "superframe lock before the corrupted headers");
   if (!locked) return;
@@ -1902,7 +1914,9 @@ task automatic test_frame_loss();
   // Counters before the loss
   rd_field("FRAME", "FRAME_MISS_LIMIT", miss_limit);
   if (miss_limit < 1) miss_limit = 1;
+  read_counter("CNT_LOCK", "LOSS", losses);
   read_counter("CNT_LOCK", "LOCK", locks);
+  read_counter("CNT_HDR", "HDR_MISS", misses);
   read_counter("CNT_ACQ", "RESTART", restarts);
   wr("ERR_STATUS", 32'hFFFF_FFFF);
   wait_cycles(2);
@@ -1910,14 +1924,17 @@ task automatic test_frame_loss();
 
   // Headers missed up to the limit
   tx.corrupt_headers(int'(miss_limit));
+  start = cycle;
   while (irq !== 1'b1 && cycle - start < 100000) @(posedge clk);
   $display("INFO frame_loss: irq %0d cycles after the first corrupted header was queued",
            cycle - start);
   check(irq === 1'b1, "irq raised by FRAME_LOSS");
   if (irq !== 1'b1) return;
+  rd("STATUS", word);
   check(get(word, "STATUS_FRAME_LOCK") == 0, "STATUS.FRAME_LOCK clear after the loss");
   check(get(word, "STATUS_ACQ_STATE") != longint'(regs.get("DL_ACQ_TRACK")), $sformatf(
         "acquisition left tracking (state %0d)", get(word, "STATUS_ACQ_STATE")));
+  rd("ERR_STATUS", word);
   check(get(word, "ERR_FRAME_LOSS") == 1, "ERR_STATUS.FRAME_LOSS set");
   check(get(word, "ERR_ACQ_RESTART") == 1, "ERR_STATUS.ACQ_RESTART set");
   read_counter("CNT_LOCK", "LOSS", value);
@@ -1938,8 +1955,10 @@ task automatic test_frame_loss();
   if (!locked) return;
   read_counter("CNT_LOCK", "LOCK", value);
   check(value == locks + 1, $sformatf("one more lock counted in CNT_LOCK.LOCK (%0d)", value - locks
+        ));
   read_counter("CNT_LOCK", "LOSS", value);
   check(value == losses + 1, "no further loss after the restart");
+  settle_ber();
   start = sink.frames_ok;
   wait_frames(frames, 200000);
   check(sink.frames_ok - start >= frames, $sformatf(
