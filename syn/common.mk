@@ -5,13 +5,16 @@
 # -----------------------------------------------------------------------------
 # Build selection
 # -----------------------------------------------------------------------------
-# SYN_BUILD picks the package sizes: reduced (LANES=8) or full (LANES=64).
+# SYN_BUILD picks the package sizes: reduced (LANES=8), slice (LANES=16 with
+# the full build's 24 taps) or full (LANES=64).
 SYN_BUILD       ?= reduced
 SYN_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export FLOW_VARIANT    = $(SYN_BUILD)
 ifeq ($(SYN_BUILD),reduced)
 export VERILOG_DEFINES = -D DL_REDUCED
+else ifeq ($(SYN_BUILD),slice)
+export VERILOG_DEFINES = -D DL_SLICE
 else
 export VERILOG_DEFINES =
 endif

@@ -13,14 +13,19 @@ PNR_FLOW     = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(
                WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 PNR_DIRS     = asap7/dl_$(UNIT)/reduced
 
+# A stopped run resumes from a saved stage through the flow's do- targets,
+# for example from global route with the list below.
+PNR_RESUME_ROUTE = do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc do-finish
+PNR_TARGETS     ?= finish
+
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-# The lock keeps one synthesis or layout run on the machine at a time,
-# because a routed unit of 60,000 cells takes 18 GB.
+# The lock keeps one layout run on the machine at a time, because a routed
+# unit of 60,000 cells takes 18 GB.
 .PHONY: pnr pnr-report
 pnr:
-	flock /tmp/dl_synth.lock nice -n 10 $(PNR_FLOW) finish
+	flock /tmp/dl_pnr.lock nice -n 10 $(PNR_FLOW) $(PNR_TARGETS)
 	$(MAKE) pnr-report UNIT=$(UNIT)
 
 pnr-report:

@@ -26,5 +26,11 @@ synth:
 synth-summary:
 	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
 
+# Bottom-up dl_top: the glue is synthesized over the unit stubs and linked
+# with the unit netlists of the same build for flat timing.
+.PHONY: synth-top
+synth-top:
+	flock /tmp/dl_synth.lock syn/top/run_top.sh $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
+
 synth-%:
 	flock /tmp/dl_synth.lock syn/run_unit.sh $* $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)

@@ -13,6 +13,11 @@ package dl_pkg;
 `elsif DL_REDUCED
   localparam int LANES = 8;
   localparam int MAX_TAPS = 8;
+`elsif DL_SLICE
+  // Synthesis only, a quarter of the full build's lanes with its 24 taps.
+  // The equalizer window needs MAX_TAPS / 2 + 1 lanes, so 16 is the least.
+  localparam int LANES = 16;
+  localparam int MAX_TAPS = 24;
 `else
   localparam int LANES = 64;
   localparam int MAX_TAPS = 24;

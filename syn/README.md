@@ -2,7 +2,7 @@
 
 ## 1. Design of the flow
 
-Every unit is synthesized on its own with the OpenROAD-flow-scripts synthesis step for ASAP7 and then timed with OpenSTA at the slow corner. Yosys reads the RTL through the slang front end with `--allow-toplevel-iface-ports`, so the unit keeps its interface ports and each interface member becomes a flat port named after it (for example `cpr.step`). The design is flattened and mapped with ABC against the RVT libraries. The RAM wrappers place an ASAP7 macro for every array over 4,096 bits (section 4), and the macros enter the flow as library cells. Arrays outside the wrappers are built from flops up to 16,384 bits, and a larger one is cut to one row and listed in `synth_mocked_memories.txt`, so its cells and paths are missing from the results.
+Every unit is synthesized on its own with the OpenROAD-flow-scripts synthesis step for ASAP7 and then timed with OpenSTA at the slow corner. Yosys reads the RTL through the slang front end with `--allow-toplevel-iface-ports`, so the unit keeps its interface ports and each interface member becomes a flat port named after it (for example `cpr.step`). The design is flattened and mapped with ABC against the RVT libraries. The RAM wrappers place an ASAP7 macro for every array over 4,096 bits (section 5), and the macros enter the flow as library cells. Arrays outside the wrappers are built from flops up to 16,384 bits, and a larger one is cut to one row and listed in `synth_mocked_memories.txt`, so its cells and paths are missing from the results.
 
 The files are listed in the following table.
 
@@ -14,7 +14,11 @@ The files are listed in the following table.
 | `constraints.sdc`    | Clock, boundary delays and the reset and step exceptions      |
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
-| `synth.mk`           | The `synth`, `synth-<unit>` and `synth-summary` targets       |
+| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top` and `synth-summary` targets |
+| `top/run_top.sh`     | Bottom-up dl_top: glue synthesis over unit stubs, flat timing |
+| `top/synth_top.tcl`  | Yosys script of the dl_top glue with the units as black boxes |
+| `top/sta_top.tcl`    | Flat timing of the linked dl_top and its paths between units  |
+| `top/constraints.sdc`| Block constraints of the flat timing                          |
 | `pnr.mk`             | The `pnr`, `pnr-report` and `gate` targets                    |
 | `pnr/config.mk`      | Layout configuration of the reduced build, dl_top or a unit   |
 | `pnr/constraints.sdc`| Layout constraints with minimum and maximum boundary delays   |
@@ -38,7 +42,7 @@ Resets and the replicated step fan out to every flop of a unit and are buffered 
 
 ## 3. Running
 
-A unit is built from the repository root as shown below. `SYN_BUILD` selects `reduced` (the default, with `DL_REDUCED`) or `full`, and `ABC_AREA=1` selects the shorter area mapping script of the flow, which gives slower logic than the default speed script.
+A unit is built from the repository root as shown below. `SYN_BUILD` selects `reduced` (the default, with `DL_REDUCED`), `slice` (with `DL_SLICE`, 16 lanes and the full build's 24 taps, for synthesis only) or `full`, and `ABC_AREA=1` selects the shorter area mapping script of the flow, which gives slower logic than the default speed script. The slice is the smallest build that holds the full tap count, because the equalizer window needs `MAX_TAPS / 2 + 1` lanes.
 
 ```
 make synth-err SYN_BUILD=reduced
@@ -50,7 +54,13 @@ The reports of a unit are placed in `$(BUILD)/syn/reports/asap7/dl_<unit>/<build
 
 A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default).
 
-## 4. RAM macros
+## 4. Whole-block timing
+
+dl_top is too large to synthesize flat, so `make synth-top SYN_BUILD=<build>` builds it bottom up and times it flat. The glue of dl_top (the reset flop, the two step replicators and the interface wiring) is synthesized over stubs that hold only the unit headers. The slang front end cannot take a black box with interface ports, so the empty units are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the twelve unit netlists of the same build from `make synth` and times the whole block at the slow corner with `top/constraints.sdc`. These carry the unit constraints over to the block ports and cut the resets and steps at the unit pins, so only data pins are timed, including every path from one unit to another.
+
+The reports are placed in `$(BUILD)/syn/reports/asap7/dl_top/<build>/`. `sta_worst.rpt` and `sta_endpoints.rpt` cover the whole block, `sta_inter_unit.rpt` and `sta_inter_unit_endpoints.rpt` the paths that leave one unit and enter another, and `summary.txt` gives the glue cell count, the worst slack, the number of failing endpoints, the worst slack between units and the peak memory of the timing run. A unit without a netlist is linked as a black box and named in the summary, and the target then fails.
+
+## 5. RAM macros
 
 `dl_ram_1r1w` and `dl_ram_1p` keep an array of up to 4,096 bits in flops and place ASAP7 macros for a larger one. The macro is chosen by depth, and as many are placed side by side as the width needs, with the fill bits of the last one unused. The choice is listed in the following table.
 
@@ -66,9 +76,9 @@ A full-size run of the largest units needs more memory than a 24 GB host holds, 
 
 A deeper array stops elaboration with an error. The platform ships no simulation model for these macros, so `rtl/common/asap7` holds one per macro, listed in `rtl/dl_common.f` for simulation and filtered out of every synthesis file list. In both branches the read is registered, a read of the address being written returns the old word, and `rdata` holds while no read is made. `make unit-ram` checks both wrappers on each side of the limit against a reference array.
 
-## 5. Layout
+## 6. Layout
 
-`make pnr` runs the stock flow to the end on dl_top of the reduced build, and `make pnr UNIT=<unit>` runs one unit (for example `UNIT=csr` for dl_csr) with the same configuration and constraints. The run holds `/tmp/dl_synth.lock` and uses three cores. When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used.
+`make pnr` runs the stock flow to the end on dl_top of the reduced build, and `make pnr UNIT=<unit>` runs one unit (for example `UNIT=csr` for dl_csr) with the same configuration and constraints. The run holds `/tmp/dl_pnr.lock` and uses three cores. A stopped run resumes from global route with `PNR_TARGETS='$(PNR_RESUME_ROUTE)'`, which runs the flow's stage targets from detailed routing on. When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used.
 
 The reduced dl_top holds about 2.2 million cells, and about 30,000 cells route in an hour on the build host, so the reduced build is laid out unit by unit.
 
@@ -84,7 +94,7 @@ The layout constraints differ from the synthesis ones in the following items.
 | Output load          | 2 fF                                                          |
 | Exceptions           | None. Resets and steps are buffered in placement and timed    |
 
-## 6. Netlist check
+## 7. Netlist check
 
 `make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
 
