@@ -118,6 +118,67 @@ block steps are timed like any other net because the flow buffers them in
 placement. The synthesis-only flow (``make synth-<unit>``) times before
 placement and excludes them instead.
 
+Synthesis
+---------
+
+Every unit is synthesized on its own by the flow's synthesis step and timed
+with OpenSTA at the slow corner before placement, with an ideal clock and no
+wire delay. The resets and the block steps are excluded there because they
+are buffered only in placement. ``make synth SYN_BUILD=reduced`` runs the
+twelve units one after another with a limit of one hour each. The results of
+the RTL of this release are given in the following table.
+
+.. list-table:: Unit synthesis, reduced build (``make synth SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Result
+   * - dl_ted
+     - 50,525
+     - +1,232 ps
+     - Timed, no failing endpoint
+   * - dl_err
+     - 91,741
+     - not timed
+     - Mapped, then stopped by the one-hour limit while the netlist was
+       written
+
+The other ten units have no figures for this release. The build host was
+short of memory and loaded above 40 on eight cores while these runs were
+made, so dl_err took an hour where about three minutes are usual, and the
+other units were not run. dl_ingress and dl_grad with its macros have no
+synthesis figures yet. The worst path of dl_ted runs from the boundary input
+``form.start_seq`` through a 16-bit sequence comparison of 22 cell levels to
+the configuration stage, and it leaves 1,232 ps of the 2,777 ps period.
+
+The full build was not synthesized for any unit of this release. A full-size
+run of dl_frame, dl_err or dl_ted needs several times the memory and time of
+the reduced one, which the build host did not have free. ``SYN_BUILD=slice``
+builds 16 lanes with the full build's 24 taps and the full build's word
+lengths. Eight lanes do not elaborate with 24 taps, because the equalizer
+window needs ``MAX_TAPS / 2 + 1`` lanes. The slice elaborates, and every
+derived constant keeps its meaning, but it has not been synthesized.
+
+Whole-Block Timing
+------------------
+
+The reduced dl_top holds about 2.2 million cells and is too large to
+synthesize flat. ``make synth-top`` builds it bottom up instead. The top-level
+glue (the datapath reset flop, the two step replicators and the interface
+wiring) is synthesized with the units as black boxes, and OpenSTA links it
+with the unit netlists of ``make synth`` and times the whole block flat at the
+slow corner at 360 MHz. Only data pins are timed, as in the unit runs, so the
+resets and steps are cut at the unit pins. Every path between two units is
+timed in this way, while the netlists inside the units are those of the
+per-unit runs.
+
+The glue synthesis has been run. With the dl_ted netlist as the only unit
+netlist of this release, the block has not been timed whole, so there is no
+worst slack of dl_top and no figure for a path between units.
+
 Layout
 ------
 
@@ -129,12 +190,14 @@ out unit by unit. Only dl_csr, the smallest unit, has been run so far. The
 core is sized for 35 % utilization because the unit has 4,134 boundary pins,
 which are placed one track apart on M4 and M5.
 
-The dl_csr run completed placement, CTS and global route. Detailed routing was
-stopped during its first iteration, at 70 % with 3,242 open violations,
-because the further iterations could not finish in the time available, so no
-DRC count exists. The timing and power of the global-route database are given
-in the following table. They come from ``make pnr-report UNIT=csr`` and use
-placement-based parasitics.
+The dl_csr run completed placement, CTS and global route. Detailed routing
+was run twice from the global-route database. The first run was stopped during
+its first iteration, at 70 % with 3,242 open violations, because the further
+iterations could not finish in the time available. The second run was stopped
+at 10 % of its first iteration, with no violation counted, when the build host
+ran short of memory. No DRC count exists for that reason. The timing and power
+of the global-route database are given in the following table. They come from
+``make pnr-report UNIT=csr`` and use placement-based parasitics.
 
 .. list-table:: dl_csr timing and power, reduced build, after global route
    :header-rows: 1

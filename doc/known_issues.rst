@@ -148,12 +148,17 @@ are not yet fixed.
        minutes) pass, but run in ``make formal`` only because of their run
        time.
    * - KI-21
-     - Synthesis and timing are not closed at 360 MHz. Only dl_csr has been
-       laid out, and its detailed routing did not finish. dl_top has not been
-       synthesized whole, so the paths between units are not timed.
+     - Synthesis and timing are not closed at 360 MHz. Of the RTL of this
+       release, only dl_ted is synthesized and timed (reduced build), dl_err
+       is mapped but not timed, and the other ten units and every full-size
+       or slice build have no figures. The bottom-up timing of dl_top
+       (``make synth-top``) lacks eleven unit netlists, so the paths between
+       units are not timed. Only dl_csr has been laid out, and its detailed
+       routing did not finish in two runs, so there is no DRC count.
      - The reduced dl_top holds about 2.2 million cells, far more than the
-       build host routes in a few hours. The figures that exist are in
-       the Implementation chapter and the README.
+       build host routes in a few hours, and the units were run on a host
+       short of memory and cores. The figures that exist are in the
+       Implementation chapter and the README.
    * - KI-22
      - Register banks use plain step enables, and the clock-gate wrapper is
        not instantiated.

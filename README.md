@@ -126,46 +126,41 @@ build) joined it, and have not been repeated on the final RTL.
 | Mutants | 52 rows, at least four per unit: 40 killed, 11 proved equivalent with eqy, M29 not killed (KI-6), in 8.5 minutes on eight cores | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` took 34 minutes and `formal_interp_bmc` 59 minutes on a loaded host, so these two run in `make formal` only | `make formal` |
 
-Synthesis ran per unit on the reduced build with Yosys and the slang front
-end for ASAP7, timed at the slow corner at 360 MHz before placement (ideal
-clock, no wire delay), with the reset and step nets excluded as the constraint
-file explains. Arrays larger than the flow accepts were cut to one row, so the
-dl_grad delay line, the dl_frame segment buffer and the full-build output FIFO
-are missing from the counts. dl_ingress did not finish on a loaded machine.
+Synthesis runs per unit with Yosys and the slang front end for ASAP7, timed
+at the slow corner at 360 MHz before placement (ideal clock, no wire delay),
+with the reset and step nets excluded as the constraint file explains. The
+RAM wrappers place ASAP7 register-file macros for every array over 4,096 bits,
+and the flow reads them as library cells (`syn/README.md`, section 5). The
+results of the RTL of this release are listed in the following table.
 
-| Unit | Build | Cells | Worst slack (ps) |
-|---|---|---|---|
-| dl_ted | reduced | 87,578 | +1605 |
-| dl_interp | reduced | 182,416 | +551 |
-| dl_mimo | reduced | 582,011 | +947 |
-| dl_err | reduced | 90,318 | +1296 |
-| dl_grad | reduced | 536,776 | +1528 |
-| dl_foe | reduced | 166,859 | +1087 |
-| dl_cpr | reduced | 296,876 | +1547 |
-| dl_frame | reduced | 60,700 | +1418 |
-| dl_demap | reduced | 35,398 | +1642 |
-| dl_mon | reduced | 34,283 | +1310 |
-| dl_csr | reduced | 26,115 | +950 |
-| dl_csr | full | 39,855 | +634 |
-| dl_mon | full | 126,252 | +1294 |
-| dl_demap | full | 209,049 | +1644 |
+| Unit | Build | Cells | Worst slack (ps) | Target |
+|---|---|---|---|---|
+| dl_ted | reduced | 50,525 | +1,232, no failing endpoint | `make synth SYN_BUILD=reduced` |
+| dl_err | reduced | 91,741 after mapping | not timed, the one-hour limit stopped the run while it wrote the netlist | `make synth SYN_BUILD=reduced` |
 
-These figures come from `make synth-<unit>` (`syn/synth.mk`) on an earlier
-RTL, before the shorter equalizer and dl_foe pipelines, blind phase search and
-the RAM macros. The wrappers now place ASAP7 register-file macros for every array over
-4,096 bits (nine `fakeregfile_64x64` for the reduced dl_grad delay line), and
-the flow reads them as library cells (`syn/README.md`, section 4). A new
-`make synth-grad SYN_BUILD=reduced` with the macros reached ABC mapping and was
-stopped by its time limit after 38 minutes on a loaded host, and dl_ingress
-was not run again, so both have no figures.
+The other ten units have no figures for this release. The build host was
+short of memory and loaded above 40 on eight cores while these runs were
+made, so dl_err took an hour where about three minutes are usual, and the
+other units were not run. dl_ingress and dl_grad with its macros have no
+synthesis figures yet. No unit was synthesized at full size.
+`SYN_BUILD=slice` (16 lanes with the full build's 24 taps) elaborates but has
+not been synthesized.
+
+`make synth-top` builds dl_top bottom up for whole-block timing. The glue is
+synthesized with the units as black boxes and linked in OpenSTA with the unit
+netlists, and the block is timed flat, so the paths between units are timed.
+The glue synthesis runs, but with only the dl_ted netlist available the block
+has not been timed whole, and no path between units has a figure.
 
 `make pnr UNIT=csr` took dl_csr of the reduced build through placement, CTS
-and global route. Detailed routing was stopped in its first iteration with
-3,242 open violations because its remaining passes would have taken hours longer, so there is
-no DRC count. The reduced dl_top (about 2.2 million cells) was not laid out
-and not synthesized whole, because the build host routes about 30,000 cells
-an hour. The layout figures are listed in the following table and in the
-Implementation chapter of the datasheet.
+and global route. Detailed routing was resumed from the global-route database
+and stopped again in its first iteration, at 10 % with no violation counted,
+when the build host ran short of memory, so there is no DRC count. The reduced
+dl_top (about 2.2 million cells) is not laid out, because the build host
+routes about 30,000 cells an hour. The layout figures are those of the
+global-route database, read again by `make pnr-report UNIT=csr`. They are
+listed in the following table and in the Implementation chapter of the
+datasheet.
 
 | Figure, dl_csr after global route | WC | BC | Target |
 |---|---|---|---|
