@@ -95,7 +95,7 @@ functional coverage, so CI runs every test once.
 | `make mutants` | The mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) |
 | `make targets` | Full-build targets and long model replays of `dv/targets.txt` |
 | `make penalty`, `make penalty-target` | Stage losses and the QPSK penalty target with the bit-true and floating-point models |
-| `make synth-<unit>`, `make pnr UNIT=<unit>` | ASAP7 synthesis and layout (`syn/README.md`) |
+| `make synth-<unit>`, `make synth-top`, `make pnr UNIT=<unit>` | ASAP7 unit synthesis, bottom-up dl_top timing and layout (`syn/README.md`) |
 
 Tools: Verilator 5.052, slang, Yosys with the slang front end, SymbiYosys,
 Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
