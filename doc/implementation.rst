@@ -175,9 +175,11 @@ resets and steps are cut at the unit pins. Every path between two units is
 timed in this way, while the netlists inside the units are those of the
 per-unit runs.
 
-The glue synthesis has been run. With the dl_ted netlist as the only unit
-netlist of this release, the block has not been timed whole, so there is no
-worst slack of dl_top and no figure for a path between units.
+``make synth-top SYN_BUILD=reduced`` ran with the dl_ted netlist as the only
+unit netlist of this release and the other eleven units linked as black boxes,
+so the target failed and there is no worst slack of dl_top and no figure for
+a path between units. Yosys merges the step replica flops of the glue into one
+per replicator, so the glue netlist does not yet keep the replication.
 
 Layout
 ------

@@ -149,8 +149,11 @@ not been synthesized.
 `make synth-top` builds dl_top bottom up for whole-block timing. The glue is
 synthesized with the units as black boxes and linked in OpenSTA with the unit
 netlists, and the block is timed flat, so the paths between units are timed.
-The glue synthesis runs, but with only the dl_ted netlist available the block
-has not been timed whole, and no path between units has a figure.
+`make synth-top SYN_BUILD=reduced` ran with dl_ted as the only unit netlist
+and the other eleven units linked as black boxes, so it failed as intended,
+and there is no worst slack of dl_top and no figure for a path between units.
+Yosys merges the step replica flops of the glue into one per replicator, so
+the glue netlist does not yet keep the replication.
 
 `make pnr UNIT=csr` took dl_csr of the reduced build through placement, CTS
 and global route. Detailed routing was resumed from the global-route database
