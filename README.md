@@ -147,6 +147,29 @@ synthesis figures yet. No unit was synthesized at full size.
 `SYN_BUILD=slice` (16 lanes with the full build's 24 taps) elaborates but has
 not been synthesized.
 
+The figures of an earlier RTL, before the shorter equalizer and dl_foe
+pipelines, blind phase search and the RAM macros, are kept in the following
+table for scale. Arrays larger than the flow then accepted were cut to one row,
+so the dl_grad delay line, the dl_frame segment buffer and the full-build
+output FIFO are missing from them.
+
+| Unit | Build | Cells, earlier RTL | Worst slack (ps), earlier RTL |
+|---|---|---|---|
+| dl_ted | reduced | 87,578 | +1605 |
+| dl_interp | reduced | 182,416 | +551 |
+| dl_mimo | reduced | 582,011 | +947 |
+| dl_err | reduced | 90,318 | +1296 |
+| dl_grad | reduced | 536,776 | +1528 |
+| dl_foe | reduced | 166,859 | +1087 |
+| dl_cpr | reduced | 296,876 | +1547 |
+| dl_frame | reduced | 60,700 | +1418 |
+| dl_demap | reduced | 35,398 | +1642 |
+| dl_mon | reduced | 34,283 | +1310 |
+| dl_csr | reduced | 26,115 | +950 |
+| dl_csr | full | 39,855 | +634 |
+| dl_mon | full | 126,252 | +1294 |
+| dl_demap | full | 209,049 | +1644 |
+
 `make synth-top` builds dl_top bottom up for whole-block timing. The glue is
 synthesized with the units as black boxes and linked in OpenSTA with the unit
 netlists, and the block is timed flat, so the paths between units are timed.
