@@ -47,13 +47,13 @@ The following table lists the tests that fail and the targets not met.
    * - KI-5
      - Tracking target on the full build (``make targets``): the BER rise
        from rest to 100 krad/s exceeds 10 % on seed 1 at N_samp 8, 13, 19,
-       21, 22, 23, 27, 30, 31, and 39 of the 75 points have not been run.
-     - At step shift 10 on the current RTL (D = 52), 36 of the 75 points ran
+       21, 22, 23, 27, 30 and 31.
+     - At step shift 10 on the current RTL (D = 52), all 75 points ran
        (Verification, Tracking Figures). On seed 1 the rise is +7.8 % to
        +11.2 % over 25 points, 9 of them above 10 %. On seed 2 the rise is
-       +5.3 % to +8.6 % over 6 points, none of them above 10 %. On seed 3 the
-       rise is -1.2 % to +1.8 % over 5 points, none of them above 10 %. The
-       points of one seed share their data and noise, so the rise depends
+       +4.3 % to +9.1 % over 25 points, none of them above 10 %. On seed 3
+       the rise is -2.4 % to +4.4 % over 25 points, none of them above 10 %.
+       The points of one seed share their data and noise, so the rise depends
        mostly on the seed, and on seed 1 it lies close to the target at every
        N_samp. The BER at rest is 1.09e-3 to 1.38e-3, within the test's bound
        of 3.86e-3.
@@ -187,13 +187,12 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is not yet a test.
    * - KI-33
-     - ``unit_eq_full`` and 39 of the 75 tracking points of ``make
-       targets`` have not been run on the current RTL (D = 52).
-     - The full build took 90 minutes to compile on the shared host, and the
-       tracking sweep was stopped when its time ran out. The latency,
-       throughput and model-match rows of the full build and 36 tracking
-       points ran on the current RTL (Verification, Results and Tracking
-       Figures).
+     - ``unit_eq_full`` has not been run to its end on the current RTL
+       (D = 52).
+     - The full build took 90 minutes to compile on the shared host, which
+       left no time for the full-build unit testbench. Every other row of
+       ``make targets`` except ``penalty_qpsk`` ran on the current RTL
+       (Verification, Results and Tracking Figures).
    * - KI-34
      - Four settings bins and the frame-loss bin were empty in the last
        ``make coverage``, and no coverage run has been made since the fix.

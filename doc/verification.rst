@@ -426,8 +426,7 @@ The tracking rows of ``make targets`` (``top_tracking_n<N>_s<seed>``) run
 the tracking test on the full build at step shift 10, Eb/N0 = 7 dB and
 2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They ran on the
 current RTL (D = 52) with the commands of their rows, three at a time, and
-36 of the 75 points finished before the runs were stopped. The following
-table gives the BER at rest and at 100 krad/s and the rise per seed, and the
+every point finished. The following table gives the BER at rest and at 100 krad/s and the rise per seed, and the
 spread of the rise across the seeds run. The target is a rise of at most
 10 % at every N_samp on every seed, and the test's bound on the BER at rest
 is 3.86e-3.
@@ -448,19 +447,19 @@ is 3.86e-3.
      - 9.1
    * - 9
      - 1.21e-3 / 1.30e-3 (+7.8 %)
-     - not run
-     - not run
-     -
+     - 1.20e-3 / 1.28e-3 (+6.7 %)
+     - 1.35e-3 / 1.41e-3 (+4.4 %)
+     - 3.4
    * - 10
      - 1.21e-3 / 1.31e-3 (+7.9 %)
-     - not run
-     - not run
-     -
+     - 1.20e-3 / 1.27e-3 (+5.1 %)
+     - 1.35e-3 / 1.35e-3 (-0.2 %)
+     - 8.2
    * - 11
      - 1.17e-3 / 1.27e-3 (+8.6 %)
-     - not run
-     - not run
-     -
+     - 1.18e-3 / 1.25e-3 (+6.2 %)
+     - 1.31e-3 / 1.35e-3 (+2.9 %)
+     - 5.6
    * - 12
      - 1.18e-3 / 1.28e-3 (+8.6 %)
      - 1.17e-3 / 1.26e-3 (+7.7 %)
@@ -468,19 +467,19 @@ is 3.86e-3.
      - 9.7
    * - 13
      - 1.15e-3 / 1.27e-3 (+11.2 %)
-     - not run
-     - not run
-     -
+     - 1.14e-3 / 1.24e-3 (+9.1 %)
+     - 1.30e-3 / 1.31e-3 (+0.9 %)
+     - 10.3
    * - 14
      - 1.15e-3 / 1.25e-3 (+8.6 %)
-     - not run
-     - not run
-     -
+     - 1.16e-3 / 1.22e-3 (+5.0 %)
+     - 1.29e-3 / 1.27e-3 (-1.0 %)
+     - 9.6
    * - 15
      - 1.13e-3 / 1.23e-3 (+8.5 %)
-     - not run
-     - not run
-     -
+     - 1.15e-3 / 1.20e-3 (+4.5 %)
+     - 1.29e-3 / 1.27e-3 (-1.7 %)
+     - 10.2
    * - 16
      - 1.14e-3 / 1.24e-3 (+8.1 %)
      - 1.12e-3 / 1.21e-3 (+7.7 %)
@@ -488,19 +487,19 @@ is 3.86e-3.
      - 6.3
    * - 17
      - 1.16e-3 / 1.26e-3 (+8.1 %)
-     - not run
-     - not run
-     -
+     - 1.16e-3 / 1.22e-3 (+5.5 %)
+     - 1.27e-3 / 1.26e-3 (-0.1 %)
+     - 8.3
    * - 18
      - 1.12e-3 / 1.23e-3 (+9.6 %)
-     - not run
-     - not run
-     -
+     - 1.12e-3 / 1.21e-3 (+8.2 %)
+     - 1.26e-3 / 1.27e-3 (+0.6 %)
+     - 9.0
    * - 19
      - 1.13e-3 / 1.25e-3 (+10.0 %)
-     - not run
-     - not run
-     -
+     - 1.14e-3 / 1.19e-3 (+4.5 %)
+     - 1.27e-3 / 1.28e-3 (+0.4 %)
+     - 9.6
    * - 20
      - 1.12e-3 / 1.22e-3 (+9.5 %)
      - 1.13e-3 / 1.19e-3 (+5.3 %)
@@ -508,72 +507,72 @@ is 3.86e-3.
      - 9.7
    * - 21
      - 1.12e-3 / 1.23e-3 (+10.1 %)
-     - not run
-     - not run
-     -
+     - 1.14e-3 / 1.20e-3 (+5.1 %)
+     - 1.27e-3 / 1.24e-3 (-2.4 %)
+     - 12.5
    * - 22
      - 1.11e-3 / 1.23e-3 (+10.5 %)
-     - not run
-     - not run
-     -
+     - 1.12e-3 / 1.20e-3 (+7.5 %)
+     - 1.24e-3 / 1.24e-3 (-0.2 %)
+     - 10.7
    * - 23
      - 1.11e-3 / 1.22e-3 (+10.5 %)
-     - not run
-     - not run
-     -
+     - 1.13e-3 / 1.18e-3 (+4.3 %)
+     - 1.26e-3 / 1.24e-3 (-0.9 %)
+     - 11.4
    * - 24
      - 1.11e-3 / 1.21e-3 (+9.2 %)
      - 1.11e-3 / 1.19e-3 (+7.2 %)
-     - not run
-     - 2.0
+     - 1.25e-3 / 1.24e-3 (-0.5 %)
+     - 9.7
    * - 25
      - 1.09e-3 / 1.20e-3 (+10.0 %)
-     - not run
-     - not run
-     -
+     - 1.10e-3 / 1.18e-3 (+7.0 %)
+     - 1.25e-3 / 1.25e-3 (-0.3 %)
+     - 10.2
    * - 26
      - 1.10e-3 / 1.20e-3 (+9.3 %)
-     - not run
-     - not run
-     -
+     - 1.11e-3 / 1.17e-3 (+5.1 %)
+     - 1.23e-3 / 1.23e-3 (-0.2 %)
+     - 9.5
    * - 27
      - 1.10e-3 / 1.21e-3 (+10.0 %)
-     - not run
-     - not run
-     -
+     - 1.12e-3 / 1.19e-3 (+6.6 %)
+     - 1.23e-3 / 1.24e-3 (+0.8 %)
+     - 9.2
    * - 28
      - 1.10e-3 / 1.21e-3 (+9.6 %)
-     - not run
-     - not run
-     -
+     - 1.10e-3 / 1.18e-3 (+7.4 %)
+     - 1.24e-3 / 1.22e-3 (-1.6 %)
+     - 11.2
    * - 29
      - 1.10e-3 / 1.21e-3 (+9.9 %)
-     - not run
-     - not run
-     -
+     - 1.11e-3 / 1.17e-3 (+5.5 %)
+     - 1.24e-3 / 1.22e-3 (-1.3 %)
+     - 11.1
    * - 30
      - 1.09e-3 / 1.20e-3 (+10.0 %)
-     - not run
-     - not run
-     -
+     - 1.10e-3 / 1.17e-3 (+6.3 %)
+     - 1.23e-3 / 1.23e-3 (-0.4 %)
+     - 10.4
    * - 31
      - 1.09e-3 / 1.20e-3 (+10.2 %)
-     - not run
-     - not run
-     -
+     - 1.10e-3 / 1.17e-3 (+6.7 %)
+     - 1.23e-3 / 1.22e-3 (-0.3 %)
+     - 10.6
    * - 32
      - 1.09e-3 / 1.19e-3 (+9.7 %)
      - 1.11e-3 / 1.17e-3 (+5.6 %)
      - 1.23e-3 / 1.22e-3 (-0.8 %)
      - 10.4
 
-Every point run meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest and
-1.17e-3 to 1.41e-3 at 100 krad/s. The rise is -1.2 % to +11.2 % over the
-points run, and nine of them exceed the target (N_samp 8, 13, 19, 21, 22,
+Every point meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest and
+1.17e-3 to 1.41e-3 at 100 krad/s. The rise is -2.4 % to +11.2 % over the
+75 points, and nine of them exceed the target (N_samp 8, 13, 19, 21, 22,
 23, 27, 30, 31 on seed 1). The points of one seed share their data and
 noise, so the rise depends mostly on the seed. Across the seeds of one
-N_samp it spreads by up to 10.4 points, and on seed 1 it lies close to 10 %
-at every N_samp.
+N_samp it spreads by up to 12.5 points, and on seed 1 it lies between
++7.8 % and +11.2 % at every N_samp.
 
 Loss at Rest
 ------------
