@@ -73,6 +73,14 @@ The following table lists the tests that fail and the targets not met.
        seen open at the sink has left dl_demap before ``DP_RESET`` reaches
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
+   * - KI-44
+     - ``unit_eq_full``: on the current RTL (D = 52) the testbench's own
+       checks pass (8 of 8), but its comparison with the bit-true model
+       fails from segment 1 on (52198 equal, 21590 different, first at the
+       error of block 149, then the taps and the active bank).
+     - Found by the repeated full-build runs of ``make targets``. The row
+       passed with D = 56 before the last merge. The cause has not been
+       analysed yet.
    * - KI-43
      - ``top_frame_loss``: after the restart by frame loss the beats differ
        from the bit-true model, from the tenth beat after the output resumes.
@@ -186,13 +194,6 @@ are not yet fixed.
        grid.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is not yet a test.
-   * - KI-33
-     - ``unit_eq_full`` has not been run to its end on the current RTL
-       (D = 52).
-     - The full build took 90 minutes to compile on the shared host, which
-       left no time for the full-build unit testbench. Every other row of
-       ``make targets`` except ``penalty_qpsk`` ran on the current RTL
-       (Verification, Results and Tracking Figures).
    * - KI-34
      - Four settings bins and the frame-loss bin were empty in the last
        ``make coverage``, and no coverage run has been made since the fix.
