@@ -224,6 +224,15 @@ from block T. The fields used are listed in the following table.
 
 ``sing_en`` and ``sing_thresh`` are read by no unit in this release.
 
+CMA settles where the mean of ``q`` over the block equals ``cma_radius``
+weighted by the fourth moment, so the radius must be that of the transmitted
+stream, E|s|⁴ / (64·E|s|²), with the header and pilots included. For QPSK
+every symbol has the same modulus and the value is 0x200 for any
+superframe. For 16QAM and 64QAM the known symbols sit at the corners of the
+grid and raise the value above that of the grid alone. For 64QAM with 76
+known symbols in a 256-symbol superframe it is 1246 instead of 928, and with
+928 the output settles at 0.86 of the grid amplitude.
+
 4 dl_mimo
 =========
 
@@ -631,9 +640,10 @@ The recommended settings are given in the following table for both builds.
        them fail on seed 1.
    * - Tracking up to 100 krad/s
      - 10
-     - Full build (``make targets``, D = 56), N_samp = 8, seed 1: BER
-       4.81e-3 at rest and 4.85e-3 at 100 krad/s. At mu = 11 the BER rises
-       by 18 %, and at mu = 13 the link loses lock.
+     - Full build (``make targets``, D = 52), N_samp = 8 to 32 on three
+       stimulus seeds: BER 1.09e-3 to 1.38e-3 at rest and a rise of -2.4 %
+       to +11.2 % at 100 krad/s. At mu = 11 the BER rose by 18 % on an
+       earlier RTL, and at mu = 13 the link loses lock.
 
 The reduced build carries an eighth of the symbols per block, so the same
 rotation per symbol is an eighth of the rotation per block. A reduced-build
