@@ -224,9 +224,9 @@ from block T. The fields used are listed in the following table.
 
 ``sing_en`` and ``sing_thresh`` are read by no unit in this release.
 
-CMA settles where the mean of ``q`` over the block equals ``cma_radius``
-weighted by the fourth moment, so the radius must be that of the transmitted
-stream, E|s|⁴ / (64·E|s|²), with the header and pilots included. For QPSK
+CMA drives the output to the gain at which E|y|⁴ = 64·R·E|y|² over the
+symbols received, so ``cma_radius`` must be E|s|⁴ / (64·E|s|²) of the
+transmitted stream, with the header and pilots included. For QPSK
 every symbol has the same modulus and the value is 0x200 for any
 superframe. For 16QAM and 64QAM the known symbols sit at the corners of the
 grid and raise the value above that of the grid alone. For 64QAM with 76
