@@ -132,11 +132,11 @@ def hook(top, unit, lines, expect, cycle_state):
                 pack_sb(foe_out.sb), pack_complex(foe_out.data, 10))
             return search(foe_out, cfg_of_seq, frame_run, bank)
 
-        def output_step(cpr_out):
-            cycle_state["in"] = (0, 0, 0, 0) if cpr_out is None or cpr_out.sb is None else (
+        def output_step(cpr_out, frame_run=1):
+            cycle_state["in"] = (0, 0, 0, 0, 0) if cpr_out is None or cpr_out.sb is None else (
                 pack_sb(cpr_out.sb), pack_complex(cpr_out.r, 10), pack_dec(cpr_out.dec),
-                pack_ksb(cpr_out.ksb_mark, cpr_out.ksb_known))
-            out = output(cpr_out)
+                pack_ksb(cpr_out.ksb_mark, cpr_out.ksb_known), pack_fields(cpr_out.jump.astype(int), 1))
+            out = output(cpr_out, frame_run)
             if out is not None and out.sb is not None:
                 expect.append((out.sb.seq, int(out.valid), int(out.sf_start), int(out.abort),
                                pack_complex(out.r, 10), pack_dec(out.dec), pack_ksb(out.ksb_mark, out.ksb_known)))
@@ -236,10 +236,10 @@ def main():
             if "search" in state:
                 s, i = state["search"], state["in"]
                 lines.append(f"C 1 {state['run']} {state.get('done', 0)} {state.get('reject', 0)} "
-                             f"{s[0]:x} {s[1]:x} {i[0]:x} {i[1]:x} {i[2]:x} {i[3]:x}")
+                             f"{s[0]:x} {s[1]:x} {i[0]:x} {i[1]:x} {i[2]:x} {i[3]:x} {i[4]:x}")
             else:
                 lines.append(f"C 0 {top.dp.ctl.frame_run} {state.get('done', 0)} {state.get('reject', 0)} "
-                             "0 0 0 0 0 0")
+                             "0 0 0 0 0 0 0")
 
     os.makedirs(args.out_dir, exist_ok=True)
     header = ""

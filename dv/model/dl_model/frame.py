@@ -10,11 +10,12 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from .fixed import sat, seq_ge
-from .foe import MARK_HEADER
+from .foe import MARK_HEADER, MARK_PILOT
 from .interp import SHIFT_DROP, SHIFT_REPEAT
 from .params import HDR_LEN, LAT_FOE, SEQ_MOD
 
 DS = 5
+SLIP_REACH = 127
 
 SEARCH  = "SEARCH"
 VERIFY  = "VERIFY"
@@ -81,6 +82,32 @@ class FrmOut:
     dec: np.ndarray
     ksb_mark: np.ndarray
     ksb_known: np.ndarray
+
+
+@dataclass
+class PilotState:
+    primed: bool = False
+    turn: int = 0
+    flag: object = None
+    pend: object = None
+    prev: int = 0
+
+
+@dataclass
+class SegmentEntry:
+    """A block record of the segment buffer, with its correction tags."""
+
+    block: object
+    position: int
+    tags: np.ndarray
+
+
+def rotate_lanes(r, dec, v):
+    """rotate() with a rotation per symbol."""
+    turned = [rotate(r, dec, k) for k in range(4)]
+    r_out = np.choose(np.asarray(v)[..., None], [t[0] for t in turned])
+    dec_out = np.choose(np.asarray(v), [t[1] for t in turned])
+    return r_out, dec_out
 
 
 def rotate(r, dec, v):
@@ -164,6 +191,15 @@ class Frame:
         self.rot_queue = deque()
         self.hist = deque(maxlen=self.wait + 1)
         self.outputs = deque([None] * (self.lat - self.seg - 3))
+
+        # Cycle slips
+        self.pilots = [PilotState(), PilotState()]
+        self.total = np.zeros(2, dtype=np.int64)
+        self.written = 0
+        self.anchor = np.zeros((2, 2), dtype=np.int64)
+        self.rot_prev_valid = False
+        self.cslip = np.zeros(2, dtype=bool)
+        self.frame_rot = np.zeros(2, dtype=np.int64)
 
     # =========================================================================
     # Header search and lock controller, on the dl_foe output
@@ -374,12 +410,17 @@ class Frame:
     # =========================================================================
     # Output path, on the dl_cpr output
     # =========================================================================
-    def output_step(self, cpr_out):
+    def output_step(self, cpr_out, frame_run=1):
         # Rotator and alignment for the block moving into stage SEG+4
         result = None
         if len(self.rot_queue) > self.seg + 2:
-            result = self._align(*self.rot_queue.popleft())
+            result = self._align(self.rot_queue.popleft())
         self.outputs.append(result)
+
+        # Pilot decisions of the block in stage 1
+        self.cslip[:] = False
+        if self.rot_queue:
+            self._decide(self.rot_queue[-1], frame_run)
 
         # Votes of the block held in stage 3
         self.vote_queue.append(cpr_out)
@@ -387,8 +428,63 @@ class Frame:
             block = self.vote_queue.popleft()
             if block is not None and block.live:
                 self._vote(block)
-        self.rot_queue.append((cpr_out,))
+        self.rot_queue.append(SegmentEntry(cpr_out, self.written, None))
+        self.written += self.symbols
         return self.outputs.popleft()
+
+    # -------------------------------------------------------------------------
+    # Cycle slips at the pilots
+    # -------------------------------------------------------------------------
+    def _decide(self, entry, frame_run):
+        """Decide the pilots of the block in stage 1 and correct the tags."""
+        s = self.symbols
+        entry.tags = np.repeat(self.total[:, None], s, axis=1)
+        if not frame_run:
+            self.pilots = [PilotState(), PilotState()]
+            return
+        block = entry.block
+        if block is None or not block.live:
+            return
+        code = quadrant_code(block.r[..., 0], block.r[..., 1])
+        quadrant = (quadrant_index(code) - quadrant_index(block.ksb_known)) % 4
+        for out in range(2):
+            state = self.pilots[out]
+            for lane in range(s):
+                position = entry.position + lane
+                if block.jump[out, lane]:
+                    state.flag = position
+                if block.ksb_mark[out, lane] != MARK_PILOT:
+                    continue
+                q = int(quadrant[out, lane])
+                start = None
+                if not state.primed:
+                    state.turn = q
+                    state.primed = True
+                elif q == state.turn:
+                    state.pend = None
+                elif state.flag is not None:
+                    start = state.flag
+                elif state.pend == q:
+                    start = state.prev
+                else:
+                    state.pend = q
+                if start is not None:
+                    delta = (q - state.turn) % 4
+                    state.turn = q
+                    state.pend = None
+                    self.total[out] = (self.total[out] + delta) % 4
+                    self._correct(out, max(start, position - SLIP_REACH), delta)
+                    self.cslip[out ^ self.swap] = True
+                state.flag = None
+                state.prev = position
+
+    def _correct(self, out, start, delta):
+        """Add delta to the tags of out from symbol start on."""
+        for entry in self.rot_queue:
+            if entry.tags is None:
+                continue
+            lanes = entry.position + np.arange(self.symbols) >= start
+            entry.tags[out, lanes] = (entry.tags[out, lanes] + delta) % 4
 
     def _vote(self, cpr_out):
         s = self.symbols
@@ -413,28 +509,36 @@ class Frame:
         if self.votes[out, best] >= 32:
             self.candidate[out] = best
 
-    def _align(self, cpr_out):
+    def _align(self, entry):
         s = self.symbols
+        cpr_out = entry.block
         if cpr_out is None:
             self.hist.append(None)
+            self.rot_prev_valid = False
             return None
         flags = self.flags.get(cpr_out.sb.seq) if cpr_out.sb is not None else None
         if flags is None or not cpr_out.live:
             flags = BlockFlags(abort=False)
-        self.hist.append(cpr_out)
+        self.hist.append(entry)
 
         # Earlier output delayed by d symbols from its own stream
         r = cpr_out.r.copy()
         dec = cpr_out.dec.copy()
         mark = cpr_out.ksb_mark.copy()
         known = cpr_out.ksb_known.copy()
+        tags = entry.tags.copy()
         earlier = 1 - flags.ref
         if flags.delay:
             parts = [h for h in list(self.hist)]
             def series(attr, fill_shape):
                 chunks = []
                 for h in parts:
-                    chunks.append(getattr(h, attr)[earlier] if h is not None else np.zeros(fill_shape, dtype=np.int64))
+                    if h is None:
+                        chunks.append(np.zeros(fill_shape, dtype=np.int64))
+                    elif attr == "tags":
+                        chunks.append(h.tags[earlier])
+                    else:
+                        chunks.append(getattr(h.block, attr)[earlier])
                 return np.concatenate(chunks, axis=0)
             total = len(parts) * s
             index = total - s + np.arange(s) - flags.delay
@@ -442,11 +546,19 @@ class Frame:
             dec[earlier] = series("dec", (s,))[index]
             mark[earlier] = series("ksb_mark", (s,))[index]
             known[earlier] = series("ksb_known", (s,))[index]
+            tags[earlier] = series("tags", (s,))[index]
 
+        # Anchor at the first superframe start after an invalid block, then
+        # the tags carry every quarter turn
+        if flags.sf_start and not self.rot_prev_valid:
+            self.anchor[:, 0] = self.candidate
+            self.anchor[:, 1] = tags[:, 0]
+        self.rot_prev_valid = flags.valid
+        rotation = (self.anchor[:, 0, None] + tags - self.anchor[:, 1, None]) % 4
         if flags.sf_start:
-            self.rotation = self.candidate.copy()
+            self.frame_rot = rotation[[flags.swap, 1 - flags.swap], 0]
         for out in range(2):
-            r[out], dec[out] = rotate(r[out], dec[out], int(self.rotation[out]))
+            r[out], dec[out] = rotate_lanes(r[out], dec[out], rotation[out])
 
         order = [flags.swap, 1 - flags.swap]
         return FrmOut(cpr_out.sb, flags.valid, flags.sf_start, flags.abort,
@@ -472,7 +584,7 @@ def run_unit(steps, build, cfg, pilot_bits):
         elif step.get("answer") == "J":
             frame.request_rejected()
         frame.search_step(step.get("search"), lambda seq: cfg, step.get("frame_run", 1), pilot_bits)
-        out = frame.output_step(step.get("cpr"))
+        out = frame.output_step(step.get("cpr"), step.get("frame_run", 1))
         results.append({"out": out, "request": request, "map": frame.map_state,
                         "lock": frame.lock, "sf_seq": frame.sf_seq})
     return results
@@ -508,10 +620,11 @@ def main(argv=None):
                             None, None, None, True)
             sb = unpack_sb(parse_hex(tokens[3]))
             mark, known = unpack_ksb(parse_hex(tokens[6]), s)
+            jump = unpack_fields(parse_hex(tokens[7]), (2, s), 1)
             cpr = CprOut(sb, unpack_complex(parse_hex(tokens[4]), (2, s), SYM_W),
-                         unpack_fields(parse_hex(tokens[5]), (2, s), 6), None, None, mark, known, True)
-            answer = tokens[8] if len(tokens) > 8 and tokens[8] in ("D", "J") else None
-            steps.append({"search": search, "cpr": cpr, "frame_run": int(tokens[7]), "answer": answer})
+                         unpack_fields(parse_hex(tokens[5]), (2, s), 6), None, jump, mark, known, True)
+            answer = tokens[9] if len(tokens) > 9 and tokens[9] in ("D", "J") else None
+            steps.append({"search": search, "cpr": cpr, "frame_run": int(tokens[8]), "answer": answer})
 
     with open(args.vectors_out, "w") as handle:
         for index, result in enumerate(run_unit(steps, sizes, cfg, parse_hex(args.pilot))):

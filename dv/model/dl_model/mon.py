@@ -85,6 +85,7 @@ class Mon:
         self.slip_count = 0
         self.window_left = 0
         self.loss_seen = False
+        self.cslip_seen = False
         self.restarts = 0
         self.lane_bits = (2 * build.symbols).bit_length() - 1
         self.levels = deque([0] * LEVEL_DELAY)
@@ -95,6 +96,9 @@ class Mon:
 
     def note_loss(self):
         self.loss_seen = True
+
+    def note_cslip(self):
+        self.cslip_seen = True
 
     def step(self, frm, agc_settled, frame_lock, cfg, err=None, foe_loaded=1, foe_perr=0):
         """One frm.step. Returns the controls for the next step.
@@ -122,6 +126,8 @@ class Mon:
                     self.slip_count = 0
                 if frm is not None and frm.sb is not None and frm.sb.slip:
                     self.slip_count += 1
+                if self.cslip_seen:
+                    self.slip_count += 1
                 self.window_left -= 1
                 if self.slip_count >= cfg.slip_burst:
                     restart = True
@@ -141,6 +147,7 @@ class Mon:
             elif cfg.timeout[state] and self.count >= cfg.timeout[state]:
                 restart = True
         self.loss_seen = False
+        self.cslip_seen = False
         self.snr_fail_at = [s for s in self.snr_fail_at if s > self.steps]
 
         # Error level of this step, entering the window two steps later

@@ -43,6 +43,7 @@ module tb_frame_replay;
     logic [$bits(sym_blk_t)-1:0] sdata, r;
     logic [2*SYMBOLS*DEC_W-1:0] dec;
     logic [$bits(ksb_blk_t)-1:0] ksb;
+    logic [1:0][SYMBOLS-1:0] jump;
     logic [PILOT_BITS-1:0] bank;
     logic [31:0] frame_word;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
@@ -98,7 +99,7 @@ module tb_frame_replay;
     )) begin
       code = $sscanf(
           line,
-          "C %h %h %h %h %h %h %h %h %h %h",
+          "C %h %h %h %h %h %h %h %h %h %h %h",
           step,
           run,
           done,
@@ -108,9 +109,10 @@ module tb_frame_replay;
           isb,
           r,
           dec,
-          ksb
+          ksb,
+          jump
       );
-      if (code != 10) continue;
+      if (code != 11) continue;
       search_if.step = step;
       in_if.step = step;
       out_if.step = step;
@@ -124,6 +126,7 @@ module tb_frame_replay;
         in_if.r = r;
         in_if.dec = dec;
         in_if.ksb = ksb;
+        in_if.jump = jump;
       end
       @(posedge clk);
       #0.1;
