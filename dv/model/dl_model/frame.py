@@ -186,7 +186,6 @@ class Frame:
         self.votes = np.zeros((2, 4), dtype=np.int64)
         self.in_run = np.zeros(2, dtype=bool)
         self.candidate = np.zeros(2, dtype=np.int64)
-        self.rotation = np.zeros(2, dtype=np.int64)
         self.vote_queue = deque()
         self.rot_queue = deque()
         self.hist = deque(maxlen=self.wait + 1)
