@@ -86,7 +86,7 @@ def main():
                     fields[9] = f"{pack_dec(dec_in):x}"
                     fields[11] = f"{pack_fields(jump_in, 1):x}"
                 cpr = CprOut(sb, r_in, dec_in, None, jump_in, mark, known, sb.live)
-            out = frame.output_step(cpr, run)
+            out = frame.output_step(cpr)
             if out is not None and out.sb is not None:
                 expect.append((out.sb.seq, int(out.valid), int(out.sf_start), int(out.abort),
                                pack_complex(out.r, SYM_W), pack_dec(out.dec), pack_ksb(out.ksb_mark, out.ksb_known)))

@@ -409,7 +409,7 @@ class Frame:
     # =========================================================================
     # Output path, on the dl_cpr output
     # =========================================================================
-    def output_step(self, cpr_out, frame_run=1):
+    def output_step(self, cpr_out):
         # Rotator and alignment for the block moving into stage SEG+4
         result = None
         if len(self.rot_queue) > self.seg + 2:
@@ -419,7 +419,7 @@ class Frame:
         # Pilot decisions of the block in stage 1
         self.cslip[:] = False
         if self.rot_queue:
-            self._decide(self.rot_queue[-1], frame_run)
+            self._decide(self.rot_queue[-1])
 
         # Votes of the block held in stage 3
         self.vote_queue.append(cpr_out)
@@ -434,15 +434,20 @@ class Frame:
     # -------------------------------------------------------------------------
     # Cycle slips at the pilots
     # -------------------------------------------------------------------------
-    def _decide(self, entry, frame_run):
-        """Decide the pilots of the block in stage 1 and correct the tags."""
+    def _decide(self, entry):
+        """Decide the pilots of the block in stage 1 and correct the tags.
+
+        Only a block that the lock controller made valid is decided, because
+        dl_foe keeps marking pilots with an old mapping after a slip.
+        """
         s = self.symbols
         entry.tags = np.repeat(self.total[:, None], s, axis=1)
-        if not frame_run:
-            self.pilots = [PilotState(), PilotState()]
-            return
         block = entry.block
-        if block is None or not block.live:
+        flags = None
+        if block is not None and block.live and block.sb is not None:
+            flags = self.flags.get(block.sb.seq)
+        if flags is None or not flags.valid:
+            self.pilots = [PilotState(), PilotState()]
             return
         code = quadrant_code(block.r[..., 0], block.r[..., 1])
         quadrant = (quadrant_index(code) - quadrant_index(block.ksb_known)) % 4
@@ -583,7 +588,7 @@ def run_unit(steps, build, cfg, pilot_bits):
         elif step.get("answer") == "J":
             frame.request_rejected()
         frame.search_step(step.get("search"), lambda seq: cfg, step.get("frame_run", 1), pilot_bits)
-        out = frame.output_step(step.get("cpr"), step.get("frame_run", 1))
+        out = frame.output_step(step.get("cpr"))
         results.append({"out": out, "request": request, "map": frame.map_state,
                         "lock": frame.lock, "sf_seq": frame.sf_seq})
     return results

@@ -269,7 +269,7 @@ class Top:
         dp.frame.search_step(foe_out, dp.stages["frame"].at, ctl.frame_run, bank_bits)
         if dp.frame.loss_pulse:
             dp.mon.note_loss()
-        frm = dp.frame.output_step(cpr_out, ctl.frame_run)
+        frm = dp.frame.output_step(cpr_out)
         if dp.frame.cslip.any():
             dp.mon.note_cslip()
 

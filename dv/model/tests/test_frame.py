@@ -7,7 +7,7 @@ import numpy as np
 from dl_model.config import reset_config
 from dl_model.cpr import CprOut
 from dl_model.foe import MARK_DATA, MARK_PILOT
-from dl_model.frame import SLIP_REACH, Frame
+from dl_model.frame import SLIP_REACH, BlockFlags, Frame
 from dl_model.interp import Block
 from dl_model.params import build
 
@@ -49,7 +49,7 @@ def stream(count, slips, jumps, seed=1):
     return sent, received, codes, mark, jump
 
 
-def run_output_path(received, codes, mark, jump, frame_run=None):
+def run_output_path(received, codes, mark, jump, valid=None):
     frame = Frame(SIZES, reset_config())
     count = received.shape[1]
     blocks = count // S
@@ -60,8 +60,9 @@ def run_output_path(received, codes, mark, jump, frame_run=None):
             lanes = slice(index * S, (index + 1) * S)
             cpr_out = CprOut(Block(index), received[:, lanes], np.zeros((2, S), dtype=np.int64), None,
                              jump[:, lanes], mark[:, lanes], codes[:, lanes], True)
-        run = 1 if frame_run is None else frame_run(index)
-        out = frame.output_step(cpr_out, run)
+            # The lock controller's flags of the block, valid unless told otherwise
+            frame.flags[index] = BlockFlags(valid=True if valid is None else valid(index))
+        out = frame.output_step(cpr_out)
         pulses.append(frame.cslip.copy())
         if out is not None:
             outputs.append(out.r)
@@ -122,10 +123,10 @@ def test_correction_reaches_back_at_most_the_segment():
     assert np.array_equal(r[0, :20], sent[0, :20])
 
 
-def test_frame_run_low_clears_the_decisions():
-    # The turn at 150 happens while frame_run is low, so the next pilot primes
+def test_invalid_blocks_clear_the_decisions():
+    # The turn at 150 happens in invalid blocks, so the next pilot primes
     sent, received, codes, mark, jump = stream(400, {0: [(150, 1)]}, {0: [150]})
     low = range(36, 41)
-    r, pulses = run_output_path(received, codes, mark, jump, lambda index: 0 if index in low else 1)
+    r, pulses = run_output_path(received, codes, mark, jump, lambda index: index not in low)
     assert not pulses.any()
     assert np.array_equal(r[0, 150:], received[0, 150:])
