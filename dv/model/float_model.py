@@ -525,6 +525,10 @@ def quarter_jumps(phase):
     return np.diff(quarters, axis=-1, prepend=quarters[..., :1]) != 0
 
 
+# Half angle of the pilot cone, minor component below 9/16 of the major one
+CONE_ANGLE = math.atan(9 / 16)
+
+
 def correct_cycle_slips(r, jumps, pilot_known, reach=127):
     """Pilot decisions and correction tags of dl_frame on each output.
 
@@ -541,12 +545,16 @@ def correct_cycle_slips(r, jumps, pilot_known, reach=127):
                 flag = n
             if pilot_known[o, n] == 0:
                 continue
-            q = int(np.round(np.angle(r[o, n] * np.conj(pilot_known[o, n])) / (math.pi / 2))) % 4
+            quarters = np.angle(r[o, n] * np.conj(pilot_known[o, n])) / (math.pi / 2)
+            q = int(np.round(quarters)) % 4
+            cone = abs(quarters - np.round(quarters)) * (math.pi / 2) < CONE_ANGLE
             begin = None
             if not primed:
                 turn, primed = q, True
             elif q == turn:
                 pend = None
+            elif not cone:
+                continue
             elif flag is not None:
                 begin = flag
             elif pend == q:

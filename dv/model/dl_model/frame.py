@@ -16,6 +16,8 @@ from .params import HDR_LEN, LAT_FOE, SEQ_MOD
 
 DS = 5
 SLIP_REACH = 127
+CONE_MINOR = 16
+CONE_MAJOR = 9
 
 SEARCH  = "SEARCH"
 VERIFY  = "VERIFY"
@@ -27,6 +29,13 @@ TRACK   = "TRACK"
 
 def quadrant_code(re, im):
     return (np.asarray(im) < 0).astype(np.int64) * 2 + (np.asarray(re) < 0).astype(np.int64)
+
+
+def in_cone(re, im):
+    """Pilot within 29.4 degrees of its quadrant centre, tested on r."""
+    x = np.abs(np.asarray(re, dtype=np.int64))
+    y = np.abs(np.asarray(im, dtype=np.int64))
+    return CONE_MINOR * np.abs(y - x) < CONE_MAJOR * (x + y)
 
 
 def quadrant_index(code):
@@ -451,6 +460,7 @@ class Frame:
             return
         code = quadrant_code(block.r[..., 0], block.r[..., 1])
         quadrant = (quadrant_index(code) - quadrant_index(block.ksb_known)) % 4
+        cone = in_cone(block.r[..., 0], block.r[..., 1])
         for out in range(2):
             state = self.pilots[out]
             for lane in range(s):
@@ -466,6 +476,9 @@ class Frame:
                     state.primed = True
                 elif q == state.turn:
                     state.pend = None
+                elif not cone[out, lane]:
+                    # Kept as if no pilot, so a slip seen late still starts at its flag
+                    continue
                 elif state.flag is not None:
                     start = state.flag
                 elif state.pend == q:

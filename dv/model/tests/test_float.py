@@ -104,3 +104,24 @@ def test_cycle_slip_correction_follows_the_pilot_rules():
     # Without a flag the correction starts at the pilot at 160, repeated at 176
     assert np.allclose(r[1, :155], sent[1, :155]) and np.allclose(r[1, 160:], sent[1, 160:])
     assert np.allclose(r[1, 155:160], -sent[1, 155:160])
+
+
+def test_cycle_slip_correction_keeps_pilots_outside_the_cone():
+    from float_model import correct_cycle_slips
+
+    rng = np.random.default_rng(7)
+    count = 400
+    sent = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, size=(2, count))))
+    pilot_known = np.where(np.arange(count) % 16 == 0, sent, 0)
+    received = sent.copy()
+    jumps = np.zeros((2, count), dtype=bool)
+    jumps[:, 150] = True
+    # Output 0: a pilot just past the boundary after a flag is no slip
+    received[0, 160] *= np.exp(1j * np.radians(46))
+    # Output 1: a slip whose first pilot is 35 degrees off is taken at the next one
+    received[1, 150:] *= 1j
+    received[1, 160] *= np.exp(1j * np.radians(35))
+    r, slips = correct_cycle_slips(received, jumps, pilot_known)
+    assert slips == [0, 1]
+    assert np.allclose(np.delete(r[0], 160), np.delete(sent[0], 160))
+    assert np.allclose(np.delete(r[1], 160), np.delete(sent[1], 160))

@@ -7,7 +7,7 @@ import numpy as np
 from dl_model.config import reset_config
 from dl_model.cpr import CprOut
 from dl_model.foe import MARK_DATA, MARK_PILOT
-from dl_model.frame import SLIP_REACH, BlockFlags, Frame
+from dl_model.frame import SLIP_REACH, BlockFlags, Frame, in_cone
 from dl_model.interp import Block
 from dl_model.params import build
 
@@ -130,3 +130,87 @@ def test_invalid_blocks_clear_the_decisions():
     r, pulses = run_output_path(received, codes, mark, jump, lambda index: index not in low)
     assert not pulses.any()
     assert np.array_equal(r[0, 150:], received[0, 150:])
+
+
+# -----------------------------------------------------------------------------
+# Cone of the pilot decisions
+# -----------------------------------------------------------------------------
+def place(point, magnitudes):
+    """Point with the signs of point and the given |re|, |im|."""
+    return np.array([np.sign(point[0]) * magnitudes[0], np.sign(point[1]) * magnitudes[1]])
+
+
+def tilt(point, degrees):
+    """Turn point by degrees, rounded to integers."""
+    angle = np.arctan2(point[1], point[0]) + np.radians(degrees)
+    radius = np.hypot(point[0], point[1])
+    return np.rint([radius * np.cos(angle), radius * np.sin(angle)]).astype(np.int64)
+
+
+def test_cone_edge():
+    # 16 * |y - x| against 9 * (x + y)
+    assert not in_cone(50, 14) and not in_cone(-14, 50)
+    assert in_cone(49, -14) and in_cone(-14, -49)
+    assert in_cone(-512, -512) and not in_cone(0, 0)
+
+
+def test_pilot_just_past_the_boundary_is_not_a_slip():
+    # A flag before the pilot, which lies in the next quadrant on the cone edge
+    sent, received, codes, mark, jump = stream(400, {}, {0: [150]})
+    received[0, 160] = place(turn(sent[0, 160], 1), (50, 14))
+    r, pulses = run_output_path(received, codes, mark, jump)
+    expect = sent.copy()
+    expect[0, 160] = received[0, 160]
+    assert np.array_equal(r, expect) and not pulses.any()
+
+
+def test_pilot_inside_another_cone_is_a_slip():
+    # The same pilot one step inside the cone of the next quadrant gives a false
+    # slip from the flag, which the pilots at 176 and 192 turn back from 176
+    sent, received, codes, mark, jump = stream(400, {}, {0: [150]})
+    received[0, 160] = place(turn(sent[0, 160], 1), (49, 14))
+    r, pulses = run_output_path(received, codes, mark, jump)
+    expect = sent.copy()
+    expect[0, 150:176] = turn(sent[0, 150:176], 3)
+    expect[0, 160] = turn(received[0, 160], 3)
+    assert np.array_equal(r, expect)
+    assert list(np.flatnonzero(pulses[:, 0])) == [160 // S + 1, 192 // S + 1]
+    assert not pulses[:, 1].any()
+
+
+def test_tilted_pilot_after_a_slip_is_corrected():
+    # 27 degrees from the centre of the new quadrant is inside the cone
+    sent, received, codes, mark, jump = stream(400, {0: [(150, 1)]}, {0: [150]})
+    received[0, 160] = tilt(received[0, 160], -27)
+    r, pulses = run_output_path(received, codes, mark, jump)
+    expect = sent.copy()
+    expect[0, 160] = turn(received[0, 160], 3)
+    assert np.array_equal(r, expect)
+    assert list(np.flatnonzero(pulses[:, 0])) == [160 // S + 1]
+    assert not pulses[:, 1].any()
+
+
+def test_slip_outside_the_cone_is_taken_at_the_next_pilot_from_its_flag():
+    # At 35 degrees the pilot at 160 is kept, and the pilot at 176 starts at 150
+    sent, received, codes, mark, jump = stream(400, {0: [(150, 1)]}, {0: [150]})
+    received[0, 160] = tilt(received[0, 160], 35)
+    r, pulses = run_output_path(received, codes, mark, jump)
+    expect = sent.copy()
+    expect[0, 160] = turn(received[0, 160], 3)
+    assert np.array_equal(r, expect)
+    assert pulses[:, 0].sum() == 1 and not pulses[:, 1].any()
+    assert np.flatnonzero(pulses[:, 0])[0] == 176 // S + 1
+
+
+def test_pilot_outside_the_cone_keeps_the_pending_quadrant():
+    # The pilot at 176 lies past the boundary to a third quadrant and is kept,
+    # so the pilot at 192 repeats the pending quadrant of 160
+    sent, received, codes, mark, jump = stream(400, {0: [(155, 2)]}, {})
+    received[0, 176] = tilt(received[0, 176], -50)
+    r, pulses = run_output_path(received, codes, mark, jump)
+    expect = sent.copy()
+    expect[0, 155:160] = turn(sent[0, 155:160], 2)
+    expect[0, 176] = turn(received[0, 176], 2)
+    assert np.array_equal(r, expect)
+    assert list(np.flatnonzero(pulses[:, 0])) == [192 // S + 1]
+    assert not pulses[:, 1].any()
