@@ -16,7 +16,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from dl_model.config import reset_config  # noqa: E402
 from dl_model.cpr import CprOut  # noqa: E402
 from dl_model.fixed import sat  # noqa: E402
-from dl_model.foe import FoeOut  # noqa: E402
+from dl_model.foe import MARK_PILOT, FoeOut  # noqa: E402
 from dl_model.frame import Frame  # noqa: E402
 from dl_model.params import SYM_W, build  # noqa: E402
 from dl_model.qam import FMT_QPSK, decision_code  # noqa: E402
@@ -31,6 +31,15 @@ def turn(r, quarters):
     return r
 
 
+def tilt(point, degrees):
+    """Move one [rail] point to degrees from the centre of its quadrant, keeping its magnitude."""
+    radius = np.hypot(point[0], point[1])
+    centre = np.arctan2(1 if point[1] >= 0 else -1, 1 if point[0] >= 0 else -1)
+    angle = centre + np.radians(degrees)
+    return np.array([sat(int(np.rint(radius * np.cos(angle))), SYM_W),
+                     sat(int(np.rint(radius * np.sin(angle))), SYM_W)])
+
+
 def main():
     parser = argparse.ArgumentParser(description="inject a cycle slip into frame_in.txt and rerun the model")
     parser.add_argument("in_dir", help="folder with frame_in.txt from replay_vectors.py")
@@ -40,6 +49,8 @@ def main():
     parser.add_argument("--quarters", type=int, default=1)
     parser.add_argument("--output", type=int, default=0, choices=(0, 1))
     parser.add_argument("--no-flag", action="store_true", help="leave in.jump clear at the slip")
+    parser.add_argument("--tilt", type=float, default=0.0,
+                        help="place the first pilot of the output from the slip on at this angle from its quadrant centre")
     parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
     args = parser.parse_args()
 
@@ -52,6 +63,7 @@ def main():
     frame = Frame(sizes, cfg)
     expect, written, pulses = [], [lines[0]], []
     step_index = 0
+    tilt_left = args.tilt != 0.0
     for line in lines[1:]:
         fields = line.split()
         step, run, done, reject = (int(v, 16) for v in fields[1:5])
@@ -79,6 +91,10 @@ def main():
                     first = args.lane if step_index == args.step else 0
                     o = args.output
                     r_in[o, first:] = turn(r_in[o, first:], args.quarters)
+                    pilots = [lane for lane in range(first, s) if mark[o, lane] == MARK_PILOT]
+                    if tilt_left and pilots:
+                        r_in[o, pilots[0]] = tilt(r_in[o, pilots[0]], args.tilt)
+                        tilt_left = False
                     dec_in[o] = decision_code(r_in[o], FMT_QPSK)
                     if step_index == args.step and not args.no_flag:
                         jump_in[o, first] = 1
