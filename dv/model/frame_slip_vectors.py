@@ -117,6 +117,9 @@ def main():
         handle.write("\n".join(written) + "\n")
     with open(os.path.join(args.out_dir, "frame_expect.pkl"), "wb") as handle:
         pickle.dump(expect, handle)
+    with open(os.path.join(args.out_dir, "frame_pulses.txt"), "w") as handle:
+        for step_index, bits in pulses:
+            handle.write(f"P {step_index} {bits[0] | bits[1] << 1:x}\n")
     print(f"frame: {len(expect)} expected records, slip pulses at steps {pulses}")
     return 0
 

@@ -93,7 +93,36 @@ def main():
         print(f"  model {str(model[first])[:160]}")
         print(f"  rtl   {str(rtl[first + offset])[:160]}")
     print(f"{compared - len(bad)} passed, {len(bad)} failed")
-    return 1 if bad or not compared else 0
+    pulses_bad = compare_frame_pulses(args.dir) if args.unit == "frame" else False
+    return 1 if bad or not compared or pulses_bad else 0
+
+
+def compare_frame_pulses(folder):
+    """Slip pulses of the harness against the model, by step. Returns True on a mismatch."""
+    expect_path = os.path.join(folder, "frame_pulses.txt")
+    if not os.path.exists(expect_path):
+        print("frame slip pulses: not compared, no frame_pulses.txt from frame_slip_vectors.py")
+        return False
+    with open(expect_path) as handle:
+        model = [(int(f[1]), hex_int(f[2])) for f in (line.split() for line in handle) if f]
+
+    # The pulse is set at the edge of the step that decided the slip, so the
+    # harness logs it after that step's edge
+    with open(os.path.join(folder, "frame_in.txt")) as handle:
+        cycles = [line.split() for line in handle if line.startswith("C ")]
+    step_cycles = [cycle for cycle, fields in enumerate(cycles) if hex_int(fields[1])]
+    with open(os.path.join(folder, "frame_rtl.txt")) as handle:
+        rows = [line.split() for line in handle if line.startswith("P ")]
+    rtl = []
+    for row in rows:
+        cycle = int(row[1])
+        before = [index for index, step in enumerate(step_cycles) if step <= cycle]
+        rtl.append((before[-1] if before else -1, hex_int(row[2])))
+    print(f"frame slip pulses: model {model}, rtl {rtl}")
+    if model != rtl:
+        print("frame slip pulses: mismatch")
+        return True
+    return False
 
 
 if __name__ == "__main__":

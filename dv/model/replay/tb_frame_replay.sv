@@ -131,6 +131,7 @@ module tb_frame_replay;
       @(posedge clk);
       #0.1;
       if (shift_if.req) $fwrite(fo, "Q %0d %h %0d\n", cyc, shift_if.target, shift_if.dir);
+      if (stat_if.frame_cslip != '0) $fwrite(fo, "P %0d %h\n", cyc, stat_if.frame_cslip);
       if (step)
         $fwrite(
             fo,
