@@ -109,12 +109,15 @@ this release that are not yet built.
        ACQ_FOE_DA lock tests are dwell-only, because no convergence metric
        and no data-aided frequency detector are built.
    * - KI-11
-     - Cycle-slip detection and correction from pilots
-     - Blind phase search is built and unit-tested (``unit_cpr``). The
-       dl_frame latency already holds the segment buffer, so adding the
-       correction will not change D or the latency. While the search is
-       selected the Viterbi-Viterbi branch keeps running without operand
-       isolation.
+     - Cycle-slip correction at the top level and for QAM decisions
+     - dl_frame finds and corrects cycle slips at the pilots, and the
+       directed cases of ``unit_frame`` pass. No top-level test injects a
+       slip, because the testbench channel has no slip model, and the
+       bit-true model does not yet follow the correction. The decision
+       rotation follows the QPSK level rule, so ``dec`` of a corrected 16QAM
+       or 64QAM symbol is wrong while ``r`` is right. While the blind phase
+       search is selected the Viterbi-Viterbi branch keeps running without
+       operand isolation.
    * - KI-12
      - 16QAM and 64QAM (data-aided FOE, per-lane format select)
      - The soft demapper handles all three formats, with the format taken per

@@ -66,6 +66,7 @@
 #define DL_IQ_GAIN_EST                       0x138u
 #define DL_IQ_PHASE_EST                      0x13Cu
 #define DL_FRAME_STAT                        0x140u
+#define DL_CNT_CSLIP                         0x148u
 #define DL_TAP_CTRL                          0x200u
 #define DL_SNAP_TARGET                       0x208u
 #define DL_LOAD_TARGET                       0x20Cu
@@ -365,6 +366,10 @@
 #define DL_CNT_ACQ_CYCLE_SLIP_MASK           0x0000FFFFu
 #define DL_CNT_ACQ_RESTART_SHIFT             16u
 #define DL_CNT_ACQ_RESTART_MASK              0xFFFF0000u
+#define DL_CNT_CSLIP_X_SHIFT                 0u
+#define DL_CNT_CSLIP_X_MASK                  0x0000FFFFu
+#define DL_CNT_CSLIP_Y_SHIFT                 16u
+#define DL_CNT_CSLIP_Y_MASK                  0xFFFF0000u
 
 /* AGC_STAT */
 #define DL_AGC_STAT_AGC_GAIN_SHIFT           0u

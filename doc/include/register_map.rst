@@ -83,6 +83,7 @@ in the full build and 8 in the reduced build.
    "0x138", "IQ_GAIN_EST", "RO", "Blind IQ gain estimate"
    "0x13C", "IQ_PHASE_EST", "RO", "Blind IQ phase estimate"
    "0x140", "FRAME_STAT", "RO", "Swap, rotation and X/Y offset"
+   "0x148", "CNT_CSLIP", "RO", "Cycle slips per polarization"
    "0x200", "TAP_CTRL", "RW, WO", "Tap snapshot and tap load requests"
    "0x208", "SNAP_TARGET", "RW", "Software target block of a snapshot"
    "0x20C", "LOAD_TARGET", "RW", "Software target block of a tap load"
@@ -119,7 +120,7 @@ counters. Its fields are listed in the following table.
 
    "0", "COMMIT", "WO", "0", "no", "Commit the shadow registers"
    "1", "DP_RESET", "RW", "0", "no", "Hold both datapath domains in reset"
-   "2", "CNT_CLEAR", "WO", "0", "no", "Clear every counter of 0x118 to 0x12C"
+   "2", "CNT_CLEAR", "WO", "0", "no", "Clear every counter of 0x118 to 0x12C and 0x148"
 
 STATUS (0x00C) is read only, with the fields of the following table.
 
@@ -295,7 +296,7 @@ The monitor registers are read only. SIG_X, NOISE_X, SIG_Y and NOISE_Y hold
 the last completed power estimates of the Monitor section in all 32 bits
 (reset 0). The other monitor registers are listed in the following table.
 
-.. csv-table:: NV (0x110) to CNT_ACQ (0x12C)
+.. csv-table:: NV (0x110) to CNT_ACQ (0x12C), and CNT_CSLIP (0x148)
    :header: "Register", "Bits", "Field", "Access", "Reset", "Shadow", "Description"
    :widths: 16 10 16 8 10 8 32
 
@@ -311,8 +312,10 @@ the last completed power estimates of the Monitor section in all 32 bits
    "CNT_LOCK", "31:16", "LOSS", "RO", "0", "no", "Losses of superframe lock"
    "CNT_EQ", "15:0", "CENT_SHIFT", "RO", "0", "no", "Centroid shifts"
    "CNT_EQ", "31:16", "SING", "RO", "0", "no", "Singularity rebuilds"
-   "CNT_ACQ", "15:0", "CYCLE_SLIP", "RO", "0", "no", "Corrected cycle slips"
+   "CNT_ACQ", "15:0", "CYCLE_SLIP", "RO", "0", "no", "Corrected cycle slips, both polarizations"
    "CNT_ACQ", "31:16", "RESTART", "RO", "0", "no", "Acquisition restarts"
+   "CNT_CSLIP", "15:0", "X", "RO", "0", "no", "Corrected cycle slips, X"
+   "CNT_CSLIP", "31:16", "Y", "RO", "0", "no", "Corrected cycle slips, Y"
 
 The counters saturate at 0xFFFF. NV follows NV_DEFAULT until the first
 estimate, so its reset value is the reset value of NV_DEFAULT.

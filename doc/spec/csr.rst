@@ -271,9 +271,9 @@ register actions back. Its signals are listed in the following table. The
      - EST_COUNT
    * - ``count``
      - mon
-     - 12 x 16
+     - 14 x 16
      - Counters, low half first: 0 to 7 in 0x120 to 0x12C, 8 to 11 in 0x118
-       and 0x11C
+       and 0x11C, 12 and 13 in 0x148
    * - ``status_clear``
      - csr
      - 32

@@ -10,8 +10,9 @@ dl_frame finds the superframe header on the output of dl_foe, locks to it,
 asks the gearbox once to move the header to lane 0, and publishes the mapping
 of header sequences and superframe positions that dl_foe uses to attach known
 symbols. On the output of dl_cpr it resolves the quarter-turn ambiguity of each
-polarization, swaps the outputs when output 0 carries the Y header, aligns X
-and Y to within a symbol, and marks each block for dl_demap and dl_mon.
+polarization, corrects cycle slips at the pilots, swaps the outputs when output
+0 carries the Y header, aligns X and Y to within a symbol, and marks each block
+for dl_demap and dl_mon.
 
 ``S`` stands for ``SYMBOLS`` below. Every block register of the unit steps with
 the step of the interface that feeds it (``search.step`` for the search and the
@@ -131,8 +132,8 @@ The unit connects to the following interfaces.
      - dl_foe output, before carrier phase recovery, for the header search
    * - ``in``
      - ``dl_cpr_if.dst``
-     - dl_cpr output: ``r``, ``dec``, ``ksb``, ``sb`` (``theta`` and ``jump``
-       are kept for cycle-slip handling)
+     - dl_cpr output: ``r``, ``dec``, ``ksb``, ``sb`` and ``jump`` (``theta``
+       is not used)
    * - ``out``
      - ``dl_frm_if.src``
      - Framed, rotated, swapped and aligned blocks to dl_demap and dl_mon
@@ -355,18 +356,19 @@ stage ``k`` holding block ``n`` in step ``n + k``.
    * - Stage
      - Function
    * - 1
-     - Input register, rotation votes
+     - Input register, rotation votes, pilot decisions
    * - 2 to ``SEG_BLOCKS + 2``
-     - Segment buffer, a delay of ``SEG_BLOCKS + 1`` steps
+     - Segment buffer and correction tags, a delay of ``SEG_BLOCKS + 1`` steps
    * - ``SEG_BLOCKS + 3``
-     - X/Y alignment
+     - X/Y alignment of symbols and tags
    * - ``SEG_BLOCKS + 4``
      - Quarter-turn rotation and swap
    * - ``SEG_BLOCKS + 5`` to ``SEG_BLOCKS + 10``
      - Delay, the last stage is ``out``
 
-The segment buffer holds the 128 symbols that cycle-slip correction will need
-in a later release. In this release it is a plain delay.
+The segment buffer holds the symbols while the pilots that follow them are
+decided, so that a cycle-slip correction can reach back up to 127 symbols
+before its pilot.
 
 The segment buffer and the output delay are fixed delay lines. Each step
 writes one block record (both outputs and the sideband) and reads the record
@@ -391,13 +393,20 @@ length, as the following table shows.
      - register chain
      - register chain
      - register chain
+   * - Correction tags
+     - ``SEG_BLOCKS + 1``
+     - register chain
+     - register chain
+     - register chain
 
 A delay line of up to eight steps is a chain of step-enabled registers and is
 not a memory. A longer line is a circular buffer of ``length - 1`` rows with a
 registered read, placed in the one-read one-write RAM wrapper and split by
 width into slices of at most 4096 bits. In the full build the two chains hold
 11 records of 2050 bits, and the reduced segment buffer is three slices of
-124 bits by 32 rows. Neither kind is reset.
+124 bits by 32 rows. Neither kind is reset. The correction tags (2 bits per
+symbol and output) run beside the segment buffer in a reset register chain,
+because every stage of it is updated when a slip is found.
 
 Block Flags
 ~~~~~~~~~~~
@@ -444,14 +453,18 @@ the rotation alone. The reset value of the candidate is 0. The votes of block
 ``m`` are counted in the step in which it is in stage 3 (step ``m + 3``), and a
 candidate formed there is visible from step ``m + 4``.
 
-The rotator takes the candidate when a block with ``out.sf_start`` passes from
-stage ``SEG_BLOCKS + 3`` to ``SEG_BLOCKS + 4``, which for block ``n`` is step
-``n + SEG_BLOCKS + 3``, and the output keeps that rotation until the next
-superframe start. For every allowed ``L`` in every build this candidate is the
-majority of that superframe's own header on both outputs: the candidate of the
-later output is ready by step ``n + HB + 4``, and a candidate from the next
-header of the earlier output is not visible before step
-``n + Lb + HB + 3 - floor(16/S)``.
+The rotator takes the candidate as its anchor when a block with
+``out.sf_start`` passes from stage ``SEG_BLOCKS + 3`` to ``SEG_BLOCKS + 4``
+and the block before it was not valid, which is the first superframe start
+after every lock. For block ``n`` this is step ``n + SEG_BLOCKS + 3``. For
+every allowed ``L`` in every build the candidate is the majority of that
+superframe's own header on both outputs: the candidate of the later output is
+ready by step ``n + HB + 4``, and a candidate from the next header of the
+earlier output is not visible before step ``n + Lb + HB + 3 - floor(16/S)``.
+Later superframe starts keep the anchor, and the pilots carry every change of
+the quarter turn from there (Cycle Slips section). Without slips the rotation
+of every symbol is the candidate of the first header, which equals the
+candidate of every later header.
 
 A rotation of ``v`` multiplies the symbol by ``j^-v``. The following table gives the rotated
 symbol and decision.
@@ -487,8 +500,9 @@ symbol and decision.
 
 A negation saturates, so -512 becomes 511. The decision columns hold for QPSK,
 whose level index is 0 for a negative and 1 for a positive component. ``ksb``
-is not rotated. ``stat.frame_rot[p]`` is the rotation of polarization ``p``
-(0 for X) after the swap.
+is not rotated. ``stat.frame_rot[p]`` is the rotation of lane 0 of
+polarization ``p`` (0 for X, after the swap) in the most recent block with
+``out.sf_start``.
 
 Alignment and Swap
 ~~~~~~~~~~~~~~~~~~
@@ -517,6 +531,180 @@ start that meets the ``aligned`` rule, which dl_demap marks with its
 discontinuity flag. When ``slip_syms`` is saturated the realignment is wrong,
 CONFIRM times out and the controller searches again.
 
+Cycle Slips
+-----------
+
+dl_cpr unwraps its phase estimate in quarter turns, and a noisy estimate can
+take a quarter-turn step that the carrier did not take. The symbols after such
+a step are turned by a quarter turn against the header rotation. This is a
+cycle slip. Every step of the unwrap sets ``in.jump`` on its symbol, so a slip
+always carries a flag, while most flags belong to true phase wraps. dl_frame
+finds the slips at the pilots on each output before the X/Y alignment and
+turns the affected symbols back at the rotator.
+
+Pilot Decisions
+~~~~~~~~~~~~~~~
+
+The pilots of a block are decided in stage 1, in lane order and separately for
+each output. A pilot is a symbol of a live block with
+``ksb.mark = MARK_PILOT``, and its quadrant is the hard decision of ``r·p*``,
+``q = (idx(c(r)) - idx(known)) mod 4``, as for the rotation votes. Each output
+holds the following state, cleared by reset and in every step with
+``ctl.frame_run`` low.
+
+.. list-table:: Decision state per output
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - ``primed``
+     - A pilot has been decided since the state was cleared
+   * - ``turn``
+     - Decided quadrant of the pilots (2 bits)
+   * - ``flag``
+     - A ``jump`` flag was seen after the previous pilot, and the position of
+       the last one
+   * - ``pend``
+     - The previous pilot differed from ``turn`` without a slip, and its
+       quadrant
+   * - ``prev``
+     - Position of the previous pilot
+   * - ``total``
+     - Sum of all slips modulo 4 (2 bits, not cleared by ``ctl.frame_run``)
+
+``jump`` of a symbol is taken before the pilot decision of the same symbol. A
+pilot with quadrant ``q`` is decided by the first rule of the following table
+that applies.
+
+.. list-table:: Pilot decision rules
+   :header-rows: 1
+
+   * - Condition
+     - Result
+     - Start of the correction
+   * - ``primed`` is clear
+     - ``turn = q``, ``primed`` is set, no slip
+     - none
+   * - ``q = turn``
+     - No slip, ``pend`` is cleared
+     - none
+   * - ``flag`` is set
+     - Slip
+     - The last flagged symbol
+   * - ``pend`` is set with the quadrant ``q``
+     - Slip
+     - The previous pilot
+   * - Otherwise
+     - No slip, ``pend`` is set with ``q``
+     - none
+
+A slip turns by ``delta = (q - turn) mod 4``, then sets ``turn = q``, adds
+``delta`` to ``total`` and clears ``pend``. After every pilot ``flag`` is
+cleared and ``prev`` is set to the pilot. A pilot that differs from ``turn``
+only by noise is therefore not a slip, unless the next pilot repeats the same
+quadrant. A start more than 127 symbols before the pilot is moved to the
+symbol 127 positions before the pilot, so a correction never reaches outside
+the segment buffer. In the full build a block can hold two pilots of an
+output, and both are decided in the step.
+
+The following table gives the probability that the hard decision of one pilot
+is wrong on an AWGN channel, ``1 - (1 - Q(a/sigma))^2``, where ``a`` is the
+component amplitude of the corner point that carries the pilot and ``sigma``
+the noise deviation per component. The SNR points are the target of QPSK and
+the BER of 1e-3 of the square formats with Gray mapping.
+
+.. list-table:: Wrong pilot decisions at the target SNR
+   :header-rows: 1
+
+   * - Format
+     - Eb/N0 (dB)
+     - Es/N0 (dB)
+     - ``a/sigma``
+     - Wrong decisions per pilot
+   * - QPSK
+     - 7.0
+     - 10.0
+     - 3.17
+     - 1.5e-3
+   * - 16QAM
+     - 10.5
+     - 16.5
+     - 9.01
+     - 2e-19
+   * - 64QAM
+     - 14.8
+     - 22.6
+     - 20.5
+     - 3e-93
+
+A wrong decision becomes a false slip only when a ``jump`` flag falls in the
+same pilot gap, or when the next pilot of the output is wrong in the same way
+(about 1e-6 per QPSK pilot at the target). A false slip turns one pilot gap
+the wrong way, and the next pilot turns it back.
+
+Correction Tags
+~~~~~~~~~~~~~~~
+
+Every symbol carries a 2-bit correction tag ``t`` per output from stage 2 to
+the rotator. A block entering the segment buffer takes ``total`` of its
+output, and a slip adds its ``delta`` modulo 4 to the tag of every symbol of
+its output from the start of the correction on, both in the segment buffer and
+in the block being decided. The symbols after the pilot keep the new phase
+through ``total``. The tags are reset to 0 and follow their symbols through
+the X/Y alignment.
+
+At the rotator each output holds an anchor, the candidate ``v0`` and the tag
+``t0`` of lane 0 of the output in the anchoring block (Rotation Votes
+section). A symbol with tag ``t`` is rotated by ``(v0 + t - t0) mod 4``. A
+block that anchors uses the new ``v0`` and ``t0`` itself.
+
+The following table lists the signals of the correction.
+
+.. list-table:: Correction signals
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``in.jump[o][l]``
+     - 1
+     - Quadrant step of dl_cpr at the symbol
+   * - ``ksb.mark``, ``ksb.known``
+     - 2, 2
+     - Pilot mark and pilot code of the symbol
+   * - ``q``
+     - 2
+     - Quadrant of ``r·p*`` at a pilot
+   * - ``delta``
+     - 2
+     - Quarter turns of a slip, ``(q - turn) mod 4``
+   * - Start, pilot
+     - 8, 8
+     - Symbols back from the last lane of the block being decided, the start
+       at most 127 more than the pilot
+   * - ``t``
+     - 2
+     - Correction tag of a symbol and output
+   * - ``v0``, ``t0``
+     - 2, 2
+     - Anchor of the rotator per output
+   * - ``stat.frame_cslip[p]``
+     - 1
+     - Slip pulse of polarization ``p``
+
+The correction adds no step to the latency, which stays ``LAT_FRAME``.
+
+Slip Events
+~~~~~~~~~~~
+
+``stat.frame_cslip[p]`` pulses in the cycle after the step in which a pilot of
+polarization ``p`` (output ``p xor swap``, with ``swap`` of the last pair
+found) was decided a slip. Two slips of one output in one block give one
+pulse. dl_mon counts the pulses per polarization, sets
+ERR_STATUS.CYCLE_SLIP, and counts a cycle slip in its slip-burst window, so a
+burst over ACQ_LIMIT.SLIP_BURST restarts the acquisition.
+
+
 Status
 ------
 
@@ -542,8 +730,8 @@ cycle after the step in which the block was evaluated.
      - Rotation applied to polarization ``p`` at the rotator
    * - ``frame_offset``
      - ``offset`` of the last pair found, signed
-   * - ``frame_cslip``
-     - 0 in this release
+   * - ``frame_cslip[p]``
+     - Pulse, cycle slip of polarization ``p`` (Slip Events section)
    * - ``sf_valid``
      - State is TRACK
    * - ``sf_seq``

@@ -146,10 +146,13 @@ following holds:
 
 * ``stat.frame_loss`` has been high in a cycle after the previous step, up
   to and including the cycle of this step.
-* Slip burst: ``slip_burst`` is not zero and the number of blocks with
-  ``frm.sb.slip`` in the current slip window, counting the current block,
-  reaches ``slip_burst``. The windows are 1024 blocks long and the first one
-  starts at the first step in ACQ_TRACK.
+* Slip burst: ``slip_burst`` is not zero and the number of slip events in
+  the current slip window, counting the current step, reaches
+  ``slip_burst``. A step adds one event when its block carries
+  ``frm.sb.slip`` and one more when ``stat.frame_cslip`` has been high in a
+  cycle after the previous live step, up to and including the cycle of this
+  step. The windows are 1024 blocks long and the first one starts at the
+  first step in ACQ_TRACK.
 * SNR low: the SNR test of an estimate fails (see below).
 
 Every restart sets ERR_STATUS.ACQ_RESTART and counts in CNT_ACQ.RESTART. A
@@ -365,8 +368,9 @@ following table.
    * - ``stat.frame_loss``
      - CNT_LOCK.LOSS
      - FRAME_LOSS
-   * - ``stat.frame_cslip``
-     - CNT_ACQ.CYCLE_SLIP
+   * - ``stat.frame_cslip[p]``
+     - CNT_ACQ.CYCLE_SLIP by the number of bits set, CNT_CSLIP.X for ``p = 0``
+       and CNT_CSLIP.Y for ``p = 1``
      - CYCLE_SLIP
    * - ``stat.sing_event``
      - CNT_EQ.SING

@@ -13,7 +13,7 @@ interface dl_mon_if;
   logic [     1:0][31:0] sig;
   logic [     1:0][31:0] noise;
   logic [    15:0]       est_count;
-  logic [    11:0][15:0] count;
+  logic [    13:0][15:0] count;
 
   // Register actions
   logic [    31:0]       status_clear;

@@ -28,7 +28,7 @@ interface dl_stat_if;
   logic                          frame_swap;
   logic        [       1:0][1:0] frame_rot;
   logic signed [OFFS_W-1:0]      frame_offset;
-  logic                          frame_cslip;
+  logic        [       1:0]      frame_cslip;
   logic                          sf_valid;
   seq_t                          sf_seq;
   logic                          fifo_drop;

@@ -55,6 +55,7 @@ module dl_csr
   localparam logic [PADDR_W-1:0] A_IQ_GAIN_EST = 12'h138;
   localparam logic [PADDR_W-1:0] A_IQ_PHASE_EST = 12'h13C;
   localparam logic [PADDR_W-1:0] A_FRAME_STAT = 12'h140;
+  localparam logic [PADDR_W-1:0] A_CNT_CSLIP = 12'h148;
   localparam logic [PADDR_W-1:0] A_TAP_CTRL = 12'h200;
   localparam logic [PADDR_W-1:0] A_SNAP_TARGET = 12'h208;
   localparam logic [PADDR_W-1:0] A_LOAD_TARGET = 12'h20C;
@@ -245,6 +246,7 @@ module dl_csr
         A_CNT_LOCK:    read_value = {regs.count[3], regs.count[2]};
         A_CNT_EQ:      read_value = {regs.count[5], regs.count[4]};
         A_CNT_ACQ:     read_value = {regs.count[7], regs.count[6]};
+        A_CNT_CSLIP:   read_value = {regs.count[13], regs.count[12]};
         A_AGC_STAT: begin
           read_value[GAIN_W-1:0] = stat.agc_gain;
           read_value[16+:LOCK_W] = stat.ted_lock;

@@ -94,6 +94,7 @@ module dl_frame
   logic             blk_swap;
   logic             blk_ref;
   logic [DLY_W-1:0] blk_delay;
+  logic             frame_swap;
 
   dl_frame_ctl u_ctl (
       .clk           (clk),
@@ -128,17 +129,19 @@ module dl_frame
       .hdr_seen      (stat.frame_hdr_seen),
       .hdr_miss      (stat.frame_hdr_miss),
       .frame_loss    (stat.frame_loss),
-      .frame_swap    (stat.frame_swap),
+      .frame_swap    (frame_swap),
       .frame_offset  (stat.frame_offset),
       .sf_valid      (stat.sf_valid),
       .sf_seq        (stat.sf_seq)
   );
 
-  assign stat.frame_cslip = 1'b0;
+  assign stat.frame_swap = frame_swap;
 
   // ===========================================================================
   // Output path
   // ===========================================================================
+  logic [1:0] out_slip;
+
   dl_frame_path u_path (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -147,6 +150,8 @@ module dl_frame
       .in_r        (in.r),
       .in_dec      (in.dec),
       .in_ksb      (in.ksb),
+      .in_jump     (in.jump),
+      .run         (ctl.frame_run),
       .blk_valid   (blk_valid),
       .blk_sf_start(blk_sf_start),
       .blk_abort   (blk_abort),
@@ -160,7 +165,12 @@ module dl_frame
       .out_r       (out.r),
       .out_dec     (out.dec),
       .out_ksb     (out.ksb),
-      .frame_rot   (stat.frame_rot)
+      .frame_rot   (stat.frame_rot),
+      .slip        (out_slip)
   );
+
+  // Slips per polarization, X on the output that carries the X header
+  assign stat.frame_cslip[0] = out_slip[frame_swap];
+  assign stat.frame_cslip[1] = out_slip[!frame_swap];
 
 endmodule

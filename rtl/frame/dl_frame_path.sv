@@ -25,6 +25,8 @@ module dl_frame_path
     input sym_blk_t                         in_r,
     input logic     [1:0][S-1:0][DEC_W-1:0] in_dec,
     input ksb_blk_t                         in_ksb,
+    input logic     [1:0][S-1:0]            in_jump,
+    input logic                             run,
 
     // Block flags from the lock controller
     input logic             blk_valid,
@@ -42,7 +44,8 @@ module dl_frame_path
     output sym_blk_t                         out_r,
     output logic     [1:0][S-1:0][DEC_W-1:0] out_dec,
     output ksb_blk_t                         out_ksb,
-    output logic     [1:0][  1:0]            frame_rot
+    output logic     [1:0][  1:0]            frame_rot,
+    output logic     [1:0]                   slip
 );
 
   typedef struct packed {
@@ -52,6 +55,8 @@ module dl_frame_path
   } sym_rec_t;
 
   typedef sym_rec_t [1:0][S-1:0] rec_blk_t;
+
+  typedef logic [1:0][S-1:0][1:0] tag_blk_t;
 
   typedef struct packed {
     logic             valid;
@@ -76,8 +81,14 @@ module dl_frame_path
   // ===========================================================================
   // Stage 1: input register
   // ===========================================================================
-  rec_blk_t in_rec_q;
-  blk_sb_t  in_sb_q;
+  rec_blk_t              in_rec_q;
+  blk_sb_t               in_sb_q;
+  logic     [1:0][S-1:0] in_jump_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_jump_q <= '0;
+    else if (step) in_jump_q <= in_jump;
+  end
 
   always_ff @(posedge clk) begin
     if (step) begin
@@ -102,6 +113,35 @@ module dl_frame_path
       .r      (in_r),
       .ksb    (in_ksb),
       .rot_new(rot_new)
+  );
+
+  // ===========================================================================
+  // Cycle-slip decisions at the pilots
+  // ===========================================================================
+  sym_blk_t stage_r;
+  ksb_blk_t stage_ksb;
+  tag_blk_t seg_tag;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < S; l++) begin
+        stage_r[o][l]   = in_rec_q[o][l].r;
+        stage_ksb[o][l] = in_rec_q[o][l].ksb;
+      end
+    end
+  end
+
+  dl_frame_slip u_slip (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step   (step),
+      .run    (run),
+      .live   (in_sb_q.live),
+      .r      (stage_r),
+      .ksb    (stage_ksb),
+      .jump   (in_jump_q),
+      .seg_tag(seg_tag),
+      .slip   (slip)
   );
 
   // ===========================================================================
@@ -152,7 +192,9 @@ module dl_frame_path
   // Stage SEG+3: X/Y alignment
   // ===========================================================================
   rec_blk_t  [WAIT:1] seg_hist;
+  tag_blk_t  [WAIT:1] tag_hist;
   rec_blk_t           align_rec;
+  tag_blk_t           align_tag;
   blk_sb_t            align_sb;
   turn_ctl_t          align_ctl;
 
@@ -163,9 +205,24 @@ module dl_frame_path
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_hist <= '0;
+    end else if (step) begin
+      tag_hist[1] <= seg_tag;
+      for (int i = 2; i <= WAIT; i++) tag_hist[i] <= tag_hist[i-1];
+    end
+  end
+
   // Window position WAIT*S + l is lane l of the current block.
   function automatic sym_rec_t window_pick(input rec_blk_t now, input rec_blk_t [WAIT:1] hist,
                                            input int o, input int pos);
+    if (pos >= WAIT * S) return now[o][pos-WAIT*S];
+    return hist[WAIT-pos/S][o][pos%S];
+  endfunction
+
+  function automatic logic [1:0] tag_pick(input tag_blk_t now, input tag_blk_t [WAIT:1] hist,
+                                          input int o, input int pos);
     if (pos >= WAIT * S) return now[o][pos-WAIT*S];
     return hist[WAIT-pos/S][o][pos%S];
   endfunction
@@ -197,28 +254,48 @@ module dl_frame_path
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_tag <= '0;
+    end else if (step) begin
+      for (int o = 0; o < 2; o++) begin
+        for (int l = 0; l < S; l++) begin
+          if (o == int'(ctl_now.ref_out)) begin
+            align_tag[o][l] <= seg_tag[o][l];
+          end else begin
+            align_tag[o][l] <= tag_pick(seg_tag, tag_hist, o, WAIT * S + l - int'(ctl_now.delay));
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Stage SEG+4: rotation and swap
   // ===========================================================================
-  logic      [1:0][1:0] rot_cur;
-  logic      [1:0][1:0] rot_use;
-  rec_blk_t             turn_rec;
-  blk_sb_t              turn_sb;
-  blk_flag_t            turn_flag;
+  logic      [1:0][  1:0]      rot_cur;
+  logic      [1:0][  1:0]      rot_base;
+  logic      [1:0][  1:0]      tag_base;
+  logic      [1:0][  1:0]      tag_use;
+  logic      [1:0][S-1:0][1:0] turn;
+  logic                        anchor;
+  rec_blk_t                    turn_rec;
+  blk_sb_t                     turn_sb;
+  blk_flag_t                   turn_flag;
 
   function automatic logic signed [SYM_W-1:0] sat_neg(input logic signed [SYM_W-1:0] value);
     if (value == {1'b1, {(SYM_W - 1) {1'b0}}}) return {1'b0, {(SYM_W - 1) {1'b1}}};
     return -value;
   endfunction
 
-  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] turn);
+  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] quarter);
     sym_rec_t       result;
     logic     [2:0] dec_i;
     logic     [2:0] dec_q;
     result = rec;
     dec_i  = rec.dec[2:0];
     dec_q  = rec.dec[5:3];
-    unique case (turn)
+    unique case (quarter)
       2'd1: begin
         result.r.re     = rec.r.im;
         result.r.im     = sat_neg(rec.r.re);
@@ -242,19 +319,31 @@ module dl_frame_path
     return result;
   endfunction
 
-  assign rot_use = align_ctl.flag.sf_start ? rot_new : rot_cur;
+  // The header rotation is taken at the first superframe start after an
+  // invalid block, and the pilot tags carry every later change.
+  assign anchor = align_ctl.flag.sf_start && !turn_flag.valid;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      rot_base[o] = anchor ? rot_new[o] : rot_cur[o];
+      tag_use[o]  = anchor ? align_tag[o][0] : tag_base[o];
+      for (int l = 0; l < S; l++) turn[o][l] = rot_base[o] + align_tag[o][l] - tag_use[o];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rot_cur   <= '0;
+      tag_base  <= '0;
       frame_rot <= '0;
       turn_flag <= '0;
     end else if (step) begin
-      rot_cur   <= rot_use;
+      rot_cur   <= rot_base;
+      tag_base  <= tag_use;
       turn_flag <= align_ctl.flag;
       if (align_ctl.flag.sf_start) begin
-        frame_rot[0] <= rot_use[align_ctl.swap];
-        frame_rot[1] <= rot_use[!align_ctl.swap];
+        frame_rot[0] <= turn[align_ctl.swap][0];
+        frame_rot[1] <= turn[!align_ctl.swap][0];
       end
     end
   end
@@ -265,7 +354,7 @@ module dl_frame_path
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
           turn_rec[o][l] <=
-              rotate(align_rec[o^int'(align_ctl.swap)][l], rot_use[o^int'(align_ctl.swap)]);
+              rotate(align_rec[o^int'(align_ctl.swap)][l], turn[o^int'(align_ctl.swap)][l]);
         end
       end
     end

@@ -6,7 +6,10 @@ module dl_frame_sva
   import dl_pkg::*;
 #(
     localparam int DS         = 5,
-    localparam int CTRL_DELAY = LAT_CPR + SEG_BLOCKS + 1 - DS
+    localparam int CTRL_DELAY = LAT_CPR + SEG_BLOCKS + 1 - DS,
+    localparam int NEVENT     = (SYMBOLS + 15) / 16,
+    localparam int IDX_W      = $clog2((SEG_BLOCKS + 1) * SYMBOLS),
+    localparam int SPAN       = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +43,14 @@ module dl_frame_sva
     input logic        relock,
     input seq_t        eval_seq_held,
     input logic        ctl_valid,
-    input seq_t        seg_seq
+    input seq_t        seg_seq,
+
+    // Cycle-slip decisions
+    input logic [1:0][NEVENT-1:0]            slip_on,
+    input logic [1:0][NEVENT-1:0][IDX_W-1:0] slip_start,
+    input logic [1:0][NEVENT-1:0][IDX_W-1:0] slip_pilot,
+    input logic [1:0]                        pilot_any,
+    input logic [1:0]                        slip
 );
 
   localparam logic [2:0] TRACK = 3'd5;
@@ -142,6 +152,20 @@ module dl_frame_sva
   a_flag_block :
   assert property (in_step && ctl_valid && seq_known[CTRL_DELAY] |-> seg_seq == seq_line[CTRL_DELAY]);
 
+  // ===========================================================================
+  // Cycle slips
+  // ===========================================================================
+  for (genvar o = 0; o < 2; o++) begin : g_slip
+    for (genvar e = 0; e < NEVENT; e++) begin : g_event
+      a_slip_span :
+      assert property (slip_on[o][e] |-> slip_start[o][e] >= slip_pilot[o][e] &&
+                       slip_start[o][e] - slip_pilot[o][e] <= IDX_W'(SPAN - 1));
+    end
+
+    a_slip_at_pilot :
+    assert property (slip[o] |-> $past(in_step && pilot_any[o]));
+  end
+
   // Both symbol-domain step copies are equal in every cycle
   a_step_copies :
   assert property (search_step == in_step);
@@ -173,5 +197,10 @@ bind dl_frame dl_frame_sva u_frame_sva (
     .relock       (u_ctl.relock),
     .eval_seq_held(u_ctl.eval_seq_q),
     .ctl_valid    (u_path.ctl_now.valid),
-    .seg_seq      (u_path.seg_sb.seq)
+    .seg_seq      (u_path.seg_sb.seq),
+    .slip_on      (u_path.u_slip.event_on),
+    .slip_start   (u_path.u_slip.event_start),
+    .slip_pilot   (u_path.u_slip.event_pilot),
+    .pilot_any    (u_path.u_slip.pilot_any),
+    .slip         (u_path.slip)
 );

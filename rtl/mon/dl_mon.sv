@@ -51,7 +51,9 @@ module dl_mon
   localparam int CNT_HDR_MISS = 9;
   localparam int CNT_SLIP_SYMS = 10;
   localparam int CNT_SHIFT_DONE = 11;
-  localparam int NUM_COUNT = 12;
+  localparam int CNT_CSLIP_X = 12;
+  localparam int CNT_CSLIP_Y = 13;
+  localparam int NUM_COUNT = 14;
   localparam int COUNT_W = 16;
 
   localparam int DWELL_W = 16;
@@ -220,11 +222,23 @@ module dl_mon
   logic [WINDOW_W-1:0] window_pos;
   logic [ BURST_W-1:0] window_slips;
   logic [ BURST_W-1:0] slips_now;
+  logic                cslip_seen;
+  logic                cslip_now;
+
+  // Cycle slips between steps
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) cslip_seen <= 1'b0;
+    else if (live_step) cslip_seen <= 1'b0;
+    else if (|stat.frame_cslip) cslip_seen <= 1'b1;
+  end
+
+  assign cslip_now = cslip_seen || (|stat.frame_cslip);
 
   always_comb begin
     logic [BURST_W:0] total;
-    total     = (window_pos == '0) ? (BURST_W + 1)'(frm.sb.slip)
-                                   : (BURST_W + 1)'(window_slips) + (BURST_W + 1)'(frm.sb.slip);
+    logic [BURST_W:0] events;
+    events    = (BURST_W + 1)'(frm.sb.slip) + (BURST_W + 1)'(cslip_now);
+    total     = (window_pos == '0) ? events : (BURST_W + 1)'(window_slips) + events;
     slips_now = total[BURST_W] ? '1 : total[BURST_W-1:0];
     burst_now = (state == ACQ_TRACK) && (cfg.slip_burst != '0) && (slips_now >= cfg.slip_burst);
   end
@@ -347,7 +361,7 @@ module dl_mon
     status_set[ST_TED_CLAMP]   = stat.ted_clamp;
     status_set[ST_FOE_CLAMP]   = stat.foe_clamp;
     status_set[ST_FRAME_LOSS]  = stat.frame_loss;
-    status_set[ST_CYCLE_SLIP]  = stat.frame_cslip;
+    status_set[ST_CYCLE_SLIP]  = |stat.frame_cslip;
     status_set[ST_SING]        = stat.sing_event;
     status_set[ST_CENT_SHIFT]  = stat.cent_shift;
     status_set[ST_ACQ_RESTART] = acq_step && restart;
@@ -371,12 +385,14 @@ module dl_mon
     count_add[CNT_LOSS]       = COUNT_W'(stat.frame_loss);
     count_add[CNT_CENT_SHIFT] = COUNT_W'(stat.cent_shift);
     count_add[CNT_SING]       = COUNT_W'(stat.sing_event);
-    count_add[CNT_CYCLE_SLIP] = COUNT_W'(stat.frame_cslip);
+    count_add[CNT_CYCLE_SLIP] = COUNT_W'(stat.frame_cslip[0]) + COUNT_W'(stat.frame_cslip[1]);
     count_add[CNT_RESTART]    = COUNT_W'(acq_step && restart);
     count_add[CNT_HDR_SEEN]   = COUNT_W'(stat.frame_hdr_seen);
     count_add[CNT_HDR_MISS]   = COUNT_W'(stat.frame_hdr_miss);
     count_add[CNT_SLIP_SYMS]  = stat.eb_slip ? COUNT_W'(stat.eb_slip_syms) : '0;
     count_add[CNT_SHIFT_DONE] = COUNT_W'(stat.shift_done);
+    count_add[CNT_CSLIP_X]    = COUNT_W'(stat.frame_cslip[0]);
+    count_add[CNT_CSLIP_Y]    = COUNT_W'(stat.frame_cslip[1]);
   end
 
   dl_mon_events #(

@@ -96,6 +96,50 @@ module tb_frame;
   int corrupt_hi;
   int duty;
 
+  // Cycle slips after dl_cpr, per polarization and transmitted symbol index
+  typedef struct {
+    int t;
+    int quarters;
+    bit flag;
+  } slip_ev_t;
+
+  typedef struct {
+    int lo;
+    int hi;
+    int quarters;
+  } resid_t;
+
+  slip_ev_t slip_evs  [2] [$];
+  slip_ev_t noise_evs [2] [$];
+  int       flag_only [2] [$];
+  resid_t   resid     [2] [$];
+  int       cslip_seen[2];
+  int       cslip_want[2];
+  int       slip_total[2];
+
+  function automatic int phase_quarters(input int t, input int pol);
+    int total;
+    total = 0;
+    foreach (slip_evs[pol][i]) if (t >= slip_evs[pol][i].t) total += slip_evs[pol][i].quarters;
+    foreach (noise_evs[pol][i]) if (t == noise_evs[pol][i].t) total += noise_evs[pol][i].quarters;
+    return total % 4;
+  endfunction
+
+  function automatic bit jump_at(input int t, input int pol);
+    foreach (slip_evs[pol][i]) if (slip_evs[pol][i].flag && slip_evs[pol][i].t == t) return 1;
+    foreach (flag_only[pol][i]) if (flag_only[pol][i] == t) return 1;
+    return 0;
+  endfunction
+
+  function automatic int residual(input int t, input int pol);
+    int total;
+    total = 0;
+    foreach (resid[pol][i]) begin
+      if (t >= resid[pol][i].lo && t < resid[pol][i].hi) total += resid[pol][i].quarters;
+    end
+    return total % 4;
+  endfunction
+
   function automatic int sf_pos(input int t);
     return (t + phase0) % L;
   endfunction
@@ -172,54 +216,55 @@ module tb_frame;
   // ===========================================================================
   // Stream state
   // ===========================================================================
-  int                seq;
-  int                base;
-  int                base0;
-  int unsigned       lcg;
+  int                       seq;
+  int                       base;
+  int                       base0;
+  int unsigned              lcg;
 
   // Gearbox
-  int                busy;
-  int                busy_target;
-  shift_e            busy_dir;
-  int                apply_target     [   $];
-  shift_e            apply_dir        [   $];
-  int                done_count;
-  int                drop_count;
-  int                repeat_count;
-  int                reject_next;
-  int                slip_at;
-  int                slip_syms;
+  int                       busy;
+  int                       busy_target;
+  shift_e                   busy_dir;
+  int                       apply_target     [   $];
+  shift_e                   apply_dir        [   $];
+  int                       done_count;
+  int                       drop_count;
+  int                       repeat_count;
+  int                       reject_next;
+  int                       slip_at;
+  int                       slip_syms;
 
   // dl_foe marks
-  int                map_taken;
-  int                map_taken_target;
-  int                pend_valid;
-  int                pend_target;
-  logic        [1:0] pend_sel;
-  int                pend_pos         [   2];
-  int                mapped;
-  logic        [1:0] map_sel;
-  int                map_count        [   2];
+  int                       map_taken;
+  int                       map_taken_target;
+  int                       pend_valid;
+  int                       pend_target;
+  logic        [1:0]        pend_sel;
+  int                       pend_pos         [   2];
+  int                       mapped;
+  logic        [1:0]        map_sel;
+  int                       map_count        [   2];
 
   // Delayed blocks for the dl_cpr output
-  sym_blk_t          ring_r           [RING];
-  ksb_blk_t          ring_ksb         [RING];
-  blk_sb_t           ring_sb          [RING];
+  sym_blk_t                 ring_r           [RING];
+  ksb_blk_t                 ring_ksb         [RING];
+  blk_sb_t                  ring_sb          [RING];
+  logic        [1:0][S-1:0] ring_jump        [RING];
 
   // Output checker
-  int                prev_valid;
-  int                prev_t;
-  int                valid_blocks;
-  int                sf_starts;
-  int                aborts;
-  int                slip_aborts;
-  int                losses;
-  int                out_errors;
+  int                       prev_valid;
+  int                       prev_t;
+  int                       valid_blocks;
+  int                       sf_starts;
+  int                       aborts;
+  int                       slip_aborts;
+  int                       losses;
+  int                       out_errors;
 
   // sf_seq at the confirmation and its first update after it
-  logic              sf_valid_q;
-  int                confirm_seq;
-  int                sf_updates;
+  logic                     sf_valid_q;
+  int                       confirm_seq;
+  int                       sf_updates;
 
   task automatic stream_reset();
     seq              = 0;
@@ -248,6 +293,15 @@ module tb_frame;
     slip_aborts      = 0;
     losses           = 0;
     out_errors       = 0;
+    for (int p = 0; p < 2; p++) begin
+      slip_evs[p].delete();
+      noise_evs[p].delete();
+      flag_only[p].delete();
+      resid[p].delete();
+      cslip_seen[p] = 0;
+      cslip_want[p] = 0;
+      slip_total[p] = 0;
+    end
   endtask
 
   // ===========================================================================
@@ -279,11 +333,21 @@ module tb_frame;
 
     ok = 1;
     for (int l = 0; l < S; l++) begin
+      sym_t seen[2];
       for (int o = 0; o < 2; o++) begin
         int re_mag;
         int im_mag;
-        re_mag     = frm_if.r[o][l].re < 0 ? -int'(frm_if.r[o][l].re) : int'(frm_if.r[o][l].re);
-        im_mag     = frm_if.r[o][l].im < 0 ? -int'(frm_if.r[o][l].im) : int'(frm_if.r[o][l].im);
+        seen[o] = frm_if.r[o][l];
+        // A symbol left rotated by the correction rule is turned back here,
+        // at the index that follows the previous symbol
+        if (l > 0 || prev_valid) begin
+          int t_next;
+          t_next = base - 4096 + (((prev_t + 1) % 2048 - (base - 4096)) % 2048 + 2048) % 2048;
+          while (t_next + 2048 < base) t_next += 2048;
+          seen[o] = quarter(seen[o], (4 - residual(t_next, o)) % 4);
+        end
+        re_mag     = seen[o].re < 0 ? -int'(seen[o].re) : int'(seen[o].re);
+        im_mag     = seen[o].im < 0 ? -int'(seen[o].im) : int'(seen[o].im);
         t_out[o]   = ((im_mag - MAG_BASE) / 2) * 64 + (re_mag - MAG_BASE);
         pol_out[o] = (im_mag - MAG_BASE) % 2;
       end
@@ -303,8 +367,8 @@ module tb_frame;
         while (t_full + 2048 < base) t_full += 2048;
         position = sf_pos(t_full);
         code     = tx_code(t_full, o);
-        if (frm_if.r[o][l].re < 0 != code[0]) ok = 0;
-        if (frm_if.r[o][l].im < 0 != code[1]) ok = 0;
+        if (seen[o].re < 0 != code[0]) ok = 0;
+        if (seen[o].im < 0 != code[1]) ok = 0;
         if (frm_if.ksb[o][l] != expect_ksb(position, o)) ok = 0;
         if (frm_if.dec[o][l][2:0] != (frm_if.r[o][l].re < 0 ? 3'd0 : 3'd1)) ok = 0;
         if (frm_if.dec[o][l][5:3] != (frm_if.r[o][l].im < 0 ? 3'd0 : 3'd1)) ok = 0;
@@ -337,17 +401,19 @@ module tb_frame;
   // One cycle of stimulus, driven at the falling edge
   // ===========================================================================
   task automatic drive_cycle();
-    logic     step;
-    sym_blk_t search_blk;
-    sym_blk_t cpr_blk;
-    ksb_blk_t ksb_blk;
-    blk_sb_t  sb;
-    int       cpr_seq;
+    logic                  step;
+    sym_blk_t              search_blk;
+    sym_blk_t              cpr_blk;
+    ksb_blk_t              ksb_blk;
+    logic     [1:0][S-1:0] jump_blk;
+    blk_sb_t               sb;
+    int                    cpr_seq;
 
     shift_if.done   = 1'b0;
     shift_if.reject = 1'b0;
 
     if (stat_link.frame_loss) losses++;
+    for (int p = 0; p < 2; p++) if (stat_link.frame_cslip[p]) cslip_seen[p]++;
 
     // Gearbox requests
     if (shift_if.req && !busy) begin
@@ -430,7 +496,8 @@ module tb_frame;
         tx = tx_sym(t, pol);
         search_blk[o][l] =
             turn_real(tx, real'(rot[o]) * 1.5707963267948966 + phi + omega * real'(n));
-        cpr_blk[o][l] = quarter(tx, rot[o]);
+        cpr_blk[o][l] = quarter(tx, rot[o] + phase_quarters(t, pol));
+        jump_blk[o][l] = jump_at(t, pol);
         if (mapped) ksb_blk[o][l] = expect_ksb((map_count[o] + l) % L, int'(map_sel[o]));
         else ksb_blk[o][l] = '0;
       end
@@ -446,12 +513,14 @@ module tb_frame;
     ring_r[seq%RING]    = cpr_blk;
     ring_ksb[seq%RING]  = ksb_blk;
     ring_sb[seq%RING]   = sb;
+    ring_jump[seq%RING] = jump_blk;
 
     cpr_seq             = seq - LAT_CPR;
     if (cpr_seq >= 0) begin
-      cpr_if.r   = ring_r[cpr_seq%RING];
+      cpr_if.r = ring_r[cpr_seq%RING];
       cpr_if.ksb = ring_ksb[cpr_seq%RING];
-      cpr_if.sb  = ring_sb[cpr_seq%RING];
+      cpr_if.sb = ring_sb[cpr_seq%RING];
+      cpr_if.jump = ring_jump[cpr_seq%RING];
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
           cpr_if.dec[o][l] = {
@@ -460,13 +529,13 @@ module tb_frame;
         end
       end
     end else begin
-      cpr_if.r   = '0;
+      cpr_if.r = '0;
       cpr_if.ksb = '0;
-      cpr_if.sb  = '0;
+      cpr_if.sb = '0;
       cpr_if.dec = '0;
+      cpr_if.jump = '0;
     end
     cpr_if.theta = '0;
-    cpr_if.jump  = '0;
 
     seq++;
   endtask
@@ -629,6 +698,101 @@ module tb_frame;
     check_status(name);
   endtask
 
+
+  // ===========================================================================
+  // Cycle-slip scenario helpers
+  // ===========================================================================
+  function automatic int t_of(input int k, input int position);
+    return k * L - phase0 + position;
+  endfunction
+
+  // Pilot-interval slot: slot s is the gap after pilot s%5 of superframe k0+s/5
+  function automatic int slot_t(input int k0, input int slot, input int offset);
+    return t_of(k0 + slot / 5, HDR_LEN + (slot % 5) * P + offset);
+  endfunction
+
+  task automatic add_slip(input int pol, input int t, input int quarters, input bit flag);
+    slip_evs[pol].push_back('{t: t, quarters: quarters, flag: flag});
+    slip_total[pol] = (slip_total[pol] + quarters) % 4;
+  endtask
+
+  task automatic add_noise(input int pol, input int t, input int quarters);
+    noise_evs[pol].push_back('{t: t, quarters: quarters, flag: 1'b0});
+    resid[pol].push_back('{lo: t, hi: t + 1, quarters: quarters});
+  endtask
+
+  task automatic cslip_case(input string name, input int swap_value, input int d0, input int d1,
+                            input int r0, input int r1, input int phase_value);
+    int k0;
+    int slot;
+    int ok;
+    lock_case(name, swap_value, d0, d1, r0, r1, phase_value, 0.3, 0.0, 100);
+    k0 = sf_index(base) + 2;
+
+    // One flagged slip per pilot gap at every offset, so at every lane and
+    // block edge
+    for (slot = 0; slot < 15; slot++) begin
+      add_slip(0, slot_t(k0, slot, slot + 1), 1 + slot % 3, 1'b1);
+      add_slip(1, slot_t(k0, slot, 15 - slot), 3 - slot % 3, 1'b1);
+    end
+
+    // Jumps at the pilot itself
+    add_slip(0, slot_t(k0, 15, P), 1, 1'b1);
+    add_slip(1, slot_t(k0, 15, P), 3, 1'b1);
+    add_slip(0, slot_t(k0, 16, P), 2, 1'b1);
+    add_slip(1, slot_t(k0, 16, P), 2, 1'b1);
+
+    for (int p = 0; p < 2; p++) begin
+      // A flag without a phase step ahead of the slip
+      flag_only[p].push_back(slot_t(k0, 17, 3));
+      add_slip(p, slot_t(k0, 17, 9), 2, 1'b1);
+
+      // Two slips in one gap, corrected from the last flag only
+      add_slip(p, slot_t(k0, 18, 3), 2, 1'b1);
+      add_slip(p, slot_t(k0, 18, 9), 1, 1'b1);
+      resid[p].push_back('{lo: slot_t(k0, 18, 3), hi: slot_t(k0, 18, 9), quarters: 2});
+
+      // Pilots off by noise alone
+      add_noise(p, slot_t(k0, 19, P), 2);
+      add_noise(p, slot_t(k0, 20, P), 1 + 2 * p);
+
+      // A slip without a flag, taken at the second pilot from the first
+      add_slip(p, slot_t(k0, 21, 5), 2, 1'b0);
+      resid[p].push_back('{lo: slot_t(k0, 21, 5), hi: slot_t(k0, 21, P), quarters: 2});
+
+      // A slip after the last pilot, found at pilot 0 behind the next header
+      add_slip(p, t_of(k0 + 5, HDR_LEN + (M - 1) * P + 5 - 4 * p), 1, 1'b1);
+      cslip_want[p] = 15 + 2 + 1 + 1 + 1 + 1;
+    end
+
+    // One more on X, so that the counts tell the polarizations apart
+    add_slip(0, slot_t(k0, 23, 7), 1, 1'b1);
+    cslip_want[0]++;
+
+    while (sf_index(base) < k0 + 8) @(negedge clk);
+    wait_steps(LAT_CPR + LAT_FRAME + 10);
+    check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
+    for (int p = 0; p < 2; p++) begin
+      check(cslip_seen[p] == cslip_want[p], $sformatf(
+            "%s: %0d cycle slips of polarization %0d, expected %0d",
+            name,
+            cslip_seen[p],
+            p,
+            cslip_want[p]
+            ));
+      check(int'(stat_link.frame_rot[p]) == (rot[p^swap_cfg] + slip_total[p]) % 4, $sformatf(
+            "%s: rotation of polarization %0d is %0d, expected %0d",
+            name,
+            p,
+            stat_link.frame_rot[p],
+            (rot[p^swap_cfg] + slip_total[p]) % 4
+            ));
+    end
+    check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
+    ok = valid_blocks;
+    check(ok > 0, $sformatf("%s: valid blocks", name));
+  endtask
+
   // ===========================================================================
   // Scenarios
   // ===========================================================================
@@ -748,6 +912,10 @@ module tb_frame;
       check(ok == 1, "length: lock again");
       check(out_errors == 0, $sformatf("length: output errors %0d", out_errors));
     end
+
+    // Cycle slips after carrier recovery, corrected at the pilots
+    cslip_case("cslip", 1, 0, 5, 1, 3, 37);
+    cslip_case("cslip_early_x", 0, 9, 0, 2, 0, 101);
 
     // A rejected request sends the controller back to search, then it locks
     restart(0, 0, 1, 0, 0, 70, 0.0, 0.0, 100);
