@@ -572,9 +572,12 @@ holds the following state, cleared by reset and in every step with
    * - ``total``
      - Sum of all slips modulo 4 (2 bits, not cleared by ``ctl.frame_run``)
 
-``jump`` of a symbol is taken before the pilot decision of the same symbol. A
-pilot with quadrant ``q`` is decided by the first rule of the following table
-that applies.
+``ctl.frame_run`` is sampled in the step in which the block is in stage 1,
+and in a step with it low no flag is taken and no pilot is decided. The
+positions of flags and pilots count the symbols of every block record, void
+blocks included. ``jump`` of a symbol is taken before the pilot decision of
+the same symbol. A pilot with quadrant ``q`` is decided by the first rule of
+the following table that applies.
 
 .. list-table:: Pilot decision rules
    :header-rows: 1
@@ -646,10 +649,11 @@ Correction Tags
 ~~~~~~~~~~~~~~~
 
 Every symbol carries a 2-bit correction tag ``t`` per output from stage 2 to
-the rotator. A block entering the segment buffer takes ``total`` of its
-output, and a slip adds its ``delta`` modulo 4 to the tag of every symbol of
-its output from the start of the correction on, both in the segment buffer and
-in the block being decided. The symbols after the pilot keep the new phase
+the rotator. A block entering the segment buffer takes ``total`` of its output
+as it was before the pilots of the block were decided. A slip then adds its
+``delta`` modulo 4 to the tag of every symbol of its output from the start of
+the correction on, both in the segment buffer and in the block being
+decided. The symbols after the pilot keep the new phase
 through ``total``. The tags are reset to 0 and follow their symbols through
 the X/Y alignment.
 
