@@ -186,11 +186,6 @@ are not yet fixed.
      - The DC estimate is common to the lanes of a polarization (design
        review row R3-1), because per-lane estimates took in the known symbols
        that return to the same lanes in every superframe.
-   * - KI-31
-     - With Verilator seeds 2 to 4 every top-level test stops at time zero
-       on a dl_frame assertion, so the regression runs on seed 1 only.
-     - Found by the top-level verification. The cause has not been analysed
-       yet.
    * - KI-32
      - After a format commit in tracking dl_mon takes the new format a few
        blocks after dl_err, so dl_err briefly forms the CMA error on the new

@@ -403,10 +403,9 @@ smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
 dr2_shift, dr7_burst and dr8_pilot in ``make test``, and dr6_wrap and
 throughput_reduced by hand with the plusargs of their ``make targets`` rows.
 The ingress and foe rows skip the model (``+model=0``), and reset_rst,
-latency and tracking do not run it. With
-Verilator seeds 2 to 4 every test stops at
-time zero on a dl_frame assertion, so the regression runs on seed 1 only.
-Formats other than QPSK are not yet tested.
+latency and tracking do not run it. The regression runs on Verilator seed 1,
+and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
+``+verilator+rand+reset+2``). Formats other than QPSK are not yet tested.
 
 Penalty Attribution
 -------------------
