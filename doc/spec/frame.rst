@@ -549,8 +549,8 @@ The pilots of a block are decided in stage 1, in lane order and separately for
 each output. A pilot is a symbol of a live block with
 ``ksb.mark = MARK_PILOT``, and its quadrant is the hard decision of ``r·p*``,
 ``q = (idx(c(r)) - idx(known)) mod 4``, as for the rotation votes. Each output
-holds the following state, cleared by reset and in every step with
-``ctl.frame_run`` low.
+holds the following state, cleared by reset and in every step whose stage 1
+block is not valid.
 
 .. list-table:: Decision state per output
    :header-rows: 1
@@ -570,10 +570,13 @@ holds the following state, cleared by reset and in every step with
    * - ``prev``
      - Position of the previous pilot
    * - ``total``
-     - Sum of all slips modulo 4 (2 bits, not cleared by ``ctl.frame_run``)
+     - Sum of all slips modulo 4 (2 bits, cleared by reset only)
 
-``ctl.frame_run`` is sampled in the step in which the block is in stage 1,
-and in a step with it low no flag is taken and no pilot is decided. The
+A block is decided only when it is valid, that is when the lock controller
+gave it ``out.valid`` (Block Flags section), because after a slip or a change
+of ``L`` dl_foe keeps marking pilots with its old mapping until a new one is
+taken. In a step whose stage 1 block is not valid no flag is taken and no
+pilot is decided. The
 positions of flags and pilots count the symbols of every block record, void
 blocks included. ``jump`` of a symbol is taken before the pilot decision of
 the same symbol. A pilot with quadrant ``q`` is decided by the first rule of

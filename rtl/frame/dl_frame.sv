@@ -151,7 +151,6 @@ module dl_frame
       .in_dec      (in.dec),
       .in_ksb      (in.ksb),
       .in_jump     (in.jump),
-      .run         (ctl.frame_run),
       .blk_valid   (blk_valid),
       .blk_sf_start(blk_sf_start),
       .blk_abort   (blk_abort),

@@ -9,6 +9,7 @@ module dl_frame_path
     localparam int DS         = 5,
     localparam int WAIT       = (16 + S - 1) / S,
     localparam int CTRL_DELAY = LAT_CPR + SEG_BLOCKS + 1 - DS,
+    localparam int STAGE1_TAP = LAT_CPR - DS,
     localparam int PAD        = LAT_FRAME - SEG_BLOCKS - 4,
     localparam int DLY_W      = 5,
     localparam int SYM_REC_W  = 2 * SYM_W + DEC_W + $bits(ksb_t),
@@ -26,7 +27,6 @@ module dl_frame_path
     input logic     [1:0][S-1:0][DEC_W-1:0] in_dec,
     input ksb_blk_t                         in_ksb,
     input logic     [1:0][S-1:0]            in_jump,
-    input logic                             run,
 
     // Block flags from the lock controller
     input logic             blk_valid,
@@ -118,6 +118,10 @@ module dl_frame_path
   // ===========================================================================
   // Cycle-slip decisions at the pilots
   // ===========================================================================
+  // The pilots of a block count only when the controller made it valid,
+  // because dl_foe keeps marking with a stale mapping after a slip.
+  blk_ctl_t [CTRL_DELAY:1] ctl_line;
+
   sym_blk_t stage_r;
   ksb_blk_t stage_ksb;
   tag_blk_t seg_tag;
@@ -135,7 +139,7 @@ module dl_frame_path
       .clk    (clk),
       .rst_n  (rst_n),
       .step   (step),
-      .run    (run),
+      .run    (ctl_line[STAGE1_TAP].valid),
       .live   (in_sb_q.live),
       .r      (stage_r),
       .ksb    (stage_ksb),
@@ -167,8 +171,7 @@ module dl_frame_path
   // ===========================================================================
   // Block flags, delayed to the alignment stage
   // ===========================================================================
-  blk_ctl_t [CTRL_DELAY:1] ctl_line;
-  blk_ctl_t                ctl_now;
+  blk_ctl_t ctl_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

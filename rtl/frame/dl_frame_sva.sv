@@ -50,7 +50,9 @@ module dl_frame_sva
     input logic [1:0][NEVENT-1:0][IDX_W-1:0] slip_start,
     input logic [1:0][NEVENT-1:0][IDX_W-1:0] slip_pilot,
     input logic [1:0]                        pilot_any,
-    input logic [1:0]                        slip
+    input logic [1:0]                        slip,
+    input logic                              stage1_valid,
+    input seq_t                              stage1_seq
 );
 
   localparam logic [2:0] TRACK = 3'd5;
@@ -166,6 +168,10 @@ module dl_frame_sva
     assert property (slip[o] |-> $past(in_step && pilot_any[o]));
   end
 
+  // The block flag that gates the pilot decisions belongs to the stage 1 block
+  a_stage1_flag :
+  assert property (in_step && stage1_valid && seq_known[LAT_CPR-DS] |-> stage1_seq == seq_line[LAT_CPR-DS]);
+
   // Both symbol-domain step copies are equal in every cycle
   a_step_copies :
   assert property (search_step == in_step);
@@ -202,5 +208,7 @@ bind dl_frame dl_frame_sva u_frame_sva (
     .slip_start   (u_path.u_slip.event_start),
     .slip_pilot   (u_path.u_slip.event_pilot),
     .pilot_any    (u_path.u_slip.pilot_any),
-    .slip         (u_path.slip)
+    .slip         (u_path.slip),
+    .stage1_valid (u_path.ctl_line[LAT_CPR-5].valid),
+    .stage1_seq   (u_path.in_sb_q.seq)
 );
