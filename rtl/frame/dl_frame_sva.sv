@@ -209,6 +209,6 @@ bind dl_frame dl_frame_sva u_frame_sva (
     .slip_pilot   (u_path.u_slip.event_pilot),
     .pilot_any    (u_path.u_slip.pilot_any),
     .slip         (u_path.slip),
-    .stage1_valid (u_path.ctl_line[LAT_CPR-5].valid),
+    .stage1_valid (u_path.ctl_line[dl_pkg::LAT_CPR-5].valid),
     .stage1_seq   (u_path.in_sb_q.seq)
 );
