@@ -579,8 +579,19 @@ taken. In a step whose stage 1 block is not valid no flag is taken and no
 pilot is decided. The
 positions of flags and pilots count the symbols of every block record, void
 blocks included. ``jump`` of a symbol is taken before the pilot decision of
-the same symbol. A pilot with quadrant ``q`` is decided by the first rule of
-the following table that applies.
+the same symbol.
+
+A noise error leaves ``r·p*`` close to a quadrant boundary, while a slip puts
+it near the centre of the wrong quadrant. A pilot is therefore in the cone of
+its quadrant when the minor component of ``r·p*`` is less than 9/16 of the
+major one, which is 29.4 degrees either side of the quadrant centre. Because
+every pilot is a corner point, the quadrant centres of ``r·p*`` are the
+diagonals of ``r``, and the cone is tested on ``r`` itself as
+``16·|y - x| < 9·(x + y)`` with ``x = |r.re|`` and ``y = |r.im|`` (-512
+gives 512).
+
+A pilot with quadrant ``q`` is decided by the first rule of the following
+table that applies.
 
 .. list-table:: Pilot decision rules
    :header-rows: 1
@@ -594,6 +605,9 @@ the following table that applies.
    * - ``q = turn``
      - No slip, ``pend`` is cleared
      - none
+   * - The pilot is outside its cone
+     - No slip, the state is kept
+     - none
    * - ``flag`` is set
      - Slip
      - The last flagged symbol
@@ -605,48 +619,68 @@ the following table that applies.
      - none
 
 A slip turns by ``delta = (q - turn) mod 4``, then sets ``turn = q``, adds
-``delta`` to ``total`` and clears ``pend``. After every pilot ``flag`` is
-cleared and ``prev`` is set to the pilot. A pilot that differs from ``turn``
-only by noise is therefore not a slip, unless the next pilot repeats the same
-quadrant. A start more than 127 symbols before the pilot is moved to the
+``delta`` to ``total`` and clears ``pend``. After every pilot that was not
+kept outside its cone, ``flag`` is cleared and ``prev`` is set to the pilot.
+A pilot that differs from ``turn`` only by noise is therefore not a slip,
+unless the next pilot repeats the same quadrant. A pilot outside its cone
+leaves ``flag``, ``pend`` and ``prev`` as they were, as if it were not a
+pilot. A slip whose first pilot falls outside the cone is then taken at the
+next pilot from the same flag, so the correction still starts at the flagged
+symbol. Treating such a pilot as agreeing would clear the flag and leave the
+slip to the repeat rule one pilot later, with the start at a pilot.
+A start more than 127 symbols before the pilot is moved to the
 symbol 127 positions before the pilot, so a correction never reaches outside
 the segment buffer. In the full build a block can hold two pilots of an
 output, and both are decided in the step.
 
-The following table gives the probability that the hard decision of one pilot
-is wrong on an AWGN channel, ``1 - (1 - Q(a/sigma))^2``, where ``a`` is the
-component amplitude of the corner point that carries the pilot and ``sigma``
-the noise deviation per component. The SNR points are the target of QPSK and
-the BER of 1e-3 of the square formats with Gray mapping.
+The following table gives three probabilities per pilot on an AWGN channel at
+the target SNR. The hard decision of ``r·p*`` is wrong with probability
+``1 - (1 - Q(a/sigma))^2``, where ``a`` is the component amplitude of the
+corner point that carries the pilot and ``sigma`` the noise deviation per
+component. A wrong pilot is taken for a slip only inside the cone of another
+quadrant, and a slipped pilot is missed when it falls outside the cone of its
+new quadrant. The last two columns integrate the phase density of the pilot
+over the cones. The SNR points are the target of QPSK and the BER of 1e-3 of
+the square formats with Gray mapping.
 
-.. list-table:: Wrong pilot decisions at the target SNR
+.. list-table:: Pilot decisions at the target SNR
    :header-rows: 1
 
    * - Format
      - Eb/N0 (dB)
      - Es/N0 (dB)
      - ``a/sigma``
-     - Wrong decisions per pilot
+     - Wrong decision
+     - Wrong, inside a cone
+     - Slip missed
    * - QPSK
      - 7.0
      - 10.0
      - 3.17
      - 1.5e-3
+     - 9.2e-5
+     - 2.8e-2
    * - 16QAM
      - 10.5
      - 16.5
      - 9.01
      - 2e-19
+     - 1e-28
+     - 4e-10
    * - 64QAM
      - 14.8
      - 22.6
      - 20.5
      - 3e-93
+     - 7e-141
+     - 8e-46
 
-A wrong decision becomes a false slip only when a ``jump`` flag falls in the
-same pilot gap, or when the next pilot of the output is wrong in the same way
-(about 1e-6 per QPSK pilot at the target). A false slip turns one pilot gap
-the wrong way, and the next pilot turns it back.
+A pilot that is wrong inside a cone becomes a false slip only when a ``jump``
+flag falls in the same pilot gap, or when the next pilot of the output is
+wrong inside the same cone (below 1e-8 per QPSK pilot at the target). A false
+slip turns one pilot gap the wrong way, and the next pilot turns it back. A
+slip missed at its first pilot is taken at the next one, and is missed at
+both with a probability of 7.8e-4 for QPSK at the target.
 
 Correction Tags
 ~~~~~~~~~~~~~~~
