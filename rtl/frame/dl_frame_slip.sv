@@ -74,6 +74,33 @@ module dl_frame_slip
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
+  // Pilot cone per lane
+  // ===========================================================================
+  // A pilot is a corner point, so the quadrant centres of r*conj(p) are the
+  // diagonals of r, and the cone is tested on r without the product.
+  localparam int MAG_W = SYM_W;
+  localparam int CONE_W = MAG_W + 6;
+
+  logic [1:0][S-1:0] in_cone;
+
+  always_comb begin
+    logic [ MAG_W-1:0] mag_re;
+    logic [ MAG_W-1:0] mag_im;
+    logic [CONE_W-1:0] gap;
+    logic [CONE_W-1:0] sum;
+
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < S; l++) begin
+        mag_re = r[o][l].re[SYM_W-1] ? MAG_W'(-r[o][l].re) : MAG_W'(r[o][l].re);
+        mag_im = r[o][l].im[SYM_W-1] ? MAG_W'(-r[o][l].im) : MAG_W'(r[o][l].im);
+        gap = (mag_re > mag_im) ? CONE_W'(mag_re - mag_im) : CONE_W'(mag_im - mag_re);
+        sum = CONE_W'(mag_re) + CONE_W'(mag_im);
+        in_cone[o][l] = (gap << 4) < (sum << 3) + sum;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Pilot decisions in lane order
   // ===========================================================================
   always_comb begin
@@ -88,6 +115,7 @@ module dl_frame_slip
     logic [DIST_W-1:0] here;
     logic [       1:0] quad;
     logic              is_slip;
+    logic              kept;
     logic [DIST_W-1:0] start;
     logic              placed;
 
@@ -102,6 +130,7 @@ module dl_frame_slip
     here        = '0;
     quad        = '0;
     is_slip     = 1'b0;
+    kept        = 1'b0;
     start       = '0;
     placed      = 1'b0;
     event_on    = '0;
@@ -139,6 +168,7 @@ module dl_frame_slip
         if (run && live && ksb[o][l].mark == MARK_PILOT) begin
           quad = quad_idx({r[o][l].im[SYM_W-1], r[o][l].re[SYM_W-1]}) - quad_idx(ksb[o][l].known);
           is_slip = 1'b0;
+          kept = 1'b0;
           start = flag_dist;
           pilot_any[o] = 1'b1;
 
@@ -148,6 +178,8 @@ module dl_frame_slip
             pend_on = 1'b0;
           end else if (quad == turn) begin
             pend_on = 1'b0;
+          end else if (!in_cone[o][l]) begin
+            kept = 1'b1;
           end else if (flag_on) begin
             is_slip = 1'b1;
           end else if (pend_on && pend_quad == quad) begin
@@ -177,8 +209,11 @@ module dl_frame_slip
             pend_on = 1'b0;
           end
 
-          flag_on   = 1'b0;
-          prev_dist = here;
+          // Outside the cone the pilot leaves flag, pend and prev alone
+          if (!kept) begin
+            flag_on   = 1'b0;
+            prev_dist = here;
+          end
         end
       end
 

@@ -18,6 +18,7 @@ module tb_frame;
   localparam int GBX_LEAD = 20;
   localparam int RING = 1024;
   localparam int MAG_BASE = 200;
+  localparam int CORNER = 300;
   // One-symbol alignment requests take about SHIFT_LEAD blocks each
   localparam int LOCK_LIMIT = 12 * LB + (S / 2 + 2) * (LEAD_K + 10) + 400;
 
@@ -109,7 +110,14 @@ module tb_frame;
     int quarters;
   } resid_t;
 
+  // Pilots turned off their point by a fixed angle, on both polarizations
+  typedef struct {
+    int  t;
+    real degrees;
+  } tilt_t;
+
   slip_ev_t slip_evs  [2] [$];
+  tilt_t    tilts     [$];
   slip_ev_t noise_evs [2] [$];
   int       flag_only [2] [$];
   resid_t   resid     [2] [$];
@@ -129,6 +137,16 @@ module tb_frame;
     foreach (slip_evs[pol][i]) if (slip_evs[pol][i].flag && slip_evs[pol][i].t == t) return 1;
     foreach (flag_only[pol][i]) if (flag_only[pol][i] == t) return 1;
     return 0;
+  endfunction
+
+  function automatic bit tilted(input int t);
+    foreach (tilts[i]) if (tilts[i].t == t) return 1;
+    return 0;
+  endfunction
+
+  function automatic real tilt_angle(input int t);
+    foreach (tilts[i]) if (tilts[i].t == t) return tilts[i].degrees * 3.141592653589793 / 180.0;
+    return 0.0;
   endfunction
 
   function automatic int residual(input int t, input int pol);
@@ -195,6 +213,14 @@ module tb_frame;
     im = real'(value.re) * $sin(angle) + real'(value.im) * $cos(angle);
     result.re = SYM_W'($rtoi(re >= 0.0 ? re + 0.5 : re - 0.5));
     result.im = SYM_W'($rtoi(im >= 0.0 ? im + 0.5 : im - 0.5));
+    return result;
+  endfunction
+
+  // Constellation corner of a symbol, so that a tilt sets the exact angle
+  function automatic sym_t corner(input sym_t value);
+    sym_t result;
+    result.re = value.re < 0 ? -SYM_W'(CORNER) : SYM_W'(CORNER);
+    result.im = value.im < 0 ? -SYM_W'(CORNER) : SYM_W'(CORNER);
     return result;
   endfunction
 
@@ -293,6 +319,7 @@ module tb_frame;
     slip_aborts      = 0;
     losses           = 0;
     out_errors       = 0;
+    tilts.delete();
     for (int p = 0; p < 2; p++) begin
       slip_evs[p].delete();
       noise_evs[p].delete();
@@ -333,7 +360,9 @@ module tb_frame;
 
     ok = 1;
     for (int l = 0; l < S; l++) begin
-      sym_t seen[2];
+      sym_t seen [2];
+      bit   skip;
+      skip = 0;
       for (int o = 0; o < 2; o++) begin
         int re_mag;
         int im_mag;
@@ -345,11 +374,18 @@ module tb_frame;
           t_next = base - 4096 + (((prev_t + 1) % 2048 - (base - 4096)) % 2048 + 2048) % 2048;
           while (t_next + 2048 < base) t_next += 2048;
           seen[o] = quarter(seen[o], (4 - residual(t_next, o)) % 4);
+          skip = tilted(t_next);
         end
         re_mag     = seen[o].re < 0 ? -int'(seen[o].re) : int'(seen[o].re);
         im_mag     = seen[o].im < 0 ? -int'(seen[o].im) : int'(seen[o].im);
         t_out[o]   = ((im_mag - MAG_BASE) / 2) * 64 + (re_mag - MAG_BASE);
         pol_out[o] = (im_mag - MAG_BASE) % 2;
+
+        // A tilted pilot carries no index, so it takes the next one
+        if (skip) begin
+          t_out[o]   = (prev_t + 1) % 2048;
+          pol_out[o] = o;
+        end
       end
 
       if (pol_out[0] != 0 || pol_out[1] != 1) ok = 0;
@@ -367,8 +403,8 @@ module tb_frame;
         while (t_full + 2048 < base) t_full += 2048;
         position = sf_pos(t_full);
         code     = tx_code(t_full, o);
-        if (seen[o].re < 0 != code[0]) ok = 0;
-        if (seen[o].im < 0 != code[1]) ok = 0;
+        if (!skip && seen[o].re < 0 != code[0]) ok = 0;
+        if (!skip && seen[o].im < 0 != code[1]) ok = 0;
         if (frm_if.ksb[o][l] != expect_ksb(position, o)) ok = 0;
         if (frm_if.dec[o][l][2:0] != (frm_if.r[o][l].re < 0 ? 3'd0 : 3'd1)) ok = 0;
         if (frm_if.dec[o][l][5:3] != (frm_if.r[o][l].im < 0 ? 3'd0 : 3'd1)) ok = 0;
@@ -497,6 +533,10 @@ module tb_frame;
         search_blk[o][l] =
             turn_real(tx, real'(rot[o]) * 1.5707963267948966 + phi + omega * real'(n));
         cpr_blk[o][l] = quarter(tx, rot[o] + phase_quarters(t, pol));
+        if (tilted(t)) begin
+          cpr_blk[o][l] =
+              turn_real(quarter(corner(tx), rot[o] + phase_quarters(t, pol)), tilt_angle(t));
+        end
         jump_blk[o][l] = jump_at(t, pol);
         if (mapped) ksb_blk[o][l] = expect_ksb((map_count[o] + l) % L, int'(map_sel[o]));
         else ksb_blk[o][l] = '0;
@@ -763,6 +803,20 @@ module tb_frame;
       // A slip after the last pilot, found at pilot 0 behind the next header
       add_slip(p, t_of(k0 + 5, HDR_LEN + (M - 1) * P + 5 - 4 * p), 1, 1'b1);
       cslip_want[p] = 15 + 2 + 1 + 1 + 1 + 1;
+    end
+
+    // Pilots off their point by an angle, after a flag in the same gap. The
+    // first lies past the quadrant boundary but outside the cone (noise), the
+    // second inside the far edge of the cone after a slip. The third slip
+    // leaves its first pilot outside the cone and is taken at the next one.
+    tilts.push_back('{t: slot_t(k0, 25, P), degrees: 52.0});
+    tilts.push_back('{t: slot_t(k0, 26, P), degrees: -27.0});
+    tilts.push_back('{t: slot_t(k0, 27, P), degrees: 35.0});
+    for (int p = 0; p < 2; p++) begin
+      flag_only[p].push_back(slot_t(k0, 25, 4));
+      add_slip(p, slot_t(k0, 26, 6), 1, 1'b1);
+      add_slip(p, slot_t(k0, 27, 6 + p), 3, 1'b1);
+      cslip_want[p] += 2;
     end
 
     // One more on X, so that the counts tell the polarizations apart
