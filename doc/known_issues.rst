@@ -59,8 +59,8 @@ The following table lists the tests that fail and the targets not met.
      - It changes logic that only the full build reaches (a third pilot in
        one block), and the dl_foe unit testbench runs the reduced build.
        Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
-       other 40 of the 52 rows are killed (``make mutants``). The five
-       cycle-slip rows M61 to M65 added after that run are killed by
+       other 40 of the 52 rows are killed (``make mutants``). The seven
+       cycle-slip rows M61 to M67 added after that run are killed by
        ``unit_frame`` (``scripts/run_mutants.py`` with ``--only``).
    * - KI-7
      - The full build loses more than the reduced build against the AWGN
