@@ -678,7 +678,10 @@ the square formats with Gray mapping.
 A pilot that is wrong inside a cone becomes a false slip only when a ``jump``
 flag falls in the same pilot gap, or when the next pilot of the output is
 wrong inside the same cone (below 1e-8 per QPSK pilot at the target). A false
-slip turns one pilot gap the wrong way, and the next pilot turns it back. A
+slip turns the symbols from its start to the next pilot the wrong way. That
+pilot only sets ``pend``, and the pilot after it repeats the quadrant and
+turns the symbols back from the next pilot on, so a false slip gives two slip
+events one pilot apart. A
 slip missed at its first pilot is taken at the next one, and is missed at
 both with a probability of 7.8e-4 for QPSK at the target.
 
