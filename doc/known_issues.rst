@@ -113,8 +113,10 @@ this release that are not yet built.
    * - KI-11
      - Cycle-slip correction at the top level and for QAM decisions
      - dl_frame finds and corrects cycle slips at the pilots, and the
-       directed cases of ``unit_frame`` pass. No top-level test injects a
-       slip, because the testbench channel has no slip model, and the
+       directed cases of ``unit_frame`` pass, among them pilots turned
+       inside and outside the cone of the next quadrant. No top-level test
+       injects a slip, because the testbench channel has no slip model, so
+       the top-level rows show only that no false slip is taken. The
        bit-true model does not yet follow the correction. The decision
        rotation follows the QPSK level rule, so ``dec`` of a corrected 16QAM
        or 64QAM symbol is wrong while ``r`` is right. While the blind phase
