@@ -74,7 +74,11 @@ The following table lists the tests that fail and the targets not met.
      - It changes logic that only the full build reaches (a third pilot in
        one block), and the dl_foe unit testbench runs the reduced build.
        Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
-       other 40 of the 52 rows are killed (``make mutants``).
+       other 40 of the 52 rows are killed (``make mutants``). The seven
+       cycle-slip rows M61 to M67 and the seven data-aided FOE and lock-test
+       rows M71 to M77 added after that run are killed by ``unit_frame``,
+       ``unit_foe`` and ``unit_mon`` (``scripts/run_mutants.py`` with
+       ``--only``).
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
@@ -150,12 +154,17 @@ this release that are not yet built.
        reach these states, because the testbench transmitter sends QPSK
        only.
    * - KI-11
-     - Cycle-slip detection and correction from pilots
-     - Blind phase search is built and unit-tested (``unit_cpr``). The
-       dl_frame latency already holds the segment buffer, so adding the
-       correction will not change D or the latency. While the search is
-       selected the Viterbi-Viterbi branch keeps running without operand
-       isolation.
+     - Cycle-slip correction at the top level and for QAM decisions
+     - dl_frame finds and corrects cycle slips at the pilots, and the
+       directed cases of ``unit_frame`` pass, among them pilots turned
+       inside and outside the cone of the next quadrant. The top-level
+       test ``top_cycle_slip`` forces a quarter turn in the channel between
+       two pilots; it is listed against KI-41 until it has run on this RTL.
+       The other top-level rows show that no false slip is taken. The decision
+       rotation follows the QPSK level rule, so ``dec`` of a corrected 16QAM
+       or 64QAM symbol is wrong while ``r`` is right. While the blind phase
+       search is selected the Viterbi-Viterbi branch keeps running without
+       operand isolation.
    * - KI-12
      - 16QAM and 64QAM at the top level (per-lane format select)
      - The soft demapper handles all three formats, with the format taken per
