@@ -9,7 +9,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
 requirements added the rows R2-1 to R2-5, and a review of the signal quality
-of the first release added R3-1 to R3-5. Each row gives the failing case,
+of the first release added R3-1 to R3-5, and the second release R4-1 and R4-2. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -193,3 +193,26 @@ test is not yet in the regression says so.
      - ``unit_ingress`` (zones after a lock and a relock). ``top_ingress``
        still fails on four seeds for the pilot residue and the estimate noise
        (KI-2)
+   * - R4-1
+     - A single-pilot quadrant decision is wrong by noise at about 1.5e-3 per
+       pilot for QPSK at Eb/N0 = 7 dB, and the quadrant-jump flags of dl_cpr
+       are frequent in the link channel, so a noise error next to a flag was
+       taken as a cycle slip and turned the following symbols
+       (``top_slip_fast`` and ``top_dr6_wrap`` failed).
+     - High
+     - A pilot decides a slip only inside a cone of 29.4 degrees around the
+       centre of another quadrant. A pilot outside the cone is skipped, so
+       a real slip is taken at the next pilot from the same flag. The false
+       rate falls to 9.2e-5 per pilot.
+     - ``unit_frame`` (tilted pilots inside and outside the cone),
+       ``top_slip_fast``, ``top_dr6_wrap``
+   * - R4-2
+     - With 76 known symbols at the corners of a 256-symbol superframe, the
+       CMA radius of the 64QAM grid alone left the equalizer output at 0.86
+       of the grid amplitude, where RDE with nine rings stays, and the
+       bit-true model did not reach BER 1e-3.
+     - High
+     - The equalizer specification states the CMA radius as that of the
+       transmitted stream, header and pilots included. The top-level tests
+       and the penalty flow still program the radius of the grid.
+     - ``penalty_64qam``, ``top_qam64`` (KI-40)
