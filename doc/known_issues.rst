@@ -95,7 +95,11 @@ The following table lists the tests that fail and the targets not met.
        against the same cause.
      - The bit-true model reaches tracking, but its BER stays near 0.16. The
        equalizer output settles at 0.87 of the amplitude of the 64QAM grid,
-       so the outer levels sit on the decision threshold. 16QAM meets the
+       so the outer levels sit on the decision threshold. The tests and the
+       penalty flow program the CMA radius of the grid alone (928), while the
+       radius of the stream with its corner header and pilots is 1246, which
+       gives exactly this gain (design review row R4-2). They have not been
+       run again with the radius of the stream. 16QAM meets the
        target (0.23 dB).
    * - KI-41
      - ``top_cycle_slip``: a quarter turn of the carrier between two pilots

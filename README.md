@@ -49,18 +49,30 @@ exactly two samples per symbol:
 - acquisition state machine, counters and interrupt, APB4 registers with
   shadow commit at a superframe start
 
+Since then the design has gained the following first-release changes:
+
+- after frame lock the blind IQ estimate leaves out the blocks near the
+  superframe header
+- complex products of dl_mimo and dl_grad with three real multipliers, and
+  clock gates on the rarely loaded banks of both units (ungated with
+  `DL_NO_CLOCK_GATING`)
+
 The following parts of the second release are built and unit-tested against
-the bit-true model, but do not yet run end to end, because the testbench
-transmitter sends QPSK only:
+the bit-true model. The testbench transmitter now sends 16QAM and 64QAM as
+well, but the top-level QAM tests have not yet all run on the RTL (see
+`doc/known_issues.rst`):
 
 - blind phase search over 32 test phases for 16QAM and 64QAM (and for QPSK
   when `CPR.BPS` is set)
 - RDE and decision-directed LMS errors, with the mode chosen per format and
   acquisition state
-- 16QAM and 64QAM acquisition states in dl_mon (the RDE and data-aided
-  frequency lock tests against the testbench's reference only)
+- 16QAM and 64QAM acquisition states in dl_mon, with lock tests for RDE
+  (mean error magnitude) and data-aided frequency recovery
 - data-aided frequency estimate for 16QAM and 64QAM, a coarse estimate from
-  the header and pilot tracking (against the testbench's reference only)
+  the header and pilot tracking
+- cycle-slip detection at the pilots (a cone around each quadrant centre)
+  and correction through the segment buffer, counted per polarization in
+  `CNT_CSLIP`
 - Gray max-log LLRs for 16QAM and 64QAM in dl_demap, with the format taken
   per block
 
