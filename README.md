@@ -57,8 +57,10 @@ Since then the design has gained the following first-release changes:
   clock gates on the rarely loaded banks of both units (ungated with
   `DL_NO_CLOCK_GATING`)
 
-The following parts of the second release are built and unit-tested against
-the bit-true model. The testbench transmitter now sends 16QAM and 64QAM as
+The following parts of the second release are built and unit-tested. Their
+unit testbenches compare with the bit-true model, except the data-aided
+frequency loop, whose testbench log was replayed through the model by hand
+(`dv/model/foe_check.py`, not yet in a make target). The testbench transmitter now sends 16QAM and 64QAM as
 well, but the top-level QAM tests have not yet all run on the RTL (see
 `doc/known_issues.rst`):
 
