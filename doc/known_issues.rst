@@ -102,26 +102,21 @@ The following table lists the tests that fail and the targets not met.
        run again with the radius of the stream. 16QAM meets the
        target (0.23 dB).
    * - KI-41
-     - ``top_cycle_slip``: a quarter turn of the carrier between two pilots
-       is neither counted nor corrected.
-     - Cycle-slip detection and correction from pilots is not built in this
-       release (KI-11), so the symbols after the turn stay rotated until
-       the rotation votes of the next header.
+     - ``top_cycle_slip``: the quarter turn forced in the channel is counted
+       as two cycle slips where the test expects one.
+     - The turn is applied to both polarizations, and ``CNT_ACQ.CYCLE_SLIP``
+       is the sum of the per-polarization counts of ``CNT_CSLIP``, so two is
+       what the register map specifies. Every other check of the test
+       passes, among them the model match. The test's expectation has not
+       yet been brought to the register map.
    * - KI-42
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
-       behind X.
+       behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
+       FRAME_LOSS are set, and bits are decided wrongly.
      - The per-lane format select of design review row R2-5 is not built, so
        the units ahead of the X/Y alignment take the new format for the
        earlier output up to 16 symbols late (Superframe Handling, Format
        Changes at the Superframe Start).
-   * - KI-44
-     - ``unit_eq_full``: on the current RTL (D = 52) the testbench's own
-       checks pass (8 of 8), but its comparison with the bit-true model
-       fails from segment 1 on (52198 equal, 21590 different, first at the
-       error of block 149, then the taps and the active bank).
-     - Found by the repeated full-build runs of ``make targets``. The row
-       passed with D = 56 before the last merge. The cause has not been
-       analysed yet.
    * - KI-43
      - ``top_frame_loss``: after the restart by frame loss the beats differ
        from the bit-true model, from the tenth beat after the output resumes.
@@ -131,6 +126,14 @@ The following table lists the tests that fail and the targets not met.
        the RTL and the model leave the restart by frame loss in different
        states. A restart by slip burst (``top_dr7_burst``) matches. The
        cause has not been analysed yet.
+   * - KI-44
+     - ``unit_eq_full``: on the current RTL (D = 52) the testbench's own
+       checks pass (8 of 8), but its comparison with the bit-true model
+       fails from segment 1 on (52198 equal, 21590 different, first at the
+       error of block 149, then the taps and the active bank).
+     - Found by the repeated full-build runs of ``make targets``. The row
+       passed with D = 56 before the last merge. The cause has not been
+       analysed yet.
 
 Features not yet built
 ----------------------
@@ -253,12 +256,12 @@ are not yet fixed.
        blocks after dl_err, so dl_err briefly forms the CMA error on the new
        grid.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
-       change under traffic is not yet a test.
+       change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - Four settings bins and the frame-loss bin were empty in the last
-       ``make coverage``, and no coverage run has been made since the fix.
-     - The settings cover points now also sample two cycles after the
-       datapath leaves reset, which covers the settings that the tests apply
-       through ``DP_RESET``, and ``top_frame_loss`` loses frame lock through
-       missed headers. The bins stay in ``dv/coverage/holes.txt`` until a
-       coverage run hits them.
+     - The frame-loss bin of the functional coverage is empty.
+     - ``top_frame_loss`` loses frame lock through missed headers, but it
+       stops on its failed model check (KI-43), and a run that stops writes
+       no coverage data. The settings bins that the tests set through
+       ``DP_RESET`` are hit since the cover points also sample when the
+       datapath leaves reset. The other six holes are listed with their
+       reasons in ``dv/coverage/holes.txt``.
