@@ -74,11 +74,7 @@ The following table lists the tests that fail and the targets not met.
      - It changes logic that only the full build reaches (a third pilot in
        one block), and the dl_foe unit testbench runs the reduced build.
        Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
-       other 40 of the 52 rows are killed (``make mutants``). The seven
-       cycle-slip rows M61 to M67 and the seven data-aided FOE and lock-test
-       rows M71 to M77 added after that run are killed by ``unit_frame``,
-       ``unit_foe`` and ``unit_mon`` (``scripts/run_mutants.py`` with
-       ``--only``).
+       other 54 of the 66 rows are killed (``make mutants``).
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed

@@ -141,7 +141,7 @@ target.
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10 | bit-true model 1.12e-3 with CMA and 1.8e-3 with DD-LMS forced in tracking, against the tracking test's bound of 3.86e-3 | `make rest-loss` |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
 | Coverage | 96.3 % of RTL lines, 93.6 % of branches (goal 90 %), 88.0 % of toggles; 25 of 32 functional bins hit, the 7 holes listed with reasons in `dv/coverage/holes.txt` (KI-34) | `make coverage` |
-| Mutants | 52 rows, at least four per unit: 40 killed, 11 proved equivalent with eqy, M29 not killed (KI-6), in 8.5 minutes on eight cores | `make mutants` |
+| Mutants | 66 rows, at least four per unit: 54 killed, 11 proved equivalent with eqy, M29 not killed (KI-6), in 9.1 minutes on eight cores | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` took 34 minutes and `formal_interp_bmc` 59 minutes on a loaded host, so these two run in `make formal` only | `make formal` |
 
 Synthesis runs per unit with Yosys and the slang front end for ASAP7, timed
