@@ -57,44 +57,15 @@ class DdEqualizer(fm.Equalizer):
         super().__init__(cfg, radius)
         self.dd_start = dd_start
 
-    def run(self, x):
-        cfg = self.cfg
-        symbols = cfg.symbols
-        taps_n = cfg.num_taps
-        count = (x.shape[1] - taps_n) // 2
-        blocks = count // symbols
-        padded = np.concatenate([np.zeros((2, taps_n), complex), x], axis=1)
-        queue = [None] * cfg.update_delay
-        out = np.zeros((2, blocks * symbols), dtype=complex)
-        pick = self.positions
-        for block in range(blocks):
-            n = np.arange(block * symbols, (block + 1) * symbols)
-            index = 2 * n[:, None] + self.centre + taps_n - np.arange(taps_n)[None, :]
-            window = padded[:, index]
-            y = np.einsum("ijm,jnm->in", self.taps, window)
-            out[:, n] = y
-
-            update = queue.pop(0)
-            if update is not None:
-                self.taps -= update
-            if block < cfg.eq_start:
-                queue.append(None)
-                continue
-            z = y[:, pick]
-            if block < self.dd_start:
-                error = z * (np.abs(z) ** 2 - self.radius)
-            else:
-                theta = np.angle(-np.sum(y ** 4, axis=1)) / 4
-                turn = np.exp(-1j * theta)[:, None]
-                rotated = z * turn
-                decision = (np.sign(rotated.real) + 1j * np.sign(rotated.imag)) / math.sqrt(2)
-                error = 2 * (rotated - decision) * np.conj(turn)
-            if cfg.err_limit:
-                error = np.clip(error.real, -cfg.err_limit, cfg.err_limit) + 1j * np.clip(
-                    error.imag, -cfg.err_limit, cfg.err_limit)
-            grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
-            queue.append(cfg.eq_step * grad / len(pick))
-        return out
+    def block_error(self, block, y, pick):
+        z = y[:, pick]
+        if block < self.dd_start:
+            return z * (np.abs(z) ** 2 - self.radius)
+        theta = np.angle(-np.sum(y ** 4, axis=1)) / 4
+        turn = np.exp(-1j * theta)[:, None]
+        rotated = z * turn
+        decision = (np.sign(rotated.real) + 1j * np.sign(rotated.imag)) / math.sqrt(2)
+        return 2 * (rotated - decision) * np.conj(turn)
 
 
 def float_chain(args):

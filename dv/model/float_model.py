@@ -381,6 +381,12 @@ class Equalizer:
         self.taps[0, 0, centre] = 1.0
         self.taps[1, 1, centre] = 1.0
         self.positions = pruned_positions(cfg.symbols, cfg.num_samp)
+        self.limit = cfg.err_limit
+        self.step = cfg.eq_step
+
+    def block_error(self, block, y, pick):
+        """Error at the gradient positions of one block (CMA)."""
+        return y[:, pick] * (np.abs(y[:, pick]) ** 2 - self.radius)
 
     def run(self, x):
         cfg = self.cfg
@@ -405,12 +411,12 @@ class Equalizer:
             if block < cfg.eq_start:
                 queue.append(None)
                 continue
-            error = y[:, pick] * (np.abs(y[:, pick]) ** 2 - self.radius)
-            if cfg.err_limit:
-                error = np.clip(error.real, -cfg.err_limit, cfg.err_limit) + 1j * np.clip(
-                    error.imag, -cfg.err_limit, cfg.err_limit)
+            error = self.block_error(block, y, pick)
+            if self.limit:
+                error = np.clip(error.real, -self.limit, self.limit) + 1j * np.clip(
+                    error.imag, -self.limit, self.limit)
             grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
-            queue.append(cfg.eq_step * grad / len(pick))
+            queue.append(self.step * grad / len(pick))
         return out
 
 

@@ -221,38 +221,10 @@ class QamEqualizer(fm.Equalizer):
         turn = np.exp(1j * self.phase)[:, None]
         return self.dd_gain * (y - qam_float.decide(self.const, y / turn) * turn)
 
-    def run(self, x):
-        cfg = self.cfg
-        symbols = cfg.symbols
-        taps_n = cfg.num_taps
-        count = (x.shape[1] - taps_n) // 2
-        blocks = count // symbols
-        padded = np.concatenate([np.zeros((2, taps_n), complex), x], axis=1)
-        queue = [None] * cfg.update_delay
-        out = np.zeros((2, blocks * symbols), dtype=complex)
-        pick = self.positions
-        for block in range(blocks):
-            n = np.arange(block * symbols, (block + 1) * symbols)
-            index = 2 * n[:, None] + self.centre + taps_n - np.arange(taps_n)[None, :]
-            window = padded[:, index]
-            y = np.einsum("ijm,jnm->in", self.taps, window)
-            out[:, n] = y
-
-            update = queue.pop(0)
-            if update is not None:
-                self.taps -= update
-            if block < cfg.eq_start:
-                queue.append(None)
-                continue
-            if block >= self.dd_start - 64:
-                self.block_phase(y)
-            error = self.error(block, y[:, pick]) if block >= self.dd_start else self.error(block, y)[:, pick]
-            if self.limit:
-                error = np.clip(error.real, -self.limit, self.limit) + 1j * np.clip(
-                    error.imag, -self.limit, self.limit)
-            grad = np.einsum("in,jnm->ijm", error, np.conj(window[:, pick]))
-            queue.append(self.step * grad / len(pick))
-        return out
+    def block_error(self, block, y, pick):
+        if block >= self.dd_start - 64:
+            self.block_phase(y)
+        return self.error(block, y[:, pick]) if block >= self.dd_start else self.error(block, y)[:, pick]
 
 
 def frame_normalize(y, const, frame):
