@@ -122,14 +122,6 @@ The following table lists the tests that fail and the targets not met.
        the RTL and the model leave the restart by frame loss in different
        states. A restart by slip burst (``top_dr7_burst``) matches. The
        cause has not been analysed yet.
-   * - KI-44
-     - ``unit_eq_full``: on the current RTL (D = 52) the testbench's own
-       checks pass (8 of 8), but its comparison with the bit-true model
-       fails from segment 1 on (52198 equal, 21590 different, first at the
-       error of block 149, then the taps and the active bank).
-     - Found by the repeated full-build runs of ``make targets``. The row
-       passed with D = 56 before the last merge. The cause has not been
-       analysed yet.
 
 Features not yet built
 ----------------------

@@ -439,8 +439,9 @@ The full-build rows ran on the current RTL (D = 52) by hand, with the
 commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
 run 102 s and each tracking point 90 to 210 s on the shared host.
-``unit_eq_full`` passes its own checks but differs from the bit-true model
-from its second segment on (KI-44).
+``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
+73788 comparisons with the bit-true model. The testbench drives
+``ctl.err_mode`` to CMA, the error that the model replays.
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
