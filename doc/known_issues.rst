@@ -113,15 +113,6 @@ The following table lists the tests that fail and the targets not met.
        the units ahead of the X/Y alignment take the new format for the
        earlier output up to 16 symbols late (Superframe Handling, Format
        Changes at the Superframe Start).
-   * - KI-43
-     - ``top_frame_loss``: after the restart by frame loss the beats differ
-       from the bit-true model, from the tenth beat after the output resumes.
-     - Every register check of the test passes in the RTL (interrupt,
-       FRAME_LOSS, ACQ_RESTART, one loss, four header misses, one restart,
-       lock again, BER). The beats up to the loss are equal to the model, so
-       the RTL and the model leave the restart by frame loss in different
-       states. A restart by slip burst (``top_dr7_burst``) matches. The
-       cause has not been analysed yet.
 
 Features not yet built
 ----------------------
@@ -246,10 +237,7 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - The frame-loss bin of the functional coverage is empty.
-     - ``top_frame_loss`` loses frame lock through missed headers, but it
-       stops on its failed model check (KI-43), and a run that stops writes
-       no coverage data. The settings bins that the tests set through
-       ``DP_RESET`` are hit since the cover points also sample when the
-       datapath leaves reset. The other six holes are listed with their
-       reasons in ``dv/coverage/holes.txt``.
+     - Six bins of the functional coverage are empty.
+     - They are listed with their reasons in ``dv/coverage/holes.txt``. The
+       settings bins that the tests set through ``DP_RESET`` are hit since
+       the cover points also sample when the datapath leaves reset.

@@ -410,10 +410,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        of ``top_throughput_red_model``.
    * - frame_loss
      - reduced
-     - Failed on the model match only (KI-43). Loss after four missed
-       headers, interrupt, flags, counters and re-lock as specified, BER
-       1.2e-3. The beats differ from the model from the tenth beat after the
-       output resumes.
+     - Passed. Loss after four missed headers, interrupt, flags, counters
+       and re-lock as specified, BER 1.25e-3, model match (1771 beats), run
+       by hand with the plusargs of its row on the instrumented build of
+       ``make coverage``. dl_mon restarts in the step after the one in which
+       dl_frame found the loss, and the frame-loss bin is hit.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
