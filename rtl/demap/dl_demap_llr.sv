@@ -82,7 +82,7 @@ module dl_demap_llr
       default:   index = {2'b00, offset[8]};
     endcase
     if (offset[SYM_W]) index = '0;
-    else if (offset[9]) index = 3'(2 ** rail_bits(value) - 1);
+    else if (offset[9]) index = 3'((1 << rail_bits(value)) - 1);
 
     gray = index ^ (index >> 1);
     unique case (value)
