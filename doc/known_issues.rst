@@ -85,18 +85,18 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - Penalty target for 64QAM (``penalty_64qam``): the bit-true model
-       does not reach BER 1e-3 at 15.5 or 17.5 dB, where the floating-point
-       model needs 16.29 dB. ``top_qam64`` and ``top_qam64_full`` are listed
-       against the same cause.
-     - The bit-true model reaches tracking, but its BER stays near 0.16. The
-       equalizer output settles at 0.87 of the amplitude of the 64QAM grid,
-       so the outer levels sit on the decision threshold. The tests and the
-       penalty flow program the CMA radius of the grid alone (928), while the
-       radius of the stream with its corner header and pilots is 1246, which
-       gives exactly this gain (design review row R4-2). They have not been
-       run again with the radius of the stream. 16QAM meets the
-       target (0.23 dB).
+     - Penalty target for 64QAM (``penalty_64qam``): the bit-true model needs
+       17.35 dB for BER 1e-3, 1.31 dB more than the floating-point model
+       (16.05 dB), where the limit is 0.5 dB. ``top_qam64`` and
+       ``top_qam64_full`` are listed against the same cause.
+     - Both models program the CMA radius of the sent superframe (1246 for
+       the test superframe, Equalizer section 3) instead of that of the grid
+       alone (928). The bit-true BER falls from about 0.16 to 3.09e-3 at
+       15.5 dB and 9.15e-4 at 17.5 dB.
+       The floating-point chain reaches 1.64e-3 and 2.73e-4 there. The
+       stage attribution of the penalty flow is built for QPSK only, so the
+       stage that takes the remaining 1.3 dB is not yet known. 16QAM meets
+       the target with its stream radius of 977 (0.21 dB).
    * - KI-41
      - ``top_cycle_slip``: the quarter turn forced in the channel is counted
        as two cycle slips where the test expects one.

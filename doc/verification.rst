@@ -830,9 +830,11 @@ limit of 0.5 dB.
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
 and ``make penalty-target-64qam``, the rows ``penalty_16qam`` and
 ``penalty_64qam`` of ``dv/targets.txt``. They use the same link and
-impairments as the QPSK target, with the format and the Godard radius of its
-grid (CMA_RADIUS 845 for 16QAM and 928 for 64QAM) committed before the
-first block, and step shift 11. There is no frequency offset, because the
+impairments as the QPSK target, with the format and the CMA radius of the
+sent superframe (Equalizer, section 3) committed before the first block, and
+step shift 11. With the 76 header and pilot corners of the 256-symbol
+superframe the radius is 977 for 16QAM and 1246 for 64QAM, against 845 and
+928 for the grid alone. There is no frequency offset, because the
 data-aided frequency detector is not built. Counting starts at superframe
 420, after the CMA, RDE and data-aided FOE dwells, and runs over
 2\ :sup:`21` bits. The Eb/N0 points are 10.5 and 12 dB for 16QAM and 15.5
@@ -842,8 +844,9 @@ The floating-point chain for these formats has the timing loop and the
 frequency loop of the QPSK chain. Its equalizer takes the CMA error for the
 CMA dwell, the RDE error on the rings of the grid up to the end of the
 data-aided FOE dwell, and then the DD-LMS error on the decisions after a
-blind phase search over each block, with the error gains of dl_err relative
-to CMA at CMA_RADIUS. Its carrier phase comes from a floating-point blind
+blind phase search over each block. Its CMA radius is that of the sent
+superframe, and its error gains are those of dl_err relative to CMA at
+CMA_RADIUS. Its carrier phase comes from a floating-point blind
 phase search with the window of 32. Both chains are scored on the Gray
 labels of the Soft Demapping chapter. The following table gives the
 results.
@@ -858,20 +861,18 @@ results.
      - Bit-true model (dB)
    * - 16QAM
      - 10.52
-     - 10.90
-     - 11.13
+     - 10.91
+     - 11.12
    * - 64QAM
      - 14.77
-     - 16.29
-     - not reached
+     - 16.05
+     - 17.35
 
-For 16QAM the bit-true model is 0.23 dB from the floating-point model, within
-the limit of 0.5 dB. At 10.5 dB the BER is 1.61e-3 for the floating-point
-chain and 1.96e-3 for the bit-true model, and at 12 dB 2.69e-4 and 3.98e-4.
+For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
+the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
+chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
 
-For 64QAM the target is missed (KI-40). The bit-true model reaches tracking,
-but its BER stays near 1.6e-1 at both points, so BER 1e-3 is not bracketed.
-The equalizer output settles at 0.87 of the amplitude of the grid (mean
-power 44,900 LSB² against 60,000 for the grid with its header and pilot
-corners), so the outer levels sit at the decision threshold. The
-floating-point chain reaches 1.93e-3 at 15.5 dB and 3.70e-4 at 17.5 dB.
+For 64QAM the target is missed (KI-40). The bit-true model is 1.31 dB from
+the floating-point model, against the limit of 0.5 dB. At 15.5 dB the BER is
+1.64e-3 for the floating-point chain and 3.09e-3 for the bit-true model, and
+at 17.5 dB 2.73e-4 and 9.15e-4.

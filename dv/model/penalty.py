@@ -59,8 +59,26 @@ def frame_format():
     return fm.FrameFormat(PILOT_PERIOD, PILOT_GROUPS)
 
 
-# Godard radius of the grid of each format, in units of 64 LSB^2 (CMA_RADIUS)
-CMA_RADIUS = {"qpsk": 0x200, "16qam": 845, "64qam": 928}
+# Godard radius E|s|^4 / E|s|^2 of the sent superframe, with the header and
+# pilots on the corners and the data spread evenly over the grid
+def stream_radius(const, frame):
+    points = const.scale * (const.levels[:, None] + 1j * const.levels[None, :])
+    power = np.abs(points) ** 2
+    corner = 2 * const.corner ** 2
+    marks = frame.marks()
+    data = np.sum(marks == 0)
+    known = np.sum(marks > 0)
+    fourth = data * np.mean(power ** 2) + known * corner ** 2
+    second = data * np.mean(power) + known * corner
+    return float(fourth / second)
+
+
+# CMA_RADIUS of the stream, in units of 64 LSB^2, with levels 256 / side LSB
+# apart on each rail (QPSK at 128)
+def cma_radius(fmt, frame):
+    const = fm.Constellation(fmt)
+    step = 256 / (1 << const.dim_bits)
+    return int(round(stream_radius(const, frame) * (step / const.scale) ** 2 / 64))
 
 
 def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qpsk"):
@@ -71,7 +89,7 @@ def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qps
     fm.write_input(run_dir, lanes=64, frames=frames, ebn0_db=ebn0_db, seed=seed,
                    pilot_period=PILOT_PERIOD, pilot_groups=PILOT_GROUPS, num_taps=NUM_TAPS,
                    num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0, extra_writes=writes,
-                   fmt=fmt, cma_radius=CMA_RADIUS[fmt], **fiber_kw)
+                   fmt=fmt, cma_radius=cma_radius(fmt, frame), **fiber_kw)
 
 
 def input_samples(cycles, lanes):
@@ -168,7 +186,7 @@ def run_bit_true(run_dir, sizes, fmt="qpsk"):
 def receiver_config(sizes, mu_shift, fmt="qpsk"):
     return fm.RxConfig(fmt=fmt, lanes=sizes.lanes, num_taps=NUM_TAPS, num_samp=NUM_SAMP, mu_shift=mu_shift,
                        update_delay=sizes.upd_delay, foe_delay=foe.NCO_DELAY, frame=frame_format(),
-                       cma_radius=CMA_RADIUS[fmt])
+                       cma_radius=cma_radius(fmt, frame_format()))
 
 
 def run_float(args):
@@ -187,15 +205,16 @@ def run_float(args):
 # The equalizer error follows the acquisition states of the block: CMA for
 # the CMA dwell, RDE through the RDE dwell, frame lock and the data-aided FOE
 # dwell, then DD-LMS on the decisions after a blind phase search over the
-# block. The error gains are those of dl_err relative to CMA at CMA_RADIUS.
+# block. The CMA radius is that of the sent superframe, and the error gains
+# are those of dl_err relative to CMA at CMA_RADIUS.
 FRAME_LOCK_BLOCKS = 64
 
 
 class QamEqualizer(fm.Equalizer):
     def __init__(self, cfg):
         self.const = fm.Constellation(cfg.fmt)
-        super().__init__(cfg, self.const.radius_cma)
-        ratio = cfg.cma_radius / self.const.radius_cma
+        super().__init__(cfg, stream_radius(self.const, cfg.frame))
+        ratio = cfg.cma_radius / self.radius
         self.step = ratio ** 2 * 2.0 ** (-12 - cfg.mu_shift)
         self.limit = 127 * 1024 / (math.sqrt(64 * ratio) * ratio) if cfg.err_saturate else 0.0
         self.dd_gain = 1024 / ratio

@@ -134,8 +134,8 @@ target.
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -2.4 % to +11.2 % over all 75 points (target 10 %), above 10 % at 9 points, all on stimulus seed 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand | `make targets` (`top_tracking_n*_s*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
-| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset | bit-true model 11.13 dB, floating-point model 10.90 dB (0.23 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
-| Penalty, 64QAM, same link | missed: the bit-true model stays near BER 0.16 at 15.5 and 17.5 dB, where the floating-point model needs 16.29 dB (KI-40) | `make penalty-target-64qam` |
+| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, CMA radius of the sent superframe | bit-true model 11.12 dB, floating-point model 10.91 dB (0.21 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
+| Penalty, 64QAM, same link | missed: bit-true model 17.35 dB, floating-point model 16.05 dB (1.31 dB, target 0.5 dB), AWGN curve 14.77 dB (KI-40) | `make penalty-target-64qam` |
 | Bit-true match, 16QAM, reduced build | LLR beats and tap snapshots equal to the model (2,537 checks), BER 2.5e-3 at the test's Eb/N0 | `make test` (`top_qam16`) |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10 | bit-true model 1.12e-3 with CMA and 1.8e-3 with DD-LMS forced in tracking, against the tracking test's bound of 3.86e-3 | `make rest-loss` |
