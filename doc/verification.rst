@@ -292,8 +292,11 @@ Running
 The tests are listed in ``dv/top/tests.txt`` with their build and plusargs.
 A build of the reduced top is made with the Verilator options of the unit
 tests and the file list ``dv/top/reduced.f`` (``dv/top/full.f`` for the full
-build), with top module ``tb_top``. Each test then runs as follows, from the
-build folder.
+build), with top module ``tb_top``. Every test task is called from its own
+``initial`` process, which starts when the setup of the plusargs is done and
+runs only for the test named by ``+test``. Verilator inlines a task into its
+caller, so a single process calling every test would become one C++ function
+of over 100,000 lines. Each test then runs as follows, from the build folder.
 
 .. code-block:: text
 

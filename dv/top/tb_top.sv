@@ -184,7 +184,11 @@ module tb_top;
     writer    = new(outdir);
     bus.idle();
 
-    run_test(test_name);
-    finish();
+    setup_test();
+    if (!known_test(test_name)) begin
+      check(0, {"known test name: ", test_name});
+      finish();
+    end
+    test_started = 1;
   end
 endmodule

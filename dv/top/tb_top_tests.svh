@@ -1970,7 +1970,43 @@ endtask
 // ===========================================================================
 // Test selection
 // ===========================================================================
-task automatic run_test(string name);
+// Every test runs in its own initial process, released by test_started and
+// enabled by its name. Verilator inlines each task into its caller, and a
+// single process calling every test became one C++ function too large for
+// gcc to compile in reasonable time and memory.
+bit test_started;
+
+function automatic bit known_test(string name);
+  case (name)
+    "env": return 1;
+    "regs": return 1;
+    "smoke": return 1;
+    "backpressure": return 1;
+    "reset_rst": return 1;
+    "reset_dp": return 1;
+    "dr6": return 1;
+    "dr7": return 1;
+    "dr1": return 1;
+    "ingress": return 1;
+    "foe": return 1;
+    "latency": return 1;
+    "tracking": return 1;
+    "throughput": return 1;
+    "slip": return 1;
+    "dr2_shift": return 1;
+    "dr6_wrap": return 1;
+    "dr7_burst": return 1;
+    "dr8_pilot": return 1;
+    "qam": return 1;
+    "cycle_slip": return 1;
+    "fmt_switch": return 1;
+    "frame_loss": return 1;
+    default: return 0;
+  endcase
+endfunction
+
+// Plusargs and stream format, ahead of the reset
+task automatic setup_test();
   string fmt_name;
   if (!$value$plusargs("root=%s", root)) root = ".";
   if (!$value$plusargs("model_limit=%s", model_limit)) model_limit = "900";
@@ -1998,32 +2034,214 @@ task automatic run_test(string name);
   tx.set_frame(period, groups);
   want_model = 0;
   logging    = 1;
-
-  apply_reset(8);
-  case (name)
-    "env": test_env();
-    "regs": test_regs();
-    "smoke": test_smoke();
-    "backpressure": test_backpressure();
-    "reset_rst": test_reset_rst();
-    "reset_dp": test_reset_dp();
-    "dr6": test_dr6();
-    "dr7": test_dr7();
-    "dr1": test_dr1();
-    "ingress": test_ingress();
-    "foe": test_foe();
-    "latency": test_latency();
-    "tracking": test_tracking();
-    "throughput": test_throughput();
-    "slip": test_slip();
-    "dr2_shift": test_dr2_shift();
-    "dr6_wrap": test_dr6_wrap();
-    "dr7_burst": test_dr7_burst();
-    "dr8_pilot": test_dr8_pilot();
-    "qam": test_qam();
-    "cycle_slip": test_cycle_slip();
-    "fmt_switch": test_fmt_switch();
-    "frame_loss": test_frame_loss();
-    default: check(0, {"known test name: ", name});
-  endcase
 endtask
+
+// ===========================================================================
+// Test processes
+// ===========================================================================
+initial begin : process_env
+  wait (test_started);
+  if (test_name == "env") begin
+    apply_reset(8);
+    test_env();
+    finish();
+  end
+end
+
+initial begin : process_regs
+  wait (test_started);
+  if (test_name == "regs") begin
+    apply_reset(8);
+    test_regs();
+    finish();
+  end
+end
+
+initial begin : process_smoke
+  wait (test_started);
+  if (test_name == "smoke") begin
+    apply_reset(8);
+    test_smoke();
+    finish();
+  end
+end
+
+initial begin : process_backpressure
+  wait (test_started);
+  if (test_name == "backpressure") begin
+    apply_reset(8);
+    test_backpressure();
+    finish();
+  end
+end
+
+initial begin : process_reset_rst
+  wait (test_started);
+  if (test_name == "reset_rst") begin
+    apply_reset(8);
+    test_reset_rst();
+    finish();
+  end
+end
+
+initial begin : process_reset_dp
+  wait (test_started);
+  if (test_name == "reset_dp") begin
+    apply_reset(8);
+    test_reset_dp();
+    finish();
+  end
+end
+
+initial begin : process_dr6
+  wait (test_started);
+  if (test_name == "dr6") begin
+    apply_reset(8);
+    test_dr6();
+    finish();
+  end
+end
+
+initial begin : process_dr7
+  wait (test_started);
+  if (test_name == "dr7") begin
+    apply_reset(8);
+    test_dr7();
+    finish();
+  end
+end
+
+initial begin : process_dr1
+  wait (test_started);
+  if (test_name == "dr1") begin
+    apply_reset(8);
+    test_dr1();
+    finish();
+  end
+end
+
+initial begin : process_ingress
+  wait (test_started);
+  if (test_name == "ingress") begin
+    apply_reset(8);
+    test_ingress();
+    finish();
+  end
+end
+
+initial begin : process_foe
+  wait (test_started);
+  if (test_name == "foe") begin
+    apply_reset(8);
+    test_foe();
+    finish();
+  end
+end
+
+initial begin : process_latency
+  wait (test_started);
+  if (test_name == "latency") begin
+    apply_reset(8);
+    test_latency();
+    finish();
+  end
+end
+
+initial begin : process_tracking
+  wait (test_started);
+  if (test_name == "tracking") begin
+    apply_reset(8);
+    test_tracking();
+    finish();
+  end
+end
+
+initial begin : process_throughput
+  wait (test_started);
+  if (test_name == "throughput") begin
+    apply_reset(8);
+    test_throughput();
+    finish();
+  end
+end
+
+initial begin : process_slip
+  wait (test_started);
+  if (test_name == "slip") begin
+    apply_reset(8);
+    test_slip();
+    finish();
+  end
+end
+
+initial begin : process_dr2_shift
+  wait (test_started);
+  if (test_name == "dr2_shift") begin
+    apply_reset(8);
+    test_dr2_shift();
+    finish();
+  end
+end
+
+initial begin : process_dr6_wrap
+  wait (test_started);
+  if (test_name == "dr6_wrap") begin
+    apply_reset(8);
+    test_dr6_wrap();
+    finish();
+  end
+end
+
+initial begin : process_dr7_burst
+  wait (test_started);
+  if (test_name == "dr7_burst") begin
+    apply_reset(8);
+    test_dr7_burst();
+    finish();
+  end
+end
+
+initial begin : process_dr8_pilot
+  wait (test_started);
+  if (test_name == "dr8_pilot") begin
+    apply_reset(8);
+    test_dr8_pilot();
+    finish();
+  end
+end
+
+initial begin : process_qam
+  wait (test_started);
+  if (test_name == "qam") begin
+    apply_reset(8);
+    test_qam();
+    finish();
+  end
+end
+
+initial begin : process_cycle_slip
+  wait (test_started);
+  if (test_name == "cycle_slip") begin
+    apply_reset(8);
+    test_cycle_slip();
+    finish();
+  end
+end
+
+initial begin : process_fmt_switch
+  wait (test_started);
+  if (test_name == "fmt_switch") begin
+    apply_reset(8);
+    test_fmt_switch();
+    finish();
+  end
+end
+
+initial begin : process_frame_loss
+  wait (test_started);
+  if (test_name == "frame_loss") begin
+    apply_reset(8);
+    test_frame_loss();
+    finish();
+  end
+end
