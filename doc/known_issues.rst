@@ -97,14 +97,6 @@ The following table lists the tests that fail and the targets not met.
        stage attribution of the penalty flow is built for QPSK only, so the
        stage that takes the remaining 1.3 dB is not yet known. 16QAM meets
        the target with its stream radius of 977 (0.21 dB).
-   * - KI-41
-     - ``top_cycle_slip``: the quarter turn forced in the channel is counted
-       as two cycle slips where the test expects one.
-     - The turn is applied to both polarizations, and ``CNT_ACQ.CYCLE_SLIP``
-       is the sum of the per-polarization counts of ``CNT_CSLIP``, so two is
-       what the register map specifies. Every other check of the test
-       passes, among them the model match. The test's expectation has not
-       yet been brought to the register map.
    * - KI-42
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
        behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
@@ -162,7 +154,7 @@ this release that are not yet built.
        directed cases of ``unit_frame`` pass, among them pilots turned
        inside and outside the cone of the next quadrant. The top-level
        test ``top_cycle_slip`` forces a quarter turn in the channel between
-       two pilots; it is listed against KI-41 until it has run on this RTL.
+       two pilots and passes, with one slip counted in each polarization.
        The other top-level rows show that no false slip is taken. The decision
        rotation follows the QPSK level rule, so ``dec`` of a corrected 16QAM
        or 64QAM symbol is wrong while ``r`` is right. While the blind phase

@@ -130,10 +130,12 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      -
    * - cycle_slip
      - A quarter turn of the carrier forced in the middle of a pilot group,
-       inside a phase-noise burst of 300 kHz, at 12 dB. The slip is counted
-       in CNT_ACQ.CYCLE_SLIP and flagged in ERR_STATUS.CYCLE_SLIP, no pair of
-       that superframe after the next pilot is wrong, no abort, loss of lock
-       or slip, model match.
+       inside a phase-noise burst of 300 kHz, at 12 dB. The turn reaches
+       both polarizations, so one slip is counted in each of CNT_CSLIP.X and
+       CNT_CSLIP.Y and two in CNT_ACQ.CYCLE_SLIP, which is their sum. The
+       slip is flagged in ERR_STATUS.CYCLE_SLIP, no pair of that superframe
+       after the next pilot is wrong, no abort, loss of lock or slip, model
+       match.
      - cycle slip in a phase-noise burst
      -
    * - fmt_switch
@@ -453,8 +455,8 @@ The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
-the bit-true model shows, and cycle_slip and fmt_switch against the features
-not yet built (KI-41, KI-42).
+the bit-true model shows, and fmt_switch against the feature not yet built
+(KI-42).
 
 Tracking Figures
 ----------------

@@ -1745,6 +1745,10 @@ task automatic test_cycle_slip();
   longint        group;
   longint        slips_before;
   longint        slips_after;
+  longint        x_before;
+  longint        x_after;
+  longint        y_before;
+  longint        y_after;
   longint        frames_before;
   longint        first_clean;
   real           burst;
@@ -1761,6 +1765,8 @@ task automatic test_cycle_slip();
   settle_ber();
   wait_frames(2, 60000);
   read_counter("CNT_ACQ", "CYCLE_SLIP", slips_before);
+  read_counter("CNT_CSLIP", "X", x_before);
+  read_counter("CNT_CSLIP", "Y", y_before);
   wr("ERR_STATUS", mask_of("ERR_CYCLE_SLIP"));
 
   // Jump and burst in the channel, in channel samples
@@ -1786,9 +1792,18 @@ task automatic test_cycle_slip();
   check(sink.tracked_seen && (sink.tracked_wrong == 0 || sink.tracked_last < first_clean),
         $sformatf("no wrong pair from pair %0d on (after the next pilot)", first_clean));
   check(sink.frames_aborted == 0, "no superframe aborted");
+
+  // The turn hits both polarizations, and CNT_ACQ.CYCLE_SLIP is their sum
   read_counter("CNT_ACQ", "CYCLE_SLIP", slips_after);
-  check(slips_after == slips_before + 1, $sformatf(
-        "one cycle slip counted (%0d)", slips_after - slips_before));
+  read_counter("CNT_CSLIP", "X", x_after);
+  read_counter("CNT_CSLIP", "Y", y_after);
+  x_after -= x_before;
+  y_after -= y_before;
+  slips_after -= slips_before;
+  check(x_after == 1, $sformatf("one cycle slip counted in X (%0d)", x_after));
+  check(y_after == 1, $sformatf("one cycle slip counted in Y (%0d)", y_after));
+  check(slips_after == x_after + y_after, $sformatf(
+        "CNT_ACQ.CYCLE_SLIP counts both polarizations (%0d)", slips_after));
   rd("ERR_STATUS", word);
   check(get(word, "ERR_CYCLE_SLIP") == 1, "CYCLE_SLIP set");
   rd("CNT_LOCK", scratch);
