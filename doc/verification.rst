@@ -322,7 +322,11 @@ shift at every commit and two cycles after the datapath leaves reset,
 when the configuration holds the shadow set, and count slips, gearbox shifts, centroid shifts,
 aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
 cancellation, frame lock and loss, reacquisition and every acquisition state
-of QPSK. A bin left empty fails the report unless ``dv/coverage/holes.txt``
+of QPSK. While the equalizer runs they also sample the format in force, the error mode
+in force (``err_mode`` when ``err_force`` is set, the mode of the acquisition
+state otherwise), the phase estimator (blind phase search for 16QAM, 64QAM or
+``cpr_bps``, Viterbi-Viterbi otherwise) and a cycle slip counted in each
+polarization. A bin left empty fails the report unless ``dv/coverage/holes.txt``
 gives its reason.
 
 Results

@@ -11,12 +11,15 @@ module tb_top_cov
     input cfg_t cfg,
     input logic commit_done,
     input acq_e acq_state,
+    input logic eq_run,
+    input err_mode_e ctl_err_mode,
     input logic eb_slip,
     input logic shift_done,
     input logic cent_shift,
     input logic fifo_drop,
     input logic frame_lock,
     input logic frame_loss,
+    input logic [1:0] frame_cslip,
     input logic snap_done,
     input logic snap_cancel,
     input logic tvalid,
@@ -31,6 +34,8 @@ module tb_top_cov
   acq_e       acq_last;
   logic [2:0] reset_history;
   logic       reset_left;
+  logic [1:0] err_mode;
+  logic       cpr_bps;
 
   assign beat = tvalid && tready;
 
@@ -62,6 +67,10 @@ module tb_top_cov
   end
 
   assign reset_left = reset_history[2] && !reset_history[1];
+
+  // Error mode and phase estimator in force
+  assign err_mode = cfg.err_force ? cfg.err_mode : ctl_err_mode;
+  assign cpr_bps = cfg.cpr_bps || cfg.fmt != FMT_QPSK;
 
   // ===========================================================================
   // Settings in force at each commit and when the datapath leaves reset
@@ -111,28 +120,48 @@ module tb_top_cov
     }
   endgroup
 
+  // ===========================================================================
+  // Format, error mode, phase estimator and slips while the equalizer runs
+  // ===========================================================================
+  // The mode value 3 acts as CMA.
+  covergroup cg_modes @(posedge clk iff (rst_n && eq_run));
+    cp_format: coverpoint cfg.fmt {
+      bins qpsk = {FMT_QPSK}; bins qam16 = {FMT_16QAM}; bins qam64 = {FMT_64QAM};
+    }
+    cp_err_mode: coverpoint err_mode {
+      bins cma = {ERR_CMA, 2'd3}; bins rde = {ERR_RDE}; bins dd = {ERR_DD};
+    }
+    cp_cpr: coverpoint cpr_bps {bins vv = {0}; bins bps = {1};}
+    cp_cycle_slip_x: coverpoint frame_cslip[0] {bins hit = {1};}
+    cp_cycle_slip_y: coverpoint frame_cslip[1] {bins hit = {1};}
+  endgroup
+
   cg_settings settings_cov = new;
   cg_events   events_cov = new;
+  cg_modes    modes_cov = new;
 
 endmodule
 
 bind dl_top tb_top_cov u_tb_top_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .dp_reset   (dp_reset),
-    .cfg        (cfg_link.cfg),
-    .commit_done(mon_link.commit_done),
-    .acq_state  (mon_link.state),
-    .eb_slip    (stat_link.eb_slip),
-    .shift_done (stat_link.shift_done),
-    .cent_shift (stat_link.cent_shift),
-    .fifo_drop  (stat_link.fifo_drop),
-    .frame_lock (stat_link.frame_lock),
-    .frame_loss (stat_link.frame_loss),
-    .snap_done  (mon_link.snap_done),
-    .snap_cancel(mon_link.snap_cancel),
-    .tvalid     (m_axis_tvalid),
-    .tready     (m_axis_tready),
-    .tlast      (m_axis_tlast),
-    .tuser      (m_axis_tuser)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dp_reset    (dp_reset),
+    .cfg         (cfg_link.cfg),
+    .commit_done (mon_link.commit_done),
+    .acq_state   (mon_link.state),
+    .eq_run      (ctl_link.eq_run),
+    .ctl_err_mode(ctl_link.err_mode),
+    .eb_slip     (stat_link.eb_slip),
+    .shift_done  (stat_link.shift_done),
+    .cent_shift  (stat_link.cent_shift),
+    .fifo_drop   (stat_link.fifo_drop),
+    .frame_lock  (stat_link.frame_lock),
+    .frame_loss  (stat_link.frame_loss),
+    .frame_cslip (stat_link.frame_cslip),
+    .snap_done   (mon_link.snap_done),
+    .snap_cancel (mon_link.snap_cancel),
+    .tvalid      (m_axis_tvalid),
+    .tready      (m_axis_tready),
+    .tlast       (m_axis_tlast),
+    .tuser       (m_axis_tuser)
 );

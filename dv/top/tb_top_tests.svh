@@ -1630,28 +1630,39 @@ function automatic int format_code(string name);
   endcase
 endfunction
 
-// Godard radius E|x|^4/E|x|^2 of the grid of the Carrier Recovery chapter,
-// in the units of 64 LSB^2 of CMA_RADIUS
+// Godard radius E|s|^4/E|s|^2 of the sent superframe, in the units of 64
+// LSB^2 of CMA_RADIUS. The header and pilots sit on the corners of the grid
+// and the data spreads evenly over it.
 function automatic int cma_radius_of(int bits);
   int  levels;
   int  step;
+  int  known;
   real level_i;
   real level_q;
   real power;
+  real corner;
+  real grid_second;
+  real grid_fourth;
   real second;
   real fourth;
-  levels = 1 << (bits / 2);
-  step   = 256 / levels;
-  second = 0.0;
-  fourth = 0.0;
+  levels      = 1 << (bits / 2);
+  step        = 256 / levels;
+  grid_second = 0.0;
+  grid_fourth = 0.0;
   for (int i = 0; i < levels; i++)
   for (int q = 0; q < levels; q++) begin
     level_i = real'((2 * i - levels + 1) * step);
     level_q = real'((2 * q - levels + 1) * step);
     power   = level_i * level_i + level_q * level_q;
-    second += power;
-    fourth += power * power;
+    grid_second += power / real'(levels * levels);
+    grid_fourth += power * power / real'(levels * levels);
   end
+
+  // Known symbols of one superframe
+  corner = 2.0 * real'((levels - 1) * step) ** 2;
+  known  = tx.frame_len - tx.data_per_frame;
+  second = real'(tx.data_per_frame) * grid_second + real'(known) * corner;
+  fourth = real'(tx.data_per_frame) * grid_fourth + real'(known) * corner * corner;
   return int'(fourth / second / 64.0);
 endfunction
 
