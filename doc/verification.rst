@@ -130,10 +130,12 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      -
    * - cycle_slip
      - A quarter turn of the carrier forced in the middle of a pilot group,
-       inside a phase-noise burst of 300 kHz, at 12 dB. The slip is counted
-       in CNT_ACQ.CYCLE_SLIP and flagged in ERR_STATUS.CYCLE_SLIP, no pair of
-       that superframe after the next pilot is wrong, no abort, loss of lock
-       or slip, model match.
+       inside a phase-noise burst of 300 kHz, at 12 dB. The turn reaches
+       both polarizations, so one slip is counted in each of CNT_CSLIP.X and
+       CNT_CSLIP.Y and two in CNT_ACQ.CYCLE_SLIP, which is their sum. The
+       slip is flagged in ERR_STATUS.CYCLE_SLIP, no pair of that superframe
+       after the next pilot is wrong, no abort, loss of lock or slip, model
+       match.
      - cycle slip in a phase-noise burst
      -
    * - fmt_switch
@@ -292,8 +294,11 @@ Running
 The tests are listed in ``dv/top/tests.txt`` with their build and plusargs.
 A build of the reduced top is made with the Verilator options of the unit
 tests and the file list ``dv/top/reduced.f`` (``dv/top/full.f`` for the full
-build), with top module ``tb_top``. Each test then runs as follows, from the
-build folder.
+build), with top module ``tb_top``. Every test task is called from its own
+``initial`` process, which starts when the setup of the plusargs is done and
+runs only for the test named by ``+test``. Verilator inlines a task into its
+caller, so a single process calling every test would become one C++ function
+of over 100,000 lines. Each test then runs as follows, from the build folder.
 
 .. code-block:: text
 
@@ -317,7 +322,11 @@ shift at every commit and two cycles after the datapath leaves reset,
 when the configuration holds the shadow set, and count slips, gearbox shifts, centroid shifts,
 aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
 cancellation, frame lock and loss, reacquisition and every acquisition state
-of QPSK. A bin left empty fails the report unless ``dv/coverage/holes.txt``
+of QPSK. While the equalizer runs they also sample the format in force, the error mode
+in force (``err_mode`` when ``err_force`` is set, the mode of the acquisition
+state otherwise), the phase estimator (blind phase search for 16QAM, 64QAM or
+``cpr_bps``, Viterbi-Viterbi otherwise) and a cycle slip counted in each
+polarization. A bin left empty fails the report unless ``dv/coverage/holes.txt``
 gives its reason.
 
 Results
@@ -452,8 +461,8 @@ The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
-the bit-true model shows, and cycle_slip and fmt_switch against the features
-not yet built (KI-41, KI-42).
+the bit-true model shows, and fmt_switch against the feature not yet built
+(KI-42).
 
 Tracking Figures
 ----------------
@@ -832,9 +841,11 @@ limit of 0.5 dB.
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
 and ``make penalty-target-64qam``, the rows ``penalty_16qam`` and
 ``penalty_64qam`` of ``dv/targets.txt``. They use the same link and
-impairments as the QPSK target, with the format and the Godard radius of its
-grid (CMA_RADIUS 845 for 16QAM and 928 for 64QAM) committed before the
-first block, and step shift 11. There is no frequency offset, because the
+impairments as the QPSK target, with the format and the CMA radius of the
+sent superframe (Equalizer, section 3) committed before the first block, and
+step shift 11. With the 76 header and pilot corners of the 256-symbol
+superframe the radius is 977 for 16QAM and 1246 for 64QAM, against 845 and
+928 for the grid alone. There is no frequency offset, because the
 data-aided frequency detector is not built. Counting starts at superframe
 420, after the CMA, RDE and data-aided FOE dwells, and runs over
 2\ :sup:`21` bits. The Eb/N0 points are 10.5 and 12 dB for 16QAM and 15.5
@@ -844,8 +855,9 @@ The floating-point chain for these formats has the timing loop and the
 frequency loop of the QPSK chain. Its equalizer takes the CMA error for the
 CMA dwell, the RDE error on the rings of the grid up to the end of the
 data-aided FOE dwell, and then the DD-LMS error on the decisions after a
-blind phase search over each block, with the error gains of dl_err relative
-to CMA at CMA_RADIUS. Its carrier phase comes from a floating-point blind
+blind phase search over each block. Its CMA radius is that of the sent
+superframe, and its error gains are those of dl_err relative to CMA at
+CMA_RADIUS. Its carrier phase comes from a floating-point blind
 phase search with the window of 32. Both chains are scored on the Gray
 labels of the Soft Demapping chapter. The following table gives the
 results.
@@ -860,20 +872,18 @@ results.
      - Bit-true model (dB)
    * - 16QAM
      - 10.52
-     - 10.90
-     - 11.13
+     - 10.91
+     - 11.12
    * - 64QAM
      - 14.77
-     - 16.29
-     - not reached
+     - 16.05
+     - 17.35
 
-For 16QAM the bit-true model is 0.23 dB from the floating-point model, within
-the limit of 0.5 dB. At 10.5 dB the BER is 1.61e-3 for the floating-point
-chain and 1.96e-3 for the bit-true model, and at 12 dB 2.69e-4 and 3.98e-4.
+For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
+the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
+chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
 
-For 64QAM the target is missed (KI-40). The bit-true model reaches tracking,
-but its BER stays near 1.6e-1 at both points, so BER 1e-3 is not bracketed.
-The equalizer output settles at 0.87 of the amplitude of the grid (mean
-power 44,900 LSB² against 60,000 for the grid with its header and pilot
-corners), so the outer levels sit at the decision threshold. The
-floating-point chain reaches 1.93e-3 at 15.5 dB and 3.70e-4 at 17.5 dB.
+For 64QAM the target is missed (KI-40). The bit-true model is 1.31 dB from
+the floating-point model, against the limit of 0.5 dB. At 15.5 dB the BER is
+1.64e-3 for the floating-point chain and 3.09e-3 for the bit-true model, and
+at 17.5 dB 2.73e-4 and 9.15e-4.
