@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from dl_model.config import Config  # noqa: E402
 from dl_model.foe import Foe  # noqa: E402
-from dl_model.params import POS_W, SYM_W, build  # noqa: E402
+from dl_model.params import LAT_FOE, POS_W, SYM_W, build  # noqa: E402
 from dl_model.unitio import (pack_complex, pack_ksb, pack_phase, unpack_complex,  # noqa: E402
                              unpack_sb)
 
@@ -29,15 +29,18 @@ def read_runs(path):
             fields = line.split()
             if not fields:
                 continue
-            if fields[0] == "X":
-                values = [int(v, 16) for v in fields[2:]]
-                runs.append({"name": fields[1], "setting": values[:len(SETTINGS)],
-                             "bank": values[len(SETTINGS)], "steps": [], "outputs": []})
-            elif fields[0] == "S":
-                runs[-1]["steps"].append([int(v, 16) for v in fields[1:]])
-            elif fields[0] == "O":
-                runs[-1]["outputs"].append(" ".join(f"{int(v, 16):x}" for v in fields[1:]))
-            else:
+            try:
+                if fields[0] == "X" and len(fields) == len(SETTINGS) + 3:
+                    values = [int(v, 16) for v in fields[2:]]
+                    runs.append({"name": fields[1], "setting": values[:len(SETTINGS)],
+                                 "bank": values[len(SETTINGS)], "steps": [], "outputs": []})
+                elif fields[0] == "S" and runs and len(fields) == 8:
+                    runs[-1]["steps"].append([int(v, 16) for v in fields[1:]])
+                elif fields[0] == "O" and runs and len(fields) == 8:
+                    runs[-1]["outputs"].append(" ".join(f"{int(v, 16):x}" for v in fields[1:]))
+                else:
+                    raise ValueError
+            except ValueError:
                 sys.exit(f"foe_check.py: unparsed line: {line.strip()}")
     return runs
 
@@ -45,6 +48,9 @@ def read_runs(path):
 def model_run(run, sizes):
     cfg = replace(Config(), **dict(zip(SETTINGS, run["setting"])), pilot_bank=1)
     symbols = sizes.symbols
+    width = 2 * 2 * symbols * SYM_W
+    if any(data_word >> width for _, data_word, *_ in run["steps"]):
+        sys.exit(f"foe_check.py: {run['name']}: data words wider than the {sizes.name} build")
     foe = Foe(sizes)
     foe.foe_bank = 1
     mask = (1 << POS_W) - 1
@@ -64,28 +70,45 @@ def model_run(run, sizes):
     return expected
 
 
+def compare_run(run, sizes):
+    """Mismatches of one run. A step shows a block exactly when the block
+    entering LAT_FOE steps earlier was live."""
+    expected = model_run(run, sizes)
+    steps, outputs = run["steps"], run["outputs"]
+    if not outputs or len(outputs) != len(steps):
+        return 0, [f"{run['name']}: {len(steps)} steps in, {len(outputs)} out"]
+    passed, differences = 0, []
+    for index, got in enumerate(outputs):
+        shown = index >= LAT_FOE and unpack_sb(steps[index - LAT_FOE][0]).live
+        want = expected[index]
+        if not shown and want == "-":
+            continue
+        if shown and got == want:
+            passed += 1
+            continue
+        differences.append(f"{run['name']} step {index}: rtl {got} model {want}")
+    return passed, differences
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="compare a dl_foe testbench log with the model")
     parser.add_argument("log")
     parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
     args = parser.parse_args(argv)
+    if not os.path.isfile(args.log):
+        sys.exit(f"foe_check.py: no log {args.log}")
     runs = read_runs(args.log)
     if not runs:
         sys.exit("foe_check.py: no runs in the log")
     sizes = build(args.build)
     passed = failed = 0
     for run in runs:
-        expected = model_run(run, sizes)
-        run_failed = 0 if run["outputs"] else 1
-        for index, got in enumerate(run["outputs"]):
-            want = expected[index] if index < len(expected) else "missing"
-            if got == want or want == "-":
-                passed += got == want
-                continue
-            run_failed += 1
-            if failed + run_failed <= 5:
-                print(f"{run['name']} step {index}: rtl {got} model {want}")
-        failed += run_failed
+        run_passed, differences = compare_run(run, sizes)
+        for line in differences[:max(0, 5 - failed)]:
+            print(line)
+        print(f"{run['name']}: {run_passed} blocks match, {len(differences)} differ")
+        passed += run_passed
+        failed += len(differences)
     print(f"TEST tb_foe model: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
