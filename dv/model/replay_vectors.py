@@ -76,13 +76,13 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "err":
         original = dp.err.step
 
-        def step(cpr_out, eq_run, cfg, ctl_mode=0):
+        def step(cpr_out, eq_run, cfg, ctl_mode=0, lanes=None):
             if cpr_out is None:
                 lines.append(f"S 0 0 0 0 {int(eq_run)} {ctl_mode}")
             else:
                 lines.append(f"S {pack_sb(cpr_out.sb):x} {pack_complex(cpr_out.r, 10):x} "
                              f"{pack_phase(cpr_out.theta):x} {pack_dec(cpr_out.dec):x} {int(eq_run)} {ctl_mode}")
-            out = original(cpr_out, eq_run, cfg, ctl_mode)
+            out = original(cpr_out, eq_run, cfg, ctl_mode, lanes)
             expect.append(None if out is None or not out[1] else (out[0], pack_complex(out[2], 8)))
             return out
         dp.err.step = step
@@ -110,13 +110,13 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "cpr":
         original = dp.cpr.step
 
-        def step(foe_out, cfg):
+        def step(foe_out, cfg, lane_fmt=None):
             if foe_out is None or foe_out.sb is None or not foe_out.live:
                 lines.append("S 0 0 0 0")
             else:
                 lines.append(f"S {pack_sb(foe_out.sb):x} {pack_complex(foe_out.data, 10):x} "
                              f"{pack_ksb(foe_out.ksb_mark, foe_out.ksb_known):x} {pack_phase(foe_out.phase):x}")
-            out = original(foe_out, cfg)
+            out = original(foe_out, cfg, lane_fmt)
             expect.append(None if out is None or not out.live else (
                 out.sb.seq, pack_complex(out.r, 10), pack_dec(out.dec), pack_phase(out.theta)))
             return out

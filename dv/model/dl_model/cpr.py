@@ -11,7 +11,7 @@ import numpy as np
 
 from .fixed import sat
 from .foe import complex_square, derotate, rnd, signed16, vector_angle
-from .qam import decision_code, grid, is_qam
+from .qam import FMT_16QAM, FMT_64QAM, by_lane_format, decision_code, grid, is_qam
 
 LOOKAHEAD_SYMBOLS = 32
 TEST_PHASES       = 32
@@ -91,11 +91,15 @@ class Cpr:
         self.started = False
         self.outputs = deque([None] * (build.lat_cpr - self.lookahead))
 
-    def step(self, foe_out, cfg):
+    def step(self, foe_out, cfg, lane_fmt=None):
+        """lane_fmt gives the format of each output and lane, cfg.fmt by default."""
         self.block += 1
         b = self.block
         symbols = self.symbols
         live = foe_out is not None and foe_out.live and foe_out.sb is not None and foe_out.sb.live
+        if lane_fmt is None:
+            lane_fmt = np.full((2, symbols), cfg.fmt, dtype=np.int64)
+        search = (lane_fmt == FMT_16QAM) | (lane_fmt == FMT_64QAM) | bool(cfg.cpr_bps)
 
         x = foe_out.data if live else np.zeros((2, symbols, 2), dtype=np.int64)
         s = rnd(complex_square(x), 5)
@@ -107,8 +111,8 @@ class Cpr:
         self.d_stream = np.concatenate([self.d_stream, np.zeros((2, symbols, TEST_PHASES), dtype=np.int64)],
                                        axis=1)
         if live:
-            self.d_pending.append(((b - 1) * symbols, x, cfg.fmt))
-        self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live, cfg.fmt, uses_search(cfg)))
+            self.d_pending.append(((b - 1) * symbols, x, lane_fmt))
+        self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live, lane_fmt, search))
 
         # Blocks whose window lookahead is now available
         result = None
@@ -122,17 +126,20 @@ class Cpr:
         first = (b - 1) * symbols
         local = first - self.v_start
         n = local + LOOKAHEAD_SYMBOLS + np.arange(symbols)
-        if search:
+        # Estimator of each output and lane
+        e = np.zeros((2, symbols), dtype=np.int64)
+        if search.any():
             for start, symbols_in, fmt_in in self.d_pending:
                 offset = start - self.v_start
-                self.d_stream[:, offset:offset + symbols] = search_distances(symbols_in, fmt_in)
+                self.d_stream[:, offset:offset + symbols] = by_lane_format(
+                    fmt_in, lambda f, symbols_in=symbols_in: search_distances(symbols_in, f))
             self.d_pending = []
             window = self._window(self.d_stream, n, h)
-            e = search_estimate(window)
-        else:
+            e = np.where(search, search_estimate(window), e)
+        if not search.all():
             window = self._window(self.v_stream, n, h)
             angle = vector_angle(window[..., 0], window[..., 1])
-            e = signed16(angle + 32768) >> 2
+            e = np.where(search, e, signed16(angle + 32768) >> 2)
 
         # Trim the streams to what later windows can still reach
         keep_from = local + symbols - LOOKAHEAD_SYMBOLS
@@ -164,7 +171,7 @@ class Cpr:
 
         p = (e + 16384 * k) % 65536
         r = derotate(x, p)
-        dec = decision_code(r, fmt)
+        dec = by_lane_format(fmt, lambda f: decision_code(r, f))
         theta = (foe_out.phase[None, :] + p) % 65536
         return CprOut(foe_out.sb, r, dec, theta, steps != 0, foe_out.ksb_mark, foe_out.ksb_known, True)
 

@@ -9,7 +9,7 @@ import numpy as np
 
 from .fixed import sat
 from .params import LAT_ERR
-from .qam import decision_value, ring_radius
+from .qam import by_lane_format, decision_value, ring_radius
 
 ERR_CMA = 0
 ERR_RDE = 1
@@ -54,23 +54,25 @@ def cma_error(r, theta, radius):
     return rotate_back(modulus_vector(r, radius), theta)
 
 
-def mode_vector(mode, r, dec, cfg):
+def mode_vector(mode, r, dec, cfg, lanes=None):
+    """lanes = (fmt, cma_radius) of each output and lane, those of cfg by default."""
+    fmt, radius = lanes if lanes is not None else (cfg.fmt, cfg.cma_radius)
     if mode == ERR_RDE:
-        return modulus_vector(r, lambda q: ring_radius(q, cfg.fmt))
+        return modulus_vector(r, lambda q: by_lane_format(fmt, lambda f: ring_radius(q, f)))
     if mode == ERR_DD:
-        return (r - decision_value(dec, cfg.fmt)) * DD_GAIN
-    return modulus_vector(r, cfg.cma_radius)
+        return (r - by_lane_format(fmt, lambda f: decision_value(dec, f))) * DD_GAIN
+    return modulus_vector(r, radius)
 
 
 class Err:
     def __init__(self, build):
         self.outputs = deque([None] * LAT_ERR)
 
-    def step(self, cpr_out, eq_run, cfg, ctl_mode=ERR_CMA):
+    def step(self, cpr_out, eq_run, cfg, ctl_mode=ERR_CMA, lanes=None):
         result = None
         if cpr_out is not None:
             mode = block_mode(cfg, ctl_mode)
-            e = rotate_back(mode_vector(mode, cpr_out.r, cpr_out.dec, cfg), cpr_out.theta)
+            e = rotate_back(mode_vector(mode, cpr_out.r, cpr_out.dec, cfg, lanes), cpr_out.theta)
             result = (cpr_out.sb.seq, bool(eq_run), e)
         self.outputs.append(result)
         return self.outputs.popleft()

@@ -40,6 +40,21 @@ def grid(fmt):
     return GRID[grid_format(fmt)]
 
 
+def by_lane_format(fmt, compute):
+    """compute(f) for each format f in fmt, one per output and lane; every
+    symbol keeps the value of its own format."""
+    fmt = np.asarray(fmt)
+    if fmt.ndim == 0:
+        return compute(int(fmt))
+    formats = np.unique(fmt)
+    result = compute(int(formats[0]))
+    for other in formats[1:]:
+        value = compute(int(other))
+        mask = (fmt == other).reshape(fmt.shape + (1,) * (np.ndim(value) - fmt.ndim))
+        result = np.where(mask, value, result)
+    return result
+
+
 # -----------------------------------------------------------------------------
 # Decisions on the full-scale grid
 # -----------------------------------------------------------------------------

@@ -10,7 +10,7 @@ import numpy as np
 from .cpr import Cpr
 from .csr import Csr
 from .demap import OutputFifo, Packer
-from .fixed import seq_in
+from .fixed import seq_ge, seq_in
 from .foe import MARK_DATA, Foe
 from .frame import Frame
 from .grad import Err, Grad
@@ -18,7 +18,7 @@ from .ingress import Ingress, IngressOut, unpack_block
 from .interp import Gearbox, InterpFront
 from .mimo import Mimo
 from .mon import Mon
-from .params import LAT_INGRESS
+from .params import LAT_INGRESS, SEQ_MOD
 from .ted import Ted, idle_fields
 from .vectors import Beat, Snapshot
 
@@ -39,6 +39,29 @@ class CfgStage:
             self.active = csr.cfg
         return self.active
 
+    def lanes(self, seq, select, symbols):
+        """fmt and cma_radius of each output and lane of a unit ahead of the
+        X/Y alignment. select holds cfg_if.target and the superframe starts
+        of the previous cycle."""
+        active = self.at(seq)
+        csr = self.csr
+        fmt = np.full((2, symbols), active.fmt, dtype=np.int64)
+        radius = np.full((2, symbols), active.cma_radius, dtype=np.int64)
+        if seq is None or not csr.pend:
+            return fmt, radius
+        target, starts = select
+        for out, (back, lane) in enumerate(starts):
+            first = (target - back) % SEQ_MOD
+            if seq == first:
+                take = np.arange(symbols) >= lane
+            elif seq_ge(seq, first):
+                take = np.ones(symbols, dtype=bool)
+            else:
+                continue
+            fmt[out, take] = csr.cfg.fmt
+            radius[out, take] = csr.cfg.cma_radius
+        return fmt, radius
+
     def before(self, seq):
         """The value of a step that decides in the step of the block itself.
 
@@ -47,6 +70,15 @@ class CfgStage:
         active = self.active
         self.at(seq)
         return active
+
+
+def superframe_starts(ref, delay, symbols):
+    """sfs.start of each output: blocks back and lane of header symbol 0."""
+    starts = []
+    for out in range(2):
+        d = delay if out == 1 - ref else 0
+        starts.append((-(-d // symbols), (symbols - d % symbols) % symbols))
+    return starts
 
 
 # =============================================================================
@@ -177,6 +209,8 @@ class Top:
         self.cycle = 0
         self.labels = []
         self.dp = Datapath(build, self.csr, self.labels)
+        self.select_next = (self.csr.target, superframe_starts(0, 0, build.symbols))
+        self.lane_select = self.select_next
 
     # =========================================================================
     # Sample domain, one step
@@ -250,12 +284,14 @@ class Top:
         foe_out = dp.foe.step(mimo_out, dp.stages["foe"].at(seq_f), ctl.foe_run,
                               dp.frame.map_state, csr.pilot)
         seq_c = foe_out.sb.seq if foe_out is not None and foe_out.sb is not None else None
-        cpr_out = dp.cpr.step(foe_out, dp.stages["cpr"].at(seq_c))
+        lane_fmt, _ = dp.stages["cpr"].lanes(seq_c, self.lane_select, build.symbols)
+        cpr_out = dp.cpr.step(foe_out, dp.stages["cpr"].at(seq_c), lane_fmt)
 
         # Error and gradient
         seq_e = cpr_out.sb.seq if cpr_out is not None and cpr_out.sb is not None else None
+        lanes = dp.stages["err"].lanes(seq_e, self.lane_select, build.symbols)
         err_out = dp.err.step(cpr_out if cpr_out is not None and cpr_out.live else None,
-                              ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode)
+                              ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode, lanes)
         tap = TapView(csr)
         dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at)
         if dp.grad.load_done:
@@ -296,6 +332,11 @@ class Top:
 
         demap_hit = None
         self.smp_hit = False
+
+        # The lane select of dl_cpr and dl_err registers the target and the
+        # superframe starts, so a step sees those of the previous cycle
+        self.lane_select = self.select_next
+        self.select_next = (csr.target, superframe_starts(dp.frame.ref, dp.frame.delay, build.symbols))
         rel = dp.gearbox.rel_seq if dp.gearbox.rel_valid else 0
         env = {"rel": rel, "foe_bank": dp.foe.foe_bank}
 
