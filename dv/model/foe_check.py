@@ -45,8 +45,11 @@ def read_runs(path):
     return runs
 
 
-def model_run(run, sizes):
-    cfg = replace(Config(), **dict(zip(SETTINGS, run["setting"])), pilot_bank=1)
+def model_run(run, sizes, gains=None):
+    setting = dict(zip(SETTINGS, run["setting"]))
+    if gains is not None:
+        setting["foe_kp_shift"], setting["foe_ki_shift"] = gains
+    cfg = replace(Config(), **setting, pilot_bank=1)
     symbols = sizes.symbols
     width = 2 * 2 * symbols * SYM_W
     if any(data_word >> width for _, data_word, *_ in run["steps"]):
@@ -55,12 +58,14 @@ def model_run(run, sizes):
     foe.foe_bank = 1
     mask = (1 << POS_W) - 1
     expected = []
+    run["loop"] = []
     for sb_word, data_word, run_bit, valid, target, sel, pos in run["steps"]:
         sb = unpack_sb(sb_word)
         data = unpack_complex(data_word, (2, symbols), SYM_W)
         mimo_out = (data, sb) if sb.live else None
         map_state = (valid, target, [sel & 1, (sel >> 1) & 1], [pos & mask, (pos >> POS_W) & mask])
         out = foe.step(mimo_out, cfg, run_bit, map_state, [0, run["bank"]])
+        run["loop"].append((foe.freq, foe.perr))
         if out is None or out.sb is None:
             expected.append("-")
             continue
@@ -94,6 +99,8 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="compare a dl_foe testbench log with the model")
     parser.add_argument("log")
     parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
+    parser.add_argument("--gains", type=int, nargs=2, metavar=("KP", "KI"),
+                        help="replay the input with these loop shifts and report the loop, no comparison")
     args = parser.parse_args(argv)
     if not os.path.isfile(args.log):
         sys.exit(f"foe_check.py: no log {args.log}")
@@ -101,6 +108,13 @@ def main(argv=None):
     if not runs:
         sys.exit("foe_check.py: no runs in the log")
     sizes = build(args.build)
+    if args.gains is not None:
+        for run in runs:
+            model_run(run, sizes, args.gains)
+            settled = sum(freq for freq, _ in run["loop"][-400:]) / 400
+            print(f"{run['name']}: kp {args.gains[0]} ki {args.gains[1]}, mean frequency over the "
+                  f"last 400 blocks {settled:.1f}, pilot error {run['loop'][-1][1]}")
+        return 0
     passed = failed = 0
     for run in runs:
         run_passed, differences = compare_run(run, sizes)

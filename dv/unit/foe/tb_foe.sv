@@ -4,16 +4,18 @@
 
 `timescale 1ns / 1ps
 
-module tb_foe;
+module tb_foe
   import dl_pkg::*;
   import tb_cpr_model::*;
+#(
+    parameter int BLOCKS = 4400,
+    parameter int PERIOD = 16,
+    parameter int GROUPS = 4
+);
 
   localparam int LAT = LAT_FOE;
   localparam int FILL = LAT_MIMO;
-  localparam int BLOCKS = 4400;
   localparam int LEN = BLOCKS * SYMBOLS;
-  localparam int PERIOD = 16;
-  localparam int GROUPS = 4;
   localparam int FRAME = HDR_LEN + PERIOD * GROUPS;
   localparam int DET_DELAY = 2;
   localparam int NCO_DELAY = 25;

@@ -1,0 +1,6 @@
+-f rtl/dl_common.f
+-f rtl/foe/foe.f
+-f rtl/foe/sva.f
+dv/unit/cpr/tb_cpr_model.sv
+dv/unit/foe/tb_foe.sv
+dv/unit/foe_full/tb_foe_full.sv
