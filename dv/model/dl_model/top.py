@@ -49,17 +49,9 @@ class CfgStage:
         radius = np.full((2, symbols), active.cma_radius, dtype=np.int64)
         if seq is None or not csr.pend:
             return fmt, radius
-        target, starts = select
-        for out, (back, lane) in enumerate(starts):
-            first = (target - back) % SEQ_MOD
-            if seq == first:
-                take = np.arange(symbols) >= lane
-            elif seq_ge(seq, first):
-                take = np.ones(symbols, dtype=bool)
-            else:
-                continue
-            fmt[out, take] = csr.cfg.fmt
-            radius[out, take] = csr.cfg.cma_radius
+        take = lanes_taking_commit(seq, *select, symbols)
+        fmt[take] = csr.cfg.fmt
+        radius[take] = csr.cfg.cma_radius
         return fmt, radius
 
     def before(self, seq):
@@ -70,6 +62,19 @@ class CfgStage:
         active = self.active
         self.at(seq)
         return active
+
+
+def lanes_taking_commit(seq, target, starts, symbols):
+    """Lanes of block seq that take the committed set while a commit is
+    pending, per output from block target - back, lane on."""
+    take = np.zeros((2, symbols), dtype=bool)
+    for out, (back, lane) in enumerate(starts):
+        first = (target - back) % SEQ_MOD
+        if seq == first:
+            take[out] = np.arange(symbols) >= lane
+        elif seq_ge(seq, first):
+            take[out] = True
+    return take
 
 
 def superframe_starts(ref, delay, symbols):
@@ -209,7 +214,8 @@ class Top:
         self.cycle = 0
         self.labels = []
         self.dp = Datapath(build, self.csr, self.labels)
-        self.select_next = (self.csr.target, superframe_starts(0, 0, build.symbols))
+        self.starts_reg = superframe_starts(0, 0, build.symbols)
+        self.select_next = (self.csr.target, self.starts_reg)
         self.lane_select = self.select_next
 
     # =========================================================================
@@ -333,10 +339,12 @@ class Top:
         demap_hit = None
         self.smp_hit = False
 
-        # The lane select of dl_cpr and dl_err registers the target and the
-        # superframe starts, so a step sees those of the previous cycle
+        # dl_frame registers the superframe starts from its pair, and dl_cpr
+        # and dl_err register them again with the target, so a pair taken in
+        # a step of cycle c reaches a step in cycle c + 3 or later.
         self.lane_select = self.select_next
-        self.select_next = (csr.target, superframe_starts(dp.frame.ref, dp.frame.delay, build.symbols))
+        self.select_next = (csr.target, self.starts_reg)
+        self.starts_reg = superframe_starts(dp.frame.ref, dp.frame.delay, build.symbols)
         rel = dp.gearbox.rel_seq if dp.gearbox.rel_valid else 0
         env = {"rel": rel, "foe_bank": dp.foe.foe_bank}
 

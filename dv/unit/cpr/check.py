@@ -6,6 +6,8 @@ import sys
 from dataclasses import replace
 from pathlib import Path
 
+import numpy as np
+
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
@@ -13,6 +15,7 @@ from dl_model.config import Config  # noqa: E402
 from dl_model.cpr import Cpr  # noqa: E402
 from dl_model.foe import FoeOut  # noqa: E402
 from dl_model.params import SYM_W, build  # noqa: E402
+from dl_model.top import lanes_taking_commit  # noqa: E402
 from dl_model.unitio import (pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase,  # noqa: E402
                              unpack_complex, unpack_fields, unpack_ksb, unpack_sb)
 
@@ -42,10 +45,19 @@ def read_runs(path):
 # Model of one run, the setting changing at the committed block
 # =============================================================================
 def model_run(run, sizes):
-    w_first, w_second, switch, fmt_first, fmt_second, bps_first, bps_second = run["setting"]
+    """A run with the target block and the superframe starts after its seven
+    settings selects the format per lane around the target."""
+    setting = run["setting"]
+    if len(setting) not in (7, 12):
+        sys.exit(f"check.py: {run['name']}: {len(setting)} settings")
+    w_first, w_second, switch, fmt_first, fmt_second, bps_first, bps_second = setting[:7]
     first = replace(Config(), cpr_window=w_first, fmt=fmt_first, cpr_bps=bps_first)
     second = replace(Config(), cpr_window=w_second, fmt=fmt_second, cpr_bps=bps_second)
     symbols = sizes.symbols
+    select = None
+    if len(setting) == 12:
+        target, back0, lane0, back1, lane1 = setting[7:]
+        select = (target, [(back0, lane0), (back1, lane1)])
     cpr = Cpr(sizes)
     expected = {}
     for index, (sb_word, data_word, ksb_word, phase_word) in enumerate(run["steps"]):
@@ -54,7 +66,10 @@ def model_run(run, sizes):
         mark, known = unpack_ksb(ksb_word, symbols)
         phase = unpack_fields(phase_word, (symbols,), 16)
         cfg = second if index + 1 >= switch else first
-        out = cpr.step(FoeOut(sb.seq, sb, data, mark, known, phase, True), cfg)
+        lane_fmt = np.full((2, symbols), cfg.fmt, dtype=np.int64)
+        if select is not None:
+            lane_fmt[lanes_taking_commit(sb.seq, *select, symbols)] = second.fmt
+        out = cpr.step(FoeOut(sb.seq, sb, data, mark, known, phase, True), cfg, lane_fmt)
         if out is not None and out.live:
             expected[out.sb.seq] = " ".join(f"{value:x}" for value in (
                 pack_complex(out.r, SYM_W), pack_dec(out.dec), pack_phase(out.theta),

@@ -15,6 +15,7 @@ from dl_model.config import Config  # noqa: E402
 from dl_model.cpr import CprOut  # noqa: E402
 from dl_model.err import Err  # noqa: E402
 from dl_model.params import DEC_W, ERR_W, SYM_W, build  # noqa: E402
+from dl_model.top import lanes_taking_commit  # noqa: E402
 from dl_model.unitio import pack_complex, unpack_complex, unpack_fields, unpack_sb  # noqa: E402
 
 
@@ -43,9 +44,18 @@ def read_runs(path):
 # Model of one run, the setting changing at the committed block
 # =============================================================================
 def model_run(run, symbols):
-    fmt_a, force_a, mode_a, radius_a, fmt_b, force_b, mode_b, radius_b, switch = run["setting"]
+    """A run with the target block and the superframe starts after its nine
+    settings selects the format and CMA radius per lane around the target."""
+    setting = run["setting"]
+    if len(setting) not in (9, 14):
+        sys.exit(f"check.py: {run['name']}: {len(setting)} settings")
+    fmt_a, force_a, mode_a, radius_a, fmt_b, force_b, mode_b, radius_b, switch = setting[:9]
     first = replace(Config(), fmt=fmt_a, err_force=force_a, err_mode=mode_a, cma_radius=radius_a)
     second = replace(Config(), fmt=fmt_b, err_force=force_b, err_mode=mode_b, cma_radius=radius_b)
+    select = None
+    if len(setting) == 14:
+        target, back0, lane0, back1, lane1 = setting[9:]
+        select = (target, [(back0, lane0), (back1, lane1)])
     unit = Err(None)
     expected = {}
     zeros = np.zeros((2, symbols), dtype=np.int64)
@@ -55,8 +65,12 @@ def model_run(run, symbols):
         dec = unpack_fields(dec_word, (2, symbols), DEC_W)
         theta = unpack_fields(theta_word, (2, symbols), 16)
         cfg = second if index + 1 >= switch else first
+        lanes = None
+        if select is not None:
+            take = lanes_taking_commit(sb.seq, *select, symbols)
+            lanes = (np.where(take, second.fmt, cfg.fmt), np.where(take, second.cma_radius, cfg.cma_radius))
         out = unit.step(CprOut(sb, r, dec, theta, zeros.astype(bool), zeros, zeros, True), eq_run, cfg,
-                        ctl_mode)
+                        ctl_mode, lanes)
         if out is not None:
             seq, valid, e = out
             expected[seq] = (int(valid), pack_complex(e, ERR_W))
