@@ -66,8 +66,14 @@ class CfgStage:
 
 def lanes_taking_commit(seq, target, starts, symbols):
     """Lanes of block seq that take the committed set while a commit is
-    pending, per output from block target - back, lane on."""
+    pending: every lane of the target block, and per output the lanes from
+    block target - back, lane on, up to the target block."""
     take = np.zeros((2, symbols), dtype=bool)
+    if seq == target:
+        take[:] = True
+        return take
+    if seq_ge(seq, target):
+        return take
     for out, (back, lane) in enumerate(starts):
         first = (target - back) % SEQ_MOD
         if seq == first:

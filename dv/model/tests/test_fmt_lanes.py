@@ -99,3 +99,12 @@ def test_error_of_each_lane_follows_its_format(mode):
             cfg = replace(Config(), fmt=int(fmt[out, lane]), cma_radius=int(radius[out, lane]))
             want = mode_vector(mode, r, dec, cfg)
             assert np.array_equal(got[out, lane], want[out, lane])
+
+
+def test_blocks_after_the_target_keep_the_active_set():
+    """With pend still high, a block after the target uses the active set."""
+    old, new = Config(), replace(Config(), fmt=FMT_16QAM)
+    stage = CfgStage(SimpleNamespace(cfg=old, pend=False, target=0))
+    stage.csr = SimpleNamespace(cfg=new, pend=True, target=9)
+    fmt, _ = stage.lanes(10, (9, superframe_starts(0, 5, 4)), 4)
+    assert (fmt == FMT_QPSK).all()
