@@ -124,28 +124,6 @@ The following table lists the tests that fail and the targets not met.
      - Found by the repeated full-build runs of ``make targets``. The row
        passed with D = 56 before the last merge. The cause has not been
        analysed yet.
-   * - KI-45
-     - ``unit_foe_full``: the three data-aided runs (16QAM at 0.0434 and
-       -0.0434, 64QAM at 0.021 of the symbol rate) do not settle in the
-       full build. The frequency ends 60 to 66 LSB from the offset, where the
-       test allows 8, and the pilot error reads 12741 to 22846, where the
-       test allows 1200.
-     - Every output block of every run equals the testbench's own model and
-       the bit-true model, so the RTL follows the specified loop. The runs
-       use ``kp`` 12 and ``ki`` 15 or 16, the full-build gains that Carrier
-       recovery, section 2.12, advises (``ki`` two to four above ``kp``). With
-       one pilot update per block and a loop delay of 23 blocks, the pilot
-       loop is too weakly damped at these gains. Replayed with other shifts
-       (``dv/model/foe_check.py --build full --gains KP KI`` on the log of
-       the row), the bit-true model settles within 1 LSB with a pilot error
-       of 104 to 310 at ``kp`` 12 and ``ki`` 20, and on the 16QAM run at
-       0.0434 it misses for every ``kp`` from 12 to 16 with ``ki`` two to
-       four above it. The gain advice of that section
-       needs revising for the full build. While this entry is open, the row
-       also fails without a planted fault, so ``make mutants`` cannot tell
-       the kill of M29 from this failure. With M29 applied, the block
-       checks fail in every run (1657 to 4344 blocks), while the design
-       passes them in every run.
 
 Features not yet built
 ----------------------

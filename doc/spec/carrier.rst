@@ -585,7 +585,13 @@ symbols in the full build. The phase gain of one update is ``P * 2^-kp`` of
 the error, where ``P`` is the pilot period, so ``kp`` must be chosen for the
 number of pilots within the loop delay. ``kp`` of at least
 ``log2(P) + log2(23*S/P) + 1`` keeps the loop stable, for example 12 in the
-full build and 9 in the reduced build, with ``ki`` two to four above ``kp``.
+full build and 9 in the reduced build. When ``P`` is larger than ``S``, as in
+the reduced build, ``ki`` two to four above ``kp`` damps the loop. When
+``P`` is at most ``S`` (``P`` of 16 or 32 in the full build), every block
+carries pilots, so the loop makes one update per block and 23 updates fall
+within its delay. ``ki`` must then be six to eight above ``kp`` (18 to 20
+for ``kp`` 12) to damp the loop, and three or four above leave it without
+settling.
 The coarse estimate must leave a residual below ``1/(2*P)`` turn per symbol,
 because the phase moves by ``P`` times the residual between pilots.
 

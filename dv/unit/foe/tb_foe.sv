@@ -434,6 +434,9 @@ module tb_foe
   localparam int OFF = 8;
   // The pilot loop gain per update grows with the pilots in the loop delay
   localparam int DA_KP = 9 + $clog2(SYMBOLS / 4);
+  // With pilots in every block the loop updates once per block and needs a
+  // smaller integral gain to stay damped
+  localparam int DA_KI_STEP = (PERIOD <= SYMBOLS) ? 7 : 3;
 
   int     da_pos    [       2];
   int     da_sel    [       2];
@@ -864,13 +867,13 @@ module tb_foe
     // Data-aided acquisition near 500 MHz at two samples per symbol
     da_pos = '{70, 5};
     da_sel = '{1, 0};
-    run_da(0.0434, 1, 4.0, DA_KP, DA_KP + 3, 0, 0, "da_16qam_plus");
+    run_da(0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 0, 0, "da_16qam_plus");
     da_pos = '{100, 90};
     da_sel = '{0, 1};
-    run_da(-0.0434, 1, 4.0, DA_KP, DA_KP + 3, 1, 1, "da_16qam_minus_remap");
+    run_da(-0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 1, 1, "da_16qam_minus_remap");
     da_pos = '{3, 20};
     da_sel = '{0, 0};
-    run_da(0.021, 2, 3.0, DA_KP, DA_KP + 4, 0, 0, "da_64qam");
+    run_da(0.021, 2, 3.0, DA_KP, DA_KP + DA_KI_STEP + 1, 0, 0, "da_64qam");
 
     $fclose(log_fd);
     $display("TEST tb_foe: %0d passed, %0d failed", passed, failed);
