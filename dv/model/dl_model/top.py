@@ -315,11 +315,9 @@ class Top:
         frame_lock = dp.frame.lock
         bank_bits = csr.pilot[dp.foe.foe_bank]
         dp.frame.search_step(foe_out, dp.stages["frame"].at, ctl.frame_run, bank_bits)
-        if dp.frame.loss_pulse:
-            dp.mon.note_loss()
+        loss = dp.frame.loss_pulse
         frm = dp.frame.output_step(cpr_out)
-        if dp.frame.cslip.any():
-            dp.mon.note_cslip()
+        cslip = dp.frame.cslip.any()
 
         # Demapper, monitor
         live_d = frm is not None and frm.sb is not None and bool(frm.sb.live)
@@ -330,6 +328,13 @@ class Top:
         if live_d:
             dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].before(seq_d), err_out,
                         *foe_status)
+
+        # The loss and slip pulses of dl_frame follow the step that found
+        # them, so dl_mon sees them from its next step on
+        if loss:
+            dp.mon.note_loss()
+        if cslip:
+            dp.mon.note_cslip()
 
     # =========================================================================
     # One clock cycle
