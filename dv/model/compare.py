@@ -109,6 +109,11 @@ def main():
         passed += good
         failed += bad
 
+    # A run that leaves nothing to compare is not a match
+    if passed == 0 and failed == 0:
+        failed = 1
+        report("no beats, snapshots or pairs to compare")
+
     if messages:
         print("first mismatch:", messages[0])
         if len(messages) > 1:
