@@ -69,12 +69,6 @@ The following table lists the tests that fail and the targets not met.
        N_samp. The BER at rest is 1.09e-3 to 1.38e-3, within the test's bound
        of 3.86e-3.
 
-   * - KI-6
-     - Mutant M29 survives its unit testbench.
-     - It changes logic that only the full build reaches (a third pilot in
-       one block), and the dl_foe unit testbench runs the reduced build.
-       Eleven rows are proved equivalent by eqy (``dv/mutants/eqy``), and the
-       other 54 of the 66 rows are killed (``make mutants``).
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
