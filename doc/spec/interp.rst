@@ -144,15 +144,15 @@ evaluation uses four fractional guard bits and is given in the following table.
      - Stage
    * - A2
      - (B2·2^14 + B3·M·2^4 + 2^9) >>> 10
-     - 19 bits
+     - 18 bits
      - 3
    * - A1
      - (B1·2^14 + A2·M + 2^9) >>> 10
-     - 19 bits
+     - 17 bits
      - 4
    * - Y
      - (B0·2^15 + A1·M + 2^14) >>> 15
-     - 14 bits
+     - 11 bits
      - 5
    * - y
      - Y saturated to [-512, 511]
@@ -161,6 +161,10 @@ evaluation uses four fractional guard bits and is given in the following table.
 
 The real and imaginary rails of both polarizations are interpolated
 independently with the same M. No intermediate value can overflow its width.
+For samples from -512 to 511 the magnitudes stay below about 98,305 for A2,
+38,231 for A1 and 641 for Y (the sums of the absolute weights of the samples
+times 512, plus the rounding), so each width holds its value with at least one
+bit to spare.
 
 2.5 Interpolant output
 ----------------------

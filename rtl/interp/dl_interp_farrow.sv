@@ -26,9 +26,12 @@ module dl_interp_farrow
   localparam int B1_W = SMP_W + 1;
   localparam int B2_W = SMP_W + 4;
   localparam int B3_W = SMP_W + 3;
-  localparam int HORNER_W = SMP_W + 9;
-  localparam int Y_W = SMP_W + 5;
-  localparam int SUM_W = HORNER_W + MU_W + 1;
+  // The Horner words hold the largest value over the sample range, which is
+  // far below the product width, so the multipliers stay narrow.
+  localparam int A2_W = SMP_W + 8;
+  localparam int A1_W = SMP_W + 7;
+  localparam int Y_W = SMP_W + 1;
+  localparam int SUM_W = A2_W + MU_W + 2;
   localparam int RAILS = 4;
 
   typedef struct packed {
@@ -172,20 +175,20 @@ module dl_interp_farrow
   // ===========================================================================
   // Stages 3 to 5: Horner evaluation in mu
   // ===========================================================================
-  logic signed [    RAILS-1:0][ITP_LANES-1:0][HORNER_W-1:0] a2_s3;
-  logic signed [    RAILS-1:0][ITP_LANES-1:0][HORNER_W-1:0] a1_s4;
-  logic signed [    RAILS-1:0][ITP_LANES-1:0][     Y_W-1:0] y_s5;
-  logic signed [    RAILS-1:0][ITP_LANES-1:0][    B1_W-1:0] b1_s3;
-  logic signed [    RAILS-1:0][ITP_LANES-1:0][   SMP_W-1:0] b0_s3;
-  logic signed [    RAILS-1:0][ITP_LANES-1:0][   SMP_W-1:0] b0_s4;
-  logic        [ITP_LANES-1:0][     MU_W-1:0]               mu_s3;
-  logic        [ITP_LANES-1:0][     MU_W-1:0]               mu_s4;
-  logic        [    CNT_W-1:0]                              count_s3;
-  logic        [    CNT_W-1:0]                              count_s4;
-  logic        [    CNT_W-1:0]                              count_s5;
-  logic                                                     on_time_s3;
-  logic                                                     on_time_s4;
-  logic                                                     on_time_s5;
+  logic signed [    RAILS-1:0][ITP_LANES-1:0][ A2_W-1:0] a2_s3;
+  logic signed [    RAILS-1:0][ITP_LANES-1:0][ A1_W-1:0] a1_s4;
+  logic signed [    RAILS-1:0][ITP_LANES-1:0][  Y_W-1:0] y_s5;
+  logic signed [    RAILS-1:0][ITP_LANES-1:0][ B1_W-1:0] b1_s3;
+  logic signed [    RAILS-1:0][ITP_LANES-1:0][SMP_W-1:0] b0_s3;
+  logic signed [    RAILS-1:0][ITP_LANES-1:0][SMP_W-1:0] b0_s4;
+  logic        [ITP_LANES-1:0][     MU_W-1:0]            mu_s3;
+  logic        [ITP_LANES-1:0][     MU_W-1:0]            mu_s4;
+  logic        [    CNT_W-1:0]                           count_s3;
+  logic        [    CNT_W-1:0]                           count_s4;
+  logic        [    CNT_W-1:0]                           count_s5;
+  logic                                                  on_time_s3;
+  logic                                                  on_time_s4;
+  logic                                                  on_time_s5;
 
   // Each step is one multiply with its addend and rounding constant in the
   // same tree, so the rounding happens once per step.
@@ -198,14 +201,14 @@ module dl_interp_farrow
           mu_signed = SUM_W'($signed({1'b0, mu_s2[m]}));
           sum3 = (SUM_W'($signed(select_s2[rail][m].b2)) <<< (GUARD + MU_W)) +
               ((SUM_W'($signed(select_s2[rail][m].b3)) * mu_signed) <<< GUARD) + HALF_MU;
-          a2_s3[rail][m] <= HORNER_W'(sum3 >>> MU_W);
+          a2_s3[rail][m] <= A2_W'(sum3 >>> MU_W);
           b1_s3[rail][m] <= select_s2[rail][m].b1;
           b0_s3[rail][m] <= select_s2[rail][m].b0;
 
           mu_signed = SUM_W'($signed({1'b0, mu_s3[m]}));
           sum4 = (SUM_W'($signed(b1_s3[rail][m])) <<< (GUARD + MU_W)) +
               SUM_W'($signed(a2_s3[rail][m])) * mu_signed + HALF_MU;
-          a1_s4[rail][m] <= HORNER_W'(sum4 >>> MU_W);
+          a1_s4[rail][m] <= A1_W'(sum4 >>> MU_W);
           b0_s4[rail][m] <= b0_s3[rail][m];
 
           mu_signed = SUM_W'($signed({1'b0, mu_s4[m]}));
