@@ -239,12 +239,14 @@ normalized product is ``dn = d >>> (b - 12)`` when ``b > 12`` and
 ``dn = p + jq``,
 
 * ``h = 1`` when ``m >= 2^24`` and ``h = 0`` otherwise,
-* ``s = round(dn^2, 12 + 2*h)`` (complex square, 15-bit parts),
+* ``s = round(dn^2, 12 + 2*h)`` (complex square, 13-bit parts),
 * ``k`` is the number of the values 5931642, 8388608 and 11863283 that are
   at most ``m >> (2*h)``,
-* ``z = round(s^2, 10 + k)`` (17-bit parts),
+* ``z = round(s^2, 10 + k)`` (13-bit parts),
 
-where the complex square of ``a + jb`` is ``(a*a - b*b) + j(2*a*b)``. The
+where the complex square of ``a + jb`` is ``(a*a - b*b) + j(2*a*b)``. Over
+every 13-bit ``dn`` the parts of ``s`` lie within ±4095, their sum and
+difference within ±5793, and the parts of ``z`` within ±2048. The
 bit length alone leaves ``|dn|`` between 2\ :sup:`11` and 2\ :sup:`12.5`
 depending on the angle of ``d``, and after the fourth power this weights the
 products by angle, which biases ``A_b`` at low SNR. The extra halving above

@@ -38,9 +38,9 @@ module dl_foe_det
   localparam int NORM_B = 12;
   localparam int NORM_W = NORM_B + 1;
   localparam int SQ_SH = 12;
-  localparam int SQ1_W = 15;
-  localparam int SQ2_W = 17;
-  localparam int SUM_W = SQ2_W + 6;
+  localparam int SQ1_W = 13;
+  localparam int SQ2_W = 13;
+  localparam int SUM_W = 23;
   localparam int AVG_SHIFT = 4;
   localparam int AVG_W = SUM_W + AVG_SHIFT;
   localparam int LAG = 2;

@@ -6,3 +6,6 @@ export DESIGN_NAME = dl_foe
 UNIT_LISTS         = rtl/foe/foe.f
 
 include $(dir $(DESIGN_CONFIG))../common.mk
+
+# Booth-encoded multipliers give a smaller product tree than the plain array
+export SYNTH_ARGS += -booth
