@@ -197,6 +197,21 @@ module dl_cpr_bps
   // ===========================================================================
   // Stage 5: distance of every test phase
   // ===========================================================================
+  // A square is written as its bit products with each cross product taken
+  // once at double weight. Synthesis builds a full multiplier for t * t and
+  // would not share the mirrored partial products.
+  function automatic logic [D_W-1:0] square(input dist_t value);
+    logic [D_W-1:0] result;
+    result = '0;
+    for (int i = 0; i < DIST_W; i++) begin
+      result = result + (D_W'(value[i]) << (2 * i));
+      for (int j = i + 1; j < DIST_W; j++) begin
+        result = result + (D_W'(value[i] & value[j]) << (i + j + 1));
+      end
+    end
+    return result;
+  endfunction
+
   logic [1:0][SYMBOLS-1:0][PHASES-1:0][D_W-1:0] distance;
 
   always_ff @(posedge clk) begin
@@ -204,8 +219,7 @@ module dl_cpr_bps
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
-            distance[p][n][b] <= D_W'(dist_re[p][n][b]) * D_W'(dist_re[p][n][b]) +
-                D_W'(dist_im[p][n][b]) * D_W'(dist_im[p][n][b]);
+            distance[p][n][b] <= square(dist_re[p][n][b]) + square(dist_im[p][n][b]);
           end
         end
       end

@@ -30,16 +30,16 @@ module dl_cpr_window
   // ===========================================================================
   // A complex square takes two multiplies, the real part as (a + b)(a - b).
   // The sum and difference for the second square are registered with it.
-  logic signed [SQ_W+1:0] xdd_q[2][SYMBOLS];
-  logic signed [SQ_W-1:0] xri_q[2][SYMBOLS];
-  logic signed [ S_W-1:0] sre_q[2][SYMBOLS];
-  logic signed [ S_W-1:0] sim_q[2][SYMBOLS];
-  logic signed [   S_W:0] ssum_q[2][SYMBOLS];
-  logic signed [   S_W:0] sdiff_q[2][SYMBOLS];
-  logic signed [P_W+1:0] sdd_q[2][SYMBOLS];
-  logic signed [ P_W-1:0] sri_q[2][SYMBOLS];
-  logic signed [ V_W-1:0] vre_q[2][SYMBOLS];
-  logic signed [ V_W-1:0] vim_q[2][SYMBOLS];
+  logic signed [SQ_W-1:0] xdd_q  [2][SYMBOLS];
+  logic signed [SQ_W-1:0] xri_q  [2][SYMBOLS];
+  logic signed [ S_W-1:0] sre_q  [2][SYMBOLS];
+  logic signed [ S_W-1:0] sim_q  [2][SYMBOLS];
+  logic signed [ S_W-1:0] ssum_q [2][SYMBOLS];
+  logic signed [ S_W-1:0] sdiff_q[2][SYMBOLS];
+  logic signed [ P_W-1:0] sdd_q  [2][SYMBOLS];
+  logic signed [ P_W-1:0] sri_q  [2][SYMBOLS];
+  logic signed [ V_W-1:0] vre_q  [2][SYMBOLS];
+  logic signed [ V_W-1:0] vim_q  [2][SYMBOLS];
 
   always_ff @(posedge clk) begin
     if (step) begin
@@ -49,7 +49,7 @@ module dl_cpr_window
           logic signed [SYM_W:0] minus;
           plus  = (SYM_W + 1)'(sym_in[p][n].re) + (SYM_W + 1)'(sym_in[p][n].im);
           minus = (SYM_W + 1)'(sym_in[p][n].re) - (SYM_W + 1)'(sym_in[p][n].im);
-          xdd_q[p][n] <= plus * minus;
+          xdd_q[p][n] <= SQ_W'(plus * minus);
           xri_q[p][n] <= sym_in[p][n].re * sym_in[p][n].im;
         end
       end
@@ -64,14 +64,14 @@ module dl_cpr_window
           logic signed [SQ_W+1:0] im_wide;
           logic signed [ S_W-1:0] re_round;
           logic signed [ S_W-1:0] im_round;
-          re_wide  = xdd_q[p][n] + (SQ_W + 2)'(1 << (S_SH - 1));
+          re_wide  = (SQ_W + 2)'(xdd_q[p][n]) + (SQ_W + 2)'(1 << (S_SH - 1));
           im_wide  = ((SQ_W + 2)'(xri_q[p][n]) <<< 1) + (SQ_W + 2)'(1 << (S_SH - 1));
           re_round = S_W'(re_wide >>> S_SH);
           im_round = S_W'(im_wide >>> S_SH);
           sre_q[p][n]   <= re_round;
           sim_q[p][n]   <= im_round;
-          ssum_q[p][n]  <= (S_W + 1)'(re_round) + (S_W + 1)'(im_round);
-          sdiff_q[p][n] <= (S_W + 1)'(re_round) - (S_W + 1)'(im_round);
+          ssum_q[p][n]  <= re_round + im_round;
+          sdiff_q[p][n] <= re_round - im_round;
         end
       end
     end
@@ -94,7 +94,7 @@ module dl_cpr_window
         for (int n = 0; n < SYMBOLS; n++) begin
           logic signed [P_W+1:0] re_wide;
           logic signed [P_W+1:0] im_wide;
-          re_wide = sdd_q[p][n] + (P_W + 2)'(1 << (V_SH - 1));
+          re_wide = (P_W + 2)'(sdd_q[p][n]) + (P_W + 2)'(1 << (V_SH - 1));
           im_wide = ((P_W + 2)'(sri_q[p][n]) <<< 1) + (P_W + 2)'(1 << (V_SH - 1));
           vre_q[p][n] <= V_W'(re_wide >>> V_SH);
           vim_q[p][n] <= V_W'(im_wide >>> V_SH);
