@@ -735,9 +735,9 @@ The word lengths of the search are listed in the following table.
    * - ``z``
      - 8 signed per rail
      - 1
-   * - Products ``z*C[k]``, ``z*S[k]``
-     - 16 signed
-     - 62 (shared by ``b`` and ``32 - b``)
+   * - Sums before the rounding of ``y_b``
+     - 16 signed per rail
+     - 32
    * - ``y_b``
      - 9 signed per rail
      - 32
@@ -818,7 +818,8 @@ the following table, with ``LA = CPR_LOOKAHEAD``.
      - Input, reduced symbol
    * - 2 to 5
      - Square, round, square, round
-     - Products, rotated rails, rail distances, test-phase distances
+     - Reduced symbol held, rotated rails, rail distances, test-phase
+       distances
    * - 6 to 8
      - Running sum at every symbol, then ``2*LA`` blocks of history
      - The same for each test phase

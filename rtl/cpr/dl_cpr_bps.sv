@@ -96,53 +96,67 @@ module dl_cpr_bps
   end
 
   // ===========================================================================
-  // Stage 2: products of the reduced symbol with the constants
+  // Stage 2: reduced symbol held
   // ===========================================================================
-  // Test phases b and 32 - b share their products and differ in sign only.
-  prod_t re_cos[2][SYMBOLS][CENTRE+1];
-  prod_t im_cos[2][SYMBOLS][CENTRE+1];
-  prod_t re_sin[2][SYMBOLS][CENTRE+1];
-  prod_t im_sin[2][SYMBOLS][CENTRE+1];
+  // The rotation is one adder tree per rail, so the symbol waits a step
+  // here instead of the products.
+  z_t z_re_q[2][SYMBOLS];
+  z_t z_im_q[2][SYMBOLS];
 
   always_ff @(posedge clk) begin
     if (step) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int n = 0; n < SYMBOLS; n++) begin
-          for (int k = 0; k <= CENTRE; k++) begin
-            re_cos[p][n][k] <= PROD_W'(z_re[p][n] * $signed(CONST_W'(C_TABLE[k])));
-            im_cos[p][n][k] <= PROD_W'(z_im[p][n] * $signed(CONST_W'(C_TABLE[k])));
-            re_sin[p][n][k] <= PROD_W'(z_re[p][n] * $signed(CONST_W'(S_TABLE[k])));
-            im_sin[p][n][k] <= PROD_W'(z_im[p][n] * $signed(CONST_W'(S_TABLE[k])));
-          end
-        end
-      end
+      z_re_q <= z_re;
+      z_im_q <= z_im;
     end
   end
 
   // ===========================================================================
   // Stage 3: rotated rails of every test phase
   // ===========================================================================
+  // A constant product is the sum of the symbol shifted by the nonzero
+  // digits of the constant in canonical signed-digit form, so each rail
+  // with its rounding constant is one tree of at most nine terms.
+  function automatic prod_t scale(input z_t value, input int factor);
+    prod_t result;
+    int    rest;
+    int    digit;
+    result = '0;
+    rest   = factor;
+    for (int i = 0; i < CONST_W + 1; i++) begin
+      if (rest % 2 != 0) begin
+        digit = 2 - rest % 4;
+        if (digit > 0) result = result + (PROD_W'(value) <<< i);
+        else result = result - (PROD_W'(value) <<< i);
+        rest = rest - digit;
+      end
+      rest = rest / 2;
+    end
+    return result;
+  endfunction
+
+  localparam prod_t ROT_HALF = PROD_W'(1 << (ROT_SHIFT - 1));
+
   rot_t rot_re[2][SYMBOLS][PHASES];
   rot_t rot_im[2][SYMBOLS][PHASES];
-
-  function automatic rot_t round_rot(input prod_t value);
-    return rot_t'((value + PROD_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT);
-  endfunction
 
   always_ff @(posedge clk) begin
     if (step) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
-            logic [4:0] k;
+            logic  [4:0] k;
+            prod_t       re_sum;
+            prod_t       im_sum;
             k = 5'((b >= CENTRE) ? b - CENTRE : CENTRE - b);
             if (b >= CENTRE) begin
-              rot_re[p][n][b] <= round_rot(re_cos[p][n][k] + im_sin[p][n][k]);
-              rot_im[p][n][b] <= round_rot(im_cos[p][n][k] - re_sin[p][n][k]);
+              re_sum = scale(z_re_q[p][n], C_TABLE[k]) + scale(z_im_q[p][n], S_TABLE[k]) + ROT_HALF;
+              im_sum = scale(z_im_q[p][n], C_TABLE[k]) - scale(z_re_q[p][n], S_TABLE[k]) + ROT_HALF;
             end else begin
-              rot_re[p][n][b] <= round_rot(re_cos[p][n][k] - im_sin[p][n][k]);
-              rot_im[p][n][b] <= round_rot(im_cos[p][n][k] + re_sin[p][n][k]);
+              re_sum = scale(z_re_q[p][n], C_TABLE[k]) - scale(z_im_q[p][n], S_TABLE[k]) + ROT_HALF;
+              im_sum = scale(z_im_q[p][n], C_TABLE[k]) + scale(z_re_q[p][n], S_TABLE[k]) + ROT_HALF;
             end
+            rot_re[p][n][b] <= rot_t'(re_sum >>> ROT_SHIFT);
+            rot_im[p][n][b] <= rot_t'(im_sum >>> ROT_SHIFT);
           end
         end
       end
