@@ -10,7 +10,8 @@ module dl_frame_slip
     localparam int NEVENT   = (S + 15) / 16,
     localparam int TAG_SYMS = (SEG_BLOCKS + 1) * S,
     localparam int IDX_W    = $clog2(TAG_SYMS),
-    localparam int DIST_W   = IDX_W + 1
+    localparam int DIST_W   = IDX_W + 1,
+    localparam int SLOTS    = (S < 4) ? S : 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -101,7 +102,98 @@ module dl_frame_slip
   end
 
   // ===========================================================================
-  // Pilot decisions in lane order
+  // Pilot slots
+  // ===========================================================================
+  // The pilots of an output are found by priority encoders, and only the
+  // first SLOTS of them go through the decision rules, so the chain between
+  // the state registers holds SLOTS decisions instead of one per lane. At the
+  // least pilot period of 16 symbols a block holds at most NEVENT pilots of
+  // an output, and a further pilot is flagged for the checker.
+  logic [1:0][    S-1:0]             pilot_mask;
+  logic [1:0][    S-1:0]             jump_mask;
+  logic [1:0][    S-1:0][       1:0] lane_quad;
+  logic [1:0][SLOTS-1:0]             slot_on;
+  logic [1:0][SLOTS-1:0][     S-1:0] slot_lane;
+  logic [1:0][  SLOTS:0][     S-1:0] window;
+  logic [1:0][  SLOTS:0]             window_jump;
+  logic [1:0][  SLOTS:0][DIST_W-1:0] window_dist;
+  logic [1:0][SLOTS-1:0][       1:0] slot_quad;
+  logic [1:0][SLOTS-1:0]             slot_cone;
+  logic [1:0][SLOTS-1:0][DIST_W-1:0] slot_here;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]                        pilot_over;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < S; l++) begin
+        pilot_mask[o][l] = run && live && ksb[o][l].mark == MARK_PILOT;
+        jump_mask[o][l] = run && live && jump[o][l];
+        lane_quad[o][l] = quad_idx({r[o][l].im[SYM_W-1], r[o][l].re[SYM_W-1]}) -
+            quad_idx(ksb[o][l].known);
+      end
+    end
+  end
+
+  // Lowest remaining pilot per slot
+  always_comb begin
+    logic [S-1:0] remain;
+
+    for (int o = 0; o < 2; o++) begin
+      remain = pilot_mask[o];
+      for (int k = 0; k < SLOTS; k++) begin
+        slot_on[o][k] = |remain;
+        for (int l = 0; l < S; l++) begin
+          slot_lane[o][k][l] = remain[l] && !(|(remain & ((S'(1) << l) - S'(1))));
+        end
+        remain = remain & ~slot_lane[o][k];
+      end
+      pilot_over[o] = |remain;
+    end
+  end
+
+  // Lanes up to each slot, the last window runs to the end of the block
+  always_comb begin
+    logic [S-1:0] upto;
+    logic [S-1:0] taken;
+    logic [S-1:0] flagged;
+    logic         later;
+
+    for (int o = 0; o < 2; o++) begin
+      taken = '0;
+      for (int k = 0; k <= SLOTS; k++) begin
+        for (int l = 0; l < S; l++) begin
+          upto[l] = (k == SLOTS) || !slot_on[o][k] || (|(slot_lane[o][k] >> l));
+        end
+        window[o][k] = upto & ~taken;
+        taken = upto;
+
+        flagged = jump_mask[o] & window[o][k];
+        window_jump[o][k] = |flagged;
+        window_dist[o][k] = '0;
+        for (int l = 0; l < S; l++) begin
+          later = (l < S - 1) && (|(flagged >> (l + 1)));
+          if (flagged[l] && !later) window_dist[o][k] = window_dist[o][k] | DIST_W'(S - 1 - l);
+        end
+      end
+
+      for (int k = 0; k < SLOTS; k++) begin
+        slot_quad[o][k] = '0;
+        slot_cone[o][k] = 1'b0;
+        slot_here[o][k] = '0;
+        for (int l = 0; l < S; l++) begin
+          if (slot_lane[o][k][l]) begin
+            slot_quad[o][k] = slot_quad[o][k] | lane_quad[o][l];
+            slot_cone[o][k] = slot_cone[o][k] | in_cone[o][l];
+            slot_here[o][k] = slot_here[o][k] | DIST_W'(S - 1 - l);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pilot decisions in slot order
   // ===========================================================================
   always_comb begin
     logic              primed;
@@ -148,29 +240,29 @@ module dl_frame_slip
     prev_dist_d = '0;
 
     for (int o = 0; o < 2; o++) begin
-      primed    = primed_q[o] && run;
-      turn      = turn_q[o];
-      total     = total_q[o];
-      flag_on   = flag_on_q[o];
-      flag_dist = age(flag_dist_q[o]);
-      pend_on   = pend_on_q[o];
-      pend_quad = pend_quad_q[o];
-      prev_dist = age(prev_dist_q[o]);
+      primed       = primed_q[o] && run;
+      turn         = turn_q[o];
+      total        = total_q[o];
+      flag_on      = flag_on_q[o];
+      flag_dist    = age(flag_dist_q[o]);
+      pend_on      = pend_on_q[o];
+      pend_quad    = pend_quad_q[o];
+      prev_dist    = age(prev_dist_q[o]);
+      pilot_any[o] = |pilot_mask[o];
 
-      for (int l = 0; l < S; l++) begin
-        here = DIST_W'(S - 1 - l);
-
-        if (run && live && jump[o][l]) begin
+      for (int k = 0; k <= SLOTS; k++) begin
+        // Jump flags up to and including the pilot of the slot
+        if (window_jump[o][k]) begin
           flag_on   = 1'b1;
-          flag_dist = here;
+          flag_dist = window_dist[o][k];
         end
 
-        if (run && live && ksb[o][l].mark == MARK_PILOT) begin
-          quad = quad_idx({r[o][l].im[SYM_W-1], r[o][l].re[SYM_W-1]}) - quad_idx(ksb[o][l].known);
+        if (k < SLOTS && slot_on[o][k]) begin
+          here    = slot_here[o][k];
+          quad    = slot_quad[o][k];
           is_slip = 1'b0;
-          kept = 1'b0;
-          start = flag_dist;
-          pilot_any[o] = 1'b1;
+          kept    = 1'b0;
+          start   = flag_dist;
 
           if (!primed) begin
             primed  = 1'b1;
@@ -178,7 +270,7 @@ module dl_frame_slip
             pend_on = 1'b0;
           end else if (quad == turn) begin
             pend_on = 1'b0;
-          end else if (!in_cone[o][l]) begin
+          end else if (!slot_cone[o][k]) begin
             kept = 1'b1;
           end else if (flag_on) begin
             is_slip = 1'b1;

@@ -50,6 +50,7 @@ module dl_frame_sva
     input logic [1:0][NEVENT-1:0][IDX_W-1:0] slip_start,
     input logic [1:0][NEVENT-1:0][IDX_W-1:0] slip_pilot,
     input logic [1:0]                        pilot_any,
+    input logic [1:0]                        pilot_over,
     input logic [1:0]                        slip,
     input logic                              stage1_valid,
     input seq_t                              stage1_seq
@@ -166,6 +167,10 @@ module dl_frame_sva
 
     a_slip_at_pilot :
     assert property (slip[o] |-> $past(in_step && pilot_any[o]));
+
+    // Every pilot of a decided block has a decision slot
+    a_slip_slots :
+    assert property (in_step |-> !pilot_over[o]);
   end
 
   // The block flag that gates the pilot decisions belongs to the stage 1 block
@@ -208,6 +213,7 @@ bind dl_frame dl_frame_sva u_frame_sva (
     .slip_start   (u_path.u_slip.event_start),
     .slip_pilot   (u_path.u_slip.event_pilot),
     .pilot_any    (u_path.u_slip.pilot_any),
+    .pilot_over   (u_path.u_slip.pilot_over),
     .slip         (u_path.slip),
     .stage1_valid (u_path.ctl_line[dl_pkg::LAT_CPR-5].valid),
     .stage1_seq   (u_path.in_sb_q.seq)
