@@ -631,7 +631,11 @@ slip to the repeat rule one pilot later, with the start at a pilot.
 A start more than 127 symbols before the pilot is moved to the
 symbol 127 positions before the pilot, so a correction never reaches outside
 the segment buffer. In the full build a block can hold two pilots of an
-output, and both are decided in the step.
+output, and both are decided in the step. The pilots of an output are found
+by priority encoders and decided in lane order in up to four slots per block,
+which covers every lane of the reduced build. A further pilot in the same
+block would not be decided, and the pilot period of at least 16 symbols rules
+it out.
 
 The following table gives three probabilities per pilot on an AWGN channel at
 the target SNR. The hard decision of ``r·p*`` is wrong with probability
