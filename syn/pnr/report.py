@@ -90,7 +90,11 @@ def parse_drc(reports):
     report = reports / "5_route_drc.rpt"
     if not report.is_file():
         raise ReportError(f"{report} missing")
-    return len(re.findall(r"^\s*violation type", report.read_text(), re.M | re.I))
+    text = report.read_text()
+    count = len(re.findall(r"^\s*violation type", text, re.M | re.I))
+    if count == 0 and text.strip():
+        raise ReportError(f"{report} holds no violation the parser knows")
+    return count
 
 
 # -----------------------------------------------------------------------------

@@ -91,4 +91,11 @@ memory=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$top_wor
 
 printf 'top      %-8s glue_cells %-6s slack_ps %-8s failing %-6s inter_unit_slack_ps %-8s sta_gb %-5s black_boxes%s\n' \
   "$build" "$glue" "$slack" "$failing" "$inter" "$memory" "${missing:- none}" | tee "$top_work/summary.txt"
-[ -z "$missing" ]
+
+# A run with a black box or without any path between units has not timed
+# the block and fails.
+[ -z "$missing" ] || exit 1
+if [ "$inter" = none ] || [ -z "$slack" ]; then
+  echo "dl_top $build has no timed path between units, see $top_work/sta.log"
+  exit 1
+fi
