@@ -69,6 +69,14 @@ module dl_demap_llr
     endcase
   endfunction
 
+  function automatic logic [2:0] top_level(input fmt_e value);
+    unique case (value)
+      FMT_16QAM: return 3'd3;
+      FMT_64QAM: return 3'd7;
+      default:   return 3'd1;
+    endcase
+  endfunction
+
   // Gray label of the decided level, b0 (the sign) in bit 0
   function automatic logic [BITS-1:0] decide_label(input logic signed [SYM_W-1:0] x,
                                                    input fmt_e value);
@@ -82,7 +90,7 @@ module dl_demap_llr
       default:   index = {2'b00, offset[8]};
     endcase
     if (offset[SYM_W]) index = '0;
-    else if (offset[9]) index = 3'(2 ** rail_bits(value) - 1);
+    else if (offset[9]) index = top_level(value);
 
     gray = index ^ (index >> 1);
     unique case (value)
