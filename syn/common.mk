@@ -19,6 +19,10 @@ else
 export VERILOG_DEFINES =
 endif
 
+# The clock-gate wrapper places the library's integrated clock-gate cell in
+# synthesis, and simulation and lint keep its latch model.
+export VERILOG_DEFINES += -D DL_ICG_ASAP7
+
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------

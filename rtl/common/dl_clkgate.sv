@@ -12,6 +12,15 @@ module dl_clkgate
 );
 
   if (CLOCK_GATING) begin : g_gate
+`ifdef DL_ICG_ASAP7
+    // Integrated clock-gate cell of the ASAP7 library, set by the synthesis flow
+    ICGx1_ASAP7_75t_R u_icg (
+        .CLK (clk),
+        .ENA (en),
+        .SE  (test_en),
+        .GCLK(gclk)
+    );
+`else
     // Behavioral model: enable latched while the clock is low.
     logic en_latched;
 
@@ -20,6 +29,7 @@ module dl_clkgate
     end
 
     assign gclk = clk & en_latched;
+`endif
   end else begin : g_pass
     // The ungated build runs every bank on the clock and keeps its enable
     /* verilator lint_off UNUSEDSIGNAL */

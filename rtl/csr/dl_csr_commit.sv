@@ -120,23 +120,39 @@ module dl_csr_commit
   assign smp_hit      = form_step && seq_in(start_seq, start_cnt, target);
   assign commit_done  = pend && demap_hit && !dp_hold;
 
+  // The committed set loads only in a hold or on a commit, so its clock is gated
+  logic cfg_en;
+  logic cfg_clk;
+
+  assign cfg_en = dp_hold || apply;
+
+  dl_clkgate u_cfg_gate (
+      .clk    (clk),
+      .en     (cfg_en || !rst_n),
+      .test_en(1'b0),
+      .gclk   (cfg_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge cfg_clk) begin
+    if (!rst_n) cfg <= reset_cfg;
+    else if (cfg_en || CLOCK_GATING) cfg <= shadow;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg        <= reset_cfg;
       target     <= '0;
       pend       <= 1'b0;
       smp_pend   <= 1'b0;
       waiting    <= 1'b0;
       commit_seq <= '0;
     end else if (dp_hold) begin
-      cfg      <= shadow;
       pend     <= 1'b0;
       smp_pend <= 1'b0;
       waiting  <= 1'b0;
     end else begin
       if (commit_req && !apply) waiting <= 1'b1;
       if (apply) begin
-        cfg        <= shadow;
         target     <= apply_target;
         commit_seq <= apply_target;
         pend       <= 1'b1;

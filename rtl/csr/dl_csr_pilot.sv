@@ -17,20 +17,37 @@ module dl_csr_pilot
     output logic [              1:0][PILOT_BITS-1:0] bank
 );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bank <= '0;
-    end else if (we) begin
-      for (int b = 0; b < 2; b++) begin
+  // Each bank has its own gate, opened by a write to that bank
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic                  bank_en;
+    logic                  bank_clk;
+    logic [PILOT_BITS-1:0] bits;
+
+    assign bank_en = we && (bank_sel == b[0]);
+
+    dl_clkgate u_bank_gate (
+        .clk    (clk),
+        .en     (bank_en || !rst_n),
+        .test_en(1'b0),
+        .gclk   (bank_clk)
+    );
+
+    // The gated build leaves the enable to the gate
+    always_ff @(posedge bank_clk) begin
+      if (!rst_n) begin
+        bits <= '0;
+      end else if (bank_en || CLOCK_GATING) begin
         for (int w = 0; w < WORDS; w++) begin
-          if ((bank_sel == b[0]) && (word == w[$clog2(WORDS)-1:0])) begin
+          if (word == w[$clog2(WORDS)-1:0]) begin
             for (int s = 0; s < 4; s++) begin
-              if (strb[s]) bank[b][32*w+8*s+:8] <= wdata[8*s+:8];
+              if (strb[s]) bits[32*w+8*s+:8] <= wdata[8*s+:8];
             end
           end
         end
       end
     end
+
+    assign bank[b] = bits;
   end
 
 endmodule

@@ -290,10 +290,24 @@ module dl_csr_shadow
   assign hit       = config_hit(addr);
   assign value     = config_word(shadow, addr);
 
-  always_ff @(posedge clk) begin
+  // The shadow set changes only on a register write, so its clock is gated
+  logic shadow_en;
+  logic shadow_clk;
+
+  assign shadow_en = we && hit;
+
+  dl_clkgate u_shadow_gate (
+      .clk    (clk),
+      .en     (shadow_en || !rst_n),
+      .test_en(1'b0),
+      .gclk   (shadow_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge shadow_clk) begin
     if (!rst_n) begin
       shadow <= reset_cfg;
-    end else if (we && hit) begin
+    end else if (shadow_en || CLOCK_GATING) begin
       logic [31:0] merged;
       for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : value[8*b+:8];
       shadow <= config_write(shadow, addr, merged);

@@ -72,11 +72,21 @@ module dl_csr_tap
   // ===========================================================================
   // Snapshot capture, all words at once
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  logic snap_clk;
+
+  dl_clkgate u_snap_gate (
+      .clk    (clk),
+      .en     (snap_done || !rst_n),
+      .test_en(1'b0),
+      .gclk   (snap_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge snap_clk) begin
     if (!rst_n) begin
       snap_taps <= '0;
       snap_seq  <= '0;
-    end else if (snap_done) begin
+    end else if (snap_done || CLOCK_GATING) begin
       snap_taps <= tap.snap_taps;
       snap_seq  <= tap.snap_seq;
     end
@@ -85,10 +95,20 @@ module dl_csr_tap
   // ===========================================================================
   // Load words
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  logic load_clk;
+
+  dl_clkgate u_load_gate (
+      .clk    (clk),
+      .en     (load_we || !rst_n),
+      .test_en(1'b0),
+      .gclk   (load_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge load_clk) begin
     if (!rst_n) begin
       load_taps <= '0;
-    end else if (load_we) begin
+    end else if (load_we || CLOCK_GATING) begin
       for (int k = 0; k < TAP_WORDS; k++) begin
         if (load_index == k[$clog2(TAP_WORDS)-1:0]) begin
           tap_t word;

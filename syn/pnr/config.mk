@@ -23,6 +23,7 @@ include $(PNR_ROOT)/syn/macros.mk
 PNR_FILES              = $(shell cd $(PNR_ROOT) && $(PNR_LIST_EXPAND) rtl/dl_rtl.f)
 export VERILOG_FILES   = $(addprefix $(PNR_ROOT)/,$(filter-out $(SYN_MODELS),$(PNR_FILES)))
 export VERILOG_DEFINES = -D DL_REDUCED
+export VERILOG_DEFINES += -D DL_ICG_ASAP7
 export SDC_FILE        = $(PNR_ROOT)/syn/pnr/constraints.sdc
 
 # -----------------------------------------------------------------------------
