@@ -24,11 +24,24 @@ module dl_mon_events #(
     else status <= (status & ~status_clear) | status_set;
   end
 
+  // The counters change only on a count or a clear, so their clock is gated
+  logic count_en;
+  logic count_clk;
+
+  assign count_en = count_clear || (|count_add);
+
+  dl_clkgate u_count_gate (
+      .clk    (clk),
+      .en     (count_en || !rst_n),
+      .test_en(1'b0),
+      .gclk   (count_clk)
+  );
+
   // Saturating counters, clear wins over count
-  always_ff @(posedge clk) begin
+  always_ff @(posedge count_clk) begin
     if (!rst_n) begin
       count <= '0;
-    end else begin
+    end else if (count_en || dl_pkg::CLOCK_GATING) begin
       for (int i = 0; i < NUM_COUNT; i++) begin
         logic [COUNT_W:0] total;
         total = {1'b0, count[i]} + {1'b0, count_add[i]};

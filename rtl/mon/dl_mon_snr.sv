@@ -63,8 +63,19 @@ module dl_mon_snr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The per-symbol terms load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int q = 0; q < 2; q++) begin
         for (int s = 0; s < SYMBOLS; s++) begin
           logic signed [CORR_W-1:0] part_i;
@@ -97,8 +108,8 @@ module dl_mon_snr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int q = 0; q < 2; q++) begin
         for (int s = 0; s < SYMBOLS; s++) begin
           corr_s2[q][s] <= hdr_s1[q][s] ? corr_s1[q][s] : '0;
@@ -196,14 +207,23 @@ module dl_mon_snr
   logic [1:0][C_W-1:0] corr_fin;
   logic [1:0][E_W-1:0] energy_fin;
 
-  always_ff @(posedge clk) begin
+  logic                acc_clk;
+
+  dl_clkgate u_acc_gate (
+      .clk    (clk),
+      .en     (step || !dp_rst_n),
+      .test_en(1'b0),
+      .gclk   (acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
     if (!dp_rst_n) begin
       corr_acc   <= '0;
       energy_acc <= '0;
       hdr_acc    <= '0;
       closed     <= 1'b0;
       close_q    <= 1'b0;
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       corr_acc   <= corr_next;
       energy_acc <= energy_next;
       hdr_acc    <= hdr_next;
@@ -212,8 +232,21 @@ module dl_mon_snr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step && close_now) begin
+  // The final sums and the stages after them load once per superframe
+  logic fin_en;
+  logic fin_clk;
+
+  assign fin_en = step && close_now;
+
+  dl_clkgate u_fin_gate (
+      .clk    (clk),
+      .en     (fin_en),
+      .test_en(1'b0),
+      .gclk   (fin_clk)
+  );
+
+  always_ff @(posedge fin_clk) begin
+    if (fin_en || CLOCK_GATING) begin
       corr_fin   <= corr_next;
       energy_fin <= energy_next;
     end
@@ -231,8 +264,20 @@ module dl_mon_snr
     else if (step) f1 <= close_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (step && close_q) begin
+  logic f1_en;
+  logic f1_clk;
+
+  assign f1_en = step && close_q;
+
+  dl_clkgate u_f1_gate (
+      .clk    (clk),
+      .en     (f1_en),
+      .test_en(1'b0),
+      .gclk   (f1_clk)
+  );
+
+  always_ff @(posedge f1_clk) begin
+    if (f1_en || CLOCK_GATING) begin
       for (int q = 0; q < 2; q++) begin
         // The square of an 18-bit value fits in 33 bits
         /* verilator lint_off UNUSEDSIGNAL */
@@ -263,17 +308,40 @@ module dl_mon_snr
     else if (step) f2 <= f1;
   end
 
-  always_ff @(posedge clk) begin
-    if (step && f1) noise_sum_f2 <= (RAW_W + 1)'(noise_raw[0]) + (RAW_W + 1)'(noise_raw[1]);
+  logic f2_en;
+  logic f2_clk;
+  logic power_en;
+  logic power_clk;
+
+  assign f2_en    = step && f1;
+  assign power_en = dp_rst_n && f2_en;
+
+  dl_clkgate u_f2_gate (
+      .clk    (clk),
+      .en     (f2_en),
+      .test_en(1'b0),
+      .gclk   (f2_clk)
+  );
+
+  always_ff @(posedge f2_clk) begin
+    if (f2_en || CLOCK_GATING)
+      noise_sum_f2 <= (RAW_W + 1)'(noise_raw[0]) + (RAW_W + 1)'(noise_raw[1]);
   end
 
+  dl_clkgate u_power_gate (
+      .clk    (clk),
+      .en     (power_en || !rst_n),
+      .test_en(1'b0),
+      .gclk   (power_clk)
+  );
+
   // Kept over a datapath reset, like the counters
-  always_ff @(posedge clk) begin
+  always_ff @(posedge power_clk) begin
     if (!rst_n) begin
       sig       <= '0;
       noise     <= '0;
       est_count <= '0;
-    end else if (dp_rst_n && step && f1) begin
+    end else if (power_en || CLOCK_GATING) begin
       for (int q = 0; q < 2; q++) begin
         sig[q]   <= 32'(csq_f1[q] >> PWR_SH);
         noise[q] <= 32'(noise_raw[q] >> PWR_SH);
@@ -318,8 +386,20 @@ module dl_mon_snr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step && f2) begin
+  logic f3_en;
+  logic f3_clk;
+
+  assign f3_en = step && f2;
+
+  dl_clkgate u_f3_gate (
+      .clk    (clk),
+      .en     (f3_en),
+      .test_en(1'b0),
+      .gclk   (f3_clk)
+  );
+
+  always_ff @(posedge f3_clk) begin
+    if (f3_en || CLOCK_GATING) begin
       floor_on <= snr_floor != '0;
       for (int q = 0; q < 2; q++) begin
         floor_prod[q] <= snr_floor * noise[q][PWR_W-1:0];

@@ -34,6 +34,16 @@ module dl_mon_sum #(
   // ---------------------------------------------------------------------------
   // Adder levels
   // ---------------------------------------------------------------------------
+  // The tree registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
   for (genvar l = 1; l <= LEVELS; l++) begin : g_level
     localparam int COUNT = WIDTH >> l;
     localparam bit REG = (l % 2 == 0) || (l == LEVELS);
@@ -54,8 +64,9 @@ module dl_mon_sum #(
     end
 
     if (REG) begin : g_reg
-      always_ff @(posedge clk) begin
-        if (step) value <= pair_sum;
+      // The gated build leaves the enable to the gate
+      always_ff @(posedge step_clk) begin
+        if (step || dl_pkg::CLOCK_GATING) value <= pair_sum;
       end
     end else begin : g_comb
       assign value = pair_sum;
