@@ -22,9 +22,18 @@ module dl_frame_delay #(
     // Register chain
     // =========================================================================
     logic [LENGTH-1:0][WIDTH-1:0] line;
+    logic                         line_clk;
 
-    always_ff @(posedge clk) begin
-      if (step) begin
+    dl_clkgate u_line_gate (
+        .clk    (clk),
+        .en     (step),
+        .test_en(1'b0),
+        .gclk   (line_clk)
+    );
+
+    // The gated build leaves the enable to the gate
+    always_ff @(posedge line_clk) begin
+      if (step || dl_pkg::CLOCK_GATING) begin
         line[0] <= din;
         for (int i = 1; i < LENGTH; i++) line[i] <= line[i-1];
       end

@@ -90,8 +90,19 @@ module dl_frame_path
     else if (step) in_jump_q <= in_jump;
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The block registers of the path load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       in_sb_q <= in_sb;
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
@@ -201,8 +212,8 @@ module dl_frame_path
   blk_sb_t            align_sb;
   turn_ctl_t          align_ctl;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       seg_hist[1] <= seg_rec;
       for (int i = 2; i <= WAIT; i++) seg_hist[i] <= seg_hist[i-1];
     end
@@ -241,8 +252,8 @@ module dl_frame_path
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       align_sb <= seg_sb;
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
@@ -351,8 +362,8 @@ module dl_frame_path
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       turn_sb <= align_sb;
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
