@@ -65,8 +65,19 @@ module dl_demap
   logic      [   S-1:0] data1;
   blk_flag_t            flag1;
 
-  always_ff @(posedge clk) begin
-    if (in.step) begin
+  // The block registers load on the step, so their clock is gated
+  logic                 step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (in.step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (in.step || CLOCK_GATING) begin
       r1  <= in.r;
       nv1 <= ctl.nv;
       for (int l = 0; l < S; l++) data1[l] <= in.ksb[0][l].mark == MARK_DATA;
@@ -119,8 +130,8 @@ module dl_demap
     for (int l = 0; l < S; l++) gap_start[l] = GAP_W'(!data1[l]);
   end
 
-  always_ff @(posedge clk) begin
-    if (in.step) begin
+  always_ff @(posedge step_clk) begin
+    if (in.step || CLOCK_GATING) begin
       data_line[1] <= data1;
       gap_line[1]  <= prefix(gap_start, 0, FIRST_LEVELS);
       gap_line[2]  <= prefix(gap_line[1], FIRST_LEVELS, LEVELS);

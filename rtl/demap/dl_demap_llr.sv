@@ -168,8 +168,19 @@ module dl_demap_llr
     nv_norm = nv << (LEAD_W'(NV_W - 1) - lead);
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       fmt2  <= fmt_grid;
       exp2  <= EXP_W'(lead) + EXP_W'(rail_bits(fmt_grid) - 1);
       frac2 <= nv_norm[NV_W-2-:FRAC_W];
@@ -193,8 +204,8 @@ module dl_demap_llr
   logic       [EXP_W-1:0] exp3;
   logic       [ RT_W-1:0] recip3;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       label3 <= label2;
       fmt3   <= fmt2;
       exp3   <= exp2;
@@ -213,8 +224,8 @@ module dl_demap_llr
   fmt_e                                                    fmt4;
   logic       [EXP_W-1:0]                                  exp4;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       label4 <= label3;
       fmt4   <= fmt3;
       exp4   <= exp3;
@@ -242,8 +253,8 @@ module dl_demap_llr
     if (exp4 >= EXP_W'(2)) half = (PROD_W + 1)'(1) << (exp4 - EXP_W'(2));
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       label5 <= label4;
       fmt5   <= fmt4;
       exp5   <= exp4;
@@ -274,8 +285,8 @@ module dl_demap_llr
     return scaled[LLR_W-2:0];
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       label6 <= label5;
       fmt6   <= fmt5;
       for (int l = 0; l < S; l++) begin
@@ -306,8 +317,8 @@ module dl_demap_llr
     return result;
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int l = 0; l < S; l++) slot[l] <= place(mag6[l], label6[l], fmt6);
     end
   end

@@ -93,8 +93,19 @@ module dl_demap_pack
     return result;
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       comp8 <= compact(items, 0, FIRST);
       comp9 <= compact(comp8, FIRST, LEVELS);
     end
@@ -241,8 +252,8 @@ module dl_demap_pack
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) rot10 <= rot_first;
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) rot10 <= rot_first;
   end
 
   // ===========================================================================
@@ -256,8 +267,8 @@ module dl_demap_pack
   logic close11, beat0_11, beat1_11;
   logic [TUSER_W-1:0] user0_11, user1_11;
 
-  always_ff @(posedge clk) begin
-    if (step) rot11 <= rot_second;
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) rot11 <= rot_second;
   end
 
   always_ff @(posedge clk) begin
@@ -322,8 +333,8 @@ module dl_demap_pack
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       beat0_q <= make_beat(merged[S-1:0], close11 && !beat1_11, user0_11);
       beat1_q <= make_beat(merged[2*S-1:S], 1'b1, user1_11);
     end
