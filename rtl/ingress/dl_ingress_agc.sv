@@ -80,7 +80,18 @@ module dl_ingress_agc
   // ===========================================================================
   // Stages 11 to 14: gain, rounding, saturation, output delay
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  // The stage registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q11  <= '0;
       set_q12  <= '0;
@@ -100,7 +111,7 @@ module dl_ingress_agc
           end
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q11  <= set_in;
       set_q12  <= set_q11;
       gain_q11 <= set_in.valid ? gain_acc[AGC_ACC_W-1-:GAIN_W] : '0;
@@ -126,7 +137,7 @@ module dl_ingress_agc
   // ===========================================================================
   // Power measurement: squares, then four terms per stage
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       for (int i = 1; i <= 5; i++) set_m[i] <= '0;
       for (int i = 0; i < TREE_N0; i++) sq_m1[i] <= '0;
@@ -135,7 +146,7 @@ module dl_ingress_agc
       end
       tol_lo_m5 <= '0;
       tol_hi_m5 <= '0;
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_m[1] <= set_q12;
       for (int i = 2; i <= 5; i++) set_m[i] <= set_m[i-1];
 
@@ -169,7 +180,7 @@ module dl_ingress_agc
   // ===========================================================================
   assign power = pwr_t'(tree_m[5][0] >> PWR_SHIFT);
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       err_m6       <= '0;
       power_filt   <= '0;
@@ -179,7 +190,7 @@ module dl_ingress_agc
       update_m6    <= 1'b0;
       gain_acc     <= ACC_RESET;
       settle_count <= '0;
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       err_m6    <= agc_error(set_m[5].agc_target, power, set_m[5].agc_shift);
       tol_lo_m6 <= tol_lo_m5;
       tol_hi_m6 <= tol_hi_m5;

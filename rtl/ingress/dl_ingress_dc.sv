@@ -48,7 +48,18 @@ module dl_ingress_dc
   // ===========================================================================
   // Stage 1: input rails and lane sums in groups of eight
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  // The stage registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q1 <= '0;
       for (int p = 0; p < POLS; p++) begin
@@ -57,7 +68,7 @@ module dl_ingress_dc
           for (int g = 0; g < DC_GROUPS; g++) part_q[p][r][g] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q1 <= set_in;
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
@@ -77,7 +88,7 @@ module dl_ingress_dc
   // ===========================================================================
   // Stage 2: subtract the common mean, and finish the lane sum
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q2 <= '0;
       for (int p = 0; p < POLS; p++) begin
@@ -86,7 +97,7 @@ module dl_ingress_dc
           for (int l = 0; l < LANES; l++) corr_q[p][l][r] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q2 <= set_q1;
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
@@ -106,12 +117,23 @@ module dl_ingress_dc
   // ===========================================================================
   // Stage 3: leak the mean toward the lane mean of the block
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  // The mean changes only on a valid step
+  logic mean_clk;
+
+  dl_clkgate u_mean_gate (
+      .clk    (clk),
+      .en     ((step && set_q2.valid) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (mean_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge mean_clk) begin
     if (!rst_n) begin
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) mean_q[p][r] <= '0;
       end
-    end else if (step && set_q2.valid) begin
+    end else if ((step && set_q2.valid) || CLOCK_GATING) begin
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
           mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> set_q2.dc_shift) + dc_acc_t'(

@@ -91,7 +91,18 @@ module dl_ingress_iq
   // ===========================================================================
   // Stage 3: pick the correction and form phi * I
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  // The stage registers load on the step, so their clock is gated
+  logic       step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q3 <= '0;
       for (int p = 0; p < POLS; p++) begin
@@ -102,7 +113,7 @@ module dl_ingress_iq
           gamma_q3[p][l]      <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q3 <= set_in;
       for (int p = 0; p < POLS; p++) begin
         for (int l = 0; l < LANES; l++) begin
@@ -122,7 +133,7 @@ module dl_ingress_iq
   // ===========================================================================
   // Stages 4 to 6: phase term, then gain term
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q4 <= '0;
       set_q5 <= '0;
@@ -138,7 +149,7 @@ module dl_ingress_iq
           q_q6[p][l]         <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q4 <= set_q3;
       set_q5 <= set_q4;
       set_q6 <= set_q5;
@@ -162,7 +173,7 @@ module dl_ingress_iq
   // Stage E1: power difference and I-Q correlation of every lane
   // ===========================================================================
   // The power difference is formed as (I + Q)(I - Q) to take one multiply.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_e1 <= '0;
       for (int p = 0; p < POLS; p++) begin
@@ -170,7 +181,7 @@ module dl_ingress_iq
           for (int l = 0; l < LANES; l++) term_e1[p][k][l] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_e1 <= set_q6;
       for (int p = 0; p < POLS; p++) begin
         for (int l = 0; l < LANES; l++) begin
@@ -202,7 +213,7 @@ module dl_ingress_iq
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_e2 <= '0;
       set_e3 <= '0;
@@ -214,7 +225,7 @@ module dl_ingress_iq
           total_e4[p][k] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_e2 <= set_e1;
       set_e3 <= set_e2;
       set_e4 <= set_e3;
@@ -247,13 +258,13 @@ module dl_ingress_iq
   // ===========================================================================
   // Stage E5: scaled step
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_e5 <= '0;
       for (int p = 0; p < POLS; p++) begin
         for (int k = 0; k < ESTS; k++) step_e5[p][k] <= '0;
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_e5.valid       <= set_e4.valid;
       set_e5.iq_en       <= set_e4.iq_en;
       set_e5.iq_freeze   <= set_e4.iq_freeze;
@@ -274,7 +285,7 @@ module dl_ingress_iq
   // ===========================================================================
   // Stages E6 to E18: wait for the superframe flags of the block
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       for (int w = 0; w < IQ_WAIT; w++) begin
         set_wait[w] <= '0;
@@ -282,7 +293,7 @@ module dl_ingress_iq
           for (int k = 0; k < ESTS; k++) step_wait[w][p][k] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_wait[0]  <= set_e5;
       step_wait[0] <= step_e5;
       for (int w = 1; w < IQ_WAIT; w++) begin
@@ -299,12 +310,23 @@ module dl_ingress_iq
   // ===========================================================================
   // A block near known symbols of the superframe leaves the blind estimate
   // alone, while an override still loads it.
-  always_ff @(posedge clk) begin
+  // The correction accumulators change only on an update
+  logic acc_clk;
+
+  dl_clkgate u_acc_gate (
+      .clk    (clk),
+      .en     ((step && set_update.valid && set_update.iq_en) || !rst_n),
+      .test_en(1'b0),
+      .gclk   (acc_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge acc_clk) begin
     if (!rst_n) begin
       for (int p = 0; p < POLS; p++) begin
         for (int k = 0; k < ESTS; k++) acc[p][k] <= '0;
       end
-    end else if (step && set_update.valid && set_update.iq_en) begin
+    end else if ((step && set_update.valid && set_update.iq_en) || CLOCK_GATING) begin
       for (int p = 0; p < POLS; p++) begin
         for (int k = 0; k < ESTS; k++) begin
           if (set_update.iq_override) begin

@@ -87,7 +87,18 @@ module dl_ingress_skew
   // ===========================================================================
   // Stage 7: integer shift of the lagging polarization
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  // The stage registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q7 <= '0;
       lag_q7 <= 1'(POL_Y);
@@ -98,7 +109,7 @@ module dl_ingress_skew
           for (int l = 0; l < LANES; l++) u_q7[p][l][r] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q7 <= set_in;
       lag_q7 <= lag_pol;
       for (int k = 0; k < SKEW_TAPS; k++) coef_q7[k] <= SKEW_COEF[shift_frac][k];
@@ -117,7 +128,7 @@ module dl_ingress_skew
   // ===========================================================================
   // Stage 8: fractional-delay products
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q8 <= '0;
       lag_q8 <= 1'(POL_Y);
@@ -132,7 +143,7 @@ module dl_ingress_skew
           for (int k = 0; k < SKEW_TAPS; k++) prod_q8[l][r][k] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q8 <= set_q7;
       lag_q8 <= lag_q7;
       for (int p = 0; p < POLS; p++) begin
@@ -155,7 +166,7 @@ module dl_ingress_skew
   // ===========================================================================
   // Stages 9 and 10: adder tree, rounding, saturation
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       set_q9  <= '0;
       set_q10 <= '0;
@@ -168,7 +179,7 @@ module dl_ingress_skew
           for (int p = 0; p < POLS; p++) out_q10[p][l][r] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       set_q9  <= set_q8;
       set_q10 <= set_q9;
       lag_q9  <= lag_q8;
