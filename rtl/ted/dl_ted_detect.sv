@@ -61,7 +61,18 @@ module dl_ted_detect
   // ===========================================================================
   // T1: symbol difference on every valid on-time lane
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  // The detector stages load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step || !rst_n),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       active[1] <= 1'b0;
       for (int p = 0; p < POLS; p++) begin
@@ -73,7 +84,7 @@ module dl_ted_detect
           mid_t1[p][m]     <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       active[1] <= (count_safe != '0);
       for (int p = 0; p < POLS; p++) begin
         hist[p][0] <= ext[p][count_safe];
@@ -95,7 +106,7 @@ module dl_ted_detect
   // ===========================================================================
   // T2, T3: products with the midpoint, sum per lane
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       active[3:2] <= '0;
       for (int m = 0; m < ITP_LANES; m++) begin
@@ -105,7 +116,7 @@ module dl_ted_detect
           prod_im_t2[p][m] <= '0;
         end
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       active[3:2] <= active[2:1];
       for (int m = 0; m < ITP_LANES; m++) begin
         for (int p = 0; p < POLS; p++) begin
@@ -121,13 +132,13 @@ module dl_ted_detect
   // ===========================================================================
   // T4 to T7: adder tree over the lanes
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  always_ff @(posedge step_clk) begin
     if (!rst_n) begin
       active[7:4] <= '0;
       for (int s = 4; s <= 7; s++) begin
         for (int i = 0; i < TREE_N1; i++) tree_t[s][i] <= '0;
       end
-    end else if (step) begin
+    end else if (step || CLOCK_GATING) begin
       active[7:4] <= active[6:3];
       for (int i = 0; i < TREE_N1; i++) tree_t[4][i] <= lane_sum(i);
       for (int s = 5; s <= 7; s++) begin
