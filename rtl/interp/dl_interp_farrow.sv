@@ -87,8 +87,19 @@ module dl_interp_farrow
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The filter stages load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int rail = 0; rail < RAILS; rail++) begin
         for (int p = 0; p < LANES; p++) begin
           logic signed [B2_W-1:0] a, b, c, d;
@@ -115,8 +126,8 @@ module dl_interp_farrow
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       base_s1 <= nco_base;
       mu_s1   <= nco_mu;
     end
@@ -148,8 +159,8 @@ module dl_interp_farrow
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (step) begin
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         for (int rail = 0; rail < RAILS; rail++) select_s2[rail][m] <= picked[rail];
       end
     end
@@ -165,8 +176,8 @@ module dl_interp_farrow
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) mu_s2 <= mu_s1;
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) mu_s2 <= mu_s1;
   end
 
   // ===========================================================================
@@ -189,8 +200,8 @@ module dl_interp_farrow
 
   // Each step is one multiply with its addend and rounding constant in the
   // same tree, so the rounding happens once per step.
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int rail = 0; rail < RAILS; rail++) begin
         for (int m = 0; m < ITP_LANES; m++) begin
           logic signed [SUM_W-1:0] mu_signed, sum3, sum4, sum5;
@@ -217,8 +228,8 @@ module dl_interp_farrow
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       mu_s3 <= mu_s2;
       mu_s4 <= mu_s3;
     end

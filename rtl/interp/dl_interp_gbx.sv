@@ -266,18 +266,35 @@ module dl_interp_gbx
     rotated = stage;
   end
 
-  // A step spans at most three slots, counted from the one being formed
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < SLOTS; q++) begin
+  // A step spans at most three slots, counted from the one being formed.
+  // Each slot has its own gate, open when the step writes symbols and the
+  // slot is one of the three, and the lane compares still pick the symbols.
+  for (genvar q = 0; q < SLOTS; q++) begin : g_slot
+    logic            slot_en;
+    logic            slot_clk;
+    symbol_t [S-1:0] slot_data;
+
+    assign slot_en = (calc_t'(off) < total) && (2'(q) - wslot != 2'd3);
+
+    dl_clkgate u_slot_gate (
+        .clk    (clk),
+        .en     (slot_en),
+        .test_en(1'b0),
+        .gclk   (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
       for (int k = 0; k < 3; k++) begin
         for (int i = 0; i < S; i++) begin
           if (2'(q) - wslot == 2'(k) && k * S + i < WINDOW
               && calc_t'(k * S + i) >= calc_t'(off) && calc_t'(k * S + i) < total) begin
-            buffer[q][i] <= rotated[(k*S+i<WINDOW)?k*S+i : 0];
+            slot_data[i] <= rotated[(k*S+i<WINDOW)?k*S+i : 0];
           end
         end
       end
     end
+
+    assign buffer[q] = slot_data;
   end
 
   // ===========================================================================

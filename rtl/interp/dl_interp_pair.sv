@@ -86,8 +86,19 @@ module dl_interp_pair
   // ===========================================================================
   // Symbols and held sample
   // ===========================================================================
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pair registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < IN_SYMS; i++) begin
         for (int pol = 0; pol < 2; pol++) begin
           sym[i][pol][0] <= list[2*i][pol];

@@ -40,16 +40,19 @@ cover: smtbmc yices
 reach: abc bmc3
 
 [script]
-ctrl: read_slang -D DL_FORMAL -D FV_CTRL dl_pkg.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
-data: read_slang -D DL_FORMAL -D FV_CTRL_ASSUMED -D FV_DATA dl_pkg.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
-seq: read_slang -D DL_FORMAL -D FV_CTRL_ASSUMED -D FV_SEQ dl_pkg.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
-start: read_slang -D DL_FORMAL -D FV_CTRL_ASSUMED -D FV_LATTICE dl_pkg.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
-cover: read_slang -D DL_FORMAL -D FV_COVER dl_pkg.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
-reach: read_slang -D DL_FORMAL -D FV_REACH dl_pkg.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
+# The proofs step every register on one clock, so the gated banks are read
+# in their ungated form, which the unit testbenches run against the gated one.
+ctrl: read_slang -D DL_FORMAL -D DL_NO_CLOCK_GATING -D FV_CTRL dl_pkg.sv dl_clkgate.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
+data: read_slang -D DL_FORMAL -D DL_NO_CLOCK_GATING -D FV_CTRL_ASSUMED -D FV_DATA dl_pkg.sv dl_clkgate.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
+seq: read_slang -D DL_FORMAL -D DL_NO_CLOCK_GATING -D FV_CTRL_ASSUMED -D FV_SEQ dl_pkg.sv dl_clkgate.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
+start: read_slang -D DL_FORMAL -D DL_NO_CLOCK_GATING -D FV_CTRL_ASSUMED -D FV_LATTICE dl_pkg.sv dl_clkgate.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
+cover: read_slang -D DL_FORMAL -D DL_NO_CLOCK_GATING -D FV_COVER dl_pkg.sv dl_clkgate.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
+reach: read_slang -D DL_FORMAL -D DL_NO_CLOCK_GATING -D FV_REACH dl_pkg.sv dl_clkgate.sv dl_cfg_if.sv dl_cfg_stage.sv dl_csr_shadow.sv dl_csr_commit.sv dl_csr_commit_fv.sv --top dl_csr_commit_fv
 prep -top dl_csr_commit_fv
 
 [files]
 ../../../rtl/common/dl_pkg.sv
+../../../rtl/common/dl_clkgate.sv
 ../../../rtl/common/dl_cfg_if.sv
 ../../../rtl/common/dl_cfg_stage.sv
 ../../../rtl/csr/dl_csr_shadow.sv
