@@ -123,8 +123,19 @@ module dl_err
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
+  // The error stages load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (cpr.step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (cpr.step || CLOCK_GATING) begin
       r1   <= cpr.r;
       cos1 <= cos_table;
       sin1 <= sin_table;
@@ -184,8 +195,8 @@ module dl_err
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
+  always_ff @(posedge step_clk) begin
+    if (cpr.step || CLOCK_GATING) begin
       r2   <= r1;
       cos2 <= cos1;
       sin2 <= sin1;
@@ -255,8 +266,8 @@ module dl_err
   diff_t       [1:0][SYMBOLS-1:0]            diff_im3;
   logic                                      dd3;
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
+  always_ff @(posedge step_clk) begin
+    if (cpr.step || CLOCK_GATING) begin
       r3       <= r2;
       cos3     <= cos2;
       sin3     <= sin2;
@@ -283,8 +294,8 @@ module dl_err
   logic signed [1:0][SYMBOLS-1:0][U_W-1:0] u_re4;
   logic signed [1:0][SYMBOLS-1:0][U_W-1:0] u_im4;
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
+  always_ff @(posedge step_clk) begin
+    if (cpr.step || CLOCK_GATING) begin
       cos4 <= cos3;
       sin4 <= sin3;
       for (int i = 0; i < 2; i++) begin
@@ -309,8 +320,8 @@ module dl_err
   logic signed [1:0][SYMBOLS-1:0][ROT_W-1:0] re_sin5;
   logic signed [1:0][SYMBOLS-1:0][ROT_W-1:0] im_cos5;
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
+  always_ff @(posedge step_clk) begin
+    if (cpr.step || CLOCK_GATING) begin
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           re_cos5[i][n] <= ROT_W'($signed(u_re4[i][n]) * $signed(cos4[i][n]));
@@ -340,8 +351,8 @@ module dl_err
 
   err_t [1:0][SYMBOLS-1:0] e6;
 
-  always_ff @(posedge clk) begin
-    if (cpr.step) begin
+  always_ff @(posedge step_clk) begin
+    if (cpr.step || CLOCK_GATING) begin
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           e6[i][n].re <= round_sat(V_W'($signed(re_cos5[i][n])) - V_W'($signed(im_sin5[i][n])));
