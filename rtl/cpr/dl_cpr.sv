@@ -78,8 +78,19 @@ module dl_cpr
   ksb_blk_t               ksb_q;
   phase_t   [SYMBOLS-1:0] foe_phase_q;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic                   step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       sym_q       <= live_in ? in.data : '0;
       foe_phase_q <= in.foe_phase;
     end
@@ -227,8 +238,8 @@ module dl_cpr
       .dout (foe_phase_late)
   );
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) theta_q[p][n] <= foe_phase_late[n] + phase[p][n];
       end
@@ -368,8 +379,8 @@ module dl_cpr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       out.r     <= sym_rot;
       out.theta <= theta_late;
       for (int p = 0; p < 2; p++) begin

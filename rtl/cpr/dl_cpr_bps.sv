@@ -63,8 +63,19 @@ module dl_cpr_bps
   z_t z_re[2][SYMBOLS];
   z_t z_im[2][SYMBOLS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           z_re[p][n] <= live_in ? reduce(sym_in[p][n].re) : '0;
@@ -104,8 +115,8 @@ module dl_cpr_bps
   prod_t re_sin[2][SYMBOLS][CENTRE+1];
   prod_t im_sin[2][SYMBOLS][CENTRE+1];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int k = 0; k <= CENTRE; k++) begin
@@ -129,8 +140,8 @@ module dl_cpr_bps
     return rot_t'((value + PROD_W'(1 << (ROT_SHIFT - 1))) >>> ROT_SHIFT);
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
@@ -181,8 +192,8 @@ module dl_cpr_bps
   dist_t dist_re[2][SYMBOLS][PHASES];
   dist_t dist_im[2][SYMBOLS][PHASES];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
@@ -199,8 +210,8 @@ module dl_cpr_bps
   // ===========================================================================
   logic [1:0][SYMBOLS-1:0][PHASES-1:0][D_W-1:0] distance;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin

@@ -52,9 +52,20 @@ module dl_cpr_min
     end
   end
 
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    always_ff @(posedge clk) begin
-      if (step) begin
+    // The gated build leaves the enable to the gate
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         for (int p = 0; p < 2; p++) begin
           for (int n = 0; n < SYMBOLS; n++) begin
             row_t next;

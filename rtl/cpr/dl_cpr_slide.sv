@@ -79,8 +79,19 @@ module dl_cpr_slide
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       pre_q <= prefix_levels(value_wide, 0, 1);
       mid_q <= prefix_levels(pre_q, 2, 3);
     end
@@ -107,8 +118,8 @@ module dl_cpr_slide
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int c = 0; c < CHANNELS; c++) begin
           hist_q[0][p][0][c] <= run_q[p][c];
@@ -192,8 +203,8 @@ module dl_cpr_slide
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int c = 0; c < CHANNELS; c++) sum[p][n][c] <= lead[p][c][n] - lag[p][c][n];

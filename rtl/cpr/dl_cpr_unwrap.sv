@@ -22,13 +22,24 @@ module dl_cpr_unwrap
   // ===========================================================================
   // Stage 1: raw estimate and quadrant steps
   // ===========================================================================
-  logic signed [EST_W-1:0] est_q  [2] [SYMBOLS];
-  logic signed [EST_W-1:0] last_q [2];
-  logic        [      1:0] delta_q[2] [SYMBOLS];
+  logic signed [EST_W-1:0] est_q    [2] [SYMBOLS];
+  logic signed [EST_W-1:0] last_q   [2];
+  logic        [      1:0] delta_q  [2] [SYMBOLS];
   logic                    live_q;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic                    step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           logic signed [EST_W:0] gap;
@@ -82,8 +93,8 @@ module dl_cpr_unwrap
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           phase[p][n] <= phase_t'(est_q[p][n]) + {count[p][n], {(PHASE_W - 2) {1'b0}}};

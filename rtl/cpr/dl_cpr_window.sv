@@ -41,8 +41,19 @@ module dl_cpr_window
   logic signed [ V_W-1:0] vre_q[2][SYMBOLS];
   logic signed [ V_W-1:0] vim_q[2][SYMBOLS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           logic signed [SYM_W:0] plus;
@@ -56,8 +67,8 @@ module dl_cpr_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           logic signed [SQ_W+1:0] re_wide;
@@ -77,8 +88,8 @@ module dl_cpr_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           sdd_q[p][n] <= ssum_q[p][n] * sdiff_q[p][n];
@@ -88,8 +99,8 @@ module dl_cpr_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           logic signed [P_W+1:0] re_wide;

@@ -56,8 +56,19 @@ module dl_cordic_vec
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       x_q     <= x_in;
       y_q     <= y_in;
       shift_q <= (length > LEN_W'(NORM_B)) ? length - LEN_W'(NORM_B) : '0;
@@ -76,8 +87,8 @@ module dl_cordic_vec
   assign x_norm = CW'(x_q >>> shift_q);
   assign y_norm = CW'(y_q >>> shift_q);
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       if (x_norm < 0) begin
         x_fold_q     <= -x_norm;
         y_fold_q     <= -y_norm;
@@ -138,8 +149,8 @@ module dl_cordic_vec
     logic signed [CW-1:0] y_q2;
     phase_t               a_q2;
 
-    always_ff @(posedge clk) begin
-      if (step) begin
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         x_q2 <= x_end;
         y_q2 <= y_end;
         a_q2 <= a_end;

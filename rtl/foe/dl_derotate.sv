@@ -39,8 +39,19 @@ module dl_derotate
   assign trig_diff = (TRIG_W + 1)'(cos_in) - (TRIG_W + 1)'(sin_in);
   assign trig_sum  = (TRIG_W + 1)'(cos_in) + (TRIG_W + 1)'(sin_in);
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       common_q  <= sym_sum * cos_in;
       im_diff_q <= sym_in.im * trig_diff;
       re_sum_q  <= sym_in.re * trig_sum;
@@ -73,22 +84,22 @@ module dl_derotate
     logic signed [SUM_W-FRAC-1:0] re_round_q;
     logic signed [SUM_W-FRAC-1:0] im_round_q;
 
-    always_ff @(posedge clk) begin
-      if (step) begin
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         re_round_q <= re_round;
         im_round_q <= im_round;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (step) begin
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         sym_out.re <= clip(re_round_q);
         sym_out.im <= clip(im_round_q);
       end
     end
   end else begin : g_clip_merged
-    always_ff @(posedge clk) begin
-      if (step) begin
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         sym_out.re <= clip(re_round);
         sym_out.im <= clip(im_round);
       end

@@ -89,8 +89,19 @@ module dl_foe
     for (int n = 0; n < SYMBOLS; n++) theta[n] = block_phase_q + lane_offset_q[n];
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       sym_q   <= live_in ? in.data : '0;
       theta_q <= theta;
     end

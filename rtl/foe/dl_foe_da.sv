@@ -129,8 +129,19 @@ module dl_foe_da
   pv_t                           pv_re_q      [SYMBOLS];
   pv_t                           pv_im_q      [SYMBOLS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic                          step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int o = 0; o < 2; o++) begin
         prev_sym_q[o]   <= sym_in[o][SYMBOLS-1];
         prev_known_q[o] <= ksb_in[o][SYMBOLS-1].known;
@@ -177,8 +188,8 @@ module dl_foe_da
   logic  [1:0][SYMBOLS-1:0]      mask_q;
   logic  [1:0][SYMBOLS-1:0][1:0] turn2_q;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int o = 0; o < 2; o++) begin
         for (int i = 0; i < SYMBOLS; i++) begin
           d_re_q[o*SYMBOLS+i] <= PROD_W'(prod_q[o][i].rr) + PROD_W'(prod_q[o][i].ii);
@@ -200,8 +211,8 @@ module dl_foe_da
   part_t z_re_q[PAIRS];
   part_t z_im_q[PAIRS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int o = 0; o < 2; o++) begin
         for (int i = 0; i < SYMBOLS; i++) begin
           part_t re;
@@ -373,8 +384,8 @@ module dl_foe_da
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       if (complete_late) begin
         vec_re_q <= coarse_re_sum;
         vec_im_q <= coarse_im_sum;
@@ -421,8 +432,8 @@ module dl_foe_da
 
   assign error_wide = PERR_W'($signed(angle));
 
-  always_ff @(posedge clk) begin
-    if (step) error_abs_q <= (error_wide < 0) ? -error_wide : error_wide;
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) error_abs_q <= (error_wide < 0) ? -error_wide : error_wide;
   end
 
   // A mapping taken wins over a load in the same step.

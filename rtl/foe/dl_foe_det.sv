@@ -104,8 +104,19 @@ module dl_foe_det
   sym_t [1:0][LAG-1:0] prev_q;
   prod_t [1:0][SYMBOLS-1:0] prod_q;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int k = 0; k < LAG; k++) prev_q[p][k] <= sym_in[p][SYMBOLS-LAG+k];
         for (int n = 0; n < SYMBOLS; n++) begin
@@ -125,8 +136,8 @@ module dl_foe_det
   logic signed [DIFF_W-1:0] diff_re_q[PAIRS];
   logic signed [DIFF_W-1:0] diff_im_q[PAIRS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           diff_re_q[p*SYMBOLS+n] <= DIFF_W'(prod_q[p][n].rr) + DIFF_W'(prod_q[p][n].ii);
@@ -157,8 +168,8 @@ module dl_foe_det
     return length;
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < PAIRS; i++) begin
         held_re_q[i] <= diff_re_q[i];
         held_im_q[i] <= diff_im_q[i];
@@ -167,8 +178,8 @@ module dl_foe_det
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < PAIRS; i++) begin
         if (length_q[i] > LEN_W'(NORM_B)) begin
           norm_re_q[i] <= NORM_W'(held_re_q[i] >>> (length_q[i] - LEN_W'(NORM_B)));
@@ -224,8 +235,8 @@ module dl_foe_det
     return round_shift_by(value, SQ_SH);
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < PAIRS; i++) begin
         logic signed [NORM_W:0] plus;
         logic signed [NORM_W:0] minus;
@@ -238,8 +249,8 @@ module dl_foe_det
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < PAIRS; i++) begin
         logic signed [ SQ1_W-1:0] re_round;
         logic signed [ SQ1_W-1:0] im_round;
@@ -269,8 +280,8 @@ module dl_foe_det
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < PAIRS; i++) begin
         sq2_dd_q[i] <= sq1_sum_q[i] * sq1_diff_q[i];
         sq2_ri_q[i] <= P2_W'(sq1_re_q[i] * sq1_im_q[i]);
@@ -279,8 +290,8 @@ module dl_foe_det
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int i = 0; i < PAIRS; i++) begin
         pow_re_q[i] <= SQ2_W'(round_shift_by((P2_W + 2)'(sq2_dd_q[i]), Z_SH + int'(fine2_q[i])));
         pow_im_q[i] <= SQ2_W'(round_shift_by(
@@ -319,8 +330,8 @@ module dl_foe_det
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int g = 0; g < N2 * GROUP; g++) begin
         if (g < N1) begin
           tree1_re_q[g] <= add4(
@@ -473,8 +484,8 @@ module dl_foe_det
 
   // The sum of both terms is registered so the loop update is one add. A
   // coarse estimate waits in the integrator step.
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       if (da_load) begin
         integ_step_q <= da_wide;
         word_step_q  <= '0;

@@ -31,8 +31,19 @@ module dl_foe_tree #(
     for (int i = 0; i < N1 * GROUP; i++) wide[i] = (i < COUNT) ? OUT_W'(in[i]) : '0;
   end
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || dl_pkg::CLOCK_GATING) begin
       for (int g = 0; g < N2 * GROUP; g++) begin
         if (g < N1) level1_q[g] <= add4(wide[4*g], wide[4*g+1], wide[4*g+2], wide[4*g+3]);
         else level1_q[g] <= '0;

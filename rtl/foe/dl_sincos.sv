@@ -27,8 +27,19 @@ module dl_sincos
 
   assign rounded = phase + phase_t'(1 << (DROP - 1));
 
-  always_ff @(posedge clk) begin
-    if (step) index_q <= INDEX_W'(rounded >> DROP);
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) index_q <= INDEX_W'(rounded >> DROP);
   end
 
   // ---------------------------------------------------------------------------
@@ -61,8 +72,8 @@ module dl_sincos
     logic [10:0] near_q;
     logic [10:0] far_q;
 
-    always_ff @(posedge clk) begin
-      if (step) begin
+    always_ff @(posedge step_clk) begin
+      if (step || CLOCK_GATING) begin
         quadrant_q <= index_q[INDEX_W-1:INDEX_W-2];
         near_q     <= near_value;
         far_q      <= far_value;
@@ -87,8 +98,8 @@ module dl_sincos
   assign cos0 = TRIG_W'(near);
   assign sin0 = TRIG_W'(far);
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       unique case (quadrant)
         2'd0: begin
           cos_out <= cos0;

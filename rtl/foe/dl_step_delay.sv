@@ -24,17 +24,37 @@ module dl_step_delay #(
 
     // Sideband and per-block settings are cleared by reset, block data is not
     if (CLEAR) begin : g_clear
-      always_ff @(posedge clk) begin
+      logic line_clk;
+
+      dl_clkgate u_line_gate (
+          .clk    (clk),
+          .en     (step || !rst_n),
+          .test_en(1'b0),
+          .gclk   (line_clk)
+      );
+
+      // The gated build leaves the enable to the gate
+      always_ff @(posedge line_clk) begin
         if (!rst_n) begin
           for (int i = 0; i < DEPTH; i++) line_q[i] <= '0;
-        end else if (step) begin
+        end else if (step || dl_pkg::CLOCK_GATING) begin
           line_q[0] <= din;
           for (int i = 1; i < DEPTH; i++) line_q[i] <= line_q[i-1];
         end
       end
     end else begin : g_keep
-      always_ff @(posedge clk) begin
-        if (step) begin
+      logic line_clk;
+
+      dl_clkgate u_line_gate (
+          .clk    (clk),
+          .en     (step),
+          .test_en(1'b0),
+          .gclk   (line_clk)
+      );
+
+      // The gated build leaves the enable to the gate
+      always_ff @(posedge line_clk) begin
+        if (step || dl_pkg::CLOCK_GATING) begin
           line_q[0] <= din;
           for (int i = 1; i < DEPTH; i++) line_q[i] <= line_q[i-1];
         end

@@ -1,0 +1,13 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check.py : bit-true check of the ungated cpr testbench
+# =============================================================================
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "cpr"))
+
+from check import main  # noqa: E402
+
+if __name__ == "__main__":
+    main()
