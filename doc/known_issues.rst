@@ -218,12 +218,16 @@ are not yet fixed.
        short of memory and cores. The figures that exist are in the
        Implementation chapter and the README.
    * - KI-22
-     - Only the equalizer banks listed in the Equalizer section (Clock
-       gating) are clock-gated. The banks of the other units use plain step
-       enables, and the clock-gate wrapper is a latch and an AND gate rather
-       than the platform's integrated clock-gate cell.
-     - The other units have not been reviewed for rarely loaded banks. The
-       wrapper is the one place to map the gate to a library cell.
+     - Registers with a reset that share a block with control state, the
+       narrow loop, NCO and state machine registers, and the dl_interp
+       gearbox state run on the free clock. The gate cell is placed at size
+       x1 only, and its test enable is tied to 0.
+     - The wide step-loaded and rarely loaded banks of every unit are gated
+       and listed in each unit's section (Clock gating). The platform lists
+       its clock-gate cells among the cells not to use in mapping, so the
+       wrapper places ICGx1_ASAP7_75t_R by name, and its drive of a large
+       bank has not been checked in layout. The proofs read the design
+       without gates because they step every register on one clock.
    * - KI-23
      - The elastic buffer, the pilot banks and the dl_foe and dl_cpr delay
        lines are flops, not RAM macros.

@@ -854,3 +854,47 @@ and it takes part in no configuration match. The unwrap starts from ``e = 0``
 and ``k = 0`` at the first live block. ``sb``, ``ksb`` and ``jump`` are
 cleared by reset in every stage. The other outputs of void blocks follow the
 rules above (``r`` is zero).
+
+4 Clock gating
+==============
+
+The data pipelines of dl_foe and dl_cpr load only on the step, so their
+clocks are gated. The gated banks are listed in the following table.
+
+.. list-table:: Gated banks of dl_foe and dl_cpr
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_foe_det
+     - Lag products, differences, normalized terms, squaring and tree stages
+     - Step
+   * - dl_foe_da
+     - Known-symbol products, turns and error stages
+     - Step
+   * - dl_foe, dl_sincos, dl_derotate
+     - Symbol and phase copies, table lookup and derotation stages
+     - Step
+   * - dl_cordic_vec, dl_foe_tree
+     - CORDIC and adder tree stages
+     - Step
+   * - dl_step_delay
+     - Delay line
+     - Step, or ``rst_n`` low when it clears
+   * - dl_cpr
+     - Input symbols, phases and the output block
+     - Step
+   * - dl_cpr_bps, dl_cpr_min
+     - Rotated test points, distances and minimum search stages
+     - Step
+   * - dl_cpr_window, dl_cpr_slide
+     - Window products and sliding sums
+     - Step
+   * - dl_cpr_unwrap
+     - Estimate, unwrapped phase and jump stages
+     - Step
+
+Each gate is a dl_clkgate instance, as described for the equalizer (Equalizer, Clock gating). A bank with a reset has its gate enabled while its reset is asserted, so the synchronous reset still reaches it. Registers with a reset other than the delay lines, such as the loop state,
+the live flags and the gears, run on ``clk``.

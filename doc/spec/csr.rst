@@ -296,3 +296,36 @@ register actions back. Its signals are listed in the following table. The
      - 1, 16, 2
      - Copies of the ``form`` gearbox start, for the sample-domain requests
        of dl_mon
+
+Clock Gating
+------------
+
+The configuration, pilot and tap banks load only on an APB write or a
+commit, so their clocks are gated. The gated banks are listed in the
+following table.
+
+.. list-table:: Gated banks of dl_csr
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_csr_shadow
+     - Shadow configuration
+     - Write to a configuration register
+   * - dl_csr_commit
+     - Committed configuration (``cfg``)
+     - Commit applied, or the datapath reset held
+   * - dl_csr_pilot
+     - Pilot bank 0, pilot bank 1 (one gate each)
+     - Write to that bank
+   * - dl_csr_tap
+     - Snapshot (SNAP_TAP words and SNAP_SEQ)
+     - ``snap_done``
+   * - dl_csr_tap
+     - LOAD_TAP words
+     - Write to a LOAD_TAP word
+
+Each gate is a dl_clkgate instance, as described for the equalizer (Equalizer, Clock gating). A bank with a reset has its gate enabled while its reset is asserted, so the synchronous reset still reaches it. The control registers, the request flags and the target search run on
+``clk``.

@@ -282,3 +282,29 @@ its beat is full. The following table lists the status outputs.
      - ``in.step`` for a live block (``in.sb.live``)
    * - ``demap_seq``
      - ``in.sb.seq``, the block at the input stage
+
+Clock Gating
+------------
+
+The data registers of the LLR and packing pipeline hold between steps, so
+their clocks are gated. The gated banks are listed in the following table.
+
+.. list-table:: Gated banks of dl_demap
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_demap
+     - Input symbols, noise variance, data flags and gap lines
+     - ``in.step``
+   * - dl_demap_llr
+     - LLR stages 2 to 7
+     - Step
+   * - dl_demap_pack
+     - Compaction, rotation and beat registers
+     - Step
+
+The registers with a reset (block flags, counts, the held pairs and the
+second beat) and the output FIFO run on ``clk``.

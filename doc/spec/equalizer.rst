@@ -713,14 +713,25 @@ while the clock is low. The gated banks are listed in the following table.
    * - dl_grad
      - Snapshot (``tap.snap_taps``, ``tap.snap_seq``)
      - Step with an armed snapshot
+   * - dl_err
+     - Error stages without a reset
+     - ``cpr.step``
 
 A bank with a reset has its gate enabled while ``rst_n`` is 0, so the
 synchronous reset still reaches it. The test enable of every gate is tied
 to 0.
 
+In simulation, lint and ``make elab`` the wrapper is a latch, open while the
+clock is low, and an AND gate. The synthesis configuration defines
+``DL_ICG_ASAP7``, and the wrapper then places the library's integrated
+clock-gate cell (ICGx1_ASAP7_75t_R, pins ``CLK``, ``ENA``, ``SE`` and
+``GCLK``) with the test enable on ``SE``.
+
 The gates are built when ``CLOCK_GATING`` in dl_pkg is 1, which is the
 default. With the define ``DL_NO_CLOCK_GATING`` every bank is clocked by
 ``clk`` and loads under its enable, and the two builds give the same outputs.
-The equalizer testbench runs in both builds (``unit_eq`` gated,
-``unit_eq_ungated`` ungated), each compared with the bit-true model, and the
-top-level tests run the gated build.
+The testbench of every unit with gated banks runs in both builds (for
+example ``unit_eq`` gated and ``unit_eq_ungated`` ungated), each compared with
+the bit-true model where the testbench has one, and the top-level tests run
+the gated build. The gated banks of the other units are listed in their own
+sections.

@@ -794,3 +794,27 @@ The rule that resolves this is that dl_frame publishes, per output, the block
 and lane of each superframe start to the units ahead of the alignment, and
 those units select their format-dependent settings per lane and polarization.
 This is not built in this release, which carries QPSK only.
+
+Clock Gating
+------------
+
+The block data of the output path holds between steps, so its clock is
+gated. The gated banks are listed in the following table.
+
+.. list-table:: Gated banks of dl_frame
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_frame_path
+     - Input register, alignment history, aligned and turned blocks
+     - Step
+   * - dl_frame_delay
+     - Segment buffer and output delay when held in flops
+     - Step
+
+A segment buffer longer than eight blocks is the RAM wrapper, written on
+the step. The lock controller, the search, the vote and the cycle-slip
+registers run on ``clk``.

@@ -592,3 +592,39 @@ contains the updates of blocks 0 to n-d.
      - 23 blocks
    * - AGC gain
      - 9 blocks
+
+11 Clock gating
+===============
+
+Every pipeline stage of the ingress loads only on the step, so the stage
+registers are clocked through gates. The gated banks are listed in the
+following table.
+
+.. list-table:: Gated banks of dl_ingress
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_ingress_dc
+     - Stages 1 and 2
+     - Step, or ``rst_n`` low
+   * - dl_ingress_dc
+     - Mean
+     - Step with a valid block, or ``rst_n`` low
+   * - dl_ingress_iq
+     - Correction and estimation stages
+     - Step, or ``rst_n`` low
+   * - dl_ingress_iq
+     - Correction accumulators
+     - Step with a valid block and ``iq_en`` set, or ``rst_n`` low
+   * - dl_ingress_skew
+     - Skew stages
+     - Step, or ``rst_n`` low
+   * - dl_ingress_agc
+     - Gain, power and loop stages
+     - Step, or ``rst_n`` low
+
+Each gate is a dl_clkgate instance, as described for the equalizer (Equalizer, Clock gating). A bank with a reset has its gate enabled while its reset is asserted, so the synchronous reset still reaches it. The input register, the superframe counters and the settings mark run on
+``clk``.

@@ -525,3 +525,33 @@ except for gaps whose total equals ``slip_syms``. Symbols are numbered modulo
 8 in the check, and the symbol balance covers runs that the numbering cannot
 tell apart. The bounded tasks start the data registers at zero. The tasks run
 with ``dv/formal/interp/run.sh <build folder>``.
+
+12 Clock gating
+===============
+
+The Farrow stages and the pair registers load only on the step, and each
+elastic buffer slot only when a step writes into it, so their clocks are
+gated. The gated banks are listed in the following table.
+
+.. list-table:: Gated banks of dl_interp
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_interp_farrow
+     - Branch, lane select and Horner stages
+     - Step
+   * - dl_interp_pair
+     - Pair registers
+     - Step
+   * - dl_interp_gbx
+     - Elastic buffer slot q (one gate each)
+     - Symbols written (``off`` below ``total``) and slot q within three of ``wslot``
+
+The lane compares of the buffer still pick the symbols that a write
+changes, so a slot gate only has to be open whenever a write can reach the
+slot. The proofs of section 11 step every register on one clock, so they
+read the design with ``DL_NO_CLOCK_GATING``. The gearbox state, the history
+with its reset and the request handshake run on ``clk``.

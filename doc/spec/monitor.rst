@@ -453,3 +453,47 @@ is cleared by a write of 1, and
 an event in the same cycle wins. ``irq`` is a register, high from the cycle
 after a sticky bit and its mask bit are both 1 until the cycle after either
 is cleared.
+
+Clock Gating
+------------
+
+The estimator registers and the counters load only on a step or an event,
+so their clocks are gated. The gated banks are listed in the following table.
+
+.. list-table:: Gated banks of dl_mon
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_mon_snr
+     - Per-symbol correlation, squares and masked terms
+     - Step
+   * - dl_mon_sum
+     - Adder tree registers
+     - Step
+   * - dl_mon_snr
+     - Superframe accumulators and close flags
+     - Step, or the datapath reset held
+   * - dl_mon_snr
+     - Final sums
+     - Step that closes a superframe
+   * - dl_mon_snr
+     - Correlation squares and energies of the close
+     - Step one after the close
+   * - dl_mon_snr
+     - Noise sum
+     - Step two after the close
+   * - dl_mon_snr
+     - Power registers and estimate count
+     - Step two after the close outside a datapath reset, or ``rst_n`` low
+   * - dl_mon_snr
+     - Floor products
+     - Step three after the close
+   * - dl_mon_events
+     - Counters
+     - A count of 1 on any counter, a clear, or ``rst_n`` low
+
+Each gate is a dl_clkgate instance, as described for the equalizer (Equalizer, Clock gating). A bank with a reset has its gate enabled while its reset is asserted, so the synchronous reset still reaches it. The state machine, the lock tests, the sticky bits and ``irq`` run on
+``clk``.

@@ -266,3 +266,22 @@ min(F(k) >> 4, 255). The following table lists the status fields of the unit.
      - Lock metric (8 bits).
    * - ``stat.ted_clamp``
      - clamp(k) of section 5 after step k. It holds between steps.
+
+7 Clock gating
+==============
+
+The detector stages load only on the step, so their clock is gated. The
+gated bank is listed in the following table.
+
+.. list-table:: Gated banks of dl_ted
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Module
+     - Bank
+     - Gate enable
+   * - dl_ted_detect
+     - Detector stages T1 to T7 and the interpolant history
+     - Step, or ``rst_n`` low
+
+Each gate is a dl_clkgate instance, as described for the equalizer (Equalizer, Clock gating). A bank with a reset has its gate enabled while its reset is asserted, so the synchronous reset still reaches it. The loop filter and the NCO are narrow and run on ``clk``.
