@@ -63,8 +63,19 @@ module dl_cpr_bps
   z_t z_re[2][SYMBOLS];
   z_t z_im[2][SYMBOLS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  // The pipeline registers load on the step, so their clock is gated
+  logic step_clk;
+
+  dl_clkgate u_step_gate (
+      .clk    (clk),
+      .en     (step),
+      .test_en(1'b0),
+      .gclk   (step_clk)
+  );
+
+  // The gated build leaves the enable to the gate
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           z_re[p][n] <= live_in ? reduce(sym_in[p][n].re) : '0;
@@ -103,8 +114,8 @@ module dl_cpr_bps
   z_t z_re_q[2][SYMBOLS];
   z_t z_im_q[2][SYMBOLS];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       z_re_q <= z_re;
       z_im_q <= z_im;
     end
@@ -139,8 +150,8 @@ module dl_cpr_bps
   rot_t rot_re[2][SYMBOLS][PHASES];
   rot_t rot_im[2][SYMBOLS][PHASES];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
@@ -195,8 +206,8 @@ module dl_cpr_bps
   dist_t dist_re[2][SYMBOLS][PHASES];
   dist_t dist_im[2][SYMBOLS][PHASES];
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
@@ -228,8 +239,8 @@ module dl_cpr_bps
 
   logic [1:0][SYMBOLS-1:0][PHASES-1:0][D_W-1:0] distance;
 
-  always_ff @(posedge clk) begin
-    if (step) begin
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
