@@ -9,7 +9,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
 requirements added the rows R2-1 to R2-5, and a review of the signal quality
-of the first release added R3-1 to R3-5, and the second release R4-1 and R4-2. Each row gives the failing case,
+of the first release added R3-1 to R3-5, and the second release R4-1 to R4-5. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -213,6 +213,29 @@ test is not yet in the regression says so.
        bit-true model did not reach BER 1e-3.
      - High
      - The equalizer specification states the CMA radius as that of the
-       transmitted stream, header and pilots included. The top-level tests
-       and the penalty flow still program the radius of the grid.
-     - ``penalty_64qam``, ``top_qam64`` (KI-40)
+       transmitted stream, header and pilots included, and the top-level
+       tests and the penalty flow program it.
+     - ``penalty_64qam``, ``top_qam64`` (both still fail for other causes,
+       KI-40)
+   * - R4-3
+     - A datapath reset held without steps, then a superframe aborted before
+       its first full beat: the abort beat carried two pairs from before the
+       reset with ``tkeep = 0011``.
+     - Medium
+     - The slot flags of the two rotation stages of dl_demap_pack are reset.
+     - ``unit_demap_reset``
+   * - R4-4
+     - A commit that makes ``RDE_WINDOW`` smaller during ACQ_RDE, after the
+       window holds more levels than the new size: the window count ran past
+       its last value and the window closed only after 32,768 steps.
+     - Low
+     - A window that holds the new number of levels or more closes at the
+       next step (Monitor, Lock Tests of RDE and Data-Aided FOE).
+     - No directed test yet (the model follows the rule)
+   * - R4-5
+     - The register map said ``irq`` is high while IRQ_PEND is nonzero, while
+       the Monitor specification and the RTL make it a register one cycle
+       later.
+     - Low
+     - The register map states the registered timing.
+     - ``top_regs`` reads IRQ_PEND only, so no test checks the cycle

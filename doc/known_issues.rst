@@ -99,18 +99,6 @@ The following table lists the tests that fail and the targets not met.
        the units ahead of the X/Y alignment take the new format for the
        earlier output up to 16 symbols late (Superframe Handling, Format
        Changes at the Superframe Start).
-   * - KI-46
-     - ``unit_demap_reset``: the abort beat of a superframe that opens after
-       a datapath reset and is aborted before it holds a pair carries
-       ``tkeep = 0011`` and two pairs from before the reset. The packer
-       holds no pair then, so ``tkeep`` must be 0 (Soft Demapping and
-       Output, Pilot Removal and Packing).
-     - The rotation registers of dl_demap_pack (stages 10 and 11) and their
-       slot valid bits are not reset and change only with a step. When
-       ``dp_rst_n`` is held without steps, as with the gearbox in reset, the
-       first steps after the reset merge the old pairs into the held pairs,
-       and they stay there until the first full beat or close. With the
-       valid bits of both rotation stages reset, the test passes.
 
 Features not yet built
 ----------------------

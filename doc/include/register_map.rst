@@ -163,8 +163,9 @@ ERR_STATUS (0x018) holds the sticky bits. A bit is set by its event and is
 cleared by writing 1 to it. An event in the same cycle as the clearing write
 wins, so the bit stays set. IRQ_MASK (0x01C) has the same layout, with 1
 enabling the bit onto ``irq`` (RW, reset 0). IRQ_PEND (0x020) reads
-ERR_STATUS AND IRQ_MASK (RO, reset 0). ``irq`` is high while IRQ_PEND is not
-zero. The bits are listed in the following table.
+ERR_STATUS AND IRQ_MASK (RO, reset 0). ``irq`` is a register that is high
+from the cycle after IRQ_PEND becomes nonzero until the cycle after it
+becomes zero again. The bits are listed in the following table.
 
 .. csv-table:: ERR_STATUS (0x018)
    :header: "Bits", "Field", "Access", "Reset", "Shadow", "Set by"

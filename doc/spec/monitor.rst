@@ -184,7 +184,8 @@ window in step ``n + 2``, after the lane sums and the group sums. Every step
 in which the machine enters a state, including a restart, starts a new
 window, which holds no level. Each later step adds the level that enters in
 it, and the step that adds the ``2^rde_window``-th level closes the window.
-It sets
+When a commit makes ``rde_window`` smaller while the window already holds
+that many levels or more, the next step closes it. It sets
 
 ``M = floor(S_w / 2^(rde_window + log2(2*SYMBOLS)))``,
 

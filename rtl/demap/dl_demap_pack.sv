@@ -252,8 +252,23 @@ module dl_demap_pack
     end
   end
 
-  always_ff @(posedge step_clk) begin
-    if (step || CLOCK_GATING) rot10 <= rot_first;
+  // The slot flags of the rotation stages are reset, because a close before
+  // the first full beat after a datapath reset would send stale pairs.
+  logic rot_clk;
+
+  dl_clkgate u_rot_gate (
+      .clk    (clk),
+      .en     (step || !rst_n),
+      .test_en(1'b0),
+      .gclk   (rot_clk)
+  );
+
+  always_ff @(posedge rot_clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < 2 * S; j++) rot10[j][PAIR_W] <= 1'b0;
+    end else if (step || CLOCK_GATING) begin
+      rot10 <= rot_first;
+    end
   end
 
   // ===========================================================================
@@ -267,8 +282,12 @@ module dl_demap_pack
   logic close11, beat0_11, beat1_11;
   logic [TUSER_W-1:0] user0_11, user1_11;
 
-  always_ff @(posedge step_clk) begin
-    if (step || CLOCK_GATING) rot11 <= rot_second;
+  always_ff @(posedge rot_clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < 2 * S; j++) rot11[j][PAIR_W] <= 1'b0;
+    end else if (step || CLOCK_GATING) begin
+      rot11 <= rot_second;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -281,7 +281,8 @@ module dl_mon
 
   assign rde_total = rde_sum + RDE_SUM_W'(level_q);
   assign rde_last  = RDE_COUNT_W'((1 << cfg.rde_window) - 1);
-  assign rde_close = (rde_count == rde_last);
+  // A window made smaller by a commit closes at the next step
+  assign rde_close = (rde_count >= rde_last);
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
