@@ -162,7 +162,8 @@ class Mon:
         else:
             self.window_sum += entering
             self.window_count += 1
-            if self.window_count == 1 << cfg.rde_window:
+            # A commit that shrinks rde_window below the count closes it now
+            if self.window_count >= 1 << cfg.rde_window:
                 self.window_mean = self.window_sum >> (cfg.rde_window + self.lane_bits)
                 self.window_closed = True
                 self.window_sum = self.window_count = 0

@@ -411,3 +411,24 @@ def test_foe_da_lock_needs_the_load_and_a_small_pilot_error():
         states.append(mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, None, loaded, perr).state)
     assert ACQ_FOE_DA in states
     assert states.index(ACQ_TRACK) == 20
+
+
+def test_rde_window_made_smaller_closes_at_the_next_step():
+    sizes = build("reduced")
+    wide = replace(Config(), fmt=FMT_16QAM, dwell=(1, 1, 1, 1, 1, 1, 0), timeout=(0,) * 7, ted_lock_thresh=255,
+                   rde_window=3, rde_thresh=0)
+    narrow = replace(wide, rde_window=2)
+    mon = Mon(sizes, wide)
+    e = np.full((2, sizes.symbols, 2), 5)
+    e[..., 1] = -5
+    cfg = wide
+    for seq in range(40):
+        if mon.state == ACQ_RDE and mon.window_count == 5:
+            cfg = narrow
+            break
+        mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, (seq, True, e))
+    assert cfg is narrow and not mon.window_closed
+    mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, (seq, True, e))
+    # Six levels of 80 over 2^(2 + 3) closes the window with a mean of 15
+    assert mon.window_closed and mon.window_count == 0
+    assert mon.window_mean == (6 * 80) >> 5
