@@ -231,7 +231,7 @@ test is not yet in the regression says so.
      - Low
      - A window that holds the new number of levels or more closes at the
        next step (Monitor, Lock Tests of RDE and Data-Aided FOE).
-     - No directed test yet (the model follows the rule)
+     - ``model_pytest`` (model rule). No RTL test yet
    * - R4-5
      - The register map said ``irq`` is high while IRQ_PEND is nonzero, while
        the Monitor specification and the RTL make it a register one cycle
