@@ -85,26 +85,18 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - Penalty target for 64QAM (``penalty_64qam``): the bit-true model
-       does not reach BER 1e-3 at 15.5 or 17.5 dB, where the floating-point
-       model needs 16.29 dB. ``top_qam64`` and ``top_qam64_full`` are listed
-       against the same cause.
-     - The bit-true model reaches tracking, but its BER stays near 0.16. The
-       equalizer output settles at 0.87 of the amplitude of the 64QAM grid,
-       so the outer levels sit on the decision threshold. The tests and the
-       penalty flow program the CMA radius of the grid alone (928), while the
-       radius of the stream with its corner header and pilots is 1246, which
-       gives exactly this gain (design review row R4-2). They have not been
-       run again with the radius of the stream. 16QAM meets the
-       target (0.23 dB).
-   * - KI-41
-     - ``top_cycle_slip``: the quarter turn forced in the channel is counted
-       as two cycle slips where the test expects one.
-     - The turn is applied to both polarizations, and ``CNT_ACQ.CYCLE_SLIP``
-       is the sum of the per-polarization counts of ``CNT_CSLIP``, so two is
-       what the register map specifies. Every other check of the test
-       passes, among them the model match. The test's expectation has not
-       yet been brought to the register map.
+     - Penalty target for 64QAM (``penalty_64qam``): the bit-true model needs
+       17.35 dB for BER 1e-3, 1.31 dB more than the floating-point model
+       (16.05 dB), where the limit is 0.5 dB. ``top_qam64`` and
+       ``top_qam64_full`` are listed against the same cause.
+     - Both models program the CMA radius of the sent superframe (1246 for
+       the test superframe, Equalizer section 3) instead of that of the grid
+       alone (928). The bit-true BER falls from about 0.16 to 3.09e-3 at
+       15.5 dB and 9.15e-4 at 17.5 dB.
+       The floating-point chain reaches 1.64e-3 and 2.73e-4 there. The
+       stage attribution of the penalty flow is built for QPSK only, so the
+       stage that takes the remaining 1.3 dB is not yet known. 16QAM meets
+       the target with its stream radius of 977 (0.21 dB).
    * - KI-42
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
        behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
@@ -113,23 +105,6 @@ The following table lists the tests that fail and the targets not met.
        the units ahead of the X/Y alignment take the new format for the
        earlier output up to 16 symbols late (Superframe Handling, Format
        Changes at the Superframe Start).
-   * - KI-43
-     - ``top_frame_loss``: after the restart by frame loss the beats differ
-       from the bit-true model, from the tenth beat after the output resumes.
-     - Every register check of the test passes in the RTL (interrupt,
-       FRAME_LOSS, ACQ_RESTART, one loss, four header misses, one restart,
-       lock again, BER). The beats up to the loss are equal to the model, so
-       the RTL and the model leave the restart by frame loss in different
-       states. A restart by slip burst (``top_dr7_burst``) matches. The
-       cause has not been analysed yet.
-   * - KI-44
-     - ``unit_eq_full``: on the current RTL (D = 52) the testbench's own
-       checks pass (8 of 8), but its comparison with the bit-true model
-       fails from segment 1 on (52198 equal, 21590 different, first at the
-       error of block 149, then the taps and the active bank).
-     - Found by the repeated full-build runs of ``make targets``. The row
-       passed with D = 56 before the last merge. The cause has not been
-       analysed yet.
 
 Features not yet built
 ----------------------
@@ -162,7 +137,7 @@ this release that are not yet built.
        directed cases of ``unit_frame`` pass, among them pilots turned
        inside and outside the cone of the next quadrant. The top-level
        test ``top_cycle_slip`` forces a quarter turn in the channel between
-       two pilots; it is listed against KI-41 until it has run on this RTL.
+       two pilots and passes, with one slip counted in each polarization.
        The other top-level rows show that no false slip is taken. The decision
        rotation follows the QPSK level rule, so ``dec`` of a corrected 16QAM
        or 64QAM symbol is wrong while ``r`` is right. While the blind phase
@@ -258,10 +233,7 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - The frame-loss bin of the functional coverage is empty.
-     - ``top_frame_loss`` loses frame lock through missed headers, but it
-       stops on its failed model check (KI-43), and a run that stops writes
-       no coverage data. The settings bins that the tests set through
-       ``DP_RESET`` are hit since the cover points also sample when the
-       datapath leaves reset. The other six holes are listed with their
-       reasons in ``dv/coverage/holes.txt``.
+     - Six bins of the functional coverage are empty.
+     - They are listed with their reasons in ``dv/coverage/holes.txt``. The
+       settings bins that the tests set through ``DP_RESET`` are hit since
+       the cover points also sample when the datapath leaves reset.
