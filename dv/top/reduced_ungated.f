@@ -1,0 +1,2 @@
++define+DL_NO_CLOCK_GATING
+-f dv/top/reduced.f
