@@ -162,6 +162,85 @@ lengths. Eight lanes do not elaborate with 24 taps, because the equalizer
 window needs ``MAX_TAPS / 2 + 1`` lanes. The slice elaborates, and every
 derived constant keeps its meaning, but it has not been synthesized.
 
+Multiplier Area
+---------------
+
+The multiplier arrays are written so that synthesis builds small product
+trees. A complex product of two wide operands uses three real multipliers, and
+a sum of products is written as one expression, so that it maps to one
+compressor tree and one carry-propagate adder. Every word is as long as the
+range of its value requires. The synthesis configurations of dl_mimo, dl_grad,
+dl_interp, dl_cpr and dl_foe select Booth-encoded multipliers. None of these
+changes alters a value, so every unit stays bit-exact against the bit-true
+model and keeps its latency.
+
+The changes in dl_interp, dl_cpr and dl_foe are given in the following table.
+
+.. list-table:: Multiplier changes in dl_interp, dl_cpr and dl_foe
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Unit
+     - Arithmetic
+     - Change
+   * - dl_interp
+     - Horner steps
+     - A2, A1 and Y are held in 18, 17 and 11 bits, so the two later
+       multipliers by M take 18 and 17 bits instead of 19.
+   * - dl_foe
+     - Fourth-power detector
+     - The parts of ``s`` and ``z`` are held in 13 bits, so the second
+       square multiplies 14 by 14 and 13 by 13 bits instead of 16 by 16 and
+       15 by 15.
+   * - dl_cpr
+     - Viterbi-Viterbi fourth power
+     - The sum and difference of ``s`` are held in 16 bits, so the real part
+       of the second square multiplies 16 by 16 bits instead of 17 by 17.
+   * - dl_cpr
+     - BPS rotations
+     - Each rotated rail is one adder tree over the reduced symbol shifted by
+       the canonical signed digits of ``C[k]`` and ``S[k]``, with its rounding
+       constant. The 68 constant products per symbol and their sums are gone.
+   * - dl_cpr
+     - BPS distances
+     - Each distance sums the bit products of its two 5-bit squares in one
+       tree, with every cross product taken once at double weight.
+
+The derotation of both units already uses three real multipliers. The
+differential products of the frequency detector and of the data-aided detector
+keep four, because with Booth encoding the three-multiplier form needs 11-bit
+pre-added operands and came out larger in a Yosys comparison.
+
+The results of ``make synth-<unit> SYN_BUILD=reduced`` on the changed RTL
+are given in the following table. The same target on the RTL before the
+changes, which gives the before figures, had not reached these three units
+when this release was made, so no before figure is given.
+
+.. list-table:: Synthesis after the multiplier changes, reduced build (``make synth-<unit> SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 16 16 18 16 34
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Worst slack
+     - Result
+   * - dl_interp
+     - 182,673
+     - 22,400 µm²
+     - +721 ps
+     - Timed, no failing endpoint
+   * - dl_foe
+     - 190,707
+     - 22,500 µm²
+     - +843 ps
+     - Timed, no failing endpoint
+   * - dl_cpr
+     - not run
+     - none
+     - none
+     - Queued behind other synthesis runs and stopped before it started
+
 Whole-Block Timing
 ------------------
 
