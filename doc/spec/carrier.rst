@@ -621,6 +621,9 @@ The unit connects as listed in the following table.
    * - ``cfg_if``
      - ``dl_cfg_if.unit``
      - Committed configuration and its target block.
+   * - ``sfs``
+     - ``dl_sfs_if.unit``
+     - Superframe start per output from dl_frame, for the per-lane format.
    * - ``ctl``
      - ``dl_ctl_if.sym``
      - Not used.
@@ -650,9 +653,10 @@ A block is estimated by blind phase search when its ``fmt`` is 16QAM or 64QAM
 or its ``cpr_bps`` is set, and by Viterbi-Viterbi otherwise. Both estimators
 run on every block and keep their own window history, so a change of
 estimator at a committed block finds full windows. Each polarization is
-handled alone. The format applies to whole blocks of both polarizations. The
-per-lane selection at a superframe start (Frame, Format Changes at the
-Superframe Start) is not built.
+handled alone. The format is selected per lane and polarization at a
+superframe start (Superframe Handling, Format Changes at the Superframe
+Start), and so is the estimator of a symbol, from the symbol's format and the
+block's ``cpr_bps``.
 
 3.2 Viterbi-Viterbi estimate
 ----------------------------
@@ -711,7 +715,7 @@ Each rail ``u`` of ``y_b`` is compared with the grid at quarter scale,
 which is the offset from the nearest level as in section 1.4. The rail
 distance is ``t = min(|error|, 31)``, and the distance of the test phase is
 ``D_b = t(y_b.re)^2 + t(y_b.im)^2`` (11 bits). The distances of a symbol are
-formed on the grid of the format of its own block, so next to a change of
+formed on the grid of the format of its own lane, so next to a change of
 format a window sums distances on both grids. The window sum
 
 ``B_b[n] = sum of D_b[i] for i = n-h .. n+h-1``
@@ -789,7 +793,7 @@ The outputs of each polarization and lane are given in the following table.
      - ``x`` derotated by ``p[n]`` (section 1.2).
    * - ``dec``
      - ``dec[2:0]`` is the level index of ``r.re`` and ``dec[5:3]`` the level
-       index of ``r.im`` on the grid of the block's format (section 1.4).
+       index of ``r.im`` on the grid of the symbol's format (section 1.4).
    * - ``theta``
      - ``(foe_phase[n] + p[n]) mod 65536``.
    * - ``jump``

@@ -102,6 +102,10 @@ also has ``clk``, ``rst_n`` (synchronous datapath reset) and
      - ``dl_err_if.src``
      - Error per output symbol, its block number and valid flag.
    * - dl_err
+     - ``sfs``
+     - ``dl_sfs_if.unit``
+     - Superframe start per output from dl_frame, for the per-lane format.
+   * - dl_err
      - ``ctl``
      - ``dl_ctl_if.sym``
      - ``eq_run``.
@@ -354,7 +358,9 @@ The error mode of each block is chosen when the block is on ``cpr``. It is
 ``ctl.err_mode`` from dl_mon otherwise. The value 3 acts as CMA. Because the
 mode belongs to the block, a change always lands at a block boundary, and
 every mode has the same latency, so the update delay D does not depend on the
-mode. Like the mode, the format applies to whole blocks of both polarizations.
+mode. The format and ``cma_radius`` are selected per lane and polarization
+at a superframe start (Superframe Handling, Format Changes at the Superframe
+Start). Every other field applies to whole blocks.
 
 5.2 Error
 ---------
@@ -380,7 +386,7 @@ CMA and RDE use the modulus deviation from a radius ``R``::
    u    = r · dev                               (per rail, 25-bit signed)
 
 CMA takes ``R = cma_radius``. RDE takes the radius of the nearest ring of the
-format of the block, which is ring ``j``, the largest index with
+format of the symbol, which is ring ``j``, the largest index with
 ``q >= T[j]`` (``T[0] = 0``). The rings of each format are those of its grid
 (Carrier recovery, section 1.4) and are given in units of 64 LSB² in the
 following table, with the thresholds ``T`` placed at the mean of the
@@ -406,7 +412,7 @@ neighbouring ring amplitudes and rounded up.
 DD-LMS subtracts the decision. The decision ``d`` of each rail is the level
 ``(2*i - L + 1)*G`` of the level index ``i`` in ``cpr.dec`` (``dec[2:0]`` for
 the real rail, ``dec[5:3]`` for the imaginary rail) on the grid of the format
-of the block, and::
+of the symbol, and::
 
    u    = (r - d) · 1024                        (per rail, 25-bit signed)
 

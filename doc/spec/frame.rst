@@ -155,6 +155,10 @@ The unit connects to the following interfaces.
    * - ``stat``
      - ``dl_stat_if.frame``
      - Lock status and events
+   * - ``sfs``
+     - ``dl_sfs_if.frame``
+     - Superframe start per output to dl_cpr and dl_err (Format Changes at
+       the Superframe Start section)
 
 Header Search
 -------------
@@ -786,11 +790,78 @@ cycle after the step in which the block was evaluated.
 Format Changes at the Superframe Start
 --------------------------------------
 
-A commit aimed at a superframe start reaches the units ahead of the X/Y
-alignment (dl_cpr and dl_err) at lane 0 of the later output. The earlier
-output started that superframe up to 16 symbols before, in the previous block,
-so a format change would hit up to 16 of its symbols with the old setting.
-The rule that resolves this is that dl_frame publishes, per output, the block
-and lane of each superframe start to the units ahead of the alignment, and
-those units select their format-dependent settings per lane and polarization.
-This is not built in this release, which carries QPSK only.
+A commit aimed at a superframe start takes effect at header symbol 0 of that
+superframe on each output. After the X/Y alignment that symbol is lane 0 of
+the target block on both outputs, so dl_demap and dl_mon switch at the block
+boundary. Ahead of the alignment the earlier output ``1 - ref`` starts the
+same superframe ``d`` symbols before the later output, which can be up to
+``WAIT`` blocks earlier. dl_frame therefore publishes on ``sfs`` where each
+output starts a superframe, counted back from the block in which the later
+output starts it, and dl_cpr and dl_err select their format-dependent settings
+per lane and output from it.
+
+The published start is given in the following table, with ``d_o = d`` for
+output ``1 - ref`` and ``d_o = 0`` for output ``ref``.
+
+.. list-table:: Superframe start on sfs
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Value
+   * - ``sfs.start[o].back``
+     - ``SF_BACK_W`` (4)
+     - ``ceil(d_o / S)``, blocks before the start block of the later output
+   * - ``sfs.start[o].lane``
+     - ``SF_LANE_W`` (``log2(S)``)
+     - ``(S - d_o mod S) mod S``, lane of header symbol 0 in that block
+
+``ref`` and ``d`` are those of the last pair found, so the start follows
+``stat.frame_offset`` (``k``, with ``ref = 1`` when ``k > 0`` and
+``d = abs(k)``). The fields are registered, so a pair taken in the step of
+cycle ``c`` shows on ``sfs`` from cycle ``c + 2``. They are zero after a
+reset and hold through slips and loss of lock until the next pair.
+
+A unit ahead of the alignment selects per lane when it takes a block into its
+first stage. Let ``n`` be the block sequence number on its input in that step,
+``T = cfg_if.target`` and ``F(o) = T - sfs.start[o].back`` (modulo 2^16).
+``T`` and ``sfs`` are registered in the unit, so they are the values of the
+cycle before the step, while ``cfg_if.pend`` is that of the cycle of the step.
+A pair taken in the step of cycle ``c`` therefore reaches a step in cycle
+``c + 3`` or later. Lane ``l`` of output ``o`` takes the committed set when
+``cfg_if.pend`` is high and one of the following holds.
+
+* ``n = T``
+* ``seq_ge(n, F(o))``, ``n /= F(o)`` and ``seq_ge(n, T)`` is false
+* ``n = F(o)``, ``n /= T`` and ``l >= sfs.start[o].lane``
+
+A lane that takes the committed set uses the format-dependent fields of
+``cfg_if.cfg``, and every other lane uses those of the active configuration of
+the unit. The active configuration changes at the target block as a whole, so
+blocks after it use the new set through it. In terms of symbols, position
+``n*S + l`` of output ``o`` takes the new setting from ``T*S - d_o`` on. A commit made while ``stat.sf_valid`` is low follows
+the same rule with the published start.
+
+The selected fields are listed in the following table. Every other field,
+``cpr_bps``, ``err_mode`` and ``err_force`` included, applies to whole blocks
+from the target block.
+
+.. list-table:: Fields selected per lane
+   :header-rows: 1
+
+   * - Unit
+     - Fields
+     - Use
+   * - dl_cpr
+     - ``fmt``
+     - Decision grid, grid of the phase search distances, estimator
+   * - dl_err
+     - ``fmt``, ``cma_radius``
+     - Decision grid of DD-LMS, rings of RDE, radius of CMA
+
+The selection is a register per lane and output that takes one of two values
+in the step in which the block enters the unit. It travels with the symbol
+like the block settings, so the latency of dl_cpr and dl_err, the update
+delay and the input-to-LLR latency do not change. dl_foe runs one frequency
+loop for both outputs and decides no symbol, so it keeps the block select of
+its detector at the target block.
