@@ -133,9 +133,11 @@ test is not yet in the regression says so.
      - A format change reached the late polarization up to 16 symbols early in
        dl_cpr when Y runs behind X.
      - Medium
-     - Superframe starts are published per output as block and lane, and
-       format-dependent settings are selected per lane ahead of the alignment.
-     - Not built in this release (one format)
+     - dl_frame publishes the superframe start of each output as block and
+       lane, and dl_cpr and dl_err select the format and the CMA radius per
+       lane and polarization ahead of the alignment.
+     - ``top_fmt_switch``, ``unit_cpr_lane``, ``unit_err_lane``,
+       ``unit_frame`` (model comparison KI-46)
    * - R3-1
      - At exactly two samples per symbol a superframe of 256 symbols puts
        every header and pilot symbol on the same lane in every superframe.

@@ -109,10 +109,12 @@ The following table lists the tests that fail and the targets not met.
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
        behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
        FRAME_LOSS are set, and bits are decided wrongly.
-     - The per-lane format select of design review row R2-5 is not built, so
-       the units ahead of the X/Y alignment take the new format for the
-       earlier output up to 16 symbols late (Superframe Handling, Format
-       Changes at the Superframe Start).
+     - The units ahead of the X/Y alignment took the new format for the
+       earlier output up to 16 symbols late. The per-lane format select of
+       design review row R2-5 (Superframe Handling, Format Changes at the
+       Superframe Start) is now built in dl_frame, dl_cpr and dl_err, but
+       the row has not yet been run on it, and its comparison with the
+       bit-true model needs the model's per-lane select (KI-46).
    * - KI-43
      - ``top_frame_loss``: after the restart by frame loss the beats differ
        from the bit-true model, from the tenth beat after the output resumes.
@@ -130,6 +132,15 @@ The following table lists the tests that fail and the targets not met.
      - Found by the repeated full-build runs of ``make targets``. The row
        passed with D = 56 before the last merge. The cause has not been
        analysed yet.
+   * - KI-46
+     - ``unit_cpr_lane`` and ``unit_err_lane``: the format changes at a lane
+       inside a block for one output and at the target block for the other.
+       The testbench's own checks pass in every run, but the comparison with
+       the bit-true model does not run and the row fails.
+     - The bit-true model and the unit comparisons of dl_cpr and dl_err do
+       not yet take the per-lane format select of Superframe Handling,
+       Format Changes at the Superframe Start, so ``check.py`` stops at the
+       first run whose settings carry the target and the superframe starts.
 
 Features not yet built
 ----------------------
@@ -176,8 +187,9 @@ this release that are not yet built.
        the testbench's reference of the specification, in the reduced build
        only. The testbench writes a log for the bit-true model, but
        ``unit_foe`` does not yet run that comparison. The per-lane
-       format rule of row R2-5 of the design review is in the frame
-       specification and is not built.
+       format select of row R2-5 of the design review is built in dl_frame,
+       dl_cpr and dl_err, and its comparison with the bit-true model is
+       KI-46.
    * - KI-13
      - Singularity guard
      - ``stat.sing_event`` is tied low.

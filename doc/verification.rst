@@ -450,8 +450,8 @@ The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
-the bit-true model shows, and cycle_slip and fmt_switch against the features
-not yet built (KI-41, KI-42).
+the bit-true model shows, cycle_slip against a feature not yet built
+(KI-41), and fmt_switch against KI-42.
 
 Tracking Figures
 ----------------

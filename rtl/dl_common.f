@@ -18,7 +18,9 @@ rtl/common/dl_cfg_if.sv
 rtl/common/dl_ctl_if.sv
 rtl/common/dl_stat_if.sv
 rtl/common/dl_mon_if.sv
+rtl/common/dl_sfs_if.sv
 rtl/common/dl_cfg_stage.sv
+rtl/common/dl_cfg_lane.sv
 rtl/common/dl_step_rep.sv
 rtl/common/asap7/fakeregfile_32x46.sv
 rtl/common/asap7/fakeregfile_64x64.sv

@@ -1,3 +1,4 @@
+-f rtl/common/sva.f
 -f rtl/ingress/sva.f
 -f rtl/ted/sva.f
 -f rtl/interp/sva.f

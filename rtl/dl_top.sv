@@ -93,6 +93,7 @@ module dl_top
   dl_ctl_if ctl_link ();
   dl_stat_if stat_link ();
   dl_mon_if mon_link ();
+  dl_sfs_if sfs_link ();
 
   assign smp_link.step  = smp_step[0];
   assign nco_link.step  = smp_step[1];
@@ -164,6 +165,7 @@ module dl_top
       .cpr   (cpr_link),
       .err   (err_link),
       .cfg_if(cfg_link),
+      .sfs   (sfs_link),
       .ctl   (ctl_link)
   );
 
@@ -201,6 +203,7 @@ module dl_top
       .in    (ksym_link),
       .out   (cpr_link),
       .cfg_if(cfg_link),
+      .sfs   (sfs_link),
       .ctl   (ctl_link)
   );
 
@@ -215,7 +218,8 @@ module dl_top
       .shift (shift_frame),
       .cfg_if(cfg_link),
       .ctl   (ctl_link),
-      .stat  (stat_link)
+      .stat  (stat_link),
+      .sfs   (sfs_link)
   );
 
   dl_demap u_demap (

@@ -174,6 +174,20 @@ package dl_pkg;
   typedef ksb_t [1:0][SYMBOLS-1:0] ksb_blk_t;
 
   // ---------------------------------------------------------------------------
+  // Superframe start per output ahead of the X/Y alignment
+  // ---------------------------------------------------------------------------
+  // back holds up to ceil(16 / SYMBOLS) blocks, 8 in the formal build.
+  localparam int SF_BACK_W = 4;
+  localparam int SF_LANE_W = (SYMBOLS > 1) ? $clog2(SYMBOLS) : 1;
+
+  typedef struct packed {
+    logic [SF_BACK_W-1:0] back;
+    logic [SF_LANE_W-1:0] lane;
+  } sf_start_t;
+
+  typedef fmt_e [1:0][SYMBOLS-1:0] fmt_blk_t;
+
+  // ---------------------------------------------------------------------------
   // Acquisition controls from dl_mon
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {

@@ -10,6 +10,7 @@ module dl_cpr
           dl_ksym_if.dst in,
           dl_cpr_if.src  out,
           dl_cfg_if.unit cfg_if,
+          dl_sfs_if.unit sfs,
           dl_ctl_if.sym  ctl
 );
 
@@ -57,6 +58,23 @@ module dl_cpr
       .cfg_if   (cfg_if),
       .active   (active),
       .applied  (applied)
+  );
+
+  // Format per lane and output, with the block in stage 1
+  fmt_blk_t fmt_lane;
+
+  dl_cfg_lane #(
+      .WIDTH($bits(fmt_e))
+  ) u_cfg_lane (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (step),
+      .seq         (in.sb.seq),
+      .cfg_if      (cfg_if),
+      .sfs         (sfs),
+      .active_value(active.fmt),
+      .commit_value(cfg_if.cfg.fmt),
+      .value       (fmt_lane)
   );
 
   // ===========================================================================
@@ -132,8 +150,8 @@ module dl_cpr
   // ===========================================================================
   logic [1:0][SYMBOLS-1:0][INDEX_W-1:0] search;
   logic [1:0][SYMBOLS-1:0][INDEX_W-1:0] search_late;
-  logic                                 bps_sel;
-  logic                                 bps_late;
+  logic [1:0][SYMBOLS-1:0]              bps_sel;
+  logic [1:0][SYMBOLS-1:0]              bps_late;
 
   dl_cpr_bps u_bps (
       .clk    (clk),
@@ -141,7 +159,7 @@ module dl_cpr
       .step   (step),
       .sym_in (in.data),
       .live_in(live_in),
-      .fmt_in (active.fmt),
+      .fmt_in (fmt_lane),
       .half_in(active.cpr_window[HALF_W:1]),
       .index  (search)
   );
@@ -158,10 +176,17 @@ module dl_cpr
       .dout (search_late)
   );
 
-  assign bps_sel = (active.fmt == FMT_16QAM) || (active.fmt == FMT_64QAM) || active.cpr_bps;
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        bps_sel[p][n] = (fmt_lane[p][n] == FMT_16QAM) || (fmt_lane[p][n] == FMT_64QAM) ||
+            active.cpr_bps;
+      end
+    end
+  end
 
   dl_step_delay #(
-      .WIDTH(1),
+      .WIDTH($bits(bps_sel)),
       .DEPTH(ST_ANGLE - 1),
       .CLEAR(1'b1)
   ) u_select_delay (
@@ -182,7 +207,7 @@ module dl_cpr
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int n = 0; n < SYMBOLS; n++) begin
-        if (bps_late) begin
+        if (bps_late[p][n]) begin
           est[p][n] = {~search_late[p][n][INDEX_W-1], search_late[p][n][INDEX_W-2:0], 9'd0};
         end else begin
           est[p][n] = {~angle[p][n][PHASE_W-1], angle[p][n][PHASE_W-2:2]};
@@ -308,10 +333,10 @@ module dl_cpr
   // ===========================================================================
   // Sideband
   // ===========================================================================
-  blk_sb_t        sb_late;
-  ksb_blk_t       ksb_late;
+  blk_sb_t  sb_late;
+  ksb_blk_t ksb_late;
 
-  logic     [1:0] fmt_late;
+  fmt_blk_t fmt_late;
 
   dl_step_delay #(
       .WIDTH($bits(blk_sb_t) + $bits(ksb_blk_t)),
@@ -326,14 +351,14 @@ module dl_cpr
   );
 
   dl_step_delay #(
-      .WIDTH($bits(fmt_e)),
+      .WIDTH($bits(fmt_blk_t)),
       .DEPTH(ST_OUT - 2),
       .CLEAR(1'b1)
   ) u_fmt_delay (
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
-      .din  (active.fmt),
+      .din  (fmt_lane),
       .dout (fmt_late)
   );
 
@@ -375,7 +400,7 @@ module dl_cpr
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           out.dec[p][n] <= {
-            level(fmt_e'(fmt_late), sym_rot[p][n].im), level(fmt_e'(fmt_late), sym_rot[p][n].re)
+            level(fmt_late[p][n], sym_rot[p][n].im), level(fmt_late[p][n], sym_rot[p][n].re)
           };
         end
       end

@@ -13,7 +13,7 @@ module dl_cpr_bps
     input  logic                                            step,
     input  sym_blk_t                                        sym_in,
     input  logic                                            live_in,
-    input  fmt_e                                            fmt_in,
+    input  fmt_blk_t                                        fmt_in,
     input  logic     [HALF_W-1:0]                           half_in,
     output logic     [       1:0][SYMBOLS-1:0][INDEX_W-1:0] index
 );
@@ -77,13 +77,13 @@ module dl_cpr_bps
   // ===========================================================================
   // Per-block settings along the pipe
   // ===========================================================================
-  fmt_e              fmt_q  [2];
-  logic [HALF_W-1:0] half_q [4];
-  logic [       4:0] live_q;
+  fmt_blk_t              fmt_q  [2];
+  logic     [HALF_W-1:0] half_q [4];
+  logic     [       4:0] live_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fmt_q  <= '{default: FMT_QPSK};
+      fmt_q  <= '{default: fmt_blk_t'('0)};
       half_q <= '{default: '0};
       live_q <= '0;
     end else if (step) begin
@@ -186,8 +186,8 @@ module dl_cpr_bps
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
-            dist_re[p][n][b] <= rail_distance(fmt_q[1], rot_re[p][n][b]);
-            dist_im[p][n][b] <= rail_distance(fmt_q[1], rot_im[p][n][b]);
+            dist_re[p][n][b] <= rail_distance(fmt_q[1][p][n], rot_re[p][n][b]);
+            dist_im[p][n][b] <= rail_distance(fmt_q[1][p][n], rot_im[p][n][b]);
           end
         end
       end

@@ -21,7 +21,7 @@ module dl_cpr_sva
     input logic     [1:0][SYMBOLS-1:0][DEC_W-1:0] out_dec,
     input phase_t   [1:0][SYMBOLS-1:0]            out_theta,
     input logic     [1:0][SYMBOLS-1:0]            out_jump,
-    input logic     [1:0]                         out_fmt
+    input fmt_blk_t                               out_fmt
 );
 
   // ===========================================================================
@@ -41,7 +41,7 @@ module dl_cpr_sva
   assert property (@(posedge clk) disable iff (!rst_n) unwrap_live |-> live_in);
 
   // ===========================================================================
-  // Decisions name the nearest level of the block's grid
+  // Decisions name the nearest level of the lane's grid
   // ===========================================================================
   function automatic logic nearest(input logic [1:0] fmt, input logic signed [SYM_W-1:0] value,
                                    input logic [2:0] level);
@@ -66,9 +66,9 @@ module dl_cpr_sva
 
       a_dec_matches_r :
       assert property (@(posedge clk) disable iff (!rst_n) step |=> nearest(
-          $past(out_fmt), out_r[p][n].re, out_dec[p][n][2:0]
+          $past(out_fmt[p][n]), out_r[p][n].re, out_dec[p][n][2:0]
       ) && nearest(
-          $past(out_fmt), out_r[p][n].im, out_dec[p][n][5:3]
+          $past(out_fmt[p][n]), out_r[p][n].im, out_dec[p][n][5:3]
       ));
     end
   end

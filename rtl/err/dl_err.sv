@@ -10,6 +10,7 @@ module dl_err
           dl_cpr_if.dst  cpr,
           dl_err_if.src  err,
           dl_cfg_if.unit cfg_if,
+          dl_sfs_if.unit sfs,
           dl_ctl_if.sym  ctl
 );
 
@@ -32,6 +33,7 @@ module dl_err
 
   typedef logic signed [TRIG_W-1:0] trig_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [11:0] radius_t;
 
   // ===========================================================================
   // Rings in units of 64 LSB^2, thresholds at the mean ring amplitude
@@ -67,6 +69,28 @@ module dl_err
       .cfg_if   (cfg_if),
       .active   (cfg_active),
       .applied  (cfg_applied)
+  );
+
+  // Format and CMA radius per lane and output, with the block in stage 1
+  typedef struct packed {
+    radius_t radius;
+    fmt_e    fmt;
+  } lane_set_t;
+
+  lane_set_t [1:0][SYMBOLS-1:0] lane_set;
+
+  dl_cfg_lane #(
+      .WIDTH($bits(lane_set_t))
+  ) u_cfg_lane (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (cpr.step),
+      .seq         (cpr.sb.seq),
+      .cfg_if      (cfg_if),
+      .sfs         (sfs),
+      .active_value({cfg_active.cma_radius, cfg_active.fmt}),
+      .commit_value({cfg_if.cfg.cma_radius, cfg_if.cfg.fmt}),
+      .value       (lane_set)
   );
 
   seq_t seq_pipe  [STAGES];
@@ -147,12 +171,22 @@ module dl_err
   // ===========================================================================
   // Stage 2: modulus, ring comparisons, decision error
   // ===========================================================================
-  // The block's own configuration is active from here on.
-  err_mode_e mode_now;
-  fmt_e      fmt_now;
+  // The block's own configuration is active from here on, the format and the
+  // radius per lane.
+  err_mode_e                    mode_now;
+  fmt_e      [1:0][SYMBOLS-1:0] fmt_now;
+  radius_t   [1:0][SYMBOLS-1:0] radius_now;
 
   assign mode_now = cfg_active.err_force ? cfg_active.err_mode : ctl_mode1;
-  assign fmt_now  = cfg_active.fmt;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        fmt_now[i][n]    = lane_set[i][n].fmt;
+        radius_now[i][n] = lane_set[i][n].radius;
+      end
+    end
+  end
 
   // Decided level of a rail on the grid of the format
   function automatic diff_t level_value(input fmt_e fmt, input logic [LEVEL_W-1:0] level);
@@ -163,18 +197,18 @@ module dl_err
     endcase
   endfunction
 
-  sym_blk_t                                 r2;
-  trig_t     [ 1:0][SYMBOLS-1:0]            cos2;
-  trig_t     [ 1:0][SYMBOLS-1:0]            sin2;
-  logic      [ 1:0][SYMBOLS-1:0][  Q_W-1:0] q2;
-  logic      [ 1:0][SYMBOLS-1:0][RINGS-1:0] above2;
-  diff_t     [ 1:0][SYMBOLS-1:0]            diff_re2;
-  diff_t     [ 1:0][SYMBOLS-1:0]            diff_im2;
-  err_mode_e                                mode2;
-  fmt_e                                     fmt2;
-  logic      [11:0]                         radius2;
+  sym_blk_t                                r2;
+  trig_t     [1:0][SYMBOLS-1:0]            cos2;
+  trig_t     [1:0][SYMBOLS-1:0]            sin2;
+  logic      [1:0][SYMBOLS-1:0][  Q_W-1:0] q2;
+  logic      [1:0][SYMBOLS-1:0][RINGS-1:0] above2;
+  diff_t     [1:0][SYMBOLS-1:0]            diff_re2;
+  diff_t     [1:0][SYMBOLS-1:0]            diff_im2;
+  err_mode_e                               mode2;
+  fmt_e      [1:0][SYMBOLS-1:0]            fmt2;
+  radius_t   [1:0][SYMBOLS-1:0]            radius2;
 
-  logic      [ 1:0][SYMBOLS-1:0][   SQ_W:0] power1;
+  logic      [1:0][SYMBOLS-1:0][   SQ_W:0] power1;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -193,15 +227,15 @@ module dl_err
         for (int n = 0; n < SYMBOLS; n++) begin
           q2[i][n] <= Q_W'(power1[i][n] >> POWER_SHIFT);
           for (int j = 0; j < RINGS; j++) begin
-            if (fmt_now == FMT_64QAM) begin
+            if (fmt_now[i][n] == FMT_64QAM) begin
               above2[i][n][j] <= power1[i][n] >= ((SQ_W + 1)'(THRESH_64[j]) << POWER_SHIFT);
             end else begin
               above2[i][n][j] <= (j < USED_16) &&
                   (power1[i][n] >= ((SQ_W + 1)'(THRESH_16[j]) << POWER_SHIFT));
             end
           end
-          diff_re2[i][n] <= diff_t'(r1[i][n].re) - level_value(fmt_now, level_re1[i][n]);
-          diff_im2[i][n] <= diff_t'(r1[i][n].im) - level_value(fmt_now, level_im1[i][n]);
+          diff_re2[i][n] <= diff_t'(r1[i][n].re) - level_value(fmt_now[i][n], level_re1[i][n]);
+          diff_im2[i][n] <= diff_t'(r1[i][n].im) - level_value(fmt_now[i][n], level_im1[i][n]);
         end
       end
     end
@@ -211,12 +245,12 @@ module dl_err
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode2   <= ERR_CMA;
-      fmt2    <= FMT_QPSK;
+      fmt2    <= '0;
       radius2 <= '0;
     end else if (cpr.step) begin
       mode2   <= (mode_now == ERR_RDE || mode_now == ERR_DD) ? mode_now : ERR_CMA;
       fmt2    <= fmt_now;
-      radius2 <= cfg_active.cma_radius;
+      radius2 <= radius_now;
     end
   end
 
@@ -229,13 +263,13 @@ module dl_err
     for (int i = 0; i < 2; i++) begin
       for (int n = 0; n < SYMBOLS; n++) begin
         if (mode2 != ERR_RDE) begin
-          radius[i][n] = Q_W'(radius2);
-        end else if (fmt2 == FMT_64QAM) begin
+          radius[i][n] = Q_W'(radius2[i][n]);
+        end else if (fmt2[i][n] == FMT_64QAM) begin
           radius[i][n] = RADIUS_64[0];
           for (int j = 1; j < RINGS; j++) begin
             if (above2[i][n][j]) radius[i][n] = RADIUS_64[j];
           end
-        end else if (fmt2 == FMT_16QAM) begin
+        end else if (fmt2[i][n] == FMT_16QAM) begin
           radius[i][n] = RADIUS_16[0];
           for (int j = 1; j < USED_16; j++) begin
             if (above2[i][n][j]) radius[i][n] = RADIUS_16[j];

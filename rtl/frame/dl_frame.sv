@@ -19,7 +19,8 @@ module dl_frame
           dl_shift_if.requester shift,
           dl_cfg_if.unit        cfg_if,
           dl_ctl_if.sym         ctl,
-          dl_stat_if.frame      stat
+          dl_stat_if.frame      stat,
+          dl_sfs_if.frame       sfs
 );
 
   // ===========================================================================
@@ -167,6 +168,30 @@ module dl_frame
       .frame_rot   (stat.frame_rot),
       .slip        (out_slip)
   );
+
+  // ===========================================================================
+  // Superframe start per output for the units ahead of the alignment
+  // ===========================================================================
+  // The earlier output starts blk_delay symbols before lane 0 of the later
+  // output's start block.
+  localparam int LANE_BITS = $clog2(S);
+
+  logic [1:0][DLY_W-1:0] lead;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) lead[o] = (o != int'(blk_ref)) ? blk_delay : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sfs.start <= '0;
+    end else begin
+      for (int o = 0; o < 2; o++) begin
+        sfs.start[o].back <= SF_BACK_W'((int'(lead[o]) + S - 1) >> LANE_BITS);
+        sfs.start[o].lane <= SF_LANE_W'(DLY_W'(0) - lead[o]);
+      end
+    end
+  end
 
   // Slips per polarization, X on the output that carries the X header
   assign stat.frame_cslip[0] = out_slip[frame_swap];

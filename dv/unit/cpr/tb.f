@@ -1,5 +1,6 @@
 +define+DL_REDUCED
 -f rtl/dl_common.f
+-f rtl/common/sva.f
 -f rtl/foe/foe.f
 -f rtl/cpr/cpr.f
 -f rtl/cpr/sva.f

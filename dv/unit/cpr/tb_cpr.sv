@@ -4,9 +4,12 @@
 
 `timescale 1ns / 1ps
 
-module tb_cpr;
+module tb_cpr
   import dl_pkg::*;
   import tb_cpr_model::*;
+#(
+    parameter bit LANE_RUNS = 1'b0
+);
 
   localparam int LAT = LAT_CPR;
   localparam int FILL = LAT_MIMO + LAT_FOE;
@@ -29,6 +32,7 @@ module tb_cpr;
   dl_cpr_if out_if ();
   dl_cfg_if cfg_if ();
   dl_ctl_if ctl_if ();
+  dl_sfs_if sfs_if ();
 
   assign out_if.step = in_if.step;
 
@@ -38,16 +42,17 @@ module tb_cpr;
       .in    (in_if),
       .out   (out_if),
       .cfg_if(cfg_if),
+      .sfs   (sfs_if),
       .ctl   (ctl_if)
   );
 
   // ===========================================================================
   // Stimulus and captured output
   // ===========================================================================
-  longint                                 sym_re            [       2] [LEN];
-  longint                                 sym_im            [       2] [LEN];
+  longint                                 sym_re            [       2]           [LEN];
+  longint                                 sym_im            [       2]           [LEN];
   int                                     foe_phase         [     LEN];
-  int                                     sent_quad         [       2] [LEN];
+  int                                     sent_quad         [       2]           [LEN];
   ksb_blk_t                               ksb_in            [BLOCKS+1];
   blk_sb_t                                sb_in             [BLOCKS+1];
 
@@ -62,6 +67,7 @@ module tb_cpr;
   int                                     fmt_second = 0;
   bit                                     bps_first = 1'b0;
   bit                                     bps_second = 1'b0;
+  int                                     lead              [       2] = '{0, 0};
 
   int                                     log_fd;
   int                                     passed = 0;
@@ -146,6 +152,16 @@ module tb_cpr;
   // ===========================================================================
   // Expected output of every block from the model
   // ===========================================================================
+  // Output p takes the committed format lead[p] symbols before the target
+  // block, the block setting of cpr_bps at the target block.
+  function automatic bit lane_new(int p, int i, int switch_block);
+    return i + lead[p] >= (switch_block - 1) * SYMBOLS;
+  endfunction
+
+  function automatic int lane_fmt(int p, int i, int switch_block);
+    return lane_new(p, i, switch_block) ? fmt_second : fmt_first;
+  endfunction
+
   function automatic int half_of(int window);
     int h;
     h = (window & 127) >> 1;
@@ -171,7 +187,7 @@ module tb_cpr;
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < LEN; i++) begin
         int fmt;
-        fmt = (i / SYMBOLS + 1 >= switch_block) ? fmt_second : fmt_first;
+        fmt = lane_fmt(p, i, switch_block);
         if (i / SYMBOLS + 1 <= FILL) begin
           v_re[p][i] = 0;
           v_im[p][i] = 0;
@@ -189,12 +205,10 @@ module tb_cpr;
     for (int b = 1; b <= CHECK; b++) begin
       int h;
       int ok;
-      int fmt;
-      bit bps;
-      h   = half_of((b >= switch_block) ? w_second : w_first);
-      fmt = (b >= switch_block) ? fmt_second : fmt_first;
-      bps = (fmt == 1 || fmt == 2) || ((b >= switch_block) ? bps_second : bps_first);
-      ok  = 1;
+      bit bps_block;
+      h         = half_of((b >= switch_block) ? w_second : w_first);
+      bps_block = (b >= switch_block) ? bps_second : bps_first;
+      ok        = 1;
       for (int p = 0; p < 2; p++) begin
         int count;
         int prev;
@@ -214,7 +228,11 @@ module tb_cpr;
           longint             rr;
           longint             ri;
           logic   [DEC_W-1:0] dec;
+          int                 fmt;
+          bit                 bps;
           i = (b - 1) * SYMBOLS + n;
+          fmt = lane_fmt(p, i, switch_block);
+          bps = (fmt == 1 || fmt == 2) || bps_block;
           sum_re = 0;
           sum_im = 0;
           for (int j = i - h; j < i + h; j++) begin
@@ -303,8 +321,17 @@ module tb_cpr;
     int sent;
     int steps;
     make_stimulus(scenario, fmt_first);
-    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d\n", name, w_first, w_second, switch_block,
+    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d", name, w_first, w_second, switch_block,
             fmt_first, fmt_second, bps_first, bps_second);
+    for (int o = 0; o < 2; o++) begin
+      sfs_if.start[o].back = SF_BACK_W'((lead[o] + SYMBOLS - 1) / SYMBOLS);
+      sfs_if.start[o].lane = SF_LANE_W'((SYMBOLS - lead[o] % SYMBOLS) % SYMBOLS);
+    end
+    if (LANE_RUNS) begin
+      $fwrite(log_fd, " %0d %0d %0d %0d %0d", switch_block - 1, sfs_if.start[0].back,
+              sfs_if.start[0].lane, sfs_if.start[1].back, sfs_if.start[1].lane);
+    end
+    $fwrite(log_fd, "\n");
 
     rst_n                 = 1'b0;
     cfg_if.cfg            = '0;
@@ -377,7 +404,45 @@ module tb_cpr;
     ctl_if.track     = 1'b0;
     ctl_if.nv        = '0;
     rst_n            = 1'b0;
+    if (LANE_RUNS) lane_runs();
+    else block_runs();
 
+    $fclose(log_fd);
+    $display("TEST tb_cpr: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_cpr failed");
+    $finish;
+  end
+
+  // ===========================================================================
+  // Format changes at a lane inside a block for one output
+  // ===========================================================================
+  // The lead is the start of the earlier output before lane 0 of the target
+  // block, up to 16 symbols, which is WAIT blocks in this build.
+  task automatic lane_runs();
+    int leads[6][2] = '{'{0, 16}, '{16, 0}, '{3, 0}, '{0, 6}, '{SYMBOLS, 0}, '{0, 1}};
+    for (int k = 0; k < 6; k++) begin
+      lead       = leads[k];
+      fmt_first  = 0;
+      fmt_second = 2;
+      run(32, 32, FILL + 12 + k, k % 2, 1, $sformatf("lane_qpsk_to_64qam_%0d_%0d", lead[0], lead[1]
+          ));
+      fmt_first  = 2;
+      fmt_second = 1;
+      run(16, 24, FILL + 9, 0, 1, $sformatf("lane_64qam_to_16qam_%0d_%0d", lead[0], lead[1]));
+      fmt_first  = 1;
+      fmt_second = 0;
+      run(24, 24, FILL + 15, 1, 0, $sformatf("lane_16qam_to_qpsk_%0d_%0d", lead[0], lead[1]));
+    end
+    lead       = '{0, 16};
+    fmt_first  = 0;
+    fmt_second = 0;
+    bps_first  = 1'b0;
+    bps_second = 1'b1;
+    run(20, 20, FILL + 11, 0, 1, "lane_qpsk_vv_to_bps");
+    bps_second = 1'b0;
+  endtask
+
+  task automatic block_runs();
     // Every even window, each stream kind
     for (int w = 8; w <= 64; w += 2) begin
       run(w, w, BLOCKS + 1, (w / 2) % 4, w % 4, $sformatf("window_%0d", w));
@@ -432,11 +497,6 @@ module tb_cpr;
     bps_first = 1'b0;
     run(20, 20, FILL + 11, 0, 1, "qpsk_vv_to_bps");
     bps_second = 1'b0;
-
-    $fclose(log_fd);
-    $display("TEST tb_cpr: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_cpr failed");
-    $finish;
-  end
+  endtask
 
 endmodule

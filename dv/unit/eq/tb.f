@@ -1,5 +1,6 @@
 +define+DL_REDUCED
 -f rtl/dl_common.f
+-f rtl/common/sva.f
 -f rtl/mimo/mimo.f
 -f rtl/err/err.f
 -f rtl/grad/grad.f

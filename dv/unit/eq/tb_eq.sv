@@ -34,6 +34,10 @@ module tb_eq;
   dl_cfg_if cfg_link ();
   dl_ctl_if ctl_link ();
   dl_stat_if stat_link ();
+  dl_sfs_if sfs_link ();
+
+  // No superframe start in this bench, both outputs start at lane 0
+  assign sfs_link.start = '0;
 
   logic step;
 
@@ -60,6 +64,7 @@ module tb_eq;
       .cpr   (cpr_link),
       .err   (err_link),
       .cfg_if(cfg_link),
+      .sfs   (sfs_link),
       .ctl   (ctl_link)
   );
 

@@ -4,8 +4,11 @@
 
 `timescale 1ns / 1ps
 
-module tb_err;
+module tb_err
   import dl_pkg::*;
+#(
+    parameter bit LANE_RUNS = 1'b0
+);
 
   localparam int BLOCKS = 400;
   localparam real TURN = 2.0 * 3.14159265358979323846;
@@ -22,6 +25,7 @@ module tb_err;
   dl_err_if err_if ();
   dl_cfg_if cfg_if ();
   dl_ctl_if ctl_if ();
+  dl_sfs_if sfs_if ();
 
   assign err_if.step = cpr_if.step;
 
@@ -31,6 +35,7 @@ module tb_err;
       .cpr   (cpr_if),
       .err   (err_if),
       .cfg_if(cfg_if),
+      .sfs   (sfs_if),
       .ctl   (ctl_if)
   );
 
@@ -46,6 +51,7 @@ module tb_err;
   bit                                     got_valid  [BLOCKS+1];
   seq_t                                   got_seq    [BLOCKS+1];
   int                                     mode_count [       3];
+  int                                     lead       [       2] = '{0, 0};
 
   int                                     log_fd;
   int                                     passed = 0;
@@ -153,6 +159,14 @@ module tb_err;
   endfunction
 
   // ===========================================================================
+  // Lanes that take the committed format and radius
+  // ===========================================================================
+  // Output p takes them lead[p] symbols before the target block.
+  function automatic bit lane_new(int p, int b, int n, int switch_block);
+    return (b - 1) * SYMBOLS + n + lead[p] >= (switch_block - 1) * SYMBOLS;
+  endfunction
+
+  // ===========================================================================
   // One run: settings before and after a committed block
   // ===========================================================================
   task automatic run(int fmt_first, int force_first, int mode_first, int fmt_second,
@@ -164,21 +178,30 @@ module tb_err;
     int radius_second;
     radius_first  = 256 + $urandom_range(511);
     radius_second = 256 + $urandom_range(511);
-    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", name, fmt_first, force_first,
+    $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d", name, fmt_first, force_first,
             mode_first, radius_first, fmt_second, force_second, mode_second, radius_second,
             switch_block);
+    for (int o = 0; o < 2; o++) begin
+      sfs_if.start[o].back = SF_BACK_W'((lead[o] + SYMBOLS - 1) / SYMBOLS);
+      sfs_if.start[o].lane = SF_LANE_W'((SYMBOLS - lead[o] % SYMBOLS) % SYMBOLS);
+    end
+    if (LANE_RUNS) begin
+      $fwrite(log_fd, " %0d %0d %0d %0d %0d", switch_block - 1, sfs_if.start[0].back,
+              sfs_if.start[0].lane, sfs_if.start[1].back, sfs_if.start[1].lane);
+    end
+    $fwrite(log_fd, "\n");
 
-    // Symbols near the grid of the block's format, some far off
+    // Symbols near the grid of the lane's format, some far off
     for (int b = 1; b <= BLOCKS; b++) begin
-      int fmt;
-      fmt = (b >= switch_block) ? fmt_second : fmt_first;
-      if (fmt == 3) fmt = 0;
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           longint rr;
           longint ri;
           int     levels;
           real    size;
+          int     fmt;
+          fmt = lane_new(p, b, n, switch_block) ? fmt_second : fmt_first;
+          if (fmt == 3) fmt = 0;
           levels = 256 / grid_step(fmt);
           size   = 0.8 + 0.4 * uniform();
           if ($urandom_range(9) == 0) begin
@@ -274,10 +297,8 @@ module tb_err;
       int mode;
       int radius;
       int ok;
-      fmt = (b >= switch_block) ? fmt_second : fmt_first;
       force_mode = (b >= switch_block) ? force_second : force_first;
       mode = (force_mode != 0) ? ((b >= switch_block) ? mode_second : mode_first) : ctl_mode[b];
-      radius = (b >= switch_block) ? radius_second : radius_first;
       ok = (got_seq[b] == seq_t'(b - 1)) && (got_valid[b] == run_in[b]);
       $fwrite(log_fd, "O %h %0d %h\n", got_seq[b], got_valid[b], got_e[b]);
       mode_count[(mode==3)?0 : mode]++;
@@ -285,6 +306,8 @@ module tb_err;
         for (int n = 0; n < SYMBOLS; n++) begin
           longint er;
           longint ei;
+          fmt    = lane_new(p, b, n, switch_block) ? fmt_second : fmt_first;
+          radius = lane_new(p, b, n, switch_block) ? radius_second : radius_first;
           reference(r_in[b][p][n].re, r_in[b][p][n].im, int'(dec_in[b][p][n]),
                     int'(theta_in[b][p][n]), mode, fmt, radius, er, ei);
           if (got_e[b][p][n].re != ERR_W'(er) || got_e[b][p][n].im != ERR_W'(ei)) begin
@@ -322,7 +345,35 @@ module tb_err;
     ctl_if.nv        = '0;
     mode_count       = '{default: 0};
     rst_n            = 1'b0;
+    if (LANE_RUNS) lane_runs();
+    else block_runs();
 
+    $display("blocks per mode: CMA %0d RDE %0d DD %0d", mode_count[0], mode_count[1],
+             mode_count[2]);
+    $fclose(log_fd);
+    $display("TEST tb_err: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_err failed");
+    $finish;
+  end
+
+  // ===========================================================================
+  // Format changes at a lane inside a block for one output
+  // ===========================================================================
+  // The lead is the start of the earlier output before lane 0 of the target
+  // block, up to 16 symbols, which is WAIT blocks in this build.
+  task automatic lane_runs();
+    int leads[6][2] = '{'{0, 16}, '{16, 0}, '{3, 0}, '{0, 6}, '{SYMBOLS, 0}, '{0, 1}};
+    for (int k = 0; k < 6; k++) begin
+      lead = leads[k];
+      run(0, 1, 2, 2, 1, 2, 40 + k, k % 2, $sformatf(
+          "lane_qpsk_to_64qam_dd_%0d_%0d", lead[0], lead[1]));
+      run(2, 1, 1, 1, 1, 1, 71, 1, $sformatf("lane_64qam_to_16qam_rde_%0d_%0d", lead[0], lead[1]));
+      run(1, 1, 0, 0, 1, 0, 55, 0, $sformatf("lane_16qam_to_qpsk_cma_%0d_%0d", lead[0], lead[1]));
+      run(0, 0, 0, 1, 0, 0, 90, 1, $sformatf("lane_qpsk_to_16qam_ctl_%0d_%0d", lead[0], lead[1]));
+    end
+  endtask
+
+  task automatic block_runs();
     // Every mode and format forced by the register
     for (int fmt = 0; fmt < 3; fmt++) begin
       for (int mode = 0; mode < 3; mode++) begin
@@ -333,20 +384,13 @@ module tb_err;
 
     // Mode from the acquisition controller, changing every block
     for (int fmt = 0; fmt < 3; fmt++)
-    run(fmt, 0, 0, fmt, 0, 0, BLOCKS + 1, 1, $sformatf("ctl_fmt%0d", fmt));
+      run(fmt, 0, 0, fmt, 0, 0, BLOCKS + 1, 1, $sformatf("ctl_fmt%0d", fmt));
 
     // Committed changes of format, override and mode
     run(0, 0, 0, 1, 1, 1, 37, 1, "qpsk_ctl_to_16qam_rde");
     run(2, 1, 2, 0, 0, 0, 101, 0, "64qam_dd_to_qpsk_ctl");
     run(1, 1, 1, 2, 1, 2, 64, 1, "16qam_rde_to_64qam_dd");
     run(3, 1, 3, 3, 1, 3, BLOCKS + 1, 1, "format_3_mode_3");
-
-    $display("blocks per mode: CMA %0d RDE %0d DD %0d", mode_count[0], mode_count[1],
-             mode_count[2]);
-    $fclose(log_fd);
-    $display("TEST tb_err: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_err failed");
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -39,6 +39,7 @@ module tb_frame;
   dl_cfg_if cfg_link ();
   dl_ctl_if ctl_link ();
   dl_stat_if stat_link ();
+  dl_sfs_if sfs_link ();
 
   dl_frame u_dut (
       .clk   (clk),
@@ -51,7 +52,8 @@ module tb_frame;
       .shift (shift_if),
       .cfg_if(cfg_link),
       .ctl   (ctl_link),
-      .stat  (stat_link)
+      .stat  (stat_link),
+      .sfs   (sfs_link)
   );
 
   // ===========================================================================
@@ -721,6 +723,24 @@ module tb_frame;
     check(sf_updates > 0, $sformatf("%s: sf_seq updated after the confirmation", name));
     check(map_if.valid == 1'b1, $sformatf("%s: map valid", name));
     check(map_if.hdr_sel == {1'(!swap_cfg), 1'(swap_cfg)}, $sformatf("%s: map hdr_sel", name));
+
+    // The earlier output starts its superframe abs(offset) symbols early
+    for (int o = 0; o < 2; o++) begin
+      int lead;
+      lead = (o == 0) ? ((expect_offset > 0) ? expect_offset : 0) :
+          ((expect_offset < 0) ? -expect_offset : 0);
+      check(
+          int'(sfs_link.start[o].back) == (lead + S - 1) / S && int'(sfs_link.start[o].lane) ==
+                (S - lead % S) % S,
+          $sformatf(
+          "%s: start of output %0d is block %0d lane %0d, expected lead %0d",
+          name,
+          o,
+          sfs_link.start[o].back,
+          sfs_link.start[o].lane,
+          lead
+          ));
+    end
   endtask
 
   task automatic lock_case(input string name, input int swap_value, input int d0, input int d1,

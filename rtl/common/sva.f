@@ -1,0 +1,1 @@
+rtl/common/dl_cfg_lane_sva.sv
