@@ -95,10 +95,12 @@ The following table lists the tests that fail and the targets not met.
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
        behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
        FRAME_LOSS are set, and bits are decided wrongly.
-     - The per-lane format select of design review row R2-5 is not built, so
-       the units ahead of the X/Y alignment take the new format for the
-       earlier output up to 16 symbols late (Superframe Handling, Format
-       Changes at the Superframe Start).
+     - The units ahead of the X/Y alignment took the new format for the
+       earlier output up to 16 symbols late. The per-lane format select of
+       design review row R2-5 (Superframe Handling, Format Changes at the
+       Superframe Start) is now built in dl_frame, dl_cpr and dl_err,, and the
+       bit-true model follows the same rule, but the row has not yet been run
+       on it.
 
 Features not yet built
 ----------------------
@@ -145,8 +147,9 @@ this release that are not yet built.
        the testbench's reference of the specification, in the reduced build
        only. The testbench writes a log for the bit-true model, but
        ``unit_foe`` does not yet run that comparison. The per-lane
-       format rule of row R2-5 of the design review is in the frame
-       specification and is not built.
+       format select of row R2-5 of the design review is built in dl_frame,
+       dl_cpr and dl_err, and its comparison with the bit-true model is
+       KI-46.
    * - KI-13
      - Singularity guard
      - ``stat.sing_event`` is tied low.

@@ -461,8 +461,7 @@ The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
-the bit-true model shows, and fmt_switch against the feature not yet built
-(KI-42).
+the bit-true model shows, and fmt_switch against KI-42.
 
 Tracking Figures
 ----------------
