@@ -14,6 +14,7 @@ module tb_cpr_replay;
   dl_ksym_if in_if ();
   dl_cpr_if out_if ();
   dl_cfg_if cfg_if ();
+  dl_sfs_if sfs_if ();
   dl_ctl_if ctl_if ();
 
   dl_cpr dut (
@@ -22,8 +23,12 @@ module tb_cpr_replay;
       .in    (in_if.dst),
       .out   (out_if.src),
       .cfg_if(cfg_if.unit),
+      .sfs   (sfs_if.unit),
       .ctl   (ctl_if.sym)
   );
+
+  // No superframe start is published, so formats change at the target block
+  initial sfs_if.start = '0;
 
   initial begin
     string dir, line;

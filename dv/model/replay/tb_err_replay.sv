@@ -14,6 +14,7 @@ module tb_err_replay;
   dl_cpr_if cpr_if ();
   dl_err_if err_if ();
   dl_cfg_if cfg_if ();
+  dl_sfs_if sfs_if ();
   dl_ctl_if ctl_if ();
 
   dl_err dut (
@@ -22,8 +23,12 @@ module tb_err_replay;
       .cpr   (cpr_if.dst),
       .err   (err_if.src),
       .ctl   (ctl_if.sym),
-      .cfg_if(cfg_if.unit)
+      .cfg_if(cfg_if.unit),
+      .sfs   (sfs_if.unit)
   );
+
+  // No superframe start is published, so formats change at the target block
+  initial sfs_if.start = '0;
 
   initial begin
     string dir, line;

@@ -18,6 +18,7 @@ module tb_frame_replay;
   dl_pilot_if pilot_if ();
   dl_shift_if shift_if ();
   dl_cfg_if cfg_if ();
+  dl_sfs_if sfs_if ();
   dl_ctl_if ctl_if ();
   dl_stat_if stat_if ();
 
@@ -31,6 +32,7 @@ module tb_frame_replay;
       .pilot(pilot_if.frame),
       .shift(shift_if.requester),
       .cfg_if(cfg_if.unit),
+      .sfs   (sfs_if.frame),
       .ctl(ctl_if.sym),
       .stat(stat_if.frame)
   );
