@@ -130,10 +130,12 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      -
    * - cycle_slip
      - A quarter turn of the carrier forced in the middle of a pilot group,
-       inside a phase-noise burst of 300 kHz, at 12 dB. The slip is counted
-       in CNT_ACQ.CYCLE_SLIP and flagged in ERR_STATUS.CYCLE_SLIP, no pair of
-       that superframe after the next pilot is wrong, no abort, loss of lock
-       or slip, model match.
+       inside a phase-noise burst of 300 kHz, at 12 dB. The turn reaches
+       both polarizations, so one slip is counted in each of CNT_CSLIP.X and
+       CNT_CSLIP.Y and two in CNT_ACQ.CYCLE_SLIP, which is their sum. The
+       slip is flagged in ERR_STATUS.CYCLE_SLIP, no pair of that superframe
+       after the next pilot is wrong, no abort, loss of lock or slip, model
+       match.
      - cycle slip in a phase-noise burst
      -
    * - fmt_switch
@@ -292,8 +294,11 @@ Running
 The tests are listed in ``dv/top/tests.txt`` with their build and plusargs.
 A build of the reduced top is made with the Verilator options of the unit
 tests and the file list ``dv/top/reduced.f`` (``dv/top/full.f`` for the full
-build), with top module ``tb_top``. Each test then runs as follows, from the
-build folder.
+build), with top module ``tb_top``. Every test task is called from its own
+``initial`` process, which starts when the setup of the plusargs is done and
+runs only for the test named by ``+test``. Verilator inlines a task into its
+caller, so a single process calling every test would become one C++ function
+of over 100,000 lines. Each test then runs as follows, from the build folder.
 
 .. code-block:: text
 
@@ -317,7 +322,11 @@ shift at every commit and two cycles after the datapath leaves reset,
 when the configuration holds the shadow set, and count slips, gearbox shifts, centroid shifts,
 aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
 cancellation, frame lock and loss, reacquisition and every acquisition state
-of QPSK. A bin left empty fails the report unless ``dv/coverage/holes.txt``
+of QPSK. While the equalizer runs they also sample the format in force, the error mode
+in force (``err_mode`` when ``err_force`` is set, the mode of the acquisition
+state otherwise), the phase estimator (blind phase search for 16QAM, 64QAM or
+``cpr_bps``, Viterbi-Viterbi otherwise) and a cycle slip counted in each
+polarization. A bin left empty fails the report unless ``dv/coverage/holes.txt``
 gives its reason.
 
 Results
@@ -410,10 +419,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        of ``top_throughput_red_model``.
    * - frame_loss
      - reduced
-     - Failed on the model match only (KI-43). Loss after four missed
-       headers, interrupt, flags, counters and re-lock as specified, BER
-       1.2e-3. The beats differ from the model from the tenth beat after the
-       output resumes.
+     - Passed. Loss after four missed headers, interrupt, flags, counters
+       and re-lock as specified, BER 1.25e-3, model match (1771 beats), run
+       by hand with the plusargs of its row on the instrumented build of
+       ``make coverage``. dl_mon restarts in the step after the one in which
+       dl_frame found the loss, and the frame-loss bin is hit.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
@@ -439,8 +449,9 @@ The full-build rows ran on the current RTL (D = 52) by hand, with the
 commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
 run 102 s and each tracking point 90 to 210 s on the shared host.
-``unit_eq_full`` passes its own checks but differs from the bit-true model
-from its second segment on (KI-44).
+``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
+73788 comparisons with the bit-true model. The testbench drives
+``ctl.err_mode`` to CMA, the error that the model replays.
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
@@ -450,8 +461,8 @@ The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
-the bit-true model shows, and cycle_slip and fmt_switch against the features
-not yet built (KI-41, KI-42).
+the bit-true model shows, and fmt_switch against the feature not yet built
+(KI-42).
 
 Tracking Figures
 ----------------
@@ -830,9 +841,11 @@ limit of 0.5 dB.
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
 and ``make penalty-target-64qam``, the rows ``penalty_16qam`` and
 ``penalty_64qam`` of ``dv/targets.txt``. They use the same link and
-impairments as the QPSK target, with the format and the Godard radius of its
-grid (CMA_RADIUS 845 for 16QAM and 928 for 64QAM) committed before the
-first block, and step shift 11. There is no frequency offset, because the
+impairments as the QPSK target, with the format and the CMA radius of the
+sent superframe (Equalizer, section 3) committed before the first block, and
+step shift 11. With the 76 header and pilot corners of the 256-symbol
+superframe the radius is 977 for 16QAM and 1246 for 64QAM, against 845 and
+928 for the grid alone. There is no frequency offset, because the
 data-aided frequency detector is not built. Counting starts at superframe
 420, after the CMA, RDE and data-aided FOE dwells, and runs over
 2\ :sup:`21` bits. The Eb/N0 points are 10.5 and 12 dB for 16QAM and 15.5
@@ -842,8 +855,9 @@ The floating-point chain for these formats has the timing loop and the
 frequency loop of the QPSK chain. Its equalizer takes the CMA error for the
 CMA dwell, the RDE error on the rings of the grid up to the end of the
 data-aided FOE dwell, and then the DD-LMS error on the decisions after a
-blind phase search over each block, with the error gains of dl_err relative
-to CMA at CMA_RADIUS. Its carrier phase comes from a floating-point blind
+blind phase search over each block. Its CMA radius is that of the sent
+superframe, and its error gains are those of dl_err relative to CMA at
+CMA_RADIUS. Its carrier phase comes from a floating-point blind
 phase search with the window of 32. Both chains are scored on the Gray
 labels of the Soft Demapping chapter. The following table gives the
 results.
@@ -858,20 +872,18 @@ results.
      - Bit-true model (dB)
    * - 16QAM
      - 10.52
-     - 10.90
-     - 11.13
+     - 10.91
+     - 11.12
    * - 64QAM
      - 14.77
-     - 16.29
-     - not reached
+     - 16.05
+     - 17.35
 
-For 16QAM the bit-true model is 0.23 dB from the floating-point model, within
-the limit of 0.5 dB. At 10.5 dB the BER is 1.61e-3 for the floating-point
-chain and 1.96e-3 for the bit-true model, and at 12 dB 2.69e-4 and 3.98e-4.
+For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
+the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
+chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
 
-For 64QAM the target is missed (KI-40). The bit-true model reaches tracking,
-but its BER stays near 1.6e-1 at both points, so BER 1e-3 is not bracketed.
-The equalizer output settles at 0.87 of the amplitude of the grid (mean
-power 44,900 LSB² against 60,000 for the grid with its header and pilot
-corners), so the outer levels sit at the decision threshold. The
-floating-point chain reaches 1.93e-3 at 15.5 dB and 3.70e-4 at 17.5 dB.
+For 64QAM the target is missed (KI-40). The bit-true model is 1.31 dB from
+the floating-point model, against the limit of 0.5 dB. At 15.5 dB the BER is
+1.64e-3 for the floating-point chain and 3.09e-3 for the bit-true model, and
+at 17.5 dB 2.73e-4 and 9.15e-4.
