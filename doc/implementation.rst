@@ -136,31 +136,68 @@ the RTL of this release are given in the following table.
      - Cells
      - Worst slack
      - Result
-   * - dl_ted
-     - 50,525
-     - +1,232 ps
-     - Timed, no failing endpoint
-   * - dl_err
-     - 91,741
-     - not timed
-     - Mapped, then stopped by the one-hour limit while the netlist was
-       written
+   * - dl_csr
+     - 23,850
+     - +854 ps
+     - No failing endpoint. The worst path runs through the unit from the
+       input ``form.rel_seq`` to the output ``regs.status_clear``.
+   * - dl_mon
+     - 28,807
+     - +507 ps
+     - No failing endpoint. The worst path runs from the input ``err.e`` to
+       the group counter.
+   * - dl_demap
+     - none
+     - none
+     - Synthesis stopped at the netlist check on an unmapped power cell,
+       which ``2 ** n`` with a signal exponent in dl_demap_llr left. The
+       level index is now formed with a shift.
 
-The other ten units have no figures for this release. The build host was
-short of memory and loaded above 40 on eight cores while these runs were
-made, so dl_err took an hour where about three minutes are usual, and the
-other units were not run. dl_ingress and dl_grad with its macros have no
-synthesis figures yet. The worst path of dl_ted runs from the boundary input
-``form.start_seq`` through a 16-bit sequence comparison of 22 cell levels to
-the configuration stage, and it leaves 1,232 ps of the 2,777 ps period.
+The other units have no figures for this release. The twelve runs share one
+synthesis slot with the runs of other branches, and the build host was loaded
+above 15 on eight cores, so the reduced run of dl_demap alone took 17 minutes
+and the batch did not reach the remaining units.
 
-The full build was not synthesized for any unit of this release. A full-size
-run of dl_frame, dl_err or dl_ted needs several times the memory and time of
-the reduced one, which the build host did not have free. ``SYN_BUILD=slice``
-builds 16 lanes with the full build's 24 taps and the full build's word
-lengths. Eight lanes do not elaborate with 24 taps, because the equalizer
-window needs ``MAX_TAPS / 2 + 1`` lanes. The slice elaborates, and every
-derived constant keeps its meaning, but it has not been synthesized.
+The full build was synthesized for dl_frame only, with
+``make synth-frame SYN_BUILD=full``. The result is given in the following
+table.
+
+.. list-table:: dl_frame synthesis, full build (``make synth-frame SYN_BUILD=full``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells
+     - 414,170
+   * - Worst slack
+     - -4,346 ps
+   * - Total negative slack
+     - -2,840,762 ps
+   * - Failing endpoints
+     - 672, all in dl_frame_slip
+   * - Run time
+     - 2,017 s
+
+The worst path starts at the stage 1 record register of dl_frame_path and
+passes the pilot decisions of all 32 lanes in turn, about 140 cell levels and
+7,116 ps, before it reaches a correction tag. The failing endpoints are the
+correction tags (636), the decision state (34) and the slip pulses (2).
+dl_frame_slip now finds the pilots of each output with priority encoders and
+decides only those, in up to four slots in lane order, while the last
+``jump`` flag before each pilot is found in parallel. At the least pilot
+period of 16 symbols a block holds at most two pilots of an output. Four
+slots cover every lane of the reduced build, so its logic is unchanged, and
+a checker assertion fails if a block ever holds more pilots than slots.
+The restructured dl_frame_slip passes ``make unit-frame`` but has
+not yet been synthesized at full size, so the full build of dl_frame has no
+timing figure after the change.
+
+``SYN_BUILD=slice`` builds 16 lanes with the full build's 24 taps and the
+full build's word lengths. Eight lanes do not elaborate with 24 taps, because
+the equalizer window needs ``MAX_TAPS / 2 + 1`` lanes. The slice elaborates,
+and every derived constant keeps its meaning, but it has not been
+synthesized.
 
 Whole-Block Timing
 ------------------
@@ -175,11 +212,12 @@ resets and steps are cut at the unit pins. Every path between two units is
 timed in this way, while the netlists inside the units are those of the
 per-unit runs.
 
-``make synth-top SYN_BUILD=reduced`` ran with the dl_ted netlist as the only
-unit netlist of this release and the other eleven units linked as black boxes,
-so the target failed and there is no worst slack of dl_top and no figure for
-a path between units. Yosys merges the step replica flops of the glue into one
-per replicator, so the glue netlist does not yet keep the replication.
+``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units
+and runs after the unit batch. The batch did not finish for this release, so
+there is no worst slack of dl_top and no figure for a path between units. The
+target fails when a unit is linked as a black box or when no path between
+units is timed. Yosys merges the step replica flops of the glue into one per
+replicator, so the glue netlist does not yet keep the replication.
 
 Layout
 ------
@@ -189,19 +227,19 @@ Layout
 constraint file. The reduced dl_top holds about 2.2 million cells, while about
 30,000 cells route in an hour on the build host, so the reduced build is laid
 out unit by unit. Only dl_csr, the smallest unit, has been run so far. The
-core is sized for 35 % utilization because the unit has 4,134 boundary pins,
+core is sized for 35 % utilization because the unit has 4,214 boundary pins,
 which are placed one track apart on M4 and M5.
 
-The dl_csr run completed placement, CTS and global route. Detailed routing
-was run twice from the global-route database. The first run was stopped during
-its first iteration, at 70 % with 3,242 open violations, because the further
-iterations could not finish in the time available. The second run was stopped
-at 10 % of its first iteration, with no violation counted, when the build host
-ran short of memory. No DRC count exists for that reason. The timing and power
-of the global-route database are given in the following table. They come from
-``make pnr-report UNIT=csr`` and use placement-based parasitics.
+The dl_csr run of this release completed placement, CTS and global route.
+Detailed routing reached 50 % of its first iteration with 1,707 open
+violations after 24 minutes, at a peak of 8.0 GB, and was then stopped,
+because at that rate the later iterations could not finish within the time
+available. Two earlier runs of detailed routing stopped in the same iteration,
+so no DRC count exists. The timing and power of the global-route database are
+given in the following table. They come from ``make pnr-report UNIT=csr`` and
+use placement-based parasitics.
 
-.. list-table:: dl_csr timing and power, reduced build, after global route
+.. list-table:: dl_csr timing and power, reduced build, after global route (``make pnr-report UNIT=csr``)
    :header-rows: 1
    :widths: 50 25 25
 
@@ -209,37 +247,49 @@ of the global-route database are given in the following table. They come from
      - WC
      - BC
    * - Worst setup slack
-     - +476 ps
-     - +1,060 ps
+     - +488 ps
+     - +1,078 ps
    * - Worst hold slack
-     - +0.1 ps
-     - +0.9 ps
+     - +0.3 ps
+     - +0.3 ps
    * - Total power
-     - 3.19 mW
-     - 5.14 mW
+     - 3.20 mW
+     - 5.17 mW
 
 The size of the same database is given in the following table.
 
-.. list-table:: dl_csr size, reduced build
+.. list-table:: dl_csr size, reduced build (``make pnr UNIT=csr``)
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Value
    * - Cells after synthesis
-     - 25,893
+     - 23,850
    * - Cells after CTS
-     - 31,727
+     - 30,066
    * - Cell area after global route
-     - 3,998 µm²
+     - 3,830 µm²
    * - Core area
-     - 9,953 µm²
+     - 9,374 µm²
    * - Utilization
-     - 40 %
+     - 41 %
 
-CTS inserted 1,916 hold buffers and reached a setup skew of 91 ps. The flow's
+CTS inserted 1,853 hold buffers and reached a setup skew of 103 ps. The flow's
 own timing of the global-route database, with global-route parasitics, gives
-+453 ps setup and +35 ps hold as the worst over both corners.
++435 ps setup and +36 ps hold as the worst over both corners.
+
+dl_mon and dl_demap have not been laid out, because dl_csr held the single
+layout slot until the attempt at dl_top.
+
+One attempt at the whole reduced dl_top was made with ``make pnr UNIT=top``
+under a 12 GB address-space limit (``prlimit --as``), so that it could not
+take the build host down. The flow's canonicalization took 1 minute 42
+seconds at a peak of 1.1 GB. The synthesis step then ran for 17 minutes and
+reached the resource-sharing pass of the coarse synthesis at a peak of 3.9 GB,
+well below the limit. It was stopped there because the build host had no
+memory left for the other jobs and the time available was ending. No stage
+after synthesis was started, so dl_top has no layout figure.
 
 Netlist Check
 -------------

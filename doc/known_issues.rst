@@ -182,16 +182,20 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. Of the RTL of this
-       release, only dl_ted is synthesized and timed (reduced build), dl_err
-       is mapped but not timed, and the other ten units and every full-size
-       or slice build have no figures. The bottom-up timing of dl_top
-       (``make synth-top``) lacks eleven unit netlists, so the paths between
-       units are not timed. Only dl_csr has been laid out, and its detailed
-       routing did not finish in two runs, so there is no DRC count.
-     - The reduced dl_top holds about 2.2 million cells, far more than the
-       build host routes in a few hours, and the units were run on a host
-       short of memory and cores. The figures that exist are in the
-       Implementation chapter and the README.
+       release, dl_csr and dl_mon are synthesized and timed in the reduced
+       build without a failing endpoint. The full-size dl_frame failed by
+       4,346 ps in its pilot slip decisions, which have since been
+       restructured but not yet timed at full size. The other units, the slice and the
+       bottom-up timing of dl_top (``make synth-top``) have no figures, so
+       the paths between units are not timed. Only dl_csr has been laid out,
+       and its detailed routing did not finish in three runs, so there is no
+       DRC count.
+     - The units share one synthesis slot with the runs of other branches
+       on a host loaded above 15 on eight cores, where one reduced unit took
+       up to 17 minutes and the full dl_frame 34 minutes. The reduced dl_top
+       holds about 2.2 million cells, far more than the build host routes in
+       a few hours. The figures that exist are in the Implementation chapter
+       and the README.
    * - KI-22
      - Only the equalizer banks listed in the Equalizer section (Clock
        gating) are clock-gated. The banks of the other units use plain step

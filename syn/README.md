@@ -99,3 +99,27 @@ The layout constraints differ from the synthesis ones in the following items.
 `make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
 
 A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
+
+## 8. Results
+
+The figures of the RTL of this release are listed in the following table. The Implementation chapter of the datasheet gives the worst paths and the reasons for the missing figures.
+
+| Unit      | Build   | Cells   | Worst slack (ps) | Failing endpoints | Target                            |
+|-----------|---------|---------|------------------|-------------------|-----------------------------------|
+| dl_csr    | reduced | 23,850  | +854             | 0                 | `make synth SYN_BUILD=reduced`    |
+| dl_mon    | reduced | 28,807  | +507             | 0                 | `make synth SYN_BUILD=reduced`    |
+| dl_demap  | reduced | none    | none             | none              | `make synth SYN_BUILD=reduced`, stopped on a `**` with a signal exponent, since fixed |
+| dl_frame  | full    | 414,170 | -4,346           | 672               | `make synth-frame SYN_BUILD=full`, before the slip decisions were restructured |
+
+The other units, the slice and `make synth-top` have no figures for this release. The unit batch shares the synthesis slot with other branches and did not reach them.
+
+The layout figures of dl_csr (reduced build) come from the global-route database, because detailed routing was stopped in its first iteration. They are listed in the following table.
+
+| Figure             | WC       | BC         | Target                     |
+|--------------------|----------|------------|----------------------------|
+| Worst setup slack  | +488 ps  | +1,078 ps  | `make pnr-report UNIT=csr` |
+| Worst hold slack   | +0.3 ps  | +0.3 ps    | `make pnr-report UNIT=csr` |
+| Total power        | 3.20 mW  | 5.17 mW    | `make pnr-report UNIT=csr` |
+| Cell area          | 3,830 µm², 41 % utilization | | `make pnr-report UNIT=csr` |
+
+One attempt at the whole reduced dl_top (`make pnr UNIT=top` under `prlimit --as` of 12 GB) ran its synthesis step for 17 minutes to the resource-sharing pass, at a peak of 3.9 GB, and was stopped when the build host ran out of memory for the other jobs. It has no layout figure.
