@@ -300,9 +300,9 @@ Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
 must be known on the first cycle after ``rst_n`` is released and must equal
 the recording on every later cycle.
 
-The check was run on dl_csr after global route, with the clock tree and the
-hold buffers in the netlist, and with ``top_regs`` as the test. The result is
-given in the following table.
+The check was run on the dl_csr netlist of this release after global route,
+with the clock tree and the hold buffers in the netlist, and with
+``top_regs`` as the test. The result is given in the following table.
 
 .. list-table:: dl_csr netlist check (``make gate UNIT=csr``)
    :header-rows: 1
@@ -313,7 +313,7 @@ given in the following table.
    * - Netlist
      - after global route (``5_1_grt``)
    * - Cycles replayed, compared after reset
-     - 1,044, 1,028
+     - 1,074, 1,058
    * - Mismatching cycles
      - 0
    * - Outputs unknown after reset

@@ -122,4 +122,6 @@ The layout figures of dl_csr (reduced build) come from the global-route database
 | Total power        | 3.20 mW  | 5.17 mW    | `make pnr-report UNIT=csr` |
 | Cell area          | 3,830 µm², 41 % utilization | | `make pnr-report UNIT=csr` |
 
+The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`).
+
 One attempt at the whole reduced dl_top (`make pnr UNIT=top` under `prlimit --as` of 12 GB) ran its synthesis step for 17 minutes to the resource-sharing pass, at a peak of 3.9 GB, and was stopped when the build host ran out of memory for the other jobs. It has no layout figure.
