@@ -1,0 +1,1 @@
+rtl/frame/dl_frame_slip.sv
