@@ -189,9 +189,14 @@ decides only those, in up to four slots in lane order, while the last
 period of 16 symbols a block holds at most two pilots of an output. Four
 slots cover every lane of the reduced build, so its logic is unchanged, and
 a checker assertion fails if a block ever holds more pilots than slots.
-The restructured dl_frame_slip passes ``make unit-frame`` but has
-not yet been synthesized at full size, so the full build of dl_frame has no
-timing figure after the change.
+The restructured dl_frame_slip passes ``make unit-frame``. Synthesized on
+its own at full size (``make synth-frame_slip SYN_BUILD=full``), it holds
+36,726 cells and still fails by 209 ps at 627 endpoints, the worst 200 of
+them correction tags. Its worst path is 47 cells and 2,407 ps long from an input to
+a tag, against 7,116 ps before the change. That run charges every input with
+the unit budget of 555 ps, while in dl_frame the inputs of dl_frame_slip come
+straight from flops of dl_frame_path, so the full dl_frame must be
+synthesized again to give the slack in place.
 
 ``SYN_BUILD=slice`` builds 16 lanes with the full build's 24 taps and the
 full build's word lengths. Eight lanes do not elaborate with 24 taps, because

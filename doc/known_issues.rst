@@ -185,7 +185,9 @@ are not yet fixed.
        release, dl_csr and dl_mon are synthesized and timed in the reduced
        build without a failing endpoint. The full-size dl_frame failed by
        4,346 ps in its pilot slip decisions, which have since been
-       restructured but not yet timed at full size. The other units, the slice and the
+       restructured. Timed on its own with the unit input budget, the
+       restructured dl_frame_slip still fails by 209 ps, and the full dl_frame
+       has not been synthesized again. The other units, the slice and the
        bottom-up timing of dl_top (``make synth-top``) have no figures, so
        the paths between units are not timed. Only dl_csr has been laid out,
        and its detailed routing did not finish in three runs, so there is no
