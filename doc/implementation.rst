@@ -146,6 +146,12 @@ the RTL of this release are given in the following table.
      - +507 ps
      - No failing endpoint. The worst path runs from the input ``err.e`` to
        the group counter.
+   * - dl_frame
+     - 68,907
+     - +864 ps
+     - No failing endpoint. The worst path runs through the pilot slip
+       decisions of the four lanes to a correction tag. Timed before the
+       decisions were restructured.
    * - dl_demap
      - none
      - none
@@ -156,7 +162,7 @@ the RTL of this release are given in the following table.
 The other units have no figures for this release. The twelve runs share one
 synthesis slot with the runs of other branches, and the build host was loaded
 above 15 on eight cores, so the reduced run of dl_demap alone took 17 minutes
-and the batch did not reach the remaining units.
+and the batch did not reach the units after dl_frame.
 
 The full build was synthesized for dl_frame only, with
 ``make synth-frame SYN_BUILD=full``. The result is given in the following

@@ -182,8 +182,8 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. Of the RTL of this
-       release, dl_csr and dl_mon are synthesized and timed in the reduced
-       build without a failing endpoint. The full-size dl_frame failed by
+       release, dl_csr, dl_mon and dl_frame are synthesized and timed in the
+       reduced build without a failing endpoint. The full-size dl_frame failed by
        4,346 ps in its pilot slip decisions, which have since been
        restructured. Timed on its own with the unit input budget, the
        restructured dl_frame_slip still fails by 209 ps, and the full dl_frame

@@ -108,6 +108,7 @@ The figures of the RTL of this release are listed in the following table. The Im
 |-----------|---------|---------|------------------|-------------------|-----------------------------------|
 | dl_csr    | reduced | 23,850  | +854             | 0                 | `make synth SYN_BUILD=reduced`    |
 | dl_mon    | reduced | 28,807  | +507             | 0                 | `make synth SYN_BUILD=reduced`    |
+| dl_frame  | reduced | 68,907  | +864             | 0                 | `make synth SYN_BUILD=reduced`, before the slip decisions were restructured |
 | dl_demap  | reduced | none    | none             | none              | `make synth SYN_BUILD=reduced`, stopped on a `**` with a signal exponent, since fixed |
 | dl_frame  | full    | 414,170 | -4,346           | 672               | `make synth-frame SYN_BUILD=full`, before the slip decisions were restructured |
 | dl_frame_slip | full | 36,726 | -209          | 627               | `make synth-frame_slip SYN_BUILD=full`, after the restructure, inputs charged 555 ps |
