@@ -103,7 +103,11 @@ The following table lists the tests that fail and the targets not met.
        section 8.3) swings between about 2,500 and 6,900 against the target
        of 4,096 and never stays within an eighth of it for 16 blocks (the
        counter reaches 7). The bit-true model behaves the same way on the
-       test's input, so the RTL follows the specification here.
+       test's input, so the RTL follows the specification here. In the
+       full build, where the header fills one block, ``top_qam64_full``
+       passes through every acquisition state to tracking and matches the
+       bit-true model, but its BER of 9.03e-3 at 14.8 dB misses the test's
+       bound of 3.92e-3 (AWGN curve at 13.3 dB), in line with the penalty.
    * - KI-42
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
        behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
