@@ -419,10 +419,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        of ``top_throughput_red_model``.
    * - frame_loss
      - reduced
-     - Failed on the model match only (KI-43). Loss after four missed
-       headers, interrupt, flags, counters and re-lock as specified, BER
-       1.2e-3. The beats differ from the model from the tenth beat after the
-       output resumes.
+     - Passed. Loss after four missed headers, interrupt, flags, counters
+       and re-lock as specified, BER 1.25e-3, model match (1771 beats), run
+       by hand with the plusargs of its row on the instrumented build of
+       ``make coverage``. dl_mon restarts in the step after the one in which
+       dl_frame found the loss, and the frame-loss bin is hit.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
@@ -448,8 +449,9 @@ The full-build rows ran on the current RTL (D = 52) by hand, with the
 commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
 run 102 s and each tracking point 90 to 210 s on the shared host.
-``unit_eq_full`` passes its own checks but differs from the bit-true model
-from its second segment on (KI-44).
+``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
+73788 comparisons with the bit-true model. The testbench drives
+``ctl.err_mode`` to CMA, the error that the model replays.
 
 Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
