@@ -305,8 +305,8 @@ of over 100,000 lines. Each test then runs as follows, from the build folder.
    ./sim +verilator+rand+reset+2 +verilator+seed+1 <plusargs> \
          +root=<repository> +regs=<repository>/sw/dl_regs.h +outdir=<run dir>
 
-``+model=0`` skips the bit-true model comparison. Where ``dv/model/compare.py``
-is missing the comparison is reported as not run.
+``+model=0`` skips the bit-true model comparison, and the log says so. Where
+``dv/model/compare.py`` is missing the test fails.
 
 Coverage
 --------

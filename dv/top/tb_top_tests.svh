@@ -211,7 +211,7 @@ function automatic void model_compare();
   compare = {root, "/dv/model/compare.py"};
   fd = $fopen(compare, "r");
   if (fd == 0) begin
-    $display("NOT RUN model compare: %s not found", compare);
+    check(0, {"model comparison found at ", compare});
     return;
   end
   $fclose(fd);
