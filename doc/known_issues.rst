@@ -104,14 +104,21 @@ The following table lists the tests that fail and the targets not met.
        bound of 3.92e-3 (AWGN curve at 13.3 dB), in line with the penalty.
    * - KI-42
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
-       behind X. After the change 26 cycle slips are counted, CYCLE_SLIP and
-       FRAME_LOSS are set, and bits are decided wrongly.
-     - The units ahead of the X/Y alignment took the new format for the
-       earlier output up to 16 symbols late. The per-lane format select of
-       design review row R2-5 (Superframe Handling, Format Changes at the
-       Superframe Start) is now built in dl_frame, dl_cpr and dl_err,, and the
-       bit-true model follows the same rule, but the row has not yet been run
-       on it.
+       behind X. After the change 26 cycle slips are counted, CYCLE_SLIP is
+       set, and 4,595 of 17,280 bits are decided wrongly at 26 dB.
+     - The per-lane format select of design review row R2-5 (Superframe
+       Handling, Format Changes at the Superframe Start) is built in
+       dl_frame, dl_cpr and dl_err, and every beat and snapshot of the run
+       equals the bit-true model, which follows the same rule. The errors
+       therefore come from the signal path after the change. The
+       transmitter sends every format at unit mean power, and the equalizer
+       gain converged on QPSK with its CMA radius of 512 puts the 64QAM
+       stream at about 0.74 of the amplitude of the 64QAM grid (mean power
+       32,768 against 60,040), where the decision-directed update does not
+       pull it back. The specification does not yet say how the equalizer
+       gain follows a format change in tracking (for example a gain step by
+       the ratio of the stream radii at the target block, or a return to
+       CMA with the new radius). Not analysed further.
 
 Features not yet built
 ----------------------
