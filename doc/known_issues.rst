@@ -114,11 +114,13 @@ The following table lists the tests that fail and the targets not met.
        transmitter sends every format at unit mean power, and the equalizer
        gain converged on QPSK with its CMA radius of 512 puts the 64QAM
        stream at about 0.74 of the amplitude of the 64QAM grid (mean power
-       32,768 against 60,040), where the decision-directed update does not
-       pull it back. The specification does not yet say how the equalizer
+       32,768 against 60,040), and the errors last through the eight
+       superframes that the test receives after the change. This cause is
+       inferred from these figures and was not traced in a run. The
+       specification does not yet say how the equalizer
        gain follows a format change in tracking (for example a gain step by
        the ratio of the stream radii at the target block, or a return to
-       CMA with the new radius). Not analysed further.
+       CMA with the new radius).
 
 Features not yet built
 ----------------------
