@@ -137,7 +137,7 @@ test is not yet in the regression says so.
        lane, and dl_cpr and dl_err select the format and the CMA radius per
        lane and polarization ahead of the alignment.
      - ``top_fmt_switch``, ``unit_cpr_lane``, ``unit_err_lane``,
-       ``unit_frame`` (model comparison KI-46)
+       ``unit_frame``
    * - R3-1
      - At exactly two samples per symbol a superframe of 256 symbols puts
        every header and pilot symbol on the same lane in every superframe.

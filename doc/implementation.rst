@@ -160,7 +160,7 @@ the RTL of this release are given in the following table.
        level index is now formed with a shift.
 
 The other units have no figures for this release. The twelve runs share one
-synthesis slot with the runs of other branches, and the build host was loaded
+synthesis slot with other runs, and the build host was loaded
 above 15 on eight cores, so the reduced run of dl_demap alone took 17 minutes
 and the batch did not reach the units after dl_frame.
 

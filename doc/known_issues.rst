@@ -135,20 +135,8 @@ this release that are not yet built.
    * - ID
      - Feature
      - State
-   * - KI-10
-     - RDE and DD-LMS at the top level
-     - dl_err computes CMA, RDE and DD-LMS errors and dl_mon selects them per
-       format and state (``unit_err``, ``unit_mon``). The lock tests of
-       ACQ_RDE (mean error magnitude over a window) and ACQ_FOE_DA (frequency
-       loaded and pilot phase error within a bound) are built and checked in
-       ``unit_mon`` against the testbench's reference of the specification.
-       The bit-true model of dl_mon still has dwell-only tests there, so the
-       model comparison of ``unit_mon`` covers only runs in which both tests
-       pass from the first step they are evaluated. The top level does not
-       reach these states, because the testbench transmitter sends QPSK
-       only.
    * - KI-11
-     - Cycle-slip correction at the top level and for QAM decisions
+     - Cycle-slip correction of QAM decisions
      - dl_frame finds and corrects cycle slips at the pilots, and the
        directed cases of ``unit_frame`` pass, among them pilots turned
        inside and outside the cone of the next quadrant. The top-level
@@ -159,17 +147,6 @@ this release that are not yet built.
        or 64QAM symbol is wrong while ``r`` is right. While the blind phase
        search is selected the Viterbi-Viterbi branch keeps running without
        operand isolation.
-   * - KI-12
-     - 16QAM and 64QAM at the top level (per-lane format select)
-     - The soft demapper handles all three formats, with the format taken per
-       block. The data-aided frequency detector (coarse estimate from the
-       header, pilot tracking) is built and checked in ``unit_foe`` against
-       the testbench's reference of the specification, in the reduced build
-       only. The testbench writes a log for the bit-true model, but
-       ``unit_foe`` does not yet run that comparison. The per-lane
-       format select of row R2-5 of the design review is built in dl_frame,
-       dl_cpr and dl_err, and its comparison with the bit-true model is
-       KI-46.
    * - KI-13
      - Singularity guard
      - ``stat.sing_event`` is tied low.
@@ -199,22 +176,25 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. Of the RTL of this
-       release, dl_csr, dl_mon and dl_frame are synthesized and timed in the
-       reduced build without a failing endpoint. The full-size dl_frame failed by
-       4,346 ps in its pilot slip decisions, which have since been
-       restructured. Timed on its own with the unit input budget, the
-       restructured dl_frame_slip still fails by 209 ps, and the full dl_frame
-       has not been synthesized again. The other units, the slice and the
-       bottom-up timing of dl_top (``make synth-top``) have no figures, so
-       the paths between units are not timed. Only dl_csr has been laid out,
-       and its detailed routing did not finish in three runs, so there is no
-       DRC count.
-     - The units share one synthesis slot with the runs of other branches
-       on a host loaded above 15 on eight cores, where one reduced unit took
-       up to 17 minutes and the full dl_frame 34 minutes. The reduced dl_top
-       holds about 2.2 million cells, far more than the build host routes in
-       a few hours. The figures that exist are in the Implementation chapter
-       and the README.
+       release, dl_csr, dl_mon, dl_frame, dl_interp and dl_foe are
+       synthesized and timed in the reduced build without a failing
+       endpoint. The full-size dl_frame failed by 4,346 ps in its pilot slip
+       decisions, which have since been restructured. Timed on its own with
+       every input charged 555 ps, the restructured dl_frame_slip still fails
+       by 209 ps (best figure), and the full dl_frame has not been
+       synthesized again. dl_ingress, dl_ted, dl_mimo, dl_err, dl_grad,
+       dl_cpr, dl_demap, the slice and the bottom-up timing of dl_top
+       (``make synth-top``) have no figures on this RTL, so the paths between
+       units are not timed. Only dl_csr has been laid out, and its detailed
+       routing did not finish in three runs, so there is no DRC count. One
+       layout attempt of the whole reduced dl_top was stopped in synthesis.
+     - The units shared one synthesis slot with other runs on a host loaded
+       above 15 on eight cores, where one reduced unit took up to 17 minutes
+       and the full dl_frame 34 minutes, and the whole-block runs were made
+       twice without reaching every unit. The reduced dl_top holds about 2.2
+       million cells, far more than the build host routes in a few hours.
+       The figures that exist are in the Implementation chapter and the
+       README.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp

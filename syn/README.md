@@ -109,11 +109,13 @@ The figures of the RTL of this release are listed in the following table. The Im
 | dl_csr    | reduced | 23,850  | +854             | 0                 | `make synth SYN_BUILD=reduced`    |
 | dl_mon    | reduced | 28,807  | +507             | 0                 | `make synth SYN_BUILD=reduced`    |
 | dl_frame  | reduced | 68,907  | +864             | 0                 | `make synth SYN_BUILD=reduced`, before the slip decisions were restructured |
+| dl_interp | reduced | 182,673 | +721             | 0                 | `make synth-interp`, after the multiplier changes |
+| dl_foe    | reduced | 190,707 | +843             | 0                 | `make synth-foe`, after the multiplier changes |
 | dl_demap  | reduced | none    | none             | none              | `make synth SYN_BUILD=reduced`, stopped on a `**` with a signal exponent, since fixed |
 | dl_frame  | full    | 414,170 | -4,346           | 672               | `make synth-frame SYN_BUILD=full`, before the slip decisions were restructured |
 | dl_frame_slip | full | 36,726 | -209          | 627               | `make synth-frame_slip SYN_BUILD=full`, after the restructure, inputs charged 555 ps |
 
-The other units, the slice and `make synth-top` have no figures for this release. The unit batch shares the synthesis slot with other branches and did not reach them.
+dl_ingress, dl_ted, dl_mimo, dl_err, dl_grad, dl_cpr, dl_demap, the slice and `make synth-top` have no figures for this release. The unit runs share one synthesis slot on the build host and did not reach them.
 
 The layout figures of dl_csr (reduced build) come from the global-route database, because detailed routing was stopped in its first iteration. They are listed in the following table.
 
