@@ -98,7 +98,8 @@ package dl_ingress_pkg;
   localparam int SETTLE_BLOCKS = 16;
   localparam int SETTLE_W = $clog2(SETTLE_BLOCKS + 1);
   localparam int TOL_SHIFT = 3;
-  localparam int SETTLE_LEAK = 3;
+  // The power filter spans the same number of symbols in every build
+  localparam int SETTLE_LEAK = 3 + $clog2(64 / LANES);
 
   // ---------------------------------------------------------------------------
   // Types
