@@ -138,6 +138,7 @@ class Ingress:
         self.agc_updates = deque()
         self.settle = 0
         self.power_filter = 0
+        self.settle_shift = 3 + int(math.log2(64 // lanes))
         self.settle_updates = deque()
         self.blocks = 0
 
@@ -246,7 +247,7 @@ class Ingress:
         """Settled filter and counter of the blocks due in this step."""
         while self.settle_updates and self.settle_updates[0][0] <= self.blocks:
             _, power, target = self.settle_updates.popleft()
-            self.power_filter += (power - self.power_filter) >> 3
+            self.power_filter += (power - self.power_filter) >> self.settle_shift
             if abs(self.power_filter - target) <= target >> 3:
                 self.settle = min(self.settle + 1, 16)
             else:

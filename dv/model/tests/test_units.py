@@ -257,6 +257,23 @@ def test_iq_estimate_is_the_lane_mean_per_polarization():
     assert gain.tolist() == [300, 0] and phase.tolist() == [200, 0]
 
 
+def test_settle_filter_spans_the_same_symbols_in_every_build():
+    from dl_model.ingress import Ingress
+
+    assert {lanes: Ingress(lanes).settle_shift for lanes in (4, 8, 64)} == {4: 7, 8: 6, 64: 3}
+
+    # Reduced build: a step of 4096 moves P_f by 4096 >> 6 in one block
+    unit = Ingress(8)
+    unit.settle_updates.append((0, 4096, 4096))
+    unit.settle_step()
+    assert unit.power_filter == 64 and unit.settle == 0
+
+    # A step down is shifted arithmetically, so it rounds towards minus infinity
+    unit.settle_updates.append((0, 0, 4096))
+    unit.settle_step()
+    assert unit.power_filter == 64 + ((0 - 64) >> 6) == 63
+
+
 def test_dc_estimate_is_common_to_the_lanes():
     from dl_model.config import reset_config
     from dl_model.ingress import Ingress
