@@ -13,6 +13,7 @@ module tb_ingress;
   localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
+  localparam int SETTLE_SHIFT = 3 + $clog2(64 / LANES);
   localparam int MAX_J = BLOCKS * LANES;
 
   // Superframe of 64 + 12*16 symbols and the zones around its header
@@ -240,7 +241,7 @@ module tb_ingress;
         if (gain_acc < 0) gain_acc = 0;
         if (gain_acc > 16777215) gain_acc = 16777215;
       end
-      power_filt = power_filt + ((power_old - power_filt) >>> 3);
+      power_filt = power_filt + ((power_old - power_filt) >>> SETTLE_SHIFT);
       if (power_filt >= old.agc_target - (old.agc_target >> 3)
           && power_filt <= old.agc_target + (old.agc_target >> 3)) begin
         if (settle_count < 16) settle_count++;
