@@ -9,7 +9,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
 requirements added the rows R2-1 to R2-5, and a review of the signal quality
-of the first release added R3-1 to R3-5, and the second release R4-1 to R4-5. Each row gives the failing case,
+of the first release added R3-1 to R3-5, and the second release R4-1 to R4-6. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -241,3 +241,13 @@ test is not yet in the regression says so.
      - Low
      - The register map states the registered timing.
      - ``top_regs`` reads IRQ_PEND only, so no test checks the cycle
+   * - R4-6
+     - A 64QAM stream in the reduced build, where the 64 corner symbols of
+       the header fill 16 blocks: the filtered power of the AGC settled test
+       left the window of an eighth of the target once per superframe, so
+       the acquisition never left ACQ_AGC.
+     - High
+     - The settle filter shift is 3 + log2(64 / LANES), so the filter spans
+       the same number of symbols in every build (Ingress, section 8.3).
+     - ``top_qam64`` reaches tracking (its BER check still fails, KI-40),
+       ``unit_ingress``

@@ -90,18 +90,16 @@ The following table lists the tests that fail and the targets not met.
        The floating-point chain reaches 1.64e-3 and 2.73e-4 there. The
        stage attribution of the penalty flow is built for QPSK only, so the
        stage that takes the remaining 1.3 dB is not yet known. 16QAM meets
-       the target with its stream radius of 977 (0.21 dB). ``top_qam64``
-       fails earlier, for a different cause: the acquisition never leaves
-       ACQ_AGC. In the reduced build the 64 corner symbols of the header fill
-       eight blocks, so the filtered power of the AGC settled test (Ingress,
-       section 8.3) swings between about 2,500 and 6,900 against the target
-       of 4,096 and never stays within an eighth of it for 16 blocks (the
-       counter reaches 7). The bit-true model behaves the same way on the
-       test's input, so the RTL follows the specification here. In the
-       full build, where the header fills one block, ``top_qam64_full``
-       passes through every acquisition state to tracking and matches the
-       bit-true model, but its BER of 9.03e-3 at 14.8 dB misses the test's
-       bound of 3.92e-3 (AWGN curve at 13.3 dB), in line with the penalty.
+       the target with its stream radius of 977 (0.21 dB). In the reduced
+       build ``top_qam64`` passes through every acquisition state to
+       tracking and matches the bit-true model on every beat, but its BER is
+       0.219 at 14.8 dB against the bound of 3.92e-3. It never left ACQ_AGC
+       until the settle filter of the AGC was made to span the same number
+       of symbols in every build (Ingress, section 8.3, design review row
+       R4-6). In the full build ``top_qam64_full`` also reaches tracking and
+       matches the model, with a BER of 9.03e-3 at 14.8 dB against its bound
+       of 3.92e-3 (AWGN curve at 13.3 dB), in line with the penalty. Why the
+       reduced build, with its 8 taps, does so much worse is not analysed.
    * - KI-42
      - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
        behind X. After the change 26 cycle slips are counted, CYCLE_SLIP is
