@@ -73,8 +73,8 @@ The second release is built in the same top level and runs end to end with
   X/Y alignment, from the superframe start that dl_frame publishes
 
 64QAM does not yet meet its targets: the bit-true penalty is 1.31 dB, the
-reduced build does not leave AGC acquisition with a 64QAM stream, and a
-change from QPSK to 64QAM in tracking leaves the equalizer at the QPSK
+reduced build reaches tracking with a 64QAM stream but at a BER of 0.22, and
+a change from QPSK to 64QAM in tracking leaves the equalizer at the QPSK
 amplitude. These and every other known limitation are listed in
 `doc/known_issues.rst`.
 
