@@ -39,7 +39,6 @@ module dl_cpr_min
   endfunction
 
   row_t row_in[2][SYMBOLS];
-  row_t row_q[STAGES][2][SYMBOLS];
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -62,17 +61,27 @@ module dl_cpr_min
       .gclk   (step_clk)
   );
 
+  // One register array per stage, because Yosys took the array of all
+  // stages for a memory and stopped on it in memory mapping.
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    row_t row_q[2][SYMBOLS];
+    row_t row_d[2][SYMBOLS];
+
+    if (s == 0) begin : g_first
+      assign row_d = row_in;
+    end else begin : g_next
+      assign row_d = g_stage[s-1].row_q;
+    end
+
     // The gated build leaves the enable to the gate
     always_ff @(posedge step_clk) begin
       if (step || CLOCK_GATING) begin
         for (int p = 0; p < 2; p++) begin
           for (int n = 0; n < SYMBOLS; n++) begin
             row_t next;
-            next = (s == 0) ? row_in[p][n] : row_q[(s==0)?0 : s-1][p][n];
-            next = reduce_level(next, 2 * s);
+            next = reduce_level(row_d[p][n], 2 * s);
             if (2 * s + 1 < LEVELS) next = reduce_level(next, 2 * s + 1);
-            row_q[s][p][n] <= next;
+            row_q[p][n] <= next;
           end
         end
       end
@@ -81,7 +90,7 @@ module dl_cpr_min
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      for (int n = 0; n < SYMBOLS; n++) index[p][n] = row_q[STAGES-1][p][n][0].index;
+      for (int n = 0; n < SYMBOLS; n++) index[p][n] = g_stage[STAGES-1].row_q[p][n][0].index;
     end
   end
 
