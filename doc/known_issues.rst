@@ -234,7 +234,10 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - Six bins of the functional coverage are empty.
-     - They are listed with their reasons in ``dv/coverage/holes.txt``. The
+     - Seven of the 42 bins of the functional coverage are empty.
+     - They are listed with their reasons in ``dv/coverage/holes.txt``. Six
+       are settings that only the full build or a step shift above 13 reach,
+       and the 64QAM format bin stays empty because the 64QAM rows stop on
+       their known failures (KI-40, KI-42). The
        settings bins that the tests set through ``DP_RESET`` are hit since
        the cover points also sample when the datapath leaves reset.
