@@ -183,7 +183,10 @@ are not yet fixed.
        synthesized again. dl_ingress, dl_ted, dl_mimo, dl_err, dl_grad,
        dl_cpr, dl_demap, the slice and the bottom-up timing of dl_top
        (``make synth-top``) have no figures on this RTL, so the paths between
-       units are not timed. Only dl_csr has been laid out, and its detailed
+       units are not timed. The first dl_cpr run stopped on a Yosys
+       assertion in memory mapping (fixed in the RTL), and the second was
+       still in technology mapping at its limit of 50 minutes. Only dl_csr
+       has been laid out, and its detailed
        routing did not finish in three runs, so there is no DRC count. One
        layout attempt of the whole reduced dl_top was stopped in synthesis.
      - The units shared one synthesis slot with other runs on a host loaded

@@ -169,7 +169,9 @@ results on this release's RTL are listed in the following table.
 
 The other units (dl_ingress, dl_ted, dl_interp before its change, dl_mimo,
 dl_err, dl_grad, dl_cpr, dl_demap) have no figures on this RTL, because their
-runs did not finish on the shared build host in the time available, and
+runs did not finish on the shared build host in the time available (the
+second dl_cpr run was still in technology mapping at its 50-minute limit),
+and
 `make synth-top` (whole-block timing of dl_top from the unit netlists) has
 not run on this RTL. The figures of an earlier RTL (dl_ted 50,525 cells,
 +1,232 ps; dl_mimo 582,011 and dl_grad 536,776 cells before their
