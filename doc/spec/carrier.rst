@@ -101,41 +101,113 @@ iterations.
 1.4 Constellation grid
 ----------------------
 
-Every format places its symbols on a square grid with ``L`` levels per rail.
-The levels are the odd multiples of a step ``G``, ``(2*i - L + 1)*G`` for the
-level index ``i = 0 .. L-1``, as given in the following table. ``L*G`` is 256
-in every format, and the corner level is the amplitude of header and pilot
-symbols.
+Every format places its data symbols on a square grid with ``L`` levels per
+rail, scaled so that the mean data power at the equalizer output is one
+reference power for every format,
+
+``P_ref = 32768`` LSB\ :sup:`2` per complex symbol.
+
+The ideal levels are the odd multiples of a step ``G``,
+``(2*i - L + 1)*G`` for the level index ``i = 0 .. L-1``, with the mean power
+``2*(L*L - 1)*G*G/3`` equal to ``P_ref``. The steps are given in the
+following table. The value 3 of ``fmt`` is treated as QPSK everywhere.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 14 52
+   :widths: 20 10 30 40
 
    * - Format (``fmt``)
      - ``L``
      - ``G``
-     - Levels
+     - Mean power
    * - QPSK (0)
      - 2
      - 128
-     - -128, 128
+     - ``2*G*G``
    * - 16QAM (1)
      - 4
-     - 64
-     - -192, -64, 64, 192
+     - ``sqrt(P_ref/10)`` = 57.243
+     - ``10*G*G``
    * - 64QAM (2)
      - 8
-     - 32
-     - -224, -160, ..., 160, 224
+     - ``sqrt(P_ref/42)`` = 27.932
+     - ``42*G*G``
 
-The value 3 of ``fmt`` is treated as QPSK. The decision on a rail value ``v``
-is the level index
+The hardware uses the levels as integer constants at two scales, the full
+scale of the symbols ``r`` (section 3.6 and the equalizer error) and the
+quarter scale of the blind phase search (section 3.3). At each scale the
+integer level is the ideal level at that scale rounded to the nearest
+integer, ``floor(x + 1/2)``. The decision threshold ``T[k]``, for
+``k = 1 .. L-1``, is the mean of the integer levels ``k-1`` and ``k``
+rounded up. The decision on a rail value ``v`` is the level index
 
-* ``i = L - 1`` when ``v >= 256``,
-* ``i = 0`` when ``v < -256``,
-* ``i = (v + 256) >> log2(2*G)`` otherwise,
+``i = `` the number of thresholds ``T[k]`` with ``v >= T[k]``,
 
-so a value halfway between two levels is decided to the upper one.
+so a value is decided to the nearest integer level, a value exactly on a
+threshold to the upper level, and a value beyond an outer level to that
+level. The levels and thresholds at full scale are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Format
+     - Levels, ``i = 0 .. L-1``
+     - Thresholds ``T[1] .. T[L-1]``
+   * - QPSK
+     - -128, 128
+     - 0
+   * - 16QAM
+     - -172, -57, 57, 172
+     - -114, 0, 115
+   * - 64QAM
+     - -196, -140, -84, -28, 28, 84, 140, 196
+     - -168, -112, -56, 0, 56, 112, 168
+
+The levels and thresholds at quarter scale (ideal level divided by 4) are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Format
+     - Levels, ``i = 0 .. L-1``
+     - Thresholds ``T[1] .. T[L-1]``
+   * - QPSK
+     - -32, 32
+     - 0
+   * - 16QAM
+     - -43, -14, 14, 43
+     - -28, 0, 29
+   * - 64QAM
+     - -49, -35, -21, -7, 7, 21, 35, 49
+     - -42, -28, -14, 0, 14, 28, 42
+
+QPSK keeps the levels of the first release, so every QPSK decision is
+unchanged. The grid spacings are constants, so a decision is a set of
+comparisons with constant thresholds and no division.
+
+Header and pilot symbols are QPSK points on the reference ring in every
+format. A known symbol ``q`` (2 bits) is sent as ``(a, b)`` with
+``a = -128`` when ``q[0]`` is set and 128 otherwise, and ``b`` likewise
+from ``q[1]``, so its power is ``P_ref`` and the mean power of a superframe
+equals its data power for every format, length and pilot period. A symbol
+whose ``ksb`` mark is ``MARK_HEADER`` or ``MARK_PILOT`` is a known symbol.
+Every mark is ``MARK_DATA`` before the first mapping (section 2.6), so
+before frame lock every symbol is treated as data.
+
+The phase recovery and the equalizer error use the reference point of a
+known symbol in place of the grid decision (sections 3.3 and the equalizer
+error). The reference point of a known symbol ``x`` is the QPSK decision on
+the reference ring, ``(s(x.re), s(x.im))`` with ``s(v) = 128`` when
+``v >= 0`` and -128 otherwise, at full scale, and 32 in place of 128 at
+quarter scale. Its quadrant is taken from the symbol and not from
+``known``, because the output of dl_cpr still carries a quarter-turn
+ambiguity per output that dl_frame removes only downstream, and a known
+symbol decided into the wrong quadrant at the SNR of 16QAM or 64QAM is
+rarer than 1e-18. For QPSK the reference point is the grid decision itself.
 
 2 dl_foe
 ========
@@ -398,8 +470,9 @@ following table (2 bits per symbol).
      - ``[512 + 2*k +: 2]``
      - ``k = 0 .. 127``
 
-A 2-bit known symbol ``q`` is the QPSK point with I negative when ``q[0]`` is
-set and Q negative when ``q[1]`` is set.
+A 2-bit known symbol ``q`` is the QPSK point on the reference ring with I
+negative when ``q[0]`` is set and Q negative when ``q[1]`` is set, 128 per
+rail at the equalizer output in every format (section 1.4).
 
 2.7 Pipeline and latency
 ------------------------
@@ -582,6 +655,14 @@ and ``stat.foe_clamp`` as the detector update does. ``U`` holds. ``E`` is
 set to 524287 by reset and by a mapping taken, so ``stat.foe_perr`` reads
 65535 until the pilots have been tracked.
 
+The pilots sit on the reference ring, so a pilot at the right phase gives
+``r * conj(h)`` of about 256 on the real axis in every format (it was about
+384 for 16QAM and 448 for 64QAM with pilots at the grid corners). The error
+``e`` is the angle of the pilot vector and not its projection, so the phase
+gain of an update does not depend on the pilot amplitude, and the gains and
+shifts below are those of corner pilots. The pilot vector of one block stays
+within 17 bits for every amplitude of ``r``.
+
 The loop delay is about 23 blocks from the NCO to the update, which is 736
 symbols in the full build. The phase gain of one update is ``P * 2^-kp`` of
 the error, where ``P`` is the pilot period, so ``kp`` must be chosen for the
@@ -657,14 +738,32 @@ listed in the following table.
      - 1
      - Use blind phase search for QPSK.
 
-A block is estimated by blind phase search when its ``fmt`` is 16QAM or 64QAM
-or its ``cpr_bps`` is set, and by Viterbi-Viterbi otherwise. Both estimators
-run on every block and keep their own window history, so a change of
-estimator at a committed block finds full windows. Each polarization is
-handled alone. The format is selected per lane and polarization at a
-superframe start (Superframe Handling, Format Changes at the Superframe
-Start), and so is the estimator of a symbol, from the symbol's format and the
-block's ``cpr_bps``.
+A symbol is estimated by blind phase search when its format is 16QAM or
+64QAM or the ``cpr_bps`` of its block is set, and by Viterbi-Viterbi
+otherwise. The format is selected per lane and polarization at a superframe
+start (Superframe Handling, Format Changes at the Superframe Start), and
+``cpr_bps`` applies to whole blocks. Each polarization is handled alone.
+
+The window of a symbol sums only symbols of its own segment. The stream of
+each output is cut into segments at every symbol of a live block whose
+estimator or grid differs from that of the symbol before it on the same
+output. The symbol before lane 0 is lane ``S-1`` of the last live block, and
+before the first live block the estimator is Viterbi-Viterbi and the grid
+QPSK. The grid of a symbol is that of its format, with 3 taken as QPSK.
+Void blocks start no segment. So a window never spans a change of format or
+estimator, and the sums restart at the first symbol of the new format. Two
+segment starts of one output must be at least 96 symbols apart. This holds
+for format changes made at superframe starts, which are at least 96 symbols
+apart, and ``cpr_bps`` must not change within 96 symbols of another segment
+start.
+
+Each estimator sees only the symbols that it estimates. The symbols of the
+other estimator enter its branch as zero (operand isolation), so the branch
+that is not selected does not toggle and adds nothing to its window sums.
+This is what the segment rule gives, so the isolation changes no output. At a
+change of estimator without a change of grid, as when ``cpr_bps`` changes
+for QPSK, the window of the new estimator fills from the first symbol of the
+change on.
 
 3.2 Viterbi-Viterbi estimate
 ----------------------------
@@ -674,9 +773,12 @@ For every symbol ``x[n]`` the unit forms
 * ``s = round(x^2, 5)`` (16-bit parts),
 * ``v = round(s^2, 10)`` (21-bit parts),
 
-and the window sum ``V[n] = sum of v[i] for i = n-h .. n+h-1`` (27-bit parts,
-exact). The vector angle of ``V[n]`` (section 1.3) gives ``A[n]``, and the raw
-estimate is
+and the window sum ``V[n]``, the sum of ``v[i]`` over the symbols ``i`` of
+``n-h .. n+h-1`` that lie in the segment of ``n`` (section 3.1), exact in
+27-bit parts. In hardware ``x`` is replaced by zero for every symbol
+estimated by blind phase search, which gives ``v = 0``. With segment starts
+at least 96 symbols apart, this alone gives the segment rule. The vector
+angle of ``V[n]`` (section 1.3) gives ``A[n]``, and the raw estimate is
 
 ``e[n] = signed16(A[n] + 32768) >>> 2``, in ``[-8192, 8191]``.
 
@@ -689,7 +791,8 @@ the symbol reduced to a quarter scale in 8 bits per rail,
 
 ``z = sat_8(round(x, 2))``,
 
-so a rotated corner of the 64QAM grid is never clipped.
+so a rotated corner of the 64QAM grid (49 per rail at quarter scale) is
+never clipped.
 
 With ``k = |b - 16|`` and ``sg`` the sign of ``b - 16`` (+1 for ``b >= 16``),
 the symbol is rotated by ``-phi_b`` as
@@ -713,23 +816,24 @@ rails are exact in 9 bits, so no saturation is needed.
    * - ``S``
      - 0, 6, 13, 19, 25, 31, 37, 43, 49, 55, 60, 66, 71, 76, 81, 86, 91
 
-Each rail ``u`` of ``y_b`` is compared with the grid at quarter scale,
-``H = G/4``. Its error is
+Each rail ``u`` of ``y_b`` is decided on the quarter-scale grid of
+section 1.4, that of the format of the symbol's own lane for a data symbol
+and that of QPSK for a known symbol (the reference point of section 1.4).
+With ``l`` the decided level at quarter scale, the rail error is ``u - l``
+and the rail distance is ``t = min(|u - l|, 31)``. The distance of the test
+phase is ``D_b = t(y_b.re)^2 + t(y_b.im)^2`` (11 bits). For QPSK this gives
+the distances of the first release. The window sum
 
-* ``u - 64 + H`` when ``u >= 64``,
-* ``u + 64 - H`` when ``u < -64``,
-* ``(u mod 2*H) - H`` otherwise, with ``u mod 2*H`` in ``0 .. 2*H-1``,
+``B_b[n]``, the sum of ``D_b[i]`` over the symbols ``i`` of
+``n-h .. n+h-1`` that lie in the segment of ``n`` (section 3.1),
 
-which is the offset from the nearest level as in section 1.4. The rail
-distance is ``t = min(|error|, 31)``, and the distance of the test phase is
-``D_b = t(y_b.re)^2 + t(y_b.im)^2`` (11 bits). The distances of a symbol are
-formed on the grid of the format of its own lane, so next to a change of
-format a window sums distances on both grids. The window sum
-
-``B_b[n] = sum of D_b[i] for i = n-h .. n+h-1``
-
-is exact in 17 bits. The selected test phase ``m[n]`` is the smallest ``b``
-among those with the smallest ``B_b[n]``, and the raw estimate is
+is exact in 17 bits. In hardware ``z`` is replaced by zero and ``D_b`` is
+forced to zero for every symbol estimated by Viterbi-Viterbi. The sums are
+formed from running sums, and a window that reaches over a segment start
+``c`` of a symbol estimated by blind phase search takes the running sum up
+to ``c`` in place of its lead or lag sum. The selected test phase ``m[n]``
+is the smallest ``b`` among those with the smallest ``B_b[n]``, and the raw
+estimate is
 
 ``e[n] = (m[n] - 16)*512``, in ``[-8192, 7680]``.
 
@@ -768,8 +872,9 @@ The word lengths of the search are listed in the following table.
 ------------------------
 
 Symbols before the first block and the symbols of void blocks add nothing to
-either window. The windows span block edges. They are made from running
-sums, and the unit looks 32 symbols ahead, so the latency does not depend on
+either window. The windows span block edges and end at segment starts
+(section 3.1). They are made from running sums, and the unit looks 32
+symbols ahead, so the latency does not depend on
 ``W``.
 
 3.5 Unwrap
@@ -801,7 +906,8 @@ The outputs of each polarization and lane are given in the following table.
      - ``x`` derotated by ``p[n]`` (section 1.2).
    * - ``dec``
      - ``dec[2:0]`` is the level index of ``r.re`` and ``dec[5:3]`` the level
-       index of ``r.im`` on the grid of the symbol's format (section 1.4).
+       index of ``r.im`` on the full-scale grid of the symbol's format
+       (section 1.4), for known symbols as well.
    * - ``theta``
      - ``(foe_phase[n] + p[n]) mod 65536``.
    * - ``jump``

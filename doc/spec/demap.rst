@@ -61,10 +61,11 @@ block on.
 
 Every rail value ``x`` (``r.re`` or ``r.im`` of a symbol, 10-bit signed)
 carries ``m/2`` bits ``b0``, ``b1`` and ``b2``. The hard decision on ``x`` is
-the level index ``i`` of Carrier Recovery, section 1.4, and the bits of the
-rail are the Gray label ``g = (i ^ (i >> 1)) ^ (L/2)``, with ``b0`` its top bit
-and the last bit its lowest. ``b0`` is therefore the sign (1 for a negative
-level). The following table gives the labels.
+the level index ``i`` on the full-scale grid of Carrier Recovery, section
+1.4, by its constant thresholds, and the bits of the rail are the Gray label
+``g = (i ^ (i >> 1)) ^ (L/2)``, with ``b0`` its top bit and the last bit its
+lowest. ``b0`` is therefore the sign (1 for a negative level). The following
+table gives the labels.
 
 .. list-table:: Rail labels ``b0 b1 b2`` per level
    :header-rows: 1
@@ -76,10 +77,10 @@ level). The following table gives the labels.
      - -128, 128
      - 1, 0
    * - 16QAM
-     - -192, -64, 64, 192
+     - -172, -57, 57, 172
      - 10, 11, 01, 00
    * - 64QAM
-     - -224, -160, -96, -32, 32, 96, 160, 224
+     - -196, -140, -84, -28, 28, 84, 140, 196
      - 100, 101, 111, 110, 010, 011, 001, 000
 
 The bits of one symbol are numbered ``c[0] .. c[m-1]``. The I rail carries
@@ -88,9 +89,13 @@ The bits of one symbol are numbered ``c[0] .. c[m-1]``. The I rail carries
 
 Each bit gets the max-log LLR ``(D1 - D0)/nv``, where ``D1`` and ``D0`` are
 the squared distances from ``x`` to the nearest level whose label has the bit
-at 1 and at 0. With ``a = abs(x)`` (0 to 512) this is ``4*G*t/nv``, where the
-magnitude ``t`` is given in the following table. The value at a region edge
-is the same on both sides.
+at 1 and at 0. On the ideal grid with step ``G`` (Carrier Recovery, section
+1.4) and ``a = abs(x)`` (0 to 512) this is ``4*G*t/nv``, where ``t`` is
+piecewise linear in ``a`` with its breaks at the even multiples of ``G``.
+The hardware places the breaks at the positive full-scale thresholds of
+section 1.4, 115 for 16QAM and 56, 112 and 168 for 64QAM, and forms ``t`` as
+given in the following table. Every piece meets its neighbour at the break,
+and ``t`` is 0 where ``a`` is a threshold at which the bit changes.
 
 .. list-table:: LLR magnitude ``t`` per bit
    :header-rows: 1
@@ -103,37 +108,65 @@ is the same on both sides.
      - ``a``
    * - 16QAM
      - ``b0``
-     - ``a`` for ``a < 128``, else ``2*a - 128``
+     - ``a`` for ``a < 115``, else ``2*a - 115``
    * - 16QAM
      - ``b1``
-     - ``abs(a - 128)``
+     - ``abs(a - 115)``
    * - 64QAM
      - ``b0``
-     - ``a``, ``2*a - 64``, ``3*a - 192``, ``4*a - 384`` for ``a`` in
-       ``[0, 64)``, ``[64, 128)``, ``[128, 192)``, ``[192, 512]``
+     - ``a``, ``2*a - 56``, ``3*a - 168``, ``4*a - 336`` for ``a`` in
+       ``[0, 56)``, ``[56, 112)``, ``[112, 168)``, ``[168, 512]``
    * - 64QAM
      - ``b1``
-     - ``192 - 2*a`` for ``a < 64``, ``abs(a - 128)`` for ``64 <= a < 192``,
-       ``2*a - 320`` for ``a >= 192``
+     - ``168 - 2*a`` for ``a < 56``, ``abs(a - 112)`` for ``56 <= a < 168``,
+       ``2*a - 280`` for ``a >= 168``
    * - 64QAM
      - ``b2``
-     - ``abs(abs(a - 128) - 64)``
+     - ``abs(abs(a - 112) - 56)``
 
-With ``k = 0, 1, 2`` for QPSK, 16QAM and 64QAM (``G = 128 >> k``) the LLR is
-``512*t/(2^k*nv)``, formed with a table-based reciprocal.
+``t`` is at most 1712. The factor ``4*G`` is not a power of two for 16QAM and
+64QAM, so it is folded into the reciprocal of the noise variance, which is
+formed once per block. ``nv`` is ``ctl.nv``, the noise power per complex
+symbol in LSB² of ``r`` (16-bit unsigned), sampled with each block as it
+enters the unit. A value of 0 is taken as 1. With ``e`` the position of the
+leading one of ``nv`` (``0 .. 15``) and ``f`` the six bits below it
+(``f = floor(nv * 2^(15-e) / 2^9) mod 64``, zero-filled when ``e < 6``),
+the scaled reciprocal table of format ``k`` holds
 
-``nv`` is ``ctl.nv``, the noise power per complex symbol in LSB² of ``r``
-(16-bit unsigned), sampled with each block as it enters the unit. A value of 0
-is taken as 1. With ``e`` the position of the leading one of ``nv``
-(``0 .. 15``) and ``f`` the six bits below it (``f = floor(nv * 2^(15-e) /
-2^9) mod 64``, zero-filled when ``e < 6``), the reciprocal table holds
+``RS_k(f) = floor(N_k / (64 + f) + 1/2)``, for ``f = 0 .. 63``,
 
-``RT(f) = floor(2^14 / (64 + f) + 1/2)``, for ``f = 0 .. 63``,
+with the numerator ``N_k = round(512*G)*2^(s_k - 2)`` and the shift ``s_k``
+of the following table. Every entry is a 9-bit value. For QPSK the table is
+the reciprocal table of the first release, ``floor(2^14 / (64 + f) + 1/2)``.
 
-a 9-bit value from 256 down to 129. With ``E = e + k`` the LLR is formed as
-follows.
+.. list-table:: LLR scale per format
+   :header-rows: 1
 
-1. ``p = t * RT(f)``, 19 bits (``t`` is at most 1664).
+   * - Format
+     - ``round(512*G)``
+     - ``s_k``
+     - ``N_k``
+     - ``RS_k(0)`` .. ``RS_k(63)``
+   * - QPSK
+     - 65536
+     - 0
+     - 16384
+     - 256 .. 129
+   * - 16QAM
+     - 29309
+     - 2
+     - 29309
+     - 458 .. 231
+   * - 64QAM
+     - 14301
+     - 3
+     - 28602
+     - 447 .. 225
+
+With ``E = e + s_k`` the LLR, ``2*t*RS_k(f)/2^E``, close to ``4*G*t/nv``, is
+formed as follows.
+
+1. ``p = t * RS_k(f)``, 20 bits.
 2. ``u = 2*p`` when ``E = 0``, ``p`` when ``E = 1``, and
    ``floor((p + 2^(E-2)) / 2^(E-1))`` when ``E >= 2``.
 3. ``mag = min(15, max(1, u))``.
@@ -142,8 +175,10 @@ follows.
 
 The LLR therefore lies in ``-15 .. -1`` or ``1 .. 15``, and its sign always
 agrees with the hard decision. Away from a decision threshold this is the sign
-of ``D1 - D0``. At a threshold ``t`` is 0, and the LLR is +1 or -1 by the
-label bit of the level index of Carrier Recovery, section 1.4.
+of ``D1 - D0``. Next to a threshold ``t`` is 0 or 1, and the LLR is +1 or
+-1 by the label bit of the decided level index. The negative thresholds of
+16QAM (-114 against 115) are one nearer zero than the positive one, so at
+``x = -114`` the decision is the inner level and ``t`` of ``b1`` is 1.
 
 Pilot Removal and Packing
 -------------------------

@@ -229,13 +229,40 @@ from block T. The fields used are listed in the following table.
 ``sing_en`` and ``sing_thresh`` are read by no unit in this release.
 
 CMA drives the output to the gain at which E|y|⁴ = 64·R·E|y|² over the
-symbols received, so ``cma_radius`` must be E|s|⁴ / (64·E|s|²) of the
-transmitted stream, with the header and pilots included. For QPSK
-every symbol has the same modulus and the value is 0x200 for any
-superframe. For 16QAM and 64QAM the known symbols sit at the corners of the
-grid and raise the value above that of the grid alone. For 64QAM with 76
-known symbols in a 256-symbol superframe it is 1246 instead of 928, and with
-928 the output settles at 0.86 of the grid amplitude.
+symbols received, so ``cma_radius`` must be that of the sent superframe
+(header, pilots and data) at the reference power ``P_ref`` = 32768 LSB²
+(Carrier recovery, section 1.4):
+
+   R = round(E|s|⁴ / (64·E|s|²))
+
+over one superframe, rounded to the nearest integer. Header and pilot
+symbols lie on the reference ring, so E|s|² = ``P_ref`` for every format.
+With ``K = 64 + M`` known symbols in a superframe of ``L = 64 + M·P``
+symbols and the data kurtosis κ = E|s|⁴/``P_ref``² of the ideal grid (1 for
+QPSK, 1.32 for 16QAM, 58/42 for 64QAM), this is
+
+   R = round(512·(K + (L - K)·κ) / L)
+
+The following table gives the value for the frame of the register defaults
+(``P`` = 64, ``M`` = 31, ``L`` = 2048) and for ``P`` = 16, ``M`` = 12
+(``L`` = 256).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Format
+     - ``R``, ``P`` = 64, ``M`` = 31
+     - ``R``, ``P`` = 16, ``M`` = 12
+   * - QPSK
+     - 512 (0x200)
+     - 512
+   * - 16QAM
+     - 668
+     - 627
+   * - 64QAM
+     - 698
+     - 649
 
 4 dl_mimo
 =========
@@ -387,10 +414,12 @@ CMA and RDE use the modulus deviation from a radius ``R``::
 
 CMA takes ``R = cma_radius``. RDE takes the radius of the nearest ring of the
 format of the symbol, which is ring ``j``, the largest index with
-``q >= T[j]`` (``T[0] = 0``). The rings of each format are those of its grid
-(Carrier recovery, section 1.4) and are given in units of 64 LSB² in the
-following table, with the thresholds ``T`` placed at the mean of the
-neighbouring ring amplitudes and rounded up.
+``q >= T[j]`` (``T[0] = 0``). The rings of each format are those of its
+ideal grid at the reference power (Carrier recovery, section 1.4), the
+squared moduli ``n·G²`` of its points in units of 64 LSB² rounded to the
+nearest integer. The thresholds ``T`` are placed at the mean of the
+neighbouring ideal ring amplitudes, squared and rounded up. Both are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
@@ -403,21 +432,29 @@ neighbouring ring amplitudes and rounded up.
      - 512
      - none
    * - 16QAM
-     - 128, 640, 1152
-     - 336, 878
+     - 102, 512, 922
+     - 269, 702
    * - 64QAM
-     - 32, 160, 288, 416, 544, 800, 928, 1184, 1568
-     - 84, 220, 350, 478, 666, 863, 1053, 1370
+     - 24, 122, 219, 317, 414, 610, 707, 902, 1195
+     - 64, 168, 266, 365, 508, 658, 802, 1044
 
-DD-LMS subtracts the decision. The decision ``d`` of each rail is the level
-``(2*i - L + 1)*G`` of the level index ``i`` in ``cpr.dec`` (``dec[2:0]`` for
-the real rail, ``dec[5:3]`` for the imaginary rail) on the grid of the format
-of the symbol, and::
+DD-LMS subtracts the decision. The decision ``d`` of each rail is the
+full-scale integer level (Carrier recovery, section 1.4) of the level index
+``i`` in ``cpr.dec`` (``dec[2:0]`` for the real rail, ``dec[5:3]`` for the
+imaginary rail) on the grid of the format of the symbol, and::
 
    u    = (r - d) · 1024                        (per rail, 25-bit signed)
 
 The factor 1024 gives DD-LMS the gain that CMA has at the QPSK radius, so the
 same ``mu_shift`` suits both.
+
+A known symbol (``cpr.ksb`` mark ``MARK_HEADER`` or ``MARK_PILOT``) lies on
+the reference ring in every format and is not a grid point of 16QAM or
+64QAM. For a known symbol, DD-LMS takes for ``d`` its reference point
+(Carrier recovery, section 1.4), ``±128`` per rail by the sign of the rail of
+``r``, and RDE takes the ring ``R = 512``. CMA is the same for every symbol.
+For QPSK this is the grid decision and ring, so QPSK errors are unchanged.
+Before frame lock every mark is ``MARK_DATA``.
 
 5.3 Output
 ----------
@@ -434,9 +471,9 @@ until the first block has passed. The stages are given in the following table.
    * - Stage
      - Content
    * - 1
-     - Squares, table, ``r - d``, mode.
+     - Squares, table, decided levels, known-symbol flags, mode.
    * - 2
-     - ``q`` and the ring comparisons.
+     - ``q``, the ring comparisons and ``r - d``.
    * - 3
      - Radius and ``dev``.
    * - 4
