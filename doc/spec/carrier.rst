@@ -747,10 +747,9 @@ start (Superframe Handling, Format Changes at the Superframe Start), and
 The window of a symbol sums only symbols of its own segment. The stream of
 each output is cut into segments at every symbol of a live block whose
 estimator or grid differs from that of the symbol before it on the same
-output. The symbol before lane 0 is lane ``S-1`` of the last live block, and
-before the first live block the estimator is Viterbi-Viterbi and the grid
-QPSK. The grid of a symbol is that of its format, with 3 taken as QPSK.
-Void blocks start no segment. So a window never spans a change of format or
+output. The symbol before lane 0 is lane ``S-1`` of the last live block.
+The first live symbol after reset and the symbols of void blocks start no
+segment. The grid of a symbol is that of its format, with 3 taken as QPSK. So a window never spans a change of format or
 estimator, and the sums restart at the first symbol of the new format. Two
 segment starts of one output must be at least 96 symbols apart. This holds
 for format changes made at superframe starts, which are at least 96 symbols
