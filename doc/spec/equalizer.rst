@@ -443,10 +443,13 @@ full-scale integer level (Carrier recovery, section 1.4) of the level index
 ``i`` in ``cpr.dec`` (``dec[2:0]`` for the real rail, ``dec[5:3]`` for the
 imaginary rail) on the grid of the format of the symbol, and::
 
-   u    = (r - d) · 1024                        (per rail, 25-bit signed)
+   u    = (r - d) · 512                         (per rail, 25-bit signed)
 
-The factor 1024 gives DD-LMS the gain that CMA has at the QPSK radius, so the
-same ``mu_shift`` suits both.
+The factor 512 gives DD-LMS the mean loop gain of CMA at the QPSK radius,
+where CMA corrects only the radial part of the error, so the same
+``mu_shift`` suits both. With 1024, DD-LMS would act on both parts at the
+radial gain of CMA, which doubles its loop gain and puts it at the stability
+edge of the delayed update.
 
 A known symbol (``cpr.ksb`` mark ``MARK_HEADER`` or ``MARK_PILOT``) lies on
 the reference ring in every format and is not a grid point of 16QAM or
