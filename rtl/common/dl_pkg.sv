@@ -150,6 +150,69 @@ package dl_pkg;
   } err_mode_e;
 
   // ---------------------------------------------------------------------------
+  // Constellation grid at the reference power
+  // ---------------------------------------------------------------------------
+  // The mean data power at the equalizer output is 32768 LSB^2 in every
+  // format. Header and pilot symbols have this amplitude per rail.
+  localparam int REF_LEVEL = 128;
+
+  localparam int GRID_ROWS = 3;
+  localparam int GRID_MAX = 8;
+
+  typedef int grid_t[GRID_ROWS][GRID_MAX];
+
+  // Rows QPSK, 16QAM, 64QAM. Levels are round(ideal), thresholds sit in
+  // entries 1 .. L-1 at the mean of the neighbouring levels rounded up. The
+  // unused entries hold a threshold no rail value reaches.
+  localparam int GRID_NONE = 4096;
+
+  // verilog_format: off
+  localparam grid_t GRID_LEVEL = '{
+      '{-128,  128,    0,    0,    0,    0,    0,    0},
+      '{-172,  -57,   57,  172,    0,    0,    0,    0},
+      '{-196, -140,  -84,  -28,   28,   84,  140,  196}};
+  localparam grid_t GRID_THRESH = '{
+      '{0,    0, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
+      '{0, -114,    0,  115, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
+      '{0, -168, -112,  -56,    0,   56,  112,  168}};
+  localparam grid_t GRID_LEVEL_QUARTER = '{
+      '{ -32,   32,    0,    0,    0,    0,    0,    0},
+      '{ -43,  -14,   14,   43,    0,    0,    0,    0},
+      '{ -49,  -35,  -21,   -7,    7,   21,   35,   49}};
+  localparam grid_t GRID_THRESH_QUARTER = '{
+      '{0,    0, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
+      '{0,  -28,    0,   29, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
+      '{0,  -42,  -28,  -14,    0,   14,   28,   42}};
+  // verilog_format: on
+
+  // Level index of a rail value, the number of thresholds at or below it
+  function automatic logic [2:0] grid_index(input grid_t thresh, input logic [1:0] row,
+                                            input int value);
+    logic [2:0] index;
+    index = '0;
+    for (int k = 1; k < GRID_MAX; k++) begin
+      if (value >= thresh[row][k]) index = 3'(k);
+    end
+    return index;
+  endfunction
+
+  // Decision of every grid against its constant thresholds, then the format
+  function automatic logic [2:0] grid_decide(input grid_t thresh, input fmt_e fmt,
+                                             input int value);
+    logic [2:0] index_qpsk;
+    logic [2:0] index_16;
+    logic [2:0] index_64;
+    index_qpsk = grid_index(thresh, 0, value);
+    index_16   = grid_index(thresh, 1, value);
+    index_64   = grid_index(thresh, 2, value);
+    unique case (fmt)
+      FMT_16QAM: return index_16;
+      FMT_64QAM: return index_64;
+      default:   return index_qpsk;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Symbol block sideband
   // ---------------------------------------------------------------------------
   typedef struct packed {

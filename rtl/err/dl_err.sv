@@ -26,7 +26,9 @@ module dl_err
   localparam int TRIG_W = 10;
   localparam int ROT_W = U_W + TRIG_W;
   localparam int V_W = ROT_W + 1;
-  localparam int DD_SHIFT = 10;
+  // DD-LMS acts on both parts of the error and CMA on the radial part only,
+  // so DD takes half the radial gain of CMA at the reference radius.
+  localparam int DD_SHIFT = 9;
   localparam int ERR_SHIFT = 18;
   localparam int STAGES = 6;
   localparam int LEVEL_W = DEC_W / 2;
@@ -36,17 +38,18 @@ module dl_err
   typedef logic [11:0] radius_t;
 
   // ===========================================================================
-  // Rings in units of 64 LSB^2, thresholds at the mean ring amplitude
+  // Rings in units of 64 LSB^2 at the reference power, thresholds at the
+  // mean ideal ring amplitude rounded up
   // ===========================================================================
   localparam int RINGS = 9;
-  localparam int RADIUS_QPSK = 512;
+  localparam int RADIUS_REF = 512;
 
   typedef logic [Q_W-1:0] ring_t[RINGS];
 
-  localparam ring_t RADIUS_16 = '{128, 640, 1152, 0, 0, 0, 0, 0, 0};
-  localparam ring_t THRESH_16 = '{0, 336, 878, 0, 0, 0, 0, 0, 0};
-  localparam ring_t RADIUS_64 = '{32, 160, 288, 416, 544, 800, 928, 1184, 1568};
-  localparam ring_t THRESH_64 = '{0, 84, 220, 350, 478, 666, 863, 1053, 1370};
+  localparam ring_t RADIUS_16 = '{102, 512, 922, 0, 0, 0, 0, 0, 0};
+  localparam ring_t THRESH_16 = '{0, 269, 702, 0, 0, 0, 0, 0, 0};
+  localparam ring_t RADIUS_64 = '{24, 122, 219, 317, 414, 610, 707, 902, 1195};
+  localparam ring_t THRESH_64 = '{0, 64, 168, 266, 365, 508, 658, 802, 1044};
   localparam int USED_16 = 3;
 
   // ===========================================================================
@@ -122,6 +125,7 @@ module dl_err
   logic      [1:0][SYMBOLS-1:0][   SQ_W-1:0] sq_im1;
   logic      [1:0][SYMBOLS-1:0][LEVEL_W-1:0] level_re1;
   logic      [1:0][SYMBOLS-1:0][LEVEL_W-1:0] level_im1;
+  logic      [1:0][SYMBOLS-1:0]              known1;
   trig_t     [1:0][SYMBOLS-1:0]              cos1;
   trig_t     [1:0][SYMBOLS-1:0]              sin1;
   trig_t     [1:0][SYMBOLS-1:0]              cos_table;
@@ -174,9 +178,20 @@ module dl_err
     end
   end
 
+  // Header and pilot symbols take the reference ring after frame lock
   always_ff @(posedge clk) begin
-    if (!rst_n) ctl_mode1 <= ERR_CMA;
-    else if (cpr.step) ctl_mode1 <= ctl.err_mode;
+    if (!rst_n) begin
+      ctl_mode1 <= ERR_CMA;
+      known1    <= '0;
+    end else if (cpr.step) begin
+      ctl_mode1 <= ctl.err_mode;
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          known1[i][n] <= (cpr.ksb[i][n].mark == MARK_HEADER) ||
+              (cpr.ksb[i][n].mark == MARK_PILOT);
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -199,12 +214,14 @@ module dl_err
     end
   end
 
-  // Decided level of a rail on the grid of the format
-  function automatic diff_t level_value(input fmt_e fmt, input logic [LEVEL_W-1:0] level);
+  // Decided level of a rail, the reference point for a known symbol
+  function automatic diff_t level_value(input fmt_e fmt, input logic [LEVEL_W-1:0] level,
+                                        input logic known, input logic negative);
+    if (known) return negative ? -diff_t'(REF_LEVEL) : diff_t'(REF_LEVEL);
     unique case (fmt)
-      FMT_16QAM: level_value = diff_t'({level[1:0], 7'd0}) + diff_t'(64 - 256);
-      FMT_64QAM: level_value = diff_t'({level[2:0], 6'd0}) + diff_t'(32 - 256);
-      default:   level_value = diff_t'({level[0], 8'd0}) + diff_t'(128 - 256);
+      FMT_16QAM: level_value = diff_t'(GRID_LEVEL[1][level]);
+      FMT_64QAM: level_value = diff_t'(GRID_LEVEL[2][level]);
+      default:   level_value = diff_t'(GRID_LEVEL[0][level]);
     endcase
   endfunction
 
@@ -217,6 +234,7 @@ module dl_err
   diff_t     [1:0][SYMBOLS-1:0]            diff_im2;
   err_mode_e                               mode2;
   fmt_e      [1:0][SYMBOLS-1:0]            fmt2;
+  logic      [1:0][SYMBOLS-1:0]            known2;
   radius_t   [1:0][SYMBOLS-1:0]            radius2;
 
   logic      [1:0][SYMBOLS-1:0][   SQ_W:0] power1;
@@ -245,8 +263,10 @@ module dl_err
                   (power1[i][n] >= ((SQ_W + 1)'(THRESH_16[j]) << POWER_SHIFT));
             end
           end
-          diff_re2[i][n] <= diff_t'(r1[i][n].re) - level_value(fmt_now[i][n], level_re1[i][n]);
-          diff_im2[i][n] <= diff_t'(r1[i][n].im) - level_value(fmt_now[i][n], level_im1[i][n]);
+          diff_re2[i][n] <= diff_t'(r1[i][n].re) - level_value(
+              fmt_now[i][n], level_re1[i][n], known1[i][n], r1[i][n].re[SYM_W-1]);
+          diff_im2[i][n] <= diff_t'(r1[i][n].im) - level_value(
+              fmt_now[i][n], level_im1[i][n], known1[i][n], r1[i][n].im[SYM_W-1]);
         end
       end
     end
@@ -257,10 +277,12 @@ module dl_err
     if (!rst_n) begin
       mode2   <= ERR_CMA;
       fmt2    <= '0;
+      known2  <= '0;
       radius2 <= '0;
     end else if (cpr.step) begin
       mode2   <= (mode_now == ERR_RDE || mode_now == ERR_DD) ? mode_now : ERR_CMA;
       fmt2    <= fmt_now;
+      known2  <= known1;
       radius2 <= radius_now;
     end
   end
@@ -275,6 +297,8 @@ module dl_err
       for (int n = 0; n < SYMBOLS; n++) begin
         if (mode2 != ERR_RDE) begin
           radius[i][n] = Q_W'(radius2[i][n]);
+        end else if (known2[i][n]) begin
+          radius[i][n] = Q_W'(RADIUS_REF);
         end else if (fmt2[i][n] == FMT_64QAM) begin
           radius[i][n] = RADIUS_64[0];
           for (int j = 1; j < RINGS; j++) begin
@@ -286,7 +310,7 @@ module dl_err
             if (above2[i][n][j]) radius[i][n] = RADIUS_16[j];
           end
         end else begin
-          radius[i][n] = Q_W'(RADIUS_QPSK);
+          radius[i][n] = Q_W'(RADIUS_REF);
         end
       end
     end

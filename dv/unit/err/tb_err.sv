@@ -44,6 +44,7 @@ module tb_err
   // ===========================================================================
   sym_blk_t                               r_in       [BLOCKS+1];
   logic     [1:0][SYMBOLS-1:0][DEC_W-1:0] dec_in     [BLOCKS+1];
+  ksb_blk_t                               ksb_in     [BLOCKS+1];
   phase_t   [1:0][SYMBOLS-1:0]            theta_in   [BLOCKS+1];
   int                                     ctl_mode   [BLOCKS+1];
   bit                                     run_in     [BLOCKS+1];
@@ -81,14 +82,29 @@ module tb_err
   // ===========================================================================
   // Reference error from the specification
   // ===========================================================================
-  function automatic int grid_step(int fmt);
-    return (fmt == 1) ? 64 : (fmt == 2) ? 32 : 128;
+  // Levels at the reference power 32768, rounded, and thresholds at the mean
+  // of neighbouring levels rounded up
+  function automatic int grid_levels(int fmt);
+    return (fmt == 1) ? 4 : (fmt == 2) ? 8 : 2;
+  endfunction
+
+  function automatic real grid_step(int fmt);
+    return (fmt == 1) ? $sqrt(32768.0 / 10.0) : (fmt == 2) ? $sqrt(32768.0 / 42.0) : 128.0;
+  endfunction
+
+  function automatic longint grid_level(int fmt, int index);
+    return longint'($floor(real'(2 * index - grid_levels(fmt) + 1) * grid_step(fmt) + 0.5));
   endfunction
 
   function automatic int level_index(longint value, int fmt);
-    if (value >= 256) return 256 / grid_step(fmt) - 1;
-    if (value < -256) return 0;
-    return int'((value + 256) / (2 * grid_step(fmt)));
+    int index;
+    index = 0;
+    for (int k = 1; k < grid_levels(fmt); k++) begin
+      longint sum;
+      sum = grid_level(fmt, k - 1) + grid_level(fmt, k);
+      if (value >= ((sum >= 0) ? (sum + 1) / 2 : -((-sum) / 2))) index = k;
+    end
+    return index;
   endfunction
 
   function automatic longint quarter_sine(int k);
@@ -105,24 +121,36 @@ module tb_err
     endcase
   endfunction
 
+  // Rings n G^2 / 64 rounded, thresholds at the squared mean ideal amplitude
+  // of neighbouring rings rounded up
   function automatic longint ring_radius(longint q, int fmt);
-    int radius_16[3] = '{128, 640, 1152};
-    int thresh_16[3] = '{0, 336, 878};
-    int radius_64[9] = '{32, 160, 288, 416, 544, 800, 928, 1184, 1568};
-    int thresh_64[9] = '{0, 84, 220, 350, 478, 666, 863, 1053, 1370};
+    int     norms_16[3] = '{2, 10, 18};
+    int     norms_64[9] = '{2, 10, 18, 26, 34, 50, 58, 74, 98};
+    int     count;
+    real    unit;
     longint radius;
-    if (fmt == 1) begin
-      for (int j = 0; j < 3; j++) if (q >= thresh_16[j]) radius = radius_16[j];
-    end else if (fmt == 2) begin
-      for (int j = 0; j < 9; j++) if (q >= thresh_64[j]) radius = radius_64[j];
-    end else begin
-      radius = 512;
+    count = (fmt == 1) ? 3 : 9;
+    unit  = grid_step(fmt) * grid_step(fmt) / 64.0;
+    if (fmt != 1 && fmt != 2) return 512;
+    for (int j = 0; j < count; j++) begin
+      real ring;
+      real below;
+      real thresh;
+      ring = unit * ((fmt == 1) ? norms_16[j] : norms_64[j]);
+      if (j == 0) begin
+        thresh = 0.0;
+      end else begin
+        below  = unit * ((fmt == 1) ? norms_16[j-1] : norms_64[j-1]);
+        thresh = $ceil((($sqrt(below) + $sqrt(ring)) / 2.0) ** 2);
+      end
+      if (real'(q) >= thresh) radius = longint'($floor(ring + 0.5));
     end
     return radius;
   endfunction
 
   function automatic void reference(longint rr, longint ri, int dec, int theta, int mode, int fmt,
-                                    int cma_radius, output longint er, output longint ei);
+                                    int cma_radius, bit known, output longint er,
+                                    output longint ei);
     longint ur;
     longint ui;
     longint c;
@@ -136,16 +164,20 @@ module tb_err
       int     levels;
       longint dr;
       longint di;
-      levels = 256 / grid_step(fmt);
-      dr     = (2 * ((dec & 7) % levels) - levels + 1) * grid_step(fmt);
-      di     = (2 * ((dec >> 3) % levels) - levels + 1) * grid_step(fmt);
-      ur     = (rr - dr) * 1024;
-      ui     = (ri - di) * 1024;
+      levels = grid_levels(fmt);
+      dr     = grid_level(fmt, (dec & 7) % levels);
+      di     = grid_level(fmt, (dec >> 3) % levels);
+      if (known) begin
+        dr = (rr < 0) ? -128 : 128;
+        di = (ri < 0) ? -128 : 128;
+      end
+      ur = (rr - dr) * 512;
+      ui = (ri - di) * 512;
     end else begin
       longint q;
       longint radius;
       q      = (rr * rr + ri * ri) >> 6;
-      radius = (mode == 1) ? ring_radius(q, fmt) : cma_radius;
+      radius = (mode == 1) ? (known ? 512 : ring_radius(q, fmt)) : cma_radius;
       ur     = rr * (q - radius);
       ui     = ri * (q - radius);
     end
@@ -202,9 +234,21 @@ module tb_err
           int     fmt;
           fmt = lane_new(p, b, n, switch_block) ? fmt_second : fmt_first;
           if (fmt == 3) fmt = 0;
-          levels = 256 / grid_step(fmt);
+          levels = grid_levels(fmt);
           size   = 0.8 + 0.4 * uniform();
-          if ($urandom_range(9) == 0) begin
+          ksb_in[b][p][n].known = 2'($urandom_range(3));
+          unique case ($urandom_range(7))
+            0:       ksb_in[b][p][n].mark = MARK_HEADER;
+            1:       ksb_in[b][p][n].mark = MARK_PILOT;
+            2:       ksb_in[b][p][n].mark = mark_e'(2'd3);
+            default: ksb_in[b][p][n].mark = MARK_DATA;
+          endcase
+          if (ksb_in[b][p][n].mark == MARK_HEADER || ksb_in[b][p][n].mark == MARK_PILOT) begin
+            rr = clip(longint'(size * 128.0 * (1 - 2 * ksb_in[b][p][n].known[0]) + 12.0 * gauss()),
+                      SYM_W);
+            ri = clip(longint'(size * 128.0 * (1 - 2 * ksb_in[b][p][n].known[1]) + 12.0 * gauss()),
+                      SYM_W);
+          end else if ($urandom_range(9) == 0) begin
             rr = $urandom_range(1023) - 512;
             ri = $urandom_range(1023) - 512;
           end else begin
@@ -271,10 +315,11 @@ module tb_err
         cpr_if.r        = r_in[sent];
         cpr_if.dec      = dec_in[sent];
         cpr_if.theta    = theta_in[sent];
+        cpr_if.ksb      = ksb_in[sent];
         ctl_if.err_mode = err_mode_e'(ctl_mode[sent]);
         ctl_if.eq_run   = run_in[sent];
-        $fwrite(log_fd, "S %h %h %h %h %0d %0d\n", cpr_if.sb, cpr_if.r, cpr_if.dec, cpr_if.theta,
-                ctl_mode[sent], run_in[sent]);
+        $fwrite(log_fd, "S %h %h %h %h %0d %0d %h\n", cpr_if.sb, cpr_if.r, cpr_if.dec,
+                cpr_if.theta, ctl_mode[sent], run_in[sent], cpr_if.ksb);
       end
       @(negedge clk);
       if (cpr_if.step) begin
@@ -309,7 +354,9 @@ module tb_err
           fmt    = lane_new(p, b, n, switch_block) ? fmt_second : fmt_first;
           radius = lane_new(p, b, n, switch_block) ? radius_second : radius_first;
           reference(r_in[b][p][n].re, r_in[b][p][n].im, int'(dec_in[b][p][n]),
-                    int'(theta_in[b][p][n]), mode, fmt, radius, er, ei);
+                    int'(theta_in[b][p][n]), mode, fmt, radius,
+                    ksb_in[b][p][n].mark == MARK_HEADER || ksb_in[b][p][n].mark == MARK_PILOT, er,
+                    ei);
           if (got_e[b][p][n].re != ERR_W'(er) || got_e[b][p][n].im != ERR_W'(ei)) begin
             ok = 0;
             if (shown < 8) begin
