@@ -29,17 +29,32 @@ module dl_demap_llr
   typedef logic [RAILS-1:0][BITS-1:0][T_W-1:0] rail_mag_t;
 
   // ===========================================================================
-  // Reciprocal table, RT(f) = round(2^14 / (64 + f))
+  // Reciprocal tables scaled by 4G, RS(f) = round(N / (64 + f))
   // ===========================================================================
-  function automatic logic [63:0][RT_W-1:0] make_table();
-    logic [63:0][RT_W-1:0] table_value;
+  // The factor 4G of the LLR is not a power of two for 16QAM and 64QAM, so it
+  // sits in the table, which is read once per block. N = round(512 G) *
+  // 2^(s - 2) with the extra shift s keeping every entry at 9 bits. The QPSK
+  // table is round(2^14 / (64 + f)).
+  localparam int FORMATS = 3;
+
+  // verilog_format: off
+  localparam int RECIP_NUMER[FORMATS] = '{16384, 29309, 28602};
+  localparam int RECIP_SHIFT[FORMATS] = '{    0,     2,     3};
+  // verilog_format: on
+
+  typedef logic [63:0][RT_W-1:0] recip_t;
+
+  function automatic recip_t make_table(input int numer);
+    recip_t table_value;
     for (int f = 0; f < 64; f++) begin
-      table_value[f] = RT_W'((2 * 16384 + 64 + f) / (2 * (64 + f)));
+      table_value[f] = RT_W'((2 * numer + 64 + f) / (2 * (64 + f)));
     end
     return table_value;
   endfunction
 
-  localparam logic [63:0][RT_W-1:0] RECIP = make_table();
+  localparam recip_t RECIP_QPSK = make_table(RECIP_NUMER[0]);
+  localparam recip_t RECIP_16 = make_table(RECIP_NUMER[1]);
+  localparam recip_t RECIP_64 = make_table(RECIP_NUMER[2]);
 
   // ===========================================================================
   // Rails and formats
@@ -69,22 +84,21 @@ module dl_demap_llr
     endcase
   endfunction
 
+  function automatic int recip_shift(input fmt_e value);
+    unique case (value)
+      FMT_16QAM: return RECIP_SHIFT[1];
+      FMT_64QAM: return RECIP_SHIFT[2];
+      default:   return RECIP_SHIFT[0];
+    endcase
+  endfunction
+
   // Gray label of the decided level, b0 (the sign) in bit 0
   function automatic logic [BITS-1:0] decide_label(input logic signed [SYM_W-1:0] x,
                                                    input fmt_e value);
-    logic signed [SYM_W:0] offset;
-    logic        [    2:0] index;
-    logic        [    2:0] gray;
-    offset = (SYM_W + 1)'(x) + (SYM_W + 1)'(256);
-    unique case (value)
-      FMT_16QAM: index = {1'b0, offset[8:7]};
-      FMT_64QAM: index = offset[8:6];
-      default:   index = {2'b00, offset[8]};
-    endcase
-    if (offset[SYM_W]) index = '0;
-    else if (offset[9]) index = 3'((1 << rail_bits(value)) - 1);
-
-    gray = index ^ (index >> 1);
+    logic [2:0] index;
+    logic [2:0] gray;
+    index = grid_decide(GRID_THRESH, value, int'(x));
+    gray  = index ^ (index >> 1);
     unique case (value)
       FMT_16QAM: return {1'b0, gray[0], ~gray[1]};
       FMT_64QAM: return {gray[0], gray[1], ~gray[2]};
@@ -92,49 +106,55 @@ module dl_demap_llr
     endcase
   endfunction
 
-  // Max-log magnitudes of b0, b1, b2, each a linear piece chosen by a[9:6]
+  // Breaks of the max-log pieces at the positive decision thresholds
+  typedef logic signed [T_W+1:0] piece_t;
+
+  localparam piece_t BREAK_16 = 115;
+  localparam piece_t BREAK_64_1 = 56;
+  localparam piece_t BREAK_64_2 = 112;
+  localparam piece_t BREAK_64_3 = 168;
+
+  // Max-log magnitudes of b0, b1, b2, each a linear piece chosen by the breaks
   function automatic logic [BITS-1:0][T_W-1:0] magnitude(input logic [MAG_W-1:0] a,
                                                          input fmt_e value);
-    logic signed [T_W+1:0] a_s;
-    logic        [    3:0] region;
-    // Every piece is 0 to 1664 in its own region, so the top bits are dropped
+    piece_t a_s;
+    // Every piece is 0 to 1712 in its own region, so the top bits are dropped
     /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [T_W+1:0] bit0;
-    logic signed [T_W+1:0] bit1;
-    logic signed [T_W+1:0] bit2;
+    piece_t bit0;
+    piece_t bit1;
+    piece_t bit2;
     /* verilator lint_on UNUSEDSIGNAL */
-    a_s    = (T_W + 2)'(a);
-    region = a[MAG_W-1:6];
-    bit1   = '0;
-    bit2   = '0;
+    a_s  = (T_W + 2)'(a);
+    bit1 = '0;
+    bit2 = '0;
     unique case (value)
       FMT_16QAM: begin
-        bit0 = region < 4'd2 ? a_s : 2 * a_s - 128;
-        bit1 = region < 4'd2 ? 128 - a_s : a_s - 128;
+        if (a_s < BREAK_16) begin
+          bit0 = a_s;
+          bit1 = BREAK_16 - a_s;
+        end else begin
+          bit0 = 2 * a_s - BREAK_16;
+          bit1 = a_s - BREAK_16;
+        end
       end
       FMT_64QAM: begin
-        unique case (region)
-          4'd0: begin
-            bit0 = a_s;
-            bit1 = 192 - 2 * a_s;
-            bit2 = 64 - a_s;
-          end
-          4'd1: begin
-            bit0 = 2 * a_s - 64;
-            bit1 = 128 - a_s;
-            bit2 = a_s - 64;
-          end
-          4'd2: begin
-            bit0 = 3 * a_s - 192;
-            bit1 = a_s - 128;
-            bit2 = 192 - a_s;
-          end
-          default: begin
-            bit0 = 4 * a_s - 384;
-            bit1 = 2 * a_s - 320;
-            bit2 = a_s - 192;
-          end
-        endcase
+        if (a_s < BREAK_64_1) begin
+          bit0 = a_s;
+          bit1 = BREAK_64_3 - 2 * a_s;
+          bit2 = BREAK_64_1 - a_s;
+        end else if (a_s < BREAK_64_2) begin
+          bit0 = 2 * a_s - BREAK_64_1;
+          bit1 = BREAK_64_2 - a_s;
+          bit2 = a_s - BREAK_64_1;
+        end else if (a_s < BREAK_64_3) begin
+          bit0 = 3 * a_s - BREAK_64_1 - BREAK_64_2;
+          bit1 = a_s - BREAK_64_2;
+          bit2 = BREAK_64_3 - a_s;
+        end else begin
+          bit0 = 4 * a_s - BREAK_64_1 - BREAK_64_2 - BREAK_64_3;
+          bit1 = 2 * a_s - BREAK_64_2 - BREAK_64_3;
+          bit2 = a_s - BREAK_64_3;
+        end
       end
       default: begin
         bit0 = a_s;
@@ -182,7 +202,7 @@ module dl_demap_llr
   always_ff @(posedge step_clk) begin
     if (step || CLOCK_GATING) begin
       fmt2  <= fmt_grid;
-      exp2  <= EXP_W'(lead) + EXP_W'(rail_bits(fmt_grid) - 1);
+      exp2  <= EXP_W'(lead) + EXP_W'(recip_shift(fmt_grid));
       frac2 <= nv_norm[NV_W-2-:FRAC_W];
       for (int l = 0; l < S; l++) begin
         for (int c = 0; c < RAILS; c++) begin
@@ -209,7 +229,11 @@ module dl_demap_llr
       label3 <= label2;
       fmt3   <= fmt2;
       exp3   <= exp2;
-      recip3 <= RECIP[frac2];
+      unique case (fmt2)
+        FMT_16QAM: recip3 <= RECIP_16[frac2];
+        FMT_64QAM: recip3 <= RECIP_64[frac2];
+        default:   recip3 <= RECIP_QPSK[frac2];
+      endcase
       for (int l = 0; l < S; l++) begin
         for (int c = 0; c < RAILS; c++) t3[l][c] <= magnitude(mag2[l][c], fmt2);
       end

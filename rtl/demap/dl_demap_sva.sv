@@ -117,24 +117,24 @@ module dl_demap_sva
   function automatic expect_t decide(input sym_blk_t value, input fmt_e format);
     expect_t                 result;
     int                      levels;
-    int                      step_size;
+    logic        [      1:0] row;
     int                      index;
     int                      rail;
     logic signed [SYM_W-1:0] x;
     unique case (format)
       FMT_16QAM: begin
-        levels    = 4;
-        step_size = 64;
+        levels = 4;
+        row    = 2'd1;
         result.width = 2'd2;
       end
       FMT_64QAM: begin
-        levels    = 8;
-        step_size = 32;
+        levels = 8;
+        row    = 2'd2;
         result.width = 2'd3;
       end
       default: begin
-        levels    = 2;
-        step_size = 128;
+        levels = 2;
+        row    = 2'd0;
         result.width = 2'd1;
       end
     endcase
@@ -144,7 +144,7 @@ module dl_demap_sva
         x     = c[0] ? value[c/2][l].im : value[c/2][l].re;
         index = 0;
         for (int k = 1; k < levels; k++) begin
-          if (int'(x) >= (2 * k - levels) * step_size) index++;
+          if (int'(x) >= GRID_THRESH[row][k]) index++;
         end
         rail = (levels - 1 - index) ^ ((levels - 1 - index) >> 1);
         for (int b = 0; b < int'(result.width); b++) begin

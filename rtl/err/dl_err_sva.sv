@@ -12,7 +12,11 @@ module dl_err_sva
     input seq_t err_seq,
     input logic err_valid,
     input logic eq_run,
-    input logic [1:0] mode
+    input logic [1:0] mode,
+    input sym_blk_t r1,
+    input logic [1:0][SYMBOLS-1:0] known1,
+    input logic [1:0][SYMBOLS-1:0][SYM_W:0] diff_re2,
+    input logic [1:0][SYMBOLS-1:0][SYM_W:0] diff_im2
 );
 
   default clocking cb @(posedge clk);
@@ -77,6 +81,23 @@ module dl_err_sva
     cover property (step && count == LAT_ERR && mode_seen[MODE_AT] == 2'(m));
   end
 
+  // ===========================================================================
+  // Header and pilot symbols are decided to the reference point
+  // ===========================================================================
+  function automatic logic [SYM_W:0] to_reference(input logic signed [SYM_W-1:0] value);
+    return (SYM_W + 1)'(value) - (value[SYM_W-1] ? -(SYM_W + 1)'(REF_LEVEL) :
+                                                 (SYM_W + 1)'(REF_LEVEL));
+  endfunction
+
+  for (genvar i = 0; i < 2; i++) begin : g_known_out
+    for (genvar n = 0; n < SYMBOLS; n++) begin : g_known_lane
+      a_known_reference :
+      assert property (step && known1[i][n] |=>
+          diff_re2[i][n] == to_reference($past(r1[i][n].re)) &&
+          diff_im2[i][n] == to_reference($past(r1[i][n].im)));
+    end
+  end
+
   c_mode_change :
   cover property (step && count == LAT_ERR && mode_seen[MODE_AT] != mode_seen[MODE_AT+1]);
 
@@ -90,5 +111,9 @@ bind dl_err dl_err_sva u_sva (
     .err_seq  (err.seq),
     .err_valid(err.valid),
     .eq_run   (ctl.eq_run),
-    .mode     (mode2)
+    .mode     (mode2),
+    .r1       (r1),
+    .known1   (known1),
+    .diff_re2 (diff_re2),
+    .diff_im2 (diff_im2)
 );

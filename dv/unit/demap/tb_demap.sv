@@ -77,60 +77,87 @@ module tb_demap;
     return 1;
   endfunction
 
+  // Levels at the reference power 32768, rounded, and thresholds at the mean
+  // of neighbouring levels rounded up
+  function automatic int grid_level(input int width, input int index);
+    real step_size;
+    int  levels;
+    levels    = 1 << width;
+    step_size = (width == 1) ? 128.0 : $sqrt(32768.0 * 3.0 / (2.0 * (levels * levels - 1)));
+    return int'($floor(real'(2 * index - levels + 1) * step_size + 0.5));
+  endfunction
+
+  function automatic int grid_thresh(input int width, input int k);
+    int sum;
+    sum = grid_level(width, k - 1) + grid_level(width, k);
+    return (sum >= 0) ? (sum + 1) / 2 : -((-sum) / 2);
+  endfunction
+
+  // Max-log magnitude with its breaks at the positive thresholds
+  function automatic int ref_magnitude(input int a, input int width, input int b);
+    int c1;
+    int c2;
+    int c3;
+    if (width == 1) return a;
+    if (width == 2) begin
+      c1 = grid_thresh(2, 3);
+      if (b == 0) return (a < c1) ? a : 2 * a - c1;
+      return (a < c1) ? c1 - a : a - c1;
+    end
+    c1 = grid_thresh(3, 5);
+    c2 = grid_thresh(3, 6);
+    c3 = grid_thresh(3, 7);
+    if (b == 0) begin
+      if (a < c1) return a;
+      if (a < c2) return 2 * a - c1;
+      if (a < c3) return 3 * a - c1 - c2;
+      return 4 * a - c1 - c2 - c3;
+    end
+    if (b == 1) begin
+      if (a < c1) return c3 - 2 * a;
+      if (a < c3) return (a < c2) ? c2 - a : a - c2;
+      return 2 * a - c2 - c3;
+    end
+    return ((a < c2) ? c2 - a : a - c2) < c1 ? c1 - ((a < c2) ? c2 - a : a - c2) :
+        ((a < c2) ? c2 - a : a - c2) - c1;
+  endfunction
+
   // LLR of bit b (0 is the sign) of rail value x
   function automatic logic [LLR_W-1:0] ref_llr(
       input logic signed [SYM_W-1:0] x, input logic [NV_W-1:0] nv, input fmt_e fmt, input int b);
     int width;
     int levels;
-    int step_size;
-    int nearest;
-    int best;
-    int one_best;
-    int zero_best;
+    int index;
+    int label;
     int t;
     int nvv;
     int e;
     int ex;
     int f;
+    int numer;
+    int shift;
     int rt;
     int p;
     int u;
     int mag;
     bit bit_one;
-    width     = bits_per_rail(fmt);
-    levels    = 1 << width;
-    step_size = 256 / levels;
-    nearest   = 0;
-    best      = 1 << 30;
-    one_best  = 1 << 30;
-    zero_best = 1 << 30;
-    for (int i = 0; i < levels; i++) begin
-      int level;
-      int label;
-      int distance;
-      level    = (2 * i - levels + 1) * step_size;
-      label    = (i ^ (i >> 1)) ^ (levels / 2);
-      distance = (int'(x) - level) * (int'(x) - level);
-      if (distance <= best) begin
-        best    = distance;
-        nearest = label;
-      end
-      if ((label >> (width - 1 - b)) & 1) begin
-        if (distance < one_best) one_best = distance;
-      end else if (distance < zero_best) begin
-        zero_best = distance;
-      end
-    end
-    bit_one = 1'((nearest >> (width - 1 - b)) & 1);
-    t       = (one_best - zero_best) / (4 * step_size);
-    if (t < 0) t = -t;
+    width  = bits_per_rail(fmt);
+    levels = 1 << width;
+    index  = 0;
+    for (int k = 1; k < levels; k++) if (int'(x) >= grid_thresh(width, k)) index = k;
+    label   = (index ^ (index >> 1)) ^ (levels / 2);
+    bit_one = 1'((label >> (width - 1 - b)) & 1);
+    t       = ref_magnitude((x < 0) ? -int'(x) : int'(x), width, b);
 
+    // Scaled reciprocal, round(512 G) * 2^(s - 2) / (64 + f)
+    numer = (width == 1) ? 16384 : (width == 2) ? 29309 : 28602;
+    shift = (width == 1) ? 0 : (width == 2) ? 2 : 3;
     nvv = (nv == 0) ? 1 : int'(nv);
     e   = 0;
     for (int k = 0; k < 16; k++) if ((nvv >> k) & 1) e = k;
     f  = ((nvv << (15 - e)) >> 9) & 63;
-    rt = (2 * 16384 + 64 + f) / (2 * (64 + f));
-    ex = e + width - 1;
+    rt = (2 * numer + 64 + f) / (2 * (64 + f));
+    ex = e + shift;
     p  = t * rt;
     if (ex == 0) u = 2 * p;
     else if (ex == 1) u = p;
@@ -277,7 +304,7 @@ module tb_demap;
   function automatic logic [SYM_W-1:0] rail_draw();
     int level;
     if (near_grid == 0 || next_rand() % 2 == 0) return SYM_W'(next_rand());
-    level = (2 * int'(next_rand() % 8) - 7) * 32;
+    level = grid_level(3, int'(next_rand() % 8));
     return SYM_W'(level + int'(next_rand() % 65) - 32);
   endfunction
 
