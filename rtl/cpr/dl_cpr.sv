@@ -125,6 +125,59 @@ module dl_cpr
   end
 
   // ===========================================================================
+  // Estimator and segment starts per lane, with the block in stage 1
+  // ===========================================================================
+  logic     [1:0][SYMBOLS-1:0] bps_sel;
+  logic     [1:0][SYMBOLS-1:0] known;
+  logic     [1:0][SYMBOLS-1:0] seg_start;
+  logic                        last_valid;
+  logic     [1:0]              last_bps;
+  fmt_e     [1:0]              last_grid;
+  fmt_blk_t                    grid;
+  sym_blk_t                    sym_vv;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        bps_sel[p][n] = (fmt_lane[p][n] == FMT_16QAM) || (fmt_lane[p][n] == FMT_64QAM) ||
+            active.cpr_bps;
+        grid[p][n] = (fmt_lane[p][n] == FMT_16QAM || fmt_lane[p][n] == FMT_64QAM) ?
+            fmt_lane[p][n] : FMT_QPSK;
+        known[p][n] = (ksb_q[p][n].mark == MARK_HEADER) || (ksb_q[p][n].mark == MARK_PILOT);
+        sym_vv[p][n] = bps_sel[p][n] ? '0 : sym_q[p][n];
+      end
+    end
+  end
+
+  // A segment starts where the estimator or the grid of an output changes
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        logic before_bps;
+        fmt_e before_grid;
+        before_bps  = (n == 0) ? last_bps[p] : bps_sel[p][(n+SYMBOLS-1)%SYMBOLS];
+        before_grid = (n == 0) ? last_grid[p] : grid[p][(n+SYMBOLS-1)%SYMBOLS];
+        seg_start[p][n] = live_q[0] && (n != 0 || last_valid) &&
+            ((bps_sel[p][n] != before_bps) || (grid[p][n] != before_grid));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+      last_bps   <= '0;
+      last_grid  <= '{default: FMT_QPSK};
+    end else if (step && live_q[0]) begin
+      last_valid <= 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        last_bps[p]  <= bps_sel[p][SYMBOLS-1];
+        last_grid[p] <= grid[p][SYMBOLS-1];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Window sums and their angles
   // ===========================================================================
   logic signed [WS_W-1:0] sum_re[2][SYMBOLS];
@@ -135,7 +188,7 @@ module dl_cpr
       .clk    (clk),
       .rst_n  (rst_n),
       .step   (step),
-      .sym_in (sym_q),
+      .sym_in (sym_vv),
       .live_in(live_q[0]),
       .half_in(active.cpr_window[HALF_W:1]),
       .sum_re (sum_re),
@@ -161,18 +214,24 @@ module dl_cpr
   // ===========================================================================
   logic [1:0][SYMBOLS-1:0][INDEX_W-1:0] search;
   logic [1:0][SYMBOLS-1:0][INDEX_W-1:0] search_late;
-  logic [1:0][SYMBOLS-1:0]              bps_sel;
   logic [1:0][SYMBOLS-1:0]              bps_late;
 
+  logic [1:0][SYMBOLS-1:0] vv_sel;
+
+  assign vv_sel = ~bps_sel;
+
   dl_cpr_bps u_bps (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .step   (step),
-      .sym_in (in.data),
-      .live_in(live_in),
-      .fmt_in (fmt_lane),
-      .half_in(active.cpr_window[HALF_W:1]),
-      .index  (search)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step    (step),
+      .sym_in  (in.data),
+      .live_in (live_in),
+      .fmt_in  (fmt_lane),
+      .known_in(known),
+      .idle_in (vv_sel),
+      .start_in(seg_start),
+      .half_in (active.cpr_window[HALF_W:1]),
+      .index   (search)
   );
 
   // The vector angle is the longer branch, so the search result waits for it.
@@ -186,15 +245,6 @@ module dl_cpr
       .din  (search),
       .dout (search_late)
   );
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int n = 0; n < SYMBOLS; n++) begin
-        bps_sel[p][n] = (fmt_lane[p][n] == FMT_16QAM) || (fmt_lane[p][n] == FMT_64QAM) ||
-            active.cpr_bps;
-      end
-    end
-  end
 
   dl_step_delay #(
       .WIDTH($bits(bps_sel)),
@@ -377,19 +427,9 @@ module dl_cpr
   // Output: decisions and registers
   // ===========================================================================
   // Level index of a rail on the grid of the format
-  localparam logic signed [SYM_W-1:0] GRID_EDGE = SYM_W'(256);
-
   function automatic logic [LEVEL_W-1:0] level(input fmt_e fmt,
                                                input logic signed [SYM_W-1:0] value);
-    logic [2:0] top;
-    top = 3'((value + GRID_EDGE) >> 6);
-    if (value >= GRID_EDGE) top = 3'd7;
-    if (value < -GRID_EDGE) top = 3'd0;
-    unique case (fmt)
-      FMT_16QAM: return LEVEL_W'(top[2:1]);
-      FMT_64QAM: return LEVEL_W'(top);
-      default:   return LEVEL_W'(top[2]);
-    endcase
+    return LEVEL_W'(grid_decide(GRID_THRESH, fmt, int'(value)));
   endfunction
 
   always_ff @(posedge clk) begin

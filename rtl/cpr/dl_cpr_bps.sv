@@ -14,6 +14,9 @@ module dl_cpr_bps
     input  sym_blk_t                                        sym_in,
     input  logic                                            live_in,
     input  fmt_blk_t                                        fmt_in,
+    input  logic     [       1:0][SYMBOLS-1:0]              known_in,
+    input  logic     [       1:0][SYMBOLS-1:0]              idle_in,
+    input  logic     [       1:0][SYMBOLS-1:0]              start_in,
     input  logic     [HALF_W-1:0]                           half_in,
     output logic     [       1:0][SYMBOLS-1:0][INDEX_W-1:0] index
 );
@@ -29,7 +32,6 @@ module dl_cpr_bps
   localparam int DIST_MAX = 31;
   localparam int D_W = 11;
   localparam int SUM_W = 17;
-  localparam int EDGE = 64;
 
   typedef logic signed [Z_W-1:0] z_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -88,21 +90,43 @@ module dl_cpr_bps
   // ===========================================================================
   // Per-block settings along the pipe
   // ===========================================================================
-  fmt_blk_t              fmt_q  [2];
+  // The distance grid is QPSK for a known symbol, and a symbol of the
+  // Viterbi-Viterbi estimator is idle here.
+  typedef logic [1:0][SYMBOLS-1:0] flags_t;
+
+  fmt_blk_t              grid_q [2];
+  flags_t                idle_q [2];
+  flags_t                start_q[4];
   logic     [HALF_W-1:0] half_q [4];
   logic     [       4:0] live_q;
 
+  fmt_blk_t              grid_in;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) grid_in[p][n] = known_in[p][n] ? FMT_QPSK : fmt_in[p][n];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fmt_q  <= '{default: fmt_blk_t'('0)};
-      half_q <= '{default: '0};
-      live_q <= '0;
+      grid_q  <= '{default: fmt_blk_t'('0)};
+      idle_q  <= '{default: '0};
+      start_q <= '{default: '0};
+      half_q  <= '{default: '0};
+      live_q  <= '0;
     end else if (step) begin
-      fmt_q[0]  <= fmt_in;
-      fmt_q[1]  <= fmt_q[0];
-      half_q[0] <= half_in;
-      live_q    <= {live_q[3:0], live_in};
-      for (int k = 1; k < 4; k++) half_q[k] <= half_q[k-1];
+      grid_q[0]  <= grid_in;
+      grid_q[1]  <= grid_q[0];
+      idle_q[0]  <= idle_in;
+      idle_q[1]  <= idle_q[0];
+      start_q[0] <= start_in;
+      half_q[0]  <= half_in;
+      live_q     <= {live_q[3:0], live_in};
+      for (int k = 1; k < 4; k++) begin
+        start_q[k] <= start_q[k-1];
+        half_q[k]  <= half_q[k-1];
+      end
     end
   end
 
@@ -110,14 +134,19 @@ module dl_cpr_bps
   // Stage 2: reduced symbol held
   // ===========================================================================
   // The rotation is one adder tree per rail, so the symbol waits a step
-  // here instead of the products.
+  // here instead of the products. A symbol of the other estimator enters as
+  // zero, so the rotation trees of its lane do not toggle.
   z_t z_re_q[2][SYMBOLS];
   z_t z_im_q[2][SYMBOLS];
 
   always_ff @(posedge step_clk) begin
     if (step || CLOCK_GATING) begin
-      z_re_q <= z_re;
-      z_im_q <= z_im;
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          z_re_q[p][n] <= idle_in[p][n] ? '0 : z_re[p][n];
+          z_im_q[p][n] <= idle_in[p][n] ? '0 : z_im[p][n];
+        end
+      end
     end
   end
 
@@ -177,28 +206,19 @@ module dl_cpr_bps
   // ===========================================================================
   // Stage 4: rail distances to the grid at quarter scale
   // ===========================================================================
+  // Offset from the decided level at quarter scale, clipped
   function automatic dist_t rail_distance(input fmt_e fmt, input rot_t value);
-    rot_t offset;
-    rot_t step_quarter;
-    rot_t error;
-    rot_t magnitude;
+    logic [2:0] decided;
+    rot_t       level;
+    rot_t       error;
+    rot_t       magnitude;
+    decided = grid_decide(GRID_THRESH_QUARTER, fmt, int'(value));
     unique case (fmt)
-      FMT_16QAM: begin
-        step_quarter = rot_t'(16);
-        offset       = rot_t'({4'd0, value[4:0]});
-      end
-      FMT_64QAM: begin
-        step_quarter = rot_t'(8);
-        offset       = rot_t'({5'd0, value[3:0]});
-      end
-      default: begin
-        step_quarter = rot_t'(32);
-        offset       = rot_t'({3'd0, value[5:0]});
-      end
+      FMT_16QAM: level = rot_t'(GRID_LEVEL_QUARTER[1][decided]);
+      FMT_64QAM: level = rot_t'(GRID_LEVEL_QUARTER[2][decided]);
+      default:   level = rot_t'(GRID_LEVEL_QUARTER[0][decided]);
     endcase
-    if (value >= rot_t'(EDGE)) error = value - rot_t'(EDGE) + step_quarter;
-    else if (value < -rot_t'(EDGE)) error = value + rot_t'(EDGE) - step_quarter;
-    else error = offset - step_quarter;
+    error     = value - level;
     magnitude = error[ROT_W-1] ? -error : error;
     return (magnitude > rot_t'(DIST_MAX)) ? dist_t'(DIST_MAX) : dist_t'(magnitude);
   endfunction
@@ -211,8 +231,10 @@ module dl_cpr_bps
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           for (int b = 0; b < PHASES; b++) begin
-            dist_re[p][n][b] <= rail_distance(fmt_q[1][p][n], rot_re[p][n][b]);
-            dist_im[p][n][b] <= rail_distance(fmt_q[1][p][n], rot_im[p][n][b]);
+            dist_re[p][n][b] <= idle_q[1][p][n] ? '0 : rail_distance(grid_q[1][p][n],
+                                                                     rot_re[p][n][b]);
+            dist_im[p][n][b] <= idle_q[1][p][n] ? '0 : rail_distance(grid_q[1][p][n],
+                                                                     rot_im[p][n][b]);
           end
         end
       end
@@ -266,6 +288,7 @@ module dl_cpr_bps
       .step    (step),
       .value_in(distance),
       .live_in (live_q[4]),
+      .start_in(start_q[3]),
       .half_in (half_q[3]),
       .sum     (sum)
   );

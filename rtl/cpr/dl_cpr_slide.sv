@@ -15,6 +15,7 @@ module dl_cpr_slide
     input  logic                                                      step,
     input  logic [       1:0][SYMBOLS-1:0][CHANNELS-1:0][VALUE_W-1:0] value_in,
     input  logic                                                      live_in,
+    input  logic [       1:0][SYMBOLS-1:0]                            start_in,
     input  logic [HALF_W-1:0]                                         half_in,
     output logic [       1:0][SYMBOLS-1:0][CHANNELS-1:0][  SUM_W-1:0] sum
 );
@@ -97,6 +98,20 @@ module dl_cpr_slide
     end
   end
 
+  // Segment starts along the prefix stages
+  logic [1:0][SYMBOLS-1:0] start_pre_q;
+  logic [1:0][SYMBOLS-1:0] start_mid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pre_q <= '0;
+      start_mid_q <= '0;
+    end else if (step) begin
+      start_pre_q <= start_in;
+      start_mid_q <= start_pre_q;
+    end
+  end
+
   assign inc = prefix_levels(mid_q, 4, LEVELS - 1);
 
   // ===========================================================================
@@ -129,6 +144,54 @@ module dl_cpr_slide
         end
       end
       for (int b = 1; b < HIST; b++) hist_q[b] <= hist_q[b-1];
+    end
+  end
+
+  // ===========================================================================
+  // Segment start within reach of the centre block
+  // ===========================================================================
+  // Starts are at least 96 symbols apart, so at most one lies in the reach
+  // of the windows of the centre block. Its position is found one step ahead
+  // from the flags that the history takes next.
+  localparam int FLAT = HIST * SYMBOLS;
+  localparam int REACH_FIRST = CENTRE - HALF_MAX + 1;
+  localparam int REACH_LAST = CENTRE + SYMBOLS - 1 + HALF_MAX;
+  localparam int CUT_W = $clog2(FLAT);
+
+  typedef logic [1:0][SYMBOLS-1:0] flags_t;
+
+  flags_t [HIST-1:0] start_hist_q;
+  logic   [     1:0] cut_any_q;
+  logic   [CUT_W-1:0] cut_pos_q [2];
+
+  function automatic logic start_flat(input flags_t [HIST-1:0] hist, input int p, input int k);
+    return hist[HIST-1-k/SYMBOLS][p][k%SYMBOLS];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_hist_q <= '0;
+      cut_any_q    <= '0;
+      cut_pos_q    <= '{default: '0};
+    end else if (step) begin
+      flags_t [HIST-1:0] flags_next;
+      flags_next[0] = start_mid_q;
+      for (int b = 1; b < HIST; b++) flags_next[b] = start_hist_q[b-1];
+      start_hist_q <= flags_next;
+      for (int p = 0; p < 2; p++) begin
+        logic             any;
+        logic [CUT_W-1:0] pos;
+        any = 1'b0;
+        pos = '0;
+        for (int k = REACH_FIRST; k <= REACH_LAST; k++) begin
+          if (start_flat(flags_next, p, k)) begin
+            any = 1'b1;
+            pos = pos | CUT_W'(k);
+          end
+        end
+        cut_any_q[p] <= any;
+        cut_pos_q[p] <= pos;
+      end
     end
   end
 
@@ -203,11 +266,45 @@ module dl_cpr_slide
     end
   end
 
+  // Running sum up to the segment start, by the flags themselves
+  acc_t [1:0][CHANNELS-1:0] cut_sum;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        cut_sum[p][c] = '0;
+        for (int k = REACH_FIRST; k <= REACH_LAST; k++) begin
+          if (start_flat(start_hist_q, p, k)) cut_sum[p][c] = cut_sum[p][c] | flat(p, k, c);
+        end
+      end
+    end
+  end
+
+  // A window that reaches over the start ends there
+  logic [1:0][SYMBOLS-1:0] cut_lead;
+  logic [1:0][SYMBOLS-1:0] cut_lag;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int n = 0; n < SYMBOLS; n++) begin
+        logic [CUT_W:0] centre;
+        logic [CUT_W:0] pos;
+        centre = (CUT_W + 1)'(CENTRE + n);
+        pos = (CUT_W + 1)'(cut_pos_q[p]);
+        cut_lead[p][n] = cut_any_q[p] && (pos > centre) && (pos < centre + (CUT_W + 1)'(half));
+        cut_lag[p][n] = cut_any_q[p] && (pos <= centre) && (pos + (CUT_W + 1)'(half) > centre);
+      end
+    end
+  end
+
   always_ff @(posedge step_clk) begin
     if (step || CLOCK_GATING) begin
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          for (int c = 0; c < CHANNELS; c++) sum[p][n][c] <= lead[p][c][n] - lag[p][c][n];
+          for (int c = 0; c < CHANNELS; c++) begin
+            sum[p][n][c] <= (cut_lead[p][n] ? cut_sum[p][c] : lead[p][c][n]) -
+                (cut_lag[p][n] ? cut_sum[p][c] : lag[p][c][n]);
+          end
         end
       end
     end

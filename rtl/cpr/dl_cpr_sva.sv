@@ -21,7 +21,13 @@ module dl_cpr_sva
     input logic     [1:0][SYMBOLS-1:0][DEC_W-1:0] out_dec,
     input phase_t   [1:0][SYMBOLS-1:0]            out_theta,
     input logic     [1:0][SYMBOLS-1:0]            out_jump,
-    input fmt_blk_t                               out_fmt
+    input fmt_blk_t                               out_fmt,
+    input logic     [(2*CPR_LOOKAHEAD+1)-1:0][1:0][SYMBOLS-1:0] seg_hist,
+    input logic     [1:0][SYMBOLS-1:0]            bps_sel,
+    input sym_blk_t                               vv_sym,
+    input logic     [1:0][SYMBOLS-1:0]            bps_idle,
+    input logic signed [7:0]                      bps_re     [2][SYMBOLS],
+    input logic signed [7:0]                      bps_im     [2][SYMBOLS]
 );
 
   // ===========================================================================
@@ -45,16 +51,61 @@ module dl_cpr_sva
   // ===========================================================================
   function automatic logic nearest(input logic [1:0] fmt, input logic signed [SYM_W-1:0] value,
                                    input logic [2:0] level);
-    int grid_step;
+    int row;
     int levels;
-    int offset;
-    grid_step = (fmt == FMT_16QAM) ? 64 : (fmt == FMT_64QAM) ? 32 : 128;
-    levels = 256 / grid_step;
+    int own;
+    row = (fmt == FMT_16QAM) ? 1 : (fmt == FMT_64QAM) ? 2 : 0;
+    levels = 2 << row;
     if (int'(level) >= levels) return 1'b0;
-    offset = int'(value) - (2 * int'(level) - levels + 1) * grid_step;
-    if (offset >= -grid_step && offset < grid_step) return 1'b1;
-    return (int'(level) == levels - 1 && int'(value) >= 256) || (level == 0 && int'(value) < -256);
+    own = int'(value) - GRID_LEVEL[row][level];
+    if (own < 0) own = -own;
+    for (int j = 0; j < levels; j++) begin
+      int other;
+      other = int'(value) - GRID_LEVEL[row][j];
+      if (other < 0) other = -other;
+      if (other < own || (other == own && j > int'(level))) return 1'b0;
+    end
+    return 1'b1;
   endfunction
+
+  // ===========================================================================
+  // One segment start at most within the reach of the search windows
+  // ===========================================================================
+  localparam int LA = CPR_LOOKAHEAD;
+  localparam int HIST = 2 * LA + 1;
+  localparam int CENTRE = LA * SYMBOLS;
+  localparam int REACH_FIRST = CENTRE - 31;
+  localparam int REACH_LAST = CENTRE + SYMBOLS + 31;
+
+  function automatic int starts_in_reach(input logic [HIST-1:0][1:0][SYMBOLS-1:0] hist,
+                                         input int p);
+    int count;
+    count = 0;
+    for (int k = REACH_FIRST; k <= REACH_LAST; k++) begin
+      if (hist[HIST-1-k/SYMBOLS][p][k%SYMBOLS]) count++;
+    end
+    return count;
+  endfunction
+
+  a_one_start_x :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_in_reach(seg_hist, 0) <= 1);
+
+  a_one_start_y :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_in_reach(seg_hist, 1) <= 1);
+
+  // ===========================================================================
+  // Each estimator sees zero for the symbols of the other
+  // ===========================================================================
+  for (genvar p = 0; p < 2; p++) begin : g_iso_pol
+    for (genvar n = 0; n < SYMBOLS; n++) begin : g_iso_lane
+      a_vv_isolated :
+      assert property (@(posedge clk) disable iff (!rst_n) bps_sel[p][n] |-> vv_sym[p][n] == '0);
+
+      a_bps_isolated :
+      assert property (@(posedge clk) disable iff (!rst_n) bps_idle[p][n] |->
+          bps_re[p][n] == '0 && bps_im[p][n] == '0);
+    end
+  end
 
   // ===========================================================================
   // Quadrant steps are one quarter turn at most
@@ -107,5 +158,11 @@ bind dl_cpr dl_cpr_sva u_cpr_sva (
     .out_dec    (out.dec),
     .out_theta  (out.theta),
     .out_jump   (out.jump),
-    .out_fmt    (fmt_late)
+    .out_fmt    (fmt_late),
+    .seg_hist   (u_bps.u_slide.start_hist_q),
+    .bps_sel    (bps_sel),
+    .vv_sym     (sym_vv),
+    .bps_idle   (u_bps.idle_q[0]),
+    .bps_re     (u_bps.z_re_q),
+    .bps_im     (u_bps.z_im_q)
 );

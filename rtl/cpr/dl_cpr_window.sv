@@ -160,6 +160,7 @@ module dl_cpr_window
       .step    (step),
       .value_in(power),
       .live_in (live_q[3]),
+      .start_in('0),
       .half_in (half_q),
       .sum     (window)
   );

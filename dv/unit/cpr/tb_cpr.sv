@@ -95,10 +95,30 @@ module tb_cpr
   // ---------------------------------------------------------------------------
   // Symbol streams: ramps, jumps, noise and saturation
   // ---------------------------------------------------------------------------
+  // Marks first: one symbol in four is a header or pilot symbol
+  function automatic bit known_at(int p, int i);
+    mark_e mark;
+    mark = ksb_in[i/SYMBOLS+1][p][i%SYMBOLS].mark;
+    return mark == MARK_HEADER || mark == MARK_PILOT;
+  endfunction
+
   task automatic make_stimulus(int scenario, int fmt);
     real amp;
     real rate;
     real noise;
+    for (int b = 1; b <= BLOCKS; b++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          ksb_in[b][p][n].known = 2'($urandom_range(3));
+          unique case ($urandom_range(7))
+            0:       ksb_in[b][p][n].mark = MARK_HEADER;
+            1:       ksb_in[b][p][n].mark = MARK_PILOT;
+            2:       ksb_in[b][p][n].mark = mark_e'(2'd3);
+            default: ksb_in[b][p][n].mark = MARK_DATA;
+          endcase
+        end
+      end
+    end
     for (int p = 0; p < 2; p++) begin
       real phase;
       phase = uniform();
@@ -117,14 +137,24 @@ module tb_cpr
           default: phase = phase + 0.2 * rate * gauss();
         endcase
         angle = TURN * (phase + 0.125 + 0.25 * quad);
-        if (scenario == 2) begin
+        if (fmt != 0 && known_at(p, i)) begin
+          real size;
+          size = 128.0 * (0.85 + 0.3 * amp / 400.0);
+          angle = TURN * phase;
+          sym_re[p][i] = quantize(
+              size * ($cos(angle) * (1 - 2 * (quad % 2)) - $sin(angle) * (1 - 2 * (quad / 2))) +
+              0.3 * noise * size * gauss());
+          sym_im[p][i] = quantize(
+              size * ($sin(angle) * (1 - 2 * (quad % 2)) + $cos(angle) * (1 - 2 * (quad / 2))) +
+              0.3 * noise * size * gauss());
+        end else if (scenario == 2) begin
           sym_re[p][i] = quantize(amp * gauss());
           sym_im[p][i] = quantize(amp * gauss());
         end else if (fmt != 0) begin
           real level_re;
           real level_im;
           real size;
-          size = real'(grid_step(fmt)) * (0.85 + 0.3 * amp / 400.0);
+          size = grid_step(fmt) * (0.85 + 0.3 * amp / 400.0);
           level_re = size * real'(2 * $urandom_range(grid_levels(fmt) - 1) - grid_levels(fmt) + 1);
           level_im = size * real'(2 * $urandom_range(grid_levels(fmt) - 1) - grid_levels(fmt) + 1);
           angle = TURN * phase;
@@ -140,9 +170,6 @@ module tb_cpr
     end
     for (int i = 0; i < LEN; i++) foe_phase[i] = $urandom_range(65535);
     for (int b = 1; b <= BLOCKS; b++) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int n = 0; n < SYMBOLS; n++) ksb_in[b][p][n] = ksb_t'($urandom_range(15));
-      end
       sb_in[b]      = blk_sb_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
       sb_in[b].seq  = seq_t'(b - 1);
       sb_in[b].live = (b > FILL);
@@ -175,6 +202,7 @@ module tb_cpr
     longint v_im       [2] [LEN];
     int     distance   [2] [LEN] [32];
     int     est        [2] [LEN];
+    int     segment    [2] [LEN];
     int     last       [2];
     int     carry      [2];
     int     run_failed;
@@ -184,10 +212,39 @@ module tb_cpr
     jumps      = 0;
     agree      = '{default: 0};
 
+    // Estimator and segment of every symbol, a segment starting where the
+    // estimator or the grid of a live symbol changes
     for (int p = 0; p < 2; p++) begin
+      int count;
+      int before_est;
+      int before_grid;
+      count       = 0;
+      before_est  = -1;
+      before_grid = -1;
       for (int i = 0; i < LEN; i++) begin
         int fmt;
-        fmt = lane_fmt(p, i, switch_block);
+        int b;
+        int grid;
+        b        = i / SYMBOLS + 1;
+        fmt      = lane_fmt(p, i, switch_block);
+        grid     = (fmt == 1 || fmt == 2) ? fmt : 0;
+        est[p][i] = (grid != 0 || ((b >= switch_block) ? bps_second : bps_first)) ? 1 : 0;
+        if (b > FILL && (est[p][i] != before_est || grid != before_grid)) begin
+          if (before_est >= 0) count++;
+          before_est  = est[p][i];
+          before_grid = grid;
+        end
+        segment[p][i] = count;
+      end
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < LEN; i++) begin
+        int   fmt;
+        mark_e mark;
+        fmt  = lane_fmt(p, i, switch_block);
+        mark = ksb_in[i/SYMBOLS+1][p][i%SYMBOLS].mark;
+        if (mark == MARK_HEADER || mark == MARK_PILOT) fmt = 0;
         if (i / SYMBOLS + 1 <= FILL) begin
           v_re[p][i] = 0;
           v_im[p][i] = 0;
@@ -236,7 +293,7 @@ module tb_cpr
           sum_re = 0;
           sum_im = 0;
           for (int j = i - h; j < i + h; j++) begin
-            if (j >= 0) begin
+            if (j >= 0 && segment[p][j] == segment[p][i]) begin
               sum_re += v_re[p][j];
               sum_im += v_im[p][j];
             end
@@ -254,7 +311,7 @@ module tb_cpr
               longint total;
               total = 0;
               for (int j = i - h; j < i + h; j++) begin
-                if (j >= 0) total += distance[p][j][t];
+                if (j >= 0 && segment[p][j] == segment[p][i]) total += distance[p][j][t];
               end
               if (best < 0 || total < best) begin
                 best       = total;

@@ -125,18 +125,38 @@ package tb_cpr_model;
   // ===========================================================================
   // Format grid
   // ===========================================================================
-  function automatic int grid_step(int fmt);
-    return (fmt == 1) ? 64 : (fmt == 2) ? 32 : 128;
+  // Levels are the ideal levels at the reference power 32768 rounded to the
+  // nearest integer at each scale, thresholds the mean of neighbours rounded
+  // up. A value is decided to the number of thresholds at or below it.
+  function automatic int grid_levels(int fmt);
+    return (fmt == 1) ? 4 : (fmt == 2) ? 8 : 2;
   endfunction
 
-  function automatic int grid_levels(int fmt);
-    return 256 / grid_step(fmt);
+  function automatic real grid_step(int fmt);
+    return (fmt == 1) ? $sqrt(32768.0 / 10.0) : (fmt == 2) ? $sqrt(32768.0 / 42.0) : 128.0;
+  endfunction
+
+  function automatic longint grid_level(int fmt, int index, int scale);
+    real ideal;
+    ideal = real'(2 * index - grid_levels(fmt) + 1) * grid_step(fmt) / real'(scale);
+    return longint'($floor(ideal + 0.5));
+  endfunction
+
+  function automatic int grid_decide(longint value, int fmt, int scale);
+    int index;
+    index = 0;
+    for (int k = 1; k < grid_levels(fmt); k++) begin
+      longint sum;
+      longint thresh;
+      sum    = grid_level(fmt, k - 1, scale) + grid_level(fmt, k, scale);
+      thresh = (sum >= 0) ? (sum + 1) / 2 : -((-sum) / 2);
+      if (value >= thresh) index = k;
+    end
+    return index;
   endfunction
 
   function automatic int level_index(longint value, int fmt);
-    if (value >= 256) return grid_levels(fmt) - 1;
-    if (value < -256) return 0;
-    return int'((value + 256) / (2 * grid_step(fmt)));
+    return grid_decide(value, fmt, 1);
   endfunction
 
   // ===========================================================================
@@ -147,17 +167,8 @@ package tb_cpr_model;
   endfunction
 
   function automatic int rail_distance(longint value, int fmt);
-    longint quarter;
     longint error;
-    longint offset;
-    quarter = grid_step(fmt) / 4;
-    if (value >= 64) error = value - 64 + quarter;
-    else if (value < -64) error = value + 64 - quarter;
-    else begin
-      offset = value % (2 * quarter);
-      if (offset < 0) offset += 2 * quarter;
-      error = offset - quarter;
-    end
+    error = value - grid_level(fmt, grid_decide(value, fmt, 4), 4);
     if (error < 0) error = -error;
     return (error > 31) ? 31 : int'(error);
   endfunction
