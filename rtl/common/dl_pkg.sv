@@ -163,21 +163,22 @@ package dl_pkg;
 
   // Rows QPSK, 16QAM, 64QAM. Levels are round(ideal), thresholds sit in
   // entries 1 .. L-1 at the mean of the neighbouring levels rounded up. The
-  // unused entries hold a threshold no rail value reaches.
+  // unused entries repeat the outer level and hold a threshold no rail value
+  // reaches.
   localparam int GRID_NONE = 4096;
 
   // verilog_format: off
   localparam grid_t GRID_LEVEL = '{
-      '{-128,  128,    0,    0,    0,    0,    0,    0},
-      '{-172,  -57,   57,  172,    0,    0,    0,    0},
+      '{-128,  128,  128,  128,  128,  128,  128,  128},
+      '{-172,  -57,   57,  172,  172,  172,  172,  172},
       '{-196, -140,  -84,  -28,   28,   84,  140,  196}};
   localparam grid_t GRID_THRESH = '{
       '{0,    0, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
       '{0, -114,    0,  115, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
       '{0, -168, -112,  -56,    0,   56,  112,  168}};
   localparam grid_t GRID_LEVEL_QUARTER = '{
-      '{ -32,   32,    0,    0,    0,    0,    0,    0},
-      '{ -43,  -14,   14,   43,    0,    0,    0,    0},
+      '{ -32,   32,   32,   32,   32,   32,   32,   32},
+      '{ -43,  -14,   14,   43,   43,   43,   43,   43},
       '{ -49,  -35,  -21,   -7,    7,   21,   35,   49}};
   localparam grid_t GRID_THRESH_QUARTER = '{
       '{0,    0, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE, GRID_NONE},
