@@ -185,8 +185,10 @@ module tb_top;
     bus.idle();
 
     setup_test();
-    if (!known_test(test_name)) begin
-      check(0, {"known test name: ", test_name});
+    test_named = 1;
+    #1;
+    if (test_matches != 1) begin
+      check(0, $sformatf("one test process for the name %s (%0d found)", test_name, test_matches));
       finish();
     end
     test_started = 1;

@@ -1999,37 +1999,24 @@ endtask
 // Every test runs in its own initial process, released by test_started and
 // enabled by its name. Verilator inlines each task into its caller, and a
 // single process calling every test became one C++ function too large for
-// gcc to compile in reasonable time and memory.
+// gcc to compile in reasonable time and memory. A process counts its name in
+// test_matches once test_named is set, and tb_top fails a name that no
+// process takes.
+bit test_named;
 bit test_started;
+int test_matches;
 
-function automatic bit known_test(string name);
-  case (name)
-    "env": return 1;
-    "regs": return 1;
-    "smoke": return 1;
-    "backpressure": return 1;
-    "reset_rst": return 1;
-    "reset_dp": return 1;
-    "dr6": return 1;
-    "dr7": return 1;
-    "dr1": return 1;
-    "ingress": return 1;
-    "foe": return 1;
-    "latency": return 1;
-    "tracking": return 1;
-    "throughput": return 1;
-    "slip": return 1;
-    "dr2_shift": return 1;
-    "dr6_wrap": return 1;
-    "dr7_burst": return 1;
-    "dr8_pilot": return 1;
-    "qam": return 1;
-    "cycle_slip": return 1;
-    "fmt_switch": return 1;
-    "frame_loss": return 1;
-    default: return 0;
-  endcase
-endfunction
+`define DL_TOP_TEST(NAME) \
+  initial begin : process_``NAME \
+    wait (test_named); \
+    if (test_name == `"NAME`") begin \
+      test_matches++; \
+      wait (test_started); \
+      apply_reset(8); \
+      test_``NAME(); \
+      finish(); \
+    end \
+  end
 
 // Plusargs and stream format, ahead of the reset
 task automatic setup_test();
@@ -2065,209 +2052,31 @@ endtask
 // ===========================================================================
 // Test processes
 // ===========================================================================
-initial begin : process_env
-  wait (test_started);
-  if (test_name == "env") begin
-    apply_reset(8);
-    test_env();
-    finish();
-  end
-end
+`DL_TOP_TEST(env)
+`DL_TOP_TEST(regs)
+`DL_TOP_TEST(smoke)
+`DL_TOP_TEST(backpressure)
+`DL_TOP_TEST(reset_rst)
+`DL_TOP_TEST(reset_dp)
+`DL_TOP_TEST(dr6)
+`DL_TOP_TEST(dr7)
+`DL_TOP_TEST(dr1)
+`DL_TOP_TEST(ingress)
+`DL_TOP_TEST(foe)
+`DL_TOP_TEST(latency)
+`DL_TOP_TEST(tracking)
+`DL_TOP_TEST(throughput)
+`DL_TOP_TEST(slip)
+`DL_TOP_TEST(dr2_shift)
+`DL_TOP_TEST(dr6_wrap)
+`DL_TOP_TEST(dr7_burst)
+`DL_TOP_TEST(dr8_pilot)
+`DL_TOP_TEST(qam)
+`DL_TOP_TEST(cycle_slip)
+`DL_TOP_TEST(fmt_switch)
+`DL_TOP_TEST(frame_loss)
 
-initial begin : process_regs
-  wait (test_started);
-  if (test_name == "regs") begin
-    apply_reset(8);
-    test_regs();
-    finish();
-  end
-end
-
-initial begin : process_smoke
-  wait (test_started);
-  if (test_name == "smoke") begin
-    apply_reset(8);
-    test_smoke();
-    finish();
-  end
-end
-
-initial begin : process_backpressure
-  wait (test_started);
-  if (test_name == "backpressure") begin
-    apply_reset(8);
-    test_backpressure();
-    finish();
-  end
-end
-
-initial begin : process_reset_rst
-  wait (test_started);
-  if (test_name == "reset_rst") begin
-    apply_reset(8);
-    test_reset_rst();
-    finish();
-  end
-end
-
-initial begin : process_reset_dp
-  wait (test_started);
-  if (test_name == "reset_dp") begin
-    apply_reset(8);
-    test_reset_dp();
-    finish();
-  end
-end
-
-initial begin : process_dr6
-  wait (test_started);
-  if (test_name == "dr6") begin
-    apply_reset(8);
-    test_dr6();
-    finish();
-  end
-end
-
-initial begin : process_dr7
-  wait (test_started);
-  if (test_name == "dr7") begin
-    apply_reset(8);
-    test_dr7();
-    finish();
-  end
-end
-
-initial begin : process_dr1
-  wait (test_started);
-  if (test_name == "dr1") begin
-    apply_reset(8);
-    test_dr1();
-    finish();
-  end
-end
-
-initial begin : process_ingress
-  wait (test_started);
-  if (test_name == "ingress") begin
-    apply_reset(8);
-    test_ingress();
-    finish();
-  end
-end
-
-initial begin : process_foe
-  wait (test_started);
-  if (test_name == "foe") begin
-    apply_reset(8);
-    test_foe();
-    finish();
-  end
-end
-
-initial begin : process_latency
-  wait (test_started);
-  if (test_name == "latency") begin
-    apply_reset(8);
-    test_latency();
-    finish();
-  end
-end
-
-initial begin : process_tracking
-  wait (test_started);
-  if (test_name == "tracking") begin
-    apply_reset(8);
-    test_tracking();
-    finish();
-  end
-end
-
-initial begin : process_throughput
-  wait (test_started);
-  if (test_name == "throughput") begin
-    apply_reset(8);
-    test_throughput();
-    finish();
-  end
-end
-
-initial begin : process_slip
-  wait (test_started);
-  if (test_name == "slip") begin
-    apply_reset(8);
-    test_slip();
-    finish();
-  end
-end
-
-initial begin : process_dr2_shift
-  wait (test_started);
-  if (test_name == "dr2_shift") begin
-    apply_reset(8);
-    test_dr2_shift();
-    finish();
-  end
-end
-
-initial begin : process_dr6_wrap
-  wait (test_started);
-  if (test_name == "dr6_wrap") begin
-    apply_reset(8);
-    test_dr6_wrap();
-    finish();
-  end
-end
-
-initial begin : process_dr7_burst
-  wait (test_started);
-  if (test_name == "dr7_burst") begin
-    apply_reset(8);
-    test_dr7_burst();
-    finish();
-  end
-end
-
-initial begin : process_dr8_pilot
-  wait (test_started);
-  if (test_name == "dr8_pilot") begin
-    apply_reset(8);
-    test_dr8_pilot();
-    finish();
-  end
-end
-
-initial begin : process_qam
-  wait (test_started);
-  if (test_name == "qam") begin
-    apply_reset(8);
-    test_qam();
-    finish();
-  end
-end
-
-initial begin : process_cycle_slip
-  wait (test_started);
-  if (test_name == "cycle_slip") begin
-    apply_reset(8);
-    test_cycle_slip();
-    finish();
-  end
-end
-
-initial begin : process_fmt_switch
-  wait (test_started);
-  if (test_name == "fmt_switch") begin
-    apply_reset(8);
-    test_fmt_switch();
-    finish();
-  end
-end
-
-initial begin : process_frame_loss
-  wait (test_started);
-  if (test_name == "frame_loss") begin
-    apply_reset(8);
-    test_frame_loss();
-    finish();
-  end
-end
+// Tests of the format change, the rate and frequency range and the equalizer
+`include "tb_top_tests_format.svh"
+`include "tb_top_tests_rate.svh"
+`include "tb_top_tests_eq.svh"
