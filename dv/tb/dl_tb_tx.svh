@@ -171,14 +171,42 @@ class dl_tx;
     return point;
   endfunction
 
-  // Known symbols sit on the outer corners of the active constellation
+  // Known symbols are QPSK points at the mean data power of every format
   function cplx_t map_known(bit [1:0] value);
-    real   outer;
+    real   level;
     cplx_t point;
-    outer    = real'((1 << (bits_per_symbol / 2)) - 1) * norm_scale(bits_per_symbol);
-    point.re = value[0] ? -outer : outer;
-    point.im = value[1] ? -outer : outer;
+    level    = 1.0 / $sqrt(2.0);
+    point.re = value[0] ? -level : level;
+    point.im = value[1] ? -level : level;
     return point;
+  endfunction
+
+  // CMA radius of the sent superframe at the reference power, in units of
+  // 64 LSB^2: R = round(512*(K + (L - K)*kappa)/L) with K known symbols in L
+  // and kappa the data kurtosis of the ideal grid
+  function int cma_radius(int bits);
+    int  levels;
+    int  known;
+    real level_i;
+    real level_q;
+    real power;
+    real second;
+    real fourth;
+    real kurtosis;
+    levels = 1 << (bits / 2);
+    second = 0.0;
+    fourth = 0.0;
+    for (int i = 0; i < levels; i++)
+    for (int q = 0; q < levels; q++) begin
+      level_i = real'(2 * i - levels + 1);
+      level_q = real'(2 * q - levels + 1);
+      power   = level_i * level_i + level_q * level_q;
+      second += power;
+      fourth += power * power;
+    end
+    kurtosis = fourth * real'(levels * levels) / (second * second);
+    known    = frame_len - data_per_frame;
+    return int'(512.0 * (real'(known) + real'(data_per_frame) * kurtosis) / real'(frame_len));
   endfunction
 
   // ---------------------------------------------------------------------------

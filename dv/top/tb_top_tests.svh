@@ -980,7 +980,7 @@ endtask
 // the design, so the noise scale, shaping and Gray map are checked alone.
 // Each rail is sliced on the grid of the format and labelled as the Soft
 // Demapping chapter gives, and the header and pilot symbols are measured
-// against the corner level of that grid.
+// against the mean data power.
 task automatic test_env();
   localparam int SYMS = 24000;
   real               rail         [2][2] [$];
@@ -1001,7 +1001,7 @@ task automatic test_env();
   real               theory;
   real               data_power;
   real               known_power;
-  real               corner_ratio;
+  real               known_ratio;
   real               noise_rail;
   int                data_count;
   int                known_count;
@@ -1081,17 +1081,14 @@ task automatic test_env();
   check(ber > 0.75 * theory && ber < 1.25 * theory, "channel BER on the AWGN curve");
   check(fiber.clip_count < SYMS / 100, "quantizer clips under 1% of samples");
 
-  // Known symbols on the corners of the grid, both powers less the noise
-  // per rail, 1/(2*m*Eb/N0) at unit mean data power
+  // Known symbols at the data power, both powers less the noise per rail,
+  // 1/(2*m*Eb/N0) at unit mean data power
   noise_rail = 1.0 / (2.0 * real'(tx.bits_per_symbol) * (10.0 ** (ebn0 / 10.0)) *
                       dl_tx::norm_scale(tx.bits_per_symbol) ** 2);
-  corner_ratio = $sqrt((known_power / real'(known_count) - noise_rail) /
-                       (data_power / real'(data_count) - noise_rail));
-  $display("INFO env: header and pilot amplitude %0.3f of the data RMS, corner %0.3f",
-           corner_ratio, real'(levels - 1) / $sqrt(real'(levels * levels - 1) / 3.0));
-  check(magnitude_within(
-        corner_ratio, real'(levels - 1) / $sqrt(real'(levels * levels - 1) / 3.0), 0.02),
-        "header and pilots at the corner level of the grid");
+  known_ratio = $sqrt((known_power / real'(known_count) - noise_rail) /
+                      (data_power / real'(data_count) - noise_rail));
+  $display("INFO env: header and pilot amplitude %0.3f of the data RMS", known_ratio);
+  check(magnitude_within(known_ratio, 1.0, 0.02), "header and pilots at the mean data power");
 endtask
 
 function automatic bit magnitude_within(real value, real reference, real fraction);
@@ -1630,42 +1627,6 @@ function automatic int format_code(string name);
   endcase
 endfunction
 
-// Godard radius E|s|^4/E|s|^2 of the sent superframe, in the units of 64
-// LSB^2 of CMA_RADIUS. The header and pilots sit on the corners of the grid
-// and the data spreads evenly over it.
-function automatic int cma_radius_of(int bits);
-  int  levels;
-  int  step;
-  int  known;
-  real level_i;
-  real level_q;
-  real power;
-  real corner;
-  real grid_second;
-  real grid_fourth;
-  real second;
-  real fourth;
-  levels      = 1 << (bits / 2);
-  step        = 256 / levels;
-  grid_second = 0.0;
-  grid_fourth = 0.0;
-  for (int i = 0; i < levels; i++)
-  for (int q = 0; q < levels; q++) begin
-    level_i = real'((2 * i - levels + 1) * step);
-    level_q = real'((2 * q - levels + 1) * step);
-    power   = level_i * level_i + level_q * level_q;
-    grid_second += power / real'(levels * levels);
-    grid_fourth += power * power / real'(levels * levels);
-  end
-
-  // Known symbols of one superframe
-  corner = 2.0 * real'((levels - 1) * step) ** 2;
-  known  = tx.frame_len - tx.data_per_frame;
-  second = real'(tx.data_per_frame) * grid_second + real'(known) * corner;
-  fourth = real'(tx.data_per_frame) * grid_fourth + real'(known) * corner * corner;
-  return int'(fourth / second / 64.0);
-endfunction
-
 // Format and CMA radius into the shadow registers
 task automatic write_format(int code);
   logic [31:0] word;
@@ -1673,7 +1634,7 @@ task automatic write_format(int code);
   wr("EQ_CTRL", (word & ~mask_of("EQ_CTRL_FMT")) | put("EQ_CTRL_FMT", code));
   rd("ERR_CTRL", word);
   wr("ERR_CTRL", (word & ~mask_of("ERR_CTRL_CMA_RADIUS")) | put(
-     "ERR_CTRL_CMA_RADIUS", cma_radius_of(dl_tx::format_bits(code))));
+     "ERR_CTRL_CMA_RADIUS", tx.cma_radius(dl_tx::format_bits(code))));
 endtask
 
 // Acquisition with every state change seen on STATUS.ACQ_STATE
