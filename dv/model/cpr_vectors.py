@@ -18,10 +18,10 @@ from dl_model.config import Config  # noqa: E402
 from dl_model.cpr import Cpr  # noqa: E402
 from dl_model.err import Err  # noqa: E402
 from dl_model.fixed import sat  # noqa: E402
-from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
+from dl_model.foe import MARK_DATA, MARK_PILOT, FoeOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
 from dl_model.params import SYM_W, build  # noqa: E402
-from dl_model.qam import grid  # noqa: E402
+from dl_model.qam import KNOWN_LEVEL, grid  # noqa: E402
 from dl_model.unitio import pack_complex, pack_dec, pack_fields, pack_ksb, pack_phase, pack_sb  # noqa: E402
 
 # Code 3 is named to check that it acts as QPSK and CMA
@@ -51,12 +51,15 @@ def grid_symbols(fmt, count, ebn0_db, rng):
     return index, clean[..., 0] + 1j * clean[..., 1], noise
 
 
-def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8, foe_step=0, switch=None):
+def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8, foe_step=0, switch=None,
+                 pilots=0):
     """Void fill steps, then live blocks numbered from 0 as after a reset.
 
     linewidth is the laser linewidth times the symbol period, phase the start
     phase in turns, foe_step the NCO phase step per symbol shown on foe_phase.
-    switch (seq, fmt) sends the other format from block seq on.
+    switch (seq, fmt) sends the other format from block seq on. pilots P
+    marks every P-th symbol of each output as a pilot, sent as a QPSK point
+    on the reference ring.
     """
     rng = np.random.default_rng(seed)
     symbols = sizes.symbols
@@ -68,6 +71,14 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8
         index[:, first:] = late_index[:, first:]
         clean[:, first:] = late_clean[:, first:]
         noise[:, first:] = late_noise[:, first:]
+    marks = np.full((2, count), MARK_DATA, dtype=np.int64)
+    codes = np.zeros((2, count), dtype=np.int64)
+    if pilots:
+        known = np.arange(count) % pilots == pilots // 2
+        codes[:, known] = rng.integers(0, 4, size=(2, int(known.sum())))
+        marks[:, known] = MARK_PILOT
+        point = KNOWN_LEVEL * ((1 - 2 * (codes & 1)) + 1j * (1 - 2 * ((codes >> 1) & 1)))
+        clean = np.where(marks == MARK_PILOT, point, clean)
     walk = np.cumsum(rng.normal(0, math.sqrt(2 * math.pi * linewidth), size=(2, count)), axis=1)
     angle = 2 * math.pi * phase + walk
     noisy = clean * np.exp(1j * angle) + noise
@@ -79,8 +90,7 @@ def cpr_stimulus(sizes, fmt, blocks, ebn0_db, linewidth, seed, phase=0.0, fill=8
         lanes = slice(b * symbols, (b + 1) * symbols)
         foe_phase = (nco + foe_step * np.arange(symbols)) % 65536
         nco = (nco + foe_step * symbols) % 65536
-        mark = np.full((2, symbols), MARK_DATA, dtype=np.int64)
-        steps.append(FoeOut(b, Block(b), x[:, lanes], mark, np.zeros_like(mark), foe_phase, True))
+        steps.append(FoeOut(b, Block(b), x[:, lanes], marks[:, lanes], codes[:, lanes], foe_phase, True))
     return Stimulus(steps, index, angle)
 
 
@@ -128,11 +138,11 @@ def write_err(out_dir, outputs, sizes, cfg_at, modes, header):
     for index, out in enumerate(outputs):
         mode = modes(None if out is None else out.sb.seq)
         if out is None:
-            lines.append(f"S 0 0 0 0 1 {mode}")
+            lines.append(f"S 0 0 0 0 1 {mode} 0")
             result = err.step(None, 1, cfg_at(None), mode)
         else:
             lines.append(f"S {pack_sb(out.sb):x} {pack_complex(out.r, SYM_W):x} {pack_phase(out.theta):x} "
-                         f"{pack_dec(out.dec):x} 1 {mode}")
+                         f"{pack_dec(out.dec):x} 1 {mode} {pack_ksb(out.ksb_mark, out.ksb_known):x}")
             result = err.step(out, 1, cfg_at(out.sb.seq), mode)
         if result is None:
             expect.append(None)
@@ -166,6 +176,7 @@ def main():
     parser.add_argument("--phase", type=float, default=0.1, help="start phase in turns")
     parser.add_argument("--foe-step", type=int, default=0, help="foe_phase step per symbol")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--pilots", type=int, default=0, help="mark every P-th symbol as a pilot")
     parser.add_argument("--change", nargs=4, metavar=("TARGET", "FMT", "WINDOW", "BPS"),
                         help="commit a new format, window and search bit at block TARGET")
     parser.add_argument("--mode", default="dd", choices=sorted(MODES), help="ctl.err_mode of dl_err")
@@ -200,7 +211,7 @@ def main():
 
     switch = None if change is None else (target, change.fmt)
     stimulus = cpr_stimulus(sizes, fmt, args.blocks, args.ebn0, args.linewidth, args.seed, args.phase,
-                            foe_step=args.foe_step, switch=switch)
+                            foe_step=args.foe_step, switch=switch, pilots=args.pilots)
     os.makedirs(args.out_dir, exist_ok=True)
 
     # dl_err takes what dl_cpr presents, one record per step

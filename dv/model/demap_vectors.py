@@ -20,7 +20,7 @@ from dl_model.foe import MARK_DATA, MARK_HEADER, MARK_PILOT  # noqa: E402
 from dl_model.frame import FrmOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
 from dl_model.params import SYM_W, build  # noqa: E402
-from dl_model.qam import decision_code, grid, grid_format  # noqa: E402
+from dl_model.qam import THRESHOLDS, decision_code, grid, grid_format, level_value  # noqa: E402
 from dl_model.top import CfgStage  # noqa: E402
 from dl_model.unitio import (pack_complex, pack_dec, pack_ksb, pack_sb,  # noqa: E402
                              unpack_complex, unpack_fields, unpack_ksb, unpack_sb)
@@ -46,9 +46,11 @@ class Line:
 def rail_values(fmt, shape, rng):
     """Grid points with noise, threshold values and full-scale values mixed."""
     levels, step = grid(fmt)
+    reach = int(step)
     index = rng.integers(0, levels, size=shape)
-    near = (2 * index - levels + 1) * step + rng.integers(-step, step + 1, size=shape)
-    edges = (2 * rng.integers(-levels // 2, levels // 2 + 1, size=shape)) * step + rng.integers(-1, 2, size=shape)
+    near = level_value(index, fmt) + rng.integers(-reach, reach + 1, size=shape)
+    thresholds = np.array(THRESHOLDS[grid_format(fmt)], dtype=np.int64)
+    edges = thresholds[rng.integers(0, len(thresholds), size=shape)] + rng.integers(-1, 2, size=shape)
     wide = rng.integers(-512, 512, size=shape)
     pick = rng.integers(0, 8, size=shape)
     values = np.select([pick < 5, pick < 7], [near, edges], wide)

@@ -18,7 +18,7 @@ from dl_model.fixed import sat  # noqa: E402
 from dl_model.foe import Foe, known_points  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
 from dl_model.params import HDR_LEN, POS_W, SYM_W, build  # noqa: E402
-from dl_model.qam import FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID  # noqa: E402
+from dl_model.qam import FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, KNOWN_LEVEL  # noqa: E402
 from dl_model.unitio import pack_complex, pack_ksb, pack_phase, pack_sb  # noqa: E402
 
 FORMATS = {"qpsk": FMT_QPSK, "16qam": FMT_16QAM, "64qam": FMT_64QAM}
@@ -36,18 +36,18 @@ def pilot_bank(rng):
 
 
 def stream(args, codes, rng, count):
-    """Grid data with corner known symbols, turned by the offset, with AWGN."""
+    """Grid data with known symbols on the reference ring, turned by the offset, with AWGN."""
     levels, step = GRID[FORMATS[args.fmt]]
     grid = (2 * np.arange(levels) - levels + 1) * step
     length = HDR_LEN + args.period * args.groups
     position = (np.arange(count) + args.shift) % length
     points = grid[rng.integers(0, levels, size=(2, count, 2))].astype(float)
-    corner = (levels - 1) * step
+    ring = KNOWN_LEVEL
     for out in range(2):
         header = position < HDR_LEN
         pilot = ~header & ((position - HDR_LEN) % args.period == 0)
         index = np.where(header, position, HDR_LEN + (position - HDR_LEN) // args.period)
-        known = corner * known_points(codes[out, index])
+        known = ring * known_points(codes[out, index])
         points[out] = np.where((header | pilot)[:, None], known, points[out])
     phase = 2 * np.pi * (args.offset * np.arange(count) + rng.uniform())
     value = (points[..., 0] + 1j * points[..., 1]) * np.exp(1j * phase)

@@ -52,6 +52,8 @@ def main():
     parser.add_argument("--tilt", type=float, default=0.0,
                         help="place the first pilot of the output from the slip on at this angle from its quadrant centre")
     parser.add_argument("--build", default="reduced", choices=("full", "reduced", "formal"))
+    parser.add_argument("--fmt", type=int, default=FMT_QPSK, choices=range(4),
+                        help="fmt code of the stream, for the decisions and the rotation mask")
     args = parser.parse_args()
 
     sizes = build(args.build)
@@ -59,7 +61,7 @@ def main():
     lines = open(os.path.join(args.in_dir, "frame_in.txt")).read().splitlines()
     bank, word = (int(v, 16) for v in lines[0].split()[1:3])
     cfg = replace(reset_config(), pilot_period=word & 255, pilot_groups=(word >> 8) & 255,
-                  miss_limit=(word >> 16) & 15, hdr_thresh=(word >> 24) & 127, pilot_bank=1)
+                  miss_limit=(word >> 16) & 15, hdr_thresh=(word >> 24) & 127, pilot_bank=1, fmt=args.fmt)
     frame = Frame(sizes, cfg)
     expect, written, pulses = [], [lines[0]], []
     step_index = 0
@@ -86,7 +88,7 @@ def main():
                 jump_in = unpack_fields(jump, (2, s), 1)
                 mark, known = unpack_ksb(ksb, s)
 
-                # The slip turns the output from its symbol on, decided again on the QPSK grid
+                # The slip turns the output from its symbol on, decided again on the grid of the format
                 if step_index >= args.step:
                     first = args.lane if step_index == args.step else 0
                     o = args.output
@@ -95,7 +97,7 @@ def main():
                     if tilt_left and pilots:
                         r_in[o, pilots[0]] = tilt(r_in[o, pilots[0]], args.tilt)
                         tilt_left = False
-                    dec_in[o] = decision_code(r_in[o], FMT_QPSK)
+                    dec_in[o] = decision_code(r_in[o], args.fmt)
                     if step_index == args.step and not args.no_flag:
                         jump_in[o, first] = 1
                     fields[8] = f"{pack_complex(r_in, SYM_W):x}"

@@ -11,12 +11,13 @@ import numpy as np
 
 from .fixed import sat
 from .foe import complex_square, derotate, rnd, signed16, vector_angle
-from .qam import FMT_16QAM, FMT_64QAM, by_lane_format, decision_code, grid, is_qam
+from .foe import MARK_HEADER, MARK_PILOT
+from .qam import (FMT_16QAM, FMT_64QAM, KNOWN_QUARTER_LEVEL, by_lane_format, decision_code, grid_format,
+                  is_qam, known_point, quarter_level)
 
 LOOKAHEAD_SYMBOLS = 32
 TEST_PHASES       = 32
 TEST_STEP         = 512
-RAIL_LIMIT        = 64
 DIST_LIMIT        = 31
 
 BPS_COS = np.floor(128 * np.cos(2 * np.pi * np.arange(17) / 128) + 0.5).astype(np.int64)
@@ -34,16 +35,17 @@ def uses_search(cfg):
 # =============================================================================
 # Blind phase search
 # =============================================================================
-def rail_distance(u, fmt):
-    """Offset from the nearest level of the quarter-scale grid, clipped."""
-    half = grid(fmt)[1] // 4
-    error = np.where(u >= RAIL_LIMIT, u - RAIL_LIMIT + half,
-                     np.where(u < -RAIL_LIMIT, u + RAIL_LIMIT - half, (u % (2 * half)) - half))
-    return np.minimum(np.abs(error), DIST_LIMIT)
+def rail_distance(u, fmt, known=None):
+    """Distance to the decided quarter-scale level, clipped. A known symbol
+    is decided on the QPSK grid."""
+    level = quarter_level(u, fmt)
+    if known is not None:
+        level = np.where(known, known_point(u, KNOWN_QUARTER_LEVEL), level)
+    return np.minimum(np.abs(u - level), DIST_LIMIT)
 
 
-def search_distances(x, fmt):
-    """x: [pol][sym][rail]. Returns D_b as [pol][sym][b]."""
+def search_distances(x, fmt, mark=None):
+    """x: [pol][sym][rail], mark: ksb marks [pol][sym]. Returns D_b as [pol][sym][b]."""
     z = sat(rnd(x, 2), 8)
     b = np.arange(TEST_PHASES)
     k = np.abs(b - 16)
@@ -53,7 +55,11 @@ def search_distances(x, fmt):
     re, im = z[..., 0, None], z[..., 1, None]
     y_re = rnd(re * c + im * s, 7)
     y_im = rnd(im * c - re * s, 7)
-    return rail_distance(y_re, fmt) ** 2 + rail_distance(y_im, fmt) ** 2
+    known = None
+    if mark is not None:
+        mark = np.asarray(mark)
+        known = ((mark == MARK_HEADER) | (mark == MARK_PILOT))[..., None]
+    return rail_distance(y_re, fmt, known) ** 2 + rail_distance(y_im, fmt, known) ** 2
 
 
 def search_estimate(window):
@@ -83,11 +89,14 @@ class Cpr:
         self.block = 0
         self.v_stream = np.zeros((2, 0, 2), dtype=np.int64)
         self.d_stream = np.zeros((2, 0, TEST_PHASES), dtype=np.int64)
+        self.segment = np.zeros((2, 0), dtype=np.int64)
         self.d_pending = []
         self.v_start = 0
         self.queue = deque()
         self.e_prev = np.zeros(2, dtype=np.int64)
         self.k_prev = np.zeros(2, dtype=np.int64)
+        self.segment_count = np.zeros(2, dtype=np.int64)
+        self.kind_prev = [None, None]
         self.started = False
         self.outputs = deque([None] * (build.lat_cpr - self.lookahead))
 
@@ -105,13 +114,14 @@ class Cpr:
         s = rnd(complex_square(x), 5)
         v = rnd(complex_square(s), 10)
         self.v_stream = np.concatenate([self.v_stream, v], axis=1)
+        self.segment = np.concatenate([self.segment, self._segments(live, lane_fmt, search)], axis=1)
 
         # Search distances are formed when a window first needs them. Void
         # symbols add nothing to the search windows either.
         self.d_stream = np.concatenate([self.d_stream, np.zeros((2, symbols, TEST_PHASES), dtype=np.int64)],
                                        axis=1)
         if live:
-            self.d_pending.append(((b - 1) * symbols, x, lane_fmt))
+            self.d_pending.append(((b - 1) * symbols, x, lane_fmt, foe_out.ksb_mark))
         self.queue.append((b, x, foe_out, half_window(cfg.cpr_window), live, lane_fmt, search))
 
         # Blocks whose window lookahead is now available
@@ -121,6 +131,22 @@ class Cpr:
         self.outputs.append(result)
         return self.outputs.popleft()
 
+    def _segments(self, live, lane_fmt, search):
+        """Segment number of each symbol of a block, per output. A live symbol
+        whose estimator or grid differs from the live symbol before it starts
+        a segment, except the first live symbol after reset."""
+        numbers = np.repeat(self.segment_count[:, None], self.symbols, axis=1)
+        if not live:
+            return numbers
+        for out in range(2):
+            for lane in range(self.symbols):
+                kind = (bool(search[out, lane]), grid_format(int(lane_fmt[out, lane])))
+                if self.kind_prev[out] is not None and kind != self.kind_prev[out]:
+                    self.segment_count[out] += 1
+                self.kind_prev[out] = kind
+                numbers[out, lane] = self.segment_count[out]
+        return numbers
+
     def _finish(self, b, x, foe_out, h, live, fmt, search):
         symbols = self.symbols
         first = (b - 1) * symbols
@@ -129,15 +155,16 @@ class Cpr:
         # Estimator of each output and lane
         e = np.zeros((2, symbols), dtype=np.int64)
         if search.any():
-            for start, symbols_in, fmt_in in self.d_pending:
+            for start, symbols_in, fmt_in, mark_in in self.d_pending:
                 offset = start - self.v_start
                 self.d_stream[:, offset:offset + symbols] = by_lane_format(
-                    fmt_in, lambda f, symbols_in=symbols_in: search_distances(symbols_in, f))
+                    fmt_in, lambda f, symbols_in=symbols_in, mark_in=mark_in: search_distances(symbols_in, f,
+                                                                                                mark_in))
             self.d_pending = []
-            window = self._window(self.d_stream, n, h)
+            window = self._window(self.d_stream, self.segment, n, h)
             e = np.where(search, search_estimate(window), e)
         if not search.all():
-            window = self._window(self.v_stream, n, h)
+            window = self._window(self.v_stream, self.segment, n, h)
             angle = vector_angle(window[..., 0], window[..., 1])
             e = np.where(search, e, signed16(angle + 32768) >> 2)
 
@@ -146,6 +173,7 @@ class Cpr:
         if keep_from > 0:
             self.v_stream = self.v_stream[:, keep_from:]
             self.d_stream = self.d_stream[:, keep_from:]
+            self.segment = self.segment[:, keep_from:]
             self.v_start += keep_from
             self.d_pending = [entry for entry in self.d_pending if entry[0] >= self.v_start]
 
@@ -176,12 +204,20 @@ class Cpr:
         return CprOut(foe_out.sb, r, dec, theta, steps != 0, foe_out.ksb_mark, foe_out.ksb_known, True)
 
     @staticmethod
-    def _window(stream, n, h):
-        padded = np.concatenate([np.zeros((2, LOOKAHEAD_SYMBOLS) + stream.shape[2:], dtype=np.int64), stream],
-                                axis=1)
+    def _window(stream, segment, n, h):
+        """Sums over n-h .. n+h-1 of the symbols in the segment of n."""
+        pad = LOOKAHEAD_SYMBOLS
+        padded = np.concatenate([np.zeros((2, pad) + stream.shape[2:], dtype=np.int64), stream], axis=1)
+        numbers = np.concatenate([np.repeat(segment[:, :1], pad, axis=1), segment], axis=1)
         csum = np.concatenate([np.zeros((2, 1) + stream.shape[2:], dtype=np.int64), np.cumsum(padded, axis=1)],
                               axis=1)
-        return csum[:, n + h] - csum[:, n - h]
+        sums = []
+        for out in range(2):
+            own = numbers[out, n]
+            low = np.maximum(n - h, np.searchsorted(numbers[out], own, side="left"))
+            high = np.minimum(n + h, np.searchsorted(numbers[out], own, side="right"))
+            sums.append(csum[out, high] - csum[out, low])
+        return np.stack(sums)
 
 
 # =============================================================================

@@ -17,9 +17,14 @@ TUSER_START = 1
 TUSER_DISC  = 2
 TUSER_ABORT = 4
 
-RECIPROCAL = [int(np.floor(2 ** 14 / (64 + f) + 0.5)) for f in range(64)]
+# Numerator round(512*G)*2^(s - 2) and shift s of the scaled reciprocal
+LLR_NUMERATOR = {FMT_QPSK: 16384, FMT_16QAM: 29309, FMT_64QAM: 28602}
+LLR_SHIFT     = {FMT_QPSK: 0, FMT_16QAM: 2, FMT_64QAM: 3}
 
-# Bits per rail, one more than the reciprocal shift k (G = 128 >> k)
+RECIPROCAL = {fmt: [int(np.floor(numerator / (64 + f) + 0.5)) for f in range(64)]
+              for fmt, numerator in LLR_NUMERATOR.items()}
+
+# Bits per rail
 RAIL_BITS = {FMT_QPSK: 1, FMT_16QAM: 2, FMT_64QAM: 3}
 
 
@@ -33,24 +38,24 @@ def rail_labels(fmt):
 
 
 def magnitude(a, fmt, bit):
-    """t of bit b0, b1 or b2 of a rail, so that |D1 - D0| = 4*G*t."""
+    """t of bit b0, b1 or b2 of a rail, with its breaks at the positive thresholds."""
     a = np.asarray(a, dtype=np.int64)
     fmt = grid_format(fmt)
     if fmt == FMT_QPSK:
         return a
     if fmt == FMT_16QAM:
         if bit == 0:
-            return np.where(a < 128, a, 2 * a - 128)
-        return np.abs(a - 128)
+            return np.where(a < 115, a, 2 * a - 115)
+        return np.abs(a - 115)
     if bit == 0:
-        return np.select([a < 64, a < 128, a < 192], [a, 2 * a - 64, 3 * a - 192], 4 * a - 384)
+        return np.select([a < 56, a < 112, a < 168], [a, 2 * a - 56, 3 * a - 168], 4 * a - 336)
     if bit == 1:
-        return np.select([a < 64, a < 192], [192 - 2 * a, np.abs(a - 128)], 2 * a - 320)
-    return np.abs(np.abs(a - 128) - 64)
+        return np.select([a < 56, a < 168], [168 - 2 * a, np.abs(a - 112)], 2 * a - 280)
+    return np.abs(np.abs(a - 112) - 56)
 
 
 def distance_gap(x, fmt, bit):
-    """D1 - D0 over the grid, for the model's own checks."""
+    """D1 - D0 over the integer levels, for the model's own checks."""
     levels, _ = grid(fmt)
     x = np.asarray(x, dtype=np.int64)[..., None]
     points = level_value(np.arange(levels), fmt)
@@ -62,13 +67,14 @@ def distance_gap(x, fmt, bit):
 # -----------------------------------------------------------------------------
 # LLRs
 # -----------------------------------------------------------------------------
-def scale(t, nv, shift):
-    """512*t/(2^shift*nv) through the reciprocal table, clipped to 1 .. 15."""
+def scale(t, nv, fmt):
+    """2*t*RS(f)/2^E, close to 4*G*t/nv, clipped to 1 .. 15."""
+    fmt = grid_format(fmt)
     nv = max(int(nv), 1)
     e = nv.bit_length() - 1
     f = ((nv << (15 - e)) >> 9) & 63
-    total = e + shift
-    p = np.asarray(t, dtype=np.int64) * RECIPROCAL[f]
+    total = e + LLR_SHIFT[fmt]
+    p = np.asarray(t, dtype=np.int64) * RECIPROCAL[fmt][f]
     if total == 0:
         u = 2 * p
     elif total == 1:
@@ -89,11 +95,10 @@ def rail_llrs(x, nv, fmt):
     for bit in range(bits):
         t = magnitude(a, fmt, bit)
         decided = (label >> (bits - 1 - bit)) & 1
-        value = np.where(decided == 1, -scale(t, nv, bits - 1), scale(t, nv, bits - 1))
+        value = np.where(decided == 1, -scale(t, nv, fmt), scale(t, nv, fmt))
 
         # The sign comes from the decision, so it is held against the distances
         gap = distance_gap(x, fmt, bit)
-        assert np.array_equal(np.abs(gap), 4 * grid(fmt)[1] * t), "LLR magnitude off the max-log value"
         assert not np.any((gap > 0) & (value < 0)) and not np.any((gap < 0) & (value > 0)), \
             "LLR sign against the hard decision"
         values.append(value)

@@ -9,13 +9,14 @@ import numpy as np
 
 from .fixed import sat
 from .params import LAT_ERR
-from .qam import by_lane_format, decision_value, ring_radius
+from .foe import MARK_HEADER, MARK_PILOT
+from .qam import KNOWN_RING, by_lane_format, decision_value, known_point, ring_radius
 
 ERR_CMA = 0
 ERR_RDE = 1
 ERR_DD  = 2
 
-DD_GAIN = 1024
+DD_GAIN = 512
 
 
 def err_table():
@@ -54,13 +55,25 @@ def cma_error(r, theta, radius):
     return rotate_back(modulus_vector(r, radius), theta)
 
 
-def mode_vector(mode, r, dec, cfg, lanes=None):
-    """lanes = (fmt, cma_radius) of each output and lane, those of cfg by default."""
+def known_marks(mark, shape):
+    """Symbols marked as header or pilot, none when no marks are given."""
+    if mark is None:
+        return np.zeros(shape, dtype=bool)
+    mark = np.asarray(mark)
+    return (mark == MARK_HEADER) | (mark == MARK_PILOT)
+
+
+def mode_vector(mode, r, dec, cfg, lanes=None, mark=None):
+    """lanes = (fmt, cma_radius) of each output and lane, those of cfg by
+    default. Known symbols take their reference point and ring."""
     fmt, radius = lanes if lanes is not None else (cfg.fmt, cfg.cma_radius)
+    known = known_marks(mark, r.shape[:-1])
     if mode == ERR_RDE:
-        return modulus_vector(r, lambda q: by_lane_format(fmt, lambda f: ring_radius(q, f)))
+        return modulus_vector(r, lambda q: np.where(known, KNOWN_RING,
+                                                    by_lane_format(fmt, lambda f: ring_radius(q, f))))
     if mode == ERR_DD:
-        return (r - by_lane_format(fmt, lambda f: decision_value(dec, f))) * DD_GAIN
+        d = np.where(known[..., None], known_point(r), by_lane_format(fmt, lambda f: decision_value(dec, f)))
+        return (r - d) * DD_GAIN
     return modulus_vector(r, radius)
 
 
@@ -72,7 +85,8 @@ class Err:
         result = None
         if cpr_out is not None:
             mode = block_mode(cfg, ctl_mode)
-            e = rotate_back(mode_vector(mode, cpr_out.r, cpr_out.dec, cfg, lanes), cpr_out.theta)
+            e = rotate_back(mode_vector(mode, cpr_out.r, cpr_out.dec, cfg, lanes, getattr(cpr_out, "ksb_mark", None)),
+                          cpr_out.theta)
             result = (cpr_out.sb.seq, bool(eq_run), e)
         self.outputs.append(result)
         return self.outputs.popleft()

@@ -13,6 +13,7 @@ from .fixed import sat, seq_ge
 from .foe import MARK_HEADER, MARK_PILOT
 from .interp import SHIFT_DROP, SHIFT_REPEAT
 from .params import HDR_LEN, LAT_FOE, SEQ_MOD
+from .qam import level_mask
 
 DS = 5
 SLIP_REACH = 127
@@ -111,16 +112,17 @@ class SegmentEntry:
     tags: np.ndarray
 
 
-def rotate_lanes(r, dec, v):
+def rotate_lanes(r, dec, v, mask=1):
     """rotate() with a rotation per symbol."""
-    turned = [rotate(r, dec, k) for k in range(4)]
+    turned = [rotate(r, dec, k, mask) for k in range(4)]
     r_out = np.choose(np.asarray(v)[..., None], [t[0] for t in turned])
     dec_out = np.choose(np.asarray(v), [t[1] for t in turned])
     return r_out, dec_out
 
 
-def rotate(r, dec, v):
-    """Multiply by j^-v with saturating negation, and remap QPSK decisions."""
+def rotate(r, dec, v, mask=1):
+    """Multiply by j^-v with saturating negation. A negated rail mirrors its
+    level index, which is the index xor the mask L - 1 of the format."""
     re, im = r[..., 0], r[..., 1]
     neg = lambda a: sat(-a, 10)
     i_bit = dec & 7
@@ -128,11 +130,11 @@ def rotate(r, dec, v):
     if v == 0:
         nre, nim, ni, nq = re, im, i_bit, q_bit
     elif v == 1:
-        nre, nim, ni, nq = im, neg(re), q_bit, i_bit ^ 1
+        nre, nim, ni, nq = im, neg(re), q_bit, i_bit ^ mask
     elif v == 2:
-        nre, nim, ni, nq = neg(re), neg(im), i_bit ^ 1, q_bit ^ 1
+        nre, nim, ni, nq = neg(re), neg(im), i_bit ^ mask, q_bit ^ mask
     else:
-        nre, nim, ni, nq = neg(im), re, q_bit ^ 1, i_bit
+        nre, nim, ni, nq = neg(im), re, q_bit ^ mask, i_bit
     return np.stack([nre, nim], axis=-1), ni | (nq << 3)
 
 
@@ -418,11 +420,13 @@ class Frame:
     # =========================================================================
     # Output path, on the dl_cpr output
     # =========================================================================
-    def output_step(self, cpr_out):
+    def output_step(self, cpr_out, rotator_cfg=None):
+        """rotator_cfg(seq) gives the rotator's active configuration for the
+        block of seq at the alignment stage, self.cfg by default."""
         # Rotator and alignment for the block moving into stage SEG+4
         result = None
         if len(self.rot_queue) > self.seg + 2:
-            result = self._align(self.rot_queue.popleft())
+            result = self._align(self.rot_queue.popleft(), rotator_cfg)
         self.outputs.append(result)
 
         # Pilot decisions of the block in stage 1
@@ -526,7 +530,7 @@ class Frame:
         if self.votes[out, best] >= 32:
             self.candidate[out] = best
 
-    def _align(self, entry):
+    def _align(self, entry, rotator_cfg=None):
         s = self.symbols
         cpr_out = entry.block
         if cpr_out is None:
@@ -574,8 +578,12 @@ class Frame:
         rotation = (self.anchor[:, 0, None] + tags - self.anchor[:, 1, None]) % 4
         if flags.sf_start:
             self.frame_rot = rotation[[flags.swap, 1 - flags.swap], 0]
+        cfg = self.cfg
+        if rotator_cfg is not None:
+            cfg = rotator_cfg(cpr_out.sb.seq if cpr_out.live and cpr_out.sb is not None else None)
+        mask = level_mask(cfg.fmt)
         for out in range(2):
-            r[out], dec[out] = rotate_lanes(r[out], dec[out], rotation[out])
+            r[out], dec[out] = rotate_lanes(r[out], dec[out], rotation[out], mask)
 
         order = [flags.swap, 1 - flags.swap]
         return FrmOut(cpr_out.sb, flags.valid, flags.sf_start, flags.abort,

@@ -99,6 +99,11 @@ def superframe_starts(ref, delay, symbols):
 # section 1.4, and the Soft Demapping chapter, apart from dl_model.demap, so
 # the LLR signs on the port are checked against a second reading of the spec.
 LEVELS = {1: 4, 2: 8}
+THRESHOLDS = {
+    0: (0,),
+    1: (-114, 0, 115),
+    2: (-168, -112, -56, 0, 56, 112, 168),
+}
 
 
 def pair_bits(fmt):
@@ -107,13 +112,7 @@ def pair_bits(fmt):
 
 def rail_label(value, fmt):
     levels = LEVELS.get(fmt, 2)
-    step = 256 // levels
-    if value >= 256:
-        index = levels - 1
-    elif value < -256:
-        index = 0
-    else:
-        index = (value + 256) // (2 * step)
+    index = sum(value >= threshold for threshold in THRESHOLDS.get(fmt, THRESHOLDS[0]))
     return (index ^ (index >> 1)) ^ (levels // 2)
 
 
@@ -192,7 +191,8 @@ class Datapath:
             record_labels(self.packer, labels)
         self.mon = Mon(build, cfg)
         self.ctl = self.mon.ctl
-        self.stages = {name: CfgStage(csr) for name in ("mimo", "grad", "err", "foe", "cpr", "frame", "demap", "mon")}
+        self.stages = {name: CfgStage(csr) for name in ("mimo", "grad", "err", "foe", "cpr", "frame", "rotator", "demap",
+                                                       "mon")}
         self.coef = None
         self.released = None
         self.accepted = None
@@ -316,7 +316,7 @@ class Top:
         bank_bits = csr.pilot[dp.foe.foe_bank]
         dp.frame.search_step(foe_out, dp.stages["frame"].at, ctl.frame_run, bank_bits)
         loss = dp.frame.loss_pulse
-        frm = dp.frame.output_step(cpr_out)
+        frm = dp.frame.output_step(cpr_out, dp.stages["rotator"].at)
         cslip = dp.frame.cslip.any()
 
         # Demapper, monitor

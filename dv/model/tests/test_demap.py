@@ -10,7 +10,7 @@ from types import SimpleNamespace
 import numpy as np
 import pytest
 
-from dl_model.demap import (LLR_W, RECIPROCAL, Packer, rail_labels, rail_llrs, slot_word,
+from dl_model.demap import (LLR_W, Packer, rail_labels, rail_llrs, slot_word,
                             symbol_llrs)
 from dl_model.foe import MARK_DATA, MARK_PILOT
 from dl_model.frame import FrmOut
@@ -34,8 +34,9 @@ SPEC_LABELS = {
 
 
 def levels_of(fmt):
+    """Ideal levels at the reference power of 32768 LSB^2."""
     count = len(SPEC_LABELS[fmt])
-    step = 256 // count
+    step = (3 * 32768 / (2 * (count * count - 1))) ** 0.5
     return [(2 * i - count + 1) * step for i in range(count)], step
 
 
@@ -54,7 +55,7 @@ def qpsk_before(x, nv):
     nv = max(int(nv), 1)
     e = nv.bit_length() - 1
     f = ((nv << (15 - e)) >> 9) & 63
-    p = np.abs(x) * RECIPROCAL[f]
+    p = np.abs(x) * int(np.floor(2 ** 14 / (64 + f) + 0.5))
     if e == 0:
         u = 2 * p
     elif e == 1:
@@ -94,25 +95,31 @@ def test_sign_agrees_with_decision(fmt):
 
 @pytest.mark.parametrize("fmt", FORMATS)
 def test_llr_follows_maxlog(fmt):
-    """Within the reciprocal error and the rounding, before the clip."""
+    """Within the reciprocal error, the rounding and the breaks moved to the
+    integer thresholds (under 0.3 per bit and 0.3 of t), before the clip."""
+    _, step = levels_of(fmt)
     for nv in (64, 700, 1024, 3000, 20000):
         values = rail_llrs(RAILS, nv, fmt)
-        for bit in range(values.shape[1]):
+        bits = values.shape[1]
+        breaks = 0.0 if fmt == FMT_QPSK else 4 * step * (0.3 * bits + 0.3) / nv
+        for bit in range(bits):
             exact = np.array([maxlog(int(x), nv, fmt, bit) for x in RAILS])
             ideal = np.clip(np.abs(exact), 1, 15)
-            assert np.all(np.abs(np.abs(values[:, bit]) - ideal) <= 0.5 + np.abs(exact) / 60)
+            assert np.all(np.abs(np.abs(values[:, bit]) - ideal) <= 0.5 + np.abs(exact) / 60 + breaks)
             strong = np.abs(exact) >= 1
             assert np.all(np.sign(exact[strong]) == np.sign(values[strong, bit]))
 
 
 def test_llr_points():
-    # 16QAM at nv = 1024: b0 at x = 200 is 256*(2*200 - 128)/1024 = 68, clipped
+    # 16QAM at nv = 1024: b0 at x = 200 is 4*57.24*(2*200 - 115)/1024 = 64, clipped
     assert rail_llrs(np.array([200]), 1024, FMT_16QAM).tolist() == [[15, 15]]
-    # 16QAM b1 at x = 100, nv = 1024: 256*28/1024 = 7, inner level so negative
-    assert rail_llrs(np.array([100]), 1024, FMT_16QAM)[0, 1] == -7
-    # 64QAM b2 at a threshold is 1, the sign of the upper level 160 (label 001)
-    assert rail_llrs(np.array([128]), 65535, FMT_64QAM).tolist() == [[1, 1, -1]]
-    # 64QAM at the most negative value, labels 100: 128*(1664, 704, 320)/65535
+    # 16QAM b1 at x = 100, nv = 1024: (15*458 + 2^10) >> 11 = 3, inner level so negative
+    assert rail_llrs(np.array([100]), 1024, FMT_16QAM)[0, 1] == -3
+    # 16QAM at x = -114: the inner level, and t of b1 is 1
+    assert rail_llrs(np.array([-114]), 1024, FMT_16QAM).tolist() == [[-15, -1]]
+    # 64QAM b1 at the threshold 112 is 1, the sign of the upper level 140 (label 001)
+    assert rail_llrs(np.array([112]), 65535, FMT_64QAM).tolist() == [[1, 1, -1]]
+    # 64QAM at the most negative value, labels 100: 225*(1712, 744, 344) >> 17
     assert rail_llrs(np.array([-512]), 65535, FMT_64QAM).tolist() == [[-3, 1, 1]]
 
 

@@ -18,7 +18,7 @@ def test_labels_follow_output_format(name):
     levels, step = GRID[fmt]
     float_levels = gray_levels(levels.bit_length() - 1)
     for index, label in enumerate(rail_labels(fmt)):
-        assert float_levels[label] * step == level_value(index, fmt)
+        assert np.floor(float_levels[label] * step + 0.5) == level_value(index, fmt)
 
 
 @pytest.mark.parametrize("name", sorted(FORMATS))
@@ -28,8 +28,10 @@ def test_llr_signs_match_bit_true(name):
     _, step = GRID[fmt]
     rng = np.random.default_rng(11)
     r = rng.integers(-400, 400, size=(4000, 2))
-    # Keep clear of the decision thresholds, where the float LLR is near 0
-    r = r[np.all(r % step != 0, axis=1)]
+    # Keep two LSB clear of the ideal thresholds, the even multiples of the
+    # step, where the float LLR is near 0 and the integer thresholds differ
+    edge = np.abs(r / (2 * step) - np.round(r / (2 * step))) * 2 * step
+    r = r[np.all(edge > 2, axis=1)]
     symbols = (r[:, 0] + 1j * r[:, 1]) / step * const.scale
     float_llr = const.llr(symbols, 1.0)
     fixed_llr = symbol_llrs(r, 1000, fmt)

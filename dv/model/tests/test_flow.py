@@ -144,8 +144,8 @@ def test_unit_latencies_in_steps(tmp_path):
             wrap(dp.err, "err", lambda o: o[0] if o is not None else None)
             original_out = dp.frame.output_step
 
-            def frame_call(cpr_out):
-                out = original_out(cpr_out)
+            def frame_call(cpr_out, *args):
+                out = original_out(cpr_out, *args)
                 if out is not None and out.sb is not None:
                     seen["frm"].append((step["q"], out.sb.seq))
                 return out

@@ -90,8 +90,9 @@ def test_mixed_lanes_decide_on_their_own_grid():
 def test_error_of_each_lane_follows_its_format(mode):
     rng = np.random.default_rng(9)
     r = rng.integers(-300, 300, size=(2, 4, 2))
-    dec = rng.integers(0, 64, size=(2, 4))
     fmt = np.array([[FMT_QPSK, FMT_QPSK, FMT_16QAM, FMT_16QAM], [FMT_64QAM] * 4])
+    size = 2 << fmt
+    dec = rng.integers(0, size) | (rng.integers(0, size) << 3)
     radius = np.array([[0x200, 0x200, 0x180, 0x180], [0x1A0] * 4])
     got = mode_vector(mode, r, dec, Config(), (fmt, radius))
     for out in range(2):

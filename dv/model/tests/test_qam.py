@@ -16,8 +16,9 @@ from dl_model.interp import Block
 from dl_model.mon import (ACQ_AGC, ACQ_CMA, ACQ_FOE_DA, ACQ_FRAME, ACQ_RDE, ACQ_TIMING, ACQ_TRACK,
                           Mon)
 from dl_model.params import build
-from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, RING_RADIUS, RING_THRESHOLD,
-                          decision_code, decision_value, level_index, level_value, ring_radius)
+from dl_model.foe import MARK_DATA, MARK_HEADER, MARK_PILOT
+from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, LEVELS, RING_RADIUS, RING_THRESHOLD,
+                          decision_code, decision_value, ring_radius)
 from qam_float import add_search_write, bps, dd_error, fixed_bps, rde_error, symbol_channel
 
 FORMATS = (FMT_QPSK, FMT_16QAM, FMT_64QAM)
@@ -26,25 +27,8 @@ FORMATS = (FMT_QPSK, FMT_16QAM, FMT_64QAM)
 # =============================================================================
 # Grid decisions
 # =============================================================================
-@pytest.mark.parametrize("fmt", FORMATS)
-def test_level_index_is_nearest_level_ties_up(fmt):
-    levels, step = GRID[fmt]
-    values = np.arange(-512, 512)
-    grid = (2 * np.arange(levels) - levels + 1) * step
-    gap = np.abs(values[:, None] - grid[None, :])
-    # Reversed argmin picks the upper level on a tie
-    nearest = levels - 1 - np.argmin(gap[:, ::-1], axis=1)
-    assert np.array_equal(level_index(values, fmt), nearest)
-    assert np.array_equal(level_value(level_index(grid, fmt), fmt), grid)
-
-
-def test_format_three_is_qpsk():
-    values = np.arange(-512, 512)
-    assert np.array_equal(level_index(values, 3), level_index(values, FMT_QPSK))
-
-
 def test_decision_code_round_trip():
-    r = np.array([[[-224, 224], [32, -96]]])
+    r = np.array([[[-196, 196], [28, -84]]])
     dec = decision_code(r, FMT_64QAM)
     assert dec.tolist() == [[0 | (7 << 3), 4 | (2 << 3)]]
     assert np.array_equal(decision_value(dec, FMT_64QAM), r)
@@ -61,11 +45,12 @@ def test_search_tables_follow_the_listed_values():
 
 def rail_distance_reference(u, fmt):
     levels, step = GRID[fmt]
-    quarter = step // 4
-    grid = (2 * np.arange(levels) - levels + 1) * quarter
+    grid = np.floor((2 * np.arange(levels) - levels + 1) * step / 4 + 0.5)
     error = u[..., None] - grid
-    nearest = np.take_along_axis(error, np.argmin(np.abs(error), axis=-1)[..., None], axis=-1)[..., 0]
-    return np.minimum(np.abs(nearest), 31)
+    # Reversed argmin takes the upper level on a tie
+    upper = levels - 1 - np.argmin(np.abs(error)[..., ::-1], axis=-1)
+    nearest = np.take_along_axis(error, upper[..., None], axis=-1)[..., 0]
+    return np.minimum(np.abs(nearest), 31).astype(np.int64)
 
 
 def reference_rotation(z):
@@ -99,7 +84,7 @@ def test_search_distances_against_nearest_level(fmt):
 
 
 def test_rotated_corner_is_not_clipped():
-    corner = np.array([[[0, 317]]])
+    corner = np.array([[[0, 276]]])
     assert search_distances(corner, FMT_64QAM)[0, 0, 0] == 0
     assert np.array_equal(search_distances(np.array([[[511, -512]]]), FMT_QPSK),
                           search_distances(np.array([[[508, -512]]]), FMT_QPSK))
@@ -195,8 +180,8 @@ def test_format_change_decides_both_grids():
 # dl_err modes
 # =============================================================================
 def test_ring_thresholds_and_nearest_ring():
-    assert RING_THRESHOLD[FMT_16QAM] == (336, 878)
-    assert RING_THRESHOLD[FMT_64QAM] == (84, 220, 350, 478, 666, 863, 1053, 1370)
+    assert RING_THRESHOLD[FMT_16QAM] == (269, 702)
+    assert RING_THRESHOLD[FMT_64QAM] == (64, 168, 266, 365, 508, 658, 802, 1044)
     for fmt in (FMT_16QAM, FMT_64QAM):
         radii = np.array(RING_RADIUS[fmt])
         q = np.arange(0, 4096)
@@ -209,13 +194,15 @@ def test_ring_thresholds_and_nearest_ring():
 
 @pytest.mark.parametrize("fmt", (FMT_16QAM, FMT_64QAM))
 def test_rde_and_dd_vanish_on_the_grid(fmt):
-    levels, step = GRID[fmt]
-    values = (2 * np.arange(levels) - levels + 1) * step
+    values = np.array(LEVELS[fmt])
     r = np.stack(np.meshgrid(values, values, indexing="ij"), axis=-1).reshape(1, -1, 2)
     dec = decision_code(r, fmt)
     cfg = replace(Config(), fmt=fmt)
-    assert not np.any(mode_vector(ERR_RDE, r, dec, cfg))
     assert not np.any(mode_vector(ERR_DD, r, dec, cfg))
+    # The integer levels miss the rounded rings by at most 5 units of 64 LSB^2
+    q = (r[..., 0] ** 2 + r[..., 1] ** 2) >> 6
+    assert np.all(np.abs(q - ring_radius(q, fmt)) <= 5)
+    assert np.array_equal(mode_vector(ERR_RDE, r, dec, cfg), r * (q - ring_radius(q, fmt))[..., None])
 
 
 def test_dd_error_is_the_offset_at_zero_phase():
@@ -223,7 +210,26 @@ def test_dd_error_is_the_offset_at_zero_phase():
     r = np.array([[[70, -60], [-300, 5], [200, 190]]])
     dec = decision_code(r, FMT_16QAM)
     e = rotate_back(mode_vector(ERR_DD, r, dec, cfg), np.zeros((1, 3), dtype=np.int64))
-    assert e.tolist() == [[[6, 4], [-108, -59], [8, -2]]]
+    # Half of r - d, rounded: (13, -3), (-128, -52), (28, 18) from the levels 57 and 172
+    assert e.tolist() == [[[7, -1], [-64, -26], [14, 9]]]
+
+
+def test_known_symbols_take_the_reference_point_and_ring():
+    cfg = replace(Config(), fmt=FMT_64QAM)
+    r = np.array([[[140, -120], [-200, 3], [181, 181]]])
+    dec = decision_code(r, FMT_64QAM)
+    marks = np.array([[MARK_PILOT, MARK_HEADER, MARK_DATA]])
+    dd = mode_vector(ERR_DD, r, dec, cfg, mark=marks)
+    assert (dd // 512).tolist() == [[[12, 8], [-72, -125], [-15, -15]]]
+    rde = mode_vector(ERR_RDE, r, dec, cfg, mark=marks)
+    q = (r[..., 0] ** 2 + r[..., 1] ** 2) >> 6
+    assert np.array_equal(rde[0, :2], r[0, :2] * (q[0, :2] - 512)[:, None])
+    assert np.array_equal(rde[0, 2], r[0, 2] * (q[0, 2] - 1195 if q[0, 2] >= 1044 else q[0, 2] - 902))
+    # QPSK is unchanged by the marks
+    qpsk = replace(Config(), fmt=FMT_QPSK)
+    dec = decision_code(r, FMT_QPSK)
+    for mode in (ERR_DD, ERR_RDE, ERR_CMA):
+        assert np.array_equal(mode_vector(mode, r, dec, qpsk, mark=marks), mode_vector(mode, r, dec, qpsk))
 
 
 def test_mode_choice_and_override():
@@ -239,14 +245,14 @@ def test_err_mode_follows_the_block():
     sizes = build("reduced")
     err = Err(sizes)
     cfg = replace(Config(), fmt=FMT_16QAM)
-    r = np.full((2, sizes.symbols, 2), 100, dtype=np.int64)
+    r = np.full((2, sizes.symbols, 2), 60, dtype=np.int64)
     block = SimpleNamespace(sb=Block(5), r=r, dec=decision_code(r, FMT_16QAM),
                             theta=np.zeros((2, sizes.symbols), dtype=np.int64))
     seen = [err.step(block, 1, cfg, mode) for mode in (ERR_CMA, ERR_RDE, ERR_DD)]
     seen += [err.step(None, 1, cfg) for _ in range(6)]
     es = [s[2][0, 0].tolist() for s in seen if s is not None]
     assert len(es) == 3
-    assert es[2] == [36, 36]
+    assert es[2] == [2, 2]
     assert es[0] != es[1]
 
 
@@ -305,13 +311,13 @@ def test_float_errors_follow_the_bit_true_errors(fmt, mode):
     fixed = rotate_back(mode_vector(mode, r, decision_code(r, code), cfg), theta)
     seen = fixed[..., 0] + 1j * fixed[..., 1]
 
-    # Same error in LSB of e: r^3 / 2^16 for the modulus, r - d for DD
+    # Same error in LSB of e: r^3 / 2^16 for the modulus, (r - d)/2 for DD
     z = (r[..., 0] + 1j * r[..., 1]) / gain
     angle = 2 * np.pi * theta / 65536
     if mode == ERR_RDE:
         expect = rde_error(z, const, angle) * gain ** 3 / 65536
     else:
-        expect = dd_error(z, const, angle) * gain
+        expect = dd_error(z, const, angle) * gain / 2
     inside = np.maximum(np.abs(seen.real), np.abs(seen.imag)) < 127
     miss = np.abs(seen - expect) > 1 + 0.03 * np.abs(expect)
     assert inside.mean() > 0.95
