@@ -930,18 +930,18 @@ the following table, with ``LA = CPR_LOOKAHEAD``.
      - Viterbi-Viterbi
      - Blind phase search
    * - 1
-     - Input
+     - Input, estimator and segment starts per lane
      - Input, reduced symbol
    * - 2 to 5
-     - Square, round, square, round
-     - Reduced symbol held, rotated rails, rail distances, test-phase
-       distances
+     - Square, round, square, round, with the input of search symbols zero
+     - Reduced symbol held (zero for Viterbi-Viterbi symbols), rotated
+       rails, rail distances, test-phase distances
    * - 6 to 8
      - Running sum at every symbol, then ``2*LA`` blocks of history
      - The same for each test phase
    * - ``9+LA``
      - Window sums
-     - Window sums
+     - Window sums, cut at a segment start
    * - ``10+LA`` to ``12+LA``
      - Vector angle
      - Minimum search, two levels per stage
