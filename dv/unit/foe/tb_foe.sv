@@ -466,12 +466,10 @@ module tb_foe
 
   task automatic make_qam(real offset, int fmt, real noise, bit [1:0][PILOT_BITS-1:0] banks,
                           int bank);
-    int levels;
-    int grid;
-    int corner;
+    int  levels;
+    real grid;
     levels = grid_levels(fmt);
     grid   = grid_step(fmt);
-    corner = 256 - grid;
     for (int p = 0; p < 2; p++) begin
       real start;
       start = uniform();
@@ -484,8 +482,8 @@ module tb_foe
         if (j < HDR_LEN || (j - HDR_LEN) % PERIOD == 0) begin
           logic [1:0] q;
           q  = known_at(banks, bank, da_sel[p], j);
-          re = q[0] ? -corner : corner;
-          im = q[1] ? -corner : corner;
+          re = q[0] ? -128.0 : 128.0;
+          im = q[1] ? -128.0 : 128.0;
         end else begin
           re = (2 * $urandom_range(levels - 1) - levels + 1) * grid;
           im = (2 * $urandom_range(levels - 1) - levels + 1) * grid;
