@@ -57,7 +57,10 @@ them, and its behavior is undefined otherwise.
 length in blocks.
 
 Known symbols are 2-bit codes ``q``. Bit 0 set means a negative I component
-and bit 1 set a negative Q component. The header sequences are read from bank
+and bit 1 set a negative Q component. Header and pilot symbols are QPSK points
+on the reference ring in every format, ``(+-128, +-128)`` at the reference
+power of Carrier Recovery, section 1.4, so every rule of this section that
+looks at a known symbol is the same for QPSK, 16QAM and 64QAM. The header sequences are read from bank
 ``pilot.foe_bank`` of the pilot memory, X header symbol ``i`` at bits
 ``[2*i +: 2]`` and Y header symbol ``i`` at bits ``[128 + 2*i +: 2]``.
 
@@ -470,8 +473,11 @@ the quarter turn from there (Cycle Slips section). Without slips the rotation
 of every symbol is the candidate of the first header, which equals the
 candidate of every later header.
 
-A rotation of ``v`` multiplies the symbol by ``j^-v``. The following table gives the rotated
-symbol and decision.
+A rotation of ``v`` multiplies the symbol by ``j^-v``. A negated rail mirrors
+its level index on the square grid, ``i`` becoming ``L - 1 - i``, which is
+``i xor m`` with the mask ``m = L - 1`` of the format of the block. The
+following table gives the rotated symbol and decision, with ``I = dec[2:0]``
+and ``Q = dec[5:3]`` as they arrive from dl_cpr.
 
 .. list-table:: Quarter-turn rotation
    :header-rows: 1
@@ -490,21 +496,54 @@ symbol and decision.
      - ``im``
      - ``-re``
      - ``Q``
-     - ``I xor 1``
+     - ``I xor m``
    * - 2
      - ``-re``
      - ``-im``
-     - ``I xor 1``
-     - ``Q xor 1``
+     - ``I xor m``
+     - ``Q xor m``
    * - 3
      - ``-im``
      - ``re``
-     - ``Q xor 1``
+     - ``Q xor m``
      - ``I``
 
-A negation saturates, so -512 becomes 511. The decision columns hold for QPSK,
-whose level index is 0 for a negative and 1 for a positive component. ``ksb``
-is not rotated. ``stat.frame_rot[p]`` is the rotation of lane 0 of
+The mask is given per format in the following table. The format is ``fmt``
+of the rotator's own active configuration, which takes a committed set when
+the target block enters the alignment stage, so the whole target block and
+every later block are rotated with the new mask (Format Changes at the
+Superframe Start section).
+
+.. list-table:: Level mask of the rotation
+   :header-rows: 1
+
+   * - ``fmt``
+     - Format
+     - ``L``
+     - ``m``
+   * - 0
+     - QPSK
+     - 2
+     - 1
+   * - 1
+     - 16QAM
+     - 4
+     - 3
+   * - 2
+     - 64QAM
+     - 8
+     - 7
+   * - 3
+     - as QPSK
+     - 2
+     - 1
+
+A negation saturates, so -512 becomes 511, and both decide to the outer level
+of their sign. A rail value exactly on a decision threshold was decided to the
+upper level by dl_cpr, so its mirror can differ from a new decision of the
+negated value. The rotated ``dec`` is the mirror of the decision of dl_cpr in
+every case and is never decided again.
+``ksb`` is not rotated. ``stat.frame_rot[p]`` is the rotation of lane 0 of
 polarization ``p`` (0 for X, after the swap) in the most recent block with
 ``out.sf_start``.
 
@@ -589,7 +628,7 @@ A noise error leaves ``r·p*`` close to a quadrant boundary, while a slip puts
 it near the centre of the wrong quadrant. A pilot is therefore in the cone of
 its quadrant when the minor component of ``r·p*`` is less than 9/16 of the
 major one, which is 29.4 degrees either side of the quadrant centre. Because
-every pilot is a corner point, the quadrant centres of ``r·p*`` are the
+every pilot is a QPSK point, the quadrant centres of ``r·p*`` are the
 diagonals of ``r``, and the cone is tested on ``r`` itself as
 ``16·|y - x| < 9·(x + y)`` with ``x = |r.re|`` and ``y = |r.im|`` (-512
 gives 512).
@@ -644,8 +683,8 @@ it out.
 The following table gives three probabilities per pilot on an AWGN channel at
 the target SNR. The hard decision of ``r·p*`` is wrong with probability
 ``1 - (1 - Q(a/sigma))^2``, where ``a`` is the component amplitude of the
-corner point that carries the pilot and ``sigma`` the noise deviation per
-component. A wrong pilot is taken for a slip only inside the cone of another
+pilot and ``sigma`` the noise deviation per component. The pilot power equals
+the data power, so ``a/sigma`` is ``sqrt(Es/N0)`` in every format. A wrong pilot is taken for a slip only inside the cone of another
 quadrant, and a slipped pilot is missed when it falls outside the cone of its
 new quadrant. The last two columns integrate the phase density of the pilot
 over the cones. The SNR points are the target of QPSK and the BER of 1e-3 of
@@ -671,17 +710,17 @@ the square formats with Gray mapping.
    * - 16QAM
      - 10.5
      - 16.5
-     - 9.01
-     - 2e-19
-     - 1e-28
-     - 4e-10
+     - 6.68
+     - 2.3e-11
+     - 1.8e-16
+     - 3.6e-6
    * - 64QAM
      - 14.8
      - 22.6
-     - 20.5
-     - 3e-93
-     - 7e-141
-     - 8e-46
+     - 13.5
+     - 1.8e-41
+     - 4.4e-62
+     - 8.5e-21
 
 A pilot that is wrong inside a cone becomes a false slip only when a ``jump``
 flag falls in the same pilot gap, or when the next pilot of the output is
@@ -703,7 +742,9 @@ as it was before the pilots of the block were decided. A slip then adds its
 the correction on, both in the segment buffer and in the block being
 decided. The symbols after the pilot keep the new phase
 through ``total``. The tags are reset to 0 and follow their symbols through
-the X/Y alignment.
+the X/Y alignment. They do not depend on the format, so a correction that
+reaches back over a format change turns the symbols of both formats, each
+decision with the mask of its own block.
 
 At the rotator each output holds an anchor, the candidate ``v0`` and the tag
 ``t0`` of lane 0 of the output in the anchoring block (Rotation Votes
@@ -796,8 +837,11 @@ Format Changes at the Superframe Start
 
 A commit aimed at a superframe start takes effect at header symbol 0 of that
 superframe on each output. After the X/Y alignment that symbol is lane 0 of
-the target block on both outputs, so dl_demap and dl_mon switch at the block
-boundary. Ahead of the alignment the earlier output ``1 - ref`` starts the
+the target block on both outputs, so the rotator of dl_frame, dl_demap and
+dl_mon switch at the block boundary. Each of them takes the committed set when
+block ``cfg_if.target`` enters its first stage behind the alignment and uses
+it for that whole block and every later one, so no symbol of one format is
+rotated or demapped with the mask or grid of the other. Ahead of the alignment the earlier output ``1 - ref`` starts the
 same superframe ``d`` symbols before the later output, which can be up to
 ``WAIT`` blocks earlier. dl_frame therefore publishes on ``sfs`` where each
 output starts a superframe, counted back from the block in which the later

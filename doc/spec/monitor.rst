@@ -195,6 +195,16 @@ a step uses ``M`` and the closed flag as they were before the step. The
 error magnitude (L1) is taken instead of the error power, because it needs no
 multiplier per symbol and falls in the same way as the power.
 
+ACQ_RDE runs before frame lock, so dl_err takes every symbol as data and
+measures the header and pilot symbols against the nearest ring of the format.
+Their ring, of radius ``sqrt(32768)`` = 181.0 LSB, is the ring of QPSK and the
+middle ring of 16QAM, so they add nothing to ``M`` there. In 64QAM it lies
+between the rings of radius 162.9 and 197.5 LSB and is taken to the outer
+one. Each header and pilot symbol then carries the RDE error of a 16.5 LSB
+deviation of the radius even without noise, in a share ``(64 + pilot_groups)/L``
+of the symbols (4.6 % with the register defaults), and ``rde_thresh`` for
+64QAM must allow for that floor.
+
 The lock test of ACQ_FOE_DA reads two status outputs of dl_foe (Carrier
 recovery, section 2.9): ``stat.foe_loaded``, set when the coarse estimate from the
 header has loaded the frequency loop, and ``stat.foe_perr``, the filtered
@@ -339,6 +349,12 @@ give exactly:
 * ``NOISE_q = floor((128*E_q - C_q^2) / 32)``
 
 ``128*E_q - C_q^2`` is never negative. EST_COUNT counts the estimates used.
+
+Header symbols are QPSK points on the reference ring in every format, with
+the mean power of the data symbols. ``SIG_q`` therefore estimates the data
+power of every format, ``2^23`` (32,768 LSB² with 8 fractional bits) at the
+reference power, and ``SIG_q / NOISE_q`` is the data SNR per symbol of the
+format. No correction per format is applied.
 The power registers and EST_COUNT change at the end of the step of block
 ``b + PWR_LAT``, where ``b`` is the block at which the estimate closed.
 
