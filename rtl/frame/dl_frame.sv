@@ -142,6 +142,13 @@ module dl_frame
   // Output path
   // ===========================================================================
   logic [1:0] out_slip;
+  seq_t       align_seq;
+  logic       align_live;
+  // Only the format of the rotator's set is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t       turn_cfg;
+  logic       turn_cfg_applied;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dl_frame_path u_path (
       .clk         (clk),
@@ -158,6 +165,9 @@ module dl_frame
       .blk_swap    (blk_swap),
       .blk_ref     (blk_ref),
       .blk_delay   (blk_delay),
+      .align_seq   (align_seq),
+      .align_live  (align_live),
+      .turn_fmt    (turn_cfg.fmt),
       .out_sb      (out.sb),
       .out_valid   (out.valid),
       .out_sf_start(out.sf_start),
@@ -167,6 +177,24 @@ module dl_frame
       .out_ksb     (out.ksb),
       .frame_rot   (stat.frame_rot),
       .slip        (out_slip)
+  );
+
+  // ===========================================================================
+  // Configuration at the rotator
+  // ===========================================================================
+  // The target block takes the committed format as it enters the alignment
+  // stage, so the rotator turns its decisions with the new mask.
+  dl_cfg_stage #(
+      .SAMPLE(1'b0)
+  ) u_turn_cfg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (in.step && align_live),
+      .seq      (align_seq),
+      .start_cnt(2'd0),
+      .cfg_if   (cfg_if),
+      .active   (turn_cfg),
+      .applied  (turn_cfg_applied)
   );
 
   // ===========================================================================

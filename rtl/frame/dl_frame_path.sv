@@ -36,6 +36,11 @@ module dl_frame_path
     input logic             blk_ref,
     input logic [DLY_W-1:0] blk_delay,
 
+    // Format of the block at the rotator, from the block entering alignment
+    output seq_t align_seq,
+    output logic align_live,
+    input  fmt_e turn_fmt,
+
     // To dl_demap and dl_mon
     output blk_sb_t                          out_sb,
     output logic                             out_valid,
@@ -179,6 +184,15 @@ module dl_frame_path
 
   assign {seg_sb, seg_rec} = seg_data;
 
+  // The segment buffer is not reset, so its sideband names no block until the
+  // first record has passed through it.
+  logic [$clog2(LAT_FRAME+1)-1:0] fill_cnt;
+  logic                           seg_filled;
+
+  assign seg_filled = int'(fill_cnt) >= SEG_BLOCKS + 3;
+  assign align_seq  = seg_sb.seq;
+  assign align_live = seg_filled && seg_sb.live;
+
   // ===========================================================================
   // Block flags, delayed to the alignment stage
   // ===========================================================================
@@ -302,7 +316,19 @@ module dl_frame_path
     return -value;
   endfunction
 
-  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] quarter);
+  // A negated rail mirrors its level index, i to L - 1 - i
+  logic [2:0] level_mask;
+
+  always_comb begin
+    unique case (turn_fmt)
+      FMT_16QAM: level_mask = 3'd3;
+      FMT_64QAM: level_mask = 3'd7;
+      default:   level_mask = 3'd1;
+    endcase
+  end
+
+  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] quarter,
+                                      input logic [2:0] mask);
     sym_rec_t       result;
     logic     [2:0] dec_i;
     logic     [2:0] dec_q;
@@ -314,18 +340,18 @@ module dl_frame_path
         result.r.re     = rec.r.im;
         result.r.im     = sat_neg(rec.r.re);
         result.dec[2:0] = dec_q;
-        result.dec[5:3] = dec_i ^ 3'd1;
+        result.dec[5:3] = dec_i ^ mask;
       end
       2'd2: begin
         result.r.re     = sat_neg(rec.r.re);
         result.r.im     = sat_neg(rec.r.im);
-        result.dec[2:0] = dec_i ^ 3'd1;
-        result.dec[5:3] = dec_q ^ 3'd1;
+        result.dec[2:0] = dec_i ^ mask;
+        result.dec[5:3] = dec_q ^ mask;
       end
       2'd3: begin
         result.r.re     = sat_neg(rec.r.im);
         result.r.im     = rec.r.re;
-        result.dec[2:0] = dec_q ^ 3'd1;
+        result.dec[2:0] = dec_q ^ mask;
         result.dec[5:3] = dec_i;
       end
       default: ;
@@ -367,8 +393,8 @@ module dl_frame_path
       turn_sb <= align_sb;
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
-          turn_rec[o][l] <=
-              rotate(align_rec[o^int'(align_ctl.swap)][l], turn[o^int'(align_ctl.swap)][l]);
+          turn_rec[o][l] <= rotate(align_rec[o^int'(align_ctl.swap)][l],
+                                   turn[o^int'(align_ctl.swap)][l], level_mask);
         end
       end
     end
@@ -377,12 +403,11 @@ module dl_frame_path
   // ===========================================================================
   // Output delay
   // ===========================================================================
-  logic      [            BLOCK_W-1:0] pad_data;
-  blk_flag_t [                  PAD:1] flag_line;
-  logic      [$clog2(LAT_FRAME+1)-1:0] fill_cnt;
-  logic                                filled;
-  rec_blk_t                            pad_rec;
-  blk_sb_t                             pad_sb;
+  logic      [BLOCK_W-1:0] pad_data;
+  blk_flag_t [      PAD:1] flag_line;
+  logic                    filled;
+  rec_blk_t                pad_rec;
+  blk_sb_t                 pad_sb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -77,7 +77,7 @@ module dl_frame_slip
   // ===========================================================================
   // Pilot cone per lane
   // ===========================================================================
-  // A pilot is a corner point, so the quadrant centres of r*conj(p) are the
+  // A pilot is a QPSK point in every format, so the quadrant centres of r*conj(p) are the
   // diagonals of r, and the cone is tested on r without the product.
   localparam int MAG_W = SYM_W;
   localparam int CONE_W = MAG_W + 6;

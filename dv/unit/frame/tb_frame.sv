@@ -99,6 +99,12 @@ module tb_frame;
   int corrupt_hi;
   int duty;
 
+  // Format of the symbols before and from a transmitted index on
+  int fmt_old;
+  int fmt_new;
+  int t_change;
+  int fmt_seen[3];
+
   // Cycle slips after dl_cpr, per polarization and transmitted symbol index
   typedef struct {
     int t;
@@ -158,6 +164,24 @@ module tb_frame;
       if (t >= resid[pol][i].lo && t < resid[pol][i].hi) total += resid[pol][i].quarters;
     end
     return total % 4;
+  endfunction
+
+  function automatic int fmt_at(input int t);
+    return t >= t_change ? fmt_new : fmt_old;
+  endfunction
+
+  // Level index on the square grid of the reference power, halfway values to
+  // the upper level
+  function automatic logic [2:0] level_of(input int value, input int fmt);
+    int  levels;
+    real step;
+    int  index;
+    levels = (fmt == 1) ? 4 : (fmt == 2) ? 8 : 2;
+    step   = (fmt == 1) ? $sqrt(32768.0 / 10.0) : (fmt == 2) ? $sqrt(32768.0 / 42.0) : 128.0;
+    index  = $rtoi($floor((real'(value) + real'(levels) * step) / (2.0 * step)));
+    if (index < 0) index = 0;
+    if (index > levels - 1) index = levels - 1;
+    return 3'(index);
   endfunction
 
   function automatic int sf_pos(input int t);
@@ -244,55 +268,56 @@ module tb_frame;
   // ===========================================================================
   // Stream state
   // ===========================================================================
-  int                       seq;
-  int                       base;
-  int                       base0;
-  int unsigned              lcg;
+  int                                  seq;
+  int                                  base;
+  int                                  base0;
+  int unsigned                         lcg;
 
   // Gearbox
-  int                       busy;
-  int                       busy_target;
-  shift_e                   busy_dir;
-  int                       apply_target     [   $];
-  shift_e                   apply_dir        [   $];
-  int                       done_count;
-  int                       drop_count;
-  int                       repeat_count;
-  int                       reject_next;
-  int                       slip_at;
-  int                       slip_syms;
+  int                                  busy;
+  int                                  busy_target;
+  shift_e                              busy_dir;
+  int                                  apply_target     [   $];
+  shift_e                              apply_dir        [   $];
+  int                                  done_count;
+  int                                  drop_count;
+  int                                  repeat_count;
+  int                                  reject_next;
+  int                                  slip_at;
+  int                                  slip_syms;
 
   // dl_foe marks
-  int                       map_taken;
-  int                       map_taken_target;
-  int                       pend_valid;
-  int                       pend_target;
-  logic        [1:0]        pend_sel;
-  int                       pend_pos         [   2];
-  int                       mapped;
-  logic        [1:0]        map_sel;
-  int                       map_count        [   2];
+  int                                  map_taken;
+  int                                  map_taken_target;
+  int                                  pend_valid;
+  int                                  pend_target;
+  logic        [1:0]                   pend_sel;
+  int                                  pend_pos         [   2];
+  int                                  mapped;
+  logic        [1:0]                   map_sel;
+  int                                  map_count        [   2];
 
   // Delayed blocks for the dl_cpr output
-  sym_blk_t                 ring_r           [RING];
-  ksb_blk_t                 ring_ksb         [RING];
-  blk_sb_t                  ring_sb          [RING];
-  logic        [1:0][S-1:0] ring_jump        [RING];
+  sym_blk_t                            ring_r           [RING];
+  logic        [1:0][S-1:0][DEC_W-1:0] ring_dec         [RING];
+  ksb_blk_t                            ring_ksb         [RING];
+  blk_sb_t                             ring_sb          [RING];
+  logic        [1:0][S-1:0]            ring_jump        [RING];
 
   // Output checker
-  int                       prev_valid;
-  int                       prev_t;
-  int                       valid_blocks;
-  int                       sf_starts;
-  int                       aborts;
-  int                       slip_aborts;
-  int                       losses;
-  int                       out_errors;
+  int                                  prev_valid;
+  int                                  prev_t;
+  int                                  valid_blocks;
+  int                                  sf_starts;
+  int                                  aborts;
+  int                                  slip_aborts;
+  int                                  losses;
+  int                                  out_errors;
 
   // sf_seq at the confirmation and its first update after it
-  logic                     sf_valid_q;
-  int                       confirm_seq;
-  int                       sf_updates;
+  logic                                sf_valid_q;
+  int                                  confirm_seq;
+  int                                  sf_updates;
 
   task automatic stream_reset();
     seq              = 0;
@@ -322,6 +347,7 @@ module tb_frame;
     losses           = 0;
     out_errors       = 0;
     tilts.delete();
+    fmt_seen = '{0, 0, 0};
     for (int p = 0; p < 2; p++) begin
       slip_evs[p].delete();
       noise_evs[p].delete();
@@ -408,8 +434,9 @@ module tb_frame;
         if (!skip && seen[o].re < 0 != code[0]) ok = 0;
         if (!skip && seen[o].im < 0 != code[1]) ok = 0;
         if (frm_if.ksb[o][l] != expect_ksb(position, o)) ok = 0;
-        if (frm_if.dec[o][l][2:0] != (frm_if.r[o][l].re < 0 ? 3'd0 : 3'd1)) ok = 0;
-        if (frm_if.dec[o][l][5:3] != (frm_if.r[o][l].im < 0 ? 3'd0 : 3'd1)) ok = 0;
+        if (frm_if.dec[o][l][2:0] != level_of(frm_if.r[o][l].re, fmt_at(t_full))) ok = 0;
+        if (fmt_at(t_full) < 3) fmt_seen[fmt_at(t_full)]++;
+        if (frm_if.dec[o][l][5:3] != level_of(frm_if.r[o][l].im, fmt_at(t_full))) ok = 0;
         if (l == 0 && o == 0) begin
           if (frm_if.sf_start != (position == 0)) ok = 0;
         end
@@ -439,13 +466,14 @@ module tb_frame;
   // One cycle of stimulus, driven at the falling edge
   // ===========================================================================
   task automatic drive_cycle();
-    logic                  step;
-    sym_blk_t              search_blk;
-    sym_blk_t              cpr_blk;
-    ksb_blk_t              ksb_blk;
-    logic     [1:0][S-1:0] jump_blk;
-    blk_sb_t               sb;
-    int                    cpr_seq;
+    logic                             step;
+    sym_blk_t                         search_blk;
+    sym_blk_t                         cpr_blk;
+    logic     [1:0][S-1:0][DEC_W-1:0] dec_blk;
+    ksb_blk_t                         ksb_blk;
+    logic     [1:0][S-1:0]            jump_blk;
+    blk_sb_t                          sb;
+    int                               cpr_seq;
 
     shift_if.done   = 1'b0;
     shift_if.reject = 1'b0;
@@ -540,6 +568,9 @@ module tb_frame;
               turn_real(quarter(corner(tx), rot[o] + phase_quarters(t, pol)), tilt_angle(t));
         end
         jump_blk[o][l] = jump_at(t, pol);
+        dec_blk[o][l] = {
+          level_of(cpr_blk[o][l].im, fmt_at(t)), level_of(cpr_blk[o][l].re, fmt_at(t))
+        };
         if (mapped) ksb_blk[o][l] = expect_ksb((map_count[o] + l) % L, int'(map_sel[o]));
         else ksb_blk[o][l] = '0;
       end
@@ -553,6 +584,7 @@ module tb_frame;
     search_if.foe_phase = '0;
 
     ring_r[seq%RING]    = cpr_blk;
+    ring_dec[seq%RING]  = dec_blk;
     ring_ksb[seq%RING]  = ksb_blk;
     ring_sb[seq%RING]   = sb;
     ring_jump[seq%RING] = jump_blk;
@@ -563,13 +595,7 @@ module tb_frame;
       cpr_if.ksb = ring_ksb[cpr_seq%RING];
       cpr_if.sb = ring_sb[cpr_seq%RING];
       cpr_if.jump = ring_jump[cpr_seq%RING];
-      for (int o = 0; o < 2; o++) begin
-        for (int l = 0; l < S; l++) begin
-          cpr_if.dec[o][l] = {
-            3'(ring_r[cpr_seq%RING][o][l].im >= 0), 3'(ring_r[cpr_seq%RING][o][l].re >= 0)
-          };
-        end
-      end
+      cpr_if.dec = ring_dec[cpr_seq%RING];
     end else begin
       cpr_if.r = '0;
       cpr_if.ksb = '0;
@@ -629,18 +655,21 @@ module tb_frame;
   task automatic restart(input int swap_value, input int d0, input int d1, input int r0,
                          input int r1, input int phase_value, input real phi_value,
                          input real omega_value, input int duty_value);
-    running    = 0;
-    swap_cfg   = swap_value;
-    delay[0]   = d0;
-    delay[1]   = d1;
-    rot[0]     = r0;
-    rot[1]     = r1;
-    phase0     = phase_value;
-    phi        = phi_value;
-    omega      = omega_value;
-    duty       = duty_value;
-    corrupt_lo = -1;
-    corrupt_hi = -1;
+    running          = 0;
+    swap_cfg         = swap_value;
+    delay[0]         = d0;
+    delay[1]         = d1;
+    rot[0]           = r0;
+    rot[1]           = r1;
+    phase0           = phase_value;
+    phi              = phi_value;
+    omega            = omega_value;
+    duty             = duty_value;
+    corrupt_lo       = -1;
+    corrupt_hi       = -1;
+    t_change         = 32'h7fffffff;
+    fmt_new          = fmt_old;
+    cfg_link.cfg.fmt = fmt_e'(fmt_old);
     stream_reset();
     search_if.step = 1'b0;
     cpr_if.step    = 1'b0;
@@ -867,6 +896,39 @@ module tb_frame;
     check(ok > 0, $sformatf("%s: valid blocks", name));
   endtask
 
+  // A format change committed for a superframe start behind the alignment.
+  // The decisions arrive already switched per output at the output's own
+  // start, and the rotator must mirror each block with its own format.
+  task automatic format_case(input string name, input int swap_value, input int d0, input int d1,
+                             input int from_fmt, input int to_fmt);
+    int later_delay;
+    int k;
+    int lane0_t;
+    int n_target;
+    fmt_old = from_fmt;
+    lock_case(name, swap_value, d0, d1, 1, 2, 29, 0.4, 0.0, 100);
+    later_delay = (d0 > d1) ? d0 : d1;
+
+    // Lane 0 of block seq + i carries index lane0_t + S*i on both outputs
+    lane0_t = base - later_delay;
+    k = sf_index(lane0_t) + 2;
+    check((t_of(k, 0) - lane0_t) % S == 0, $sformatf("%s: start at a block boundary", name));
+    n_target         = seq + (t_of(k, 0) - lane0_t) / S;
+    fmt_new          = to_fmt;
+    t_change         = t_of(k, 0);
+    cfg_link.cfg.fmt = fmt_e'(to_fmt);
+    cfg_link.target  = seq_t'(n_target);
+    cfg_link.pend    = 1'b1;
+    while (seq < n_target + LAT_CPR + LAT_FRAME + 4) @(negedge clk);
+    cfg_link.pend = 1'b0;
+    wait_steps(2 * LB);
+    check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
+    check(fmt_seen[from_fmt] > 0 && fmt_seen[to_fmt] > 0, $sformatf(
+          "%s: symbols of both formats, %0d and %0d", name, fmt_seen[from_fmt], fmt_seen[to_fmt]));
+    check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
+    fmt_old = 0;
+  endtask
+
   // ===========================================================================
   // Scenarios
   // ===========================================================================
@@ -990,6 +1052,19 @@ module tb_frame;
     // Cycle slips after carrier recovery, corrected at the pilots
     cslip_case("cslip", 1, 0, 5, 1, 3, 37);
     cslip_case("cslip_early_x", 0, 9, 0, 2, 0, 101);
+
+    // The same slips in the square formats, where a negated rail mirrors the
+    // level index over the whole grid
+    fmt_old = 1;
+    cslip_case("cslip_16qam", 1, 0, 5, 1, 3, 37);
+    fmt_old = 2;
+    cslip_case("cslip_64qam", 0, 9, 0, 2, 0, 101);
+    fmt_old = 0;
+
+    // Format changes with the X/Y offset at its limit, one symbol and none
+    format_case("fmt_16_to_64_early_x", 0, 16, 0, 1, 2);
+    format_case("fmt_64_to_qpsk_late_x", 1, 0, 1, 2, 0);
+    format_case("fmt_qpsk_to_16_aligned", 0, 0, 0, 0, 1);
 
     // A rejected request sends the controller back to search, then it locks
     restart(0, 0, 1, 0, 0, 70, 0.0, 0.0, 100);
