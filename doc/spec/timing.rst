@@ -6,8 +6,9 @@ dl_ted closes the timing loop of the sample domain. It forms the Gardner error
 from the interpolants of every sample step, filters it with a PI loop filter,
 and runs the timing NCO that tells dl_interp where each interpolant lies in the
 input block. Interpolants alternate between on-time and midpoint strobes, so
-every symbol is a pair. The NCO covers a step S of 0.99 to 1.25 input samples
-per interpolant (1.98 to 2.5 samples per symbol).
+every symbol is a pair. The NCO covers a step S of 0.99 to 1.252 input samples
+per interpolant (1.98 to 2.504 samples per symbol), which holds 2.0 to 2.5
+samples per symbol with the sample clock 100 ppm off and room for the loop.
 
 1 Ports
 =======
@@ -112,8 +113,9 @@ step S
 
 Lanes m >= c carry base = 0 and mu = 0. All products c·S are exact. The bounds
 are CNT_LO = floor(4·LANES/5) - 1 and CNT_HI = LANES + 2. Because r <= 2 and
-0.99 <= S <= 1.25, the count lies within CNT_LO..LANES+1, every base lies within
-0..LANES-1, and base[m] lies within m-1..1.25·m+2. The following table gives the
+S_MIN <= S <= S_MAX (section 5), the count lies within CNT_LO..LANES+1, every
+base lies within 0..LANES-1, and base[m] lies within the select range of lane m
+(Interpolator, section 2.3). The following table gives the
 bounds per build.
 
 .. list-table::
@@ -205,10 +207,10 @@ table.
      - unsigned 25 bits, LSB 2^-24
      - 2^24
      - Step used by the NCO.
-   * - clamp
-     - 1 bit
+   * - hi, lo
+     - 1 bit each
      - 0
-     - Drives ``stat.ted_clamp``.
+     - Step clipped at S_MAX or at S_MIN. ``stat.ted_clamp`` is hi OR lo.
 
 In the equations below, X(k) is the value that register X loads at the end of
 sample step k, and X(0) is its reset value. E(j) is the error of the
@@ -221,19 +223,44 @@ the values active during step k.
    run      = active ted_run AND NOT ted_freeze
    P(k)     = run ? sat26((E(k-7)·2^G) >>> kp) : 0
    D(k)     = run ? (E(k-7)·2^(G+8)) >>> ki : 0
-   I(k)     = sat31(I(k-1) + D(k-1))
+   hold(k)  = (hi(k-1) AND D(k-1) > 0)  OR  (lo(k-1) AND D(k-1) < 0)
+   I(k)     = NOT active ted_run ? 0 : hold(k) ? I(k-1) : sat31(I(k-1) + D(k-1))
    S_raw(k) = sps·512 + P(k-2) + (I(k-1) >>> 8)
    S(k)     = clip(S_raw(k-1), S_MIN, S_MAX)
-   clamp(k) = S_raw(k-1) < S_MIN  OR  S_raw(k-1) > S_MAX
+   hi(k)    = S_raw(k-1) > S_MAX
+   lo(k)    = S_raw(k-1) < S_MIN
 
-S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is 20971520 (1.25·2^24).
-Because S_raw and S reset to 2^24, no clamp is reported after a reset unless the
-nominal step itself is out of range.
+S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is 21004288
+(1.25·2^24 + 2^15, about 1.25195). Because S_raw and S reset to 2^24, no clamp
+is reported after a reset unless the nominal step itself is out of range.
 
 The NCO fields loaded in step k (k >= 14) use S(k-3). An error E(j) therefore
 moves P in step j+7, I in step j+8, S_raw in step j+9 and S in step j+10, and
 first acts on the NCO fields loaded in step j+13. Together with the six steps
 of dl_interp from ``nco`` to ``itp`` the loop delay is 19 sample steps.
+
+5.1 Loop at its limit
+---------------------
+
+When the sample clock lies outside the range of the NCO, the loop drives
+S_raw past S_MIN or S_MAX. S is then clipped, ``stat.ted_clamp`` is high in
+every step in which hi or lo is set, and dl_mon sets ERR_STATUS.TED_CLAMP,
+which raises ``irq`` when IRQ_MASK.TED_CLAMP is set. The integrator holds while
+its increment points further past the limit (``hold`` above), so it never winds
+up, and it follows the error again in the first step in which the error turns
+back. The loop settles nowhere inside the range, so the lock metric of
+section 6 stays high and ACQ_TIMING ends by its timeout (Monitor, section on
+the acquisition state machine). The restart takes ``ted_run`` low in ACQ_AGC,
+which clears the integrator, so the next attempt starts at the nominal step and
+not at the limit. A freeze holds the integrator and does not clear it.
+
+S_MAX leaves the lane select of dl_interp (Interpolator, section 2.3) inside
+its range. From reset r is 2.0, and later r lies below S, so ``base[m]`` is at
+most ``floor(2 + m·S)``. That stays inside the select range of every lane of
+every build while S is below 1.2553.
+
+5.2 Gains
+---------
 
 The loop is designed for kp = 8 and ki = 14 at 2.0 samples per symbol and an
 AGC target of 4096. Smaller shifts raise the loop gain, and kp = 6 is already

@@ -47,6 +47,9 @@ module dl_ted_loop
   logic                       magnitude_valid;
   lock_f_t                    lock_filter;
   step_raw_t                  step_raw;
+  logic                       clamp_high;
+  logic                       clamp_low;
+  logic                       integ_hold;
   logic       [TED_ERR_W-1:0] err_abs;
 
   // ===========================================================================
@@ -77,13 +80,20 @@ module dl_ted_loop
   // ===========================================================================
   // T9: integrator and lock filter
   // ===========================================================================
+  // The integrator holds while the step is clipped and the increment points
+  // further out, so it cannot wind up at a limit. A stopped loop clears it, so
+  // every acquisition restart begins at the nominal step.
+  assign integ_hold = (clamp_high && !integ_inc[INT_W+1] && (integ_inc != '0))
+      || (clamp_low && integ_inc[INT_W+1]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       integ       <= '0;
       prop_q9     <= '0;
       lock_filter <= LOCK_TOP;
     end else if (step) begin
-      integ   <= sat_integ(integ_sum_t'(integ) + integ_sum_t'(integ_inc));
+      if (!run) integ <= '0;
+      else if (!integ_hold) integ <= sat_integ(integ_sum_t'(integ) + integ_sum_t'(integ_inc));
       prop_q9 <= prop;
       if (magnitude_valid) begin
         lock_filter <= lock_f_t'(lock_diff_t'(lock_filter)
@@ -108,15 +118,19 @@ module dl_ted_loop
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_size <= step_t'(1) << NCO_FRAC;
-      clamp     <= 1'b0;
+      step_size  <= step_t'(1) << NCO_FRAC;
+      clamp_high <= 1'b0;
+      clamp_low  <= 1'b0;
     end else if (step) begin
       if (step_raw < RAW_MIN) step_size <= step_t'(STEP_MIN);
       else if (step_raw > RAW_MAX) step_size <= step_t'(STEP_MAX);
       else step_size <= step_t'(step_raw);
-      clamp <= (step_raw < RAW_MIN) || (step_raw > RAW_MAX);
+      clamp_high <= step_raw > RAW_MAX;
+      clamp_low  <= step_raw < RAW_MIN;
     end
   end
+
+  assign clamp = clamp_high || clamp_low;
 
   // The increment is clipped to two bits above the integrator, which cannot
   // change the saturated sum but keeps the T9 adder short.

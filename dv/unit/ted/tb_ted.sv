@@ -13,7 +13,7 @@ module tb_ted;
   localparam int CNT_LO = (4 * LANES) / 5 - 1;
   localparam int CNT_HI = LANES + 2;
   localparam longint S_MIN = 16609444;
-  localparam longint S_MAX = 20971520;
+  localparam longint S_MAX = 21004288;
   localparam int ERR_DELAY = 7;
   localparam int PRE_SHIFT = $clog2(LANES) + 2;
   localparam int GAIN_SHL = 15 - 2 * $clog2(LANES);
@@ -59,15 +59,17 @@ module tb_ted;
   bit     act_hist[$];
   smp_t   hist    [2] [2];
   longint prop_m, prop9_m, inc_m, integ_m, step_raw_m, step_m, magnitude_m, filter_m;
-  bit magnitude_valid_m, clamp_m;
-  longint step_pipe  [        4];
+  bit magnitude_valid_m, clamp_m, high_m, low_m;
+  int     hold_steps = 0;
+  int     clear_steps = 0;
+  longint step_pipe       [        4];
   longint residual_m;
   bit     next_on_m;
   int     step_index;
   int     count_m;
   bit     on_time_m;
-  int     base_m     [ITP_LANES];
-  int     mu_m       [ITP_LANES];
+  int     base_m          [ITP_LANES];
+  int     mu_m            [ITP_LANES];
   int kp_m, ki_m, sps_m;
   bit freeze_m, run_m;
   cfg_t cfg_next;
@@ -112,7 +114,7 @@ module tb_ted;
   task automatic model_step(input int count, input bit on_time, input itp_blk_t data);
     longint err_in, step_new, raw_new, filter_new, prop_new, integ_new, magnitude_new;
     longint inc_new, prop9_new;
-    bit act_in, clamp_new, magnitude_valid_new;
+    bit act_in, clamp_new, magnitude_valid_new, high_new, low_new, hold;
     longint s_use, cand;
     step_index++;
     err_hist.push_back(gardner(count, on_time, data));
@@ -136,13 +138,20 @@ module tb_ted;
     magnitude_new = (err_in < 0 ? -err_in : err_in) >> PRE_SHIFT;
     if (magnitude_new > 65535) magnitude_new = 65535;
     magnitude_valid_new = act_in;
-    integ_new = sat(integ_m + inc_m, 31);
+    hold = (high_m && inc_m > 0) || (low_m && inc_m < 0);
+    if (!run_m) integ_new = 0;
+    else if (hold) integ_new = integ_m;
+    else integ_new = sat(integ_m + inc_m, 31);
+    if (run_m && hold) hold_steps++;
+    if (!run_m && integ_m != 0) clear_steps++;
     prop9_new = prop_m;
     raw_new = longint'(sps_m) * 512 + prop9_m + (integ_m >>> 8);
     filter_new = filter_m;
     if (magnitude_valid_m) filter_new = filter_m + ((magnitude_m - filter_m) >>> 4);
     step_new = step_raw_m < S_MIN ? S_MIN : (step_raw_m > S_MAX ? S_MAX : step_raw_m);
-    clamp_new = step_raw_m < S_MIN || step_raw_m > S_MAX;
+    high_new = step_raw_m > S_MAX;
+    low_new = step_raw_m < S_MIN;
+    clamp_new = high_new || low_new;
 
     // NCO uses the step three steps old
     s_use = step_pipe[1];
@@ -174,6 +183,8 @@ module tb_ted;
     filter_m = filter_new;
     step_m = step_new;
     clamp_m = clamp_new;
+    high_m = high_new;
+    low_m = low_new;
   endtask
 
   task automatic check(input string what, input longint seen, input longint expected);
@@ -301,6 +312,8 @@ module tb_ted;
     magnitude_valid_m = 0;
     filter_m = 65535;
     clamp_m = 0;
+    high_m = 0;
+    low_m = 0;
     step_pipe = '{0, 0, 0, 0};
     residual_m = longint'(2) << FRAC;
     next_on_m = 1;
@@ -348,8 +361,10 @@ module tb_ted;
         cfg_if.target = form.start_seq + seq_t'(10);
       end
 
-      // Stop and restart the loop at named blocks
-      if ((step_index == STEPS * 3 / 8 || step_index == STEPS * 7 / 16) && !ctl.smp_pend) begin
+      // Stop and restart the loop at named blocks, the second time while the
+      // gains hold the step at a limit
+      if ((step_index == STEPS * 3 / 8 || step_index == STEPS * 7 / 16 ||
+           step_index == STEPS * 5 / 8 || step_index == STEPS * 11 / 16) && !ctl.smp_pend) begin
         ctl.ted_run = !ctl.ted_run;
         ctl.smp_pend = 1'b1;
         ctl.smp_target = form.start_seq + seq_t'(10);
@@ -407,10 +422,13 @@ module tb_ted;
       end
     end
 
-    check("run changes applied", longint'(run_steps), 2);
+    check("run changes applied", longint'(run_steps), 4);
+    check("integrator held at a limit", longint'(hold_steps > 0), 1);
+    check("integrator cleared by a stop", longint'(clear_steps > 0), 1);
     impulse_test();
 
-    $display("tb_ted: %0d clamped steps, count %0d to %0d", clamp_steps, count_min, count_max);
+    $display("tb_ted: %0d clamped steps, %0d held, %0d cleared, count %0d to %0d", clamp_steps,
+             hold_steps, clear_steps, count_min, count_max);
     $display("TEST tb_ted: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ted failed");
     $finish;
