@@ -462,6 +462,43 @@ persists. With gaps the latency in sample steps to the buffer write is fixed,
 and the release follows in the first cycle in which the block is full and
 earlier blocks have left.
 
+9.1 Rates above 2.0 samples per symbol
+--------------------------------------
+
+Above 2.0 samples per symbol a sample step writes ``count/2`` symbols, on
+average ``2·S/sps`` and so fewer than a block. A block is then completed, and
+the symbol domain steps, in about ``2/sps`` of the cycles, in a pattern set by
+the NCO residual. A symbol waits in the buffer until the step that completes
+its block, which is the step of its write or one of the next two steps,
+because every step writes at least ``0.79·S - 0.5`` symbols at S_MAX. The
+latency from an input sample to its LLR therefore cannot be fixed in cycles
+at these rates. The following parts of it are fixed at every rate and in
+every mode:
+
+* From input block k to the write of its symbols into the buffer,
+  LAT_INGRESS + 7 sample steps.
+* From the release of a block to its LLRs, the latency in symbol steps of the
+  symbol units (Overview, unit latency table), the same as at 2.0 samples per
+  symbol.
+
+A step writes at most S symbols above 2.0 samples per symbol, and S + 1 with
+a repeat, so a full block waits for another only after a repeat, and
+otherwise the release follows the completing step by one cycle.
+
+Without input gaps the latency in cycles of a symbol is bounded by its
+latency ``L_2`` at 2.0 samples per symbol, in the same mode and at the same
+position in the superframe packing, as follows:
+
+``L_2 - 2 <= latency <= ceil(L_2 · sps/2) + 5``
+
+The upper bound allows ``sps/2`` cycles per symbol step and two more steps of
+waiting in the buffer. Every cycle without a sample step while a symbol is in
+flight can add one cycle to its latency, so with input gaps only the fixed
+step counts above hold. The top-level latency test runs without gaps and
+checks at every rate that every symbol meets this bound and at most 200
+cycles, and at exactly 2.0 samples per symbol that the latency of each
+position is constant.
+
 10 Reset
 ========
 
