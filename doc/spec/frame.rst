@@ -100,14 +100,14 @@ and ``SEG_BLOCKS`` come from ``dl_pkg``.
      - 8
    * - ``SHIFT_LEAD``
      - ``LEAD_K + DS + 1``
-     - 100
-     - 135
-     - 175
+     - 90
+     - 124
+     - 164
    * - ``MAP_LEAD``
      - ``DS + LAT_FOE + 8``
-     - 21
-     - 21
-     - 21
+     - 17
+     - 17
+     - 17
    * - ``SEG_BLOCKS``
      - ``128/S``
      - 4

@@ -541,9 +541,9 @@ within about 100 blocks.
 A filtered power P_f (unsigned 20-bit, reset 0) follows P with
 P_f = P_f + ((P - P_f) >>> F), updated for every valid block in step s(n)+17,
 where F = 3 + log2(64 / LANES) is 3 in the full build and 6 in the reduced
-build. The filter therefore spans the same number of symbols in every build,
-and the 64 header symbols, which have more than the mean power in 16QAM and
-64QAM, move P_f by the same fraction in each. In
+build. The filter therefore spans the same number of symbols in every build.
+Header and pilot symbols have the mean data power in every format, so the
+superframe structure does not move P_f. In
 step s(n)+18 a 5-bit counter counts block n as within tolerance when
 \|P_f - T\| <= T >> 3, saturating at 16, and restarts from 0 at a block outside
 it. ``stat.agc_settled`` is high while the counter is 16. It is a direct

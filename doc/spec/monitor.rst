@@ -401,6 +401,127 @@ tree.
      - 10
      - 8
 
+Start-up Settings
+-----------------
+
+Dwells and timeouts count steps, and a step is a block of ``SYMBOLS``
+symbols, so the same register value lasts eight times as many symbols in the
+full build as in the reduced build. The acquisition target (frame lock and the
+first valid LLR block within 2^17 symbols of reset, with 500 MHz of carrier
+offset at 2.5 samples per symbol) is therefore a property of the full build,
+where 2^17 symbols are 4,096 steps. The register reset values reach it for
+QPSK. For 16QAM and 64QAM the dwells of ACQ_RDE and ACQ_FOE_DA are too long
+for it, and their reset timeouts are zero, so a lock test that never passes
+would hold the machine in that state. Software therefore starts the full build
+with the following sequence:
+
+1. Write CTRL.DP_RESET to 1.
+2. Write the registers of the following table, and the format and frame
+   registers of the link.
+3. Write CTRL.DP_RESET to 0. Every unit leaves the reset with the written set,
+   and the state machine starts in ACQ_AGC.
+
+The settings of the sequence are given in the following table. Fields not
+listed keep their reset values.
+
+.. list-table:: Start-up settings of the full build
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Register, field
+     - QPSK
+     - 16QAM, 64QAM
+     - Reset value
+   * - ACQ_TIME[0] (ACQ_AGC) DWELL, TIMEOUT
+     - 64, 1024
+     - 64, 1024
+     - 64, 4096
+   * - ACQ_TIME[1] (ACQ_TIMING) DWELL, TIMEOUT
+     - 256, 2048
+     - 256, 2048
+     - 256, 8192
+   * - ACQ_TIME[2] (ACQ_CMA) DWELL, TIMEOUT
+     - 1024, 0
+     - 1024, 0
+     - 1024, 0
+   * - ACQ_TIME[3] (ACQ_RDE) DWELL, TIMEOUT
+     - not used
+     - 256, 2048
+     - 1024, 0
+   * - ACQ_TIME[4] (ACQ_FRAME) DWELL, TIMEOUT
+     - 0, 4096
+     - 0, 4096
+     - 0, 16384
+   * - ACQ_TIME[5] (ACQ_FOE_DA) DWELL, TIMEOUT
+     - not used
+     - 64, 2048
+     - 256, 0
+   * - ACQ_LOCK RDE_WINDOW
+     - 8
+     - 8
+     - 8
+   * - TED_LOOP KP_SHIFT, KI_SHIFT
+     - 8, 14
+     - 8, 14
+     - 8, 14
+   * - FOE_LOOP KP_SHIFT, KI_SHIFT
+     - 10, 18
+     - 12, 18
+     - 10, 18
+
+ACQ_CMA passes its lock test in every step, so its dwell ends it and no
+timeout is needed. Every other state of the sequence has a timeout, so an
+offset or a sample clock outside the range of a loop ends in a restart through
+ACQ_AGC and never in a wait without bound. The restart stops the timing loop,
+which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
+again with ``ctl.eq_init``. FOE_LOOP.KP_SHIFT of 12 is the stable pilot gain
+of the full build at the frame of the register defaults (Carrier recovery,
+section 2.12).
+
+The following table gives the worst-case budget of the sequence in steps of
+the full build with the frame of the register defaults (``L`` = 2,048,
+``Lb`` = 64). Frame lock takes up to two superframes to find and verify the
+header and up to ``S/2`` = 16 alignment requests of about ``SHIFT_LEAD`` less
+the 17 steps from the gearbox to the header search each (Superframe Handling,
+Lock Controller), then up to one superframe to confirm. The timing loop starts
+``LEAD_K`` = 84 steps after ACQ_TIMING is entered, inside its dwell.
+
+.. list-table:: Acquisition budget of the full build in steps
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Part
+     - QPSK
+     - 16QAM, 64QAM
+   * - Pipeline fill from the gearbox to dl_mon
+     - 100
+     - 100
+   * - ACQ_AGC, ACQ_TIMING, ACQ_CMA dwells
+     - 1,344
+     - 1,344
+   * - ACQ_RDE, one window of 256 steps
+     - 0
+     - 260
+   * - ACQ_FRAME, search, verify, 16 requests, confirm
+     - 1,380
+     - 1,380
+   * - ACQ_FOE_DA, header load and pilot error filter
+     - 0
+     - 180
+   * - First superframe start in ACQ_TRACK and output
+     - 90
+     - 90
+   * - Total, steps
+     - 2,914
+     - 3,354
+   * - Total, symbols (target 131,072)
+     - 93,248
+     - 107,328
+
+The budget is a calculation from this specification. The target itself is
+measured by the full-build acquisition test, and a reduced-build run shows
+function only.
+
 Counters and Status Bits
 ------------------------
 
