@@ -837,11 +837,12 @@ Format Changes at the Superframe Start
 
 A commit aimed at a superframe start takes effect at header symbol 0 of that
 superframe on each output. After the X/Y alignment that symbol is lane 0 of
-the target block on both outputs, so the rotator of dl_frame, dl_demap and
-dl_mon switch at the block boundary. Each of them takes the committed set when
-block ``cfg_if.target`` enters its first stage behind the alignment and uses
-it for that whole block and every later one, so no symbol of one format is
-rotated or demapped with the mask or grid of the other. Ahead of the alignment the earlier output ``1 - ref`` starts the
+the target block on both outputs, so the units behind the alignment switch at
+the block boundary. The rotator of dl_frame and dl_demap take the committed
+set when block ``cfg_if.target`` enters their first stage and use it for that
+whole block and every later one, so no symbol of one format is rotated or
+demapped with the mask or grid of the other. dl_mon applies it at its own
+block as the Monitor section states. Ahead of the alignment the earlier output ``1 - ref`` starts the
 same superframe ``d`` symbols before the later output, which can be up to
 ``WAIT`` blocks earlier. dl_frame therefore publishes on ``sfs`` where each
 output starts a superframe, counted back from the block in which the later
