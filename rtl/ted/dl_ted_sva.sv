@@ -15,7 +15,10 @@ module dl_ted_sva
     input logic                              on_time,
     input logic  [ITP_LANES-1:0][BASE_W-1:0] base,
     input logic  [ITP_LANES-1:0][  MU_W-1:0] mu,
-    input res_t                              residual
+    input res_t                              residual,
+    input logic                              loop_run,
+    input logic                              integ_hold,
+    input logic  [    INT_W-1:0]             integ
 );
 
   // ===========================================================================
@@ -34,6 +37,20 @@ module dl_ted_sva
 
   a_residual_range :
   assert property (@(posedge clk) disable iff (!rst_n) residual <= res_t'(2) << NCO_FRAC);
+
+  // ===========================================================================
+  // Integrator at a limit and in a stopped loop
+  // ===========================================================================
+  a_integ_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) step && loop_run && integ_hold |=> $stable(
+      integ
+  ));
+
+  a_integ_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !loop_run |=> integ == '0);
+
+  c_integ_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) step && loop_run && integ_hold);
 
   // ===========================================================================
   // Strobe parity and stepping
@@ -93,14 +110,17 @@ module dl_ted_sva
 endmodule
 
 bind dl_ted dl_ted_sva u_ted_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .step     (nco.step),
-    .started  (u_nco.started),
-    .step_size(step_size),
-    .count    (nco.count),
-    .on_time  (nco.on_time),
-    .base     (nco.base),
-    .mu       (nco.mu),
-    .residual (u_nco.residual)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .step      (nco.step),
+    .started   (u_nco.started),
+    .step_size (step_size),
+    .count     (nco.count),
+    .on_time   (nco.on_time),
+    .base      (nco.base),
+    .mu        (nco.mu),
+    .residual  (u_nco.residual),
+    .loop_run  (u_loop.run),
+    .integ_hold(u_loop.integ_hold),
+    .integ     (u_loop.integ)
 );
