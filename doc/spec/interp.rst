@@ -121,7 +121,7 @@ y = b + μ·(B1 + μ·(B2 + μ·B3))/2. All branch values are exact.
 ---------------
 
 Output lane m (0 to L+1) takes the branches at p = ``nco.base[m]``. Because the
-NCO step lies between just under 1.0 and 1.252, the select of lane m covers only
+NCO step lies between just under 1.0 and 1.2549, the select of lane m covers only
 p from max(0, m-1) to min(L-1, m + floor(m/4) + 2). A base outside that range
 selects zero branches, so the interpolant is zero. An assertion flags it for
 lanes below ``nco.count``.

@@ -6,9 +6,10 @@ dl_ted closes the timing loop of the sample domain. It forms the Gardner error
 from the interpolants of every sample step, filters it with a PI loop filter,
 and runs the timing NCO that tells dl_interp where each interpolant lies in the
 input block. Interpolants alternate between on-time and midpoint strobes, so
-every symbol is a pair. The NCO covers a step S of 0.99 to 1.252 input samples
-per interpolant (1.98 to 2.504 samples per symbol), which holds 2.0 to 2.5
-samples per symbol with the sample clock 100 ppm off and room for the loop.
+every symbol is a pair. The NCO covers a step S of 0.99 to 1.2549 input
+samples per interpolant (1.98 to 2.51 samples per symbol), which holds 2.0 to
+2.5 samples per symbol with the sample clock 100 ppm off and room for the
+overshoot of the loop during pull-in.
 
 1 Ports
 =======
@@ -230,8 +231,8 @@ the values active during step k.
    hi(k)    = S_raw(k-1) > S_MAX
    lo(k)    = S_raw(k-1) < S_MIN
 
-S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is 21004288
-(1.25·2^24 + 2^15, about 1.25195). Because S_raw and S reset to 2^24, no clamp
+S_MIN is 16609444 (0.99·2^24 rounded up) and S_MAX is 21053440
+(1.25·2^24 + 5·2^14, about 1.25488). Because S_raw and S reset to 2^24, no clamp
 is reported after a reset unless the nominal step itself is out of range.
 
 The NCO fields loaded in step k (k >= 14) use S(k-3). An error E(j) therefore

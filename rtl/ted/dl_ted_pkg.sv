@@ -31,7 +31,7 @@ package dl_ted_pkg;
   localparam int SPS_SHL = NCO_FRAC - 15;
   localparam int STEP_RAW_W = 30;
   localparam int STEP_MIN = 16609444;
-  localparam int STEP_MAX = 21004288;
+  localparam int STEP_MAX = 21053440;
 
   // ---------------------------------------------------------------------------
   // Lock metric

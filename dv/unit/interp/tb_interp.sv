@@ -19,7 +19,7 @@ module tb_interp;
   localparam int PHASE_CYCLES = 10000;
 
   localparam int STEP_MIN = 1014;
-  localparam int STEP_MAX = 1282;
+  localparam int STEP_MAX = 1285;
   localparam int STEP_DENSE = (L <= 8) ? 906 : 1024 - 1024 / (L + 1) - 1;
   localparam int STEP_UNITY = 1024;
 

@@ -13,7 +13,7 @@ module tb_ted;
   localparam int CNT_LO = (4 * LANES) / 5 - 1;
   localparam int CNT_HI = LANES + 2;
   localparam longint S_MIN = 16609444;
-  localparam longint S_MAX = 21004288;
+  localparam longint S_MAX = 21053440;
   localparam int ERR_DELAY = 7;
   localparam int PRE_SHIFT = $clog2(LANES) + 2;
   localparam int GAIN_SHL = 15 - 2 * $clog2(LANES);
