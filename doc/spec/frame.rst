@@ -211,7 +211,10 @@ history of 62 differentials per output. After a reset that history holds
 differentials of code 0. The header sequences are read from the
 pilot memory in every cycle. The search configuration (``hdr_thresh``,
 ``pilot_period``, ``pilot_groups``, ``miss_limit``) is applied by the lock
-controller when it evaluates block ``cfg_if.target``.
+controller when it evaluates block ``cfg_if.target``, and that block is
+evaluated with the committed values. A committed change of ``L`` therefore
+sends the controller to SEARCH at the target block itself, which is invalid
+and carries ``out.abort`` when the block before it was valid.
 
 Within one block, the first detection of output ``o`` is the lowest lane with
 ``det(o,0,e) or det(o,1,e)``. Sequence X wins when both detect at that lane.

@@ -86,6 +86,15 @@ module dl_frame
       .applied  (cfg_applied)
   );
 
+  // The target block itself is evaluated with the committed set
+  logic commit_hit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t eval_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign commit_hit = cfg_if.pend && (eval_seq == cfg_if.target);
+  assign eval_cfg   = commit_hit ? cfg_if.cfg : active;
+
   // ===========================================================================
   // Lock controller
   // ===========================================================================
@@ -106,10 +115,11 @@ module dl_frame
       .eval_seq      (eval_seq),
       .eval_slip     (eval_slip),
       .eval_slip_syms(eval_slip_syms),
-      .pilot_period  (active.pilot_period),
-      .pilot_groups  (active.pilot_groups),
-      .miss_limit_cfg(active.miss_limit),
-      .hdr_thresh    (active.hdr_thresh),
+      .commit_hit    (commit_hit),
+      .commit_period (cfg_if.cfg.pilot_period),
+      .commit_groups (cfg_if.cfg.pilot_groups),
+      .miss_limit_cfg(eval_cfg.miss_limit),
+      .hdr_thresh    (eval_cfg.hdr_thresh),
       .frame_run     (ctl.frame_run),
       .shift_req     (shift.req),
       .shift_target  (shift.target),

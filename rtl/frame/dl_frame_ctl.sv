@@ -32,8 +32,9 @@ module dl_frame_ctl
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [SLIP_W-1:0]                           eval_slip_syms,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [       7:0]                           pilot_period,
-    input logic [       7:0]                           pilot_groups,
+    input logic                                        commit_hit,
+    input logic [       7:0]                           commit_period,
+    input logic [       7:0]                           commit_groups,
     input logic [       3:0]                           miss_limit_cfg,
     input logic [       6:0]                           hdr_thresh,
     input logic                                        frame_run,
@@ -86,24 +87,43 @@ module dl_frame_ctl
   // Superframe length and mapping position
   // ===========================================================================
   logic     [LEN_W-1:0] sf_len;
-  logic     [LEN_W-1:0] sf_len_prev;
-  logic                 relock;
   blk_cnt_t             sf_blocks;
+  logic     [LEN_W-1:0] commit_len_now;
+  logic     [LEN_W-1:0] commit_len;
+  blk_cnt_t             commit_blocks;
+  blk_cnt_t             blocks_eval;
+  logic                 relock;
   blk_cnt_t [   NSUB:0] lead_chain;
+
+  // The committed length is formed ahead, because the commit is made many
+  // blocks before its target reaches the evaluation.
+  assign commit_len_now = LEN_W'(HDR_LEN) + LEN_W'(commit_groups) * LEN_W'(commit_period);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sf_len      <= LEN_W'(HDR_LEN);
-      sf_len_prev <= LEN_W'(HDR_LEN);
-      relock      <= 1'b0;
-      sf_blocks   <= blk_cnt_t'(HB);
-      lead_chain  <= '0;
+      commit_len    <= commit_len_now;
+      commit_blocks <= blk_cnt_t'(commit_len_now >> LANE_W);
     end else begin
-      sf_len_prev <= sf_len;
-      if (sf_len != sf_len_prev) relock <= 1'b1;
-      else if (step && live) relock <= 1'b0;
-      sf_len        <= LEN_W'(HDR_LEN) + LEN_W'(pilot_groups) * LEN_W'(pilot_period);
-      sf_blocks     <= blk_cnt_t'(sf_len >> LANE_W);
+      commit_len    <= commit_len_now;
+      commit_blocks <= blk_cnt_t'(commit_len >> LANE_W);
+    end
+  end
+
+  // The target block is evaluated with the committed length, and the length
+  // of the last evaluated block is held from there.
+  assign blocks_eval = commit_hit ? commit_blocks : sf_blocks;
+  assign relock      = commit_hit && (commit_len != sf_len);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sf_len     <= commit_len_now;
+      sf_blocks  <= blk_cnt_t'(commit_len_now >> LANE_W);
+      lead_chain <= '0;
+    end else begin
+      if (step && live && commit_hit) begin
+        sf_len    <= commit_len;
+        sf_blocks <= commit_blocks;
+      end
       lead_chain[0] <= blk_cnt_t'(LEAD_X0);
       for (int i = 1; i <= NSUB; i++) begin
         lead_chain[i] <= (lead_chain[i-1] >= sf_blocks) ? lead_chain[i-1] - sf_blocks :
@@ -319,7 +339,7 @@ module dl_frame_ctl
           ST_SEARCH: begin
             if (first0_any) begin
               state_d  = ST_VERIFY;
-              expect_d = eval_seq + seq_t'(sf_blocks);
+              expect_d = eval_seq + seq_t'(blocks_eval);
               lane0_d  = first0_lane;
               sel0_d   = first0_sel;
             end
@@ -331,7 +351,7 @@ module dl_frame_ctl
                 state_d  = ST_PAIR;
                 expect_d = eval_seq + seq_t'(WAIT + 1);
               end else if (first0_any) begin
-                expect_d = eval_seq + seq_t'(sf_blocks);
+                expect_d = eval_seq + seq_t'(blocks_eval);
                 lane0_d  = first0_lane;
                 sel0_d   = first0_sel;
               end else begin
@@ -381,7 +401,7 @@ module dl_frame_ctl
               map_pos_d[ref_q]  = map_pos_ref;
               map_pos_d[!ref_q] = POS_W'(map_pos_early);
               sf_seq_d          = eval_seq - seq_t'(HB - 1);
-            end else if (confirm_q + 1'b1 >= CONF_W'({sf_blocks, 1'b0})) begin
+            end else if (confirm_q + 1'b1 >= CONF_W'({blocks_eval, 1'b0})) begin
               state_d = ST_SEARCH;
             end else begin
               confirm_d = confirm_q + 1'b1;
@@ -389,7 +409,7 @@ module dl_frame_ctl
           end
 
           ST_TRACK: begin
-            sf_cnt_d = (sf_cnt_q + 1'b1 >= sf_blocks) ? '0 : sf_cnt_q + 1'b1;
+            sf_cnt_d = (sf_cnt_q + 1'b1 >= blocks_eval) ? '0 : sf_cnt_q + 1'b1;
             if (sf_cnt_q == '0) begin
               sf_seq_d = eval_seq;
               if (seq_ge(eval_seq, map_target + seq_t'(WAIT))) aligned_d = 1'b1;

@@ -313,6 +313,7 @@ module tb_frame;
   int                                  slip_aborts;
   int                                  losses;
   int                                  out_errors;
+  int                                  last_abort_seq;
 
   // sf_seq at the confirmation and its first update after it
   logic                                sf_valid_q;
@@ -375,6 +376,7 @@ module tb_frame;
 
     if (frm_if.abort) begin
       aborts++;
+      last_abort_seq = int'(frm_if.sb.seq);
       if (frm_if.sb.slip) slip_aborts++;
       check(prev_valid == 1, "abort without a valid block before it");
     end
@@ -1030,15 +1032,19 @@ module tb_frame;
     lock_case("length", 0, 1, 0, 0, 2, 44, 0.5, 0.0, 100);
     begin
       int aborts_before;
+      int length_target;
       aborts_before             = aborts;
+      length_target             = seq + 10;
       cfg_link.cfg.pilot_groups = 8'(M + 2);
-      cfg_link.target           = seq_t'(seq + 10);
+      cfg_link.target           = seq_t'(length_target);
       cfg_link.pend             = 1'b1;
       wait_steps(20);
       cfg_link.pend = 1'b0;
       wait_steps(LAT_CPR + LAT_FRAME + 10);
       check(stat_link.frame_lock == 1'b0, "length: lock dropped");
       check(aborts == aborts_before + 1, "length: abort flagged");
+      check(last_abort_seq == length_target % 65536, $sformatf(
+            "length: abort at block %0d, expected the target %0d", last_abort_seq, length_target));
       cfg_link.cfg.pilot_groups = 8'(M);
       cfg_link.target           = seq_t'(seq + 10);
       cfg_link.pend             = 1'b1;
