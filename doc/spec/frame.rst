@@ -471,10 +471,29 @@ every allowed ``L`` in every build the candidate is the majority of that
 superframe's own header on both outputs: the candidate of the later output is
 ready by step ``n + HB + 4``, and a candidate from the next header of the
 earlier output is not visible before step ``n + Lb + HB + 3 - floor(16/S)``.
-Later superframe starts keep the anchor, and the pilots carry every change of
-the quarter turn from there (Cycle Slips section). Without slips the rotation
-of every symbol is the candidate of the first header, which equals the
-candidate of every later header.
+Between headers the pilots carry every change of the quarter turn (Cycle Slips
+section).
+
+Each later header resolves the quarter turn again, with the correction tags of
+its own symbols. A second set of four counts per output takes the header
+symbols of the aligned blocks in the alignment stage, where every tag is
+final, with the vote ``(v - t) mod 4`` of a symbol with tag ``t``. It counts
+only blocks that are valid, and it forms runs and a majority by the rules
+above. The votes of block ``m`` are counted in step ``m + SEG_BLOCKS + 6``,
+and when a run ends there with a count of at least 32, its majority ``K`` is
+held and marked fresh from step ``m + SEG_BLOCKS + 7`` on. At a block with
+``out.sf_start`` that passes to the rotator and is not the first after a
+lock, a fresh ``K`` becomes the anchor, ``v0 = K`` and ``t0 = 0``, and is no
+longer fresh. The first anchor after a lock clears the mark, and a ``K`` formed
+in the same step as the anchor that takes it stays fresh. A header destroyed by
+noise leaves the anchor alone.
+
+With a fresh ``K`` the rotation of a symbol with tag ``t`` is ``K + t``. An
+anchor taken at the first header after lock from symbols that dl_cpr decided
+before its phase had settled (a 16QAM or 64QAM link whose frequency loop loads
+after the frame lock), or a slip inside a header, therefore turns the symbols
+wrong up to the next superframe start at most. Without slips every ``K``
+equals the first candidate and the rotation does not change.
 
 A rotation of ``v`` multiplies the symbol by ``j^-v``. A negated rail mirrors
 its level index on the square grid, ``i`` becoming ``L - 1 - i``, which is
