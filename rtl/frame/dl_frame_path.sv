@@ -121,6 +121,11 @@ module dl_frame_path
 
   logic [1:0][1:0] rot_new;
 
+  // Only the candidate of the first header after a lock is taken from here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] rot_formed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dl_frame_vote u_vote (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -128,7 +133,9 @@ module dl_frame_path
       .live   (in_sb.live),
       .r      (in_r),
       .ksb    (in_ksb),
-      .rot_new(rot_new)
+      .tag    ('0),
+      .rot_new(rot_new),
+      .formed (rot_formed)
   );
 
   // ===========================================================================
@@ -299,6 +306,38 @@ module dl_frame_path
   end
 
   // ===========================================================================
+  // Header votes with final correction tags
+  // ===========================================================================
+  // Every later header resolves the quarter turn again from its own symbols,
+  // so an anchor taken while the carrier settled does not persist.
+  sym_blk_t            align_r;
+  ksb_blk_t            align_ksb;
+  logic     [1:0][1:0] rot_tagged;
+  logic     [1:0]      tagged_formed;
+  logic     [1:0]      tagged_fresh;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < S; l++) begin
+        align_r[o][l]   = align_rec[o][l].r;
+        align_ksb[o][l] = align_rec[o][l].ksb;
+      end
+    end
+  end
+
+  dl_frame_vote u_tagged_vote (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step   (step),
+      .live   (align_sb.live && align_ctl.flag.valid),
+      .r      (align_r),
+      .ksb    (align_ksb),
+      .tag    (align_tag),
+      .rot_new(rot_tagged),
+      .formed (tagged_formed)
+  );
+
+  // ===========================================================================
   // Stage SEG+4: rotation and swap
   // ===========================================================================
   logic      [1:0][  1:0]      rot_cur;
@@ -307,6 +346,7 @@ module dl_frame_path
   logic      [1:0][  1:0]      tag_use;
   logic      [1:0][S-1:0][1:0] turn;
   logic                        anchor;
+  logic      [1:0]             retake;
   rec_blk_t                    turn_rec;
   blk_sb_t                     turn_sb;
   blk_flag_t                   turn_flag;
@@ -365,21 +405,34 @@ module dl_frame_path
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
-      rot_base[o] = anchor ? rot_new[o] : rot_cur[o];
-      tag_use[o]  = anchor ? align_tag[o][0] : tag_base[o];
+      retake[o] = !anchor && align_ctl.flag.sf_start && (tagged_fresh[o] || tagged_formed[o]);
+      if (anchor) begin
+        rot_base[o] = rot_new[o];
+        tag_use[o]  = align_tag[o][0];
+      end else if (retake[o]) begin
+        rot_base[o] = rot_tagged[o];
+        tag_use[o]  = 2'd0;
+      end else begin
+        rot_base[o] = rot_cur[o];
+        tag_use[o]  = tag_base[o];
+      end
       for (int l = 0; l < S; l++) turn[o][l] = rot_base[o] + align_tag[o][l] - tag_use[o];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rot_cur   <= '0;
-      tag_base  <= '0;
-      frame_rot <= '0;
-      turn_flag <= '0;
+      rot_cur      <= '0;
+      tag_base     <= '0;
+      tagged_fresh <= '0;
+      frame_rot    <= '0;
+      turn_flag    <= '0;
     end else if (step) begin
-      rot_cur   <= rot_base;
-      tag_base  <= tag_use;
+      rot_cur  <= rot_base;
+      tag_base <= tag_use;
+      for (int o = 0; o < 2; o++) begin
+        tagged_fresh[o] <= !anchor && (tagged_fresh[o] || tagged_formed[o]) && !retake[o];
+      end
       turn_flag <= align_ctl.flag;
       if (align_ctl.flag.sf_start) begin
         frame_rot[0] <= turn[align_ctl.swap][0];

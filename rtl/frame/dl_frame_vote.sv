@@ -13,13 +13,15 @@ module dl_frame_vote
     localparam int COUNT_W  = 7,
     localparam int VOTE_MIN = 32
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                step,
-    input  logic                live,
-    input  sym_blk_t            r,
-    input  ksb_blk_t            ksb,
-    output logic     [1:0][1:0] rot_new
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       step,
+    input  logic                       live,
+    input  sym_blk_t                   r,
+    input  ksb_blk_t                   ksb,
+    input  logic     [1:0][S-1:0][1:0] tag,
+    output logic     [1:0][  1:0]      rot_new,
+    output logic     [1:0]             formed
 );
 
   function automatic logic [1:0] quad_idx(input logic [1:0] code);
@@ -41,7 +43,8 @@ module dl_frame_vote
         last1_q[o] <= live && ksb[o][S-1].mark == MARK_HEADER;
         for (int l = 0; l < S; l++) begin
           logic [1:0] turn;
-          turn = quad_idx({r[o][l].im[SYM_W-1], r[o][l].re[SYM_W-1]}) - quad_idx(ksb[o][l].known);
+          turn = quad_idx({r[o][l].im[SYM_W-1], r[o][l].re[SYM_W-1]}) - quad_idx(ksb[o][l].known) -
+              tag[o][l];
           for (int q = 0; q < 4; q++) begin
             vote_q[o][q][l] <= live && (ksb[o][l].mark == MARK_HEADER) && (turn == 2'(q));
           end
@@ -165,10 +168,12 @@ module dl_frame_vote
       run_open <= '0;
       count_q  <= '0;
       rot_new  <= '0;
+      formed   <= '0;
     end else if (step) begin
       count_q <= count_d;
       for (int o = 0; o < 2; o++) begin
         run_open[o] <= any3_q[o] && last3_q[o];
+        formed[o]   <= run_end[o] && count_d[o][majority[o]] >= COUNT_W'(VOTE_MIN);
         if (run_end[o] && count_d[o][majority[o]] >= COUNT_W'(VOTE_MIN)) begin
           rot_new[o] <= majority[o];
         end

@@ -152,6 +152,16 @@ module tb_frame;
     return 0;
   endfunction
 
+  // Header symbols decided before the carrier settled, after the first block
+  // of the header, in every superframe before garbage_until
+  int garbage_until = -1;
+
+  function automatic bit garbled(input int t);
+    int position;
+    position = sf_pos(t);
+    return sf_index(t) < garbage_until && position >= S && position < HDR_LEN;
+  endfunction
+
   function automatic real tilt_angle(input int t);
     foreach (tilts[i]) if (tilts[i].t == t) return tilts[i].degrees * 3.141592653589793 / 180.0;
     return 0.0;
@@ -404,7 +414,7 @@ module tb_frame;
           t_next = base - 4096 + (((prev_t + 1) % 2048 - (base - 4096)) % 2048 + 2048) % 2048;
           while (t_next + 2048 < base) t_next += 2048;
           seen[o] = quarter(seen[o], (4 - residual(t_next, o)) % 4);
-          skip = tilted(t_next);
+          skip = tilted(t_next) || garbled(t_next);
         end
         re_mag     = seen[o].re < 0 ? -int'(seen[o].re) : int'(seen[o].re);
         im_mag     = seen[o].im < 0 ? -int'(seen[o].im) : int'(seen[o].im);
@@ -433,6 +443,7 @@ module tb_frame;
         while (t_full + 2048 < base) t_full += 2048;
         position = sf_pos(t_full);
         code     = tx_code(t_full, o);
+        if (l == 0 && !prev_valid) seen[o] = quarter(seen[o], (4 - residual(t_full, o)) % 4);
         if (!skip && seen[o].re < 0 != code[0]) ok = 0;
         if (!skip && seen[o].im < 0 != code[1]) ok = 0;
         if (frm_if.ksb[o][l] != expect_ksb(position, o)) ok = 0;
@@ -481,6 +492,13 @@ module tb_frame;
     shift_if.reject = 1'b0;
 
     if (stat_link.frame_loss) losses++;
+
+    // The carrier settles three superframes after the lock, after the first
+    // valid superframe in every case
+    if (garbage_until == 32'h3fffffff && stat_link.frame_lock) begin
+      garbage_until = sf_index(base) + 3;
+      for (int p = 0; p < 2; p++) resid[p][0].hi = t_of(garbage_until + 1, 0);
+    end
     for (int p = 0; p < 2; p++) if (stat_link.frame_cslip[p]) cslip_seen[p]++;
 
     // Gearbox requests
@@ -569,6 +587,8 @@ module tb_frame;
           cpr_blk[o][l] =
               turn_real(quarter(corner(tx), rot[o] + phase_quarters(t, pol)), tilt_angle(t));
         end
+        // Every quarter turn equally often, so no vote reaches 32
+        if (garbled(t)) cpr_blk[o][l] = quarter(cpr_blk[o][l], (sf_pos(t) + pol) % 4);
         jump_blk[o][l] = jump_at(t, pol);
         dec_blk[o][l] = {
           level_of(cpr_blk[o][l].im, fmt_at(t)), level_of(cpr_blk[o][l].re, fmt_at(t))
@@ -669,6 +689,7 @@ module tb_frame;
     duty             = duty_value;
     corrupt_lo       = -1;
     corrupt_hi       = -1;
+    garbage_until    = -1;
     t_change         = 32'h7fffffff;
     fmt_new          = fmt_old;
     cfg_link.cfg.fmt = fmt_e'(fmt_old);
@@ -931,6 +952,31 @@ module tb_frame;
     fmt_old = 0;
   endtask
 
+  // The first header after the lock is decided before the carrier settled,
+  // so its votes name no quarter turn and the candidate keeps its reset
+  // value. The next header that votes resolves the turn again, and from the
+  // following superframe start the symbols are turned right.
+  task automatic anchor_case(input string name, input int swap_value, input int d0, input int d1);
+    int ok;
+    restart(swap_value, d0, d1, 2, 2, 45, 0.3, 0.0, 100);
+    garbage_until = 32'h3fffffff;
+    for (int p = 0; p < 2; p++) resid[p].push_back('{lo: 0, hi: 32'h7fffffff, quarters: 2});
+    wait_lock(ok);
+    check(ok == 1, $sformatf("%s: lock", name));
+    if (!ok) return;
+    while (sf_index(base) < garbage_until + 4) @(negedge clk);
+    wait_steps(LAT_CPR + LAT_FRAME + 10);
+    check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
+    check(valid_blocks > 3 * LB, $sformatf("%s: %0d valid blocks", name, valid_blocks));
+    check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
+    for (int p = 0; p < 2; p++) begin
+      check(int'(stat_link.frame_rot[p]) == 2, $sformatf(
+            "%s: rotation of polarization %0d is %0d, expected 2", name, p, stat_link.frame_rot[p]
+            ));
+    end
+    garbage_until = -1;
+  endtask
+
   // ===========================================================================
   // Scenarios
   // ===========================================================================
@@ -1071,6 +1117,11 @@ module tb_frame;
     format_case("fmt_16_to_64_early_x", 0, 16, 0, 1, 2);
     format_case("fmt_64_to_qpsk_late_x", 1, 0, 1, 2, 0);
     format_case("fmt_qpsk_to_16_aligned", 0, 0, 0, 0, 1);
+
+    // A first anchor taken before the carrier settled is replaced at the
+    // superframe start after the next header
+    anchor_case("anchor_unsettled", 0, 0, 3);
+    anchor_case("anchor_unsettled_swap", 1, 6, 0);
 
     // A rejected request sends the controller back to search, then it locks
     restart(0, 0, 1, 0, 0, 70, 0.0, 0.0, 100);

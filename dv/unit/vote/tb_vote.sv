@@ -24,6 +24,7 @@ module tb_vote;
   sym_blk_t            r;
   ksb_blk_t            ksb;
   logic     [1:0][1:0] rot_new;
+  logic     [1:0]      formed;
 
   always #5 clk = ~clk;
 
@@ -34,7 +35,9 @@ module tb_vote;
       .live   (live),
       .r      (r),
       .ksb    (ksb),
-      .rot_new(rot_new)
+      .tag    ('0),
+      .rot_new(rot_new),
+      .formed (formed)
   );
 
   // ===========================================================================
