@@ -212,12 +212,12 @@ Polarization index p is 0 for X and 1 for Y here and in ``out.data[p][l]``.
 
 The DC offset of the front end belongs to one converter rail, so every
 polarization and rail has one DC estimate m, common to all lanes. It is a
-signed 20-bit register with 12 fractional bits (the mean times 4096). With x
+signed 24-bit register with 16 fractional bits (the mean times 65536). With x
 the 8-bit input of the rail in one lane, stage 2 computes for every lane
 
 .. code-block:: text
 
-   y = dc_en ? (4096·x - m + 512) >>> 10 : 4·x
+   y = dc_en ? (65536·x - m + 8192) >>> 14 : 4·x
 
 where ``>>>`` is an arithmetic shift right (floor). The result y is an 11-bit
 signed number with two fractional bits (LSB 1/4 of the input LSB) and lies
@@ -229,12 +229,20 @@ c = log2(LANES), the estimate is updated in step s(n)+2
 
 .. code-block:: text
 
-   m_next = m - (m >>> s) + ((4096·X) >>> (s+c))
+   m_next = m - (m >>> s) + ((65536·X) >>> (s+c))
 
 so block n is corrected with the estimate that contains the updates of blocks
 0 to n-2. The estimate is updated for every valid block, whatever ``dc_en``
-is, and it never leaves the range -2^19 to 127·4096, so no saturation is
+is, and it never leaves the range -2^23 to 127·65536, so no saturation is
 needed.
+
+The known symbols repeat in every superframe, and their mean over a few
+superframes is not zero while the carrier phase turns slowly. With a short
+leak the estimate follows that mean and subtracts it from every sample, which
+the square formats cannot afford. For 16QAM and 64QAM software therefore sets
+``dc_shift`` to 14 once the link tracks (Monitor, Start-up Settings). The 16
+fractional bits keep the truncation of the leak below 1/4 of an input LSB at
+that shift, where 12 bits would leave up to 4 LSB.
 
 Note that a per-lane estimate would not remove the front-end offset alone. At
 exactly two samples per symbol a superframe of L symbols spans 2L samples, and

@@ -420,6 +420,9 @@ with the following sequence:
    registers of the link.
 3. Write CTRL.DP_RESET to 0. Every unit leaves the reset with the written set,
    and the state machine starts in ACQ_AGC.
+4. For 16QAM and 64QAM, once ERR_STATUS.TRACK is set, commit INGRESS.DC_SHIFT
+   of 14 (Ingress, section 5). The shorter reset value lets the DC estimate
+   settle within the acquisition and is kept until then.
 
 The settings of the sequence are given in the following table. Fields not
 listed keep their reset values.
