@@ -18,7 +18,7 @@ package dl_ingress_pkg;
   // ---------------------------------------------------------------------------
   // DC removal
   // ---------------------------------------------------------------------------
-  localparam int DC_FRAC = 12;
+  localparam int DC_FRAC = 16;
   localparam int DC_ACC_W = IN_W + DC_FRAC;
   localparam int DC_GROUP = 8;
   localparam int DC_GROUPS = (LANES + DC_GROUP - 1) / DC_GROUP;

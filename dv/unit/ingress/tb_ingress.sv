@@ -149,7 +149,7 @@ module tb_ingress;
       for (int p = 0; p < 2; p++)
       for (int r = 0; r < 2; r++)
       dc_mean[p][r] = dc_mean[p][r] - (dc_mean[p][r] >>> old.dc_shift)
-              + ((4096 * raw_sum[n-DC_DELAY][p][r]) >>> (old.dc_shift + LANE_SHIFT));
+              + ((65536 * raw_sum[n-DC_DELAY][p][r]) >>> (old.dc_shift + LANE_SHIFT));
     end
     for (int p = 0; p < 2; p++)
       for (int r = 0; r < 2; r++) begin
@@ -157,7 +157,7 @@ module tb_ingress;
         for (int l = 0; l < LANES; l++) begin
           x = raw[n][p][l][r];
           raw_sum[n][p][r] += x;
-          y[p][l][r] = s.dc_en ? ((4096 * x - dc_mean[p][r] + 512) >>> 10) : 4 * x;
+          y[p][l][r] = s.dc_en ? ((65536 * x - dc_mean[p][r] + 8192) >>> 14) : 4 * x;
         end
       end
 
@@ -513,8 +513,11 @@ module tb_ingress;
             set_pending.dc_en = 0;
           end else begin
             // Held gain below a target with the top bit set, so the
-            // tolerance window is checked over the full target range
+            // tolerance window is checked over the full target range, and
+            // the longest DC leak of the square formats in tracking
             set_pending.agc_target = 40000;
+            set_pending.dc_en = 1;
+            set_pending.dc_shift = 14;
           end
           cfg_if.cfg = to_cfg(set_pending);
           cfg_if.smp_pend = 1'b1;
