@@ -484,9 +484,9 @@ and when a run ends there with a count of at least 32, its majority ``K`` is
 held and marked fresh from step ``m + SEG_BLOCKS + 7`` on. At a block with
 ``out.sf_start`` that passes to the rotator and is not the first after a
 lock, a fresh ``K`` becomes the anchor, ``v0 = K`` and ``t0 = 0``, and is no
-longer fresh. The first anchor after a lock clears the mark, and a ``K`` formed
-in the same step as the anchor that takes it stays fresh. A header destroyed by
-noise leaves the anchor alone.
+longer fresh. The first anchor after a lock clears the mark. A ``K`` whose run
+ends in the step of an anchor is marked fresh after that anchor. A header
+destroyed by noise leaves the anchor alone.
 
 With a fresh ``K`` the rotation of a symbol with tag ``t`` is ``K + t``. An
 anchor taken at the first header after lock from symbols that dl_cpr decided
@@ -706,7 +706,8 @@ The following table gives three probabilities per pilot on an AWGN channel at
 the target SNR. The hard decision of ``r·p*`` is wrong with probability
 ``1 - (1 - Q(a/sigma))^2``, where ``a`` is the component amplitude of the
 pilot and ``sigma`` the noise deviation per component. The pilot power equals
-the data power, so ``a/sigma`` is ``sqrt(Es/N0)`` in every format. A wrong pilot is taken for a slip only inside the cone of another
+the data power, so ``a/sigma`` is ``sqrt(Es/N0)`` in every format. A wrong
+pilot is taken for a slip only inside the cone of another
 quadrant, and a slipped pilot is missed when it falls outside the cone of its
 new quadrant. The last two columns integrate the phase density of the pilot
 over the cones. The SNR points are the target of QPSK and the BER of 1e-3 of
