@@ -479,21 +479,26 @@ its own symbols. A second set of four counts per output takes the header
 symbols of the aligned blocks in the alignment stage, where every tag is
 final, with the vote ``(v - t) mod 4`` of a symbol with tag ``t``. It counts
 only blocks that are valid, and it forms runs and a majority by the rules
-above. The votes of block ``m`` are counted in step ``m + SEG_BLOCKS + 6``,
-and when a run ends there with a count of at least 32, its majority ``K`` is
-held and marked fresh from step ``m + SEG_BLOCKS + 7`` on. At a block with
-``out.sf_start`` that passes to the rotator and is not the first after a
-lock, a fresh ``K`` becomes the anchor, ``v0 = K`` and ``t0 = 0``, and is no
-longer fresh. The first anchor after a lock clears the mark. A ``K`` whose run
-ends in the step of an anchor is marked fresh after that anchor. A header
-destroyed by noise leaves the anchor alone.
+above. The votes of block ``m`` are counted in step ``m + SEG_BLOCKS + 6``.
+When a run ends there with a count of at least 32, its majority ``K`` is
+held, and when it equals the ``K`` of the previous run that formed one since
+the last lock, it is marked fresh from step ``m + SEG_BLOCKS + 7`` on. At a
+block with ``out.sf_start`` that passes to the rotator and is not the first
+after a lock, a fresh ``K`` becomes the anchor, ``v0 = K`` and ``t0 = 0``, and
+is no longer fresh. The first anchor after a lock clears the mark and the
+previous ``K``. A ``K`` whose run ends in the step of an anchor is marked
+fresh after that anchor. A header destroyed by noise leaves the anchor and the
+previous ``K`` alone.
 
-With a fresh ``K`` the rotation of a symbol with tag ``t`` is ``K + t``. An
-anchor taken at the first header after lock from symbols that dl_cpr decided
-before its phase had settled (a 16QAM or 64QAM link whose frequency loop loads
-after the frame lock), or a slip inside a header, therefore turns the symbols
-wrong up to the next superframe start at most. Without slips every ``K``
-equals the first candidate and the rotation does not change.
+With a fresh ``K`` the rotation of a symbol with tag ``t`` is ``K + t``. Two
+headers must agree because a slip shortly before a header that is taken more
+than 127 symbols after the header leaves that header's tags without the slip,
+so its ``K`` alone would count the slip twice. An anchor taken at the first
+header after lock from symbols that dl_cpr decided before its phase had
+settled (a 16QAM or 64QAM link whose frequency loop loads after the frame
+lock) therefore turns the symbols wrong up to the superframe start after the
+second settled header at most. Without slips every ``K`` equals the first
+candidate and the rotation does not change.
 
 A rotation of ``v`` multiplies the symbol by ``j^-v``. A negated rail mirrors
 its level index on the square grid, ``i`` becoming ``L - 1 - i``, which is
