@@ -315,6 +315,9 @@ module dl_frame_path
   logic     [1:0][1:0] rot_tagged;
   logic     [1:0]      tagged_formed;
   logic     [1:0]      tagged_fresh;
+  logic     [1:0][1:0] tagged_prev;
+  logic     [1:0]      tagged_prev_ok;
+  logic     [1:0]      tagged_agree;
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
@@ -336,6 +339,14 @@ module dl_frame_path
       .rot_new(rot_tagged),
       .formed (tagged_formed)
   );
+
+  // A vote re-anchors only when it repeats the previous one, because a slip
+  // taken far behind a header leaves that header's tags without it.
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      tagged_agree[o] = tagged_formed[o] && tagged_prev_ok[o] && (rot_tagged[o] == tagged_prev[o]);
+    end
+  end
 
   // ===========================================================================
   // Stage SEG+4: rotation and swap
@@ -405,7 +416,7 @@ module dl_frame_path
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
-      retake[o] = !anchor && align_ctl.flag.sf_start && (tagged_fresh[o] || tagged_formed[o]);
+      retake[o] = !anchor && align_ctl.flag.sf_start && (tagged_fresh[o] || tagged_agree[o]);
       if (anchor) begin
         rot_base[o] = rot_new[o];
         tag_use[o]  = align_tag[o][0];
@@ -422,16 +433,24 @@ module dl_frame_path
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rot_cur      <= '0;
-      tag_base     <= '0;
-      tagged_fresh <= '0;
-      frame_rot    <= '0;
-      turn_flag    <= '0;
+      rot_cur        <= '0;
+      tag_base       <= '0;
+      tagged_fresh   <= '0;
+      tagged_prev    <= '0;
+      tagged_prev_ok <= '0;
+      frame_rot      <= '0;
+      turn_flag      <= '0;
     end else if (step) begin
       rot_cur  <= rot_base;
       tag_base <= tag_use;
       for (int o = 0; o < 2; o++) begin
-        tagged_fresh[o] <= !anchor && (tagged_fresh[o] || tagged_formed[o]) && !retake[o];
+        tagged_fresh[o] <= !anchor && (tagged_fresh[o] || tagged_agree[o]) && !retake[o];
+        if (anchor) begin
+          tagged_prev_ok[o] <= 1'b0;
+        end else if (tagged_formed[o]) begin
+          tagged_prev[o]    <= rot_tagged[o];
+          tagged_prev_ok[o] <= 1'b1;
+        end
       end
       turn_flag <= align_ctl.flag;
       if (align_ctl.flag.sf_start) begin

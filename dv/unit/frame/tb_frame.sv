@@ -497,7 +497,7 @@ module tb_frame;
     // valid superframe in every case
     if (garbage_until == 32'h3fffffff && stat_link.frame_lock) begin
       garbage_until = sf_index(base) + 3;
-      for (int p = 0; p < 2; p++) resid[p][0].hi = t_of(garbage_until + 1, 0);
+      for (int p = 0; p < 2; p++) resid[p][0].hi = t_of(garbage_until + 2, 0);
     end
     for (int p = 0; p < 2; p++) if (stat_link.frame_cslip[p]) cslip_seen[p]++;
 
@@ -875,6 +875,12 @@ module tb_frame;
       // A slip after the last pilot, found at pilot 0 behind the next header
       add_slip(p, t_of(k0 + 5, HDR_LEN + (M - 1) * P + 5 - 4 * p), 1, 1'b1);
       cslip_want[p] = 15 + 2 + 1 + 1 + 1 + 1;
+
+      // A slip without a flag just before a header, taken at pilot 1 from
+      // pilot 0, so the header keeps its turn and its re-vote disagrees
+      add_slip(p, t_of(k0 + 6, L - 3), 1, 1'b0);
+      resid[p].push_back('{lo: t_of(k0 + 6, L - 3), hi: t_of(k0 + 7, HDR_LEN), quarters: 1});
+      cslip_want[p]++;
     end
 
     // Pilots off their point by an angle, after a flag in the same gap. The
@@ -895,7 +901,7 @@ module tb_frame;
     add_slip(0, slot_t(k0, 23, 7), 1, 1'b1);
     cslip_want[0]++;
 
-    while (sf_index(base) < k0 + 8) @(negedge clk);
+    while (sf_index(base) < k0 + 11) @(negedge clk);
     wait_steps(LAT_CPR + LAT_FRAME + 10);
     check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
     for (int p = 0; p < 2; p++) begin
@@ -954,8 +960,8 @@ module tb_frame;
 
   // The first header after the lock is decided before the carrier settled,
   // so its votes name no quarter turn and the candidate keeps its reset
-  // value. The next header that votes resolves the turn again, and from the
-  // following superframe start the symbols are turned right.
+  // value. The next two headers that vote resolve the turn again, and from
+  // the superframe start after the second the symbols are turned right.
   task automatic anchor_case(input string name, input int swap_value, input int d0, input int d1);
     int ok;
     restart(swap_value, d0, d1, 2, 2, 45, 0.3, 0.0, 100);
@@ -964,7 +970,7 @@ module tb_frame;
     wait_lock(ok);
     check(ok == 1, $sformatf("%s: lock", name));
     if (!ok) return;
-    while (sf_index(base) < garbage_until + 4) @(negedge clk);
+    while (sf_index(base) < garbage_until + 5) @(negedge clk);
     wait_steps(LAT_CPR + LAT_FRAME + 10);
     check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
     check(valid_blocks > 3 * LB, $sformatf("%s: %0d valid blocks", name, valid_blocks));
