@@ -57,7 +57,10 @@ them, and its behavior is undefined otherwise.
 length in blocks.
 
 Known symbols are 2-bit codes ``q``. Bit 0 set means a negative I component
-and bit 1 set a negative Q component. The header sequences are read from bank
+and bit 1 set a negative Q component. Header and pilot symbols are QPSK points
+on the reference ring in every format, ``(+-128, +-128)`` at the reference
+power of Carrier Recovery, section 1.4, so every rule of this section that
+looks at a known symbol is the same for QPSK, 16QAM and 64QAM. The header sequences are read from bank
 ``pilot.foe_bank`` of the pilot memory, X header symbol ``i`` at bits
 ``[2*i +: 2]`` and Y header symbol ``i`` at bits ``[128 + 2*i +: 2]``.
 
@@ -97,14 +100,14 @@ and ``SEG_BLOCKS`` come from ``dl_pkg``.
      - 8
    * - ``SHIFT_LEAD``
      - ``LEAD_K + DS + 1``
-     - 100
-     - 135
-     - 175
+     - 90
+     - 124
+     - 164
    * - ``MAP_LEAD``
      - ``DS + LAT_FOE + 8``
-     - 21
-     - 21
-     - 21
+     - 17
+     - 17
+     - 17
    * - ``SEG_BLOCKS``
      - ``128/S``
      - 4
@@ -208,7 +211,10 @@ history of 62 differentials per output. After a reset that history holds
 differentials of code 0. The header sequences are read from the
 pilot memory in every cycle. The search configuration (``hdr_thresh``,
 ``pilot_period``, ``pilot_groups``, ``miss_limit``) is applied by the lock
-controller when it evaluates block ``cfg_if.target``.
+controller when it evaluates block ``cfg_if.target``, and that block is
+evaluated with the committed values. A committed change of ``L`` therefore
+sends the controller to SEARCH at the target block itself, which is invalid
+and carries ``out.abort`` when the block before it was valid.
 
 Within one block, the first detection of output ``o`` is the lowest lane with
 ``det(o,0,e) or det(o,1,e)``. Sequence X wins when both detect at that lane.
@@ -465,13 +471,40 @@ every allowed ``L`` in every build the candidate is the majority of that
 superframe's own header on both outputs: the candidate of the later output is
 ready by step ``n + HB + 4``, and a candidate from the next header of the
 earlier output is not visible before step ``n + Lb + HB + 3 - floor(16/S)``.
-Later superframe starts keep the anchor, and the pilots carry every change of
-the quarter turn from there (Cycle Slips section). Without slips the rotation
-of every symbol is the candidate of the first header, which equals the
-candidate of every later header.
+Between headers the pilots carry every change of the quarter turn (Cycle Slips
+section).
 
-A rotation of ``v`` multiplies the symbol by ``j^-v``. The following table gives the rotated
-symbol and decision.
+Each later header resolves the quarter turn again, with the correction tags of
+its own symbols. A second set of four counts per output takes the header
+symbols of the aligned blocks in the alignment stage, where every tag is
+final, with the vote ``(v - t) mod 4`` of a symbol with tag ``t``. It counts
+only blocks that are valid, and it forms runs and a majority by the rules
+above. The votes of block ``m`` are counted in step ``m + SEG_BLOCKS + 6``.
+When a run ends there with a count of at least 32, its majority ``K`` is
+held, and when it equals the ``K`` of the previous run that formed one since
+the last lock, it is marked fresh from step ``m + SEG_BLOCKS + 7`` on. At a
+block with ``out.sf_start`` that passes to the rotator and is not the first
+after a lock, a fresh ``K`` becomes the anchor, ``v0 = K`` and ``t0 = 0``, and
+is no longer fresh. The first anchor after a lock clears the mark and the
+previous ``K``. A ``K`` whose run ends in the step of an anchor is marked
+fresh after that anchor. A header destroyed by noise leaves the anchor and the
+previous ``K`` alone.
+
+With a fresh ``K`` the rotation of a symbol with tag ``t`` is ``K + t``. Two
+headers must agree because a slip shortly before a header that is taken more
+than 127 symbols after the header leaves that header's tags without the slip,
+so its ``K`` alone would count the slip twice. An anchor taken at the first
+header after lock from symbols that dl_cpr decided before its phase had
+settled (a 16QAM or 64QAM link whose frequency loop loads after the frame
+lock) therefore turns the symbols wrong up to the superframe start after the
+second settled header at most. Without slips every ``K`` equals the first
+candidate and the rotation does not change.
+
+A rotation of ``v`` multiplies the symbol by ``j^-v``. A negated rail mirrors
+its level index on the square grid, ``i`` becoming ``L - 1 - i``, which is
+``i xor m`` with the mask ``m = L - 1`` of the format of the block. The
+following table gives the rotated symbol and decision, with ``I = dec[2:0]``
+and ``Q = dec[5:3]`` as they arrive from dl_cpr.
 
 .. list-table:: Quarter-turn rotation
    :header-rows: 1
@@ -490,21 +523,54 @@ symbol and decision.
      - ``im``
      - ``-re``
      - ``Q``
-     - ``I xor 1``
+     - ``I xor m``
    * - 2
      - ``-re``
      - ``-im``
-     - ``I xor 1``
-     - ``Q xor 1``
+     - ``I xor m``
+     - ``Q xor m``
    * - 3
      - ``-im``
      - ``re``
-     - ``Q xor 1``
+     - ``Q xor m``
      - ``I``
 
-A negation saturates, so -512 becomes 511. The decision columns hold for QPSK,
-whose level index is 0 for a negative and 1 for a positive component. ``ksb``
-is not rotated. ``stat.frame_rot[p]`` is the rotation of lane 0 of
+The mask is given per format in the following table. The format is ``fmt``
+of the rotator's own active configuration, which takes a committed set when
+the target block enters the alignment stage, so the whole target block and
+every later block are rotated with the new mask (Format Changes at the
+Superframe Start section).
+
+.. list-table:: Level mask of the rotation
+   :header-rows: 1
+
+   * - ``fmt``
+     - Format
+     - ``L``
+     - ``m``
+   * - 0
+     - QPSK
+     - 2
+     - 1
+   * - 1
+     - 16QAM
+     - 4
+     - 3
+   * - 2
+     - 64QAM
+     - 8
+     - 7
+   * - 3
+     - as QPSK
+     - 2
+     - 1
+
+A negation saturates, so -512 becomes 511, and both decide to the outer level
+of their sign. A rail value exactly on a decision threshold was decided to the
+upper level by dl_cpr, so its mirror can differ from a new decision of the
+negated value. The rotated ``dec`` is the mirror of the decision of dl_cpr in
+every case and is never decided again.
+``ksb`` is not rotated. ``stat.frame_rot[p]`` is the rotation of lane 0 of
 polarization ``p`` (0 for X, after the swap) in the most recent block with
 ``out.sf_start``.
 
@@ -589,7 +655,7 @@ A noise error leaves ``r·p*`` close to a quadrant boundary, while a slip puts
 it near the centre of the wrong quadrant. A pilot is therefore in the cone of
 its quadrant when the minor component of ``r·p*`` is less than 9/16 of the
 major one, which is 29.4 degrees either side of the quadrant centre. Because
-every pilot is a corner point, the quadrant centres of ``r·p*`` are the
+every pilot is a QPSK point, the quadrant centres of ``r·p*`` are the
 diagonals of ``r``, and the cone is tested on ``r`` itself as
 ``16·|y - x| < 9·(x + y)`` with ``x = |r.re|`` and ``y = |r.im|`` (-512
 gives 512).
@@ -644,8 +710,9 @@ it out.
 The following table gives three probabilities per pilot on an AWGN channel at
 the target SNR. The hard decision of ``r·p*`` is wrong with probability
 ``1 - (1 - Q(a/sigma))^2``, where ``a`` is the component amplitude of the
-corner point that carries the pilot and ``sigma`` the noise deviation per
-component. A wrong pilot is taken for a slip only inside the cone of another
+pilot and ``sigma`` the noise deviation per component. The pilot power equals
+the data power, so ``a/sigma`` is ``sqrt(Es/N0)`` in every format. A wrong
+pilot is taken for a slip only inside the cone of another
 quadrant, and a slipped pilot is missed when it falls outside the cone of its
 new quadrant. The last two columns integrate the phase density of the pilot
 over the cones. The SNR points are the target of QPSK and the BER of 1e-3 of
@@ -671,17 +738,17 @@ the square formats with Gray mapping.
    * - 16QAM
      - 10.5
      - 16.5
-     - 9.01
-     - 2e-19
-     - 1e-28
-     - 4e-10
+     - 6.68
+     - 2.3e-11
+     - 1.8e-16
+     - 3.6e-6
    * - 64QAM
      - 14.8
      - 22.6
-     - 20.5
-     - 3e-93
-     - 7e-141
-     - 8e-46
+     - 13.5
+     - 1.8e-41
+     - 4.4e-62
+     - 8.5e-21
 
 A pilot that is wrong inside a cone becomes a false slip only when a ``jump``
 flag falls in the same pilot gap, or when the next pilot of the output is
@@ -703,7 +770,9 @@ as it was before the pilots of the block were decided. A slip then adds its
 the correction on, both in the segment buffer and in the block being
 decided. The symbols after the pilot keep the new phase
 through ``total``. The tags are reset to 0 and follow their symbols through
-the X/Y alignment.
+the X/Y alignment. They do not depend on the format, so a correction that
+reaches back over a format change turns the symbols of both formats, each
+decision with the mask of its own block.
 
 At the rotator each output holds an anchor, the candidate ``v0`` and the tag
 ``t0`` of lane 0 of the output in the anchoring block (Rotation Votes
@@ -796,8 +865,12 @@ Format Changes at the Superframe Start
 
 A commit aimed at a superframe start takes effect at header symbol 0 of that
 superframe on each output. After the X/Y alignment that symbol is lane 0 of
-the target block on both outputs, so dl_demap and dl_mon switch at the block
-boundary. Ahead of the alignment the earlier output ``1 - ref`` starts the
+the target block on both outputs, so the units behind the alignment switch at
+the block boundary. The rotator of dl_frame and dl_demap take the committed
+set when block ``cfg_if.target`` enters their first stage and use it for that
+whole block and every later one, so no symbol of one format is rotated or
+demapped with the mask or grid of the other. dl_mon applies it at its own
+block as the Monitor section states. Ahead of the alignment the earlier output ``1 - ref`` starts the
 same superframe ``d`` symbols before the later output, which can be up to
 ``WAIT`` blocks earlier. dl_frame therefore publishes on ``sfs`` where each
 output starts a superframe, counted back from the block in which the later

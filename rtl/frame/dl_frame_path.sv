@@ -36,6 +36,11 @@ module dl_frame_path
     input logic             blk_ref,
     input logic [DLY_W-1:0] blk_delay,
 
+    // Format of the block at the rotator, from the block entering alignment
+    output seq_t align_seq,
+    output logic align_live,
+    input  fmt_e turn_fmt,
+
     // To dl_demap and dl_mon
     output blk_sb_t                          out_sb,
     output logic                             out_valid,
@@ -116,6 +121,11 @@ module dl_frame_path
 
   logic [1:0][1:0] rot_new;
 
+  // Only the candidate of the first header after a lock is taken from here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] rot_formed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   dl_frame_vote u_vote (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -123,7 +133,9 @@ module dl_frame_path
       .live   (in_sb.live),
       .r      (in_r),
       .ksb    (in_ksb),
-      .rot_new(rot_new)
+      .tag    ('0),
+      .rot_new(rot_new),
+      .formed (rot_formed)
   );
 
   // ===========================================================================
@@ -178,6 +190,15 @@ module dl_frame_path
   );
 
   assign {seg_sb, seg_rec} = seg_data;
+
+  // The segment buffer is not reset, so its sideband names no block until the
+  // first record has passed through it.
+  logic [$clog2(LAT_FRAME+1)-1:0] fill_cnt;
+  logic                           seg_filled;
+
+  assign seg_filled = int'(fill_cnt) >= SEG_BLOCKS + 3;
+  assign align_seq  = seg_sb.seq;
+  assign align_live = seg_filled && seg_sb.live;
 
   // ===========================================================================
   // Block flags, delayed to the alignment stage
@@ -285,6 +306,49 @@ module dl_frame_path
   end
 
   // ===========================================================================
+  // Header votes with final correction tags
+  // ===========================================================================
+  // Every later header resolves the quarter turn again from its own symbols,
+  // so an anchor taken while the carrier settled does not persist.
+  sym_blk_t            align_r;
+  ksb_blk_t            align_ksb;
+  logic     [1:0][1:0] rot_tagged;
+  logic     [1:0]      tagged_formed;
+  logic     [1:0]      tagged_fresh;
+  logic     [1:0][1:0] tagged_prev;
+  logic     [1:0]      tagged_prev_ok;
+  logic     [1:0]      tagged_agree;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int l = 0; l < S; l++) begin
+        align_r[o][l]   = align_rec[o][l].r;
+        align_ksb[o][l] = align_rec[o][l].ksb;
+      end
+    end
+  end
+
+  dl_frame_vote u_tagged_vote (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step   (step),
+      .live   (align_sb.live && align_ctl.flag.valid),
+      .r      (align_r),
+      .ksb    (align_ksb),
+      .tag    (align_tag),
+      .rot_new(rot_tagged),
+      .formed (tagged_formed)
+  );
+
+  // A vote re-anchors only when it repeats the previous one, because a slip
+  // taken far behind a header leaves that header's tags without it.
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      tagged_agree[o] = tagged_formed[o] && tagged_prev_ok[o] && (rot_tagged[o] == tagged_prev[o]);
+    end
+  end
+
+  // ===========================================================================
   // Stage SEG+4: rotation and swap
   // ===========================================================================
   logic      [1:0][  1:0]      rot_cur;
@@ -293,6 +357,7 @@ module dl_frame_path
   logic      [1:0][  1:0]      tag_use;
   logic      [1:0][S-1:0][1:0] turn;
   logic                        anchor;
+  logic      [1:0]             retake;
   rec_blk_t                    turn_rec;
   blk_sb_t                     turn_sb;
   blk_flag_t                   turn_flag;
@@ -302,7 +367,19 @@ module dl_frame_path
     return -value;
   endfunction
 
-  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] quarter);
+  // A negated rail mirrors its level index, i to L - 1 - i
+  logic [2:0] level_mask;
+
+  always_comb begin
+    unique case (turn_fmt)
+      FMT_16QAM: level_mask = 3'd3;
+      FMT_64QAM: level_mask = 3'd7;
+      default:   level_mask = 3'd1;
+    endcase
+  end
+
+  function automatic sym_rec_t rotate(input sym_rec_t rec, input logic [1:0] quarter,
+                                      input logic [2:0] mask);
     sym_rec_t       result;
     logic     [2:0] dec_i;
     logic     [2:0] dec_q;
@@ -314,18 +391,18 @@ module dl_frame_path
         result.r.re     = rec.r.im;
         result.r.im     = sat_neg(rec.r.re);
         result.dec[2:0] = dec_q;
-        result.dec[5:3] = dec_i ^ 3'd1;
+        result.dec[5:3] = dec_i ^ mask;
       end
       2'd2: begin
         result.r.re     = sat_neg(rec.r.re);
         result.r.im     = sat_neg(rec.r.im);
-        result.dec[2:0] = dec_i ^ 3'd1;
-        result.dec[5:3] = dec_q ^ 3'd1;
+        result.dec[2:0] = dec_i ^ mask;
+        result.dec[5:3] = dec_q ^ mask;
       end
       2'd3: begin
         result.r.re     = sat_neg(rec.r.im);
         result.r.im     = rec.r.re;
-        result.dec[2:0] = dec_q ^ 3'd1;
+        result.dec[2:0] = dec_q ^ mask;
         result.dec[5:3] = dec_i;
       end
       default: ;
@@ -339,21 +416,42 @@ module dl_frame_path
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
-      rot_base[o] = anchor ? rot_new[o] : rot_cur[o];
-      tag_use[o]  = anchor ? align_tag[o][0] : tag_base[o];
+      retake[o] = !anchor && align_ctl.flag.sf_start && (tagged_fresh[o] || tagged_agree[o]);
+      if (anchor) begin
+        rot_base[o] = rot_new[o];
+        tag_use[o]  = align_tag[o][0];
+      end else if (retake[o]) begin
+        rot_base[o] = rot_tagged[o];
+        tag_use[o]  = 2'd0;
+      end else begin
+        rot_base[o] = rot_cur[o];
+        tag_use[o]  = tag_base[o];
+      end
       for (int l = 0; l < S; l++) turn[o][l] = rot_base[o] + align_tag[o][l] - tag_use[o];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rot_cur   <= '0;
-      tag_base  <= '0;
-      frame_rot <= '0;
-      turn_flag <= '0;
+      rot_cur        <= '0;
+      tag_base       <= '0;
+      tagged_fresh   <= '0;
+      tagged_prev    <= '0;
+      tagged_prev_ok <= '0;
+      frame_rot      <= '0;
+      turn_flag      <= '0;
     end else if (step) begin
-      rot_cur   <= rot_base;
-      tag_base  <= tag_use;
+      rot_cur  <= rot_base;
+      tag_base <= tag_use;
+      for (int o = 0; o < 2; o++) begin
+        tagged_fresh[o] <= !anchor && (tagged_fresh[o] || tagged_agree[o]) && !retake[o];
+        if (anchor) begin
+          tagged_prev_ok[o] <= 1'b0;
+        end else if (tagged_formed[o]) begin
+          tagged_prev[o]    <= rot_tagged[o];
+          tagged_prev_ok[o] <= 1'b1;
+        end
+      end
       turn_flag <= align_ctl.flag;
       if (align_ctl.flag.sf_start) begin
         frame_rot[0] <= turn[align_ctl.swap][0];
@@ -367,8 +465,8 @@ module dl_frame_path
       turn_sb <= align_sb;
       for (int o = 0; o < 2; o++) begin
         for (int l = 0; l < S; l++) begin
-          turn_rec[o][l] <=
-              rotate(align_rec[o^int'(align_ctl.swap)][l], turn[o^int'(align_ctl.swap)][l]);
+          turn_rec[o][l] <= rotate(align_rec[o^int'(align_ctl.swap)][l],
+                                   turn[o^int'(align_ctl.swap)][l], level_mask);
         end
       end
     end
@@ -377,12 +475,11 @@ module dl_frame_path
   // ===========================================================================
   // Output delay
   // ===========================================================================
-  logic      [            BLOCK_W-1:0] pad_data;
-  blk_flag_t [                  PAD:1] flag_line;
-  logic      [$clog2(LAT_FRAME+1)-1:0] fill_cnt;
-  logic                                filled;
-  rec_blk_t                            pad_rec;
-  blk_sb_t                             pad_sb;
+  logic      [BLOCK_W-1:0] pad_data;
+  blk_flag_t [      PAD:1] flag_line;
+  logic                    filled;
+  rec_blk_t                pad_rec;
+  blk_sb_t                 pad_sb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
