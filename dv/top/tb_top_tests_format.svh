@@ -57,36 +57,40 @@ task automatic format_window_commit(int code, int new_window);
 endtask
 
 // ---------------------------------------------------------------------------
-// fmt_agc: a format change in traffic with the AGC running
+// fmt_agc: format changes in traffic with the AGC running
 // ---------------------------------------------------------------------------
 // Header and pilots carry the data power in every format, so the AGC gain
-// and the monitor's signal power stay where they were, and the new format
-// meets its BER bound from its first superframe on.
+// and the monitor's signal power stay where they were, and each new format
+// meets its BER bound from its first superframe on. The stream goes from
+// +fmt to +to, back to +fmt and on to +to2 when that is given.
 task automatic test_fmt_agc();
-  bit            tracking;
-  int            path          [$];
-  int            to_code;
-  int            to_bits;
-  longint        misses;
-  longint        losses;
-  longint        errors;
-  longint        count;
-  longint        frames;
-  longint        freeze;
-  longint        settled;
-  real           gain_before;
-  real           gain_after;
-  real           signal_before;
-  real           signal_after;
-  real           ber;
-  real           bound;
-  string         to_name;
+  bit     tracking;
+  bit     done;
+  int     path          [$];
+  int     codes         [$];
+  int     bits;
+  longint misses;
+  longint losses;
+  longint errors;
+  longint count;
+  longint frames;
+  longint freeze;
+  longint settled;
+  real    gain_before;
+  real    gain_after;
+  real    signal_before;
+  real    signal_after;
+  real    ber;
+  real    bound;
+  string  to_name;
   logic   [15:0] target;
-  bit            done;
   if (!$value$plusargs("to=%s", to_name)) to_name = "64qam";
+  codes.push_back(format_code(to_name));
+  if ($value$plusargs("to2=%s", to_name)) begin
+    codes.push_back(fmt_code);
+    codes.push_back(format_code(to_name));
+  end
   if (!$value$plusargs("new_frames=%d", frames)) frames = 20;
-  to_code    = format_code(to_name);
-  to_bits    = dl_tx::format_bits(to_code);
   want_model = 1;
   write_format(fmt_code);
   configure_link();
@@ -102,28 +106,34 @@ task automatic test_fmt_agc();
   read_counter("CNT_LOCK", "LOSS", losses);
   mean_field("AGC_STAT", "AGC_STAT_AGC_GAIN", 16, gain_before);
   mean_field("SIG_X", "", 4, signal_before);
+  $display("INFO fmt_agc: frame length %0d, AGC gain %0.1f, SIG_X %0.0f in format %0d",
+           tx.frame_len, gain_before, signal_before, fmt_code);
 
-  format_commit(to_code, target);
-  wait_commit(20000, done);
-  check(done, "format commit passed the last stage");
-  count_new_format(to_bits, frames, 400000, errors, count);
-  mean_field("AGC_STAT", "AGC_STAT_AGC_GAIN", 16, gain_after);
-  mean_field("SIG_X", "", 4, signal_after);
-
-  bound = qam_ber(to_bits, ebn0 - penalty_db);
-  ber   = count > 0 ? real'(errors) / real'(count) : 1.0;
-  $display("INFO fmt_agc: frame length %0d, %0d bit errors in %0d bits of %0s, BER %e, bound %e",
-           tx.frame_len, errors, count, to_name, ber, bound);
-  $display("INFO fmt_agc: AGC gain %0.1f before and %0.1f after, SIG_X %0.0f before and %0.0f after",
-           gain_before, gain_after, signal_before, signal_after);
-  check(count > 0 && ber <= bound, $sformatf(
-        "BER %e from the first superframe of the new format within %e", ber, bound));
-  check(magnitude_within(gain_after, gain_before, 0.03), "AGC gain held across the change");
-  check(magnitude_within(signal_after, signal_before, 0.10), "SIG_X held across the change");
+  foreach (codes[k]) begin
+    bits = dl_tx::format_bits(codes[k]);
+    format_commit(codes[k], target);
+    wait_commit(20000, done);
+    check(done, $sformatf("commit to format %0d passed the last stage", codes[k]));
+    count_new_format(bits, frames, 400000, errors, count);
+    mean_field("AGC_STAT", "AGC_STAT_AGC_GAIN", 16, gain_after);
+    mean_field("SIG_X", "", 4, signal_after);
+    bound = qam_ber(bits, ebn0 - penalty_db);
+    ber   = count > 0 ? real'(errors) / real'(count) : 1.0;
+    $display("INFO fmt_agc: format %0d, %0d bit errors in %0d bits, BER %e, bound %e", codes[k],
+             errors, count, ber, bound);
+    $display("INFO fmt_agc: format %0d, AGC gain %0.1f, SIG_X %0.0f", codes[k], gain_after,
+             signal_after);
+    check(count > 0 && ber <= bound, $sformatf(
+          "format %0d: BER %e from its first superframe within %e", codes[k], ber, bound));
+    check(magnitude_within(gain_after, gain_before, 0.03), $sformatf(
+          "format %0d: AGC gain held (%0.1f, %0.1f before)", codes[k], gain_after, gain_before));
+    check(magnitude_within(signal_after, signal_before, 0.10), $sformatf(
+          "format %0d: SIG_X held (%0.0f, %0.0f before)", codes[k], signal_after, signal_before));
+  end
   rd_field("STATUS", "STATUS_AGC_SETTLED", settled);
-  check(settled == 1, "AGC settled after the change");
-  check_lock_kept("format change", misses, losses);
-  check(sink.frames_aborted == 0, "no superframe aborted across the change");
+  check(settled == 1, "AGC settled after the changes");
+  check_lock_kept("format changes", misses, losses);
+  check(sink.frames_aborted == 0, "no superframe aborted across the changes");
   check_no_slip("fmt_agc");
 endtask
 
