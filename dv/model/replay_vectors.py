@@ -132,11 +132,11 @@ def hook(top, unit, lines, expect, cycle_state):
                 pack_sb(foe_out.sb), pack_complex(foe_out.data, 10))
             return search(foe_out, cfg_of_seq, frame_run, bank)
 
-        def output_step(cpr_out):
+        def output_step(cpr_out, *args):
             cycle_state["in"] = (0, 0, 0, 0, 0) if cpr_out is None or cpr_out.sb is None else (
                 pack_sb(cpr_out.sb), pack_complex(cpr_out.r, 10), pack_dec(cpr_out.dec),
                 pack_ksb(cpr_out.ksb_mark, cpr_out.ksb_known), pack_fields(cpr_out.jump.astype(int), 1))
-            out = output(cpr_out)
+            out = output(cpr_out, *args)
             if out is not None and out.sb is not None:
                 expect.append((out.sb.seq, int(out.valid), int(out.sf_start), int(out.abort),
                                pack_complex(out.r, 10), pack_dec(out.dec), pack_ksb(out.ksb_mark, out.ksb_known)))
