@@ -54,6 +54,8 @@ class dl_tx;
   // ---------------------------------------------------------------------------
   real          rrc             [RRC_LEN];
   cplx_t        history         [      2] [      2*RRC_SPAN+1];
+  int           pol_offset;
+  cplx_t        lag_line        [                 $];
   cplx_t        out_queue       [      2] [                 $];
   longint       sample_count;
 
@@ -73,6 +75,7 @@ class dl_tx;
     corrupt_left = 0;
     corrupt_now  = 0;
     corrupt_rng  = new(seed ^ 32'h00C0_FFEE);
+    pol_offset   = 0;
     foreach (header[p, i]) header[p][i] = 2'(rng.next32());
     foreach (pilots[p, i]) pilots[p][i] = 2'(rng.next32());
     foreach (history[p, i]) history[p][i] = '{0.0, 0.0};
@@ -296,6 +299,22 @@ class dl_tx;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Offset between the polarizations at the transmitter
+  // ---------------------------------------------------------------------------
+  // Y is sent pol_offset symbols after X (X after Y when negative), ahead of
+  // the fiber, so the equalizer still sees one channel per symbol and the
+  // offset remains between its outputs. The lagging polarization starts
+  // with silence.
+  function void offset_pols(inout cplx_t symbol[2]);
+    int lagging;
+    if (pol_offset == 0) return;
+    lagging = pol_offset > 0 ? 1 : 0;
+    if (lag_line.size() == 0) repeat (pol_offset > 0 ? pol_offset : -pol_offset) lag_line.push_back('{0.0, 0.0});
+    lag_line.push_back(symbol[lagging]);
+    symbol[lagging] = lag_line.pop_front();
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Shaped output, two samples per symbol
   // ---------------------------------------------------------------------------
   // Sample 2c is the centre of symbol c, so the shaping adds no index offset.
@@ -304,6 +323,7 @@ class dl_tx;
     cplx_t acc;
     int    tap;
     next_symbol(symbol);
+    offset_pols(symbol);
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < 2 * RRC_SPAN; i++) history[p][i] = history[p][i+1];
       history[p][2*RRC_SPAN] = symbol[p];
@@ -336,6 +356,7 @@ class dl_tx;
   local function void shape_symbol_silent();
     cplx_t symbol[2];
     next_symbol(symbol);
+    offset_pols(symbol);
     for (int p = 0; p < 2; p++) begin
       for (int i = 0; i < 2 * RRC_SPAN; i++) history[p][i] = history[p][i+1];
       history[p][2*RRC_SPAN] = symbol[p];

@@ -1789,6 +1789,8 @@ endtask
 // The commit lands on a superframe start of the later output, so the first
 // 16 symbols of the earlier output's superframe reach the units ahead of
 // the alignment with the old setting unless the format is taken per lane.
+// The transmitter sends Y 16 symbols late. A skew that large at the
+// receiver is beyond the skew correction and the equalizer span.
 task automatic format_commit(int code, output logic [15:0] target);
   logic   [31:0] word;
   logic   [31:0] seq_word;
@@ -1836,7 +1838,7 @@ task automatic test_fmt_switch();
   if (!$value$plusargs("to=%s", to_name)) to_name = "64qam";
   to_code            = format_code(to_name);
   want_model         = 1;
-  fiber.skew_samples = 32.0;
+  tx.pol_offset      = 16;
   write_format(fmt_code);
   configure_link();
   start_link(1);

@@ -140,8 +140,8 @@ endtask
 // ---------------------------------------------------------------------------
 // fmt_offset: QPSK to 64QAM and back at an X/Y offset, windows 8 and 64
 // ---------------------------------------------------------------------------
-// Y lags X by +offset symbols. Each window sees the change both ways, and
-// no bit may be wrong at the high SNR of the run.
+// Y is sent +offset symbols after X. Each window sees the change both ways,
+// and no bit may be wrong at the high SNR of the run.
 task automatic test_fmt_offset();
   bit     tracking;
   int     path          [$];
@@ -162,7 +162,7 @@ task automatic test_fmt_offset();
   if (!$value$plusargs("new_frames=%d", frames)) frames = 6;
   to_code            = format_code(to_name);
   want_model         = 1;
-  fiber.skew_samples = 2.0 * real'(offset);
+  tx.pol_offset      = offset;
   window             = windows[0];
   write_format(fmt_code);
   configure_link();
