@@ -260,7 +260,8 @@ class Frame:
         det = self.detections(stream, bank_bits, cfg.hdr_thresh)
         for lane in range(s):
             self.det_hist[(seq * s + lane) % (SEQ_MOD * s)] = det[1, :, lane].copy()
-        while len(self.det_hist) > (self.wait + 4) * s:
+        # PAIR looks 16 symbols before the candidate from block B0 + WAIT + 1
+        while len(self.det_hist) > (self.wait + 4) * s + 16:
             del self.det_hist[next(iter(self.det_hist))]
 
         self.last_eval = seq
