@@ -62,7 +62,8 @@ endtask
 // Header and pilots carry the data power in every format, so the AGC gain
 // and the monitor's signal power stay where they were, and each new format
 // meets its BER bound from its first superframe on. The stream goes from
-// +fmt to +to, back to +fmt and on to +to2 when that is given.
+// +fmt to +to, back to +fmt and on to +to2 when that is given. The gain and
+// power after each change are compared with those read before it.
 task automatic test_fmt_agc();
   bit     tracking;
   bit     done;
@@ -111,6 +112,10 @@ task automatic test_fmt_agc();
 
   foreach (codes[k]) begin
     bits = dl_tx::format_bits(codes[k]);
+    if (k > 0) begin
+      gain_before   = gain_after;
+      signal_before = signal_after;
+    end
     format_commit(codes[k], target);
     wait_commit(20000, done);
     check(done, $sformatf("commit to format %0d passed the last stage", codes[k]));
@@ -126,9 +131,11 @@ task automatic test_fmt_agc();
     check(count > 0 && ber <= bound, $sformatf(
           "format %0d: BER %e from its first superframe within %e", codes[k], ber, bound));
     check(magnitude_within(gain_after, gain_before, 0.03), $sformatf(
-          "format %0d: AGC gain held (%0.1f, %0.1f before)", codes[k], gain_after, gain_before));
+          "format %0d: AGC gain held across the change (%0.1f, %0.1f before)", codes[k],
+          gain_after, gain_before));
     check(magnitude_within(signal_after, signal_before, 0.10), $sformatf(
-          "format %0d: SIG_X held (%0.0f, %0.0f before)", codes[k], signal_after, signal_before));
+          "format %0d: SIG_X held across the change (%0.0f, %0.0f before)", codes[k],
+          signal_after, signal_before));
   end
   rd_field("STATUS", "STATUS_AGC_SETTLED", settled);
   check(settled == 1, "AGC settled after the changes");
