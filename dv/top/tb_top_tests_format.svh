@@ -220,8 +220,8 @@ endtask
 // The burst starts after pilot +group of a superframe a few ahead of the
 // transmitter and lasts +burst_symbols. No quarter turn is forced, so the
 // slip is whatever the phase estimator makes of the burst. It must be found
-// at a pilot after the burst and corrected, counted once per polarization,
-// and no pair from the second pilot after the burst on may be wrong.
+// at a pilot and corrected, counted once per polarization, and no pair from
+// the first pilot after the burst on may be wrong.
 task automatic test_burst_slip();
   bit            tracking;
   int            path          [$];
@@ -274,15 +274,15 @@ task automatic test_burst_slip();
   wait_frames(6, 100000);
   check(sink.frames_ok - frames_before >= 6, "superframes received after the burst");
 
-  // Pairs of the burst superframe from the second pilot after the burst on
+  // Pairs of the burst superframe from the first pilot after the burst on
   last_group  = (burst_start + burst_symbols - 1 - slip_frame * tx.frame_len - HDR_LEN) /
       tx.pilot_period;
-  first_clean = (last_group + 2) * (tx.pilot_period - 1);
+  first_clean = (last_group + 1) * (tx.pilot_period - 1);
   check(sink.tracked_seen, $sformatf("superframe %0d of the burst received", slip_frame));
   $display("INFO burst_slip: %0d wrong pairs in the burst superframe, first at %0d, last at %0d",
            sink.tracked_wrong, sink.tracked_first, sink.tracked_last);
   check(sink.tracked_seen && (sink.tracked_wrong == 0 || sink.tracked_last < first_clean),
-        $sformatf("no wrong pair from pair %0d on (the second pilot after the burst)", first_clean));
+        $sformatf("no wrong pair from pair %0d on (the first pilot after the burst)", first_clean));
   $display("INFO burst_slip: %0d bit errors in the superframes from the burst on",
            sink.bit_errors - errors_before);
   check(sink.frames_aborted == 0, "no superframe aborted");
