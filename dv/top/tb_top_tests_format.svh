@@ -85,6 +85,7 @@ task automatic test_fmt_agc();
   real    bound;
   string  to_name;
   logic   [15:0] target;
+  logic   [31:0] word;
   if (!$value$plusargs("to=%s", to_name)) to_name = "64qam";
   codes.push_back(format_code(to_name));
   if ($value$plusargs("to2=%s", to_name)) begin
@@ -94,6 +95,11 @@ task automatic test_fmt_agc();
   if (!$value$plusargs("new_frames=%d", frames)) frames = 20;
   want_model = 1;
   write_format(fmt_code);
+  if ($value$plusargs("dc_en=%d", freeze)) begin
+    rd("INGRESS", word);
+    wr("INGRESS", (word & ~mask_of("INGRESS_DC_EN")) | put("INGRESS_DC_EN", freeze));
+    $display("INFO fmt_agc: INGRESS.DC_EN %0d", freeze);
+  end
   configure_link();
   start_link(1);
   wait_track_path(80000, tracking, path);
