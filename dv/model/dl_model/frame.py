@@ -208,6 +208,14 @@ class Frame:
         self.written = 0
         self.anchor = np.zeros((2, 2), dtype=np.int64)
         self.rot_prev_valid = False
+
+        # Header votes with the final tags, at the alignment stage
+        self.step_count = 0
+        self.tagged_queue = deque()
+        self.tagged_votes = np.zeros((2, 4), dtype=np.int64)
+        self.tagged_in_run = np.zeros(2, dtype=bool)
+        self.tagged_k = np.zeros(2, dtype=np.int64)
+        self.tagged_fresh_from = [None, None]
         self.cslip = np.zeros(2, dtype=bool)
         self.frame_rot = np.zeros(2, dtype=np.int64)
 
@@ -425,10 +433,15 @@ class Frame:
         """rotator_cfg(seq) gives the rotator's active configuration for the
         block of seq at the alignment stage, self.cfg by default."""
         # Rotator and alignment for the block moving into stage SEG+4
+        self.step_count += 1
         result = None
         if len(self.rot_queue) > self.seg + 2:
             result = self._align(self.rot_queue.popleft(), rotator_cfg)
         self.outputs.append(result)
+
+        # Tagged header votes of the block aligned three steps ago
+        while self.tagged_queue and self.tagged_queue[0][0] <= self.step_count:
+            self._tagged_vote(*self.tagged_queue.popleft()[1:])
 
         # Pilot decisions of the block in stage 1
         self.cslip[:] = False
@@ -531,6 +544,28 @@ class Frame:
         if self.votes[out, best] >= 32:
             self.candidate[out] = best
 
+    def _tagged_vote(self, header, turn):
+        """Second header votes, counted three steps after the alignment."""
+        s = self.symbols
+        for out in range(2):
+            if header[out].any():
+                if not self.tagged_in_run[out]:
+                    self.tagged_votes[out] = 0
+                    self.tagged_in_run[out] = True
+                for vote in turn[out][header[out]]:
+                    self.tagged_votes[out, vote] = min(self.tagged_votes[out, vote] + 1, 127)
+                if not header[out, s - 1]:
+                    self._end_tagged_run(out)
+            elif self.tagged_in_run[out]:
+                self._end_tagged_run(out)
+
+    def _end_tagged_run(self, out):
+        self.tagged_in_run[out] = False
+        best = int(np.argmax(self.tagged_votes[out]))
+        if self.tagged_votes[out, best] >= 32:
+            self.tagged_k[out] = best
+            self.tagged_fresh_from[out] = self.step_count + 1
+
     def _align(self, entry, rotator_cfg=None):
         s = self.symbols
         cpr_out = entry.block
@@ -570,12 +605,24 @@ class Frame:
             known[earlier] = series("ksb_known", (s,))[index]
             tags[earlier] = series("tags", (s,))[index]
 
-        # Anchor at the first superframe start after an invalid block, then
-        # the tags carry every quarter turn
+        # Anchor at the first superframe start after an invalid block, and
+        # again from a fresh tagged header majority at later starts
+        now = self.step_count
         if flags.sf_start and not self.rot_prev_valid:
             self.anchor[:, 0] = self.candidate
             self.anchor[:, 1] = tags[:, 0]
+            self.tagged_fresh_from = [None, None]
+        elif flags.sf_start:
+            for out in range(2):
+                fresh = self.tagged_fresh_from[out]
+                if fresh is not None and fresh <= now:
+                    self.anchor[out] = (self.tagged_k[out], 0)
+                    self.tagged_fresh_from[out] = None
         self.rot_prev_valid = flags.valid
+        if flags.valid:
+            code = quadrant_code(r[..., 0], r[..., 1])
+            turn = (quadrant_index(code) - quadrant_index(known) - tags) % 4
+            self.tagged_queue.append((now + 3, mark == MARK_HEADER, turn))
         rotation = (self.anchor[:, 0, None] + tags - self.anchor[:, 1, None]) % 4
         if flags.sf_start:
             self.frame_rot = rotation[[flags.swap, 1 - flags.swap], 0]
