@@ -25,8 +25,19 @@ LONG_WINDOW = 1024
 ERR_CTRL    = 0x064
 CTRL        = 0x008
 CMA_RADIUS  = 0x200
+ERR_RDE     = 1
 ERR_DD      = 2
 ERR_FORCE   = 1 << 4
+
+# Error modes forced in tracking in the bit-true model
+FORCED_MODES = {"rde": ERR_RDE, "dd": ERR_DD}
+
+# Gain of the DD-LMS error against the radial gain of CMA at unit radius.
+# CMA near convergence acts on the radial part of the error only, so a DD-LMS
+# error of gain 1 on both rails loads the delayed update as much as CMA, and
+# gain 2 doubles the loop gain, which at step shift 10 and D = 52 sits at the
+# edge of stability (CMA at step shift 9 diverges).
+DD_GAIN = 1.0
 
 # DD-LMS is committed in tracking, at this input block, and the count of a
 # DD run starts SETTLE_FRAMES superframes after it
@@ -41,6 +52,17 @@ CHAINS = [
     ("dd",               0, 32,          "dd"),
 ]
 
+# DD-LMS with one suspect changed at a time (--dd-variants): error gain,
+# saturation of the error, phase of the previous block, sent symbols as
+# decisions, and CMA at twice the step
+VARIANTS = [
+    ("dd_gain2",        0, 32, "dd_gain2"),
+    ("dd_nosat",        0, 32, "dd_nosat"),
+    ("dd_prev_block",   0, 32, "dd_prev_block"),
+    ("dd_sent",         0, 32, "dd_sent"),
+    ("cma_double_step", 0, 32, "cma_double_step"),
+]
+
 
 # =============================================================================
 # Floating-point DD-LMS equalizer
@@ -49,34 +71,88 @@ class DdEqualizer(fm.Equalizer):
     """CMA before dd_start, then DD-LMS on decisions after a per-block phase.
 
     The phase is the fourth-power estimate over the block, so the error has
-    no carrier loop ahead of it. The error is scaled by 2 to give DD-LMS the
-    radial gain of CMA at unit radius, as the block does.
+    no carrier loop ahead of it. sent, when given, holds the transmitted
+    symbols aligned with the output and replaces the decisions.
     """
 
-    def __init__(self, cfg, radius, dd_start):
+    def __init__(self, cfg, radius, dd_start, gain=DD_GAIN, previous_block=False, sent=None):
         super().__init__(cfg, radius)
         self.dd_start = dd_start
+        self.gain = gain
+        self.previous_block = previous_block
+        self.sent = sent
+        self.last_theta = None
 
     def block_error(self, block, y, pick):
         z = y[:, pick]
+        theta = np.angle(-np.sum(y ** 4, axis=1)) / 4
+        used = self.last_theta if self.previous_block and self.last_theta is not None else theta
+        self.last_theta = theta
         if block < self.dd_start:
             return z * (np.abs(z) ** 2 - self.radius)
-        theta = np.angle(-np.sum(y ** 4, axis=1)) / 4
-        turn = np.exp(-1j * theta)[:, None]
+        turn = np.exp(-1j * used)[:, None]
         rotated = z * turn
-        decision = (np.sign(rotated.real) + 1j * np.sign(rotated.imag)) / math.sqrt(2)
-        return 2 * (rotated - decision) * np.conj(turn)
+        if self.sent is not None:
+            decision = self.sent_decision(block, pick, rotated)
+        else:
+            decision = (np.sign(rotated.real) + 1j * np.sign(rotated.imag)) / math.sqrt(2)
+        return self.gain * (rotated - decision) * np.conj(turn)
+
+    def sent_decision(self, block, pick, rotated):
+        """Sent symbols in the quarter turn of the decisions, unit power."""
+        sent = self.sent[:, block * self.cfg.symbols + pick] * math.sqrt(2)
+        decision = np.sign(rotated.real) + 1j * np.sign(rotated.imag)
+        turn = quarter_turns(np.sum(decision * np.conj(sent), axis=1))
+        return sent * turn[:, None] / math.sqrt(2)
+
+
+def quarter_turns(value):
+    return np.exp(1j * math.pi / 2 * np.round(np.angle(value) / (math.pi / 2)))
+
+
+def sent_alignment(y, symbols, span=4096, reach=512):
+    """Transmitted symbols aligned with the equalizer output y, per output.
+
+    The polarization and the offset, within reach symbols, are those of the
+    largest correlation over span symbols from the middle of y.
+    """
+    start = y.shape[1] // 2
+    aligned = np.empty((2, y.shape[1]), dtype=complex)
+    for out in range(2):
+        segment = y[out, start:start + span]
+        best = None
+        for pol in range(2):
+            for lag in range(-reach, reach):
+                value = abs(np.vdot(symbols[pol, start + lag:start + lag + span], segment))
+                if best is None or value > best[2]:
+                    best = (pol, lag, value)
+        pol, lag, _ = best
+        index = np.clip(np.arange(y.shape[1]) + lag, 0, symbols.shape[1] - 1)
+        aligned[out] = symbols[pol, index]
+    return aligned
+
+
+def equalizer_for(error, cfg, const, sent=None):
+    if error == "cma_double_step":
+        return fm.Equalizer(dataclasses.replace(cfg, mu_shift=cfg.mu_shift - 1), const.radius_cma)
+    if error == "cma":
+        return fm.Equalizer(cfg, const.radius_cma)
+    if error == "dd_nosat":
+        cfg = dataclasses.replace(cfg, err_saturate=False)
+    return DdEqualizer(cfg, const.radius_cma, DD_BLOCK, gain=2.0 if error == "dd_gain2" else DD_GAIN,
+                       previous_block=error == "dd_prev_block", sent=sent)
 
 
 def float_chain(args):
     name, samples, symbols, cfg, window, error = args
     const = fm.Constellation("qpsk")
     x = fm.timing_recovery(fm.dc_agc(samples), cfg)
-    if error == "dd":
-        equalizer = DdEqualizer(cfg, const.radius_cma, DD_BLOCK)
-    else:
-        equalizer = fm.Equalizer(cfg, const.radius_cma)
-    y = equalizer.run(fm.normalize(x) * cfg.eq_input_scale)
+    x = fm.normalize(x) * cfg.eq_input_scale
+    sent = None
+    if error == "dd_sent":
+        # A CMA pass of the same chain fixes the alignment of the sent symbols
+        sent = sent_alignment(fm.Equalizer(cfg, const.radius_cma).run(x), symbols)
+    y = equalizer_for(error, cfg, const, sent).run(x)
 
     # The long window stands for an ideal phase at rest, so it runs without
     # the frequency loop, whose jitter it could not follow
@@ -113,8 +189,8 @@ def static_channel(angle, phase):
     return channel
 
 
-def add_dd_commit(run_dir):
-    """Force DD-LMS through ERR_CTRL and a commit at input block DD_BLOCK."""
+def add_mode_commit(run_dir, mode):
+    """Force an error mode through ERR_CTRL and a commit at input block DD_BLOCK."""
     path = os.path.join(run_dir, "input.txt")
     lines = open(path).read().splitlines()
     blocks = 0
@@ -122,7 +198,7 @@ def add_dd_commit(run_dir):
         if line.startswith("I "):
             blocks += 1
             if blocks == DD_BLOCK:
-                word = (CMA_RADIUS << 16) | ERR_FORCE | ERR_DD
+                word = (CMA_RADIUS << 16) | ERR_FORCE | mode
                 lines[index:index] = [f"W {ERR_CTRL:03x} {word:08x} f", "G", "G",
                                       f"W {CTRL:03x} 00000001 f", "G", "G"]
                 break
@@ -152,6 +228,8 @@ def main():
     parser.add_argument("--angle", type=float, default=0.0, help="fixed Jones rotation in rad")
     parser.add_argument("--phase", type=float, default=0.0, help="fixed carrier phase in rad")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--dd-variants", action="store_true",
+                        help="also run the float DD-LMS with one suspect changed at a time")
     args = parser.parse_args()
     if args.angle or args.phase:
         fm.channel = static_channel(args.angle, args.phase)
@@ -168,25 +246,26 @@ def main():
         cfg = penalty.receiver_config(sizes, mu)
         dd_first = DD_BLOCK * sizes.symbols // penalty.frame_format().length + SETTLE_FRAMES
         samples = None
-        for name, delay, window, error in CHAINS:
+        for name, delay, window, error in CHAINS + (VARIANTS if args.dd_variants else []):
             if samples is None:
                 cycles, _ = penalty.read_input(os.path.join(run_dir, "input.txt"))
                 samples = penalty.input_samples(cycles, sizes.lanes)
             chain_cfg = dataclasses.replace(cfg, update_delay=delay or sizes.upd_delay)
             key = (mu, name)
-            spans[key] = range(dd_first if error == "dd" else penalty.FIRST_FRAME, frames)
+            spans[key] = range(dd_first if error.startswith("dd") else penalty.FIRST_FRAME, frames)
             work.append((float_chain, (key, samples, symbols, chain_cfg, window, error)))
         if mu == args.mu[0]:
             spans[(0, "least_squares")] = range(penalty.FIRST_FRAME, frames)
             work.append((least_squares, ((0, "least_squares"), samples, symbols, cfg)))
         if args.bit_true:
-            dd_dir = os.path.join(args.dir, f"mu{mu}_dd")
-            penalty.make_link(dd_dir, args.ebn0, args.bits, args.seed, False, mu, [])
-            add_dd_commit(dd_dir)
             spans[(mu, "bit_true")] = range(penalty.FIRST_FRAME, frames)
-            spans[(mu, "bit_true_dd")] = range(dd_first, frames)
             work.append((bit_true, ((mu, "bit_true"), run_dir, symbols, cfg)))
-            work.append((bit_true, ((mu, "bit_true_dd"), dd_dir, symbols, cfg)))
+            for mode, code in FORCED_MODES.items():
+                mode_dir = os.path.join(args.dir, f"mu{mu}_{mode}")
+                penalty.make_link(mode_dir, args.ebn0, args.bits, args.seed, False, mu, [])
+                add_mode_commit(mode_dir, code)
+                spans[(mu, f"bit_true_{mode}")] = range(dd_first, frames)
+                work.append((bit_true, ((mu, f"bit_true_{mode}"), mode_dir, symbols, cfg)))
 
     results = {}
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
