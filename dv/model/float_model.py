@@ -21,6 +21,11 @@ FORMAT_CODES   = {"qpsk": 0, "16qam": 1, "64qam": 2}
 HEADER         = 64
 FOE_GEAR_START = 6
 
+# Reference power of every format at the equalizer output, LSB^2, and the
+# CMA_RADIUS unit, LSB^2
+P_REF        = 32768
+RADIUS_UNIT  = 64
+
 
 # =============================================================================
 # Constellations
@@ -51,6 +56,25 @@ class Constellation:
         self.corner = (side - 1) * self.scale
         points = self.levels[:, None] + 1j * self.levels[None, :]
         self.radius_cma = float(np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)) * self.scale ** 2
+        self.kurtosis = float(np.mean(np.abs(points * self.scale) ** 4))
+
+    def frame_radius(self, frame):
+        """Godard radius E|s|^4 / E|s|^2 of the sent superframe at unit power.
+
+        Header and pilots sit on the unit ring, so E|s|^2 is 1 and the
+        radius is the mean fourth power over the superframe.
+        """
+        marks = frame.marks()
+        known = int(np.sum(marks > 0))
+        return (known + (frame.length - known) * self.kurtosis) / frame.length
+
+    def radius_register(self, frame):
+        """CMA_RADIUS of the sent superframe at the reference power."""
+        return int(math.floor(P_REF / RADIUS_UNIT * self.frame_radius(frame) + 0.5))
+
+    def ring_decide(self, symbols):
+        """Reference point of a known symbol: QPSK decision on the unit ring."""
+        return (np.where(symbols.real >= 0, 1.0, -1.0) + 1j * np.where(symbols.imag >= 0, 1.0, -1.0)) / math.sqrt(2)
 
     def random_bits(self, rng, shape):
         """Bits of shape + (self.bits,) for map().
@@ -140,10 +164,10 @@ def transmit(num_frames, fmt, frame, rng, sps=2, rolloff=0.25):
     bits = const.random_bits(rng, (2, length))
     symbols = const.map(bits)
 
-    # Header and pilots are QPSK points on the corners
+    # Header and pilots are QPSK points on the unit ring
     known_seq = rng.integers(0, 4, size=(2, frame.length))
-    corners = const.corner * np.exp(1j * (math.pi / 4 + math.pi / 2 * known_seq))
-    known = np.tile(corners, (1, num_frames))
+    ring = np.exp(1j * (math.pi / 4 + math.pi / 2 * known_seq))
+    known = np.tile(ring, (1, num_frames))
     symbols = np.where(marks > 0, known, symbols)
 
     taps = rrc_taps(rolloff, sps, 16)
@@ -772,7 +796,7 @@ def framed_symbols(num_frames, fmt, frame, codes, rng):
                     continue
                 re = -1.0 if q & 1 else 1.0
                 im = -1.0 if q & 2 else 1.0
-                symbols[pol, base + j] = const.corner * (re + 1j * im) / math.sqrt(2) * math.sqrt(2)
+                symbols[pol, base + j] = (re + 1j * im) / math.sqrt(2)
     return symbols, bits
 
 

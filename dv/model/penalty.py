@@ -45,10 +45,10 @@ STAGES = [
     ("input",   "none (floating-point chain)"),
     ("ingress", "dl_ingress: DC removal, IQ, skew, AGC"),
     ("interp",  "dl_ted and dl_interp: timing loop, Farrow"),
-    ("mimo",    "dl_mimo and dl_grad: equalizer"),
-    ("foe",     "dl_foe: frequency loop and NCO"),
-    ("cpr",     "dl_cpr: Viterbi-Viterbi window"),
-    ("beats",   "dl_frame and dl_demap"),
+    ("mimo",    "dl_mimo, dl_err, dl_grad: taps, error, sums"),
+    ("foe",     "dl_foe: frequency or pilot loop and NCO"),
+    ("cpr",     "dl_cpr: Viterbi-Viterbi or blind phase search"),
+    ("beats",   "dl_frame and dl_demap: LLR"),
 ]
 
 
@@ -59,26 +59,15 @@ def frame_format():
     return fm.FrameFormat(PILOT_PERIOD, PILOT_GROUPS)
 
 
-# Godard radius E|s|^4 / E|s|^2 of the sent superframe, with the header and
-# pilots on the corners and the data spread evenly over the grid
+# Godard radius E|s|^4 / E|s|^2 of the sent superframe at unit power, with the
+# header and pilots on the unit ring and the data spread evenly over the grid
 def stream_radius(const, frame):
-    points = const.scale * (const.levels[:, None] + 1j * const.levels[None, :])
-    power = np.abs(points) ** 2
-    corner = 2 * const.corner ** 2
-    marks = frame.marks()
-    data = np.sum(marks == 0)
-    known = np.sum(marks > 0)
-    fourth = data * np.mean(power ** 2) + known * corner ** 2
-    second = data * np.mean(power) + known * corner
-    return float(fourth / second)
+    return const.frame_radius(frame)
 
 
-# CMA_RADIUS of the stream, in units of 64 LSB^2, with levels 256 / side LSB
-# apart on each rail (QPSK at 128)
+# CMA_RADIUS of the sent superframe at the reference power
 def cma_radius(fmt, frame):
-    const = fm.Constellation(fmt)
-    step = 256 / (1 << const.dim_bits)
-    return int(round(stream_radius(const, frame) * (step / const.scale) ** 2 / 64))
+    return fm.Constellation(fmt).radius_register(frame)
 
 
 def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qpsk"):
@@ -195,7 +184,7 @@ def run_float(args):
         return cause_counts(args)
     scorer = fm.Scorer(symbols, cfg.fmt, cfg.frame)
     if cfg.fmt != "qpsk":
-        return stage, scorer.errors_by_frame(qam_receive(data, cfg))
+        return stage, scorer.errors_by_frame(qam_receive(data, cfg, symbols, stage))
     return stage, scorer.errors_by_frame(fm.receive(data, cfg, stage))
 
 
@@ -206,61 +195,140 @@ def run_float(args):
 # the CMA dwell, RDE through the RDE dwell, frame lock and the data-aided FOE
 # dwell, then DD-LMS on the decisions after a blind phase search over the
 # block. The CMA radius is that of the sent superframe, and the error gains
-# are those of dl_err relative to CMA at CMA_RADIUS.
+# are those of dl_err relative to CMA at CMA_RADIUS. From frame lock on,
+# header and pilot symbols are decided on the unit ring, in the error and in
+# the phase search.
 FRAME_LOCK_BLOCKS = 64
+
+# DD-LMS error factor of dl_err. 512 gives DD-LMS the mean loop gain of CMA
+# at the QPSK radius, where CMA corrects the radial part only.
+DD_FACTOR = 512
+
+
+def frame_offsets(y, known, length):
+    """Frame position of every output: (polarization, index of a header start).
+
+    known holds the known symbols of one sent superframe per polarization and
+    0 for data. The search takes the largest header correlation over the last
+    two superframes of y, so the phase of y does not matter.
+    """
+    header = known[:, :fm.HEADER]
+    span = y[:, -2 * length - fm.HEADER:]
+    base = y.shape[1] - span.shape[1]
+    offsets = []
+    for out in range(2):
+        best = None
+        for pol in range(2):
+            corr = np.abs(np.correlate(span[out], header[pol], mode="valid"))
+            peak = int(np.argmax(corr))
+            if best is None or corr[peak] > best[2]:
+                best = (pol, base + peak, corr[peak])
+        offsets.append(best[:2])
+    return offsets
+
+
+def known_mask(offsets, known, positions):
+    """True for the header and pilot symbols of each output at the given positions."""
+    mask = np.zeros((2, len(positions)), dtype=bool)
+    length = known.shape[1]
+    for out, (pol, start) in enumerate(offsets):
+        mask[out] = known[pol, (positions - start) % length] != 0
+    return mask
 
 
 class QamEqualizer(fm.Equalizer):
-    def __init__(self, cfg):
+    def __init__(self, cfg, known):
         self.const = fm.Constellation(cfg.fmt)
         super().__init__(cfg, stream_radius(self.const, cfg.frame))
         ratio = cfg.cma_radius / self.radius
         self.step = ratio ** 2 * 2.0 ** (-12 - cfg.mu_shift)
         self.limit = 127 * 1024 / (math.sqrt(64 * ratio) * ratio) if cfg.err_saturate else 0.0
-        self.dd_gain = 1024 / ratio
+        self.dd_gain = DD_FACTOR / ratio
         self.radii = qam_float.ring_radii(self.const)
         self.rde_start = cfg.eq_start + cfg.dwell[2]
-        self.dd_start = self.rde_start + 1024 + FRAME_LOCK_BLOCKS + 256
+        self.lock = self.rde_start + 1024 + FRAME_LOCK_BLOCKS
+        self.dd_start = self.lock + 256
         self.test = (np.arange(32) / 32 - 0.5) * qam_float.QUARTER
         self.phase = np.zeros(2)
+        self.known = known
+        self.offsets = None
+        self.history = []
 
-    def block_phase(self, y):
+    def block_phase(self, y, known):
         """Blind phase search over the block, within an eighth turn of the last phase."""
         rotated = y[:, None, :] * np.exp(-1j * (self.phase[:, None, None] + self.test[None, :, None]))
-        distance = np.sum(np.abs(rotated - qam_float.decide(self.const, rotated)) ** 2, axis=-1)
+        decided = np.where(known[:, None, :], self.const.ring_decide(rotated), qam_float.decide(self.const, rotated))
+        distance = np.sum(np.abs(rotated - decided) ** 2, axis=-1)
         self.phase = self.phase + self.test[np.argmin(distance, axis=-1)]
         return self.phase
 
-    def error(self, block, y):
+    def error(self, block, y, known):
         if block < self.rde_start:
             return y * (np.abs(y) ** 2 - self.radius)
         if block < self.dd_start:
             nearest = self.radii[np.argmin(np.abs(np.abs(y)[..., None] - self.radii), axis=-1)]
+            nearest = np.where(known, 1.0, nearest)
             return y * (np.abs(y) ** 2 - nearest ** 2)
         turn = np.exp(1j * self.phase)[:, None]
-        return self.dd_gain * (y - qam_float.decide(self.const, y / turn) * turn)
+        rotated = y / turn
+        decided = np.where(known, self.const.ring_decide(rotated), qam_float.decide(self.const, rotated))
+        return self.dd_gain * (y - decided * turn)
+
+    def block_known(self, block):
+        symbols = self.cfg.symbols
+        if self.offsets is None:
+            return np.zeros((2, symbols), dtype=bool)
+        return known_mask(self.offsets, self.known, np.arange(block * symbols, (block + 1) * symbols))
 
     def block_error(self, block, y, pick):
+        if self.offsets is None and block >= self.lock - 2 * self.known.shape[1] // self.cfg.symbols - 4:
+            self.history.append(y)
+            if block >= self.lock:
+                self.offsets = frame_offsets(np.concatenate(self.history, axis=1), self.known,
+                                             self.known.shape[1])
+                first = block + 1 - len(self.history)
+                self.offsets = [(pol, start + first * self.cfg.symbols) for pol, start in self.offsets]
+                self.history = []
+        known = self.block_known(block)
         if block >= self.dd_start - 64:
-            self.block_phase(y)
-        return self.error(block, y[:, pick]) if block >= self.dd_start else self.error(block, y)[:, pick]
+            self.block_phase(y, known)
+        if block >= self.dd_start:
+            return self.error(block, y[:, pick], known[:, pick])
+        return self.error(block, y, known)[:, pick]
 
 
-def frame_normalize(y, const, frame):
-    """Unit data power, given that header and pilots sit on the corners."""
+def frame_known(symbols, frame):
+    """Known symbols of the first sent superframe, 0 for data."""
     marks = frame.marks()
-    power = (np.sum(marks == 0) + np.sum(marks > 0) * 2 * const.corner ** 2) / frame.length
-    return fm.normalize(y) * math.sqrt(power)
+    return np.where(marks[None, :] > 0, symbols[:, :frame.length], 0)
 
 
-def qam_receive(samples, cfg):
-    """Floating-point chain of a QAM format: timing, equalizer, frequency loop, phase search."""
+def qam_receive(samples, cfg, symbols, stage="input"):
+    """Floating-point chain of a QAM format from the given stage on.
+
+    Timing, equalizer, frequency loop and phase search, as fm.receive does for
+    QPSK. A stream that starts after the equalizer takes its frame position
+    from its own last two superframes.
+    """
     const = fm.Constellation(cfg.fmt)
-    x = fm.timing_recovery(fm.dc_agc(samples), cfg)
-    y = QamEqualizer(cfg).run(fm.normalize(x) * cfg.eq_input_scale)
-    y = fm.frequency_recovery(y, cfg)
-    r, _ = qam_float.bps(frame_normalize(y, const, cfg.frame), const, cfg.cpr_window)
-    return r
+    known = frame_known(symbols, cfg.frame)
+    first = fm.STAGES.index(stage)
+    x = samples
+    offsets = None
+    if first <= fm.STAGES.index("ingress"):
+        x = fm.timing_recovery(fm.dc_agc(x), cfg)
+    if first <= fm.STAGES.index("interp"):
+        equalizer = QamEqualizer(cfg, known)
+        x = equalizer.run(fm.normalize(x) * cfg.eq_input_scale)
+        offsets = equalizer.offsets
+    if first <= fm.STAGES.index("mimo"):
+        x = fm.frequency_recovery(x, cfg)
+    if first <= fm.STAGES.index("foe"):
+        if offsets is None:
+            offsets = frame_offsets(x, known, cfg.frame.length)
+        mask = known_mask(offsets, known, np.arange(x.shape[1]))
+        x, _ = qam_float.bps(fm.normalize(x), const, cfg.cpr_window, known=mask)
+    return x
 
 
 def sent_labels(symbols, fmt, frame):
@@ -454,13 +522,10 @@ def main():
     parser.add_argument("--fmt", default="qpsk", choices=sorted(BITS_PER_SYMBOL),
                         help="format; 16QAM and 64QAM run without frequency offset")
     args = parser.parse_args()
-    if args.fmt != "qpsk" and not args.target:
-        print("FAIL the stage attribution is built for QPSK only, use --target for 16QAM and 64QAM")
-        return 1
     writes = [tuple(int(v, 16) for v in item.split("=")) for item in args.write]
 
     stages = ["input", "beats"] if args.target else [name for name, _ in STAGES]
-    causes = [] if args.target else [name for name, _ in CAUSES]
+    causes = [] if args.target or args.fmt != "qpsk" else [name for name, _ in CAUSES]
     if args.float_only:
         stages = ["input"]
     points = {"input": [], "beats": []}

@@ -56,16 +56,21 @@ def decide(const, z):
 # =============================================================================
 # Blind phase search
 # =============================================================================
-def bps(y, const, window, phases=32):
+def bps(y, const, window, phases=32, known=None):
     """Estimate per symbol on a sliding window n-W/2 .. n+W/2-1, unwrapped.
 
-    Returns the corrected symbols and the phase in radians.
+    known, when given, marks the header and pilot symbols, whose distance is
+    taken to the unit ring. Returns the corrected symbols and the phase in
+    radians.
     """
     half = window // 2
     test = (np.arange(phases) / phases - 0.5) * QUARTER
     count = y.shape[-1]
     rotated = y[..., None, :] * np.exp(-1j * test)[:, None]
-    distance = np.abs(rotated - decide(const, rotated)) ** 2
+    decided = decide(const, rotated)
+    if known is not None:
+        decided = np.where(known[..., None, :], const.ring_decide(rotated), decided)
+    distance = np.abs(rotated - decided) ** 2
     padded = np.concatenate([np.zeros(distance.shape[:-1] + (half + 1,)), distance,
                              np.zeros(distance.shape[:-1] + (half,))], axis=-1)
     csum = np.cumsum(padded, axis=-1)
