@@ -32,7 +32,7 @@ VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
 .PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target \
-        penalty-target-16qam penalty-target-64qam rest-loss model-bps
+        penalty-16qam penalty-64qam penalty-target-16qam penalty-target-64qam rest-loss model-bps
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -102,6 +102,13 @@ penalty:
 
 penalty-target:
 	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --ebn0 7 8
+
+# Stage attribution of the QAM formats on the link of their penalty target
+penalty-16qam:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --fmt 16qam --mu 11 --ebn0 11
+
+penalty-64qam:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --fmt 64qam --mu 11 --ebn0 16.5
 
 # The QAM formats run without frequency offset, at step shift 11
 penalty-target-16qam:
