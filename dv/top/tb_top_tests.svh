@@ -980,7 +980,7 @@ endtask
 // the design, so the noise scale, shaping and Gray map are checked alone.
 // Each rail is sliced on the grid of the format and labelled as the Soft
 // Demapping chapter gives, and the header and pilot symbols are measured
-// against the corner level of that grid.
+// against the mean data power.
 task automatic test_env();
   localparam int SYMS = 24000;
   real               rail         [2][2] [$];
@@ -1001,7 +1001,7 @@ task automatic test_env();
   real               theory;
   real               data_power;
   real               known_power;
-  real               corner_ratio;
+  real               known_ratio;
   real               noise_rail;
   int                data_count;
   int                known_count;
@@ -1081,17 +1081,14 @@ task automatic test_env();
   check(ber > 0.75 * theory && ber < 1.25 * theory, "channel BER on the AWGN curve");
   check(fiber.clip_count < SYMS / 100, "quantizer clips under 1% of samples");
 
-  // Known symbols on the corners of the grid, both powers less the noise
-  // per rail, 1/(2*m*Eb/N0) at unit mean data power
+  // Known symbols at the data power, both powers less the noise per rail,
+  // 1/(2*m*Eb/N0) at unit mean data power
   noise_rail = 1.0 / (2.0 * real'(tx.bits_per_symbol) * (10.0 ** (ebn0 / 10.0)) *
                       dl_tx::norm_scale(tx.bits_per_symbol) ** 2);
-  corner_ratio = $sqrt((known_power / real'(known_count) - noise_rail) /
-                       (data_power / real'(data_count) - noise_rail));
-  $display("INFO env: header and pilot amplitude %0.3f of the data RMS, corner %0.3f",
-           corner_ratio, real'(levels - 1) / $sqrt(real'(levels * levels - 1) / 3.0));
-  check(magnitude_within(
-        corner_ratio, real'(levels - 1) / $sqrt(real'(levels * levels - 1) / 3.0), 0.02),
-        "header and pilots at the corner level of the grid");
+  known_ratio = $sqrt((known_power / real'(known_count) - noise_rail) /
+                      (data_power / real'(data_count) - noise_rail));
+  $display("INFO env: header and pilot amplitude %0.3f of the data RMS", known_ratio);
+  check(magnitude_within(known_ratio, 1.0, 0.02), "header and pilots at the mean data power");
 endtask
 
 function automatic bit magnitude_within(real value, real reference, real fraction);
@@ -1630,42 +1627,6 @@ function automatic int format_code(string name);
   endcase
 endfunction
 
-// Godard radius E|s|^4/E|s|^2 of the sent superframe, in the units of 64
-// LSB^2 of CMA_RADIUS. The header and pilots sit on the corners of the grid
-// and the data spreads evenly over it.
-function automatic int cma_radius_of(int bits);
-  int  levels;
-  int  step;
-  int  known;
-  real level_i;
-  real level_q;
-  real power;
-  real corner;
-  real grid_second;
-  real grid_fourth;
-  real second;
-  real fourth;
-  levels      = 1 << (bits / 2);
-  step        = 256 / levels;
-  grid_second = 0.0;
-  grid_fourth = 0.0;
-  for (int i = 0; i < levels; i++)
-  for (int q = 0; q < levels; q++) begin
-    level_i = real'((2 * i - levels + 1) * step);
-    level_q = real'((2 * q - levels + 1) * step);
-    power   = level_i * level_i + level_q * level_q;
-    grid_second += power / real'(levels * levels);
-    grid_fourth += power * power / real'(levels * levels);
-  end
-
-  // Known symbols of one superframe
-  corner = 2.0 * real'((levels - 1) * step) ** 2;
-  known  = tx.frame_len - tx.data_per_frame;
-  second = real'(tx.data_per_frame) * grid_second + real'(known) * corner;
-  fourth = real'(tx.data_per_frame) * grid_fourth + real'(known) * corner * corner;
-  return int'(fourth / second / 64.0);
-endfunction
-
 // Format and CMA radius into the shadow registers
 task automatic write_format(int code);
   logic [31:0] word;
@@ -1673,7 +1634,7 @@ task automatic write_format(int code);
   wr("EQ_CTRL", (word & ~mask_of("EQ_CTRL_FMT")) | put("EQ_CTRL_FMT", code));
   rd("ERR_CTRL", word);
   wr("ERR_CTRL", (word & ~mask_of("ERR_CTRL_CMA_RADIUS")) | put(
-     "ERR_CTRL_CMA_RADIUS", cma_radius_of(dl_tx::format_bits(code))));
+     "ERR_CTRL_CMA_RADIUS", tx.cma_radius(dl_tx::format_bits(code))));
 endtask
 
 // Acquisition with every state change seen on STATUS.ACQ_STATE
@@ -1999,37 +1960,24 @@ endtask
 // Every test runs in its own initial process, released by test_started and
 // enabled by its name. Verilator inlines each task into its caller, and a
 // single process calling every test became one C++ function too large for
-// gcc to compile in reasonable time and memory.
+// gcc to compile in reasonable time and memory. A process counts its name in
+// test_matches once test_named is set, and tb_top fails a name that no
+// process takes.
+bit test_named;
 bit test_started;
+int test_matches;
 
-function automatic bit known_test(string name);
-  case (name)
-    "env": return 1;
-    "regs": return 1;
-    "smoke": return 1;
-    "backpressure": return 1;
-    "reset_rst": return 1;
-    "reset_dp": return 1;
-    "dr6": return 1;
-    "dr7": return 1;
-    "dr1": return 1;
-    "ingress": return 1;
-    "foe": return 1;
-    "latency": return 1;
-    "tracking": return 1;
-    "throughput": return 1;
-    "slip": return 1;
-    "dr2_shift": return 1;
-    "dr6_wrap": return 1;
-    "dr7_burst": return 1;
-    "dr8_pilot": return 1;
-    "qam": return 1;
-    "cycle_slip": return 1;
-    "fmt_switch": return 1;
-    "frame_loss": return 1;
-    default: return 0;
-  endcase
-endfunction
+`define DL_TOP_TEST(NAME) \
+  initial begin : process_``NAME \
+    wait (test_named); \
+    if (test_name == `"NAME`") begin \
+      test_matches++; \
+      wait (test_started); \
+      apply_reset(8); \
+      test_``NAME(); \
+      finish(); \
+    end \
+  end
 
 // Plusargs and stream format, ahead of the reset
 task automatic setup_test();
@@ -2065,209 +2013,31 @@ endtask
 // ===========================================================================
 // Test processes
 // ===========================================================================
-initial begin : process_env
-  wait (test_started);
-  if (test_name == "env") begin
-    apply_reset(8);
-    test_env();
-    finish();
-  end
-end
+`DL_TOP_TEST(env)
+`DL_TOP_TEST(regs)
+`DL_TOP_TEST(smoke)
+`DL_TOP_TEST(backpressure)
+`DL_TOP_TEST(reset_rst)
+`DL_TOP_TEST(reset_dp)
+`DL_TOP_TEST(dr6)
+`DL_TOP_TEST(dr7)
+`DL_TOP_TEST(dr1)
+`DL_TOP_TEST(ingress)
+`DL_TOP_TEST(foe)
+`DL_TOP_TEST(latency)
+`DL_TOP_TEST(tracking)
+`DL_TOP_TEST(throughput)
+`DL_TOP_TEST(slip)
+`DL_TOP_TEST(dr2_shift)
+`DL_TOP_TEST(dr6_wrap)
+`DL_TOP_TEST(dr7_burst)
+`DL_TOP_TEST(dr8_pilot)
+`DL_TOP_TEST(qam)
+`DL_TOP_TEST(cycle_slip)
+`DL_TOP_TEST(fmt_switch)
+`DL_TOP_TEST(frame_loss)
 
-initial begin : process_regs
-  wait (test_started);
-  if (test_name == "regs") begin
-    apply_reset(8);
-    test_regs();
-    finish();
-  end
-end
-
-initial begin : process_smoke
-  wait (test_started);
-  if (test_name == "smoke") begin
-    apply_reset(8);
-    test_smoke();
-    finish();
-  end
-end
-
-initial begin : process_backpressure
-  wait (test_started);
-  if (test_name == "backpressure") begin
-    apply_reset(8);
-    test_backpressure();
-    finish();
-  end
-end
-
-initial begin : process_reset_rst
-  wait (test_started);
-  if (test_name == "reset_rst") begin
-    apply_reset(8);
-    test_reset_rst();
-    finish();
-  end
-end
-
-initial begin : process_reset_dp
-  wait (test_started);
-  if (test_name == "reset_dp") begin
-    apply_reset(8);
-    test_reset_dp();
-    finish();
-  end
-end
-
-initial begin : process_dr6
-  wait (test_started);
-  if (test_name == "dr6") begin
-    apply_reset(8);
-    test_dr6();
-    finish();
-  end
-end
-
-initial begin : process_dr7
-  wait (test_started);
-  if (test_name == "dr7") begin
-    apply_reset(8);
-    test_dr7();
-    finish();
-  end
-end
-
-initial begin : process_dr1
-  wait (test_started);
-  if (test_name == "dr1") begin
-    apply_reset(8);
-    test_dr1();
-    finish();
-  end
-end
-
-initial begin : process_ingress
-  wait (test_started);
-  if (test_name == "ingress") begin
-    apply_reset(8);
-    test_ingress();
-    finish();
-  end
-end
-
-initial begin : process_foe
-  wait (test_started);
-  if (test_name == "foe") begin
-    apply_reset(8);
-    test_foe();
-    finish();
-  end
-end
-
-initial begin : process_latency
-  wait (test_started);
-  if (test_name == "latency") begin
-    apply_reset(8);
-    test_latency();
-    finish();
-  end
-end
-
-initial begin : process_tracking
-  wait (test_started);
-  if (test_name == "tracking") begin
-    apply_reset(8);
-    test_tracking();
-    finish();
-  end
-end
-
-initial begin : process_throughput
-  wait (test_started);
-  if (test_name == "throughput") begin
-    apply_reset(8);
-    test_throughput();
-    finish();
-  end
-end
-
-initial begin : process_slip
-  wait (test_started);
-  if (test_name == "slip") begin
-    apply_reset(8);
-    test_slip();
-    finish();
-  end
-end
-
-initial begin : process_dr2_shift
-  wait (test_started);
-  if (test_name == "dr2_shift") begin
-    apply_reset(8);
-    test_dr2_shift();
-    finish();
-  end
-end
-
-initial begin : process_dr6_wrap
-  wait (test_started);
-  if (test_name == "dr6_wrap") begin
-    apply_reset(8);
-    test_dr6_wrap();
-    finish();
-  end
-end
-
-initial begin : process_dr7_burst
-  wait (test_started);
-  if (test_name == "dr7_burst") begin
-    apply_reset(8);
-    test_dr7_burst();
-    finish();
-  end
-end
-
-initial begin : process_dr8_pilot
-  wait (test_started);
-  if (test_name == "dr8_pilot") begin
-    apply_reset(8);
-    test_dr8_pilot();
-    finish();
-  end
-end
-
-initial begin : process_qam
-  wait (test_started);
-  if (test_name == "qam") begin
-    apply_reset(8);
-    test_qam();
-    finish();
-  end
-end
-
-initial begin : process_cycle_slip
-  wait (test_started);
-  if (test_name == "cycle_slip") begin
-    apply_reset(8);
-    test_cycle_slip();
-    finish();
-  end
-end
-
-initial begin : process_fmt_switch
-  wait (test_started);
-  if (test_name == "fmt_switch") begin
-    apply_reset(8);
-    test_fmt_switch();
-    finish();
-  end
-end
-
-initial begin : process_frame_loss
-  wait (test_started);
-  if (test_name == "frame_loss") begin
-    apply_reset(8);
-    test_frame_loss();
-    finish();
-  end
-end
+// Tests of the format change, the rate and frequency range and the equalizer
+`include "tb_top_tests_format.svh"
+`include "tb_top_tests_rate.svh"
+`include "tb_top_tests_eq.svh"
