@@ -177,25 +177,40 @@ def fixed_bps(received, const, fmt, window, build_name="full"):
     return (r[..., 0] + 1j * r[..., 1]) * const.scale / step, theta * 2 * math.pi / 65536
 
 
+def scaled_levels(fmt, scale):
+    """Integer levels and thresholds of the grid at full scale over 2^scale."""
+    levels, step = GRID[fmt]
+    ideal = (2 * np.arange(levels) - levels + 1) * step / (1 << scale)
+    values = np.floor(ideal + 0.5).astype(np.int64)
+    thresholds = -((-(values[:-1] + values[1:])) // 2)
+    return values, thresholds
+
+
 def search_variant(z_bits=8, scale=2):
     """The search distances with other word lengths, for comparison only.
 
     scale 2 reduces the symbol to a quarter scale as specified. scale 1 keeps
-    half scale, where the rail distance halves the error.
+    half scale, on levels rounded at half scale, and halves the rail error
+    before the clip, so the distance word is that of the quarter scale.
     """
-    def distances(x, fmt):
+    def distances(x, fmt, mark=None):
         z = sat(cpr_model.rnd(x, scale), z_bits)
         b = np.arange(cpr_model.TEST_PHASES)
         k = np.abs(b - 16)
         s = np.where(b >= 16, 1, -1) * cpr_model.BPS_SIN[k]
         c = cpr_model.BPS_COS[k]
         re, im = z[..., 0, None], z[..., 1, None]
-        half = GRID[fmt][1] >> scale
-        edge = 256 >> scale
+        values, thresholds = scaled_levels(fmt, scale)
+        known = None
+        if mark is not None:
+            mark = np.asarray(mark)
+            known = ((mark == cpr_model.MARK_HEADER) | (mark == cpr_model.MARK_PILOT))[..., None]
         total = 0
         for u in (cpr_model.rnd(re * c + im * s, 7), cpr_model.rnd(im * c - re * s, 7)):
-            error = np.where(u >= edge, u - edge + half, np.where(u < -edge, u + edge - half, u % (2 * half) - half))
-            total = total + np.minimum(np.abs(error) >> (2 - scale), 31) ** 2
+            level = values[np.sum(u[..., None] >= thresholds, axis=-1)]
+            if known is not None:
+                level = np.where(known, np.where(u >= 0, 128 >> scale, -(128 >> scale)), level)
+            total = total + np.minimum(np.abs(u - level) >> (2 - scale), cpr_model.DIST_LIMIT) ** 2
         return total
     return distances
 
@@ -251,6 +266,58 @@ def add_search_write(run_dir, window=32):
         handle.write("\n".join(lines))
 
 
+# =============================================================================
+# Floating-point chain on the link of the reduced-build QAM test
+# =============================================================================
+# Link of top_qam the testbench fiber starts at: Jones rotation and carrier
+# phase at their start values, no dispersion, DGD or phase noise
+TOP_ANGLE = 0.3
+TOP_PHASE = 0.7
+
+
+def top_link(run_dir, fmt, ebn0_db, bits, seed, taps, mu_shift):
+    """Reduced-build sample file of the QAM test and the float BER at taps taps."""
+    import float_model as fm
+    import penalty
+    from ber_curves import BITS_PER_SYMBOL, ber_awgn
+
+    sizes = build("reduced")
+    frame = fm.FrameFormat(16, 12)
+    data_bits = int(np.sum(frame.marks() == 0)) * 2 * BITS_PER_SYMBOL[fmt]
+    frames = bits // data_bits + TOP_SETTLE_FRAMES
+    original = fm.channel
+
+    def channel(tx, fiber, fmt_name, rng, sps=2):
+        x = tx.samples
+        cos, sin = math.cos(TOP_ANGLE), math.sin(TOP_ANGLE)
+        tx.samples = np.stack([cos * x[0] - sin * x[1], sin * x[0] + cos * x[1]]) * np.exp(1j * TOP_PHASE)
+        return original(tx, fiber, fmt_name, rng, sps)
+
+    const = Constellation(fmt)
+    fm.channel = channel
+    try:
+        symbols = fm.write_input(run_dir, lanes=sizes.lanes, frames=frames, ebn0_db=ebn0_db, seed=seed,
+                                 pilot_period=16, pilot_groups=12, num_taps=taps, num_samp=sizes.symbols,
+                                 mu_shift=mu_shift, rms_lsb=32.0, fmt=fmt,
+                                 cma_radius=const.radius_register(frame))
+    finally:
+        fm.channel = original
+    cycles, _ = penalty.read_input(os.path.join(run_dir, "input.txt"))
+    samples = penalty.input_samples(cycles, sizes.lanes)
+    cfg = fm.RxConfig(fmt=fmt, lanes=sizes.lanes, num_taps=taps, num_samp=sizes.symbols, mu_shift=mu_shift,
+                      update_delay=sizes.upd_delay, frame=frame, cma_radius=const.radius_register(frame))
+    scorer = fm.Scorer(symbols, fmt, frame)
+    counts = scorer.errors_by_frame(penalty.qam_receive(samples, cfg, symbols))
+    errors, total = fm.total(counts, range(TOP_SETTLE_FRAMES, scorer.frames))
+    return errors, total, float(ber_awgn(fmt, ebn0_db)), float(ber_awgn(fmt, ebn0_db - TOP_PENALTY_DB))
+
+
+# Superframes left out of the count, past tracking in the reduced build, and
+# the margin of the test's bound below the AWGN curve
+TOP_SETTLE_FRAMES = 120
+TOP_PENALTY_DB    = 1.5
+
+
 def main():
     parser = argparse.ArgumentParser(description="floating-point blind phase search against the bit-true model")
     parser.add_argument("--fmt", default="16qam", choices=("16qam", "64qam"))
@@ -264,7 +331,21 @@ def main():
     parser.add_argument("--variants", action="store_true",
                         help="also run the search at half scale with an 8-bit and a 9-bit reduced symbol")
     parser.add_argument("--bps-input", metavar="DIR", help="add the CPR.BPS write to DIR/input.txt and stop")
+    parser.add_argument("--top-link", metavar="DIR",
+                        help="run the float chain on the link of the reduced-build QAM test, written to DIR")
+    parser.add_argument("--taps", type=int, default=8, help="equalizer taps of --top-link")
+    parser.add_argument("--bits", type=int, default=1 << 20, help="counted bits of --top-link")
+    parser.add_argument("--mu", type=int, default=11, help="step shift of --top-link")
     args = parser.parse_args()
+
+    if args.top_link:
+        ebn0 = args.ebn0 if args.ebn0 is not None else 14.8
+        errors, total, awgn, bound = top_link(args.top_link, args.fmt, ebn0, args.bits, args.seed, args.taps, args.mu)
+        ber = errors / max(1, total)
+        print(f"{args.fmt} reduced link, Eb/N0 {ebn0:.2f} dB, {args.taps} taps, step shift {args.mu}: float BER "
+              f"{ber:.3e} ({errors} in {total} bits), AWGN {awgn:.3e}, test bound {bound:.3e} "
+              f"({'met' if ber <= bound else 'missed'})")
+        return 0 if total and ber <= bound else 1
 
     if args.bps_input:
         add_search_write(args.bps_input, args.window)
