@@ -227,6 +227,20 @@ def frame_offsets(y, known, length):
     return offsets
 
 
+def tracked_mask(y, known, length):
+    """Known-symbol mask of a whole stream, with the frame position found again
+    every superframe, as dl_frame follows a drift of the equalizer delay."""
+    count = y.shape[1]
+    span = 2 * length + fm.HEADER
+    mask = np.zeros((2, count), dtype=bool)
+    for end in range(span, count + length, length):
+        end = min(end, count)
+        offsets = frame_offsets(y[:, :end], known, length)
+        begin = max(0, end - length) if end > span else 0
+        mask[:, begin:end] = known_mask(offsets, known, np.arange(begin, end))
+    return mask
+
+
 def known_mask(offsets, known, positions):
     """True for the header and pilot symbols of each output at the given positions."""
     mask = np.zeros((2, len(positions)), dtype=bool)
@@ -281,14 +295,16 @@ class QamEqualizer(fm.Equalizer):
         return known_mask(self.offsets, self.known, np.arange(block * symbols, (block + 1) * symbols))
 
     def block_error(self, block, y, pick):
-        if self.offsets is None and block >= self.lock - 2 * self.known.shape[1] // self.cfg.symbols - 4:
-            self.history.append(y)
-            if block >= self.lock:
-                self.offsets = frame_offsets(np.concatenate(self.history, axis=1), self.known,
-                                             self.known.shape[1])
-                first = block + 1 - len(self.history)
-                self.offsets = [(pol, start + first * self.cfg.symbols) for pol, start in self.offsets]
-                self.history = []
+        # Frame position at lock and again every superframe, so that a drift
+        # of the equalizer delay is followed as dl_frame does
+        length = self.known.shape[1]
+        keep = (2 * length + fm.HEADER) // self.cfg.symbols + 2
+        self.history = (self.history + [y])[-keep:]
+        superframe = max(1, length // self.cfg.symbols)
+        if block >= self.lock and (block - self.lock) % superframe == 0:
+            offsets = frame_offsets(np.concatenate(self.history, axis=1), self.known, length)
+            first = block + 1 - len(self.history)
+            self.offsets = [(pol, start + first * self.cfg.symbols) for pol, start in offsets]
         known = self.block_known(block)
         if block >= self.dd_start - 64:
             self.block_phase(y, known)
@@ -314,21 +330,19 @@ def qam_receive(samples, cfg, symbols, stage="input"):
     known = frame_known(symbols, cfg.frame)
     first = fm.STAGES.index(stage)
     x = samples
-    offsets = None
     if first <= fm.STAGES.index("ingress"):
         x = fm.timing_recovery(fm.dc_agc(x), cfg)
     if first <= fm.STAGES.index("interp"):
         equalizer = QamEqualizer(cfg, known)
         x = equalizer.run(fm.normalize(x) * cfg.eq_input_scale)
-        offsets = equalizer.offsets
-    if first <= fm.STAGES.index("mimo"):
-        x = fm.frequency_recovery(x, cfg)
+    # The QAM links carry no frequency offset, so the float chain runs no
+    # frequency loop. The fourth-power loop of the QPSK chain adds a phase
+    # jitter that 64QAM does not bear (BER 2.7e-2 against 3.9e-3 without it
+    # on the reduced-build link), and the pilot loop is the bit-true one.
     if first <= fm.STAGES.index("foe"):
-        if offsets is None:
-            offsets = frame_offsets(x, known, cfg.frame.length)
-        mask = known_mask(offsets, known, np.arange(x.shape[1]))
+        mask = tracked_mask(x, known, cfg.frame.length)
         x, _ = qam_float.bps(fm.normalize(x), const, cfg.cpr_window, known=mask)
-    return x
+    return fm.normalize(x)
 
 
 def sent_labels(symbols, fmt, frame):

@@ -16,6 +16,7 @@ from ber_curves import ebn0_for_ber  # noqa: E402
 from dl_model import cpr as cpr_model  # noqa: E402
 from dl_model.config import Config  # noqa: E402
 from dl_model.fixed import sat  # noqa: E402
+from dl_model import foe as foe_model  # noqa: E402
 from dl_model.foe import MARK_DATA, FoeOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
 from dl_model.params import SYM_W, build  # noqa: E402
@@ -305,7 +306,8 @@ def top_link(run_dir, fmt, ebn0_db, bits, seed, taps, mu_shift):
     cycles, _ = penalty.read_input(os.path.join(run_dir, "input.txt"))
     samples = penalty.input_samples(cycles, sizes.lanes)
     cfg = fm.RxConfig(fmt=fmt, lanes=sizes.lanes, num_taps=taps, num_samp=sizes.symbols, mu_shift=mu_shift,
-                      update_delay=sizes.upd_delay, frame=frame, cma_radius=const.radius_register(frame))
+                      update_delay=sizes.upd_delay, foe_delay=foe_model.NCO_DELAY, frame=frame,
+                      cma_radius=const.radius_register(frame))
     scorer = fm.Scorer(symbols, fmt, frame)
     counts = scorer.errors_by_frame(penalty.qam_receive(samples, cfg, symbols))
     errors, total = fm.total(counts, range(TOP_SETTLE_FRAMES, scorer.frames))
