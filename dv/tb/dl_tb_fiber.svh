@@ -16,8 +16,11 @@ class dl_fiber;
   // ---------------------------------------------------------------------------
   // Link settings
   // ---------------------------------------------------------------------------
-  // Rates are those of the build: the symbol rate is SYMBOLS per clock at
-  // 360 MHz, so the reduced build runs at an eighth of the full symbol rate.
+  // Rates are those of the build: the sample rate is LANES per clock at
+  // 360 MHz and the symbol rate is that over sps, so the reduced build runs
+  // at an eighth of the full symbol rate. The channel keeps two samples per
+  // symbol and the ADC resamples it at sps.
+  real    sps;
   real    symbol_rate;
   real    dispersion_ps_nm;
   real    dgd_symbols;
@@ -57,6 +60,8 @@ class dl_fiber;
   real    laser_phase;
   real    rotation_angle;
   longint adc_count;
+  longint rate_index;
+  real    rate_time;
   real    noise_sigma;
   real    bits_per_pol;
   int     clip_count;
@@ -64,7 +69,8 @@ class dl_fiber;
   function new(dl_tx source, int unsigned seed);
     tx                 = source;
     rng                = new(seed);
-    symbol_rate        = real'(dl_pkg::SYMBOLS) * 360.0e6;
+    sps                = 2.0;
+    symbol_rate        = real'(dl_pkg::LANES) * 360.0e6 / sps;
     dispersion_ps_nm   = 0.0;
     dgd_symbols        = 0.0;
     dgd_angle          = PI / 6.0;
@@ -95,10 +101,13 @@ class dl_fiber;
     chan_base    = 0;
     chan_count   = 0;
     adc_count    = 0;
+    rate_index   = 0;
+    rate_time    = start_delay;
     laser_phase  = phase_start;
     rotation_angle = rotation_start;
+    symbol_rate  = real'(dl_pkg::LANES) * 360.0e6 / sps;
     bits_per_pol = real'(tx.bits_per_symbol);
-    noise_sigma  = $sqrt(2.0 / (bits_per_pol * (10.0 ** (ebn0_db / 10.0))));
+    noise_sigma  = $sqrt(sps / (bits_per_pol * (10.0 ** (ebn0_db / 10.0))));
     foreach (cd_line[p, i]) cd_line[p][i] = '{0.0, 0.0};
     foreach (fd_line[p, i]) fd_line[p][i] = '{0.0, 0.0};
     make_cd();
@@ -225,9 +234,29 @@ class dl_fiber;
   // ADC sample n, with clock offset, AWGN and 8-bit quantization
   // ---------------------------------------------------------------------------
   // The filters are centred, so symbol c sits at channel time 2c plus the
-  // sampling phase; ADC sample n is taken at start_delay + n*(1 + ppm*1e-6).
+  // sampling phase; ADC sample n is taken at start_delay + n*spacing. The
+  // noise is white over the sample rate, so its variance per sample grows
+  // with sps at a given Eb/N0.
+  function real adc_spacing();
+    return (2.0 / sps) * (1.0 + clock_ppm * 1.0e-6);
+  endfunction
+
   function real adc_time(longint index);
-    return start_delay + real'(index) * (1.0 + clock_ppm * 1.0e-6);
+    return rate_time + real'(index - rate_index) * adc_spacing();
+  endfunction
+
+  // First ADC sample taken at or after a channel time
+  function longint first_sample_at(real channel_time);
+    return rate_index + longint'($ceil((channel_time - rate_time) / adc_spacing()));
+  endfunction
+
+  // New rate from the next ADC sample on, without a jump in time
+  function void set_rate(real new_sps);
+    rate_time    = adc_time(adc_count);
+    rate_index   = adc_count;
+    sps          = new_sps;
+    symbol_rate  = real'(dl_pkg::LANES) * 360.0e6 / sps;
+    noise_sigma  = $sqrt(sps / (bits_per_pol * (10.0 ** (ebn0_db / 10.0))));
   endfunction
 
   // The Y path lags X by skew_samples. The receiver IQ imbalance scales

@@ -66,6 +66,8 @@ class dl_fec_sink;
   longint                                          latency_min;
   longint                                          latency_max;
   longint                                          latency_of[int];
+  longint                                          latency_low[int];
+  longint                                          latency_high[int];
   longint                                          latency_drift;
   int                                              errors;
   string                                           first_error;
@@ -434,15 +436,21 @@ class dl_fec_sink;
     longint sample;
     longint in_cycle;
     longint latency;
-    sample = longint'($ceil((2.0 * real'(symbol) - frontend.fiber.start_delay) /
-                            (1.0 + frontend.fiber.clock_ppm * 1.0e-6)));
+    sample = frontend.fiber.first_sample_at(2.0 * real'(symbol));
     in_cycle = frontend.sample_cycle(sample);
     if (in_cycle < 0) return;
     latency = out_cycle - in_cycle;
     if (latency < latency_min) latency_min = latency;
     if (latency > latency_max) latency_max = latency;
-    if (!latency_of.exists(position)) latency_of[position] = latency;
-    else if (latency_of[position] != latency) latency_drift++;
+    if (!latency_of.exists(position)) begin
+      latency_of[position]   = latency;
+      latency_low[position]  = latency;
+      latency_high[position] = latency;
+    end else begin
+      if (latency_of[position] != latency) latency_drift++;
+      if (latency < latency_low[position]) latency_low[position] = latency;
+      if (latency > latency_high[position]) latency_high[position] = latency;
+    end
   endfunction
 
   function longint format_frames(int bits);
