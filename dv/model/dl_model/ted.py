@@ -10,7 +10,7 @@ from .fixed import sat
 
 FRAC       = 24
 S_MIN      = 16609444
-S_MAX      = 20971520
+S_MAX      = 21004288
 R_WIDTH    = 26
 LOOP_DELAY = 7
 S_TO_NCO   = 3
@@ -55,6 +55,8 @@ class Ted:
         self.tail = np.zeros((2, 2, 2), dtype=np.int64)
         self.filter = LOCK_RESET
         self.counts = {}
+        self.hi = False
+        self.lo = False
         self.clamp = 0
         self.step_index = 0
 
@@ -96,17 +98,27 @@ class Ted:
         else:
             fields = idle_fields(self.build.itp_lanes, 0)
 
+        # The integrator holds while the previous step was clipped and its
+        # increment points further past the limit
+        hold = (self.hi and self.d_reg > 0) or (self.lo and self.d_reg < 0)
+
         # Clip of the raw step formed in the previous step
         s_new = min(max(self.s_raw, S_MIN), S_MAX)
-        self.clamp = int(self.s_raw != s_new)
+        self.hi = self.s_raw > S_MAX
+        self.lo = self.s_raw < S_MIN
+        self.clamp = int(self.hi or self.lo)
         self.s_reg[t] = s_new
         self.s_reg.pop(t - S_TO_NCO - 1, None)
 
         # Raw step from P of two steps ago and I after the previous update
         self.s_raw = cfg.sps * 512 + self.p_hold + (self.i_reg >> 8)
 
-        # Integrator adds the D formed in the previous step
-        self.i_reg = int(sat(self.i_reg + self.d_reg, 31))
+        # Integrator adds the D formed in the previous step, and clears
+        # while the loop is stopped
+        if not run:
+            self.i_reg = 0
+        elif not hold:
+            self.i_reg = int(sat(self.i_reg + self.d_reg, 31))
         self.p_hold = self.p_reg
 
         # Loop filter terms, error scaled by 2^G
