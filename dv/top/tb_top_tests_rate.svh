@@ -1,3 +1,391 @@
 // =============================================================================
 // tb_top_tests_rate.svh : top-level rate, frequency range and acquisition tests
 // =============================================================================
+
+// ===========================================================================
+// Rate and gap settings
+// ===========================================================================
+real rate_sps;
+real rate_programmed;
+
+// Samples per symbol of the stream and of TED_SPS, and the gap pattern
+task automatic rate_setup();
+  string gaps;
+  if (!$value$plusargs("sps=%f", rate_sps)) rate_sps = 2.0;
+  if (!$value$plusargs("sps_reg=%f", rate_programmed)) rate_programmed = rate_sps;
+  if (!$value$plusargs("gaps=%s", gaps)) gaps = "none";
+  case (gaps)
+    "random": front.pattern = GAP_RANDOM;
+    "bursty": front.pattern = GAP_BURSTY;
+    "long":   front.pattern = GAP_LONG;
+    default:  front.pattern = GAP_NONE;
+  endcase
+  fiber.sps       = rate_sps;
+  fiber.clock_ppm = ppm;
+  $display("INFO rate: %0.4f samples per symbol (TED_SPS for %0.4f), clock %0.1f ppm, gaps %s",
+           rate_sps, rate_programmed, ppm, gaps);
+endtask
+
+// TED_SPS in U2.14 and the frequency loop gains of the plusargs, if given.
+// A datapath reset follows in configure_link.
+task automatic rate_registers();
+  logic [31:0] word;
+  if ($test$plusargs("startup")) startup_settings();
+  wr("TED_SPS", put("TED_SPS_SPS", longint'(rate_programmed * 16384.0 + 0.5)));
+  if ($test$plusargs("foe_kp") || $test$plusargs("foe_ki")) begin
+    rd("FOE_LOOP", word);
+    wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT"))) | put(
+       "FOE_LOOP_KP_SHIFT", foe_kp) | put("FOE_LOOP_KI_SHIFT", foe_ki));
+  end
+endtask
+
+// Start-up settings of the Monitor section, for the format of the stream:
+// every state but ACQ_CMA ends by a timeout, and the QAM states are short
+task automatic startup_settings();
+  int          dwell  [6];
+  int          timeout[6];
+  logic [31:0] word;
+  dwell   = '{64, 256, 1024, 256, 0, 64};
+  timeout = '{1024, 2048, 0, 2048, 4096, 2048};
+  for (int state = 0; state < 6; state++)
+    bus.write(addr_of("ACQ_TIME", state), put("ACQ_TIME_DWELL", dwell[state]) | put(
+              "ACQ_TIME_TIMEOUT", timeout[state]));
+  rd("ACQ_LOCK", word);
+  wr("ACQ_LOCK", (word & ~mask_of("ACQ_LOCK_RDE_WINDOW")) | put("ACQ_LOCK_RDE_WINDOW", 8));
+  rd("TED_LOOP", word);
+  wr("TED_LOOP", (word & ~(mask_of("TED_LOOP_KP_SHIFT") | mask_of("TED_LOOP_KI_SHIFT"))) | put(
+     "TED_LOOP_KP_SHIFT", 8) | put("TED_LOOP_KI_SHIFT", 14));
+  rd("FOE_LOOP", word);
+  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT"))) | put(
+     "FOE_LOOP_KP_SHIFT", fmt_code == 0 ? 10 : 12) | put("FOE_LOOP_KI_SHIFT", 18));
+endtask
+
+// The last states before tracking: CMA and frame lock for QPSK
+function automatic bit qpsk_path(int path[$]);
+  string names[3] = '{"DL_ACQ_CMA", "DL_ACQ_FRAME", "DL_ACQ_TRACK"};
+  if (path.size() < 3) return 0;
+  for (int k = 0; k < 3; k++) if (path[path.size()-3+k] != int'(regs.get(names[k]))) return 0;
+  return 1;
+endfunction
+
+// FOE_STAT against the offset of the stream, in 2^-16 turn per symbol
+task automatic check_frequency(string label);
+  logic   [31:0] word;
+  longint        value;
+  real           freq;
+  rd("FOE_STAT", word);
+  value = longint'($signed(word[15:0]));
+  freq  = fiber.freq_offset * 65536.0;
+  $display("INFO %s: FOE_STAT %0d for an offset of %0.4f of the symbol rate (%0.1f)", label, value,
+           fiber.freq_offset, freq);
+  check(real'(value) > freq - 0.05 * (freq < 0.0 ? -freq : freq) - 16.0 &&
+            real'(value) < freq + 0.05 * (freq < 0.0 ? -freq : freq) + 16.0, $sformatf(
+        "%s: frequency estimate %0d near %0.1f", label, value, freq));
+endtask
+
+task automatic check_no_clamp(string label);
+  rd("ERR_STATUS", scratch);
+  check(get(scratch, "ERR_TED_CLAMP") == 0, {label, ": timing loop not at its range limit"});
+  check(get(scratch, "ERR_FOE_CLAMP") == 0, {label, ": frequency loop not at its range limit"});
+endtask
+
+// ===========================================================================
+// rate: one rate, clock offset, gaps and frequency offset, end to end
+// ===========================================================================
+task automatic test_rate();
+  bit tracking;
+  bit done;
+  int frames;
+  int path[$];
+  if (!$value$plusargs("frames=%d", frames)) frames = 30;
+  want_model  = 1;
+  check_signs = 1;
+  rate_setup();
+  fiber.freq_offset = freq_offset;
+  write_format(fmt_code);
+  rate_registers();
+  configure_link();
+  start_link(1);
+  wait_track_path(200000, tracking, path);
+  $display("INFO rate: %0d bits per symbol, acquisition states %s at cycle %0d",
+           tx.bits_per_symbol, path_text(path), cycle);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  check(fmt_code == 0 ? qpsk_path(path) : qam_path(path), "acquisition path of the format");
+  take_snapshot(done);
+  check(done, "tap snapshot captured");
+  settle_ber();
+  wait_frames(frames, 600000);
+  check(sink.frames_ok >= frames, $sformatf("%0d superframes received", sink.frames_ok));
+  take_snapshot(done);
+  check(done, "second tap snapshot captured");
+  check_ber("rate", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
+  check_frequency("rate");
+  check_no_clamp("rate");
+  rd("CNT_LOCK", scratch);
+  check(get(scratch, "CNT_LOCK_LOSS") == 0, "no loss of lock");
+  check(sink.frames_aborted == 0, "no superframe aborted");
+  check_no_slip("rate");
+endtask
+
+// ===========================================================================
+// rate_latency: input sample to LLR in every mode, at 2.0 and at +sps
+// ===========================================================================
+// Each mode runs first at 2.0 samples per symbol, where every position of
+// the superframe packing keeps its latency L_2, and then at +sps on the same
+// stream, where every symbol must stay within L_2 - 2 and
+// ceil(L_2*sps/2) + 5 cycles of its position (Interpolator, Latency).
+int rate_mode_taps  [$];
+int rate_mode_window[$];
+int rate_mode_nsamp [$];
+int rate_mode_bps   [$];
+
+task automatic latency_phase(int mode, real phase_sps, output bit tracking);
+  logic [31:0] word;
+  taps   = rate_mode_taps[mode];
+  window = rate_mode_window[mode];
+  nsamp  = rate_mode_nsamp[mode];
+  rate_programmed = phase_sps;
+  fiber.set_rate(phase_sps);
+  rate_registers();
+  rd("CPR", word);
+  wr("CPR", (word & ~mask_of("CPR_BPS")) | put("CPR_BPS", rate_mode_bps[mode]));
+  configure_link();
+  sink.reset_state();
+  sink.latency_of.delete();
+  sink.latency_low.delete();
+  sink.latency_high.delete();
+  sink.latency_min   = 1 << 30;
+  sink.latency_max   = -1;
+  sink.latency_drift = 0;
+  wait_track(200000, tracking);
+  check(tracking, $sformatf("%0.3f sps taps %0d window %0d nsamp %0d bps %0d: tracking", phase_sps,
+                            taps, window, nsamp, rate_mode_bps[mode]));
+  if (!tracking) return;
+  wait_frames(6, 100000);
+  $display("INFO rate_latency %0.3f sps fmt %0d taps %0d window %0d nsamp %0d bps %0d: %0d to %0d cycles over %0d positions, %0d moves",
+           phase_sps, fmt_code, taps, window, nsamp, rate_mode_bps[mode], sink.latency_min,
+           sink.latency_max, sink.latency_of.num(), sink.latency_drift);
+  check(sink.latency_of.num() > 0, $sformatf("%0.3f sps taps %0d: latencies measured", phase_sps,
+                                             taps));
+  check(sink.latency_max >= 0 && sink.latency_max <= 200, $sformatf(
+        "%0.3f sps taps %0d window %0d nsamp %0d bps %0d: latency at most 200 (%0d)", phase_sps,
+        taps, window, nsamp, rate_mode_bps[mode], sink.latency_max));
+endtask
+
+task automatic test_rate_latency();
+  bit     tracking;
+  longint reference[int];
+  longint low;
+  longint high;
+  int     outside;
+  int     compared;
+  rate_setup();
+  front.pattern   = GAP_NONE;
+  fiber.clock_ppm = 0.0;
+  fiber.sps       = 2.0;
+  for (int t = 8; t <= MAX_TAPS; t += 8) begin
+    rate_mode_taps.push_back(t);
+    rate_mode_window.push_back(t);
+    rate_mode_nsamp.push_back(4);
+    rate_mode_bps.push_back(0);
+  end
+  rate_mode_taps.push_back(MAX_TAPS);
+  rate_mode_window.push_back(64);
+  rate_mode_nsamp.push_back(SYMBOLS);
+  rate_mode_bps.push_back(fmt_code == 0);
+  rate_mode_taps.push_back(8);
+  rate_mode_window.push_back(32);
+  rate_mode_nsamp.push_back(SYMBOLS > 8 ? 8 : SYMBOLS);
+  rate_mode_bps.push_back(0);
+  write_format(fmt_code);
+  if (!$value$plusargs("ebn0=%f", ebn0)) ebn0 = 12.0;
+  start_link(1);
+  foreach (rate_mode_taps[i]) begin
+    latency_phase(i, 2.0, tracking);
+    if (!tracking) continue;
+    check(sink.latency_drift == 0, $sformatf(
+          "2.0 sps taps %0d window %0d nsamp %0d bps %0d: latency of every position fixed", taps,
+          window, nsamp, rate_mode_bps[i]));
+    if (rate_sps == 2.0) continue;
+    reference = sink.latency_of;
+    latency_phase(i, rate_sps, tracking);
+    if (!tracking) continue;
+    outside  = 0;
+    compared = 0;
+    foreach (sink.latency_low[position]) begin
+      if (!reference.exists(position)) continue;
+      low  = reference[position] - 2;
+      high = longint'($ceil(real'(reference[position]) * rate_sps / 2.0)) + 5;
+      compared++;
+      if (sink.latency_low[position] < low || sink.latency_high[position] > high) begin
+        if (outside < 4)
+          $display("INFO rate_latency position %0d: %0d to %0d cycles, bound %0d to %0d", position,
+                   sink.latency_low[position], sink.latency_high[position], low, high);
+        outside++;
+      end
+    end
+    check(compared > 0 && outside == 0, $sformatf(
+          "%0.3f sps taps %0d window %0d nsamp %0d bps %0d: %0d of %0d positions within the bound of their 2.0 latency",
+          rate_sps, taps, window, nsamp, rate_mode_bps[i], compared - outside, compared));
+  end
+endtask
+
+// ===========================================================================
+// rate_limit: offset or rate beyond the range
+// ===========================================================================
+// +limit=foe drives the frequency loop with an offset beyond its range and
+// +limit=ted gives a stream faster than the largest step of the timing NCO.
+// Each must clamp, set its sticky bit and interrupt, restart acquisition
+// through a state timeout and keep the register port answering.
+bit  irq_seen;
+bit  irq_watch;
+
+always @(posedge clk) if (irq_watch && irq === 1'b1) irq_seen <= 1'b1;
+
+task automatic test_rate_limit();
+  string         limit;
+  string         bit_name;
+  longint        restarts;
+  longint        state;
+  longint        start;
+  logic   [31:0] word;
+  if (!$value$plusargs("limit=%s", limit)) limit = "foe";
+  want_model = 1;
+  rate_setup();
+  fiber.freq_offset = freq_offset;
+  bit_name = limit == "ted" ? "ERR_TED_CLAMP" : "ERR_FOE_CLAMP";
+  write_format(fmt_code);
+  rate_registers();
+  configure_link();
+  wr("IRQ_MASK", mask_of(bit_name));
+  irq_seen  = 0;
+  irq_watch = 1;
+  start_link(1);
+
+  // Run until the bit is set and acquisition has restarted at least twice
+  start = cycle;
+  restarts = 0;
+  word = '0;
+  while (cycle - start < 150000 && !(get(word, bit_name) == 1 && restarts >= 2)) begin
+    wait_cycles(512);
+    rd("ERR_STATUS", word);
+    read_counter("CNT_ACQ", "RESTART", restarts);
+  end
+  rd_field("STATUS", "STATUS_ACQ_STATE", state);
+  $display("INFO rate_limit %s: ERR_STATUS %08h, %0d restarts, state %0d at cycle %0d", limit,
+           word, restarts, state, cycle - start);
+  check(get(word, bit_name) == 1, {limit, ": range limit flagged in ", bit_name});
+  check(irq_seen, {limit, ": interrupt raised"});
+  rd("IRQ_PEND", scratch);
+  check(get(scratch, bit_name) == 1, {limit, ": IRQ_PEND shows the bit"});
+  check(get(word, "ERR_ACQ_TIMEOUT") == 1 && get(word, "ERR_ACQ_RESTART") == 1, {
+        limit, ": acquisition restarted through a state timeout"});
+  check(restarts >= 2, $sformatf("%s: %0d restarts counted", limit, restarts));
+
+  // The sticky bit clears and the interrupt falls
+  irq_watch = 0;
+  wr("IRQ_MASK", 32'h0);
+  wr("ERR_STATUS", 32'hFFFF_FFFF);
+  wait_cycles(4);
+  check(irq === 1'b0, {limit, ": interrupt falls with the mask cleared"});
+  rd("ID", word);
+  check(word == 32'h444C_0001, {limit, ": register port answers"});
+endtask
+
+// ===========================================================================
+// acq: symbols from reset to frame lock and to the first accepted beat
+// ===========================================================================
+// Symbols are counted at the input: the symbol time at which the ADC sample
+// of the block entering in that cycle was taken, from the first sample after
+// the end of the datapath reset that starts the stream.
+bit     acq_armed;
+longint acq_beat_cycle;
+real    acq_beat_symbols;
+
+always @(posedge clk)
+  if (acq_armed && acq_beat_cycle < 0 && rst_n === 1'b1 && out_valid && out_ready) begin
+    acq_beat_cycle   <= cycle;
+    acq_beat_symbols <= fiber.adc_time(front.block_count * LANES) / 2.0;
+  end
+
+task automatic test_acq();
+  bit            tracking;
+  bit            with_irq;
+  bit            locked;
+  real           lock_symbols;
+  longint        lock_cycle;
+  longint        start;
+  longint        value;
+  longint        target;
+  logic   [31:0] word;
+  with_irq = $test$plusargs("irq");
+  if (!$value$plusargs("target=%d", target)) target = 1 << 17;
+  want_model = 1;
+  rate_setup();
+  fiber.freq_offset = freq_offset;
+  write_format(fmt_code);
+  rate_registers();
+  configure_link();
+  if (with_irq) wr("IRQ_MASK", mask_of("ERR_TRACK"));
+  irq_seen         = 0;
+  irq_watch        = with_irq;
+  acq_beat_cycle   = -1;
+  acq_beat_symbols = 0.0;
+  acq_armed        = 1;
+  start_link(1);
+
+  // Frame lock, polled every 16 cycles
+  start  = cycle;
+  locked = 0;
+  while (!locked && cycle - start < 200000) begin
+    rd("STATUS", word);
+    locked = get(word, "STATUS_FRAME_LOCK") == 1;
+    if (!locked) wait_cycles(16);
+  end
+  lock_cycle   = cycle;
+  lock_symbols = fiber.adc_time(front.block_count * LANES) / 2.0;
+  check(locked, "superframe lock");
+  while (acq_beat_cycle < 0 && cycle - start < 200000) wait_cycles(16);
+  check(acq_beat_cycle >= 0, "a beat accepted by the FEC sink");
+  $display("INFO acq: %0d bits per symbol at %0.3f sps and %0.4f of the symbol rate: frame lock by %0.0f symbols (cycle %0d), first beat at %0.0f symbols (cycle %0d), target %0d",
+           tx.bits_per_symbol, rate_sps, fiber.freq_offset, lock_symbols, lock_cycle - start,
+           acq_beat_symbols, acq_beat_cycle - start, target);
+  check(locked && lock_symbols <= real'(target), $sformatf(
+        "frame lock within %0d symbols (%0.0f)", target, lock_symbols));
+  check(acq_beat_cycle >= 0 && acq_beat_symbols <= real'(target), $sformatf(
+        "first beat within %0d symbols (%0.0f)", target, acq_beat_symbols));
+  if (acq_beat_cycle < 0) return;
+
+  // Tracking holds and the LLRs are right
+  wait_track(2000, tracking);
+  check(tracking, "tracking");
+  wait_frames(8, 200000);
+  check_ber("acq", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
+  if (!with_irq) return;
+
+  // Interrupt and counters after one entry into tracking
+  check(irq_seen, "lock interrupt raised");
+  rd("IRQ_PEND", word);
+  check(get(word, "ERR_TRACK") == 1, "IRQ_PEND shows TRACK");
+  read_counter("CNT_LOCK", "LOCK", value);
+  check(value == 1, $sformatf("CNT_LOCK.LOCK is 1 (%0d)", value));
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == 0, $sformatf("CNT_LOCK.LOSS is 0 (%0d)", value));
+  read_counter("CNT_ACQ", "RESTART", value);
+  check(value == 0, $sformatf("CNT_ACQ.RESTART is 0 (%0d)", value));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_ACQ_RESTART") == 0 && get(word, "ERR_ACQ_TIMEOUT") == 0,
+        "no restart flagged");
+  read_counter("CNT_HDR", "HDR_MISS", value);
+  check(value == 0, $sformatf("no header missed (%0d)", value));
+  irq_watch = 0;
+  wr("ERR_STATUS", mask_of("ERR_TRACK"));
+  wait_cycles(4);
+  check(irq === 1'b0, "interrupt falls when TRACK is cleared");
+endtask
+
+`DL_TOP_TEST(rate)
+`DL_TOP_TEST(rate_latency)
+`DL_TOP_TEST(rate_limit)
+`DL_TOP_TEST(acq)
