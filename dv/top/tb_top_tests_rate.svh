@@ -259,6 +259,7 @@ task automatic test_rate_limit();
   longint        state;
   longint        start;
   logic   [31:0] word;
+  bit            done;
   if (!$value$plusargs("limit=%s", limit)) limit = "foe";
   want_model = 1;
   rate_setup();
@@ -291,6 +292,10 @@ task automatic test_rate_limit();
   check(get(word, "ERR_ACQ_TIMEOUT") == 1 && get(word, "ERR_ACQ_RESTART") == 1, {
         limit, ": acquisition restarted through a state timeout"});
   check(restarts >= 2, $sformatf("%s: %0d restarts counted", limit, restarts));
+
+  // No LLR leaves, so a tap snapshot gives the model its comparison
+  take_snapshot(done);
+  check(done, {limit, ": tap snapshot captured"});
 
   // The sticky bit clears and the interrupt falls
   irq_watch = 0;
