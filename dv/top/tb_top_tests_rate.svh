@@ -83,6 +83,16 @@ task automatic check_frequency(string label);
         "%s: frequency estimate %0d near %0.1f", label, value, freq));
 endtask
 
+// Superframes received, or give up once the sink has failed often enough
+// that the outcome is decided
+task automatic wait_good_frames(int count, longint limit);
+  longint target;
+  longint start;
+  target = sink.frames_ok + count;
+  start  = cycle;
+  while (sink.frames_ok < target && cycle - start < limit && sink.errors < 16) wait_cycles(64);
+endtask
+
 task automatic check_no_clamp(string label);
   rd("ERR_STATUS", scratch);
   check(get(scratch, "ERR_TED_CLAMP") == 0, {label, ": timing loop not at its range limit"});
@@ -114,8 +124,10 @@ task automatic test_rate();
   check(fmt_code == 0 ? qpsk_path(path) : qam_path(path), "acquisition path of the format");
   take_snapshot(done);
   check(done, "tap snapshot captured");
-  settle_ber();
-  wait_frames(frames, 600000);
+  wait_good_frames(settle, 200000);
+  sink.bit_count  = 0;
+  sink.bit_errors = 0;
+  wait_good_frames(frames, 600000);
   check(sink.frames_ok >= frames, $sformatf("%0d superframes received", sink.frames_ok));
   take_snapshot(done);
   check(done, "second tap snapshot captured");
@@ -385,7 +397,7 @@ task automatic test_acq();
   // Tracking holds and the LLRs are right
   wait_track(2000, tracking);
   check(tracking, "tracking");
-  wait_frames(8, 200000);
+  wait_good_frames(8, 200000);
   check_ber("acq", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
   if (!with_irq) return;
 
