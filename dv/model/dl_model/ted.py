@@ -10,7 +10,7 @@ from .fixed import sat
 
 FRAC       = 24
 S_MIN      = 16609444
-S_MAX      = 21004288
+S_MAX      = 21053440
 R_WIDTH    = 26
 LOOP_DELAY = 7
 S_TO_NCO   = 3
