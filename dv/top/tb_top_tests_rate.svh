@@ -166,12 +166,10 @@ task automatic latency_phase(int mode, real phase_sps, output bit tracking);
   rd("CPR", word);
   wr("CPR", (word & ~mask_of("CPR_BPS")) | put("CPR_BPS", rate_mode_bps[mode]));
 
-  // The stream holds while the rate changes, so that no sample of the new
-  // rate reaches a receiver still tracking the old one
-  stream_on = 0;
-  fiber.set_rate(phase_sps);
+  // The rate changes after the last datapath reset of the reconfiguration,
+  // so that no sample of the new rate reaches a receiver still tracking
   configure_link();
-  stream_on = 1;
+  fiber.set_rate(phase_sps);
   sink.reset_state();
   sink.latency_of.delete();
   sink.latency_low.delete();
