@@ -1,3 +1,664 @@
 // =============================================================================
 // tb_top_tests_eq.svh : top-level equalizer guard, pruning and reconfiguration tests
 // =============================================================================
+
+// ===========================================================================
+// Field access and lock bookkeeping
+// ===========================================================================
+task automatic set_field(string name, string field, longint value);
+  logic [31:0] word;
+  rd(name, word);
+  wr(name, (word & ~mask_of(field)) | put(field, value));
+endtask
+
+task automatic set_field_at(string name, int index, string field, longint value);
+  logic [31:0] word;
+  bus.read(addr_of(name, index), word);
+  bus.write(addr_of(name, index), (word & ~mask_of(field)) | put(field, value));
+endtask
+
+// Counters that a setting change in tracking must leave alone
+longint base_misses;
+longint base_losses;
+longint base_restarts;
+longint base_slips;
+
+task automatic lock_baseline();
+  read_counter("CNT_HDR", "HDR_MISS", base_misses);
+  read_counter("CNT_LOCK", "LOSS", base_losses);
+  read_counter("CNT_ACQ", "RESTART", base_restarts);
+  read_counter("CNT_ACQ", "CYCLE_SLIP", base_slips);
+endtask
+
+task automatic check_kept(string label);
+  longint value;
+  rd_field("STATUS", "STATUS_ACQ_STATE", value);
+  check(value == longint'(regs.get("DL_ACQ_TRACK")), {label, ": still in tracking"});
+  rd_field("STATUS", "STATUS_FRAME_LOCK", value);
+  check(value == 1, {label, ": superframe lock held"});
+  read_counter("CNT_HDR", "HDR_MISS", value);
+  check(value == base_misses, $sformatf("%s: no header missed (%0d)", label, value - base_misses));
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == base_losses, $sformatf("%s: no loss of lock (%0d)", label, value - base_losses));
+  read_counter("CNT_ACQ", "RESTART", value);
+  check(value == base_restarts, $sformatf(
+        "%s: no acquisition restart (%0d)", label, value - base_restarts));
+  read_counter("CNT_ACQ", "CYCLE_SLIP", value);
+  check(value == base_slips, $sformatf("%s: no cycle slip (%0d)", label, value - base_slips));
+endtask
+
+// Commit the shadow registers written before, wait until the target block
+// has left the last stage and a few superframes more, then check the lock
+task automatic commit_kept(string label, int frames = 2);
+  bit done;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(40000, done);
+  check(done, {label, ": commit passed the last stage"});
+  wait_frames(frames, 60000);
+  check_kept(label);
+endtask
+
+int commits_in_traffic;
+
+task automatic change_kept(string label, string name, string field, longint value);
+  set_field(name, field, value);
+  commit_kept(label);
+  commits_in_traffic++;
+endtask
+
+// Link up and tracking, with the lock counters as baseline
+task automatic link_up(output bit tracking);
+  configure_link();
+  start_link(1);
+  wait_track(80000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(2, 60000);
+  lock_baseline();
+endtask
+
+// Snapshot with the taps returned to the test
+task automatic snapshot_taps(output bit done, output taps_t taps, output logic [15:0] seq);
+  logic [31:0] word;
+  logic [31:0] seq_word;
+  int          waited;
+  wr("ERR_STATUS", mask_of("ERR_SNAP_DONE"));
+  wr("TAP_CTRL", put("TAP_CTRL_SNAP_REQ", 1));
+  done   = 0;
+  waited = 0;
+  while (!done && waited < 64) begin
+    wait_cycles(32);
+    waited++;
+    rd("ERR_STATUS", word);
+    done = get(word, "ERR_SNAP_DONE") != 0;
+  end
+  if (!done) return;
+  read_snapshot(taps, seq);
+endtask
+
+task automatic read_snapshot(output taps_t taps, output logic [15:0] seq);
+  logic [31:0] word;
+  logic [31:0] seq_word;
+  rd("SNAP_SEQ", seq_word);
+  seq = seq_word[15:0];
+  for (int i = 0; i < 2; i++)
+    for (int j = 0; j < 2; j++)
+      for (int m = 0; m < MAX_TAPS; m++) begin
+        bus.read(addr_of("SNAP_TAP", (2 * i + j) * MAX_TAPS + m), word);
+        taps[i][j][m].re = word[9:0];
+        taps[i][j][m].im = word[25:16];
+      end
+  writer.snapshot(seq_word[SEQ_W-1:0], taps);
+endtask
+
+function automatic int tap_energy(taps_t taps, int i, int j, int m);
+  int re;
+  int im;
+  re = int'($signed(taps[i][j][m].re));
+  im = int'($signed(taps[i][j][m].im));
+  return re * re + im * im;
+endfunction
+
+// Taps outside the window of N are zero and the X main tap sits at the centre
+function automatic void check_window(string label, taps_t taps, int num_taps);
+  int low;
+  int high;
+  int outside;
+  int best;
+  int best_m;
+  int energy;
+  low     = MAX_TAPS / 2 - num_taps / 2;
+  high    = MAX_TAPS / 2 + num_taps / 2 - 1;
+  outside = 0;
+  best    = -1;
+  best_m  = -1;
+  for (int m = 0; m < MAX_TAPS; m++) begin
+    if (m < low || m > high) begin
+      for (int i = 0; i < 2; i++)
+        for (int j = 0; j < 2; j++) if (tap_energy(taps, i, j, m) != 0) outside++;
+    end else begin
+      energy = tap_energy(taps, 0, 0, m) + tap_energy(taps, 0, 1, m);
+      if (energy > best) begin
+        best   = energy;
+        best_m = m;
+      end
+    end
+  end
+  check(outside == 0, $sformatf("%s: no tap outside the window of %0d (%0d nonzero)", label,
+                                num_taps, outside));
+  check(best_m >= MAX_TAPS / 2 - 1 && best_m <= MAX_TAPS / 2 + 1, $sformatf(
+        "%s: X main tap at %0d, centre %0d", label, best_m, MAX_TAPS / 2));
+endfunction
+
+// ===========================================================================
+// reconf_eq: equalizer, error and phase settings committed in tracking
+// ===========================================================================
+// Every change keeps the lock. Tap counts step up to MAX_TAPS and back down
+// to 8, so the reduced build commits 8 only, and N_samp steps over the
+// positions the build has.
+task automatic test_reconf_eq();
+  bit            tracking;
+  bit            done;
+  taps_t         taps;
+  logic   [15:0] seq;
+  int            tap_list  [$];
+  int            samp_list [$];
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  commits_in_traffic = 0;
+
+  // Tap count up and down, window centred
+  for (int t = 12; t <= MAX_TAPS; t += 4) tap_list.push_back(t);
+  for (int t = MAX_TAPS - 4; t >= 8; t -= 4) tap_list.push_back(t);
+  if (tap_list.size() == 0) tap_list.push_back(8);
+  foreach (tap_list[k]) begin
+    change_kept($sformatf("taps %0d", tap_list[k]), "EQ_CTRL", "EQ_CTRL_NUM_TAPS", tap_list[k]);
+    wait_frames(2, 60000);
+    snapshot_taps(done, taps, seq);
+    check(done, $sformatf("taps %0d: snapshot captured", tap_list[k]));
+    if (done) check_window($sformatf("taps %0d", tap_list[k]), taps, tap_list[k]);
+  end
+
+  // Gradient positions, the same change in both directions
+  samp_list = '{SYMBOLS, 4, SYMBOLS > 8 ? 8 : SYMBOLS, SYMBOLS};
+  foreach (samp_list[k])
+    change_kept($sformatf("nsamp %0d", samp_list[k]), "EQ_CTRL", "EQ_CTRL_NUM_SAMP", samp_list[k]);
+
+  // Step shift, leakage and freeze
+  change_kept("mu 10", "EQ_CTRL", "EQ_CTRL_MU_SHIFT", 10);
+  change_kept("mu 12", "EQ_CTRL", "EQ_CTRL_MU_SHIFT", 12);
+  change_kept("mu back", "EQ_CTRL", "EQ_CTRL_MU_SHIFT", mu);
+  set_field("EQ_LEAK", "EQ_LEAK_LEAK_SHIFT", 18);
+  change_kept("leakage on", "EQ_LEAK", "EQ_LEAK_LEAK_EN", 1);
+  change_kept("leakage off", "EQ_LEAK", "EQ_LEAK_LEAK_EN", 0);
+  change_kept("freeze", "EQ_CTRL", "EQ_CTRL_FREEZE", 1);
+  snapshot_taps(done, taps, seq);
+  check(done, "freeze: snapshot captured");
+  change_kept("unfreeze", "EQ_CTRL", "EQ_CTRL_FREEZE", 0);
+
+  // Centroid and singularity settings at values that never act on a
+  // converged bank
+  wr("CENTROID", put("CENTROID_EN", 1) | put("CENTROID_PERSIST", 8) | put("CENTROID_THRESH",
+                                                                          16'hffff));
+  commit_kept("centroid on");
+  wr("CENTROID", put("CENTROID_EN", 0) | put("CENTROID_PERSIST", 16) | put("CENTROID_THRESH",
+                                                                           16'h1000));
+  commit_kept("centroid off");
+  wr("SING", put("SING_EN", 1) | put("SING_THRESH", 8));
+  commit_kept("guard on");
+  wr("SING", put("SING_EN", 0) | put("SING_THRESH", 16));
+  commit_kept("guard off");
+  commits_in_traffic += 4;
+
+  // Phase window and estimator
+  change_kept("cpr window 16", "CPR", "CPR_WINDOW", 16);
+  change_kept("cpr window 64", "CPR", "CPR_WINDOW", 64);
+  change_kept("blind phase search", "CPR", "CPR_BPS", 1);
+  change_kept("viterbi-viterbi", "CPR", "CPR_BPS", 0);
+  change_kept("cpr window back", "CPR", "CPR_WINDOW", window);
+
+  // Error mode override and CMA radius
+  set_field("ERR_CTRL", "ERR_CTRL_ERR_MODE", 0);
+  change_kept("force CMA", "ERR_CTRL", "ERR_CTRL_ERR_FORCE", 1);
+  change_kept("force RDE", "ERR_CTRL", "ERR_CTRL_ERR_MODE", 1);
+  change_kept("force DD", "ERR_CTRL", "ERR_CTRL_ERR_MODE", 2);
+  change_kept("radius", "ERR_CTRL", "ERR_CTRL_CMA_RADIUS", 16'h1f0);
+  change_kept("radius back", "ERR_CTRL", "ERR_CTRL_CMA_RADIUS", 16'h200);
+  change_kept("mode by the monitor", "ERR_CTRL", "ERR_CTRL_ERR_FORCE", 0);
+
+  $display("INFO reconf_eq: %0d commits in tracking", commits_in_traffic);
+  settle_ber();
+  wait_frames(6, 100000);
+  check_kept("reconf_eq end");
+  check_no_slip("reconf_eq");
+  check_ber("reconf_eq", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// reconf_ingress: sample-domain and loop settings committed in tracking
+// ===========================================================================
+task automatic test_reconf_ingress();
+  bit tracking;
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  commits_in_traffic = 0;
+
+  // DC, IQ and AGC controls
+  change_kept("dc shift", "INGRESS", "INGRESS_DC_SHIFT", 8);
+  change_kept("dc off", "INGRESS", "INGRESS_DC_EN", 0);
+  change_kept("dc on", "INGRESS", "INGRESS_DC_EN", 1);
+  change_kept("iq shift", "INGRESS", "INGRESS_IQ_SHIFT", 9);
+  change_kept("iq freeze", "INGRESS", "INGRESS_IQ_FREEZE", 1);
+  change_kept("iq unfreeze", "INGRESS", "INGRESS_IQ_FREEZE", 0);
+  wr("IQ_GAIN", put("IQ_GAIN_X", 3) | put("IQ_GAIN_Y", -2));
+  wr("IQ_PHASE", put("IQ_PHASE_X", -2) | put("IQ_PHASE_Y", 1));
+  change_kept("iq override", "INGRESS", "INGRESS_IQ_OVERRIDE", 1);
+  change_kept("iq blind", "INGRESS", "INGRESS_IQ_OVERRIDE", 0);
+  change_kept("iq off", "INGRESS", "INGRESS_IQ_EN", 0);
+  change_kept("iq on", "INGRESS", "INGRESS_IQ_EN", 1);
+  change_kept("agc shift", "INGRESS", "INGRESS_AGC_SHIFT", 5);
+  change_kept("agc freeze", "INGRESS", "INGRESS_AGC_FREEZE", 1);
+  change_kept("agc unfreeze", "INGRESS", "INGRESS_AGC_FREEZE", 0);
+  change_kept("agc target", "AGC_TARGET", "AGC_TARGET_TARGET", 16'h1100);
+  change_kept("agc target back", "AGC_TARGET", "AGC_TARGET_TARGET", 16'h1000);
+
+  // Skew by a sixteenth of a sample and back
+  change_kept("skew", "SKEW", "SKEW_SKEW", 1);
+  change_kept("skew back", "SKEW", "SKEW_SKEW", 0);
+
+  // Samples per symbol by one LSB (about 30 ppm) and back
+  change_kept("sps", "TED_SPS", "TED_SPS_SPS", 16'h8001);
+  change_kept("sps back", "TED_SPS", "TED_SPS_SPS", 16'h8000);
+
+  // Timing and frequency loops
+  change_kept("ted kp", "TED_LOOP", "TED_LOOP_KP_SHIFT", 9);
+  change_kept("ted ki", "TED_LOOP", "TED_LOOP_KI_SHIFT", 15);
+  change_kept("ted freeze", "TED_LOOP", "TED_LOOP_FREEZE", 1);
+  change_kept("ted unfreeze", "TED_LOOP", "TED_LOOP_FREEZE", 0);
+  change_kept("foe kp", "FOE_LOOP", "FOE_LOOP_KP_SHIFT", 9);
+  change_kept("foe ki", "FOE_LOOP", "FOE_LOOP_KI_SHIFT", 17);
+  change_kept("foe freeze", "FOE_LOOP", "FOE_LOOP_FREEZE", 1);
+  change_kept("foe unfreeze", "FOE_LOOP", "FOE_LOOP_FREEZE", 0);
+
+  $display("INFO reconf_ingress: %0d commits in tracking", commits_in_traffic);
+  settle_ber();
+  wait_frames(6, 100000);
+  check_kept("reconf_ingress end");
+  check_no_slip("reconf_ingress");
+  check_ber("reconf_ingress", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// reconf_acq: monitor and lock settings, then an SNR floor that restarts
+// ===========================================================================
+// The Monitor specification restarts the acquisition on a failed SNR test,
+// and no other setting of this test restarts it. Dwells and timeouts are
+// not used in tracking, so they are committed before the restart and
+// govern the acquisition after it.
+task automatic test_reconf_acq();
+  bit     tracking;
+  bit     done;
+  longint value;
+  longint restarts;
+  int     path   [$];
+  int     dwell  [7] = '{48, 200, 800, 800, 0, 200, 0};
+  int     timeout[7] = '{4000, 8000, 0, 0, 16000, 0, 0};
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  commits_in_traffic = 0;
+
+  // Lock tests and limits that hold in this link
+  change_kept("snr floor low", "ACQ_LIMIT", "ACQ_LIMIT_SNR_FLOOR", 1);
+  change_kept("slip burst", "ACQ_LIMIT", "ACQ_LIMIT_SLIP_BURST", 8);
+  change_kept("timing lock threshold", "ACQ_LIMIT", "ACQ_LIMIT_TED_LOCK_TH", 40);
+  change_kept("nv default", "NV_DEFAULT", "NV_DEFAULT_NV", 16'h0300);
+  change_kept("rde threshold", "ACQ_LOCK", "ACQ_LOCK_RDE_THRESH", 40);
+  change_kept("rde window", "ACQ_LOCK", "ACQ_LOCK_RDE_WINDOW", 6);
+  change_kept("da bound", "ACQ_LOCK", "ACQ_LOCK_DA_BOUND", 3000);
+  change_kept("miss limit", "FRAME", "FRAME_MISS_LIMIT", 6);
+  change_kept("header threshold", "FRAME", "FRAME_HDR_THRESH", 104);
+  for (int s = 0; s < 7; s++) begin
+    bus.write(addr_of("ACQ_TIME", s), put("ACQ_TIME_DWELL", dwell[s]) | put("ACQ_TIME_TIMEOUT",
+                                                                          timeout[s]));
+  end
+  commit_kept("dwells and timeouts");
+  commits_in_traffic++;
+
+  // A floor above the link SNR restarts the acquisition
+  wr("ERR_STATUS", 32'hffff_ffff);
+  restarts = base_restarts;
+  set_field("ACQ_LIMIT", "ACQ_LIMIT_SNR_FLOOR", 16'hff00);
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(40000, done);
+  check(done, "snr floor high: commit passed the last stage");
+  wait_track_path(60000, tracking, path);
+  read_counter("CNT_ACQ", "RESTART", value);
+  check(value > restarts, $sformatf("snr floor high: acquisition restarted (%0d)", value - restarts
+        ));
+  rd("ERR_STATUS", scratch);
+  check(get(scratch, "ERR_SNR_LOW") == 1 && get(scratch, "ERR_ACQ_RESTART") == 1,
+        "snr floor high: SNR_LOW and ACQ_RESTART set");
+
+  // Floor off during acquisition, which then runs on the new dwells
+  set_field("ACQ_LIMIT", "ACQ_LIMIT_SNR_FLOOR", 0);
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(40000, done);
+  check(done, "snr floor off: commit passed the last stage");
+  wait_track_path(80000, tracking, path);
+  $display("INFO reconf_acq: states %s", path_text(path));
+  check(tracking, "tracking again after the SNR restart");
+  if (!tracking) return;
+  $display("INFO reconf_acq: %0d commits in tracking", commits_in_traffic);
+  settle_ber();
+  wait_frames(6, 100000);
+  lock_baseline();
+  wait_frames(2, 60000);
+  check_kept("reconf_acq end");
+  check_ber("reconf_acq", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// reconf_frame: superframe structure and sequence committed in tracking
+// ===========================================================================
+// A new superframe length sends the lock controller back to SEARCH
+// (Superframe Handling, Lock Controller), which is neither a loss of lock
+// by missed headers nor a restart of the acquisition (Monitor, Acquisition
+// State Machine). The header threshold and miss limit keep the lock.
+task automatic frame_change(int new_period, int new_groups, int unsigned draw_seed,
+                            output logic [15:0] target);
+  logic [31:0] word;
+  tx.change_frame(new_period, new_groups, draw_seed, 64'h7fff_ffff_ffff);
+  rd("STATUS", word);
+  check(get(word, "STATUS_IDLE_BANK_WR") == 1, "idle bank writable in tracking");
+  load_bank(1 - active_bank, 1);
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
+  rd("FRAME", word);
+  wr("FRAME", (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) | put(
+     "FRAME_PILOT_PERIOD", new_period) | put("FRAME_PILOT_GROUPS", new_groups));
+  pilot_commit(target);
+endtask
+
+task automatic test_reconf_frame();
+  bit            tracking;
+  bit            done;
+  bit            locked;
+  bit            lock_dropped;
+  logic   [15:0] target;
+  longint        value;
+  longint        frames;
+  int            plan    [3][2] = '{'{32, 8}, '{32, 8}, '{16, 12}};
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+
+  for (int change = 0; change < 3; change++) begin
+    bit same;
+    same = plan[change][0] == period && plan[change][1] == groups;
+    frame_change(plan[change][0], plan[change][1], seed * 16 + 20 + change, target);
+    lock_dropped = 0;
+    done = 0;
+    while (!done) begin
+      wait_cycles(32);
+      rd("STATUS", scratch);
+      if (get(scratch, "STATUS_FRAME_LOCK") == 0) lock_dropped = 1;
+      done = get(scratch, "STATUS_COMMIT_PEND") == 0 && get(scratch, "STATUS_SMP_PEND") == 0;
+    end
+    period = plan[change][0];
+    groups = plan[change][1];
+    wait_frame_lock(80000, locked);
+    check(locked, $sformatf("change %0d to P %0d M %0d: superframe lock", change, period, groups));
+    frames = sink.frames_ok;
+    wait_frames(4, 100000);
+    check(sink.frames_ok >= frames + 4, $sformatf("change %0d: superframes of the new structure",
+                                                  change));
+    read_counter("CNT_ACQ", "RESTART", value);
+    check(value == base_restarts, $sformatf("change %0d: no acquisition restart (%0d)", change,
+                                            value - base_restarts));
+    read_counter("CNT_LOCK", "LOSS", value);
+    check(value == base_losses, $sformatf("change %0d: no loss of lock counted (%0d)", change,
+                                          value - base_losses));
+    read_counter("CNT_ACQ", "CYCLE_SLIP", value);
+    check(value == base_slips, $sformatf("change %0d: no cycle slip (%0d)", change,
+                                         value - base_slips));
+    if (same) check(!lock_dropped, $sformatf("change %0d: same length, lock held", change));
+    $display("INFO reconf_frame: change %0d to P %0d M %0d, lock dropped %0d", change, period,
+             groups, lock_dropped);
+    lock_baseline();
+  end
+
+  // Header threshold and miss limit
+  change_kept("header threshold", "FRAME", "FRAME_HDR_THRESH", 100);
+  change_kept("miss limit", "FRAME", "FRAME_MISS_LIMIT", 3);
+  settle_ber();
+  wait_frames(6, 100000);
+  check_no_slip("reconf_frame");
+  check_ber("reconf_frame", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// reconf_fmt: format change QPSK to 16QAM and back in tracking
+// ===========================================================================
+task automatic test_reconf_fmt();
+  bit            tracking;
+  bit            done;
+  logic   [15:0] target;
+  longint        errors;
+  longint        bits;
+  want_model  = 1;
+  check_signs = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  for (int change = 0; change < 2; change++) begin
+    int code;
+    code = change == 0 ? 1 : 0;
+    format_commit(code, target);
+    wait_commit(40000, done);
+    check(done, $sformatf("format %0d: commit passed the last stage", code));
+    errors = sink.bit_errors;
+    bits   = sink.bit_count;
+    wait_frames(6, 100000);
+    check_kept($sformatf("format %0d", code));
+    check(sink.format_frames(dl_tx::format_bits(code)) >= 6, $sformatf(
+          "format %0d: superframes received", code));
+    $display("INFO reconf_fmt: format %0d, %0d bit errors in %0d bits", code,
+             sink.bit_errors - errors, sink.bit_count - bits);
+  end
+  check_no_slip("reconf_fmt");
+endtask
+
+// ===========================================================================
+// reset_edges: each reset alone in traffic, with an APB access and an input
+// beat in the first cycle after it ends
+// ===========================================================================
+// An access phase in the first cycle after rst_n rises takes one wait
+// state (Register Interface, APB Transfers). After DP_RESET the datapath
+// leaves reset two cycles after the write of 0, so the transfer that
+// follows that write at once has its access phase in that cycle. Values
+// read right after an edge are those of the cycle that the edge ends.
+task automatic test_reset_edges();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        aborted;
+  string         first_dir;
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+
+  // DP_RESET alone in mid-superframe
+  while (!sink.in_frame) @(posedge clk);
+  aborted = sink.frames_aborted;
+  wr("CTRL", put("CTRL_DP_RESET", 1));
+  wait_cycles(24);
+  rd("STATUS", word);
+  check(get(word, "STATUS_REL_VALID") == 0, "no block released under DP_RESET");
+  wr("CTRL", 32'h0);
+  bus.expect_read(addr_of("ID"), regs.get("DL_ID_VALUE"), '1,
+                  "read in the first cycle after the datapath reset");
+  check(in_valid === 1'b1, "input beat in the first cycle after the datapath reset");
+  check(sink.frames_aborted > aborted, "open superframe closed with abort by DP_RESET");
+  wait_track(80000, tracking);
+  check(tracking, "tracking again after DP_RESET");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(4, 100000);
+  check_ber("reset_edges DP_RESET", qpsk_ber(ebn0 - penalty_db));
+
+  // rst_n alone in mid-superframe, input flowing through it. The run before
+  // it is compared with the model at once, the run after it at the end.
+  while (!sink.in_frame) @(posedge clk);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  bus.idle();
+  wait_cycles(6);
+  writer.marker("rst_n");
+  first_dir = outdir;
+  outdir    = writer.next_segment();
+  model_compare_dir(first_dir);
+  sink.reset_state();
+  sink.bit_count  = 0;
+  sink.bit_errors = 0;
+
+  // Setup phase in the last reset cycle, access phase in the first cycle
+  apb.psel    <= 1;
+  apb.penable <= 0;
+  apb.pwrite  <= 0;
+  apb.paddr   <= addr_of("ID");
+  @(posedge clk);
+  rst_n       <= 1'b1;
+  apb.penable <= 1;
+  @(posedge clk);
+  check(in_valid === 1'b1, "input beat in the first cycle after rst_n");
+  check(apb.pready === 1'b0, "first cycle after rst_n: pready low");
+  @(posedge clk);
+  check(apb.pready === 1'b1 && apb.prdata === 32'(regs.get("DL_ID_VALUE")),
+        "first cycle after rst_n: read completes after one wait state");
+  apb.psel    <= 0;
+  apb.penable <= 0;
+  bus.expect_read(addr_of("CNT_LOCK"), 0, '1, "counters cleared by rst_n");
+
+  configure_link();
+  wait_track(80000, tracking);
+  check(tracking, "tracking again after rst_n");
+  if (!tracking) return;
+  settle_ber();
+  wait_frames(6, 100000);
+  check_ber("reset_edges rst_n", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// Model replay and comparison of a closed run directory
+function automatic void model_compare_dir(string dir);
+  int status;
+  status = $system({"timeout ", model_limit, " python3 ", root, "/dv/model/run_model.py ", dir});
+  check(status == 0, {"bit-true model ran on ", dir});
+  if (status != 0) return;
+  status = $system({"timeout ", model_limit, " python3 ", root, "/dv/model/compare.py ", dir});
+  check(status == 0, {"beats and snapshots equal to the bit-true model in ", dir});
+endfunction
+
+// ===========================================================================
+// dr14: DP_RESET between COMMIT and the landing of a frame change
+// ===========================================================================
+// Each pass commits a new pilot period, group count and sequence and
+// raises DP_RESET when the released block is a chosen distance from the
+// commit target. The distances run from +dr14_from to +dr14_to in steps of
+// +dr14_step, negative before the target. A distance before the commit
+// itself is taken as the read right after it. Blocks are released one per
+// cycle, and the write reaches the datapath three cycles after the wait.
+// The reset carries the new bank select with the rest of the commit
+// (Register Interface, Datapath Reset), and dl_foe leaves reset on it
+// (Carrier Recovery, section 2.8), so the released bank takes a write in
+// the first cycle after the reset and the new bank refuses one.
+task automatic test_dr14();
+  bit            tracking;
+  bit            locked;
+  logic   [31:0] word;
+  logic   [15:0] target;
+  longint        released;
+  longint        ahead;
+  longint        wait_for;
+  longint        value;
+  longint        slips;
+  longint        misses;
+  int            first;
+  int            last;
+  int            step;
+  int            pass;
+  int            old_bank;
+  int            plan     [2][2] = '{'{32, 8}, '{16, 12}};
+  if (!$value$plusargs("dr14_from=%d", first)) first = -(LEAD_K + 80);
+  if (!$value$plusargs("dr14_to=%d", last)) last = REQ_DEPTH + 4;
+  if (!$value$plusargs("dr14_step=%d", step)) step = 1;
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  pass = 0;
+  for (int distance = first; distance <= last; distance += step) begin
+    int p_new;
+    int m_new;
+    p_new    = plan[pass%2][0];
+    m_new    = plan[pass%2][1];
+    old_bank = active_bank;
+    frame_change(p_new, m_new, seed * 16 + 40 + pass, target);
+    rd_field("SEQ", "SEQ_REL_SEQ", released);
+    ahead    = seq_ahead(target, released);
+    wait_for = ahead + distance - 3;
+    if (wait_for < 0) wait_for = 0;
+    wait_cycles(int'(wait_for));
+    wr("CTRL", put("CTRL_DP_RESET", 1));
+    wait_cycles(4);
+    wr("CTRL", 32'h0);
+
+    // First cycle after the reset
+    bus.write(addr_of("PILOT", old_bank, 5), 32'h5a5a_a5a5);
+    bus.write_error(addr_of("PILOT", active_bank, 5), 32'h0);
+    rd("STATUS", word);
+    check(get(word, "STATUS_ACTIVE_BANK") == active_bank && get(word, "STATUS_FOE_BANK"
+          ) == active_bank, $sformatf("distance %0d: new bank active and read by dl_foe",
+                                      distance));
+    check(get(word, "STATUS_COMMIT_PEND") == 0 && get(word, "STATUS_SMP_PEND") == 0, $sformatf(
+          "distance %0d: pend flags clear", distance));
+    $display("INFO dr14: pass %0d, target %0d blocks ahead of the read, reset at %0d", pass, ahead,
+             wait_for + 3 - ahead);
+    period = p_new;
+    groups = m_new;
+    read_counter("CNT_ACQ", "CYCLE_SLIP", slips);
+    wr("ERR_STATUS", mask_of("ERR_CYCLE_SLIP"));
+
+    // Lock on the new structure, and no slip from the reset on
+    wait_frame_lock(80000, locked);
+    check(locked, $sformatf("distance %0d: superframe lock on P %0d M %0d", distance, p_new, m_new
+          ));
+    if (!locked) return;
+    wait_track(40000, tracking);
+    check(tracking, $sformatf("distance %0d: tracking", distance));
+    if (!tracking) return;
+    read_counter("CNT_HDR", "HDR_MISS", misses);
+    wait_frames(3, 100000);
+    read_counter("CNT_ACQ", "CYCLE_SLIP", value);
+    check(value == slips, $sformatf("distance %0d: no cycle slip (%0d)", distance, value - slips));
+    read_counter("CNT_HDR", "HDR_MISS", value);
+    check(value == misses, $sformatf("distance %0d: no header missed (%0d)", distance,
+                                     value - misses));
+    rd("ERR_STATUS", word);
+    check(get(word, "ERR_CYCLE_SLIP") == 0, $sformatf("distance %0d: CYCLE_SLIP clear", distance));
+    pass++;
+  end
+  settle_ber();
+  wait_frames(4, 100000);
+  check_ber("dr14", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// Test processes
+// ===========================================================================
+`DL_TOP_TEST(reconf_eq)
+`DL_TOP_TEST(reconf_ingress)
+`DL_TOP_TEST(reconf_acq)
+`DL_TOP_TEST(reconf_frame)
+`DL_TOP_TEST(reconf_fmt)
+`DL_TOP_TEST(reset_edges)
+`DL_TOP_TEST(dr14)
