@@ -18,6 +18,9 @@ from .params import LAT_FOE, SEQ_MOD
 
 DL_DEPTH = 64
 CENTROID_DELAY = 7
+SING_DELAY = 8
+SING_PERSIST = 4
+SING_LEAD = 10
 
 
 # =============================================================================
@@ -29,6 +32,56 @@ def positions(symbols, num_samp):
 
 def norm_factor(num_samp):
     return int(math.floor(2048 / num_samp + 0.5))
+
+
+# -----------------------------------------------------------------------------
+# Singularity guard arithmetic
+# -----------------------------------------------------------------------------
+def sing_low(bank, num_taps, max_taps, thresh):
+    """Zero-frequency determinant test of one bank, exact integers."""
+    low, high = tap_window(clamp_taps(num_taps, max_taps), max_taps)
+    sums = [[(int(bank[i, j, low:high + 1, 0].sum()), int(bank[i, j, low:high + 1, 1].sum()))
+             for j in range(2)] for i in range(2)]
+
+    def mul(a, b):
+        return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+    d0 = mul(sums[0][0], sums[1][1])
+    d1 = mul(sums[0][1], sums[1][0])
+    det = (d0[0] - d1[0], d0[1] - d1[1])
+    power = sum(v[0] * v[0] + v[1] * v[1] for row in sums for v in row)
+    return 256 * (abs(det[0]) + abs(det[1])) < thresh * power
+
+
+def sing_reference(bank, num_taps, max_taps):
+    """On-time tap of the largest X-row energy, the lowest on a tie."""
+    centre = max_taps // 2
+    low, high = tap_window(clamp_taps(num_taps, max_taps), max_taps)
+    best = None
+    best_m = None
+    for m in range(low, high + 1):
+        if (m - centre) % 2:
+            continue
+        energy = int((bank[0, :, m, :].astype(np.int64) ** 2).sum())
+        if best is None or energy > best:
+            best = energy
+            best_m = m
+    return best_m
+
+
+def sing_mirror(bank, reference, num_taps, max_taps):
+    """Y rows rebuilt from the X row: h_yy[m] = h_xx*[k], h_yx[m] = -h_xy*[k]."""
+    low, high = tap_window(clamp_taps(num_taps, max_taps), max_taps)
+    rows = np.zeros((2, max_taps, 2), dtype=np.int64)
+    for m in range(low, high + 1):
+        k = 2 * reference - m
+        if k < low or k > high:
+            continue
+        rows[1, m, 0] = bank[0, 0, k, 0]
+        rows[1, m, 1] = min(-int(bank[0, 0, k, 1]), 511)
+        rows[0, m, 0] = min(-int(bank[0, 1, k, 0]), 511)
+        rows[0, m, 1] = bank[0, 1, k, 1]
+    return rows
 
 
 class Grad:
@@ -57,6 +110,14 @@ class Grad:
         self.last_over = False
         self.new_request = None
         self.default_cfg = None
+        self.sing_banks = {}
+        self.sing_count = 0
+        self.sing_hold = None
+        self.sing_due = None
+        self.sing_target = None
+        self.sing_reference = None
+        self.sing_event = False
+        self.sing_events = 0
 
     # -------------------------------------------------------------------------
     # Gradient of one error block
@@ -132,22 +193,33 @@ class Grad:
                 if not cfg_n.eq_freeze:
                     self.updates[(n + self.delay - 1) % SEQ_MOD] = (n, self.gradient(stored[1], e, cfg_n))
 
-        # Next accumulator value
+        # Next accumulator value, in the priority order of the schedule
         self.load_done = False
+        self.sing_event = False
         landing = sb.shift != SHIFT_NONE and sb.shift_taps
         pending = self.updates.pop(q % SEQ_MOD, None)
-        if eq_init:
+        rebuild = self.sing_due is not None and self.sing_due == q % SEQ_MOD
+        if rebuild:
+            self.sing_due = None
+        if tap.load_pending and tap.load_target == (q + 1) % SEQ_MOD:
+            self.acc = np.asarray(tap.load_taps, dtype=np.int64) << 14
+            self.load_done = True
+        elif eq_init:
             self.acc = np.zeros_like(self.acc)
             centre = self.build.max_taps // 2
             self.acc[0, 0, centre, 0] = 1 << 22
             self.acc[1, 1, centre, 0] = 1 << 22
-        elif tap.load_pending and tap.load_target == (q + 1) % SEQ_MOD:
-            self.acc = np.asarray(tap.load_taps, dtype=np.int64) << 14
-            self.load_done = True
         elif landing:
             self.acc = shift_bank(self.acc, sb.shift)
+        elif rebuild and not self._cfg_of_block((q + 1 - self.delay) % SEQ_MOD).eq_freeze:
+            self._rebuild(q)
         elif pending is not None and not self._discarded(pending[0]):
-            self.apply(pending[1])
+            if self._y_discarded(pending[0]):
+                held = self.acc[1].copy()
+                self.apply(pending[1])
+                self.acc[1] = held
+            else:
+                self.apply(pending[1])
 
         # coef.load is 1 from step D + 1, counting the first step as 0
         self.coef = ((q + 1) % SEQ_MOD, self.bank()) if self.steps >= self.delay + 1 else None
@@ -160,7 +232,58 @@ class Grad:
         bank = self.evaluations.pop(tag, None)
         if bank is not None:
             self._centroid(q, tag, bank)
+
+        # Singularity decision for the bank tagged q - 8
+        if self.coef is not None:
+            self.sing_banks[(q + 1) % SEQ_MOD] = self.coef[1]
+        tag = (q - SING_DELAY) % SEQ_MOD
+        self._singularity(q, tag, self.sing_banks.pop(tag, None))
         return self.coef
+
+    # -------------------------------------------------------------------------
+    # Singularity guard
+    # -------------------------------------------------------------------------
+    def _cfg_of_block(self, n):
+        cfg = self.err_cfg.get(n % SEQ_MOD)
+        return self.default_cfg if cfg is None else cfg
+
+    def _singularity(self, q, tag, bank):
+        if self.sing_hold is not None:
+            if seq_ge(tag, self.sing_hold):
+                self.sing_hold = None
+        held = self.sing_hold is not None
+        cfg = self._cfg_of_block((tag - self.delay) % SEQ_MOD)
+        if bank is None or cfg is None or not cfg.sing_en or held:
+            self.sing_count = 0
+            return
+        if not sing_low(bank, cfg.num_taps, self.build.max_taps, cfg.sing_thresh):
+            self.sing_count = 0
+            return
+        self.sing_count += 1
+        if self.sing_count < SING_PERSIST:
+            return
+        self.sing_count = 0
+        target = (tag + SING_LEAD) % SEQ_MOD
+        self.sing_target = target
+        self.sing_due = (target - 1) % SEQ_MOD
+        self.sing_reference = sing_reference(bank, cfg.num_taps, self.build.max_taps)
+        self.sing_hold = (target + self.delay) % SEQ_MOD
+
+    def _rebuild(self, q):
+        cfg = self._cfg_of_block((q + 1 - self.delay) % SEQ_MOD)
+        rows = sing_mirror(self.bank(), self.sing_reference, cfg.num_taps, self.build.max_taps)
+        self.acc[1] = rows << 14
+        self.sing_event = True
+        self.sing_events += 1
+
+    def _y_discarded(self, n):
+        if self.sing_target is None:
+            return False
+        target = self.sing_target
+        if seq_ge(n, target):
+            self.sing_target = None
+            return False
+        return seq_ge((n + self.delay) % SEQ_MOD, target)
 
     # -------------------------------------------------------------------------
     # Centroid control
