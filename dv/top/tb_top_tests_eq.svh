@@ -653,6 +653,222 @@ task automatic test_dr14();
 endtask
 
 // ===========================================================================
+// prune: one N_samp, every tap count of the build committed in tracking
+// ===========================================================================
+// The link acquires with +nsamp positions and 8 taps, then the tap count
+// steps up to MAX_TAPS and back, each step followed by a snapshot.
+task automatic test_prune();
+  bit            tracking;
+  bit            done;
+  taps_t         taps;
+  logic   [15:0] seq;
+  int            tap_list[$];
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  for (int t = 8; t <= MAX_TAPS; t += 4) tap_list.push_back(t);
+  for (int t = MAX_TAPS - 4; t >= 8; t -= 4) tap_list.push_back(t);
+  foreach (tap_list[k]) begin
+    if (tap_list[k] != taps) change_kept($sformatf("nsamp %0d taps %0d", nsamp, tap_list[k]),
+                                         "EQ_CTRL", "EQ_CTRL_NUM_TAPS", tap_list[k]);
+    wait_frames(2, 60000);
+    snapshot_taps(done, taps, seq);
+    check(done, $sformatf("nsamp %0d taps %0d: snapshot captured", nsamp, tap_list[k]));
+    if (done) check_window($sformatf("nsamp %0d taps %0d", nsamp, tap_list[k]), taps, tap_list[k]);
+  end
+  settle_ber();
+  wait_frames(6, 100000);
+  check_kept($sformatf("prune nsamp %0d", nsamp));
+  check_no_slip("prune");
+  check_ber($sformatf("prune nsamp %0d", nsamp), qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// ingress_link: the ingress test with laser phase noise and a small
+// frequency offset
+// ===========================================================================
+// The linewidth is +linewidth in Hz at the full build's symbol rate and is
+// scaled to the same linewidth per symbol in the reduced build. The offset
+// is +fo, a fraction of the symbol rate.
+task automatic test_ingress_link();
+  real linewidth;
+  logic [31:0] word;
+  if (!$value$plusargs("linewidth=%f", linewidth)) linewidth = 200.0e3;
+  fiber.linewidth_hz = linewidth * real'(SYMBOLS) / 32.0;
+  fiber.freq_offset  = freq_offset;
+  $display("INFO ingress_link: linewidth %0.0f Hz at %0.3e Bd, offset %0.4f of the symbol rate",
+           fiber.linewidth_hz, fiber.symbol_rate, freq_offset);
+  rd("FOE_LOOP", word);
+  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT"))) | put(
+     "FOE_LOOP_KP_SHIFT", foe_kp) | put("FOE_LOOP_KI_SHIFT", foe_ki));
+  test_ingress();
+endtask
+
+// ===========================================================================
+// sing: polarization singularity under fast rotation
+// ===========================================================================
+// In tracking, under S3 rotation at +speed (100 krad/s per symbol of the
+// full build by default, so 12.5 krad/s in the reduced build), a tap load
+// copies the X row into the Y row, which is the singular point that CMA
+// keeps. The guard must decide from the banks tagged L to L + 3 of the
+// load block L and rebuild at R = L + 13 (Equalizer, Singularity guard).
+// With +meet=1 a second load of the same taps targets R, which cancels
+// that rebuild, and the guard rebuilds after its hold of D blocks instead.
+function automatic taps_t mirror_of(taps_t bank, int reference);
+  taps_t result;
+  int    k;
+  int    value;
+  int    low;
+  int    high;
+  low    = MAX_TAPS / 2 - taps / 2;
+  high   = MAX_TAPS / 2 + taps / 2 - 1;
+  result = bank;
+  for (int m = 0; m < MAX_TAPS; m++) begin
+    k = 2 * reference - m;
+    for (int j = 0; j < 2; j++) result[1][j][m] = '{re: '0, im: '0};
+    if (m < low || m > high || k < low || k > high) continue;
+    result[1][1][m].re = bank[0][0][k].re;
+    value = -int'($signed(bank[0][0][k].im));
+    result[1][1][m].im = TAP_W'(value > 511 ? 511 : value);
+    value = -int'($signed(bank[0][1][k].re));
+    result[1][0][m].re = TAP_W'(value > 511 ? 511 : value);
+    result[1][0][m].im = bank[0][1][k].im;
+  end
+  return result;
+endfunction
+
+function automatic int on_time_reference(taps_t bank);
+  int best;
+  int best_m;
+  int energy;
+  best   = -1;
+  best_m = 0;
+  for (int m = MAX_TAPS / 2 - taps / 2; m < MAX_TAPS / 2 + taps / 2; m++) begin
+    if ((m - MAX_TAPS / 2) % 2 != 0) continue;
+    energy = tap_energy(bank, 0, 0, m) + tap_energy(bank, 0, 1, m);
+    if (energy > best) begin
+      best   = energy;
+      best_m = m;
+    end
+  end
+  return best_m;
+endfunction
+
+task automatic wait_status(string field, longint limit, output bit done);
+  logic   [31:0] word;
+  longint        start;
+  start = cycle;
+  done  = 0;
+  while (!done && cycle - start < limit) begin
+    rd("ERR_STATUS", word);
+    done = get(word, field) != 0;
+  end
+endtask
+
+task automatic test_sing();
+  bit            tracking;
+  bit            done;
+  bit            locked;
+  taps_t         taps_now;
+  taps_t         singular;
+  taps_t         rebuilt;
+  logic   [15:0] seq;
+  logic   [31:0] word;
+  longint        released;
+  longint        value;
+  longint        load_block;
+  longint        rebuild_block;
+  real           speed;
+  int            meet;
+  int            reference;
+  if (!$value$plusargs("speed=%f", speed)) speed = 100.0e3 * real'(SYMBOLS) / 32.0;
+  if (!$value$plusargs("meet=%d", meet)) meet = 0;
+  want_model = 1;
+  wr("SING", put("SING_EN", 1) | put("SING_THRESH", 16));
+  wr("IRQ_MASK", mask_of("ERR_SING"));
+  link_up(tracking);
+  if (!tracking) return;
+  fiber.rotation_rad_s = speed;
+  wait_frames(4, 100000);
+  lock_baseline();
+  read_counter("CNT_EQ", "SING", value);
+  check(value == 0, $sformatf("no rebuild of a healthy bank (%0d)", value));
+  check(irq === 1'b0, "irq low before the singularity");
+
+  // Y row := X row of the current bank
+  snapshot_taps(done, taps_now, seq);
+  check(done, "snapshot before the load");
+  singular = taps_now;
+  singular[1] = taps_now[0];
+  for (int i = 0; i < 2; i++)
+    for (int j = 0; j < 2; j++)
+      for (int m = 0; m < MAX_TAPS; m++)
+        bus.write(addr_of("LOAD_TAP", (2 * i + j) * MAX_TAPS + m),
+                  32'(singular[i][j][m].re) | (32'(singular[i][j][m].im) << 16));
+
+  // Load at L, snapshot at R, or at R + 1 with the second load at R
+  rd_field("SEQ", "SEQ_REL_SEQ", released);
+  load_block    = (released + LEAD_K + 64) & 16'hffff;
+  rebuild_block = (load_block + 13) & 16'hffff;
+  wr("ERR_STATUS", 32'hffff_ffff);
+  wr("LOAD_TARGET", put("LOAD_TARGET_SEQ", load_block));
+  if (meet == 0) begin
+    wr("SNAP_TARGET", put("SNAP_TARGET_SEQ", rebuild_block));
+    wr("TAP_CTRL", put("TAP_CTRL_LOAD_REQ", 1) | put("TAP_CTRL_LOAD_AT", 1) | put(
+       "TAP_CTRL_SNAP_REQ", 1) | put("TAP_CTRL_SNAP_AT", 1));
+  end else begin
+    wr("SNAP_TARGET", put("SNAP_TARGET_SEQ", (rebuild_block + 1) & 16'hffff));
+    wr("TAP_CTRL", put("TAP_CTRL_LOAD_REQ", 1) | put("TAP_CTRL_LOAD_AT", 1));
+    wr("LOAD_TARGET", put("LOAD_TARGET_SEQ", rebuild_block));
+    do rd("STATUS", word); while (get(word, "STATUS_LOAD_PEND") == 1);
+    wr("TAP_CTRL", put("TAP_CTRL_LOAD_REQ", 1) | put("TAP_CTRL_LOAD_AT", 1) | put(
+       "TAP_CTRL_SNAP_REQ", 1) | put("TAP_CTRL_SNAP_AT", 1));
+    rd("TAP_REQ_SEQ", word);
+    check(get(word, "TAP_REQ_SEQ_LOAD") == rebuild_block, $sformatf(
+          "second load aimed at the rebuild block %0d", rebuild_block));
+  end
+  $display("INFO sing: load at block %0d, rebuild block %0d", load_block, rebuild_block);
+  wait_status("ERR_SNAP_DONE", 20000, done);
+  check(done, "snapshot after the load taken");
+  if (!done) return;
+  read_snapshot(rebuilt, seq);
+  if (meet == 0) begin
+    check(seq == rebuild_block, $sformatf("snapshot of block %0d (%0d)", rebuild_block, seq));
+    reference = on_time_reference(rebuilt);
+    check(rebuilt == mirror_of(rebuilt, reference), $sformatf(
+          "Y rows of block %0d are the mirror of its X rows about tap %0d", seq, reference));
+    check(rebuilt[1] != singular[1], "Y rows rebuilt");
+  end else begin
+    check(rebuilt[1] == singular[1], $sformatf(
+          "block %0d: Y rows of the second load kept, no rebuild at the load", seq));
+  end
+
+  // Counted once, sticky bit and interrupt, no restart
+  wait_status("ERR_SING", 20000, done);
+  check(done, "ERR_STATUS.SING set");
+  check(irq === 1'b1, "irq raised by SING");
+  wait_frames(6, 100000);
+  read_counter("CNT_EQ", "SING", value);
+  check(value == 1, $sformatf("one rebuild counted (%0d)", value));
+  read_counter("CNT_ACQ", "RESTART", value);
+  check(value == base_restarts, $sformatf("no acquisition restart (%0d)", value - base_restarts));
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == base_losses, $sformatf("no loss of lock (%0d)", value - base_losses));
+  wait_frame_lock(20000, locked);
+  check(locked, "tracking with superframe lock after the rebuild");
+  wr("ERR_STATUS", mask_of("ERR_SING"));
+  wait_cycles(2);
+  check(irq === 1'b0, "irq low after SING is cleared");
+
+  // Both outputs recovered
+  settle_ber();
+  wait_frames(10, 200000);
+  read_counter("CNT_EQ", "SING", value);
+  check(value == 1, $sformatf("no further rebuild after recovery (%0d)", value));
+  check_ber("sing", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
 // Test processes
 // ===========================================================================
 `DL_TOP_TEST(reconf_eq)
@@ -662,3 +878,6 @@ endtask
 `DL_TOP_TEST(reconf_fmt)
 `DL_TOP_TEST(reset_edges)
 `DL_TOP_TEST(dr14)
+`DL_TOP_TEST(prune)
+`DL_TOP_TEST(ingress_link)
+`DL_TOP_TEST(sing)
