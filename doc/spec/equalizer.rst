@@ -225,8 +225,15 @@ from block T. The fields used are listed in the following table.
      - 8
      - grad
      - Consecutive evaluations over the threshold (0 acts as 1).
-
-``sing_en`` and ``sing_thresh`` are read by no unit in this release.
+   * - ``sing_en``
+     - 1
+     - grad
+     - Enable the singularity guard.
+   * - ``sing_thresh``
+     - 8
+     - grad
+     - Determinant threshold, in units of 1/256 of the tap power (0 never
+       detects).
 
 CMA drives the output to the gain at which E|y|⁴ = 64·R·E|y|² over the
 symbols received, so ``cma_radius`` must be E|s|⁴ / (64·E|s|²) of the
@@ -489,6 +496,32 @@ So g is the mean correlation of one position, one unit of g moves a tap by
 2^-mu LSB, and mu is the only shift between the gradient and the tap. The
 step per block does not depend on S or N_samp.
 
+Operand isolation is an invariant of the gradient stage. In every step, both
+operands of every multiplier of a lane outside P are zero (the three error
+operands ``re``, ``im - re`` and ``re + im``, and the three sample operands
+``re``, ``im`` and ``re - im`` of every tap), and so are the sample operands
+of every tap outside the window. The operands of an isolated lane therefore
+hold for as long as the setting of N_samp holds, whatever the error and
+sample data do. The following table gives the positions for the reduced
+build and some of the full build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - S, N_samp
+     - Positions P
+   * - 4, 4
+     - 0, 1, 2, 3
+   * - 32, 4
+     - 0, 8, 16, 24
+   * - 32, 5
+     - 0, 6, 12, 19, 25
+   * - 32, 12
+     - 0, 2, 5, 8, 10, 13, 16, 18, 21, 24, 26, 29
+   * - 32, 32
+     - 0 to 31
+
 6.3 Accumulators and taps
 -------------------------
 
@@ -518,8 +551,13 @@ The next value in step q is chosen in the following order of priority:
 2. ``ctl.eq_init`` = 1 in step q: centre spike.
 3. Block q on ``in`` is a landing block: the accumulators shift by two
    positions as in section 4.3. The update of this step is dropped.
-4. The update of block n = q + 1 - D, if applied.
-5. Hold.
+4. A singularity rebuild is due in step q and ``eq_freeze`` of the update
+   of this step (block q + 1 - D) is 0: the X accumulators hold and the Y
+   accumulators take the mirror of section 6.7. The update of this step is
+   dropped.
+5. The update of block n = q + 1 - D, if applied. During a singularity
+   discard (section 6.7) only the X accumulators take it.
+6. Hold.
 
 So the update of block n is used by block n + D, and a loaded bank is used by
 block ``load_target``. The error of block n is on ``err`` in step
@@ -573,7 +611,93 @@ the next cycle ``tap.snap_taps`` holds it, ``tap.snap_seq`` = q and
 6.7 Singularity guard
 ---------------------
 
-Not built in this release. ``stat.sing_event`` is 0.
+Blind adaptation can drive both outputs to the same transmitted
+polarization. The 2x2 matrix of the filters is then singular at every
+frequency. The guard tests its determinant at zero frequency, which does not
+depend on the delay between the two outputs, and rebuilds the Y filters from
+the X filters at a named block. The rebuilt bank is the para-unitary
+complement of the X row, so it is never singular itself.
+
+**Evaluation.** Every block step evaluates one bank. The bank on
+``coef.taps`` in step t (tag t) is evaluated with the settings of the update
+that formed it (block t - D), like the centroid evaluation of section 6.5. With W the tap window of N
+(section 4.2) and h the 10-bit taps of the bank::
+
+   H_ij = sum_{m in W} h_ij[m]                        (complex, exact)
+   det  = H_00·H_11 - H_01·H_10                       (complex, exact)
+   P    = sum_ij ( re(H_ij)² + im(H_ij)² )
+   low  = 256·( |re(det)| + |im(det)| ) < sing_thresh·P
+
+For a unitary bank |det| = P/2, so a healthy bank gives
+256·(|re| + |im|) >= 128·P and any ``sing_thresh`` up to 128 leaves it alone.
+A zero bank gives P = 0 and is never low. The test uses no divider, and
+every step of it is one multiply or two adder levels.
+
+The main tap of the X row is found from the same bank. Over the on-time
+taps of the window, the m in W with m - c even, it is::
+
+   E_X(m) = re(h_00[m])² + im(h_00[m])² + re(h_01[m])² + im(h_01[m])²
+   m_r    = the m with the largest E_X(m), the lowest such m on a tie
+
+So m_r reads the on-time sample of the X input, as the main tap c does
+(section 4.2), and a mirror about it keeps Y on the symbol centres.
+
+**Decision.** The decision register of the evaluation of tag t updates in
+step t + 8. A persistence count (3 bits, reset 0) is set to 0 when
+``coef.load`` was 0 for the bank, ``sing_en`` = 0, the guard is holding or
+``low`` = 0, and is incremented otherwise. When the new count reaches
+SING_PERSIST = 4, the guard decides a rebuild with:
+
+* the rebuild block R = t + 10, the bank of which is the first with the
+  rebuilt Y filters,
+* the reference tap m_r of the evaluated bank,
+
+and clears the count. From the decision on, evaluations of banks with tag
+t' < R + D are held (count 0), and updates of blocks n with
+n < R <= n + D are applied to the X accumulators only, while the Y
+accumulators hold. Both apply whatever the outcome of the rebuild, so at
+most one rebuild is outstanding and the next one is decided on gradients
+formed with the rebuilt Y outputs.
+
+**Rebuild.** The rebuild is due in step R - 1, in which the accumulators form
+the bank tagged R (section 6.4). Let h be the bank on ``coef.taps`` in that
+step (tag R - 1) and W' the tap window of N of the update of that step
+(block R - D). Then for every tap m::
+
+   k           = 2·m_r - m
+   h'_11[m]    = ( re(h_00[k]),  nsat(im(h_00[k])) )    m in W' and k in W'
+   h'_10[m]    = ( nsat(re(h_01[k])), im(h_01[k]) )     m in W' and k in W'
+   h'_1j[m]    = 0                                      otherwise
+
+with nsat(v) = min(-v, 511), which differs from -v only at v = -512. So
+h_yy[m] = h_xx*[2m_r - m] and h_yx[m] = -h_xy*[2m_r - m], zero-filled where
+the mirror leaves the window. The Y accumulators take a = h'·2^14 and the X
+accumulators hold, so the bank tagged R holds the X rows of the bank tagged
+R - 1 and their mirror. dl_mimo loads it into its active bank in step R by
+the rule of section 4.3, so block R is the first block filtered with the
+rebuilt Y filters, in the active bank and in the accumulators alike. A tap
+snapshot of block R shows it. ``stat.sing_event`` pulses for one cycle after
+step R - 1. The monitor counts it in CNT_EQ.SING and sets the sticky
+ERR_STATUS.SING, which raises the interrupt when its mask bit is set
+(Monitor, Counters and Status Bits).
+
+**Meetings.** A rebuild is cancelled when its step R - 1 carries any of the
+following:
+
+* a tap load with target R,
+* ``ctl.eq_init``,
+* a landing block (block R - 1 is the target of a centroid shift),
+* ``eq_freeze`` = 1 for the update of the step.
+
+A cancelled rebuild changes no accumulator by itself, the action of higher
+priority in section 6.4 takes place (a frozen step holds), there is no
+``stat.sing_event`` and nothing is counted. Its hold and its Y-row discard
+stay, so a singularity that persists is rebuilt by a later decision. A
+landing at block R or later is no meeting. The shift moves the rebuilt bank
+with the rest (sections 4.3 and 6.4), which keeps the mirror relation about
+m_r ± 2 apart from the zero fill. A centroid request issued while a
+rebuild is outstanding follows section 6.5 unchanged, and its discard of
+whole updates takes precedence over the Y-row discard.
 
 7 Tracking
 ==========
@@ -659,8 +783,9 @@ rotation of 12.5 krad/s matches the full build at 100 krad/s per symbol.
 =======
 
 The datapath reset clears the accumulators, the active bank, the centroid
-count, hold and request, the pending snapshot and load (no done follows), the
-valid flags of every pipeline and the delay-line fill count. Every register
+count, hold and request, the singularity count, hold, discard and due
+rebuild, the pending snapshot and load (no done follows), the valid flags of
+every pipeline and the delay-line fill count. Every register
 that holds a sideband, a block number or a per-block setting is cleared as
 well, so a void block left in a pipeline after reset has ``sb.live`` = 0.
 Blocks with ``live`` = 0 take part in no configuration match, bank load,
@@ -683,6 +808,13 @@ The checkers assert the following:
   holds target and direction until ``done`` or ``reject``, at most one
   request is outstanding, and a landing block only arrives as the target of
   the last request.
+* dl_grad singularity guard: at most one rebuild is outstanding, the Y rows
+  of the bank on ``coef.taps`` in the cycle after a rebuild step equal the
+  mirror of its X rows (section 6.7), and ``stat.sing_event`` pulses exactly
+  after a rebuild step.
+* dl_grad pruning: in every cycle both operands of every multiplier of a
+  lane outside P and every sample operand of a tap outside the window are
+  zero, and they hold from one cycle to the next while N_samp and N hold.
 * Gated banks: the active bank of dl_mimo, the accumulators and the
   snapshot of dl_grad stay unchanged in the step after their gate enable
   (section 10) is 0.
@@ -714,8 +846,12 @@ while the clock is low. The gated banks are listed in the following table.
      - Step
    * - dl_grad
      - Accumulators
-     - Step with a tap load, ``eq_init``, a landing block or an applied
-       update
+     - Step with a tap load, ``eq_init``, a landing block, a singularity
+       rebuild or an applied update
+   * - dl_grad
+     - Singularity evaluation registers (sums, products, reference tap)
+     - Step with ``sing_en`` set for the bank entering the evaluation or for
+       an evaluation in flight
    * - dl_grad
      - Snapshot (``tap.snap_taps``, ``tap.snap_seq``)
      - Step with an armed snapshot
