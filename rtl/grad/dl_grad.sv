@@ -77,6 +77,8 @@ module dl_grad
     logic                 centroid_en;
     logic [15:0]          centroid_thresh;
     logic [7:0]           centroid_persist;
+    logic                 sing_en;
+    logic [7:0]           sing_thresh;
   } upd_cfg_t;
 
   // ===========================================================================
@@ -170,6 +172,8 @@ module dl_grad
     cfg_now.centroid_en      = cfg_active.centroid_en;
     cfg_now.centroid_thresh  = cfg_active.centroid_thresh;
     cfg_now.centroid_persist = cfg_active.centroid_persist;
+    cfg_now.sing_en          = cfg_active.sing_en;
+    cfg_now.sing_thresh      = cfg_active.sing_thresh;
   end
 
   // ===========================================================================
@@ -476,23 +480,32 @@ module dl_grad
   // ===========================================================================
   // Accumulator stage
   // ===========================================================================
-  acc_bank_t                 acc;
-  acc_bank_t                 acc_update;
-  acc_bank_t                 acc_shifted;
-  acc_bank_t                 acc_spike;
-  acc_bank_t                 acc_load;
-  acc_bank_t                 acc_next;
-  logic      [ MAX_TAPS-1:0] acc_used;
-  logic      [TAP_IDX_W-1:0] acc_taps;
-  logic                      landing;
-  logic                      load_hit;
-  logic                      discard_live;
-  seq_t                      discard_target;
-  logic                      discard;
-  logic                      applied;
-  seq_t                      tag_next;
-  logic                      issue;
-  seq_t                      issue_target;
+  acc_bank_t                               acc;
+  acc_bank_t                               acc_update;
+  acc_bank_t                               acc_shifted;
+  acc_bank_t                               acc_spike;
+  acc_bank_t                               acc_load;
+  acc_bank_t                               acc_mirror;
+  acc_bank_t                               acc_next;
+  logic      [ MAX_TAPS-1:0]               acc_used;
+  logic      [TAP_IDX_W-1:0]               acc_taps;
+  logic                                    landing;
+  logic                                    load_hit;
+  logic                                    discard_live;
+  seq_t                                    discard_target;
+  logic                                    discard;
+  logic                                    applied;
+  seq_t                                    tag_next;
+  logic                                    issue;
+  seq_t                                    issue_target;
+  logic                                    sing_due;
+  logic                                    rebuild;
+  tap_t      [          1:0][MAX_TAPS-1:0] sing_mirror;
+  logic                                    sing_issue;
+  seq_t                                    sing_target;
+  logic                                    ydiscard_live;
+  seq_t                                    ydiscard_target;
+  logic                                    ydiscard;
 
   assign tag_next = upd_seq + seq_t'(UPD_DELAY);
   assign landing = in.sb.live && (in.sb.shift != SHIFT_NONE) && in.sb.shift_taps;
@@ -503,6 +516,14 @@ module dl_grad
       upd_seq, discard_target
   );
   assign applied = upd_valid && !cfg_pipe[ACC_CFG].freeze && !discard;
+  assign ydiscard = ydiscard_live && seq_ge(
+      tag_next, ydiscard_target
+  ) && !seq_ge(
+      upd_seq, ydiscard_target
+  );
+
+  // A rebuild gives way to every action above it and is cancelled by freeze
+  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !landing && !cfg_pipe[ACC_CFG].freeze;
 
   assign acc_taps = cfg_pipe[ACC_CFG].num_taps;
 
@@ -535,6 +556,12 @@ module dl_grad
           acc_load[i][j][m].re = {tap.load_taps[i][j][m].re, TAP_LSB'(0)};
           acc_load[i][j][m].im = {tap.load_taps[i][j][m].im, TAP_LSB'(0)};
 
+          if (i == 0) acc_mirror[i][j][m] = acc[i][j][m];
+          else begin
+            acc_mirror[i][j][m].re = {sing_mirror[j][m].re, TAP_LSB'(0)};
+            acc_mirror[i][j][m].im = {sing_mirror[j][m].im, TAP_LSB'(0)};
+          end
+
           if (in.sb.shift == SHIFT_DROP) acc_shifted[i][j][m] = (m >= 2) ? acc[i][j][m-2] : '0;
           else acc_shifted[i][j][m] = (m < MAX_TAPS - 2) ? acc[i][j][m+2] : '0;
 
@@ -565,6 +592,8 @@ module dl_grad
     if (load_hit) acc_next = acc_load;
     else if (ctl.eq_init) acc_next = acc_spike;
     else if (landing) acc_next = acc_shifted;
+    else if (rebuild) acc_next = acc_mirror;
+    else if (applied && ydiscard) acc_next = {acc[1], acc_update[0]};
     else if (applied) acc_next = acc_update;
     else acc_next = acc;
   end
@@ -573,7 +602,7 @@ module dl_grad
   logic acc_en;
   logic acc_clk;
 
-  assign acc_en = in.step && (load_hit || ctl.eq_init || landing || applied);
+  assign acc_en = in.step && (load_hit || ctl.eq_init || landing || rebuild || applied);
 
   dl_clkgate u_acc_gate (
       .clk    (clk),
@@ -602,6 +631,20 @@ module dl_grad
     end
   end
 
+  // Y-row gradients of blocks before a rebuild that would land after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ydiscard_live   <= 1'b0;
+      ydiscard_target <= '0;
+    end else begin
+      if (in.step && ydiscard_live && seq_ge(upd_seq, ydiscard_target)) ydiscard_live <= 1'b0;
+      if (sing_issue) begin
+        ydiscard_live   <= 1'b1;
+        ydiscard_target <= sing_target;
+      end
+    end
+  end
+
   // ===========================================================================
   // Next bank
   // ===========================================================================
@@ -621,6 +664,8 @@ module dl_grad
   logic  [         15:0] cent_thresh;
   logic  [          7:0] cent_persist;
   logic  [TAP_IDX_W-1:0] cent_taps;
+  logic                  sing_en;
+  logic  [          7:0] sing_thresh;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -639,13 +684,21 @@ module dl_grad
       cent_thresh  <= '0;
       cent_persist <= '0;
       cent_taps    <= '0;
+      sing_en      <= 1'b0;
+      sing_thresh  <= '0;
     end else if (in.step) begin
       cent_en      <= cfg_pipe[ACC_CFG].centroid_en;
       cent_thresh  <= cfg_pipe[ACC_CFG].centroid_thresh;
       cent_persist <= cfg_pipe[ACC_CFG].centroid_persist;
       cent_taps    <= cfg_pipe[ACC_CFG].num_taps;
+      sing_en      <= cfg_pipe[ACC_CFG].sing_en;
+      sing_thresh  <= cfg_pipe[ACC_CFG].sing_thresh;
     end
   end
+
+  taps_t                                          held_taps;
+  logic  [          1:0][MAX_TAPS-1:0][2*TAP_W:0] held_energy;
+  logic  [TAP_IDX_W-1:0]                          sing_ref;
 
   assign coef.load = tag_valid;
   assign coef.tag  = tag;
@@ -668,7 +721,32 @@ module dl_grad
       .in_seq      (in.sb.seq),
       .shift       (shift),
       .issue       (issue),
-      .issue_target(issue_target)
+      .issue_target(issue_target),
+      .held_taps   (held_taps),
+      .x_energy    (held_energy)
+  );
+
+  // ===========================================================================
+  // Singularity guard
+  // ===========================================================================
+  dl_grad_sing u_sing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (in.step),
+      .tag         (tag),
+      .tag_valid   (tag_valid),
+      .enable      (sing_en),
+      .thresh      (sing_thresh),
+      .num_taps    (cent_taps),
+      .held_taps   (held_taps),
+      .x_energy    (held_energy),
+      .x_taps      (bank[0]),
+      .window      (acc_used),
+      .due         (sing_due),
+      .ref_tap     (sing_ref),
+      .y_mirror    (sing_mirror),
+      .issue       (sing_issue),
+      .issue_target(sing_target)
   );
 
   // ===========================================================================
@@ -682,10 +760,12 @@ module dl_grad
       tap.snap_done <= 1'b0;
       tap.load_done <= 1'b0;
       stat.cent_shift <= 1'b0;
+      stat.sing_event <= 1'b0;
     end else begin
       tap.snap_done   <= 1'b0;
       tap.load_done   <= in.step && load_hit;
       stat.cent_shift <= in.step && landing;
+      stat.sing_event <= in.step && rebuild;
       if (in.step) begin
         snap_armed <= tap.snap_req && in.sb.live && (in.sb.seq == tap.snap_target);
         if (snap_armed) tap.snap_done <= 1'b1;
@@ -713,7 +793,5 @@ module dl_grad
       tap.snap_seq  <= in.sb.seq - 1'b1;
     end
   end
-
-  assign stat.sing_event = 1'b0;
 
 endmodule

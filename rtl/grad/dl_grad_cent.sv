@@ -7,20 +7,22 @@ module dl_grad_cent
 #(
     localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 step,
-    input  taps_t                                taps,
-    input  seq_t                                 tag,
-    input  logic                                 tag_valid,
-    input  logic                                 enable,
-    input  logic                 [         15:0] thresh,
-    input  logic                 [          7:0] persist,
-    input  logic                 [TAP_IDX_W-1:0] num_taps,
-    input  seq_t                                 in_seq,
-           dl_shift_if.requester                 shift,
-    output logic                                 issue,
-    output seq_t                                 issue_target
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          step,
+    input  taps_t                                                         taps,
+    input  seq_t                                                          tag,
+    input  logic                                                          tag_valid,
+    input  logic                                                          enable,
+    input  logic                 [         15:0]                          thresh,
+    input  logic                 [          7:0]                          persist,
+    input  logic                 [TAP_IDX_W-1:0]                          num_taps,
+    input  seq_t                                                          in_seq,
+           dl_shift_if.requester                                          shift,
+    output logic                                                          issue,
+    output seq_t                                                          issue_target,
+    output taps_t                                                         held_taps,
+    output logic                 [          1:0][MAX_TAPS-1:0][2*TAP_W:0] x_energy
 );
 
   // ===========================================================================
@@ -275,5 +277,9 @@ module dl_grad_cent
 
   assign issue        = fire;
   assign issue_target = in_seq + seq_t'(LEAD_K);
+
+  // The singularity guard evaluates the same bank
+  assign held_taps    = taps1;
+  assign x_energy     = energy2[0];
 
 endmodule

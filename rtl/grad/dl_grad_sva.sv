@@ -5,7 +5,10 @@
 module dl_grad_sva
   import dl_pkg::*;
 #(
-    localparam int ACC_BITS = 2 * 2 * MAX_TAPS * 2 * ACC_W
+    localparam int ACC_BITS  = 2 * 2 * MAX_TAPS * 2 * ACC_W,
+    localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1),
+    localparam int ERR_OP_W  = 3 * ERR_W + 2,
+    localparam int SMP_OP_W  = 3 * SMP_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +32,18 @@ module dl_grad_sva
     input logic acc_en,
     input logic [ACC_BITS-1:0] acc,
     input logic snap_en,
-    input taps_t snap_taps
+    input taps_t snap_taps,
+    input taps_t coef_taps,
+    input logic sing_issue,
+    input logic sing_due,
+    input logic rebuild,
+    input logic sing_event,
+    input logic [TAP_IDX_W-1:0] sing_ref,
+    input logic [MAX_TAPS-1:0] acc_used,
+    input logic [SYMBOLS-1:0] lane_used,
+    input logic [MAX_TAPS-1:0] tap_used,
+    input logic [1:0][SYMBOLS-1:0][ERR_OP_W-1:0] error_op,
+    input logic [1:0][MAX_TAPS-1:0][SYMBOLS-1:0][SMP_OP_W-1:0] sample_op
 );
 
   default clocking cb @(posedge clk);
@@ -88,30 +102,117 @@ module dl_grad_sva
   a_snap_gated :
   assert property (!snap_en |=> $stable(snap_taps));
 
+  // ===========================================================================
+  // Singularity guard
+  // ===========================================================================
+  function automatic logic signed [TAP_W-1:0] flip(input logic signed [TAP_W-1:0] value);
+    if (value == -(TAP_W'(1) <<< (TAP_W - 1))) return TAP_W'((1 << (TAP_W - 1)) - 1);
+    return -value;
+  endfunction
+
+  // Y rows expected from the X rows of the same bank
+  function automatic taps_t mirrored(input taps_t bank, input int centre,
+                                     input logic [MAX_TAPS-1:0] window);
+    taps_t result;
+    result = bank;
+    for (int m = 0; m < MAX_TAPS; m++) begin
+      int source;
+      source = 2 * centre - m;
+      result[1][0][m] = '0;
+      result[1][1][m] = '0;
+      if (window[m] && source >= 0 && source < MAX_TAPS && window[source]) begin
+        result[1][1][m].re = bank[0][0][source].re;
+        result[1][1][m].im = flip(bank[0][0][source].im);
+        result[1][0][m].re = flip(bank[0][1][source].re);
+        result[1][0][m].im = bank[0][1][source].im;
+      end
+    end
+    return result;
+  endfunction
+
+  a_sing_one_outstanding :
+  assert property (sing_issue |-> !sing_due);
+
+  a_sing_due_once :
+  assert property (step && sing_due |=> !sing_due);
+
+  a_sing_mirror :
+  assert property (step && rebuild |=> coef_taps == mirrored(
+      coef_taps, int'($past(sing_ref)), $past(acc_used)
+  ));
+
+  a_sing_event :
+  assert property (step && rebuild |=> sing_event);
+
+  a_sing_event_only :
+  assert property (!(step && rebuild) |=> !sing_event);
+
+  // ===========================================================================
+  // Pruned lanes and unused taps
+  // ===========================================================================
+  for (genvar n = 0; n < SYMBOLS; n++) begin : g_lane
+    logic [2*ERR_OP_W+2*MAX_TAPS*SMP_OP_W-1:0] operands;
+    logic [2*MAX_TAPS*SMP_OP_W-1:0] window_operands;
+
+    always_comb begin
+      operands = '0;
+      window_operands = '0;
+      for (int i = 0; i < 2; i++) operands[i*ERR_OP_W+:ERR_OP_W] = error_op[i][n];
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          operands[2*ERR_OP_W+(j*MAX_TAPS+m)*SMP_OP_W+:SMP_OP_W] = sample_op[j][m][n];
+          if (!tap_used[m]) begin
+            window_operands[(j*MAX_TAPS+m)*SMP_OP_W+:SMP_OP_W] = sample_op[j][m][n];
+          end
+        end
+      end
+    end
+
+    a_lane_isolated :
+    assert property (!lane_used[n] |-> operands == '0);
+
+    a_lane_held :
+    assert property (!lane_used[n] && $past(!lane_used[n]) |-> $stable(operands));
+
+    a_tap_isolated :
+    assert property (window_operands == '0);
+  end
+
 endmodule
 
 bind dl_grad dl_grad_sva u_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .step     (in.step),
-    .in_seq   (in.sb.seq),
-    .landing  (landing),
-    .err_valid(err.valid),
-    .read_seq (read_seq),
-    .line_seq (line_seq),
-    .primed   (u_sched.primed),
-    .upd_seq  (upd_seq),
-    .upd_valid(upd_valid),
-    .coef_load(coef.load),
-    .coef_tag (coef.tag),
-    .req      (shift.req),
-    .target   (shift.target),
-    .dir      (shift.dir),
-    .done     (shift.done),
-    .reject   (shift.reject),
-    .issue    (issue),
-    .acc_en   (acc_en),
-    .acc      (acc),
-    .snap_en  (snap_en),
-    .snap_taps(tap.snap_taps)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .step      (in.step),
+    .in_seq    (in.sb.seq),
+    .landing   (landing),
+    .err_valid (err.valid),
+    .read_seq  (read_seq),
+    .line_seq  (line_seq),
+    .primed    (u_sched.primed),
+    .upd_seq   (upd_seq),
+    .upd_valid (upd_valid),
+    .coef_load (coef.load),
+    .coef_tag  (coef.tag),
+    .req       (shift.req),
+    .target    (shift.target),
+    .dir       (shift.dir),
+    .done      (shift.done),
+    .reject    (shift.reject),
+    .issue     (issue),
+    .acc_en    (acc_en),
+    .acc       (acc),
+    .snap_en   (snap_en),
+    .snap_taps (tap.snap_taps),
+    .coef_taps (coef.taps),
+    .sing_issue(sing_issue),
+    .sing_due  (sing_due),
+    .rebuild   (rebuild),
+    .sing_event(stat.sing_event),
+    .sing_ref  (sing_ref),
+    .acc_used  (acc_used),
+    .lane_used (lane_used),
+    .tap_used  (tap_used),
+    .error_op  (error_op),
+    .sample_op (sample_op)
 );
