@@ -303,6 +303,7 @@ task automatic test_reconf_acq();
   bit     done;
   longint value;
   longint restarts;
+  longint start;
   int     path   [$];
   int     dwell  [7] = '{48, 200, 800, 800, 0, 200, 0};
   int     timeout[7] = '{4000, 8000, 0, 0, 16000, 0, 0};
@@ -335,8 +336,12 @@ task automatic test_reconf_acq();
   wr("CTRL", put("CTRL_COMMIT", 1));
   wait_commit(40000, done);
   check(done, "snr floor high: commit passed the last stage");
-  wait_track_path(60000, tracking, path);
-  read_counter("CNT_ACQ", "RESTART", value);
+  start = cycle;
+  do begin
+    wait_cycles(64);
+    read_counter("CNT_ACQ", "RESTART", value);
+  end while (value == restarts && cycle - start < 60000);
+  $display("INFO reconf_acq: restart %0d cycles after the commit passed", cycle - start);
   check(value > restarts, $sformatf("snr floor high: acquisition restarted (%0d)", value - restarts
         ));
   rd("ERR_STATUS", scratch);
@@ -483,6 +488,7 @@ task automatic test_reset_edges();
   bit            tracking;
   logic   [31:0] word;
   longint        aborted;
+  int            waited;
   string         first_dir;
   want_model = 1;
   link_up(tracking);
@@ -530,12 +536,15 @@ task automatic test_reset_edges();
   @(posedge clk);
   rst_n       <= 1'b1;
   apb.penable <= 1;
-  @(posedge clk);
-  check(in_valid === 1'b1, "input beat in the first cycle after rst_n");
-  check(apb.pready === 1'b0, "first cycle after rst_n: pready low");
-  @(posedge clk);
-  check(apb.pready === 1'b1 && apb.prdata === 32'(regs.get("DL_ID_VALUE")),
-        "first cycle after rst_n: read completes after one wait state");
+  waited = 0;
+  do begin
+    @(posedge clk);
+    if (waited == 0) check(in_valid === 1'b1, "input beat in the first cycle after rst_n");
+    waited++;
+  end while (apb.pready !== 1'b1 && waited < 8);
+  check(waited == 2 && apb.prdata === 32'(regs.get("DL_ID_VALUE")) && apb.pslverr === 1'b0,
+        $sformatf("first cycle after rst_n: read of ID after one wait state (%0d cycles, %h)",
+                  waited, apb.prdata));
   apb.psel    <= 0;
   apb.penable <= 0;
   bus.expect_read(addr_of("CNT_LOCK"), 0, '1, "counters cleared by rst_n");
