@@ -373,9 +373,82 @@ endtask
 // (Superframe Handling, Lock Controller), which is neither a loss of lock
 // by missed headers nor a restart of the acquisition (Monitor, Acquisition
 // State Machine). The header threshold and miss limit keep the lock.
+//
+// The transmitted stream changes its superframe length at each change, so
+// a superframe is found from its symbol through the list of lengths in
+// force, one entry per change: first superframe, its first symbol, length.
+longint length_frame [$];
+longint length_symbol[$];
+longint length_len   [$];
+
+function automatic void lengths_start();
+  length_frame  = '{0};
+  length_symbol = '{0};
+  length_len    = '{longint'(tx.frame_len)};
+endfunction
+
+function automatic longint frame_start_symbol(longint frame);
+  int k;
+  k = length_frame.size() - 1;
+  while (k > 0 && length_frame[k] > frame) k--;
+  return length_symbol[k] + (frame - length_frame[k]) * length_len[k];
+endfunction
+
+function automatic longint frame_at_symbol(real symbol, output real residual);
+  int     k;
+  longint frame;
+  k = length_frame.size() - 1;
+  while (k > 0 && real'(length_symbol[k]) - real'(length_len[k]) / 2.0 > symbol) k--;
+  frame    = length_frame[k] + longint'($floor((symbol - real'(length_symbol[k])) / real'(length_len[k]
+                                                ) + 0.5));
+  residual = symbol - real'(frame_start_symbol(frame));
+  return frame;
+endfunction
+
+// pilot_commit with the superframe found through the list of lengths
+task automatic structure_commit(int new_len, output logic [15:0] target);
+  logic   [31:0] word;
+  logic   [31:0] seq_word;
+  longint        read_cycle;
+  longint        start_frame;
+  longint        ahead;
+  longint        blocks_per_frame;
+  longint        uniform_frame;
+  real           residual;
+  real           symbol;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  for (int poll = 0; poll < 64; poll++) begin
+    rd("STATUS", word);
+    if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
+  end
+  check(get(word, "STATUS_COMMIT_PEND") == 1, "commit pending after the COMMIT write");
+  rd("COMMIT_SEQ", word);
+  target = word[15:0];
+  rd("SEQ", seq_word);
+  read_cycle = cycle;
+  blocks_per_frame = tx.frame_len / SYMBOLS;
+  ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
+  check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
+  uniform_frame = frame_of_release(
+      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  symbol = real'(uniform_frame * tx.frame_len) + residual;
+  start_frame = frame_at_symbol(symbol, residual);
+  $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
+           get(seq_word, "SEQ_REL_SEQ"), start_frame + ahead / blocks_per_frame, residual);
+  check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
+        "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
+  tx.next_frame = start_frame + ahead / blocks_per_frame;
+  check(tx.frame_count < tx.next_frame, "target superframe not yet transmitted");
+  length_symbol.push_back(frame_start_symbol(tx.next_frame));
+  length_frame.push_back(tx.next_frame);
+  length_len.push_back(new_len);
+  active_bank = 1 - active_bank;
+endtask
+
 task automatic frame_change(int new_period, int new_groups, int unsigned draw_seed,
                             output logic [15:0] target);
   logic [31:0] word;
+  if (length_frame.size() == 0) lengths_start();
   tx.change_frame(new_period, new_groups, draw_seed, 64'h7fff_ffff_ffff);
   rd("STATUS", word);
   check(get(word, "STATUS_IDLE_BANK_WR") == 1, "idle bank writable in tracking");
@@ -384,7 +457,7 @@ task automatic frame_change(int new_period, int new_groups, int unsigned draw_se
   rd("FRAME", word);
   wr("FRAME", (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) | put(
      "FRAME_PILOT_PERIOD", new_period) | put("FRAME_PILOT_GROUPS", new_groups));
-  pilot_commit(target);
+  structure_commit(64 + new_period * new_groups, target);
 endtask
 
 task automatic test_reconf_frame();
