@@ -885,8 +885,8 @@ task automatic test_sing();
   for (int i = 0; i < 2; i++)
     for (int j = 0; j < 2; j++)
       for (int m = 0; m < MAX_TAPS; m++)
-        bus.write(addr_of("LOAD_TAP", (2 * i + j) * MAX_TAPS + m),
-                  32'(singular[i][j][m].re) | (32'(singular[i][j][m].im) << 16));
+        bus.write(addr_of("LOAD_TAP", (2 * i + j) * MAX_TAPS + m), {
+                  6'd0, singular[i][j][m].im, 6'd0, singular[i][j][m].re});
 
   // Load at L, snapshot at R, or at R + 1 with the second load at R
   rd_field("SEQ", "SEQ_REL_SEQ", released);
