@@ -156,9 +156,9 @@ class Ingress:
         # DC removal with the estimate holding updates up to block n-2
         while self.dc_updates and self.dc_updates[0][0] <= self.blocks - DC_LOOP_DELAY:
             _, total, shift = self.dc_updates.popleft()
-            self.dc = self.dc - (self.dc >> shift) + ((4096 * total) >> (shift + self.lane_bits))
+            self.dc = self.dc - (self.dc >> shift) + ((65536 * total) >> (shift + self.lane_bits))
         if cfg.dc_en:
-            y = (4096 * x - self.dc[:, None, :] + 512) >> 10
+            y = (65536 * x - self.dc[:, None, :] + 8192) >> 14
         else:
             y = 4 * x
         self.dc_updates.append((self.blocks, np.sum(x, axis=1), cfg.dc_shift))
