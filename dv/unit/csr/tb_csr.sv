@@ -658,6 +658,31 @@ module tb_csr;
     check(cfg_if.cfg.agc_target == 16'h8888, "set kept after reset");
     wr_ok(12'h018, 32'hFFFF_FFFF);
     pilot.foe_bank = 1'b0;
+
+    // Bank swap pending at the reset: dl_foe leaves reset on the new bank, and
+    // the released bank takes the first write after the reset
+    wr_ok(12'h07C, 32'h1);
+    wr_ok(12'h008, 32'h1);
+    wait_cycles(2);
+    check(cfg_if.pend && cfg_if.cfg.pilot_bank == 1'b1, "bank swap pending before reset");
+    wr_ok(12'h008, 32'h2);
+    pilot.foe_bank = 1'b1;
+    wr_ok(12'h008, 32'h0);
+    wr(12'h814, 32'h0BAD_F00D, err);
+    check(!err, "released bank writable in the first access after the reset");
+    wr(12'h894, 32'h0BAD_F00D, err);
+    check(err, "new active bank refuses the write after the reset");
+    check(!cfg_if.pend && cfg_if.cfg.pilot_bank == 1'b1, "swap applied by the reset");
+    rd_expect(12'h814, 32'h0BAD_F00D, "released bank written after the reset");
+
+    // Back to bank 0 through another reset
+    wr_ok(12'h07C, 32'h0);
+    wr_ok(12'h008, 32'h2);
+    pilot.foe_bank = 1'b0;
+    wr_ok(12'h008, 32'h0);
+    wait_cycles(3);
+    check(cfg_if.cfg.pilot_bank == 1'b0, "bank 0 restored");
+    wr_ok(12'h018, 32'hFFFF_FFFF);
   endtask
 
   task automatic test_taps();
