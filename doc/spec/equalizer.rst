@@ -875,7 +875,9 @@ default. With the define ``DL_NO_CLOCK_GATING`` every bank is clocked by
 The testbench of every unit with gated banks runs in both builds (for
 example ``unit_eq`` gated and ``unit_eq_ungated`` ungated), each compared with
 the bit-true model where the testbench has one, and the top-level tests run
-the gated build. The reduced top-level smoke test also runs on the ungated
+the gated build. The singularity guard is checked against its formulas by
+``unit_grad_sing`` and ``unit_grad_sing_ungated`` in the reduced build and by
+``unit_grad_sing_full`` in the full build. The reduced top-level smoke test also runs on the ungated
 build (``top_smoke_ungated``, built by ``make top-build-reduced_ungated``), and
 its LLR beats, input and snapshot files are identical to those of
 ``top_smoke``. The gated banks of the other units are listed in their own

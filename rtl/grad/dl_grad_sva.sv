@@ -43,7 +43,9 @@ module dl_grad_sva
     input logic [SYMBOLS-1:0] lane_used,
     input logic [MAX_TAPS-1:0] tap_used,
     input logic [1:0][SYMBOLS-1:0][ERR_OP_W-1:0] error_op,
-    input logic [1:0][MAX_TAPS-1:0][SYMBOLS-1:0][SMP_OP_W-1:0] sample_op
+    input logic [1:0][MAX_TAPS-1:0][SYMBOLS-1:0][SMP_OP_W-1:0] sample_op,
+    input logic sing_eval_en,
+    input logic [1:0][63:0] sing_eval
 );
 
   default clocking cb @(posedge clk);
@@ -144,6 +146,9 @@ module dl_grad_sva
   a_sing_event :
   assert property (step && rebuild |=> sing_event);
 
+  a_sing_eval_gated :
+  assert property (!sing_eval_en |=> $stable(sing_eval));
+
   a_sing_event_only :
   assert property (!(step && rebuild) |=> !sing_event);
 
@@ -181,38 +186,40 @@ module dl_grad_sva
 endmodule
 
 bind dl_grad dl_grad_sva u_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .step      (in.step),
-    .in_seq    (in.sb.seq),
-    .landing   (landing),
-    .err_valid (err.valid),
-    .read_seq  (read_seq),
-    .line_seq  (line_seq),
-    .primed    (u_sched.primed),
-    .upd_seq   (upd_seq),
-    .upd_valid (upd_valid),
-    .coef_load (coef.load),
-    .coef_tag  (coef.tag),
-    .req       (shift.req),
-    .target    (shift.target),
-    .dir       (shift.dir),
-    .done      (shift.done),
-    .reject    (shift.reject),
-    .issue     (issue),
-    .acc_en    (acc_en),
-    .acc       (acc),
-    .snap_en   (snap_en),
-    .snap_taps (tap.snap_taps),
-    .coef_taps (coef.taps),
-    .sing_issue(sing_issue),
-    .sing_due  (sing_due),
-    .rebuild   (rebuild),
-    .sing_event(stat.sing_event),
-    .sing_ref  (sing_ref),
-    .acc_used  (acc_used),
-    .lane_used (lane_used),
-    .tap_used  (tap_used),
-    .error_op  (error_op),
-    .sample_op (sample_op)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step        (in.step),
+    .in_seq      (in.sb.seq),
+    .landing     (landing),
+    .err_valid   (err.valid),
+    .read_seq    (read_seq),
+    .line_seq    (line_seq),
+    .primed      (u_sched.primed),
+    .upd_seq     (upd_seq),
+    .upd_valid   (upd_valid),
+    .coef_load   (coef.load),
+    .coef_tag    (coef.tag),
+    .req         (shift.req),
+    .target      (shift.target),
+    .dir         (shift.dir),
+    .done        (shift.done),
+    .reject      (shift.reject),
+    .issue       (issue),
+    .acc_en      (acc_en),
+    .acc         (acc),
+    .snap_en     (snap_en),
+    .snap_taps   (tap.snap_taps),
+    .coef_taps   (coef.taps),
+    .sing_issue  (sing_issue),
+    .sing_due    (sing_due),
+    .rebuild     (rebuild),
+    .sing_event  (stat.sing_event),
+    .sing_ref    (sing_ref),
+    .acc_used    (acc_used),
+    .lane_used   (lane_used),
+    .tap_used    (tap_used),
+    .error_op    (error_op),
+    .sample_op   (sample_op),
+    .sing_eval_en(u_sing.eval_en),
+    .sing_eval   ({64'(u_sing.scaled_det), 64'(u_sing.scaled_power)})
 );
