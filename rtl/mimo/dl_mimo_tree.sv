@@ -6,7 +6,7 @@ module dl_mimo_tree #(
     parameter int NUM = 8,
     parameter int IN_W = 16,
     parameter int OUT_W = 20,
-    localparam int STAGES = tree_stages(NUM)
+    localparam int STAGES = ($clog2(NUM) + 1) / 2
 ) (
     input  logic                              clk,
     input  logic                              step,
@@ -15,36 +15,15 @@ module dl_mimo_tree #(
 );
 
   // ===========================================================================
-  // Tree shape
-  // ===========================================================================
-  function automatic int tree_stages(input int count);
-    int stages;
-    int left;
-    stages = 0;
-    left   = count;
-    while (left > 1) begin
-      left   = (left + 3) / 4;
-      stages = stages + 1;
-    end
-    return stages;
-  endfunction
-
-  function automatic int width_at(input int stage);
-    int left;
-    left = NUM;
-    for (int s = 0; s < stage; s++) left = (left + 3) / 4;
-    return left;
-  endfunction
-
-  // ===========================================================================
   // Stages
   // ===========================================================================
   if (STAGES == 0) begin : g_single
     assign sum = OUT_W'($signed(terms[0]));
   end else begin : g_tree
     for (genvar s = 0; s < STAGES; s++) begin : g_stage
-      localparam int INPUTS = width_at(s);
-      localparam int OUTPUTS = width_at(s + 1);
+      // Stage s sums ceil(NUM / 4^s) terms
+      localparam int INPUTS = (NUM + (1 << (2 * s)) - 1) >> (2 * s);
+      localparam int OUTPUTS = (NUM + (1 << (2 * s + 2)) - 1) >> (2 * s + 2);
 
       logic signed [OUTPUTS-1:0][OUT_W-1:0] node;
       logic signed [ INPUTS-1:0][OUT_W-1:0] feed;
