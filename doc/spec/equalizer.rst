@@ -616,7 +616,10 @@ polarization. The 2x2 matrix of the filters is then singular at every
 frequency. The guard tests its determinant at zero frequency, which does not
 depend on the delay between the two outputs, and rebuilds the Y filters from
 the X filters at a named block. The rebuilt bank is the para-unitary
-complement of the X row, so it is never singular itself.
+complement of the X row, so its determinant at zero frequency is
+|H_00|² + |H_01|² unless the zero fill cuts off part of the X row. A
+reference tap near the window edge can cut off most of it, and the rebuilt
+bank can then be low again, which leads to a further rebuild after the hold.
 
 **Evaluation.** Every block step evaluates one bank. The bank on
 ``coef.taps`` in step t (tag t) is evaluated with the settings of the update

@@ -162,10 +162,12 @@ module tb_grad_sing;
   // Stimulus
   // ===========================================================================
   seq_t block_seq;
-  int   step_index;
-  int   events;
-  int   event_step [$];
-  int   issues;
+  int step_index;
+  int events;
+  int event_step[$];
+  int issues;
+  int second_rebuilds;
+  int lows_seen;
 
   typedef logic [1:0][MAX_TAPS-1:0][2*ACC_W-1:0] acc_row_t;
 
@@ -365,8 +367,11 @@ module tb_grad_sing;
     check({name, " one event after R-1"}, events == 1 && event_step[0] == rebuild_at);
     one_step();
     check({name, " active bank at R"}, coef_link.active == expected);
+    // A mirror that the zero fill cuts short can leave the bank low
     run_to(rebuild_at + UPD_DELAY + 20);
-    check({name, " no second rebuild"}, events == 1);
+    check({name, " second rebuild only for a low rebuilt bank"}, events == (is_low(
+          expected, taps, 16) ? 2 : 1));
+    second_rebuilds += is_low(expected, taps, 16);
     if (coef_link.taps != expected) begin
       for (int j = 0; j < 2; j++) begin
         for (int m = 0; m < MAX_TAPS; m++) begin
@@ -418,7 +423,6 @@ module tb_grad_sing;
       );
   endtask
 
-  int lows_seen;
 
   // A rebuild that meets a tap load, eq_init or freeze is cancelled
   task automatic meeting_case(input int kind);
@@ -542,6 +546,7 @@ module tb_grad_sing;
   initial begin
     void'($urandom(11));
     // Mirror against the formula at every tap count
+    second_rebuilds = 0;
     for (int taps = 8; taps <= MAX_TAPS; taps += 4) begin
       formula_case(taps, CENTRE, 0);
       formula_case(taps, CENTRE - taps / 2, 0);
@@ -550,6 +555,8 @@ module tb_grad_sing;
       formula_case(taps, CENTRE - 2, 1);
       formula_case(taps, CENTRE + 1 - 2 * (taps / 8), 0);
     end
+
+    $display("formula cases with a low rebuilt bank: %0d", second_rebuilds);
 
     // Detection against the formula
     lows_seen = 0;
