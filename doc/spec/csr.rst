@@ -172,6 +172,37 @@ stage applies the set when its own block equals the target while
 ``cfg_if.pend`` is high, and a sample stage when the gearbox starts the
 target block while ``cfg_if.smp_pend`` is high.
 
+Commits in Traffic
+------------------
+
+Every shadowed setting can be committed while the link is tracking. No
+commit restarts the acquisition by itself, because the acquisition state
+machine restarts only for the causes listed in the Monitor section (loss of
+superframe lock, a slip burst, a failed SNR test and a state timeout). A
+commit restarts the acquisition only when the new setting makes one of these
+causes true. The following table lists the settings that can do so.
+
+.. list-table:: Settings that can restart the acquisition
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Cause
+   * - ``snr_floor`` (ACQ_LIMIT)
+     - A floor above the link SNR fails the next SNR test.
+   * - ``slip_burst`` (ACQ_LIMIT)
+     - A lower limit declares a slip burst after fewer slip events.
+   * - Superframe and pilot settings (FRAME, PILOT_SEL) that differ from the
+       transmitter
+     - The headers are no longer found where the new structure expects them,
+       and the frame loses lock after its programmed number of missed headers.
+   * - ``sps`` (SPS), far from the line rate
+     - The timing loop loses the symbols, and lock is lost.
+
+The other settings change the processing of the blocks from their target on
+and keep lock, provided that the link still closes with them (for example a
+step shift inside the stable range of the Equalizer specification).
+
 Datapath Reset
 --------------
 
