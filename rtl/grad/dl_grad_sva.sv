@@ -138,10 +138,18 @@ module dl_grad_sva
   a_sing_due_once :
   assert property (step && sing_due |=> !sing_due);
 
+  logic                 rebuilt;
+  logic [TAP_IDX_W-1:0] rebuilt_ref;
+  logic [ MAX_TAPS-1:0] rebuilt_window;
+
+  always_ff @(posedge clk) begin
+    rebuilt        <= rst_n && step && rebuild;
+    rebuilt_ref    <= sing_ref;
+    rebuilt_window <= acc_used;
+  end
+
   a_sing_mirror :
-  assert property (step && rebuild |=> coef_taps == mirrored(
-      coef_taps, int'($past(sing_ref)), $past(acc_used)
-  ));
+  assert property (rebuilt |-> coef_taps == mirrored(coef_taps, int'(rebuilt_ref), rebuilt_window));
 
   a_sing_event :
   assert property (step && rebuild |=> sing_event);
@@ -176,8 +184,18 @@ module dl_grad_sva
     a_lane_isolated :
     assert property (!lane_used[n] |-> operands == '0);
 
+    // Registered history rather than $stable, so the value compared is the
+    // one of the previous edge whatever order the simulator settles in
+    logic [$bits(operands)-1:0] operands_q;
+    logic                       unused_q;
+
+    always_ff @(posedge clk) begin
+      operands_q <= operands;
+      unused_q   <= !lane_used[n];
+    end
+
     a_lane_held :
-    assert property (!lane_used[n] && $past(!lane_used[n]) |-> $stable(operands));
+    assert property (!lane_used[n] && unused_q |-> operands == operands_q);
 
     a_tap_isolated :
     assert property (window_operands == '0);
