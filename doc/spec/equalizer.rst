@@ -656,7 +656,10 @@ polarization. The 2x2 matrix of the filters is then singular at every
 frequency. The guard tests its determinant at zero frequency, which does not
 depend on the delay between the two outputs, and rebuilds the Y filters from
 the X filters at a named block. The rebuilt bank is the para-unitary
-complement of the X row, so it is never singular itself.
+complement of the X row, so its determinant at zero frequency is
+|H_00|² + |H_01|² unless the zero fill cuts off part of the X row. A
+reference tap near the window edge can cut off most of it, and the rebuilt
+bank can then be low again, which leads to a further rebuild after the hold.
 
 **Evaluation.** Every block step evaluates one bank. The bank on
 ``coef.taps`` in step t (tag t) is evaluated with the settings of the update
@@ -915,7 +918,9 @@ default. With the define ``DL_NO_CLOCK_GATING`` every bank is clocked by
 The testbench of every unit with gated banks runs in both builds (for
 example ``unit_eq`` gated and ``unit_eq_ungated`` ungated), each compared with
 the bit-true model where the testbench has one, and the top-level tests run
-the gated build. The reduced top-level smoke test also runs on the ungated
+the gated build. The singularity guard is checked against its formulas by
+``unit_grad_sing`` and ``unit_grad_sing_ungated`` in the reduced build and by
+``unit_grad_sing_full`` in the full build. The reduced top-level smoke test also runs on the ungated
 build (``top_smoke_ungated``, built by ``make top-build-reduced_ungated``), and
 its LLR beats, input and snapshot files are identical to those of
 ``top_smoke``. The gated banks of the other units are listed in their own

@@ -43,7 +43,9 @@ module dl_grad_sva
     input logic [SYMBOLS-1:0] lane_used,
     input logic [MAX_TAPS-1:0] tap_used,
     input logic [1:0][SYMBOLS-1:0][ERR_OP_W-1:0] error_op,
-    input logic [1:0][MAX_TAPS-1:0][SYMBOLS-1:0][SMP_OP_W-1:0] sample_op
+    input logic [1:0][MAX_TAPS-1:0][SYMBOLS-1:0][SMP_OP_W-1:0] sample_op,
+    input logic sing_eval_en,
+    input logic [1:0][63:0] sing_eval
 );
 
   default clocking cb @(posedge clk);
@@ -136,13 +138,24 @@ module dl_grad_sva
   a_sing_due_once :
   assert property (step && sing_due |=> !sing_due);
 
+  logic                 rebuilt;
+  logic [TAP_IDX_W-1:0] rebuilt_ref;
+  logic [ MAX_TAPS-1:0] rebuilt_window;
+
+  always_ff @(posedge clk) begin
+    rebuilt        <= rst_n && step && rebuild;
+    rebuilt_ref    <= sing_ref;
+    rebuilt_window <= acc_used;
+  end
+
   a_sing_mirror :
-  assert property (step && rebuild |=> coef_taps == mirrored(
-      coef_taps, int'($past(sing_ref)), $past(acc_used)
-  ));
+  assert property (rebuilt |-> coef_taps == mirrored(coef_taps, int'(rebuilt_ref), rebuilt_window));
 
   a_sing_event :
   assert property (step && rebuild |=> sing_event);
+
+  a_sing_eval_gated :
+  assert property (!sing_eval_en |=> $stable(sing_eval));
 
   a_sing_event_only :
   assert property (!(step && rebuild) |=> !sing_event);
@@ -171,8 +184,18 @@ module dl_grad_sva
     a_lane_isolated :
     assert property (!lane_used[n] |-> operands == '0);
 
+    // Registered history rather than $stable, so the value compared is the
+    // one of the previous edge whatever order the simulator settles in
+    logic [$bits(operands)-1:0] operands_q;
+    logic                       unused_q;
+
+    always_ff @(posedge clk) begin
+      operands_q <= operands;
+      unused_q   <= !lane_used[n];
+    end
+
     a_lane_held :
-    assert property (!lane_used[n] && $past(!lane_used[n]) |-> $stable(operands));
+    assert property (!lane_used[n] && unused_q |-> operands == operands_q);
 
     a_tap_isolated :
     assert property (window_operands == '0);
@@ -181,38 +204,40 @@ module dl_grad_sva
 endmodule
 
 bind dl_grad dl_grad_sva u_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .step      (in.step),
-    .in_seq    (in.sb.seq),
-    .landing   (landing),
-    .err_valid (err.valid),
-    .read_seq  (read_seq),
-    .line_seq  (line_seq),
-    .primed    (u_sched.primed),
-    .upd_seq   (upd_seq),
-    .upd_valid (upd_valid),
-    .coef_load (coef.load),
-    .coef_tag  (coef.tag),
-    .req       (shift.req),
-    .target    (shift.target),
-    .dir       (shift.dir),
-    .done      (shift.done),
-    .reject    (shift.reject),
-    .issue     (issue),
-    .acc_en    (acc_en),
-    .acc       (acc),
-    .snap_en   (snap_en),
-    .snap_taps (tap.snap_taps),
-    .coef_taps (coef.taps),
-    .sing_issue(sing_issue),
-    .sing_due  (sing_due),
-    .rebuild   (rebuild),
-    .sing_event(stat.sing_event),
-    .sing_ref  (sing_ref),
-    .acc_used  (acc_used),
-    .lane_used (lane_used),
-    .tap_used  (tap_used),
-    .error_op  (error_op),
-    .sample_op (sample_op)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step        (in.step),
+    .in_seq      (in.sb.seq),
+    .landing     (landing),
+    .err_valid   (err.valid),
+    .read_seq    (read_seq),
+    .line_seq    (line_seq),
+    .primed      (u_sched.primed),
+    .upd_seq     (upd_seq),
+    .upd_valid   (upd_valid),
+    .coef_load   (coef.load),
+    .coef_tag    (coef.tag),
+    .req         (shift.req),
+    .target      (shift.target),
+    .dir         (shift.dir),
+    .done        (shift.done),
+    .reject      (shift.reject),
+    .issue       (issue),
+    .acc_en      (acc_en),
+    .acc         (acc),
+    .snap_en     (snap_en),
+    .snap_taps   (tap.snap_taps),
+    .coef_taps   (coef.taps),
+    .sing_issue  (sing_issue),
+    .sing_due    (sing_due),
+    .rebuild     (rebuild),
+    .sing_event  (stat.sing_event),
+    .sing_ref    (sing_ref),
+    .acc_used    (acc_used),
+    .lane_used   (lane_used),
+    .tap_used    (tap_used),
+    .error_op    (error_op),
+    .sample_op   (sample_op),
+    .sing_eval_en(u_sing.eval_en),
+    .sing_eval   ({64'(u_sing.scaled_det), 64'(u_sing.scaled_power)})
 );
