@@ -285,7 +285,7 @@ def test_dc_estimate_is_common_to_the_lanes():
     for block in range(3):
         unit.process(raw, cfg, 1)
         # Block 2 is the first to see the update of block 0: lane sum 76, shift 10 + 3
-        expect = (4096 * 76) >> 13 if block == 2 else 0
+        expect = (65536 * 76) >> 13 if block == 2 else 0
         assert unit.dc[0, 0] == expect and not unit.dc[1].any() and unit.dc[0, 1] == 0
 
 
