@@ -3,7 +3,8 @@
 # run_unit.sh : synthesize one unit and time it at WC
 # =============================================================================
 # Usage: syn/run_unit.sh <unit> [reduced|full] [work dir] [time limit in s]
-# ABC_AREA=1 in the environment selects the faster area mapping script.
+# ABC_AREA=1 in the environment selects the faster area mapping script, and
+# SYN_MEM_GB caps the address space of every process of the run (12 GB).
 
 set -euo pipefail
 
@@ -17,6 +18,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(mkdir -p "$work" && cd "$work" && pwd)
 config=$root/syn/$unit/config.mk
 abc_area=${ABC_AREA:-0}
+mem_limit=$(( ${SYN_MEM_GB:-12} * 1024 * 1024 * 1024 ))
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" SYN_BUILD="$build"
       ABC_AREA="$abc_area")
 
@@ -29,12 +31,26 @@ mkdir -p "$report_dir"
 
 start=$(date +%s)
 cd "$root"
-if ! timeout "$limit" nice -n 10 "${flow[@]}" "$results_dir/1_2_yosys.v" \
-       > "$report_dir/flow.log" 2>&1; then
-  echo "$unit $build synthesis failed or timed out, see $report_dir/flow.log"
+rm -f "$report_dir/summary.txt"
+status=0
+timeout "$limit" /usr/bin/time -v -o "$report_dir/synth_time.txt" \
+  prlimit --as="$mem_limit" nice -n 10 "${flow[@]}" "$results_dir/1_2_yosys.v" \
+  > "$report_dir/flow.log" 2>&1 || status=$?
+elapsed=$(( $(date +%s) - start ))
+peak_mb=$(awk -F': ' '/Maximum resident set size/ {print int($2 / 1024)}' \
+  "$report_dir/synth_time.txt" 2>/dev/null || true)
+
+# Wall time and peak memory close the log of every run, finished or not.
+{
+  echo "run_unit: wall time ${elapsed} s, peak memory ${peak_mb:-unknown} MB, exit status $status"
+  cat "$report_dir/synth_time.txt" 2>/dev/null || true
+} >> "$report_dir/flow.log"
+if [ "$status" -ne 0 ]; then
+  echo "$unit $build synthesis failed or timed out after ${elapsed} s at ${peak_mb:-unknown} MB, see $report_dir/flow.log" \
+    | tee "$report_dir/failed.txt"
   exit 1
 fi
-elapsed=$(( $(date +%s) - start ))
+rm -f "$report_dir/failed.txt"
 
 # -----------------------------------------------------------------------------
 # Timing
@@ -42,8 +58,10 @@ elapsed=$(( $(date +%s) - start ))
 lib_files=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 DESIGN_NAME=dl_$unit SYN_NETLIST=$results_dir/1_2_yosys.v SYN_REPORT_DIR=$report_dir \
   LIB_FILES="$lib_files" SDC_FILE=$root/syn/constraints.sdc \
-  timeout 1800 nice -n 10 sta -no_init -no_splash -exit "$root/syn/sta.tcl" \
+  timeout 1800 /usr/bin/time -v -o "$report_dir/sta_time.txt" \
+  prlimit --as="$mem_limit" nice -n 10 sta -no_init -no_splash -exit "$root/syn/sta.tcl" \
   > "$report_dir/sta.log" 2>&1
+cat "$report_dir/sta_time.txt" >> "$report_dir/sta.log"
 
 # -----------------------------------------------------------------------------
 # Summary line
@@ -55,6 +73,6 @@ start_point=$(awk '/^Startpoint:/ {print $2; exit}' "$report_dir/sta_worst.rpt")
 end_point=$(awk '/^Endpoint:/ {print $2; exit}' "$report_dir/sta_worst.rpt")
 mocked=$(grep -c 'width:' "$report_dir/synth_mocked_memories.txt" 2>/dev/null || true)
 
-printf '%-8s %-8s cells %-8s slack_ps %-8s failing %-6s mocked_mems %-3s synth_s %-6s %s -> %s\n' \
-  "$unit" "$build" "$cells" "$slack" "$failing" "${mocked:-0}" "$elapsed" \
+printf '%-8s %-8s cells %-8s slack_ps %-8s failing %-6s mocked_mems %-3s synth_s %-6s peak_mb %-6s %s -> %s\n' \
+  "$unit" "$build" "$cells" "$slack" "$failing" "${mocked:-0}" "$elapsed" "${peak_mb:-unknown}" \
   "$start_point" "$end_point" | tee "$report_dir/summary.txt"
