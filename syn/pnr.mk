@@ -6,7 +6,8 @@
 # Settings
 # -----------------------------------------------------------------------------
 UNIT        ?= top
-PNR_CORES   ?= 3
+PNR_CORES   ?= 4
+PNR_MEM_GB  ?= 12
 PNR_WORK     = $(abspath $(BUILD))/pnr
 PNR_CONFIG   = $(abspath syn/pnr/config.mk)
 PNR_FLOW     = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(UNIT) \
@@ -21,12 +22,26 @@ PNR_TARGETS     ?= finish
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-# The lock keeps one layout run on the machine at a time, because a routed
-# unit of 60,000 cells takes 18 GB.
+# The lock is the one the synthesis targets hold, so one synthesis or layout
+# run is on the machine at a time, because a routed unit of 60,000 cells
+# takes 18 GB. The address space of every process of the run is capped, and
+# the wall time and peak memory close pnr_run.log. The summary is written
+# whether or not the flow finished, and the target then fails.
+PNR_LOG_DIR  = $(PNR_WORK)/logs/$(PNR_DIRS)
+
 .PHONY: pnr pnr-report
 pnr:
-	flock /tmp/dl_pnr.lock nice -n 10 $(PNR_FLOW) $(PNR_TARGETS)
-	$(MAKE) pnr-report UNIT=$(UNIT)
+	@mkdir -p $(PNR_LOG_DIR)
+	@status=0; start=$$(date +%s); \
+	flock /tmp/dl_synth.lock /usr/bin/time -v -o $(PNR_LOG_DIR)/pnr_time.txt \
+	  prlimit --as=$$(( $(PNR_MEM_GB) * 1024 * 1024 * 1024 )) nice -n 10 \
+	  $(PNR_FLOW) $(PNR_TARGETS) > $(PNR_LOG_DIR)/pnr_run.log 2>&1 || status=$$?; \
+	peak=$$(awk -F': ' '/Maximum resident set size/ {print int($$2 / 1024)}' $(PNR_LOG_DIR)/pnr_time.txt); \
+	echo "pnr: wall time $$(( $$(date +%s) - start )) s, peak memory $$peak MB, exit status $$status" \
+	  | tee -a $(PNR_LOG_DIR)/pnr_run.log; \
+	cat $(PNR_LOG_DIR)/pnr_time.txt >> $(PNR_LOG_DIR)/pnr_run.log; \
+	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT) || status=1; \
+	exit $$status
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py --flow "$(PNR_FLOW)" \

@@ -47,11 +47,20 @@ export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports --unroll-limit 1000000
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 # The units carry up to a few thousand boundary pins, which set the die edge
-# before the cell area does. The utilization is kept low and the pins are
-# placed one track apart instead of two for that reason.
-export CORE_UTILIZATION    = 35
-export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+# before the cell area does. With its 4,214 pins one track apart on M4 and
+# M5, dl_csr did not get through the first iteration of detailed routing.
+# The pins are therefore two tracks apart, the vertical ones on M5 and M7,
+# and a unit that is limited by its pins gets the utilization of the table
+# below (in percent), which gives the die the edge that this needs.
+PNR_UTILIZATION_csr    = 14
+
+PNR_UTILIZATION       ?= $(or $(PNR_UTILIZATION_$(UNIT)),35)
+
+export CORE_UTILIZATION    = $(PNR_UTILIZATION)
+export IO_PLACER_H         = M4
+export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks
 export CORE_ASPECT_RATIO   = 1
-export CORE_MARGIN         = 2
+export CORE_MARGIN         = 4
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2

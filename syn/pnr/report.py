@@ -86,6 +86,36 @@ def parse_area(text):
     return float(match.group(1)), float(match.group(2))
 
 
+def parse_cells(text):
+    cells = re.search(r"^cells (\d+)$", text, re.M)
+    unrouted = re.search(r"^nets_without_wires (\d+)$", text, re.M)
+    if not cells or not unrouted:
+        raise ReportError("no cell or net count")
+    return int(cells.group(1)), int(unrouted.group(1))
+
+
+def parse_electrical(text, key):
+    slew = re.search(r"^max_slew_violations (\d+)$", text, re.M)
+    cap = re.search(r"^max_cap_violations (\d+)$", text, re.M)
+    if not slew or not cap:
+        raise ReportError(f"no violation counts in section '{key}'")
+    return int(slew.group(1)), int(cap.group(1))
+
+
+def parse_gates(text):
+    gates = [(int(flops), int(loads), name)
+             for name, loads, flops in re.findall(r"^gate (\S+) loads (\d+) flops (\d+)$", text, re.M)]
+    return max(gates) if gates else None
+
+
+def peak_memory(logs):
+    peaks = []
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        for match in re.finditer(r"Peak memory: (\d+)KB", log.read_text(errors="replace")):
+            peaks.append((int(match.group(1)) // 1024, log.stem))
+    return max(peaks) if peaks else None
+
+
 def parse_drc(reports):
     report = reports / "5_route_drc.rpt"
     if not report.is_file():
@@ -123,10 +153,23 @@ def main():
                 rows.append((f"worst {check} slack {corner} (ps)", f"{parse_slack(need(found, key), key):.1f}"))
             key = f"power {corner}"
             rows.append((f"total power {corner} (W)", f"{parse_power(need(found, key), key):.3e}"))
+        for corner in CORNERS:
+            key = f"electrical {corner}"
+            slew, cap = parse_electrical(need(found, key), key)
+            rows.append((f"max slew / cap violations {corner}", f"{slew} / {cap}"))
+        cells, unrouted = parse_cells(need(found, "cells"))
+        rows.append(("cells (no fill or tap)", str(cells)))
+        gate = parse_gates(need(found, "clock gates"))
+        if gate:
+            rows.append(("widest gated bank", f"{gate[2]}: {gate[0]} flops, {gate[1]} loads on the gate output"))
+        peak = peak_memory(args.logs)
+        if peak:
+            rows.append(("peak memory of a stage (MB)", f"{peak[0]} ({peak[1]})"))
         area, utilization = parse_area(need(found, "area"))
         rows.append(("cell area (um^2)", f"{area:.1f}"))
         rows.append(("utilization (%)", f"{utilization:.1f}"))
         if stage in ROUTED:
+            rows.append(("nets without wires", str(unrouted)))
             rows.append(("route DRC violations", str(parse_drc(args.reports))))
         else:
             rows.append(("route DRC violations", "not routed"))
