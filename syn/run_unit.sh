@@ -56,7 +56,8 @@ rm -f "$report_dir/failed.txt"
 # Timing
 # -----------------------------------------------------------------------------
 lib_files=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-DESIGN_NAME=dl_$unit SYN_NETLIST=$results_dir/1_2_yosys.v SYN_REPORT_DIR=$report_dir \
+design=$("${flow[@]}" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+DESIGN_NAME=$design SYN_NETLIST=$results_dir/1_2_yosys.v SYN_REPORT_DIR=$report_dir \
   LIB_FILES="$lib_files" SDC_FILE=$root/syn/constraints.sdc \
   timeout 1800 /usr/bin/time -v -o "$report_dir/sta_time.txt" \
   prlimit --as="$mem_limit" nice -n 10 sta -no_init -no_splash -exit "$root/syn/sta.tcl" \

@@ -1,0 +1,8 @@
+# =============================================================================
+# config.mk : ORFS synthesis configuration for the BPS minimum search
+# =============================================================================
+
+export DESIGN_NAME = dl_cpr_min
+UNIT_LISTS         = rtl/cpr/cpr.f
+
+include $(dir $(DESIGN_CONFIG))../common.mk
