@@ -67,7 +67,17 @@ cat "$report_dir/sta_time.txt" >> "$report_dir/sta.log"
 # -----------------------------------------------------------------------------
 # Summary line
 # -----------------------------------------------------------------------------
-cells=$(awk '$NF == "cells" && n == "" {n = $1} END {print n}' "$report_dir/synth_stat.txt")
+# A unit with kept submodules gives its total under the design hierarchy, and
+# each module's own cells and area go to synth_breakdown.txt.
+stat=$report_dir/synth_stat.txt
+if grep -q '=== design hierarchy ===' "$stat"; then
+  cells=$(awk '/=== design hierarchy ===/ {h = 1} h && $NF == "cells" && n == "" {n = $1} END {print n}' "$stat")
+else
+  cells=$(awk '$NF == "cells" && n == "" {n = $1} END {print n}' "$stat")
+fi
+awk '/^=== / {name = $2; if (name == "design") name = ""; next}
+     name != "" && $NF == "cells" {printf "%-70s %9s %10s\n", name, $1, $2; name = ""}' \
+  "$stat" > "$report_dir/synth_breakdown.txt"
 slack=$(awk '/^worst_slack_ps/ {print $2}' "$report_dir/sta_summary.txt")
 failing=$(awk '/^failing_endpoints/ {print $2}' "$report_dir/sta_summary.txt")
 start_point=$(awk '/^Startpoint:/ {print $2; exit}' "$report_dir/sta_worst.rpt")
