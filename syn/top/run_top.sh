@@ -12,6 +12,8 @@ limit=${3:-3600}
 units="ingress ted interp mimo err grad foe cpr frame demap mon csr"
 
 export TMPDIR=/tmp
+mem_limit=$(( ${SYN_MEM_GB:-12} * 1024 * 1024 * 1024 ))
+start=$(date +%s)
 root=$(cd "$(dirname "$0")/../.." && pwd)
 work=$(mkdir -p "$work" && cd "$work" && pwd)
 top_work=$work/reports/asap7/dl_top/$build
@@ -46,8 +48,10 @@ files="$files rtl/dl_top.sv"
 # -----------------------------------------------------------------------------
 TOP_WORK=$top_work TOP_UNITS="$units" TOP_DEFINES="$defines" TOP_FILES="$files" \
   TOP_LIB_DIR=$FLOW_HOME/platforms/asap7/lib/NLDM \
-  timeout "$limit" nice -n 10 yosys -m slang -c "$root/syn/top/synth_top.tcl" \
+  timeout "$limit" /usr/bin/time -v -o "$top_work/synth_time.txt" \
+  prlimit --as="$mem_limit" nice -n 10 yosys -m slang -c "$root/syn/top/synth_top.tcl" \
   > "$top_work/synth.log" 2>&1 || { echo "dl_top glue synthesis failed, see $top_work/synth.log"; exit 1; }
+cat "$top_work/synth_time.txt" >> "$top_work/synth.log"
 
 # The front end names each unit after its instance, and the unit netlists
 # carry the plain module name.
@@ -77,8 +81,10 @@ lib_files=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/csr/config.mk
 /usr/bin/time -v -o "$top_work/sta_time.txt" \
   env TOP_WORK=$top_work TOP_NETLISTS="$netlists" TOP_UNITS="$units" LIB_FILES="$lib_files" \
   SDC_FILE=$root/syn/top/constraints.sdc \
-  timeout "$limit" nice -n 10 sta -no_init -no_splash -exit "$root/syn/top/sta_top.tcl" \
+  timeout "$limit" prlimit --as="$mem_limit" nice -n 10 \
+  sta -no_init -no_splash -exit "$root/syn/top/sta_top.tcl" \
   > "$top_work/sta.log" 2>&1 || { echo "dl_top flat timing failed, see $top_work/sta.log"; exit 1; }
+cat "$top_work/sta_time.txt" >> "$top_work/sta.log"
 
 # -----------------------------------------------------------------------------
 # Summary line
@@ -89,8 +95,10 @@ failing=$(awk '/^failing_endpoints/ {print $2}' "$top_work/sta_summary.txt")
 inter=$(awk '/^inter_unit_slack_ps/ {print $2}' "$top_work/sta_summary.txt")
 memory=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$top_work/sta_time.txt")
 
-printf 'top      %-8s glue_cells %-6s slack_ps %-8s failing %-6s inter_unit_slack_ps %-8s sta_gb %-5s black_boxes%s\n' \
-  "$build" "$glue" "$slack" "$failing" "$inter" "$memory" "${missing:- none}" | tee "$top_work/summary.txt"
+wall=$(( $(date +%s) - start ))
+
+printf 'top      %-8s glue_cells %-6s slack_ps %-8s failing %-6s inter_unit_slack_ps %-8s sta_gb %-5s wall_s %-5s black_boxes%s\n' \
+  "$build" "$glue" "$slack" "$failing" "$inter" "$memory" "$wall" "${missing:- none}" | tee "$top_work/summary.txt"
 
 # A run with a black box or without any path between units has not timed
 # the block and fails.
