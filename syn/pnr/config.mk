@@ -51,8 +51,9 @@ export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports --unroll-limit 1000000
 # M5, dl_csr did not get through the first iteration of detailed routing.
 # The pins are therefore two tracks apart, the vertical ones on M5 and M7,
 # and a unit that is limited by its pins gets the utilization of the table
-# below (in percent), which gives the die the edge that this needs.
-PNR_UTILIZATION_csr    = 14
+# below (in percent), which gives the die the edge that this needs. At 14 %
+# the clock tree of dl_csr grew so long that hold repair ran out of buffers.
+PNR_UTILIZATION_csr    = 25
 
 PNR_UTILIZATION       ?= $(or $(PNR_UTILIZATION_$(UNIT)),35)
 
@@ -64,3 +65,8 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 4
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+export PRE_CTS_TCL         = $(PNR_ROOT)/syn/pnr/cts_hold.tcl
