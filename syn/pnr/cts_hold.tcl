@@ -4,11 +4,9 @@
 
 # The inputs of a unit that load a gated bank see the gate's insertion delay
 # against the minimum input delay, so hold repair can need more buffers than
-# the flow's default of a fifth of the instance count.
-set pnr_hold_buffer_percent 40
-
+# the flow's default of a fifth of the instance count. The flow sources this
+# file inside a procedure, so the allowance is written into the wrapper.
 rename repair_timing_helper repair_timing_helper_flow
 proc repair_timing_helper {args} {
-  global pnr_hold_buffer_percent
-  repair_timing_helper_flow -max_buffer_percent $pnr_hold_buffer_percent {*}$args
+  repair_timing_helper_flow -max_buffer_percent 40 {*}$args
 }
