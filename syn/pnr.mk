@@ -32,12 +32,13 @@ PNR_LOG_DIR  = $(PNR_WORK)/logs/$(PNR_DIRS)
 .PHONY: pnr pnr-report
 pnr:
 	@mkdir -p $(PNR_LOG_DIR)
-	@status=0; start=$$(date +%s); \
+	@status=0; \
 	flock /tmp/dl_synth.lock /usr/bin/time -v -o $(PNR_LOG_DIR)/pnr_time.txt \
 	  prlimit --as=$$(( $(PNR_MEM_GB) * 1024 * 1024 * 1024 )) nice -n 10 \
 	  $(PNR_FLOW) $(PNR_TARGETS) > $(PNR_LOG_DIR)/pnr_run.log 2>&1 || status=$$?; \
 	peak=$$(awk -F': ' '/Maximum resident set size/ {print int($$2 / 1024)}' $(PNR_LOG_DIR)/pnr_time.txt); \
-	echo "pnr: wall time $$(( $$(date +%s) - start )) s, peak memory $$peak MB, exit status $$status" \
+	wall=$$(awk -F'): ' '/Elapsed \(wall clock\)/ {print $$2}' $(PNR_LOG_DIR)/pnr_time.txt); \
+	echo "pnr: wall time $$wall, peak memory $$peak MB, exit status $$status" \
 	  | tee -a $(PNR_LOG_DIR)/pnr_run.log; \
 	cat $(PNR_LOG_DIR)/pnr_time.txt >> $(PNR_LOG_DIR)/pnr_run.log; \
 	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT) || status=1; \
