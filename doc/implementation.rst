@@ -112,8 +112,10 @@ The constraints are given in the following table.
    * - Exceptions
      - None
 
-The minimum input delay covers the clock insertion delay that the unit's own
-tree adds after CTS, so the inputs need no hold buffers. The resets and the
+The minimum input delay stands for the clock-to-output of the neighbouring
+flop. An input that loads a gated bank also sees the insertion delay of the
+clock gate, so CTS adds hold buffers on such inputs (4,843 in dl_csr), and the
+flow may use up to 40 % of the instance count for them. The resets and the
 block steps are timed like any other net because the flow buffers them in
 placement. The synthesis-only flow (``make synth-<unit>``) times before
 placement and excludes them instead.
@@ -124,91 +126,246 @@ Synthesis
 Every unit is synthesized on its own by the flow's synthesis step and timed
 with OpenSTA at the slow corner before placement, with an ideal clock and no
 wire delay. The resets and the block steps are excluded there because they
-are buffered only in placement. ``make synth SYN_BUILD=reduced`` runs the
-twelve units one after another with a limit of one hour each. The results of
-the RTL of this release are given in the following table.
+are buffered only in placement. The runs are made one at a time, and every
+process of a run is limited to 12 GB of address space. The wall time and the
+peak memory of each run close its log (``flow.log`` in the reports folder).
+In the reduced build the main submodules of each unit are kept whole, so that
+the area of each can be read from the statistics. Only the submodules listed
+in the unit's configuration are kept, and everything else is flattened into
+its parent.
+
+The results of ``make synth SYN_BUILD=reduced`` on the RTL of this release
+are given in the following table. The peak memory is that of the synthesis
+step.
 
 .. list-table:: Unit synthesis, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
-   :widths: 16 14 14 56
+   :widths: 13 11 11 11 10 10 34
 
    * - Unit
      - Cells
      - Worst slack
-     - Result
+     - Failing endpoints
+     - Wall time
+     - Peak memory
+     - Worst path
    * - dl_csr
-     - 23,850
-     - +854 ps
-     - No failing endpoint. The worst path runs through the unit from the
-       input ``form.rel_seq`` to the output ``regs.status_clear``.
+     - 22,183
+     - +957 ps
+     - 0
+     - 1 min 0 s
+     - 194 MB
+     - ``form.rel_seq[1]`` to ``regs.status_clear[10]``
    * - dl_mon
-     - 28,807
-     - +507 ps
-     - No failing endpoint. The worst path runs from the input ``err.e`` to
-       the group counter.
-   * - dl_frame
-     - 68,907
-     - +864 ps
-     - No failing endpoint. The worst path runs through the pilot slip
-       decisions of the four lanes to a correction tag. Timed before the
-       decisions were restructured.
+     - 26,962
+     - +540 ps
+     - 0
+     - 2 min 25 s
+     - 245 MB
+     - ``err.e[9]`` to ``group_q[10]``
    * - dl_demap
-     - none
-     - none
-     - Synthesis stopped at the netlist check on an unmapped power cell,
-       which ``2 ** n`` with a signal exponent in dl_demap_llr left. The
-       level index is now formed with a shift.
+     - 77,099
+     - +1,583 ps
+     - 0
+     - 5 min 44 s
+     - 562 MB
+     - ``u_llr/recip3[5]`` to ``u_llr/prod4[838]``
+   * - dl_ted
+     - 49,243
+     - +1,492 ps
+     - 0
+     - 5 min 27 s
+     - 293 MB
+     - ``u_detect/lane_t3[6][1]`` to ``u_detect/tree_t[1][51]``
+   * - dl_err
+     - 85,822
+     - +1,105 ps
+     - 0
+     - 8 min 27 s
+     - 516 MB
+     - ``cpr.r[144]`` to ``sq_re1[157]``
+   * - dl_frame
+     - 58,326
+     - +728 ps
+     - 0
+     - 5 min 25 s
+     - 400 MB
+     - ``u_path/in_rec_q[39]`` to ``u_path/u_slip/tag_line[193]``
+   * - dl_ingress
+     - 230,822
+     - +1,062 ps
+     - 0
+     - 24 min 43 s
+     - 1,144 MB
+     - ``form.start_seq[9]`` to ``u_sf/distance_q[12]``
 
-The other units have no figures for this release. The twelve runs share one
-synthesis slot with other runs, and the build host was loaded
-above 15 on eight cores, so the reduced run of dl_demap alone took 17 minutes
-and the batch did not reach the units after dl_frame.
+dl_interp (182,673 cells, +721 ps) and dl_foe (190,707 cells, +843 ps) were
+synthesized on this RTL before these runs, with ``make synth-interp`` and
+``make synth-foe`` and without kept submodules, and are not repeated here.
+dl_cpr, dl_mimo and dl_grad have no figure on this RTL. The runs were made one
+at a time, the layout of dl_csr held the host for about 50 minutes, and the
+session ended before these three were reached. Their figures on an earlier
+RTL were 582,011 cells for dl_mimo and 536,776 for dl_grad.
 
-The full build was synthesized for dl_frame only, with
-``make synth-frame SYN_BUILD=full``. The result is given in the following
-table.
+No unit fails at 360 MHz before placement. The worst path of dl_csr runs from
+an input to an output through the unit, and the slack given is with 555 ps
+charged at each end. The paths between units are timed by
+``make synth-top`` (section Whole-Block Timing). The worst path of dl_frame
+now ends in the slip decisions with +728 ps. Before the slip decisions were
+restructured the unit held 68,907 cells with +864 ps.
 
-.. list-table:: dl_frame synthesis, full build (``make synth-frame SYN_BUILD=full``)
+The area of each unit over 50,000 cells is broken down by submodule in the
+following tables. The first row of each table is the unit's own logic outside
+the kept submodules.
+
+.. list-table:: dl_demap cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 60 20 20
 
-   * - Figure
-     - Value
-   * - Cells
-     - 414,170
-   * - Worst slack
-     - -4,346 ps
-   * - Total negative slack
-     - -2,840,762 ps
-   * - Failing endpoints
-     - 672, all in dl_frame_slip
-   * - Run time
-     - 2,017 s
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_demap
+     - 386
+     - 1 %
+   * - ``u_llr`` (dl_demap_llr)
+     - 46,480
+     - 60 %
+   * - ``u_fifo`` (dl_demap_fifo)
+     - 21,980
+     - 29 %
+   * - ``u_pack`` (dl_demap_pack)
+     - 8,253
+     - 11 %
 
-The worst path starts at the stage 1 record register of dl_frame_path and
-passes the pilot decisions of all 32 lanes in turn, about 140 cell levels and
-7,116 ps, before it reaches a correction tag. The failing endpoints are the
-correction tags (636), the decision state (34) and the slip pulses (2).
-dl_frame_slip now finds the pilots of each output with priority encoders and
-decides only those, in up to four slots in lane order, while the last
-``jump`` flag before each pilot is found in parallel. At the least pilot
-period of 16 symbols a block holds at most two pilots of an output. Four
-slots cover every lane of the reduced build, so its logic is unchanged, and
-a checker assertion fails if a block ever holds more pilots than slots.
-The restructured dl_frame_slip passes ``make unit-frame``. Synthesized on
-its own at full size (``make synth-frame_slip SYN_BUILD=full``), it holds
-36,726 cells and still fails by 209 ps at 627 endpoints, the worst 200 of
-them correction tags. Its worst path is 47 cells and 2,407 ps long from an input to
-a tag, against 7,116 ps before the change. That run charges every input with
-the unit budget of 555 ps, while in dl_frame the inputs of dl_frame_slip come
-straight from flops of dl_frame_path, so the full dl_frame must be
-synthesized again to give the slack in place.
+.. list-table:: dl_err cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
 
-``SYN_BUILD=slice`` builds 16 lanes with the full build's 24 taps and the
-full build's word lengths. Eight lanes do not elaborate with 24 taps, because
-the equalizer window needs ``MAX_TAPS / 2 + 1`` lanes. The slice elaborates,
-and every derived constant keeps its meaning, but it has not been
-synthesized.
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_err
+     - 82,493
+     - 96 %
+   * - dl_err_trig, 8 instances
+     - 3,329
+     - 4 %
+
+.. list-table:: dl_frame cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_frame
+     - 725
+     - 1 %
+   * - ``u_search`` (dl_frame_search)
+     - 26,474
+     - 45 %
+   * - ``u_path`` (dl_frame_path)
+     - 14,836
+     - 25 %
+   * - ``u_path.u_slip`` (dl_frame_slip)
+     - 8,702
+     - 15 %
+   * - ``u_ctl`` (dl_frame_ctl)
+     - 3,332
+     - 6 %
+   * - dl_frame_delay, 2 instances
+     - 2,622
+     - 4 %
+   * - ``u_path.u_vote`` (dl_frame_vote)
+     - 1,635
+     - 3 %
+
+.. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_ingress
+     - 1,906
+     - 1 %
+   * - ``u_skew`` (dl_ingress_skew)
+     - 99,431
+     - 43 %
+   * - ``u_iq`` (dl_ingress_iq)
+     - 71,067
+     - 31 %
+   * - ``u_agc`` (dl_ingress_agc)
+     - 50,373
+     - 22 %
+   * - ``u_dc`` (dl_ingress_dc)
+     - 6,576
+     - 3 %
+   * - ``u_sf`` (dl_ingress_sf)
+     - 1,469
+     - 1 %
+
+dl_err holds eight dl_err_trig instances and no other submodule, so its own
+logic, the error terms of every lane, is 96 % of the unit. The area of the
+ingress chain is in the skew filter, the IQ correction and the AGC, each of
+which works on every sample lane.
+
+Full-Size Structures
+--------------------
+
+The full build is too large to synthesize whole on the build host, so every
+structure that spans the lanes is synthesized and timed on its own at full
+size, with ``make synth-<module> SYN_BUILD=full``. Each has its own
+configuration in ``syn`` and is timed with the unit constraints, so every
+input is charged 555 ps. The results are given in the following table.
+
+.. list-table:: Cross-lane structures, full build (``make synth-<module> SYN_BUILD=full``)
+   :header-rows: 1
+   :widths: 16 28 11 11 10 10 14
+
+   * - Target
+     - Structure
+     - Cells
+     - Worst slack
+     - Failing endpoints
+     - Wall time
+     - Peak memory
+   * - ``synth-frame_slip``
+     - Frame slip decisions, 32 lanes
+     - 36,726
+     - -209 ps
+     - 627
+     - 5 min 23 s
+     - 738 MB
+
+The configurations ``synth-cpr_min`` (bPS minimum search, 32 symbols), ``synth-cpr_unwrap`` (phase unwrap, 32 symbols), ``synth-grad_tree`` (gradient adder tree, 32 positions (8 groups)), ``synth-demap_pack`` (demap packing, 32 slots), ``synth-cpr_slide`` (bPS window sums, 32 symbols), ``synth-frame_search`` (frame search, 32 lanes), ``synth-interp_gbx`` (gearbox and elastic buffer, 66 lanes) are in place but were not run before the release, because the single synthesis slot was taken by the reduced units and the dl_csr layout.
+
+The worst path of dl_frame_slip starts at an input. In dl_frame these inputs
+come straight from flops of dl_frame_path, whose clock-to-output in the
+reduced dl_frame is 112 ps. OpenSTA on the same netlist with every input
+charged 112 ps instead of 555 ps gives +234 ps, with no failing endpoint.
+This figure comes from the netlist of ``make synth-frame_slip SYN_BUILD=full``
+and a changed input delay, not from a synthesis of the whole dl_frame.
+
+The whole dl_frame at full size was last synthesized before the slip
+decisions were restructured (``make synth-frame SYN_BUILD=full``, 414,170
+cells, -4,346 ps at 672 endpoints, all in dl_frame_slip, 34 minutes). The
+worst path then passed the pilot decisions of all 32 lanes in turn, about 140
+cell levels and 7,116 ps. dl_frame_slip now finds the pilots of each output
+with priority encoders and decides only those, in up to four slots in lane
+order, while the last ``jump`` flag before each pilot is found in parallel.
+At the least pilot period of 16 symbols a block holds at most two pilots of an
+output. Four slots cover every lane of the reduced build, so its logic is
+unchanged, and a checker assertion fails if a block ever holds more pilots
+than slots. The whole dl_frame has not been synthesized again at full size
+after the change, because the run takes about half an hour of the single
+synthesis slot and the session ended first. So it is not yet shown in place
+that the full dl_frame meets 360 MHz.
+
+The slice build (``SYN_BUILD=slice``, 16 lanes with 24 taps and the full word
+lengths) was not synthesized for any unit in this release.
 
 Multiplier Area
 ---------------
@@ -303,33 +460,77 @@ timed in this way, while the netlists inside the units are those of the
 per-unit runs.
 
 ``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units
-and runs after the unit batch. The batch did not finish for this release, so
-there is no worst slack of dl_top and no figure for a path between units. The
-target fails when a unit is linked as a black box or when no path between
-units is timed. Yosys merges the step replica flops of the glue into one per
+and runs after them. dl_cpr, dl_mimo and dl_grad had no netlist of this RTL
+when the release was made, so the target has not run. There is therefore no
+worst slack of dl_top and no figure for a path between units. The path of
+dl_csr from ``form.rel_seq`` to ``regs.status_clear`` passes through the unit
+from input to output, and it is timed only against the unit budgets of 555 ps
+at each end (+957 ps). The target fails when a unit is linked as a black box
+or when no path between units is timed. Yosys merges the step replica flops of the glue into one per
 replicator, so the glue netlist does not yet keep the replication.
 
 Layout
 ------
 
-``make pnr`` runs the stock flow on dl_top of the reduced build and
-``make pnr UNIT=<unit>`` on one unit, both from the same configuration and
-constraint file. The reduced dl_top holds about 2.2 million cells, while about
-30,000 cells route in an hour on the build host, so the reduced build is laid
-out unit by unit. Only dl_csr, the smallest unit, has been run so far. The
-core is sized for 35 % utilization because the unit has 4,214 boundary pins,
-which are placed one track apart on M4 and M5.
+``make pnr UNIT=<unit>`` lays out one unit of the reduced build with the
+stock flow, from one configuration (``syn/pnr/config.mk``) and one constraint
+file (``syn/pnr/constraints.sdc``). A run holds the same lock as the
+synthesis targets, so one synthesis or layout run is on the build host at a
+time, and every process of the run is limited to 12 GB of address space. The
+wall time and the peak memory close ``pnr_run.log`` in the logs folder. The
+reduced dl_top holds about 2.2 million cells, while about 30,000 cells route
+in an hour on the build host, so the block is laid out by unit and by slice.
+A unit that synthesizes below about 45,000 cells is laid out whole. A larger
+unit is built around a repeated slice module (one output lane of dl_mimo, one
+tap group of dl_grad, one symbol of the blind phase search, one lane of
+dl_interp and dl_ingress), and the slice is laid out from the same
+configuration and constraints while the whole unit is synthesized and timed.
+By the figures above, dl_csr (22,183 cells) and dl_mon (26,962 cells) are
+laid out whole. dl_demap (77,099 cells) is above the limit.
 
-The dl_csr run of this release completed placement, CTS and global route.
-Detailed routing reached 50 % of its first iteration with 1,707 open
-violations after 24 minutes, at a peak of 8.0 GB, and was then stopped,
-because at that rate the later iterations could not finish within the time
-available. Two earlier runs of detailed routing stopped in the same iteration,
-so no DRC count exists. The timing and power of the global-route database are
-given in the following table. They come from ``make pnr-report UNIT=csr`` and
-use placement-based parasitics.
+The boundary pins set the die of dl_csr, which has 4,214 of them against
+about 3,200 µm² of cells. The pins are placed two tracks apart, the
+horizontal ones on M4 and the vertical ones on M5 and M7, and dl_csr is
+floorplanned at 25 % utilization, which gives a die of 120 µm and 6,812 pin
+slots. Before this change the pins were one track apart on M4 and M5 at 35 %
+utilization, and detailed routing stopped in its first iteration with 1,707
+open violations.
 
-.. list-table:: dl_csr timing and power, reduced build, after global route (``make pnr-report UNIT=csr``)
+The dl_csr runs of this release are given in the following table. Each run
+was made with ``make pnr UNIT=csr`` at four threads while the build host
+carried other jobs at a load of 13 to 17 on eight cores.
+
+.. list-table:: dl_csr layout runs, reduced build (``make pnr UNIT=csr``)
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Run
+     - Floorplan
+     - Stage reached
+   * - 1
+     - 14 %, die 158 µm, 8,980 pin slots
+     - Stopped in CTS. The longer clock tree left 2,190 endpoints with hold
+       violations, and hold repair reached its limit of a fifth of the
+       instance count after 5,666 buffers with -138 ps still open. The
+       worst endpoints load the tap snapshot bank from the unit inputs.
+   * - 2
+     - 25 %, die 120 µm, 6,812 pin slots
+     - Stopped in CTS on an error in the hook that raises the hold buffer
+       limit, since corrected.
+   * - 3
+     - 25 %, die 120 µm, 6,812 pin slots
+     - CTS repaired hold with 4,843 buffers (worst +0.04 ps). Global route
+       took 12 minutes 20 seconds at 1.1 GB. Detailed routing reached 30 %
+       of its first iteration with 1,487 open violations after 13 minutes,
+       at 8.4 GB, and was stopped there, because the iteration would have
+       ended at about 45 minutes and the later iterations could not finish
+       in the session.
+
+The third run's database after global route was timed with
+``make pnr-report UNIT=csr``, on placement parasitics. Its figures are given
+in the following table.
+
+.. list-table:: dl_csr after global route, reduced build (``make pnr-report UNIT=csr``)
    :header-rows: 1
    :widths: 50 25 25
 
@@ -337,49 +538,43 @@ use placement-based parasitics.
      - WC
      - BC
    * - Worst setup slack
-     - +488 ps
-     - +1,078 ps
+     - +346 ps
+     - +997 ps
    * - Worst hold slack
+     - +0.1 ps
      - +0.3 ps
-     - +0.3 ps
+   * - Maximum slew and capacitance violations
+     - 0
+     - 0
    * - Total power
-     - 3.20 mW
-     - 5.17 mW
+     - 2.28 mW
+     - 3.67 mW
+   * - Cells (without fill and tap cells)
+     - 30,134
+     -
+   * - Cell area, utilization
+     - 3,941 µm², 31 %
+     -
+   * - Peak memory of the run, wall time
+     - 8.8 GB (detailed routing), 47 minutes
+     -
 
-The size of the same database is given in the following table.
+So the detailed route of dl_csr has not finished, and there is no count of
+routed nets or of DRC violations. The first 20 % of its first iteration had
+no violation, and the violations appeared as the router reached the dense
+part of the die.
 
-.. list-table:: dl_csr size, reduced build (``make pnr UNIT=csr``)
-   :header-rows: 1
-   :widths: 50 50
+Each clock gate of dl_csr drives one clock buffer after CTS, which fans out to
+its bank. The widest gated banks are the two pilot banks of 768 flops each.
+Their x1 gate cells show an output slew of 45 ps at WC and 18 ps at BC on
+placement parasitics, and no maximum slew or capacitance check fails in the
+unit. This is the check of the gate drive in a layout. The wider gated banks
+of other units, such as the equalizer tap banks, are in units that have not
+been laid out.
 
-   * - Figure
-     - Value
-   * - Cells after synthesis
-     - 23,850
-   * - Cells after CTS
-     - 30,066
-   * - Cell area after global route
-     - 3,830 µm²
-   * - Core area
-     - 9,374 µm²
-   * - Utilization
-     - 41 %
-
-CTS inserted 1,853 hold buffers and reached a setup skew of 103 ps. The flow's
-own timing of the global-route database, with global-route parasitics, gives
-+435 ps setup and +36 ps hold as the worst over both corners.
-
-dl_mon and dl_demap have not been laid out, because dl_csr held the single
-layout slot until the attempt at dl_top.
-
-One attempt at the whole reduced dl_top was made with ``make pnr UNIT=top``
-under a 12 GB address-space limit (``prlimit --as``), so that it could not
-take the build host down. The flow's canonicalization took 1 minute 42
-seconds at a peak of 1.1 GB. The synthesis step then ran for 17 minutes and
-reached the resource-sharing pass of the coarse synthesis at a peak of 3.9 GB,
-well below the limit. It was stopped there because the build host had no
-memory left for the other jobs and the time available was ending. No stage
-after synthesis was started, so dl_top has no layout figure.
+dl_mon, the slices of the larger units and the whole dl_top have not been laid
+out in this release. The layout slot was given to dl_csr, and the session
+ended before another run could start.
 
 Netlist Check
 -------------
@@ -390,11 +585,12 @@ Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
 must be known on the first cycle after ``rst_n`` is released and must equal
 the recording on every later cycle.
 
-The check was run on the dl_csr netlist of this release after global route,
-with the clock tree and the hold buffers in the netlist, and with
+The check was run on the dl_csr netlist of the third layout run after global
+route (``GATE_NETLIST`` set to ``5_1_grt.odb.v`` in the results folder), with
+the clock tree and the 4,843 hold buffers in the netlist, and with
 ``top_regs`` as the test. The result is given in the following table.
 
-.. list-table:: dl_csr netlist check (``make gate UNIT=csr``)
+.. list-table:: dl_csr netlist check, reduced build (``make gate UNIT=csr``)
    :header-rows: 1
    :widths: 50 50
 
@@ -408,3 +604,8 @@ with the clock tree and the hold buffers in the netlist, and with
      - 0
    * - Outputs unknown after reset
      - 0
+
+The whole reduced dl_top netlist has not been simulated, because
+``make synth-top`` has not run. So ``top_smoke`` on that netlist, and the
+check that it leaves reset from X with every control output known, are
+still to be done.
