@@ -10,7 +10,8 @@ The files are listed in the following table.
 |----------------------|---------------------------------------------------------------|
 | `common.mk`          | Settings shared by every unit: platform, corner, front end    |
 | `macros.mk`          | RAM macros placed by the wrappers, their LEF and Liberty files |
-| `<unit>/config.mk`   | Design name and file lists of one unit                        |
+| `<unit>/config.mk`   | Design name, file lists and kept submodules of one unit       |
+| `<module>/config.mk` | One cross-lane structure at full size (`frame_slip`, `cpr_min`, `cpr_unwrap`, `cpr_slide`, `grad_tree`, `demap_pack`, `frame_search`, `interp_gbx`) |
 | `constraints.sdc`    | Clock, boundary delays and the reset and step exceptions      |
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
@@ -22,6 +23,7 @@ The files are listed in the following table.
 | `pnr.mk`             | The `pnr`, `pnr-report` and `gate` targets                    |
 | `pnr/config.mk`      | Layout configuration of the reduced build, dl_top or a unit   |
 | `pnr/constraints.sdc`| Layout constraints with minimum and maximum boundary delays   |
+| `pnr/cts_hold.tcl`   | Hold repair allowance after CTS                               |
 | `pnr/corners.tcl`    | Setup and hold slack, power and area of a layout per corner   |
 | `pnr/report.py`      | Layout summary, failing on a missing or unparsed report       |
 | `gate/gen_gate_bench.py` | Boundary recorder and Icarus replay bench of a unit netlist |
@@ -52,7 +54,9 @@ make synth-summary
 
 The reports of a unit are placed in `$(BUILD)/syn/reports/asap7/dl_<unit>/<build>/`. They contain `synth_stat.txt` (cells and area), `sta_worst.rpt` (the worst path), `sta_endpoints.rpt` (the worst path to each endpoint) and `summary.txt`, whose line gives the cell count, the worst slack in picoseconds, the number of failing endpoints, the number of cut memories and the start and end of the worst path.
 
-A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default).
+A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis) or `PNR_MEM_GB` (layout) of address space, 12 GB by default. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). A unit that fails or times out leaves `failed.txt` with the same two figures.
+
+In the reduced build the main submodules of each unit are kept whole (`SYNTH_KEEP_MODULES` in the unit config, named by instance path as the slang front end names them), and `synth_breakdown.txt` gives the cells and area of each module without its kept submodules. A structure that spans the lanes is synthesized at full size on its own, for example `make synth-frame_slip SYN_BUILD=full`.
 
 ## 4. Whole-block timing
 
@@ -78,9 +82,9 @@ A deeper array stops elaboration with an error. The platform ships no simulation
 
 ## 6. Layout
 
-`make pnr` runs the stock flow to the end on dl_top of the reduced build, and `make pnr UNIT=<unit>` runs one unit (for example `UNIT=csr` for dl_csr) with the same configuration and constraints. The run holds `/tmp/dl_pnr.lock` and uses three cores. A stopped run resumes from global route with `PNR_TARGETS='$(PNR_RESUME_ROUTE)'`, which runs the flow's stage targets from detailed routing on. When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used.
+`make pnr` runs the stock flow to the end on dl_top of the reduced build, and `make pnr UNIT=<unit>` runs one unit (for example `UNIT=csr` for dl_csr) with the same configuration and constraints. The run holds the synthesis lock and uses four cores. A stopped run resumes from global route with `PNR_TARGETS='$(PNR_RESUME_ROUTE)'`, which runs the flow's stage targets from detailed routing on. When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used.
 
-The reduced dl_top holds about 2.2 million cells, and about 30,000 cells route in an hour on the build host, so the reduced build is laid out unit by unit.
+The reduced dl_top holds about 2.2 million cells, and about 30,000 cells route in an hour on the build host, so the reduced build is laid out unit by unit. A unit below about 45,000 cells after synthesis is laid out whole, and a larger unit by its repeated slice module. A unit whose boundary pins set the die gets its own utilization in `pnr/config.mk` (`PNR_UTILIZATION_<unit>`). The pins are two tracks apart, horizontal ones on M4 and vertical ones on M5 and M7. CTS may add hold buffers up to 40 % of the instance count, because inputs that load a gated bank see the gate's insertion delay.
 
 The layout constraints differ from the synthesis ones in the following items.
 
@@ -102,30 +106,50 @@ A layout that stopped before the end has no routed netlist. The netlist of an ea
 
 ## 8. Results
 
-The figures of the RTL of this release are listed in the following table. The Implementation chapter of the datasheet gives the worst paths and the reasons for the missing figures.
+The figures of the RTL of this release are given per build in the tables below. The Implementation chapter of the datasheet gives the worst paths, the area breakdowns and the reasons for the missing figures.
 
-| Unit      | Build   | Cells   | Worst slack (ps) | Failing endpoints | Target                            |
-|-----------|---------|---------|------------------|-------------------|-----------------------------------|
-| dl_csr    | reduced | 23,850  | +854             | 0                 | `make synth SYN_BUILD=reduced`    |
-| dl_mon    | reduced | 28,807  | +507             | 0                 | `make synth SYN_BUILD=reduced`    |
-| dl_frame  | reduced | 68,907  | +864             | 0                 | `make synth SYN_BUILD=reduced`, before the slip decisions were restructured |
-| dl_interp | reduced | 182,673 | +721             | 0                 | `make synth-interp`, after the multiplier changes |
-| dl_foe    | reduced | 190,707 | +843             | 0                 | `make synth-foe`, after the multiplier changes |
-| dl_demap  | reduced | none    | none             | none              | `make synth SYN_BUILD=reduced`, stopped on a `**` with a signal exponent, since fixed |
-| dl_frame  | full    | 414,170 | -4,346           | 672               | `make synth-frame SYN_BUILD=full`, before the slip decisions were restructured |
-| dl_frame_slip | full | 36,726 | -209          | 627               | `make synth-frame_slip SYN_BUILD=full`, after the restructure, inputs charged 555 ps |
+The reduced build, synthesized and timed at WC before placement, is given in the following table.
 
-dl_ingress, dl_ted, dl_mimo, dl_err, dl_grad, dl_cpr, dl_demap, the slice and `make synth-top` have no figures for this release. The unit runs share one synthesis slot on the build host and did not reach them.
+| Unit       | Cells   | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                             |
+|------------|---------|------------------|-------------------|--------------|--------------|----------------------------------------------------|
+| dl_csr     | 22,183  | +957             | 0                 | 1 min 0 s    | 194 MB       | `make synth SYN_BUILD=reduced`                     |
+| dl_mon     | 26,962  | +540             | 0                 | 2 min 25 s   | 245 MB       | `make synth SYN_BUILD=reduced`                     |
+| dl_demap   | 77,099  | +1,583           | 0                 | 5 min 44 s   | 562 MB       | `make synth SYN_BUILD=reduced`                     |
+| dl_ted     | 49,243  | +1,492           | 0                 | 5 min 27 s   | 293 MB       | `make synth SYN_BUILD=reduced`                     |
+| dl_err     | 85,822  | +1,105           | 0                 | 8 min 27 s   | 516 MB       | `make synth SYN_BUILD=reduced`                     |
+| dl_frame   | 58,326  | +728             | 0                 | 5 min 25 s   | 400 MB       | `make synth SYN_BUILD=reduced`                     |
+| dl_ingress | 230,822 | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`                     |
+| dl_cpr     | not run |                  |                   |              |              | `make synth SYN_BUILD=reduced` did not reach it    |
+| dl_mimo    | not run |                  |                   |              |              | `make synth SYN_BUILD=reduced` did not reach it    |
+| dl_grad    | not run |                  |                   |              |              | `make synth SYN_BUILD=reduced` did not reach it    |
+| dl_interp  | 182,673 | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier run on this RTL, flat |
+| dl_foe     | 190,707 | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier run on this RTL, flat    |
 
-The layout figures of dl_csr (reduced build) come from the global-route database, because detailed routing was stopped in its first iteration. They are listed in the following table.
+The cross-lane structures at full size are given in the following table.
 
-| Figure             | WC       | BC         | Target                     |
-|--------------------|----------|------------|----------------------------|
-| Worst setup slack  | +488 ps  | +1,078 ps  | `make pnr-report UNIT=csr` |
-| Worst hold slack   | +0.3 ps  | +0.3 ps    | `make pnr-report UNIT=csr` |
-| Total power        | 3.20 mW  | 5.17 mW    | `make pnr-report UNIT=csr` |
-| Cell area          | 3,830 µm², 41 % utilization | | `make pnr-report UNIT=csr` |
+| Structure                                   | Cells   | Worst slack (ps) | Failing endpoints | Wall time  | Peak memory | Target                                   |
+|---------------------------------------------|---------|------------------|-------------------|------------|-------------|------------------------------------------|
+| dl_frame_slip, 32 lanes                     | 36,726  | -209             | 627               | 5 min 23 s | 738 MB      | `make synth-frame_slip SYN_BUILD=full`   |
+| dl_cpr_min, 32 symbols                      | not run |                  |                   |            |             | `make synth-cpr_min SYN_BUILD=full`      |
+| dl_cpr_unwrap, 32 symbols                   | not run |                  |                   |            |             | `make synth-cpr_unwrap SYN_BUILD=full`   |
+| gradient tree (dl_mimo_tree), 8 groups of 4 | not run |                  |                   |            |             | `make synth-grad_tree SYN_BUILD=full`    |
+| dl_demap_pack, 32 slots                     | not run |                  |                   |            |             | `make synth-demap_pack SYN_BUILD=full`   |
+| dl_cpr_slide, 32 symbols                    | not run |                  |                   |            |             | `make synth-cpr_slide SYN_BUILD=full`    |
+| dl_frame_search, 32 lanes                   | not run |                  |                   |            |             | `make synth-frame_search SYN_BUILD=full` |
+| dl_interp_gbx, 66 lanes                     | not run |                  |                   |            |             | `make synth-interp_gbx SYN_BUILD=full`   |
 
-The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`).
+The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build. `make synth-top` has not run, because dl_cpr, dl_mimo and dl_grad have no netlist of this RTL, so the paths between units are not timed and the whole dl_top netlist has not been simulated.
 
-One attempt at the whole reduced dl_top (`make pnr UNIT=top` under `prlimit --as` of 12 GB) ran its synthesis step for 17 minutes to the resource-sharing pass, at a peak of 3.9 GB, and was stopped when the build host ran out of memory for the other jobs. It has no layout figure.
+The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the session. The figures of its global-route database are given in the following table.
+
+| Figure, dl_csr after global route       | WC              | BC      | Target                     |
+|-----------------------------------------|-----------------|---------|----------------------------|
+| Worst setup slack                       | +346 ps         | +997 ps | `make pnr-report UNIT=csr` |
+| Worst hold slack                        | +0.1 ps         | +0.3 ps | `make pnr-report UNIT=csr` |
+| Maximum slew and capacitance violations | 0               | 0       | `make pnr-report UNIT=csr` |
+| Total power                             | 2.28 mW         | 3.67 mW | `make pnr-report UNIT=csr` |
+| Cells without fill and tap cells        | 30,134          |         | `make pnr-report UNIT=csr` |
+| Cell area, utilization                  | 3,941 µm², 31 % |         | `make pnr-report UNIT=csr` |
+| Peak memory, wall time of the third run | 8.8 GB, 47 min  |         | `make pnr UNIT=csr`        |
+
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out.
