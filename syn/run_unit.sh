@@ -33,7 +33,9 @@ start=$(date +%s)
 cd "$root"
 rm -f "$report_dir/summary.txt"
 status=0
-timeout "$limit" /usr/bin/time -v -o "$report_dir/synth_time.txt" \
+# The timer sits outside the time limit, so a run that is stopped still has
+# its wall time and peak memory.
+/usr/bin/time -v -o "$report_dir/synth_time.txt" timeout "$limit" \
   prlimit --as="$mem_limit" nice -n 10 "${flow[@]}" "$results_dir/1_2_yosys.v" \
   > "$report_dir/flow.log" 2>&1 || status=$?
 elapsed=$(( $(date +%s) - start ))
