@@ -3,6 +3,6 @@
 # =============================================================================
 
 export DESIGN_NAME = dl_cpr_min
-UNIT_LISTS         = rtl/cpr/cpr.f
+UNIT_LISTS         = rtl/foe/foe.f rtl/cpr/cpr.f
 
 include $(dir $(DESIGN_CONFIG))../common.mk

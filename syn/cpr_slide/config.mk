@@ -6,6 +6,6 @@
 # full size without the rotations before them.
 
 export DESIGN_NAME = dl_cpr_slide
-UNIT_LISTS         = rtl/cpr/cpr.f
+UNIT_LISTS         = rtl/foe/foe.f rtl/cpr/cpr.f
 
 include $(dir $(DESIGN_CONFIG))../common.mk

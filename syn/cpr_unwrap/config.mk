@@ -5,6 +5,6 @@
 # The unwrap carries its phase across every symbol of a block.
 
 export DESIGN_NAME = dl_cpr_unwrap
-UNIT_LISTS         = rtl/cpr/cpr.f
+UNIT_LISTS         = rtl/foe/foe.f rtl/cpr/cpr.f
 
 include $(dir $(DESIGN_CONFIG))../common.mk
