@@ -339,8 +339,66 @@ input is charged 555 ps. The results are given in the following table.
      - 627
      - 5 min 23 s
      - 738 MB
+   * - ``synth-cpr_min``
+     - BPS minimum search, 32 symbols
+     - stopped
+     -
+     -
+     - 10 min
+     - 0.4 GB seen
+   * - ``synth-cpr_unwrap``
+     - Phase unwrap, 32 symbols
+     - 6,305
+     - +1,702 ps
+     - 0
+     - 40 s
+     - 205 MB
+   * - ``synth-grad_tree``
+     - Gradient adder tree over 8 groups of 4 positions
+     - 1,236
+     - +1,398 ps
+     - 0
+     - 15 s
+     - 171 MB
+   * - ``synth-demap_pack``
+     - Demap packing, 32 slots
+     - 90,172
+     - +1,801 ps
+     - 0
+     - 2 min 1 s
+     - 362 MB
+   * - ``synth-cpr_slide``
+     - BPS window sums, 32 symbols
+     - not run
+     -
+     -
+     -
+     -
+   * - ``synth-frame_search``
+     - Frame search, 32 lanes
+     - not run
+     -
+     -
+     -
+     -
+   * - ``synth-interp_gbx``
+     - Gearbox and elastic buffer, 66 lanes
+     - not run
+     -
+     -
+     -
+     -
 
-The configurations ``synth-cpr_min`` (bPS minimum search, 32 symbols), ``synth-cpr_unwrap`` (phase unwrap, 32 symbols), ``synth-grad_tree`` (gradient adder tree, 32 positions (8 groups)), ``synth-demap_pack`` (demap packing, 32 slots), ``synth-cpr_slide`` (bPS window sums, 32 symbols), ``synth-frame_search`` (frame search, 32 lanes), ``synth-interp_gbx`` (gearbox and elastic buffer, 66 lanes) are in place but were not run before the release, because the single synthesis slot was taken by the reduced units and the dl_csr layout.
+dl_cpr_min takes 2,048 sums of 17 bits per block at full size. Its run was
+stopped at the time limit of 10 minutes while Yosys was still in its first
+checks of coarse synthesis, at a resident size of about 0.4 GB (read from the
+process list, because the limit also stopped the timer, which has since been
+moved outside it). The first run of ``synth-cpr_slide`` stopped in
+elaboration because its configuration did not read the dl_foe file list,
+which holds the step delay that dl_cpr_slide uses. The configuration has been
+corrected, and the structures marked not run were not reached before the
+release. The gradient tree is timed alone. The four-position group sums that
+feed it in dl_grad lie outside it and are timed only with dl_grad.
 
 The worst path of dl_frame_slip starts at an input. In dl_frame these inputs
 come straight from flops of dl_frame_path, whose clock-to-output in the
@@ -444,7 +502,7 @@ when this release was made, so no before figure is given.
      - not run
      - none
      - none
-     - Queued behind other synthesis runs and stopped before it started
+     - Not reached by the synthesis runs of this release
 
 Whole-Block Timing
 ------------------
