@@ -376,11 +376,11 @@ input is charged 555 ps. The results are given in the following table.
      -
    * - ``synth-frame_search``
      - Frame search, 32 lanes
-     - not run
+     - stopped
      -
      -
-     -
-     -
+     - 7 min 46 s
+     - 0.95 GB seen
    * - ``synth-interp_gbx``
      - Gearbox and elastic buffer, 66 lanes
      - not run
@@ -396,8 +396,9 @@ process list, because the limit also stopped the timer, which has since been
 moved outside it). The first run of ``synth-cpr_slide`` stopped in
 elaboration because its configuration did not read the dl_foe file list,
 which holds the step delay that dl_cpr_slide uses. The configuration has been
-corrected, and the structures marked not run were not reached before the
-release. The gradient tree is timed alone. The four-position group sums that
+corrected. The run of dl_frame_search was stopped in technology mapping after
+7 minutes 46 seconds, at a resident size of 0.95 GB, to end the session, and
+dl_interp_gbx was not reached. The gradient tree is timed alone. The four-position group sums that
 feed it in dl_grad lie outside it and are timed only with dl_grad.
 
 The worst path of dl_frame_slip starts at an input. In dl_frame these inputs
