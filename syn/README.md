@@ -127,16 +127,16 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 
 The cross-lane structures at full size are given in the following table.
 
-| Structure                                   | Cells                                             | Worst slack (ps) | Failing endpoints | Wall time  | Peak memory  | Target                                   |
-|---------------------------------------------|---------------------------------------------------|------------------|-------------------|------------|--------------|------------------------------------------|
-| dl_frame_slip, 32 lanes                     | 36,726                                            | -209             | 627               | 5 min 23 s | 738 MB       | `make synth-frame_slip SYN_BUILD=full`   |
-| dl_cpr_min, 32 symbols                      | stopped at the 10 min limit in coarse synthesis   |                  |                   | 10 min     | about 0.4 GB | `make synth-cpr_min SYN_BUILD=full`      |
-| dl_cpr_unwrap, 32 symbols                   | 6,305                                             | +1,702           | 0                 | 40 s       | 205 MB       | `make synth-cpr_unwrap SYN_BUILD=full`   |
-| gradient tree (dl_mimo_tree), 8 groups of 4 | 1,236                                             | +1,398           | 0                 | 15 s       | 171 MB       | `make synth-grad_tree SYN_BUILD=full`    |
-| dl_demap_pack, 32 slots                     | 90,172                                            | +1,801           | 0                 | 2 min 1 s  | 362 MB       | `make synth-demap_pack SYN_BUILD=full`   |
-| dl_cpr_slide, 32 symbols                    | stopped in elaboration, file list since corrected |                  |                   |            |              | `make synth-cpr_slide SYN_BUILD=full`    |
-| dl_frame_search, 32 lanes                   | stopped in technology mapping at 7 min 46 s, 0.95 GB                                           |                  |                   |            |              | `make synth-frame_search SYN_BUILD=full` |
-| dl_interp_gbx, 66 lanes                     | not run                                           |                  |                   |            |              | `make synth-interp_gbx SYN_BUILD=full`   |
+| Structure                                   | Cells                                                | Worst slack (ps) | Failing endpoints | Wall time  | Peak memory  | Target                                   |
+|---------------------------------------------|------------------------------------------------------|------------------|-------------------|------------|--------------|------------------------------------------|
+| dl_frame_slip, 32 lanes                     | 36,726                                               | -209             | 627               | 5 min 23 s | 738 MB       | `make synth-frame_slip SYN_BUILD=full`   |
+| dl_cpr_min, 32 symbols                      | stopped at the 10 min limit in coarse synthesis      |                  |                   | 10 min     | about 0.4 GB | `make synth-cpr_min SYN_BUILD=full`      |
+| dl_cpr_unwrap, 32 symbols                   | 6,305                                                | +1,702           | 0                 | 40 s       | 205 MB       | `make synth-cpr_unwrap SYN_BUILD=full`   |
+| gradient tree (dl_mimo_tree), 8 groups of 4 | 1,236                                                | +1,398           | 0                 | 15 s       | 171 MB       | `make synth-grad_tree SYN_BUILD=full`    |
+| dl_demap_pack, 32 slots                     | 90,172                                               | +1,801           | 0                 | 2 min 1 s  | 362 MB       | `make synth-demap_pack SYN_BUILD=full`   |
+| dl_cpr_slide, 32 symbols                    | stopped in elaboration, file list since corrected    |                  |                   |            |              | `make synth-cpr_slide SYN_BUILD=full`    |
+| dl_frame_search, 32 lanes                   | stopped in technology mapping at 7 min 46 s, 0.95 GB |                  |                   |            |              | `make synth-frame_search SYN_BUILD=full` |
+| dl_interp_gbx, 66 lanes                     | not run                                              |                  |                   |            |              | `make synth-interp_gbx SYN_BUILD=full`   |
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build. `make synth-top` has not run, because dl_cpr, dl_mimo and dl_grad have no netlist of this RTL, so the paths between units are not timed and the whole dl_top netlist has not been simulated.
 
