@@ -45,11 +45,25 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic\s+\w+\s
                   r"localparam|parameter|typedef|assert|assume|cover|property|bind)")
 
 
-def candidates(unit_files, taken):
+def added_lines(path, since):
+    # Line numbers that the change since a revision added to a file
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(unit_files, taken, since=None):
     rows = []
     for path in unit_files:
         text = path.read_text().splitlines()
+        added = added_lines(path, since) if since else None
         for number, line in enumerate(text, 1):
+            if added is not None and number not in added:
+                continue
             if SKIP.match(line) or "<=" not in line and "=" not in line and "if" not in line:
                 continue
             # The runner finds a moved line by its text, so it must be unique
@@ -86,6 +100,7 @@ def main():
     parser.add_argument("--test", default="-")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="dalian-dsp mutants")
+    parser.add_argument("--since", help="draw only lines added since this revision")
     args = parser.parse_args()
 
     files = []
@@ -94,7 +109,7 @@ def main():
     table = ROOT / args.table
     existing = table.read_text().splitlines() if table.exists() else []
     body = [line.split("\t") for line in existing if line and not line.startswith(("#", "id"))]
-    rows = candidates(files, {(fields[1], fields[4]) for fields in body})
+    rows = candidates(files, {(fields[1], fields[4]) for fields in body}, args.since)
     control = [r for r in rows if r[4] == "control"]
     data = [r for r in rows if r[4] == "data"]
 
