@@ -215,6 +215,7 @@ class Frame:
         self.tagged_votes = np.zeros((2, 4), dtype=np.int64)
         self.tagged_in_run = np.zeros(2, dtype=bool)
         self.tagged_k = np.zeros(2, dtype=np.int64)
+        self.tagged_prev = [None, None]
         self.tagged_fresh_from = [None, None]
         self.cslip = np.zeros(2, dtype=bool)
         self.frame_rot = np.zeros(2, dtype=np.int64)
@@ -562,9 +563,15 @@ class Frame:
     def _end_tagged_run(self, out):
         self.tagged_in_run[out] = False
         best = int(np.argmax(self.tagged_votes[out]))
-        if self.tagged_votes[out, best] >= 32:
-            self.tagged_k[out] = best
-            self.tagged_fresh_from[out] = self.step_count + 1
+        if self.tagged_votes[out, best] < 32:
+            return
+
+        # Fresh only when it repeats the previous majority since the lock,
+        # because a slip taken far behind a header is missing from its tags
+        agree = self.tagged_prev[out] == best
+        self.tagged_k[out] = best
+        self.tagged_prev[out] = best
+        self.tagged_fresh_from[out] = self.step_count + 1 if agree else None
 
     def _align(self, entry, rotator_cfg=None):
         s = self.symbols
@@ -611,6 +618,7 @@ class Frame:
         if flags.sf_start and not self.rot_prev_valid:
             self.anchor[:, 0] = self.candidate
             self.anchor[:, 1] = tags[:, 0]
+            self.tagged_prev = [None, None]
             self.tagged_fresh_from = [None, None]
         elif flags.sf_start:
             for out in range(2):
