@@ -79,46 +79,113 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - Penalty target for 64QAM (``penalty_64qam``): the bit-true model needs
-       17.35 dB for BER 1e-3, 1.31 dB more than the floating-point model
-       (16.05 dB), where the limit is 0.5 dB. ``top_qam64`` and
-       ``top_qam64_full`` are listed against the same cause.
-     - Both models program the CMA radius of the sent superframe (1246 for
-       the test superframe, Equalizer section 3) instead of that of the grid
-       alone (928). The bit-true BER falls from about 0.16 to 3.09e-3 at
-       15.5 dB and 9.15e-4 at 17.5 dB.
-       The floating-point chain reaches 1.64e-3 and 2.73e-4 there. The
-       stage attribution of the penalty flow is built for QPSK only, so the
-       stage that takes the remaining 1.3 dB is not yet known. 16QAM meets
-       the target with its stream radius of 977 (0.21 dB). In the reduced
-       build ``top_qam64`` passes through every acquisition state to
-       tracking and matches the bit-true model on every beat, but its BER is
-       0.219 at 14.8 dB against the bound of 3.92e-3. It never left ACQ_AGC
-       until the settle filter of the AGC was made to span the same number
-       of symbols in every build (Ingress, section 8.3, design review row
-       R4-6). In the full build ``top_qam64_full`` also reaches tracking and
-       matches the model, with a BER of 9.03e-3 at 14.8 dB against its bound
-       of 3.92e-3 (AWGN curve at 13.3 dB), in line with the penalty. Why the
-       reduced build, with its 8 taps, does so much worse is not analysed.
-   * - KI-42
-     - ``top_fmt_switch``: QPSK to 64QAM under traffic with Y 16 symbols
-       behind X. After the change 26 cycle slips are counted, CYCLE_SLIP is
-       set, and 4,595 of 17,280 bits are decided wrongly at 26 dB.
-     - The per-lane format select of design review row R2-5 (Superframe
-       Handling, Format Changes at the Superframe Start) is built in
-       dl_frame, dl_cpr and dl_err, and every beat and snapshot of the run
-       equals the bit-true model, which follows the same rule. The errors
-       therefore come from the signal path after the change. The
-       transmitter sends every format at unit mean power, and the equalizer
-       gain converged on QPSK with its CMA radius of 512 puts the 64QAM
-       stream at about 0.74 of the amplitude of the 64QAM grid (mean power
-       32,768 against 60,040), and the errors last through the eight
-       superframes that the test receives after the change. This cause is
-       inferred from these figures and was not traced in a run. The
-       specification does not yet say how the equalizer
-       gain follows a format change in tracking (for example a gain step by
-       the ratio of the stream radii at the target block, or a return to
-       CMA with the new radius).
+     - Penalty target for 64QAM (``penalty_64qam``, ``make
+       penalty-target-64qam``): with every format at the reference power the
+       bit-true model needed 16.87 dB for BER 1e-3, 0.76 dB more than the
+       floating-point model (16.11 dB), where the limit is 0.5 dB. The AWGN
+       curve gives 14.77 dB. ``top_qam64_full`` is listed against the same
+       cause.
+     - The stage attribution (``make penalty-64qam``, 16.5 dB) put 0.35 dB in
+       dl_ingress and 0.13 dB in the timing loop and interpolator, with at
+       most 0.03 dB in each later stage. The ingress loss was the DC removal,
+       whose estimate followed the mean of the repeated header and pilot
+       sequence as the laser phase turns it. The DC estimate now carries 16
+       fractional bits and the start-up settings put ``DC_SHIFT`` to 14 in
+       tracking (Ingress, section 5). A model copy with that change gave
+       16.32 dB (0.21 dB), but the target has not been run on the landed
+       model. ``top_qam64`` passes in the reduced build (BER 3.50e-3 at
+       14.8 dB against 3.92e-3, every beat equal to the model).
+   * - KI-45
+     - Penalty target for 16QAM (``penalty_16qam``, ``make
+       penalty-target-16qam``), which passed at 0.23 dB before the
+       reference-power change: on the impaired link of the target the
+       bit-true model of the full build stays in ACQ_FOE_DA, so no LLR leaves
+       the block and no figure is measured.
+     - ``foe_perr`` stays near 23,700 (a mean pilot error of about 130
+       degrees) against ``da_bound`` 2048. 64QAM on the same link, and 16QAM
+       on the link without dispersion, DGD and phase noise, leave ACQ_FOE_DA.
+       The link programs the pilot-loop gains of the register defaults,
+       which Carrier Recovery, section 2.12 places below the stable range for
+       the full build with pilots in every block. This cause is not
+       confirmed.
+   * - KI-50
+     - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
+       24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against
+       the AWGN bound of 3e-13. Lock, AGC gain, SIG_X, QPSK and 16QAM meet
+       their checks, and every beat equals the bit-true model.
+     - 64QAM from reset at L = 96 shows the same floor, so it is not a
+       transient of the change. The error at the dl_cpr output is 14 to 19
+       LSB rms on every ring and on header and pilot symbols alike. With
+       ``INGRESS.DC_EN`` at 0 the 64QAM BER fell to 3.96e-4 (measured with
+       the 12-bit DC estimate), so most of the floor comes from the DC
+       removal following the mean of the repeated header. The tests run the
+       reset value of ``DC_SHIFT``, not the 14 of the start-up settings. The
+       rest is not analysed.
+   * - KI-51
+     - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16``: after QPSK to 64QAM
+       at 26 dB, 1 to 8 bits of 12,960 are wrong at W = 8 and 0 or 1 at
+       W = 64. Lock is held, no slip is counted, and every beat equals the
+       bit-true model.
+     - 64QAM from reset at W = 8 and 26 dB has no error in 92,880 bits, and
+       the +16 run at 30 dB has none, so the errors follow the change. In the
+       +16 run the errors lie in the second superframe after the change, not
+       at the window restart. The cause (for example DD-LMS settling after a
+       QPSK CMA solution) is not traced.
+   * - KI-60
+     - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
+       samples per symbol with 0.0543 of the symbol rate reaches the first
+       beat, and every beat equals the bit-true model, but the BER counted
+       from the first beat is 5.2e-3 and 6.6e-3 against the bound of 3.9e-3.
+     - The cause is not analysed. The full-build acquisition rows of 16QAM
+       and 64QAM ran only before the dl_frame rotation fix (KI-58).
+   * - KI-62
+     - ``top_rate_limit_foe``: a carrier offset beyond the range sets no
+       FOE_CLAMP.
+     - At 0.0651 of the symbol rate (600 MHz at 2.5 samples per symbol) the
+       fourth-power detector, unambiguous below 1/16 turn per symbol, takes
+       the offset for its alias, and the loop settles inside its clip of
+       just under 1/8 turn. Acquisition restarts through the ACQ_FRAME
+       timeout, never hangs, and the register port answers, but the loop
+       keeps its state over the restart. A clip at the detector range and a
+       loop state cleared in ACQ_AGC are proposed.
+   * - KI-63
+     - ``top_rate_latency_250``: the first mode meets the latency bound at
+       2.0 and 2.5 samples per symbol, but after the second change of rate in
+       the same run the receiver does not reach tracking, or the sink
+       measures a constant offset of hundreds of cycles.
+     - The cause is not found. ``top_rate_latency_250_16qam`` meets the
+       bound in every mode. The full-build row has not been run.
+   * - KI-70
+     - ``top_reconf_frame`` and ``top_dr14``: at a change of the superframe
+       length committed in tracking the beats differed from the bit-true
+       model at the target block.
+     - dl_frame took the target block as a valid superframe start and left
+       TRACK one block later, where the specification (Superframe Handling,
+       Lock Controller) sends the controller to SEARCH at the target block.
+       dl_frame now evaluates the target block with the committed settings,
+       and both rows pass with every beat equal to the model. The rows
+       ``top_dr14_p77`` and ``top_dr14_p102`` of ``make targets``, which
+       failed the same way, have not been run again.
+   * - KI-71
+     - ``top_ingress_link``: with 200 kHz linewidth (scaled per symbol) and
+       an offset of 0.002 of the symbol rate, the blind IQ estimates of X
+       miss the imbalance by more than 8 LSB on seeds 1, 3 and 6.
+     - Over seeds 1 to 6 the X gain is off by -8.3, +1.7, -9.3, -2.3, -3.3
+       and -1.3 LSB and the X phase by -4.1, -6.1, -10.1, -5.1, -7.1 and
+       -9.1 LSB. The moving phase removes most of the pseudo-covariance of
+       the repeated known symbols that KI-2 names, but the phase estimate
+       stays below its value on every seed, which points at the phase loop
+       not having settled when the test reads it. Not traced. AGC, timing
+       lock, BER and slips pass on every seed.
+   * - KI-73
+     - ``top_reconf_eq``: between the commits that turn the singularity
+       guard on (``SING_THRESH`` 8) and off again, two cycle slips are
+       counted, one per polarization. Every other check passes, and every
+       beat and snapshot equals the bit-true model.
+     - The row passed before the reference-power grid, the DC estimate and
+       the dl_frame re-vote joined it. A rebuild at that threshold is not
+       expected on a converged bank, and the test does not read CNT_EQ.SING.
+       Not traced.
 
 Features not yet built
 ----------------------
@@ -133,26 +200,30 @@ this release that are not yet built.
    * - ID
      - Feature
      - State
-   * - KI-11
-     - Cycle-slip correction of QAM decisions
-     - dl_frame finds and corrects cycle slips at the pilots, and the
-       directed cases of ``unit_frame`` pass, among them pilots turned
-       inside and outside the cone of the next quadrant. The top-level
-       test ``top_cycle_slip`` forces a quarter turn in the channel between
-       two pilots and passes, with one slip counted in each polarization.
-       The other top-level rows show that no false slip is taken. The decision
-       rotation follows the QPSK level rule, so ``dec`` of a corrected 16QAM
-       or 64QAM symbol is wrong while ``r`` is right. While the blind phase
-       search is selected the Viterbi-Viterbi branch keeps running without
-       operand isolation.
-   * - KI-13
-     - Singularity guard
-     - ``stat.sing_event`` is tied low.
    * - KI-14
-     - 2.0 to 2.5 samples per symbol, and reconfiguration in traffic, at the
-       top level
-     - The sample-domain hardware covers the range and is unit-tested. Top-level
-       runs use exactly two samples per symbol.
+     - Samples per symbol changed by a commit in traffic, and the full-build
+       rate and frequency rows
+     - Top-level rows run 2.0, 2.25, 2.37 and 2.5 samples per symbol with the
+       sample clock 100 ppm off and front-end gaps, in QPSK, 16QAM and 64QAM,
+       on the reduced build, and ``top_reconf_ingress`` commits the rate in
+       tracking. The full-build rate and frequency rows of ``make targets``
+       have not been run, except the acquisition rows (KI-58).
+   * - KI-56
+     - Reset values of the acquisition timeouts
+     - The reset values of ACQ_TIME give ACQ_RDE and ACQ_FOE_DA a timeout of
+       zero, so a lock test that never passes holds the machine in that
+       state, and their dwells exceed the acquisition budget of the full
+       build. The Monitor specification gives a start-up sequence with a
+       timeout in every state that meets the budget, and the acquisition
+       tests apply it.
+   * - KI-58
+     - Acquisition target for 16QAM and 64QAM on the full build
+     - With the start-up settings, 2.5 samples per symbol and 0.0543 of the
+       symbol rate, QPSK reaches frame lock at 69,168 symbols and the first
+       beat at 72,496 (52,580 and 56,112 at -0.0543), within 131,072, with
+       every beat equal to the model. 16QAM and 64QAM reached the first beat
+       at 113,454 and 95,022 symbols, but on an RTL before the dl_frame
+       rotation fix, with wrong LLRs, and have not been run again.
 
 Other limitations
 -----------------
@@ -173,29 +244,28 @@ are not yet fixed.
        minutes) pass, but run in ``make formal`` only because of their run
        time.
    * - KI-21
-     - Synthesis and timing are not closed at 360 MHz. Of the RTL of this
-       release, dl_csr, dl_mon, dl_frame, dl_interp and dl_foe are
-       synthesized and timed in the reduced build without a failing
-       endpoint. The full-size dl_frame failed by 4,346 ps in its pilot slip
-       decisions, which have since been restructured. Timed on its own with
-       every input charged 555 ps, the restructured dl_frame_slip still fails
-       by 209 ps (best figure), and the full dl_frame has not been
-       synthesized again. dl_ingress, dl_ted, dl_mimo, dl_err, dl_grad,
-       dl_cpr, dl_demap, the slice and the bottom-up timing of dl_top
-       (``make synth-top``) have no figures on this RTL, so the paths between
-       units are not timed. The first dl_cpr run stopped on a Yosys
-       assertion in memory mapping (fixed in the RTL), and the second was
-       still in technology mapping at its limit of 50 minutes. Only dl_csr
-       has been laid out, and its detailed
-       routing did not finish in three runs, so there is no DRC count. One
-       layout attempt of the whole reduced dl_top was stopped in synthesis.
-     - The units shared one synthesis slot with other runs on a host loaded
-       above 15 on eight cores, where one reduced unit took up to 17 minutes
-       and the full dl_frame 34 minutes, and the whole-block runs were made
-       twice without reaching every unit. The reduced dl_top holds about 2.2
-       million cells, far more than the build host routes in a few hours.
-       The figures that exist are in the Implementation chapter and the
-       README.
+     - Synthesis and timing are not closed at 360 MHz. In the reduced build
+       dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err and dl_ingress
+       were synthesized and timed without a failing endpoint on the RTL
+       before the reference-power grid, the singularity guard and the
+       timing-loop changes, and dl_interp and dl_foe in an earlier run.
+       dl_cpr, dl_mimo and dl_grad have no figure, so ``make synth-top`` has
+       not run, the paths between units are not timed and the whole dl_top
+       netlist has not been simulated. At full size the slip decisions fail
+       by 209 ps with every input charged 555 ps and pass by 234 ps when
+       re-timed with the 112 ps of the flops that drive them, but the whole
+       dl_frame has not been synthesized again. The dl_cpr unwrap, the
+       gradient tree and the demap packing pass at full size. The blind
+       phase search minimum search stopped at its limit in coarse synthesis,
+       and its window sums, the frame search, the gearbox and the slices were
+       not run. dl_csr was laid out to global route with no setup, hold, slew
+       or capacitance violation at WC and BC, and its detailed route was
+       stopped at 30 % of the first iteration with 1,487 open violations.
+       dl_mon and the slices have not been laid out.
+     - Synthesis and layout run one at a time on the build host, and the
+       dl_csr layout held the slot for about 50 minutes. The figures and
+       their make targets are in the Implementation chapter and
+       ``syn/README.md``.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
@@ -237,10 +307,79 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - Seven of the 42 bins of the functional coverage are empty.
-     - They are listed with their reasons in ``dv/coverage/holes.txt``. Six
-       are settings that only the full build or a step shift above 13 reach,
-       and the 64QAM format bin stays empty because the 64QAM rows stop on
-       their known failures (KI-40, KI-42). The
-       settings bins that the tests set through ``DP_RESET`` are hit since
-       the cover points also sample when the datapath leaves reset.
+     - Six of the 42 bins of the functional coverage are empty.
+     - They are listed with their reasons in ``dv/coverage/holes.txt``. They
+       are settings that only the full build or a step shift above 13 reach.
+       The settings bins that the tests set through ``DP_RESET`` are hit,
+       because the cover points also sample when the datapath leaves reset.
+       No cover points exist yet for the rate, the carrier offset class, the
+       acquisition paths, N_samp crossed with the tap count, or the settings
+       changed in traffic.
+   * - KI-46
+     - A ``CPR.BPS`` change committed within 96 symbols of a format change or
+       of another ``CPR.BPS`` change gives wrong search window sums near
+       both.
+     - dl_cpr cuts the search windows at the one segment start in their
+       reach (Carrier Recovery, section 3.1), and the checker properties
+       ``a_one_start_x`` and ``a_one_start_y`` fire when two lie there.
+       Format changes at superframe starts are at least 96 symbols apart. No
+       test commits ``CPR.BPS`` that close.
+   * - KI-57
+     - Input-to-LLR latency above 2.0 samples per symbol
+     - The latency is fixed in sample steps up to the elastic buffer and in
+       symbol steps after it, but not in cycles (Interpolator, section 9.1).
+       In the reduced build ``top_rate_latency_250_16qam`` measured 124 to
+       126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol, within the
+       stated bound. The full-build rows have not been run.
+   * - KI-59
+     - First superframes after lock in 16QAM and 64QAM with a carrier offset
+     - The rotator anchor of the first superframe after lock can come from a
+       header that dl_cpr decided before the data-aided frequency load. Later
+       headers re-vote the quarter turn with the final correction tags, and
+       two agreeing votes re-anchor at the following superframe start, so the
+       symbols up to that start can be turned wrong. dl_demap releases 16QAM
+       and 64QAM only in ACQ_TRACK, after the load.
+   * - KI-65
+     - The singularity rebuild path of dl_grad has no timing figure.
+     - The mirror is formed in one step, from the accumulators through the
+       tap rounding, a select over ``MAX_TAPS`` positions and a saturating
+       negation into the accumulators. dl_grad has not been synthesized on
+       this RTL (KI-21).
+   * - KI-66
+     - ``dl_grad.sv`` holds about 800 lines, above the house limit of about
+       600.
+     - The guard is in ``dl_grad_sing.sv``, but the gradient stage and the
+       accumulator priority remain in one file. A split of the gradient
+       stage into its own module is proposed.
+   * - KI-67
+     - Repeated singularity rebuilds when the X main tap sits near the edge of
+       the tap window.
+     - The zero fill of the mirror can leave the rebuilt bank low, so the
+       guard rebuilds again every D + 13 blocks until centroid control moves
+       the main tap. Seen in ``unit_grad_sing_full`` (N = 20, reference tap
+       18), not in a top-level test.
+   * - KI-68
+     - ``$stable`` on a combinational vector in a bound checker gave a false
+       failure in Verilator 5.052.
+     - The dl_grad pruning-lane property failed with its operands at zero
+       and passed once a display of the same values was added. The checker
+       now compares with registered history. Other checkers that apply
+       ``$stable`` or ``$past`` to combinational signals were not reviewed.
+   * - KI-75
+     - CTS adds 4,843 hold buffers to dl_csr, 16 % of its cells.
+     - Unit inputs that load a gated bank see the gate's insertion delay
+       against the minimum input delay of 140 ps. The flow may use up to 40 %
+       of the instance count for hold buffers.
+   * - KI-82
+     - ``top_qam64`` has little margin: the floating-point model at 8 taps on
+       the test's link gives 3.885e-3 over 2\ :sup:`20` bits against the
+       bound of 3.924e-3.
+     - The floating-point chain is 1.47 dB from the AWGN curve on 64QAM. 16
+       and 24 taps give 3.53e-3 and 3.83e-3, and step shifts 12 and 13 give
+       4.00e-3 and 4.03e-3, so the taps are not what limits it.
+   * - KI-90
+     - Mutants M84 and M86 survive ``unit_frame``.
+     - M84 changes the fill test of the dl_frame segment buffer from ``>=``
+       to ``>``, and M86 turns the sum in the expected block of the commit
+       target into a difference. Neither has been run against a top-level
+       test or given to eqy.
