@@ -9,7 +9,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
 requirements added the rows R2-1 to R2-5, and a review of the signal quality
-of the first release added R3-1 to R3-5, and the second release R4-1 to R4-6. Each row gives the failing case,
+of the first release added R3-1 to R3-5, and the second release R4-1 to R4-7. The review of the reference-power change and the third-release plan added DR-12 to DR-16. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -59,7 +59,11 @@ test is not yet in the regression says so.
        the symbol midpoints.
      - Medium
      - Mirror about the X main tap with on-time parity.
-     - Not built in this release
+     - ``unit_grad_sing``, ``unit_grad_sing_ungated`` and
+       ``unit_grad_sing_full`` (rebuilt Y rows against the formula at every
+       tap count 8 to 24, and the meetings with a tap load, ``eq_init``, a
+       freeze and a landing). ``top_sing`` and ``top_sing_meet`` (rebuild
+       under S3 rotation, counted once, no restart, model match)
    * - DR-6
      - ``DP_RESET`` during a pending commit left a stale target or units on
        different settings.
@@ -217,8 +221,7 @@ test is not yet in the regression says so.
      - The equalizer specification states the CMA radius as that of the
        transmitted stream, header and pilots included, and the top-level
        tests and the penalty flow program it.
-     - ``penalty_64qam``, ``top_qam64`` (both still fail for other causes,
-       KI-40)
+     - ``top_qam64``. ``penalty_64qam`` still misses its target (KI-40)
    * - R4-3
      - A datapath reset held without steps, then a superframe aborted before
        its first full beat: the abort beat carried two pairs from before the
@@ -249,5 +252,77 @@ test is not yet in the regression says so.
      - High
      - The settle filter shift is 3 + log2(64 / LANES), so the filter spans
        the same number of symbols in every build (Ingress, section 8.3).
-     - ``top_qam64`` reaches tracking (its BER check still fails, KI-40),
-       ``unit_ingress``
+     - ``top_qam64``, ``unit_ingress``
+   * - R4-7
+     - After lock a header or pilot symbol of 16QAM or 64QAM lies on the
+       reference ring, off the grid, and its grid decision biased DD-LMS and
+       the phase search.
+     - Medium
+     - The search and the equalizer error take the QPSK point of the ring in
+       the symbol's own quadrant (Carrier Recovery, section 1.4), not the
+       known symbol, because the dl_cpr output still has a quarter-turn
+       ambiguity per output.
+     - ``unit_cpr``, ``unit_err`` (marks in one symbol of four),
+       ``top_qam64``
+   * - DR-12
+     - The AGC holds the power of the whole stream, and header and pilots sat
+       at the constellation corners, so after QPSK to 64QAM at P = 16 and
+       L = 96 the 64QAM data arrived at 0.72 of the grid amplitude.
+     - High
+     - Every format is placed at one reference power, and header and pilots
+       are QPSK points on the reference ring in every format, so the stream
+       power equals the data power (Carrier Recovery, section 1.4).
+     - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024`` (QPSK to 64QAM, back and
+       to 16QAM with the AGC running, P = 16): lock held, AGC gain within 3 %
+       and SIG_X within 10 % across each change, model match. 64QAM misses
+       its AWGN bound at both lengths (KI-50). ``top_fmt_switch``,
+       ``top_fmt_switch_back``, ``top_fmt_switch_16_64`` and
+       ``top_reconf_fmt`` pass
+   * - DR-13
+     - With Y 16 symbols behind X, a change landing at X's superframe start
+       rotated Y's last QPSK symbols by a blind phase search estimate on the
+       64QAM grid.
+     - Medium
+     - The change lands per output at its own superframe start on both sides
+       of the alignment, and the phase windows restart at the first symbol of
+       the new format (Carrier Recovery, section 3.1).
+     - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16`` (offsets -16, -1, 0,
+       +1 and +16, W = 8 and 64, both directions, model match) leave 1 to 8
+       bit errors after the change to 64QAM at 26 dB (KI-51). The full-build
+       rows of ``make targets`` have not been run
+   * - DR-14
+     - ``DP_RESET`` between COMMIT and the landing of a commit that changes P,
+       M and the pilot sequence left the datapath with the new P and M but
+       the old bank.
+     - High
+     - The bank select is a shadowed setting that dl_csr applies with the
+       rest of a pending commit when the datapath leaves reset, and dl_foe
+       leaves reset reading the committed bank.
+     - ``unit_csr`` (a swap pending at the reset is applied, the released bank
+       takes the first write after the reset and the new bank refuses it),
+       ``top_dr14``, ``top_dr14_m48``, ``top_dr14_p2`` and ``top_dr14_p52``
+       (reset points one block apart, lock on the new frame, no false slip,
+       model match). The other ``top_dr14_*`` rows of ``make targets`` have
+       not been run on this RTL
+   * - DR-15
+     - Dwells count blocks, so a reduced-build pass says nothing about the
+       full build, and 500 MHz at 2.5 samples per symbol is 0.0543 turn per
+       symbol.
+     - Medium
+     - The target is measured on the full build with the start-up settings
+       of the Monitor specification. Reduced-build runs show function only.
+     - ``top_acq_full_qpsk`` and ``top_acq_irq_full_qpsk``: first beat at
+       72,496 and 56,112 symbols. The 16QAM and 64QAM rows ran only before
+       the dl_frame rotation fix (KI-58)
+   * - DR-16
+     - The whole-unit layout threshold of 70,000 cells was above the host's
+       routing capacity, so a unit near it would exhaust memory.
+     - Low
+     - Whole-unit layout below about 45,000 cells, slices above it, one
+       synthesis or layout run at a time with a memory limit, cells and peak
+       memory recorded per run.
+     - ``make synth SYN_BUILD=reduced`` (dl_csr 22,183 and dl_mon 26,962
+       cells below the limit, dl_demap 77,099 above it). ``make pnr
+       UNIT=csr`` reached detailed routing at 8.8 GB peak, but the route has
+       not finished and dl_mon has not been laid out, so the check is not met
+       (KI-21)
