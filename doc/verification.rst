@@ -116,7 +116,7 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - Channel BER of an ideal receiver that slices on the grid of the
        format, against the AWGN curve of the format within 25 % (QPSK at
        6 dB, 16QAM at 10 dB, 64QAM at 14 dB), header and pilot amplitude
-       within 2 % of the corner level, quantizer clipping under 1 %.
+       within 2 % of the data RMS, quantizer clipping under 1 %.
      - AWGN scale, RRC, Gray labels of every format
      -
    * - qam
@@ -287,6 +287,94 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        (``+frames``), BER, no slip, model match.
      - loss of superframe lock, reacquisition
      -
+   * - fmt_agc
+     - QPSK to 64QAM, back and on to 16QAM in tracking with the AGC running,
+       P = 16 and L = 96 or 1024 (``+groups``). Lock held, AGC gain within
+       3 % and SIG_X within 10 % of the reading before each change, BER of
+       each format from the first full superframe after its change, model
+       match.
+     - format changes in tracking
+     - DR-12
+   * - fmt_offset
+     - QPSK to 64QAM and back with the Y stream sent ``+offset`` symbols
+       behind X (-16, -1, 0, +1, +16), first at W = 8, then at W = 64, at
+       26 dB. No bit error around any change, no slip, lock held, model
+       match.
+     - window restart at a format change
+     - DR-13
+   * - burst_slip
+     - A short laser phase-noise burst (40 MHz over 24 symbols) with no
+       forced turn, QPSK at 12 dB or 16QAM at 18 dB. One slip counted per
+       polarization, correct LLRs after the segment, model match.
+     - cycle slip from phase noise
+     -
+   * - rate
+     - One rate (``+sps`` 2.0, 2.25, 2.37 or 2.5) with the sample clock
+       100 ppm off (``+ppm``), front-end gaps and a carrier offset
+       (``+fo``, as a fraction of the symbol rate), in any format. BER,
+       frequency estimate, no clamp, no slip, lock and model match.
+     - rate, offset sign and magnitude
+     - DR-1, DR-11
+   * - rate_latency
+     - Every mode at 2.0 samples per symbol, then the same at ``+sps``. The
+       latency of every marked sample lies within the bound of the
+       Interpolator specification, section 9.1.
+     - latency above 2.0 samples per symbol
+     -
+   * - rate_limit
+     - A carrier offset beyond the range (``+limit=foe``) or a rate beyond
+       the timing range (``+limit=ted``). The clamp bit and interrupt are
+       set, acquisition restarts through its timeout and never hangs, the
+       register port answers, and a tap snapshot matches the model.
+     - loop limits, timeout restart
+     -
+   * - acq
+     - Symbols from the end of reset to frame lock and to the first beat the
+       sink accepts, with 0.0543 of the symbol rate at 2.5 samples per
+       symbol and the start-up settings, against 131,072 symbols. With
+       ``+irq`` the lock interrupt and the counters are checked against the
+       state path seen.
+     - acquisition paths
+     - DR-15
+   * - reconf_eq, reconf_ingress, reconf_acq, reconf_frame, reconf_fmt
+     - Settings committed in tracking, grouped by unit: tap count, N_samp,
+       step shift, leakage, freeze, centroid, guard, window, estimator,
+       error mode and radius; AGC, IQ, skew, rate and loop gains; SNR floor,
+       dwells and timeouts; pilot structure and sequence; format. Lock kept
+       where the CSR specification says so, restart where it says so, model
+       match.
+     - settings changed in traffic
+     -
+   * - reset_edges
+     - ``rst_n`` and ``DP_RESET`` alone in mid-superframe, with an APB
+       access and an input beat in the first cycle after each reset ends.
+     - resets
+     -
+   * - dr14
+     - ``DP_RESET`` at each block from COMMIT to the landing of a commit that
+       changes P, M and the pilot sequence (``+dr14_from``, ``+dr14_to``,
+       ``+dr14_step``). Lock on the new frame, no false slip, a write to the
+       released bank accepted and to the new bank refused in the first cycle
+       after the reset, model match.
+     - pilot bank at reset
+     - DR-14
+   * - prune
+     - N_samp and the tap count of the build committed, window and centred
+       main tap in the snapshots, model match.
+     - pruning settings
+     -
+   * - ingress_link
+     - As ``ingress``, with laser phase noise and a small carrier offset.
+     - IQ estimate on a moving carrier
+     -
+   * - sing
+     - A tap load whose Y rows copy the X rows under S3 rotation. The
+       rebuild at the load block plus 13, the mirror checked against the
+       testbench's own formula, one event counted, sticky bit and
+       interrupt, no restart or loss, BER, model match. With ``+meet=1`` a
+       second load at the rebuild block cancels it.
+     - singularity rebuild
+     - DR-5
 
 Running
 -------
@@ -460,8 +548,11 @@ throughput_reduced by hand with the plusargs of their ``make targets`` rows.
 The ingress and foe rows skip the model (``+model=0``), and reset_rst,
 latency and tracking do not run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
-``+verilator+rand+reset+2``). The 64QAM rows are listed against KI-40, which
-the bit-true model shows, and fmt_switch against KI-42.
+``+verilator+rand+reset+2``). The QAM, format-change, rate, frequency,
+acquisition, reconfiguration, reset and singularity rows added with the
+reference-power grid and the third-release work (Tests) also compare with
+the model, and every one of them that fails does so on a check other than the
+model comparison.
 
 Tracking Figures
 ----------------
@@ -882,7 +973,10 @@ For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
 chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
 
-For 64QAM the target is missed (KI-40). The bit-true model is 1.31 dB from
-the floating-point model, against the limit of 0.5 dB. At 15.5 dB the BER is
-1.64e-3 for the floating-point chain and 3.09e-3 for the bit-true model, and
-at 17.5 dB 2.73e-4 and 9.15e-4.
+For 64QAM the target is missed (KI-40). The figures above were taken with
+the corner pilots. With every format at the reference power the bit-true model
+needed 16.87 dB and the floating-point model 16.11 dB (0.76 dB), and the stage
+attribution (``make penalty-64qam``) put 0.35 dB in the DC removal of
+dl_ingress, which now carries 16 fractional bits (KI-40). Since the
+reference-power change the 16QAM link of the target stays in ACQ_FOE_DA
+(KI-45).

@@ -72,11 +72,34 @@ The second release is built in the same top level and runs end to end with
 - format changes under traffic selected per lane and output ahead of the
   X/Y alignment, from the superframe start that dl_frame publishes
 
-64QAM does not yet meet its targets: the bit-true penalty is 1.31 dB, the
-reduced build reaches tracking with a 64QAM stream but at a BER of 0.22, and
-a change from QPSK to 64QAM in tracking leaves the equalizer at the QPSK
-amplitude. These and every other known limitation are listed in
-`doc/known_issues.rst`.
+Every format is placed at one reference power, 32,768 LSB² of mean data
+power at the equalizer output, with header and pilot symbols on the QPSK ring
+of that power, so the AGC and CMA hold the same gain for every format and a
+format change in tracking needs no gain step. Slicing, RDE rings, DD-LMS
+decisions, phase search distances and LLR scaling use constant tables of that
+grid. A corrected 16QAM or 64QAM symbol carries the decision of its own grid,
+and the estimator that is not selected is operand-isolated.
+
+Parts of the third release are built and run at the top level of the reduced
+build:
+
+- 2.0 to 2.5 samples per symbol (2.0, 2.25, 2.37 and 2.5 tested) with the
+  sample clock 100 ppm off and front-end gaps, in QPSK, 16QAM and 64QAM,
+  with carrier offsets of the full range relative to the symbol rate
+- the timing loop held at its limit and cleared in a stopped loop, with the
+  clamp flagged and acquisition restarted through its timeout
+- the singularity guard of dl_grad, which rebuilds the Y filters from the X
+  filters at a named block and counts the event
+- settings committed in tracking, each reset alone in mid-traffic, and a
+  datapath reset between a frame-structure commit and its landing
+- a start-up sequence for the acquisition of every format (Monitor
+  specification), with which the full build reached the first QPSK beat at
+  72,496 symbols with 500 MHz at 2.5 samples per symbol
+
+64QAM misses its penalty target (KI-40), the 16QAM penalty link does not
+reach tracking since the reference-power change (KI-45), and the third
+release's acquisition target is shown for QPSK only (KI-58). These and every
+other known limitation are listed in `doc/known_issues.rst`.
 
 ## Builds
 
@@ -120,31 +143,34 @@ Each figure names the target that measured it. Figures marked "by hand" were
 taken with the same test and plusargs that the target runs, outside the
 target. Figures marked "earlier RTL" were measured before the clock gates
 outside the equalizer, the multiplier changes of dl_cpr, dl_foe and
-dl_interp and the per-lane format select. The gated and ungated builds and
+dl_interp, the per-lane format select and the reference-power grid. The gated and ungated builds and
 the changed multipliers give identical outputs in their unit testbenches, and
 the latency constants did not change, but these figures were not measured
 again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | 66 of the 69 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and three failed as listed (KI-2, KI-40, KI-42) | `make coverage` |
-| Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast, dr2_shift, dr7_burst, dr8_pilot, frame_loss, qam16, cycle_slip and fmt_switch | `make test` |
+| Regression | 107 of the 121 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 14 failed as listed (KI-2, KI-50, KI-51, KI-60, KI-62, KI-63, KI-71, KI-73), by hand on the merged tree; `top_rate_237_16qam` passed with the final frame model in a separate run | `make test` |
+| Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
-| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model (earlier RTL); qam16 passes with BER 2.24e-3 within its bound of 4.39e-3; qam64 equal to the model but above its BER bound (KI-40), by hand | `make targets` (`top_*_full`) |
+| Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
 | Equalizer loop, full build | 73,788 values of errors, taps and banks equal to the model, earlier RTL | `make targets` (`unit_eq_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand, earlier RTL | `make targets` (`top_latency_full`) |
+| Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
+| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM and 64QAM reached the first beat at 113,454 and 95,022 symbols before the dl_frame rotation fix, with wrong LLRs (KI-58) | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
+| Acquisition, reduced build, same relative offset | QPSK first beat at 7,974 and 7,718 symbols, 16QAM at 30,757 and 27,685 symbols, model match; 64QAM above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -2.4 % to +11.2 % over all 75 points (target 10 %), above 10 % at 9 points, all on stimulus seed 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand, earlier RTL | `make targets` (`top_tracking_n*_s*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
-| Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), floating-point model 0.34 dB from the AWGN curve | `make penalty-target` |
-| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, CMA radius of the sent superframe | bit-true model 11.12 dB, floating-point model 10.91 dB (0.21 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
-| Penalty, 64QAM, same link | missed: bit-true model 17.35 dB, floating-point model 16.05 dB (1.31 dB, target 0.5 dB), AWGN curve 14.77 dB (KI-40) | `make penalty-target-64qam` |
+| Penalty, QPSK, BER 1e-3, impaired link | bit-true model 0.04 dB from the floating-point model (target 0.5 dB), measured before the DC estimate took 16 fractional bits | `make penalty-target` |
+| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset | not measured since the reference-power change: the link stays in ACQ_FOE_DA (KI-45); 0.21 dB before it | `make penalty-target-16qam` |
+| Penalty, 64QAM, same link | missed: bit-true model 16.87 dB, floating-point model 16.11 dB (0.76 dB, target 0.5 dB), AWGN curve 14.77 dB, before the DC estimate took 16 fractional bits (KI-40) | `make penalty-target-64qam` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
-| BER at rest, full build, 7 dB, N_samp 32, step shift 10 | bit-true model 1.12e-3 with CMA and 1.8e-3 with DD-LMS forced in tracking, against the tracking test's bound of 3.86e-3 | `make rest-loss` |
+| BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
-| Coverage | 97.4 % of RTL lines, 93.0 % of branches (goal 90 %), 87.3 % of toggles; 35 of 42 functional bins hit, the 7 holes listed with reasons in `dv/coverage/holes.txt` (KI-34) | `make coverage` |
-| Mutants | 66 rows, at least four per unit: 55 killed, 11 proved equivalent with eqy | `make mutants` |
+| Coverage | COVERAGE_FIGURE | `make coverage` |
+| Mutants | MUTANT_FIGURE | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
 
@@ -152,53 +178,53 @@ again.
 
 Synthesis runs per unit with Yosys and the slang front end for ASAP7, timed
 at the slow corner at 360 MHz before placement (ideal clock, no wire delay),
-with the reset and step nets excluded as the constraint file explains. The
-RAM wrappers place ASAP7 register-file macros for every array over 4,096 bits,
-and the flow reads them as library cells (`syn/README.md`, section 5). The
-results on this release's RTL are listed in the following table.
+one run at a time under a memory limit. The RAM wrappers place ASAP7
+register-file macros for every array over 4,096 bits (`syn/README.md`,
+section 5). The reduced units were synthesized on the RTL before the
+reference-power grid, the singularity guard and the timing-loop changes of
+this release. Their figures are listed in the following table.
 
 | Unit | Build | Cells | Worst slack (ps) | Target |
 |---|---|---|---|---|
-| dl_csr | reduced | 23,850; 22,183 with the clock-gate cells | +854; +957 with the clock-gate cells, no failing endpoint | `make synth-csr` |
-| dl_mon | reduced | 28,807 | +507, no failing endpoint | `make synth-mon` |
-| dl_frame | reduced | 68,907 | +864, no failing endpoint, before the slip decisions were restructured | `make synth-frame` |
-| dl_interp | reduced | 182,673 | +721, no failing endpoint | `make synth-interp` |
-| dl_foe | reduced | 190,707 | +843, no failing endpoint | `make synth-foe` |
-| dl_frame | full | 414,170 | -4,346, 672 failing endpoints, all in the slip decisions, before they were restructured | `make synth-frame SYN_BUILD=full` |
-| dl_frame_slip alone | full | 36,726 | -209 with every input charged 555 ps (worst logic path 2,407 ps, was 7,116 ps) | `make synth-frame_slip SYN_BUILD=full` |
+| dl_csr | reduced | 22,183 | +957 | `make synth-csr` |
+| dl_mon | reduced | 26,962 | +540 | `make synth-mon` |
+| dl_ted | reduced | 49,243 | +1,492 | `make synth-ted` |
+| dl_frame | reduced | 58,326 | +728 | `make synth-frame` |
+| dl_demap | reduced | 77,099 | +1,583 | `make synth-demap` |
+| dl_err | reduced | 85,822 | +1,105 | `make synth-err` |
+| dl_interp | reduced | 182,673 | +721 (earlier run) | `make synth-interp` |
+| dl_foe | reduced | 190,707 | +843 (earlier run) | `make synth-foe` |
+| dl_ingress | reduced | 230,822 | +1,062 | `make synth-ingress` |
+| dl_frame_slip | full | 36,726 | -209 with every input charged 555 ps, +234 re-timed with the 112 ps of its driving flops | `make synth-frame_slip SYN_BUILD=full` |
+| dl_cpr_unwrap | full | 6,305 | +1,702 | `make synth-cpr_unwrap SYN_BUILD=full` |
+| gradient tree | full | 1,236 | +1,398 | `make synth-grad_tree SYN_BUILD=full` |
+| dl_demap_pack | full | 90,172 | +1,801 | `make synth-demap_pack SYN_BUILD=full` |
 
-The other units (dl_ingress, dl_ted, dl_interp before its change, dl_mimo,
-dl_err, dl_grad, dl_cpr, dl_demap) have no figures on this RTL, because their
-runs did not finish on the shared build host in the time available (the
-second dl_cpr run was still in technology mapping at its 50-minute limit),
-and
-`make synth-top` (whole-block timing of dl_top from the unit netlists) has
-not run on this RTL. The figures of an earlier RTL (dl_ted 50,525 cells,
-+1,232 ps; dl_mimo 582,011 and dl_grad 536,776 cells before their
-three-multiplier products) and the reasons are in the Implementation chapter
-of the datasheet. These misses are listed as KI-21.
+No listed run has a failing endpoint except the input-charged slip
+decisions. dl_cpr, dl_mimo and dl_grad have no figure on this RTL, so
+`make synth-top` has not run and the paths between units are not timed.
+The peak memory, wall time, worst paths and area breakdowns are in the
+Implementation chapter of the datasheet.
 
-`make pnr UNIT=csr` took dl_csr of the reduced build through placement, CTS
-and global route in three runs. Each time detailed routing stopped in its
-first iteration, twice when the host ran out of memory and once at 50 % with
-1,707 violations still open after 24 minutes at 8 GB, so there is no DRC
-count. The figures of the global-route database are listed in the following
-table.
+`make pnr UNIT=csr` took dl_csr of the reduced build, with its pins spaced
+two tracks apart and a die sized by its pins, through CTS (4,843 hold
+buffers) and global route. Detailed routing was stopped at 30 % of its first
+iteration with 1,487 violations open, so there is no routed netlist and no
+DRC count. The figures of the global-route database are listed in the
+following table.
 
 | Figure, dl_csr after global route | WC | BC | Target |
 |---|---|---|---|
-| Worst setup slack | +488 ps | +1,078 ps | `make pnr-report UNIT=csr` |
-| Worst hold slack | +0.3 ps | +0.3 ps | `make pnr-report UNIT=csr` |
-| Total power | 3.20 mW | 5.17 mW | `make pnr-report UNIT=csr` |
-| Cell area, utilization | 3,830 µm², 41 % | | `make pnr-report UNIT=csr` |
+| Worst setup slack | +346 ps | +997 ps | `make pnr-report UNIT=csr` |
+| Worst hold slack | +0.1 ps | +0.3 ps | `make pnr-report UNIT=csr` |
+| Total power | 2.28 mW | 3.67 mW | `make pnr-report UNIT=csr` |
+| Cells, cell area, utilization | 30,134, 3,941 µm², 31 % | | `make pnr-report UNIT=csr` |
+| Peak memory, wall time | 8.8 GB, 47 minutes | | `make pnr UNIT=csr` |
 
 The dl_csr netlist after global route, started from X in Icarus, left reset
-with every output known and matched the RTL on all 1,058 cycles of `top_regs`
-after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`).
-One attempt at the whole reduced dl_top (`make pnr UNIT=top`, about 2.2
-million cells) under a 12 GB address-space limit ran its synthesis step for
-17 minutes and was stopped when the host ran short of memory. No other unit
-has been laid out.
+with every output known and matched the RTL on all 1,058 compared cycles of
+`top_regs` (`make gate UNIT=csr`). No other unit has been laid out. These
+misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants`. On an eight-core machine lint,
 elaboration, the instrumented regression and the mutants took 24.5 minutes in
