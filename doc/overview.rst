@@ -280,10 +280,12 @@ The following table lists each error and the response of the block.
 Release Scope
 =============
 
-This release carries every unit in the real top level, end to end with QPSK,
-CMA, Viterbi-Viterbi, header lock with swap, rotation and X/Y alignment, and
-exactly two samples per symbol. The structures are built for the final scope.
-RDE, DD-LMS, blind phase search, cycle-slip correction, 16QAM and 64QAM, the
-singularity guard, the full 2.0 to 2.5 samples-per-symbol range at the top
-level and reconfiguration in traffic follow. The known-issues list gives the
-state of each.
+The first release carries every unit in the real top level, end to end with
+QPSK, CMA, Viterbi-Viterbi, header lock with swap, rotation and X/Y alignment,
+and exactly two samples per symbol. The second adds RDE, DD-LMS, blind phase
+search, cycle-slip correction, 16QAM and 64QAM, with every format at one
+reference power. Of the third, the 2.0 to 2.5 samples-per-symbol range, the
+full frequency range relative to the symbol rate, the singularity guard and
+reconfiguration in traffic run at the top level of the reduced build. The
+structures are built for the final scope. The known-issues list gives the
+state of each part and the targets not yet met.
