@@ -18,8 +18,9 @@ import float_model as fm  # noqa: E402
 import qam_float  # noqa: E402
 from ber_curves import BITS_PER_SYMBOL, ber_awgn, ebn0_for_ber  # noqa: E402
 from dl_model import cpr, foe, ingress, mimo, top  # noqa: E402
+from dl_model.mon import ACQ_TRACK  # noqa: E402
 from dl_model.params import LLR_W, SLOT_W, build  # noqa: E402
-from dl_model.vectors import read_input  # noqa: E402
+from dl_model.vectors import Cycle, read_input  # noqa: E402
 
 PILOT_PERIOD = 16
 PILOT_GROUPS = 12
@@ -39,6 +40,51 @@ IMPAIRED = {
     "dgd_symbols":    0.25,
     "linewidth_hz":   200e3,
 }
+
+# =============================================================================
+# Start-up settings of the full build
+# =============================================================================
+# The link is started as the Monitor specification gives for the full build.
+# The table below is written before the datapath reset is released, and for
+# 16QAM and 64QAM INGRESS.DC_SHIFT of 14 is committed once the state machine
+# is in ACQ_TRACK. The register defaults of the pilot loop (FOE_LOOP kp 10)
+# are below the stable range of Carrier recovery 2.12 for P = 16, where
+# every block carries pilots, and leave 16QAM in ACQ_FOE_DA on this link.
+INGRESS    = 0x040
+TED_LOOP   = 0x058
+FOE_LOOP   = 0x070
+ACQ_TIME   = 0x0A0
+CTRL       = 0x008
+CTRL_COMMIT = 0x1
+
+# Dwell and timeout per acquisition state, None where the reset value is kept
+ACQ_TIMES = {
+    "qpsk": [(64, 1024), (256, 2048), (1024, 0), None, (0, 4096), None],
+    "qam":  [(64, 1024), (256, 2048), (1024, 0), (256, 2048), (0, 4096), (64, 2048)],
+}
+TED_GAINS = {"qpsk": (8, 14),  "qam": (8, 14)}
+FOE_GAINS = {"qpsk": (10, 18), "qam": (12, 18)}
+
+# INGRESS with DC_SHIFT 14 and every other field at its reset value
+INGRESS_TRACK = (1 << 0) | (14 << 4) | (1 << 8) | (10 << 12) | (6 << 20)
+
+
+def start_up_writes(fmt):
+    group = "qpsk" if fmt == "qpsk" else "qam"
+    writes = []
+    for state, time in enumerate(ACQ_TIMES[group]):
+        if time is not None:
+            writes.append((ACQ_TIME + 4 * state, (time[1] << 16) | time[0]))
+    kp, ki = TED_GAINS[group]
+    writes.append((TED_LOOP, (ki << 8) | kp))
+    kp, ki = FOE_GAINS[group]
+    writes.append((FOE_LOOP, (ki << 8) | kp))
+    return writes
+
+
+def tracking_writes(fmt):
+    return [] if fmt == "qpsk" else [(INGRESS, INGRESS_TRACK), (CTRL, CTRL_COMMIT)]
+
 
 # Streams taken from the bit-true model, each handed to the float chain
 STAGES = [
@@ -77,7 +123,8 @@ def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qps
     fiber_kw = IMPAIRED if impaired else {}
     fm.write_input(run_dir, lanes=64, frames=frames, ebn0_db=ebn0_db, seed=seed,
                    pilot_period=PILOT_PERIOD, pilot_groups=PILOT_GROUPS, num_taps=NUM_TAPS,
-                   num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0, extra_writes=writes,
+                   num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0,
+                   extra_writes=start_up_writes(fmt) + list(writes),
                    fmt=fmt, cma_radius=cma_radius(fmt, frame), **fiber_kw)
 
 
@@ -160,10 +207,19 @@ def superframes(beats, symbols, fields=4):
 
 def run_bit_true(run_dir, sizes, fmt="qpsk"):
     cycles, _ = read_input(os.path.join(run_dir, "input.txt"))
+    pending = tracking_writes(fmt)
     with Probe() as probe:
         model = top.Top(sizes)
         for cycle in cycles:
             model.step_cycle(cycle)
+
+            # Commit of the tracking settings, two idle cycles per write
+            if pending and model.dp.mon.state == ACQ_TRACK:
+                for write in pending:
+                    model.step_cycle(Cycle(writes=[(*write, 0xF)]))
+                    model.step_cycle(Cycle())
+                    model.step_cycle(Cycle())
+                pending = []
     streams = {name: probe.stream(name) for name in probe.streams}
     streams["input"] = input_samples(cycles, sizes.lanes)
     return streams, superframes(model.beats(), sizes.symbols, 2 * BITS_PER_SYMBOL[fmt])
