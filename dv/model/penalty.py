@@ -47,14 +47,14 @@ IMPAIRED = {
 # The link is started as the Monitor specification gives for the full build.
 # The table below is written before the datapath reset is released, and for
 # 16QAM and 64QAM INGRESS.DC_SHIFT of 14 is committed once the state machine
-# is in ACQ_TRACK. The register defaults of the pilot loop (FOE_LOOP kp 10)
-# are below the stable range of Carrier recovery 2.12 for P = 16, where
-# every block carries pilots, and leave 16QAM in ACQ_FOE_DA on this link.
-INGRESS    = 0x040
-TED_LOOP   = 0x058
-FOE_LOOP   = 0x070
-ACQ_TIME   = 0x0A0
-CTRL       = 0x008
+# is in ACQ_TRACK. The ACQ_FOE_DA timeout of the sequence matters on this
+# link: a pilot loop that does not pull in from the header load ends in a
+# restart, where the reset value would hold the link in that state.
+CTRL        = 0x008
+INGRESS     = 0x040
+TED_LOOP    = 0x058
+FOE_LOOP    = 0x070
+ACQ_TIME    = 0x0A0
 CTRL_COMMIT = 0x1
 
 # Dwell and timeout per acquisition state, None where the reset value is kept
