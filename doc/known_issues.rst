@@ -79,35 +79,36 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - Penalty target for 64QAM (``penalty_64qam``, ``make
-       penalty-target-64qam``): with every format at the reference power the
-       bit-true model needed 16.87 dB for BER 1e-3, 0.76 dB more than the
-       floating-point model (16.11 dB), where the limit is 0.5 dB. The AWGN
-       curve gives 14.77 dB. ``top_qam64_full`` is listed against the same
-       cause.
-     - The stage attribution (``make penalty-64qam``, 16.5 dB) put 0.35 dB in
-       dl_ingress and 0.13 dB in the timing loop and interpolator, with at
-       most 0.03 dB in each later stage. The ingress loss was the DC removal,
-       whose estimate followed the mean of the repeated header and pilot
-       sequence as the laser phase turns it. The DC estimate now carries 16
-       fractional bits and the start-up settings put ``DC_SHIFT`` to 14 in
-       tracking (Ingress, section 5). A model copy with that change gave
-       16.32 dB (0.21 dB), but the target has not been run on the landed
-       model. ``top_qam64`` passes in the reduced build (BER 3.50e-3 at
-       14.8 dB against 3.92e-3, every beat equal to the model).
+     - ``top_qam64_full`` has not been run since the reference-power change.
+       Its last run reached tracking and matched the model with a BER of
+       9.03e-3 at 14.8 dB against its bound of 3.92e-3.
+     - The 64QAM penalty target now passes (``make penalty-target-64qam``,
+       2\ :sup:`21` bits: bit-true model 16.50 dB, floating-point model
+       16.11 dB, 0.39 dB against the limit of 0.5 dB), with the DC estimate
+       of 16 fractional bits and the start-up settings of the Monitor
+       specification, ``DC_SHIFT`` 14 in tracking. Before the DC change the
+       stage attribution (``make penalty-64qam``) put 0.35 dB in the DC
+       removal, whose estimate followed the mean of the repeated header and
+       pilot sequence. ``top_qam64`` passes in the reduced build.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``), which passed at 0.23 dB before the
-       reference-power change: on the impaired link of the target the
-       bit-true model of the full build stays in ACQ_FOE_DA, so no LLR leaves
-       the block and no figure is measured.
-     - ``foe_perr`` stays near 23,700 (a mean pilot error of about 130
-       degrees) against ``da_bound`` 2048. 64QAM on the same link, and 16QAM
-       on the link without dispersion, DGD and phase noise, leave ACQ_FOE_DA.
-       The link programs the pilot-loop gains of the register defaults,
-       which Carrier Recovery, section 2.12 places below the stable range for
-       the full build with pilots in every block. This cause is not
-       confirmed.
+       reference-power change: the link reaches ACQ_TRACK only at block
+       9,938 (about 318,000 symbols), after two ACQ_FOE_DA timeouts, so
+       920,160 bits are counted where the target needs 1,048,576. On the
+       counted part the bit-true BER is 2.11e-3 against 1.68e-3 for the
+       floating-point chain at 10.5 dB (0.23 dB).
+     - The header estimate of Carrier Recovery, section 2.11 leaves a
+       residual of 9 to 83 units of 2\ :sup:`-16` turn per symbol on these
+       links, and the pilot loop with the gains of the start-up settings
+       pulls in only from about 15 units. From a larger residual it slips
+       without locking (``foe_perr`` 14,000 to 23,700) until the ACQ_FOE_DA
+       timeout restarts acquisition. With the load forced to 0 the loop
+       locks, so the pilot sequence and its quadrants are right. The bound
+       of section 2.12, a residual below 1/(2P) turn per symbol, does not
+       hold for the loop delay of 23 blocks. The spread of a single header
+       estimate at 10.5 dB is about 23 units, so the estimate needs more
+       headers or the loop a frequency step from successive pilot blocks.
    * - KI-50
      - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
        24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against
