@@ -221,7 +221,7 @@ test is not yet in the regression says so.
      - The equalizer specification states the CMA radius as that of the
        transmitted stream, header and pilots included, and the top-level
        tests and the penalty flow program it.
-     - ``top_qam64``. ``penalty_64qam`` still misses its target (KI-40)
+     - ``top_qam64``, ``penalty_64qam``
    * - R4-3
      - A datapath reset held without steps, then a superframe aborted before
        its first full beat: the abort beat carried two pairs from before the

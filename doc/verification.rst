@@ -973,10 +973,11 @@ For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
 chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
 
-For 64QAM the target is missed (KI-40). The figures above were taken with
-the corner pilots. With every format at the reference power the bit-true model
-needed 16.87 dB and the floating-point model 16.11 dB (0.76 dB), and the stage
-attribution (``make penalty-64qam``) put 0.35 dB in the DC removal of
-dl_ingress, which now carries 16 fractional bits (KI-40). Since the
-reference-power change the 16QAM link of the target stays in ACQ_FOE_DA
-(KI-45).
+The figures above were taken with the corner pilots. With every format at
+the reference power, the DC estimate of 16 fractional bits and the start-up
+settings of the Monitor specification (``DC_SHIFT`` 14 in tracking), the
+64QAM target passes: the bit-true model needs 16.50 dB and the floating-point
+model 16.11 dB (0.39 dB), and QPSK stays at 0.05 dB. Before the DC change the
+stage attribution (``make penalty-64qam``) put 0.35 dB in the DC removal of
+dl_ingress. The 16QAM link now reaches tracking only after two acquisition
+restarts, so the target counts too few bits (KI-45).
