@@ -140,15 +140,20 @@ The following table lists the tests that fail and the targets not met.
      - The cause is not analysed. The full-build acquisition rows of 16QAM
        and 64QAM ran only before the dl_frame rotation fix (KI-58).
    * - KI-62
-     - ``top_rate_limit_foe``: a carrier offset beyond the range sets no
-       FOE_CLAMP.
-     - At 0.0651 of the symbol rate (600 MHz at 2.5 samples per symbol) the
-       fourth-power detector, unambiguous below 1/16 turn per symbol, takes
-       the offset for its alias, and the loop settles inside its clip of
-       just under 1/8 turn. Acquisition restarts through the ACQ_FRAME
-       timeout, never hangs, and the register port answers, but the loop
-       keeps its state over the restart. A clip at the detector range and a
-       loop state cleared in ACQ_AGC are proposed.
+     - ``top_rate_limit_foe``: a QPSK carrier offset of 0.0651 of the symbol
+       rate (600 MHz at 2.5 samples per symbol), beyond the range of
+       1/16 turn per symbol, sets no FOE_CLAMP.
+     - The fourth-power detector cannot tell such an offset from its alias
+       0.0651 - 1/8 = -0.0599, which lies inside the range, so the loop locks
+       to the alias without reaching the clip (Carrier recovery,
+       section 2.13). The loop frequency is now clipped at the detector
+       range, and the loop state is cleared in every step without
+       ``foe_run``, so each acquisition attempt starts from zero.
+       Acquisition restarts through the ACQ_FRAME timeout and the register
+       port answers. For 16QAM and 64QAM the header load clips and sets
+       FOE_CLAMP (unit test ``da_16qam_range``). For QPSK the offset is not
+       detectable by dl_foe, and the test expects a flag that the
+       specification does not give.
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in

@@ -259,6 +259,8 @@
 #define DL_FOE_LOOP_KI_SHIFT_MASK            0x00001F00u
 #define DL_FOE_LOOP_FREEZE_SHIFT             16u
 #define DL_FOE_LOOP_FREEZE_MASK              0x00010000u
+#define DL_FOE_LOOP_HDR_AVG_SHIFT            20u
+#define DL_FOE_LOOP_HDR_AVG_MASK             0x00700000u
 
 /* EQ_CTRL */
 #define DL_EQ_CTRL_FMT_SHIFT                 0u

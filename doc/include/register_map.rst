@@ -255,6 +255,7 @@ The following table lists the equalizer and carrier registers.
    "FOE_LOOP", "4:0", "KP_SHIFT", "RW", "10", "yes", "foe_kp_shift"
    "FOE_LOOP", "12:8", "KI_SHIFT", "RW", "18", "yes", "foe_ki_shift"
    "FOE_LOOP", "16", "FREEZE", "RW", "0", "yes", "foe_freeze"
+   "FOE_LOOP", "22:20", "HDR_AVG", "RW", "0", "yes", "foe_hdr_avg (headers per coarse estimate 2^min(HDR_AVG, 4))"
    "CPR", "6:0", "WINDOW", "RW", "32", "yes", "cpr_window"
    "CPR", "8", "BPS", "RW", "0", "yes", "cpr_bps (blind phase search for QPSK)"
 

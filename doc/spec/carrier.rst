@@ -288,6 +288,10 @@ on. The following table lists the fields used.
    * - ``pilot_groups``
      - 8
      - Pilot groups ``M``, 1 to 128, with ``L = 64 + M*P`` at most 8192.
+   * - ``foe_hdr_avg``
+     - 3
+     - Headers summed by the coarse estimate, ``K = 2^min(foe_hdr_avg, 4)``
+       (section 2.11).
 
 2.3 Frequency detector
 ----------------------
@@ -380,11 +384,11 @@ The update from block ``b`` is
 
 where ``F'`` is the frequency after the update from block ``b-2`` and
 ``I_old`` is the integrator before this update. ``clip`` limits to
-``[-8191*65536, 8191*65536]``, so ``|F| <= 8191``, just under 1/8 turn per
-symbol. The detector itself is unambiguous for offsets below 1/16 turn per
-symbol (``|8f| < 1/2``). At the slowest symbol rate of the full build
+``[-4095*65536, 4095*65536]``, so ``|F| <= 4095``, just under 1/16 turn per
+symbol, which is the range in which the detector is unambiguous
+(``|8f| < 1/2``). At the slowest symbol rate of the full build
 (9.216 GBd at 2.5 samples per symbol) an offset of 500 MHz is 0.054 turn per
-symbol, which is inside that range.
+symbol (3,559 units), which is inside that range.
 
 The integral shift ``g`` is 6 for the first 128 updates, 7 for the next 128,
 8 for the next 256, and so on up to ``ki``. Until it reaches ``ki`` the
@@ -395,7 +399,14 @@ bit length gives, would leave an offset that decays only with the square root
 of ``U``, and a fixed integral shift would need several times
 2\ :sup:`ki` updates. After ``2^ki`` updates the loop
 runs with the programmed gains, and ``kp`` sets how much detector noise
-reaches ``F`` directly. ``U`` is cleared only by reset.
+reaches ``F`` directly.
+
+In every step in which ``ctl.foe_run`` is low, the loop state is cleared at
+the end of the step: ``I``, ``W`` and ``U`` to zero, ``N`` to zero and ``E``
+to 524287 (section 2.12), together with the header collection of
+section 2.11, and ``stat.foe_clamp`` is cleared. dl_mon holds ``foe_run`` low from the restart of acquisition
+until ACQ_FRAME, so every acquisition attempt starts from the state of
+reset. ``V``, the NCO phase and the position counters are not cleared.
 
 The update from block ``b`` is made only when block ``b`` is live
 (section 2.8), its format is QPSK (``fmt`` 0 or 3), ``foe_freeze`` of the
@@ -557,7 +568,8 @@ The status outputs are given in the following table.
    * - ``stat.foe_clamp``
      - 1
      - Set by an update or load in which ``I`` or ``W`` was clipped, cleared
-       by one without clipping. dl_mon holds the sticky bit.
+       by one without clipping and with the loop state (section 2.4). dl_mon
+       holds the sticky bit.
    * - ``stat.foe_loaded``
      - 1
      - ``N``, the coarse estimate has been loaded (section 2.10).
@@ -600,21 +612,33 @@ NCO frequency and is unambiguous up to half a turn per symbol.
 Each output collects the products of one whole header. An output that is
 idle starts to collect at its header symbol 0, collects the products of
 header symbols 1 to 63, and is done after header symbol 63. A done output
-collects nothing more. The collected products of both outputs are summed
-into ``C`` (28-bit parts, exact). In the block in which the second output
-becomes done, ``C`` including the products of that block is complete. Its
-vector angle (section 1.3) gives the estimate ``c``, in turns per symbol,
-and ``C`` returns to zero and both outputs to idle. When ``N`` is set in the
-step in which a block is on ``out``, that block is not collected and both
-outputs return to idle.
+collects nothing more. The collected products of both outputs are added to
+``C`` (32-bit parts, exact), and the headers are counted in ``H`` (4 bits),
+both reset to zero. In the block in which the second output becomes done,
+with ``K`` from ``foe_hdr_avg`` of that block,
+
+* when ``H + 1 >= K``, ``C`` including the products of that block is
+  complete. Its vector angle (section 1.3) gives the estimate ``c``, in turns
+  per symbol, and ``C`` and ``H`` return to zero,
+* otherwise ``H = H + 1`` and ``C`` keeps its sum for the next header,
+
+and in both cases both outputs return to idle. When ``N`` is set in the step
+in which a block is on ``out``, that block is not collected and both outputs
+return to idle. The sum of ``K`` headers has a spread ``sqrt(K)`` times
+smaller than one header, at the cost of ``K - 1`` more superframes before the
+load. ``C`` stays below 2\ :sup:`30` in magnitude for 126 products of at
+most 2\ :sup:`19` per header and ``K`` up to 16.
 
 A mapping taken (section 2.6) at block ``m`` sets both outputs idle and
-clears ``C`` before the products of block ``m`` are collected, and ``N`` is
-taken as clear for block ``m``. ``N`` and ``E`` are cleared at the end of
-the step in which block ``m`` is on ``out``, and a load or pilot update made
-in that step leaves them cleared. Products before the mapping are not used,
-because the mapping is the first point at which the header positions are
-known.
+clears ``C`` and ``H`` before the products of block ``m`` are collected, and
+``N`` is taken as clear for block ``m``. ``N`` and ``E`` are cleared at the
+end of the step in which block ``m`` is on ``out``, and a load or pilot
+update made in that step leaves them cleared. Products before the mapping
+are not used, because the mapping is the first point at which the header
+positions are known. A step in which ``ctl.foe_run`` is low acts on the
+collection in the same way as a mapping taken at the block on ``out`` in
+that step, so after a restart of acquisition the first load is measured
+only on blocks that arrive after it.
 
 The load from a completion in block ``b`` is made in the step in which block
 ``b + 21`` is on ``in``, when block ``b`` is live and of format 16QAM or
@@ -676,8 +700,38 @@ carries pilots, so the loop makes one update per block and 23 updates fall
 within its delay. ``ki`` must then be six to eight above ``kp`` (18 to 20
 for ``kp`` 12) to damp the loop, and three or four above leave it without
 settling.
-The coarse estimate must leave a residual below ``1/(2*P)`` turn per symbol,
-because the phase moves by ``P`` times the residual between pilots.
+
+The pilot loop pulls in only from a small residual frequency ``R`` left by
+the coarse estimate, in 2\ :sup:`-16` turn per symbol. The error ``e`` is
+limited to half a turn, so the proportional path alone holds at most
+``|R| = 2^(15-kp)`` (8 at ``kp`` 12), and the integrator adds little to this
+within the loop delay. From a larger residual the phase slips by whole turns
+without locking. The residual of the coarse estimate is therefore the
+spread of the header estimate, and ``K`` must make it small against
+``2^(15-kp)``. For one header the spread is set by the noise on the first
+and last header symbols and by the laser phase noise over the header. At the
+target SNR of 16QAM (Es/N0 16.5 dB) and a linewidth of 200 kHz at 11.52 GBd
+it is about 17 units from the noise and 14 units from the phase noise, 22
+units together, and ``K`` of 16 brings it to about 6 units. This is a
+calculation from the header length and is the same for every pilot period.
+
+2.13 Offsets beyond the range
+-----------------------------
+
+An offset ``f`` with ``1/16 < |f| < 1/8`` turn per symbol has the same
+fourth power as ``f - sign(f)/8``, which lies inside the range. For QPSK
+the loop therefore locks to that alias without reaching the clip, and the
+symbols leave dl_foe turning by 1/8 turn per symbol. dl_foe cannot tell this
+from a true offset of ``f - sign(f)/8`` and sets no ``stat.foe_clamp``. The
+superframe header is not found in such a stream, so acquisition ends in the
+ACQ_FRAME timeout and restarts with the loop cleared. An offset that moves
+beyond the range while the loop tracks it pushes ``W`` to the clip and sets
+``stat.foe_clamp``.
+
+For 16QAM and 64QAM the header estimate is unambiguous up to half a turn per
+symbol, and the load clips any offset beyond the range and sets
+``stat.foe_clamp``. The header search of dl_frame itself must still find
+the header at that offset.
 
 3 dl_cpr
 ========

@@ -471,6 +471,10 @@ listed keep their reset values.
      - 10, 18
      - 12, 18
      - 10, 18
+   * - FOE_LOOP HDR_AVG
+     - not used
+     - 3, or 4 when ``L`` is at most 1,024
+     - 0
 
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
 timeout is needed. Every other state of the sequence has a timeout, so an
@@ -479,7 +483,10 @@ ACQ_AGC and never in a wait without bound. The restart stops the timing loop,
 which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
 again with ``ctl.eq_init``. FOE_LOOP.KP_SHIFT of 12 is the stable pilot gain
 of the full build at the frame of the register defaults (Carrier recovery,
-section 2.12).
+section 2.12). FOE_LOOP.HDR_AVG sums 8 or 16 headers into the coarse
+estimate, so its residual falls within the pull-in of the pilot loop
+(Carrier recovery, section 2.12). Sixteen superframes of the default frame
+would exceed the acquisition budget, so the default frame uses 8.
 
 The following table gives the worst-case budget of the sequence in steps of
 the full build with the frame of the register defaults (``L`` = 2,048,
@@ -508,18 +515,18 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
    * - ACQ_FRAME, search, verify, 16 requests, confirm
      - 1,380
      - 1,380
-   * - ACQ_FOE_DA, header load and pilot error filter
+   * - ACQ_FOE_DA, 8 headers, load and pilot error filter
      - 0
-     - 180
+     - 628
    * - First superframe start in ACQ_TRACK and output
      - 90
      - 90
    * - Total, steps
      - 2,914
-     - 3,354
+     - 3,802
    * - Total, symbols (target 131,072)
      - 93,248
-     - 107,328
+     - 121,664
 
 The budget is a calculation from this specification. The target itself is
 measured by the full-build acquisition test, and a reduced-build run shows

@@ -150,9 +150,10 @@ module dl_csr_shadow
         w[15:8] = c.sing_thresh;
       end
       A_FOE_LOOP: begin
-        w[4:0]  = c.foe_kp_shift;
-        w[12:8] = c.foe_ki_shift;
-        w[16]   = c.foe_freeze;
+        w[4:0]   = c.foe_kp_shift;
+        w[12:8]  = c.foe_ki_shift;
+        w[16]    = c.foe_freeze;
+        w[22:20] = c.foe_hdr_avg;
       end
       A_CPR: begin
         w[6:0] = c.cpr_window;
@@ -248,6 +249,7 @@ module dl_csr_shadow
         n.foe_kp_shift = w[4:0];
         n.foe_ki_shift = w[12:8];
         n.foe_freeze   = w[16];
+        n.foe_hdr_avg  = w[22:20];
       end
       A_CPR: begin
         n.cpr_window = w[6:0];

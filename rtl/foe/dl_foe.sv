@@ -204,13 +204,14 @@ module dl_foe
   // ===========================================================================
   // Each block is stamped with the load flag as the NCO saw it, so only
   // blocks derotated with the loaded frequency steer the pilot loop.
-  localparam int DA_CTRL_W = 14;
+  localparam int DA_CTRL_W = 17;
 
   logic                              nco_loaded_q;
   logic                              stamp_q;
   logic                              taken_q;
   logic [          1:0][SYMBOLS-1:0] first_out;
   logic [          1:0][SYMBOLS-1:0] last_out;
+  logic [DA_CTRL_W-1:0]              da_ctrl_in;
   logic [DA_CTRL_W-1:0]              da_ctrl;
   logic                              da_taken;
   logic                              da_stamp;
@@ -218,6 +219,8 @@ module dl_foe
   logic                              da_freeze;
   logic [          4:0]              da_kp_in;
   logic [          4:0]              da_ki_in;
+  logic [          2:0]              da_hdr_avg;
+  logic                              da_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,6 +234,16 @@ module dl_foe
     end
   end
 
+  assign da_ctrl_in = {
+    taken_q,
+    stamp_q,
+    qam,
+    active.foe_freeze,
+    active.foe_kp_shift,
+    active.foe_ki_shift,
+    active.foe_hdr_avg
+  };
+
   dl_step_delay #(
       .WIDTH(DA_CTRL_W),
       .DEPTH(LAT_FOE - 1),
@@ -239,11 +252,15 @@ module dl_foe
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
-      .din  ({taken_q, stamp_q, qam, active.foe_freeze, active.foe_kp_shift, active.foe_ki_shift}),
+      .din  (da_ctrl_in),
       .dout (da_ctrl)
   );
 
-  assign {da_taken, da_stamp, da_qam, da_freeze, da_kp_in, da_ki_in} = da_ctrl;
+  assign {da_taken, da_stamp, da_qam, da_freeze, da_kp_in, da_ki_in, da_hdr_avg} = da_ctrl;
+
+  // A step without foe_run restarts the collection as a mapping does, so each
+  // acquisition attempt loads from headers seen after it.
+  assign da_restart = da_taken || !ctl.foe_run;
 
   dl_step_delay #(
       .WIDTH(4 * SYMBOLS),
@@ -266,12 +283,13 @@ module dl_foe
       .first_in   (first_out),
       .last_in    (last_out),
       .live_in    (out.sb.live),
-      .taken_in   (da_taken),
+      .taken_in   (da_restart),
       .stamp_in   (da_stamp),
       .qam_in     (da_qam),
       .freeze_in  (da_freeze),
       .kp_shift_in(da_kp_in),
       .ki_shift_in(da_ki_in),
+      .hdr_avg_in (da_hdr_avg),
       .load_made  (load_made),
       .pilot_made (pilot_made),
       .load       (da_load),

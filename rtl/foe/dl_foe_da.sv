@@ -7,7 +7,7 @@ module dl_foe_da
 #(
     localparam int MUL_W    = 2 * SYM_W,
     localparam int PROD_W   = MUL_W + 1,
-    localparam int COARSE_W = 28,
+    localparam int COARSE_W = 32,
     localparam int PILOT_W  = 17,
     localparam int PERR_W   = 19
 ) (
@@ -25,6 +25,7 @@ module dl_foe_da
     input  logic                                freeze_in,
     input  logic     [        4:0]              kp_shift_in,
     input  logic     [        4:0]              ki_shift_in,
+    input  logic     [        2:0]              hdr_avg_in,
     input  logic                                load_made,
     input  logic                                pilot_made,
     output logic                                load,
@@ -43,6 +44,7 @@ module dl_foe_da
   localparam int CTRL_W = 17;
   localparam int REQ_W = 12;
   localparam int PERR_SHIFT = 3;
+  localparam int HDR_COUNT_W = 4;
   localparam logic [PERR_W-1:0] PERR_START = '1;
 
   typedef enum logic [1:0] {
@@ -77,13 +79,27 @@ module dl_foe_da
   // ===========================================================================
   // The superframe is at least 96 symbols long, so a block holds at most one
   // header edge per output and the mask needs no chain across lanes.
-  collect_e                    collect_q   [2];
-  collect_e                    collect_next[2];
-  logic     [1:0][SYMBOLS-1:0] counted;
-  logic                        complete;
-  logic                        hold_off;
+  collect_e                                collect_q      [2];
+  collect_e                                collect_next   [2];
+  logic     [            1:0][SYMBOLS-1:0] counted;
+  logic                                    header_done;
+  logic                                    complete;
+  logic                                    hold_off;
+  logic     [HDR_COUNT_W-1:0]              headers_q;
+  logic     [HDR_COUNT_W-1:0]              headers;
+  logic     [  HDR_COUNT_W:0]              headers_needed;
 
   assign hold_off = loaded && !taken_in;
+  assign headers  = taken_in ? '0 : headers_q;
+  always_comb begin
+    unique case (hdr_avg_in)
+      3'd0:    headers_needed = 5'd1;
+      3'd1:    headers_needed = 5'd2;
+      3'd2:    headers_needed = 5'd4;
+      3'd3:    headers_needed = 5'd8;
+      default: headers_needed = 5'd16;
+    endcase
+  end
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
@@ -107,14 +123,20 @@ module dl_foe_da
       else if ((state == COLLECT_ON) && finish) collect_next[o] = COLLECT_DONE;
       else collect_next[o] = state;
     end
-    complete = (collect_next[0] == COLLECT_DONE) && (collect_next[1] == COLLECT_DONE);
+    header_done = (collect_next[0] == COLLECT_DONE) && (collect_next[1] == COLLECT_DONE);
+    complete = header_done && (({1'b0, headers} + 1'b1) >= headers_needed);
   end
 
+  // Headers short of the count keep their sum in C for the next one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       collect_q <= '{default: COLLECT_IDLE};
+      headers_q <= '0;
     end else if (step) begin
-      for (int o = 0; o < 2; o++) collect_q[o] <= complete ? COLLECT_IDLE : collect_next[o];
+      for (int o = 0; o < 2; o++) collect_q[o] <= header_done ? COLLECT_IDLE : collect_next[o];
+      if (complete) headers_q <= '0;
+      else if (header_done) headers_q <= headers + 1'b1;
+      else headers_q <= headers;
     end
   end
 

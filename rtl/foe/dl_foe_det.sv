@@ -7,7 +7,7 @@ module dl_foe_det
 #(
     localparam int FREQ_FRAC = 16,
     localparam int LOOP_W    = PHASE_W + FREQ_FRAC,
-    localparam int FREQ_MAX  = 8191
+    localparam int FREQ_MAX  = 4095
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -467,7 +467,7 @@ module dl_foe_det
   assign shift_up = (gear_raise < ki_shift_d) ? gear_raise : ki_shift_d;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || (step && !run)) begin
       gear_q  <= '0;
       count_q <= '0;
       mask_q  <= '0;
@@ -526,8 +526,9 @@ module dl_foe_det
     return LOOP_W'(value);
   endfunction
 
+  // A step without foe_run clears the loop, so every acquisition starts afresh
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || (step && !run)) begin
       integ_q <= '0;
       word_q  <= '0;
       clamp   <= 1'b0;

@@ -9,7 +9,7 @@ module dl_foe_sva
     localparam int PHASE_G = 10,
     localparam int COUNT_W = 9,
     localparam int AVG_W = 27,
-    localparam logic signed [15:0] FREQ_MAX = 16'sd8191
+    localparam logic signed [15:0] FREQ_MAX = 16'sd4095
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -54,13 +54,20 @@ module dl_foe_sva
   assert property (@(posedge clk) disable iff (!rst_n) (freq <= FREQ_MAX) && (freq >= -FREQ_MAX));
 
   a_freq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !(step && update && run) |=> $stable(freq));
+  assert property (@(posedge clk) disable iff (!rst_n) !(step && (update || !run)) |=> $stable(
+      freq
+  ));
+
+  a_stop_clears_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !run |=> (freq == 0) && !loaded);
 
   a_void_no_update :
   assert property (@(posedge clk) disable iff (!rst_n) !live_in |-> !update);
 
   a_gear_steps_on_update :
-  assert property (@(posedge clk) disable iff (!rst_n) !(step && update && run) |=> $stable(gear));
+  assert property (@(posedge clk) disable iff (!rst_n) !(step && (update || !run)) |=> $stable(
+      gear
+  ));
 
   a_average_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !avg_load |=> $stable(
@@ -95,7 +102,8 @@ module dl_foe_sva
   always_ff @(posedge clk) gear_last <= gear;
 
   a_gear_rises_by_one :
-  assert property (@(posedge clk) disable iff (!rst_n) gear != gear_last |-> gear == gear_last + 5'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gear != gear_last |-> (gear == gear_last + 5'd1) || (gear == '0));
 
   // ===========================================================================
   // Superframe position counters
@@ -204,7 +212,7 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .load_made  (load_made),
     .pilot_made (pilot_made),
     .loaded     (loaded),
-    .map_taken  (da_taken),
+    .map_taken  (da_restart),
     .mapped     (mapped),
     .load       (u_ksb.load),
     .first      (u_ksb.first_q),
