@@ -473,7 +473,7 @@ listed keep their reset values.
      - 10, 18
    * - FOE_LOOP HDR_AVG
      - not used
-     - 3, or 4 when ``L`` is at most 1,024
+     - 3 (see below)
      - 0
 
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
@@ -483,10 +483,13 @@ ACQ_AGC and never in a wait without bound. The restart stops the timing loop,
 which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
 again with ``ctl.eq_init``. FOE_LOOP.KP_SHIFT of 12 is the stable pilot gain
 of the full build at the frame of the register defaults (Carrier recovery,
-section 2.12). FOE_LOOP.HDR_AVG sums 8 or 16 headers into the coarse
-estimate, so its residual falls within the pull-in of the pilot loop
-(Carrier recovery, section 2.12). Sixteen superframes of the default frame
-would exceed the acquisition budget, so the default frame uses 8.
+section 2.12). FOE_LOOP.HDR_AVG sums ``2^HDR_AVG`` headers into the coarse
+estimate, so that its residual falls within the pull-in of the pilot loop
+(Carrier recovery, section 2.12). Software programs the largest value, at
+most 4, for which the headers span at most 512 steps
+(``2^HDR_AVG * L / SYMBOLS <= 512``), a quarter of the ACQ_FOE_DA timeout.
+This is 3 for the default frame of the full build and 4 for frames of at
+most 1,024 symbols.
 
 The following table gives the worst-case budget of the sequence in steps of
 the full build with the frame of the register defaults (``L`` = 2,048,
