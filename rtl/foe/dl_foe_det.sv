@@ -446,6 +446,7 @@ module dl_foe_det
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] mask_q;
   logic               gear_up;
+  logic [SHIFT_W-1:0] gear_now;
   logic [SHIFT_W-1:0] gear_hold;
   logic [SHIFT_W-1:0] gear_raise;
   logic [SHIFT_W-1:0] shift_hold;
@@ -460,9 +461,11 @@ module dl_foe_det
   assign pilot_made = loop_load && da_q && !coarse_q;
   assign gear_up = detector_load && (gear_q != SHIFT_W'(GEAR_MAX)) && (count_q == mask_q);
 
-  // An update in this step may raise the gear for the error formed now.
-  assign gear_hold = (gear_q <= SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q - SHIFT_W'(1);
-  assign gear_raise = (gear_q < SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_q;
+  // An update in this step may raise the gear for the error formed now, and
+  // a step without run clears the gear before the next update is made.
+  assign gear_now = run ? gear_q : '0;
+  assign gear_hold = (gear_now <= SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_now - SHIFT_W'(1);
+  assign gear_raise = (gear_now < SHIFT_W'(GEAR_MIN)) ? SHIFT_W'(GEAR_MIN) : gear_now;
   assign shift_hold = (gear_hold < ki_shift_d) ? gear_hold : ki_shift_d;
   assign shift_up = (gear_raise < ki_shift_d) ? gear_raise : ki_shift_d;
 

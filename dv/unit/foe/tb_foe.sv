@@ -18,10 +18,13 @@ module tb_foe
   localparam int LEN = BLOCKS * SYMBOLS;
   localparam int FRAME = HDR_LEN + PERIOD * GROUPS;
   localparam int DET_DELAY = 2;
+  localparam int UPDATE_DELAY = 23;
+  localparam int STOP_STEPS = 40;
   localparam int NCO_DELAY = 25;
   localparam int AVG_SHIFT = 4;
   localparam longint FINE_LIMIT[3] = '{5931642, 8388608, 11863283};
   localparam real TURN = 2.0 * 3.14159265358979323846;
+  localparam longint FREQ_LIMIT = 4095 * 65536;
 
   // ===========================================================================
   // Clock, reset and unit
@@ -73,8 +76,10 @@ module tb_foe
     end
   end
 
-  task automatic log_run(string name, int fmt, int kp, int ki, bit [PILOT_BITS-1:0] bank_bits);
-    $fwrite(log_fd, "X %s %h %h %h %h %h %h %h\n", name, fmt, kp, ki, 0, PERIOD, GROUPS, bank_bits);
+  task automatic log_run(string name, int fmt, int kp, int ki, int hdr_avg,
+                         bit [PILOT_BITS-1:0] bank_bits);
+    $fwrite(log_fd, "X %s %h %h %h %h %h %h %h %h\n", name, fmt, kp, ki, 0, PERIOD, GROUPS,
+            hdr_avg, bank_bits);
     log_on = 1'b1;
   endtask
 
@@ -90,18 +95,25 @@ module tb_foe
     int sel[2];
   } map_plan_t;
 
-  map_plan_t               plan       [       2];
+  map_plan_t               plan          [       2];
 
-  sym_blk_t                got_data   [BLOCKS+1];
-  phase_t    [SYMBOLS-1:0] got_phase  [BLOCKS+1];
-  ksb_blk_t                got_ksb    [BLOCKS+1];
-  blk_sb_t                 got_sb     [BLOCKS+1];
-  int                      got_freq   [BLOCKS+1];
+  sym_blk_t                got_data      [BLOCKS+1];
+  phase_t    [SYMBOLS-1:0] got_phase     [BLOCKS+1];
+  ksb_blk_t                got_ksb       [BLOCKS+1];
+  blk_sb_t                 got_sb        [BLOCKS+1];
+  int                      got_freq      [BLOCKS+1];
 
   real                     settled;
+  int                      stop_from = 0;
+  int                      stop_to = 0;
   int                      passed = 0;
   int                      failed = 0;
   int                      shown = 0;
+
+  // Steps with foe_run low, as dl_mon drives it across a restart
+  function automatic bit stopped(int k);
+    return (k >= stop_from) && (k < stop_to);
+  endfunction
 
   function automatic real uniform();
     return real'($urandom) / 4294967296.0;
@@ -164,7 +176,7 @@ module tb_foe
     int     phi;
     int     bad;
     longint limit;
-    limit   = 8191 * 65536;
+    limit   = FREQ_LIMIT;
     integ   = 0;
     word    = 0;
     updates = 0;
@@ -235,10 +247,15 @@ module tb_foe
       ep   = (longint'(error) <<< 16) >>> kp;
       isum = integ + ei;
       wsum = isum + ep;
-      if (b > FILL && b < freeze_block) begin
+      if (b > FILL && b < freeze_block && !stopped(b + UPDATE_DELAY)) begin
         integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
         word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
         updates++;
+      end
+      if (stopped(b + UPDATE_DELAY)) begin
+        integ   = 0;
+        word    = 0;
+        updates = 0;
       end
       freq_after[b] = int'(word >>> 16);
 
@@ -310,12 +327,14 @@ module tb_foe
   // One run with two mappings
   // ===========================================================================
   task automatic run(real offset, real amp, real noise, int kp, int ki, int bank, int freeze_block,
-                     string name);
+                     int stop_at, string name);
     bit  [1:0][PILOT_BITS-1:0] banks;
     int                        sent;
     int                        steps;
     real                       tolerance;
     tolerance = (noise > 0.1) ? 0.05 * ((offset < 0.0) ? -offset : offset) * 65536.0 + 16.0 : 24.0;
+    stop_from = stop_at;
+    stop_to   = (stop_at > 0) ? stop_at + STOP_STEPS : 0;
     make_stimulus(offset, amp, noise);
     for (int k = 0; k < PILOT_BITS; k += 32) begin
       banks[0][k+:32] = $urandom;
@@ -349,7 +368,7 @@ module tb_foe
     end else begin
       passed++;
     end
-    if (freeze_block > BLOCKS) log_run(name, 0, kp, ki, banks[bank]);
+    if (freeze_block > BLOCKS) log_run(name, 0, kp, ki, 0, banks[bank]);
     cfg_if.cfg.foe_freeze = 1'b1;
     cfg_if.pend           = (freeze_block <= BLOCKS);
     cfg_if.target         = seq_t'(freeze_block - 1);
@@ -364,6 +383,7 @@ module tb_foe
       end else begin
         sent++;
         in_if.step = 1'b1;
+        ctl_if.foe_run = !stopped(sent);
         in_if.sb = '0;
         in_if.sb.seq = seq_t'(sent - 1);
         in_if.sb.live = (sent > FILL);
@@ -411,6 +431,8 @@ module tb_foe
     #0.5 in_if.step = 1'b0;
     log_on = 1'b0;
     check(name, banks, bank, freeze_block, kp, ki);
+    stop_from = 0;
+    stop_to   = 0;
     if (pilot_if.foe_bank != bank[0]) begin
       failed++;
       $display("%s: foe_bank %0d, expected %0d", name, pilot_if.foe_bank, bank);
@@ -442,6 +464,7 @@ module tb_foe
   int     da_sel    [       2];
   int     da_target [       2];
   logic   got_loaded[BLOCKS+1];
+  logic   got_clamp [BLOCKS+1];
   int     got_perr  [BLOCKS+1];
   longint out_re    [BLOCKS+1] [2][SYMBOLS];
   longint out_im    [BLOCKS+1] [2][SYMBOLS];
@@ -498,10 +521,12 @@ module tb_foe
   endtask
 
   // Model of the loop, NCO, derotation and data-aided detector by steps
-  task automatic check_da(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int kp, int ki);
+  task automatic check_da(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int kp, int ki,
+                          int hdr_avg);
     int     f_after   [BLOCKS+DA_REQ_DELAY+OFF];
     int     n_after   [BLOCKS+DA_REQ_DELAY+OFF];
     longint e_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     c_after   [BLOCKS+DA_REQ_DELAY+OFF];
     int     req_kind  [               BLOCKS+1];
     int     req_angle [               BLOCKS+1];
     int     collect   [                      2];
@@ -514,7 +539,13 @@ module tb_foe
     int     phi;
     int     bad;
     int     loads;
-    limit     = 8191 * 65536;
+    int     clamp;
+    int     headers;
+    int     needed;
+    needed    = 1 << ((hdr_avg > 4) ? 4 : hdr_avg);
+    clamp     = 0;
+    headers   = 0;
+    limit     = FREQ_LIMIT;
     integ     = 0;
     word      = 0;
     filter    = PERR_START;
@@ -527,6 +558,7 @@ module tb_foe
     for (int k = 0; k < BLOCKS + DA_REQ_DELAY + OFF; k++) begin
       f_after[k] = 0;
       n_after[k] = 0;
+      c_after[k] = 0;
       e_after[k] = PERR_START;
     end
     for (int b = 0; b <= BLOCKS; b++) req_kind[b] = 0;
@@ -535,14 +567,21 @@ module tb_foe
       int loaded_now;
       int set_now;
       int b;
+      int stop_now;
       loaded_now = n_after[k-1+OFF];
       set_now    = 0;
+      stop_now   = stopped(k);
 
       // Loop update made in step k
       b          = k - DA_REQ_DELAY;
-      if (b >= 1 && b <= BLOCKS && req_kind[b] == 1 && loaded_now == 0) begin
+      if (stop_now != 0) begin
+        integ = 0;
+        word  = 0;
+        clamp = 0;
+      end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 1 && loaded_now == 0) begin
         longint sum;
         sum = word + (longint'(signed16(req_angle[b])) <<< 16);
+        clamp = (sum > limit || sum < -limit) ? 1 : 0;
         sum = (sum > limit) ? limit : (sum < -limit) ? -limit : sum;
         integ = sum;
         word = sum;
@@ -559,11 +598,12 @@ module tb_foe
         ep   = (e <<< 16) >>> kp;
         isum = integ + ei;
         wsum = integ + ei + ep;
+        clamp = (isum > limit || isum < -limit || wsum > limit || wsum < -limit) ? 1 : 0;
         integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
         word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
         filter = filter - (filter >>> 3) + ((e < 0) ? -e : e);
       end
-      if ((k - OUT_DELAY == da_target[0]) || (k - OUT_DELAY == da_target[1])) begin
+      if ((k - OUT_DELAY == da_target[0]) || (k - OUT_DELAY == da_target[1]) || stop_now != 0) begin
         loaded_now = 0;
         filter = PERR_START;
       end else if (set_now != 0) begin
@@ -572,6 +612,7 @@ module tb_foe
       n_after[k+OFF] = loaded_now;
       f_after[k+OFF] = int'(word >>> 16);
       e_after[k+OFF] = filter;
+      c_after[k+OFF] = clamp;
 
       // Block k on the output
       if (k <= BLOCKS) begin
@@ -616,6 +657,7 @@ module tb_foe
         if (got_freq[k] != f_after[k-1+OFF]) ok = 0;
         if (got_loaded[k] != n_after[k-1+OFF][0]) ok = 0;
         if (got_perr[k] != int'(e_after[k-1+OFF] >>> 3)) ok = 0;
+        if (got_clamp[k] != c_after[k-1+OFF][0]) ok = 0;
         if (ok != 0) passed++;
         else begin
           failed++;
@@ -639,11 +681,12 @@ module tb_foe
         longint pilot_re;
         longint pilot_im;
         int     pilot_any;
-        taken    = (b == da_target[0]) || (b == da_target[1]);
+        taken    = (b == da_target[0]) || (b == da_target[1]) || stopped(k);
         hold_off = (n_after[k-1+OFF] != 0) && !taken;
         if (taken) begin
           coarse_re = 0;
           coarse_im = 0;
+          headers   = 0;
         end
         for (int o = 0; o < 2; o++) begin
           int state;
@@ -704,7 +747,12 @@ module tb_foe
           else if (state == 1 && finish != 0) next[o] = 2;
           else next[o] = state;
         end
-        complete  = (next[0] == 2) && (next[1] == 2);
+        complete = (next[0] == 2) && (next[1] == 2) ? 1 : 0;
+        if (complete != 0 && headers + 1 < needed) begin
+          complete = 0;
+          headers++;
+          next = '{0, 0};
+        end
         pilot_re  = 0;
         pilot_im  = 0;
         pilot_any = 0;
@@ -726,6 +774,7 @@ module tb_foe
           end
           coarse_re = 0;
           coarse_im = 0;
+          headers   = 0;
           collect   = '{0, 0};
         end else begin
           collect = next;
@@ -744,7 +793,7 @@ module tb_foe
   endtask
 
   task automatic run_da(real offset, int fmt, real noise, int kp, int ki, int bank, int remap,
-                        string name);
+                        int hdr_avg, int stop_at, string name);
     bit [1:0][PILOT_BITS-1:0] banks;
     int                       sent;
     int                       steps;
@@ -754,6 +803,8 @@ module tb_foe
     end
     da_target[0] = FILL + 30;
     da_target[1] = (remap != 0) ? BLOCKS / 2 : BLOCKS + 100;
+    stop_from    = stop_at;
+    stop_to      = (stop_at > 0) ? stop_at + STOP_STEPS : 0;
     make_qam(offset, fmt, noise, banks, bank);
 
     rst_n                   = 1'b0;
@@ -761,6 +812,7 @@ module tb_foe
     cfg_if.cfg.fmt          = fmt_e'(fmt);
     cfg_if.cfg.foe_kp_shift = 5'(kp);
     cfg_if.cfg.foe_ki_shift = 5'(ki);
+    cfg_if.cfg.foe_hdr_avg  = 3'(hdr_avg);
     cfg_if.cfg.pilot_period = 8'(PERIOD);
     cfg_if.cfg.pilot_groups = 8'(GROUPS);
     cfg_if.cfg.pilot_bank   = bank[0];
@@ -775,7 +827,7 @@ module tb_foe
     in_if.step              = 1'b0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
-    log_run(name, fmt, kp, ki, banks[bank]);
+    log_run(name, fmt, kp, ki, hdr_avg, banks[bank]);
 
     sent  = 0;
     steps = 0;
@@ -787,6 +839,7 @@ module tb_foe
       end else begin
         sent++;
         in_if.step = 1'b1;
+        ctl_if.foe_run = !stopped(sent);
         in_if.sb = '0;
         in_if.sb.seq = seq_t'(sent - 1);
         in_if.sb.live = (sent > FILL);
@@ -819,6 +872,7 @@ module tb_foe
         if (steps <= BLOCKS) begin
           got_freq[steps]   = int'(stat_if.foe_freq);
           got_loaded[steps] = stat_if.foe_loaded;
+          got_clamp[steps]  = stat_if.foe_clamp;
           got_perr[steps]   = int'(stat_if.foe_perr);
         end
       end
@@ -826,9 +880,29 @@ module tb_foe
     @(posedge clk);
     #0.5 in_if.step = 1'b0;
     log_on = 1'b0;
-    check_da(name, banks, bank, kp, ki);
-    if (settled - offset * 65536.0 > 8.0 || offset * 65536.0 - settled > 8.0 ||
-        got_loaded[BLOCKS] != 1'b1 || got_perr[BLOCKS] > 1200) begin
+    ctl_if.foe_run = 1'b1;
+    stop_from = 0;
+    stop_to = 0;
+    check_da(name, banks, bank, kp, ki, hdr_avg);
+    if (offset * 65536.0 > real'(FREQ_LIMIT >>> 16)) begin
+      // Beyond the range the load clips and sets foe_clamp
+      int clamped;
+      int top;
+      clamped = 0;
+      top = 0;
+      for (int k = 1; k <= BLOCKS; k++) begin
+        if (got_clamp[k]) clamped++;
+        if (got_freq[k] == int'(FREQ_LIMIT >>> 16)) top++;
+      end
+      if (clamped == 0 || top == 0 || got_loaded[BLOCKS] != 1'b1) begin
+        failed++;
+        $display("%s: %0d blocks clamped, %0d at the limit, loaded %0d", name, clamped, top,
+                 got_loaded[BLOCKS]);
+      end else begin
+        passed++;
+      end
+    end else if (settled - offset * 65536.0 > 8.0 || offset * 65536.0 - settled > 8.0 ||
+                 got_loaded[BLOCKS] != 1'b1 || got_perr[BLOCKS] > 1200) begin
       failed++;
       $display("%s: loop settled at %0.1f, offset is %0.1f, pilot error %0d", name, settled,
                offset * 65536.0, got_perr[BLOCKS]);
@@ -853,25 +927,42 @@ module tb_foe
     ctl_if.nv        = '0;
     rst_n            = 1'b0;
 
-    run(0.03, 200.0, 0.05, 2, 6, 0, BLOCKS + 1, "offset_plus");
-    run(-0.05, 120.0, 0.05, 2, 6, 1, BLOCKS + 1, "offset_minus");
-    run(0.0, 300.0, 0.05, 2, 6, 0, BLOCKS + 1, "offset_zero");
-    run(0.1, 250.0, 0.05, 2, 6, 1, 300, "freeze");
+    run(0.03, 200.0, 0.05, 2, 6, 0, BLOCKS + 1, 0, "offset_plus");
+    run(-0.05, 120.0, 0.05, 2, 6, 1, BLOCKS + 1, 0, "offset_minus");
+    run(0.0, 300.0, 0.05, 2, 6, 0, BLOCKS + 1, 0, "offset_zero");
+    run(0.1, 250.0, 0.05, 2, 6, 1, 300, 0, "freeze");
 
     // Narrow loop at a low SNR, as programmed at the top level
-    run(0.01, 200.0, 0.15, 6, 12, 0, BLOCKS + 1, "narrow_noisy");
-    run(-0.02, 200.0, 0.05, 10, 18, 1, BLOCKS + 1, "reset_gains");
+    run(0.01, 200.0, 0.15, 6, 12, 0, BLOCKS + 1, 0, "narrow_noisy");
+    run(-0.02, 200.0, 0.05, 10, 18, 1, BLOCKS + 1, 0, "reset_gains");
+
+    // A restart of acquisition clears the loop, which acquires again
+    run(0.04, 200.0, 0.05, 2, 6, 0, BLOCKS + 1, 1800, "restart");
 
     // Data-aided acquisition near 500 MHz at two samples per symbol
     da_pos = '{70, 5};
     da_sel = '{1, 0};
-    run_da(0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 0, 0, "da_16qam_plus");
+    run_da(0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 0, 0, 0, 0, "da_16qam_plus");
     da_pos = '{100, 90};
     da_sel = '{0, 1};
-    run_da(-0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 1, 1, "da_16qam_minus_remap");
+    run_da(-0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 1, 1, 0, 0, "da_16qam_minus_remap");
     da_pos = '{3, 20};
     da_sel = '{0, 0};
-    run_da(0.021, 2, 3.0, DA_KP, DA_KP + DA_KI_STEP + 1, 0, 0, "da_64qam");
+    run_da(0.021, 2, 3.0, DA_KP, DA_KP + DA_KI_STEP + 1, 0, 0, 0, 0, "da_64qam");
+
+    // Coarse estimate over several headers, and a restart of acquisition
+    // that clears the loop between two loads
+    da_pos = '{40, 41};
+    da_sel = '{1, 1};
+    run_da(0.0434, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 0, 0, 2, 1500, "da_16qam_avg4_stop");
+    da_pos = '{12, 110};
+    da_sel = '{0, 1};
+    run_da(-0.03, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 1, 1, 7, 0, "da_16qam_avg16_remap");
+
+    // Beyond the detector range the load clips and sets foe_clamp
+    da_pos = '{70, 5};
+    da_sel = '{1, 0};
+    run_da(0.07, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 0, 0, 0, 0, "da_16qam_range");
 
     $fclose(log_fd);
     $display("TEST tb_foe: %0d passed, %0d failed", passed, failed);
