@@ -881,9 +881,9 @@ module tb_foe
     #0.5 in_if.step = 1'b0;
     log_on = 1'b0;
     ctl_if.foe_run = 1'b1;
-    stop_from = 0;
-    stop_to = 0;
     check_da(name, banks, bank, kp, ki, hdr_avg);
+    stop_from = 0;
+    stop_to   = 0;
     if (offset * 65536.0 > real'(FREQ_LIMIT >>> 16)) begin
       // Beyond the range the load clips and sets foe_clamp
       int clamped;
