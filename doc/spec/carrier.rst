@@ -388,7 +388,7 @@ where ``F'`` is the frequency after the update from block ``b-2`` and
 symbol, which is the range in which the detector is unambiguous
 (``|8f| < 1/2``). At the slowest symbol rate of the full build
 (9.216 GBd at 2.5 samples per symbol) an offset of 500 MHz is 0.054 turn per
-symbol (3,559 units), which is inside that range.
+symbol (3,556 units), which is inside that range.
 
 The integral shift ``g`` is 6 for the first 128 updates, 7 for the next 128,
 8 for the next 256, and so on up to ``ki``. Until it reaches ``ki`` the
@@ -404,9 +404,10 @@ reaches ``F`` directly.
 In every step in which ``ctl.foe_run`` is low, the loop state is cleared at
 the end of the step: ``I``, ``W`` and ``U`` to zero, ``N`` to zero and ``E``
 to 524287 (section 2.12), together with the header collection of
-section 2.11, and ``stat.foe_clamp`` is cleared. dl_mon holds ``foe_run`` low from the restart of acquisition
-until ACQ_FRAME, so every acquisition attempt starts from the state of
-reset. ``V``, the NCO phase and the position counters are not cleared.
+section 2.11, and ``stat.foe_clamp`` is cleared. dl_mon holds ``foe_run``
+low from the restart of acquisition until ACQ_FRAME, so every acquisition
+attempt starts from the state of reset. ``V``, the NCO phase and the
+position counters are not cleared.
 
 The update from block ``b`` is made only when block ``b`` is live
 (section 2.8), its format is QPSK (``fmt`` 0 or 3), ``foe_freeze`` of the
@@ -677,8 +678,9 @@ sets
 * ``E = E - (E >> 3) + |e|`` (19 bits unsigned),
 
 and ``stat.foe_clamp`` as the detector update does. ``U`` holds. ``E`` is
-set to 524287 by reset and by a mapping taken, so ``stat.foe_perr`` reads
-65535 until the pilots have been tracked.
+set to 524287 by reset, by a mapping taken and in a step without
+``ctl.foe_run``, so ``stat.foe_perr`` reads 65535 until the pilots have been
+tracked.
 
 The pilots sit on the reference ring, so a pilot at the right phase gives
 ``r * conj(h)`` of about 256 on the real axis in every format (it was about
@@ -704,10 +706,12 @@ settling.
 The pilot loop pulls in only from a small residual frequency ``R`` left by
 the coarse estimate, in 2\ :sup:`-16` turn per symbol. The error ``e`` is
 limited to half a turn, so the proportional path alone holds at most
-``|R| = 2^(15-kp)`` (8 at ``kp`` 12), and the integrator adds little to this
-within the loop delay. From a larger residual the phase slips by whole turns
-without locking. The residual of the coarse estimate is therefore the
-spread of the header estimate, and ``K`` must make it small against
+``|R| = 2^(15-kp)`` (8 at ``kp`` 12), and the integrator extends the pull-in
+to less than ``2^(16-kp)``. From a larger residual the phase slips by whole
+turns without locking. A residual below ``1/(2*P)`` turn per symbol, which
+keeps the phase step between pilots under half a turn, is not enough,
+because the loop delay spans many pilots. The residual is the error of the
+header estimate, so ``K`` must make its spread small against
 ``2^(15-kp)``. For one header the spread is set by the noise on the first
 and last header symbols and by the laser phase noise over the header. At the
 target SNR of 16QAM (Es/N0 16.5 dB) and a linewidth of 200 kHz at 11.52 GBd
