@@ -142,18 +142,22 @@ The following table lists the tests that fail and the targets not met.
    * - KI-62
      - ``top_rate_limit_foe``: a QPSK carrier offset of 0.0651 of the symbol
        rate (600 MHz at 2.5 samples per symbol), beyond the range of
-       1/16 turn per symbol, sets no FOE_CLAMP.
+       1/16 turn per symbol, sets no FOE_CLAMP in most acquisition attempts,
+       and one attempt can reach tracking.
      - The fourth-power detector cannot tell such an offset from its alias
-       0.0651 - 1/8 = -0.0599, which lies inside the range, so the loop locks
-       to the alias without reaching the clip (Carrier recovery,
-       section 2.13). The loop frequency is now clipped at the detector
-       range, and the loop state is cleared in every step without
-       ``foe_run``, so each acquisition attempt starts from zero.
-       Acquisition restarts through the ACQ_FRAME timeout and the register
-       port answers. For 16QAM and 64QAM the header load clips and sets
-       FOE_CLAMP (unit test ``da_16qam_range``). For QPSK the offset is not
-       detectable by dl_foe, and the test expects a flag that the
-       specification does not give.
+       0.0651 - 1/8 = -0.0599, which lies inside the range, so the loop
+       usually locks to the alias without reaching the clip (Carrier
+       recovery, section 2.13). The loop frequency is now clipped at the
+       detector range, and the loop state is cleared in every step without
+       ``foe_run``, so each attempt starts from zero. In the last run,
+       attempts 1 to 18 locked to the alias (F -3,916 to -3,943) and ended
+       in the ACQ_FRAME timeout. In attempt 19 the loop ran to the clip,
+       which set FOE_CLAMP, and with a residual of 171 units of
+       2\ :sup:`-16` turn per symbol the header was found and ACQ_TRACK was
+       entered, which the test's check that tracking is never entered
+       fails. Whether tracking at the clip should be prevented is not
+       decided. For 16QAM the header load clips and sets FOE_CLAMP
+       (``top_rate_limit_foe_16qam`` and unit run ``da_16qam_range``).
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -244,6 +248,19 @@ are not yet fixed.
    * - ID
      - Limitation
      - Reason or state
+   * - KI-100
+     - The 16QAM and 64QAM acquisition of the full build at the default
+       frame is budgeted for one attempt, but with HDR_AVG 3 of the start-up
+       settings an attempt can end in the ACQ_FOE_DA timeout.
+     - Eight headers leave the coarse estimate a spread of about 8 units of
+       2\ :sup:`-16` turn per symbol at the 16QAM target SNR (Carrier
+       recovery, section 2.12, by calculation), at the edge of what the
+       pilot loop holds with ``kp`` 12. ``top_acq_16qam`` (reduced build,
+       8 headers) loads 3,573 and 3,563 against a settled 3,551, does not
+       pull in on its first attempt and tracks after one restart. Sixteen
+       headers, as the penalty links use, do not fit the budget at
+       ``L`` = 2,048. The full-build acquisition rows have not been run
+       (KI-58).
    * - KI-20
      - CI runs the shorter proofs only.
      - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (59

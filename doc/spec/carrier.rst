@@ -724,13 +724,17 @@ calculation from the header length and is the same for every pilot period.
 
 An offset ``f`` with ``1/16 < |f| < 1/8`` turn per symbol has the same
 fourth power as ``f - sign(f)/8``, which lies inside the range. For QPSK
-the loop therefore locks to that alias without reaching the clip, and the
-symbols leave dl_foe turning by 1/8 turn per symbol. dl_foe cannot tell this
-from a true offset of ``f - sign(f)/8`` and sets no ``stat.foe_clamp``. The
-superframe header is not found in such a stream, so acquisition ends in the
-ACQ_FRAME timeout and restarts with the loop cleared. An offset that moves
-beyond the range while the loop tracks it pushes ``W`` to the clip and sets
-``stat.foe_clamp``.
+the loop therefore normally locks to that alias without reaching the clip,
+and the symbols leave dl_foe turning by 1/8 turn per symbol. dl_foe cannot
+tell this from a true offset of ``f - sign(f)/8`` and sets no
+``stat.foe_clamp``. The superframe header is not found in such a stream, so
+acquisition ends in the ACQ_FRAME timeout and restarts with the loop
+cleared. Just beyond the range, where ``8f`` lies close to half a turn, the
+noise of the detector can instead carry the loop up to the clip, which sets
+``stat.foe_clamp``. The residual ``f - sign(f)*4095/65536`` is then small,
+and when dl_cpr and dl_frame work at that residual the link can reach
+ACQ_TRACK with the flag set. An offset that moves beyond the range while the
+loop tracks it also pushes ``W`` to the clip and sets ``stat.foe_clamp``.
 
 For 16QAM and 64QAM the header estimate is unambiguous up to half a turn per
 symbol, and the load clips any offset beyond the range and sets
