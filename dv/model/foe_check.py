@@ -16,7 +16,7 @@ from dl_model.params import LAT_FOE, POS_W, SYM_W, build  # noqa: E402
 from dl_model.unitio import (pack_complex, pack_ksb, pack_phase, unpack_complex,  # noqa: E402
                              unpack_sb)
 
-SETTINGS = ("fmt", "foe_kp_shift", "foe_ki_shift", "foe_freeze", "pilot_period", "pilot_groups")
+SETTINGS = ("fmt", "foe_kp_shift", "foe_ki_shift", "foe_freeze", "pilot_period", "pilot_groups", "foe_hdr_avg")
 
 
 # =============================================================================

@@ -25,11 +25,12 @@ F_LAG        = 2
 AVERAGE_SHIFT = 4
 WEIGHT_STEPS  = (5931642, 8388608, 11863283)
 LOOP_FRAC    = 16
-LOOP_LIMIT   = 8191 << LOOP_FRAC
+LOOP_LIMIT   = 4095 << LOOP_FRAC
 UPDATE_HOLD  = 1 << 30
 GEAR_START   = 6
 DA_DELAY     = 21
 PERR_RESET   = (1 << 19) - 1
+HDR_AVG_MAX  = 4
 
 
 # =============================================================================
@@ -212,6 +213,7 @@ class Foe:
         self.loaded_end = {}
         self.perr_filter = PERR_RESET
         self.collect_sum = np.zeros(2, dtype=np.int64)
+        self.headers = 0
         self.collecting = ["idle", "idle"]
         self.da_prev = None
         self.da_events = {}
@@ -272,6 +274,13 @@ class Foe:
         self.freq = self.word >> LOOP_FRAC
         self.perr_filter = self.perr_filter - (self.perr_filter >> 3) + abs(e)
 
+    def clear_loop(self):
+        self.integ = 0
+        self.word = 0
+        self.updates = 0
+        self.freq = 0
+        self.clamp = 0
+
     def load(self, c):
         word = self.word + (int(signed16(c)) << LOOP_FRAC)
         clipped = min(max(word, -LOOP_LIMIT), LOOP_LIMIT)
@@ -306,6 +315,10 @@ class Foe:
                 self.load(value)
             elif kind == "pilot":
                 self.pilot_update(value, block_cfg)
+
+        # The loop starts from its reset state in every acquisition attempt
+        if not foe_run:
+            self.clear_loop()
         self.freq_end[b] = self.freq
         self.freq_end.pop(b - 8, None)
 
@@ -330,7 +343,7 @@ class Foe:
         result = FoeOut(sb.seq if sb is not None else None, sb, data, mark, known, phase, live, position)
         self.outputs.append(result)
         out = self.outputs.popleft()
-        self.data_aided(out, b)
+        self.data_aided(out, b, foe_run)
         self.loaded_end[b] = self.loaded
         self.loaded_end.pop(b - 8, None)
         return out
@@ -338,23 +351,27 @@ class Foe:
     # -------------------------------------------------------------------------
     # Data-aided detector on the output block of step b
     # -------------------------------------------------------------------------
-    def data_aided(self, out, b):
+    def data_aided(self, out, b, foe_run=1):
         block = b - LAT_FOE
-        mapped = self.map_out_step == b
+
+        # A step with foe_run low restarts the collection as a mapping does
+        mapped = self.map_out_step == b or not foe_run
         loaded = 0 if mapped else self.loaded_start
         if mapped:
             self.collecting = ["idle", "idle"]
             self.collect_sum[:] = 0
+            self.headers = 0
         event = None
         if out is not None and out.sb is not None and out.position is not None:
+            cfg = self.cfg_of.get(block)
             completion = None
             if loaded:
                 self.collecting = ["idle", "idle"]
             else:
-                completion = self.collect(out)
+                headers = 1 << min(cfg.foe_hdr_avg, HDR_AVG_MAX) if cfg is not None else 1
+                completion = self.collect(out, headers)
             # A request is due for a live QAM block without foe_freeze, and
             # displaces the detector update even when N or foe_run stop it
-            cfg = self.cfg_of.get(block)
             if out.live and cfg is not None and is_qam(cfg.fmt) and not cfg.foe_freeze:
                 pilots = out.ksb_mark[0] == MARK_PILOT
                 if completion is not None:
@@ -376,8 +393,9 @@ class Foe:
             self.loaded = 0
             self.perr_filter = PERR_RESET
 
-    def collect(self, out):
-        """Header products of both outputs. Returns the angle at a completion."""
+    def collect(self, out, headers=1):
+        """Header products of both outputs. Returns the angle once the products
+        of the given number of whole headers are summed."""
         s = self.symbols
         if self.da_prev is None:
             prev_r = np.zeros((2, 2), dtype=np.int64)
@@ -407,9 +425,13 @@ class Foe:
                         self.collecting[o] = "done"
                         done_in_block = True
         if done_in_block and self.collecting == ["done", "done"]:
+            self.collecting = ["idle", "idle"]
+            if self.headers + 1 < headers:
+                self.headers += 1
+                return None
             angle = vector_angle_scalar(*self.collect_sum.tolist())
             self.collect_sum[:] = 0
-            self.collecting = ["idle", "idle"]
+            self.headers = 0
             return angle
         return None
 

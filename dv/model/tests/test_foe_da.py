@@ -95,7 +95,7 @@ def test_check_script_round_trip(tmp_path, capsys):
                   foe_kp_shift=9, foe_ki_shift=12)
     pos = (TARGET * S) % LENGTH
     foe = Foe(SIZES)
-    lines = [f"X da {FMT_16QAM:x} 9 c 0 {PERIOD:x} {GROUPS:x} {bits:x}"]
+    lines = [f"X da {FMT_16QAM:x} 9 c 0 {PERIOD:x} {GROUPS:x} 0 {bits:x}"]
     outputs = []
     for n in range(150):
         block = Block(n)
@@ -115,3 +115,133 @@ def test_check_script_round_trip(tmp_path, capsys):
     outputs[120] = outputs[120][:-1] + ("0" if outputs[120][-1] != "0" else "1")
     log.write_text("\n".join(lines + outputs) + "\n")
     assert foe_check.main([str(log)]) == 1 and " 1 failed" in capsys.readouterr().out
+
+
+# -----------------------------------------------------------------------------
+# Header sum over K superframes, loop clear while foe_run is low
+# -----------------------------------------------------------------------------
+FIRST_DONE = 79
+SUPERFRAME_BLOCKS = LENGTH // S
+
+
+def run_steps(offset, blocks, hdr_avg=0, low=(0, 0), noise=0.0, seed=3, fmt=FMT_16QAM):
+    """Loads as (step, c, F after the load) and the outputs of every step."""
+    rng = np.random.default_rng(seed)
+    bits, codes = bank_and_codes(rng)
+    cfg = replace(reset_config(), fmt=fmt, pilot_period=PERIOD, pilot_groups=GROUPS,
+                  foe_kp_shift=9, foe_ki_shift=12, foe_hdr_avg=hdr_avg)
+    y = superframe_symbols(blocks * S, codes, rng, offset)
+    if noise:
+        y = sat(y + np.round(noise * rng.normal(size=y.shape)).astype(np.int64), 10)
+    foe = Foe(SIZES)
+    pos = (TARGET * S) % LENGTH
+    map_state = (True, TARGET, [0, 1], [pos, pos])
+    loads = []
+    load = foe.load
+
+    def recorded(c):
+        load(c)
+        loads.append((foe.block - 1, int(c), foe.freq))
+    foe.load = recorded
+    outputs = []
+    for n in range(blocks):
+        run_bit = 0 if low[0] <= n < low[1] else 1
+        outputs.append(foe.step((y[:, n * S:(n + 1) * S], Block(n)), cfg, run_bit, map_state, [bits, bits]))
+    return foe, loads, outputs
+
+
+def header_sum(outputs, first_done, count):
+    """C of count whole headers of both outputs, the first ending in block
+    first_done, taken from the output stream."""
+    from dl_model.foe import MARK_HEADER, quadrant
+
+    blocks = [out for out in outputs if out is not None and out.position is not None]
+    last = first_done + (count - 1) * SUPERFRAME_BLOCKS
+    begin = first_done - 64 // S
+    total = np.zeros(2, dtype=np.int64)
+    for o in range(2):
+        r = np.concatenate([out.data[o] for out in blocks if begin <= out.sb.seq <= last])
+        known = np.concatenate([out.ksb_known[o] for out in blocks if begin <= out.sb.seq <= last])
+        mark = np.concatenate([out.ksb_mark[o] for out in blocks if begin <= out.sb.seq <= last])
+        position = np.concatenate([out.position[o] for out in blocks if begin <= out.sb.seq <= last])
+        for i in range(1, len(r)):
+            if mark[i] != MARK_HEADER or position[i] == 0:
+                continue
+            re = int(r[i, 0] * r[i - 1, 0] + r[i, 1] * r[i - 1, 1])
+            im = int(r[i, 1] * r[i - 1, 0] - r[i, 0] * r[i - 1, 1])
+            for _ in range((quadrant(known[i]) - quadrant(known[i - 1])) % 4):
+                re, im = im, -re
+            total += (re, im)
+    return total
+
+
+def test_header_sum_loads_after_k_headers():
+    offset = 0.01
+    for hdr_avg, count in ((0, 1), (1, 2), (2, 4), (4, 16), (7, 16)):
+        done = FIRST_DONE + (count - 1) * SUPERFRAME_BLOCKS
+        foe, loads, _ = run_steps(offset, done + 30, hdr_avg=hdr_avg)
+        assert [step for step, _, _ in loads] == [done + 21], hdr_avg
+        assert abs(loads[0][2] - offset * 65536) <= 8
+        assert foe.headers == 0
+
+
+def test_header_sum_is_the_exact_sum_of_k_headers():
+    from dl_model.foe import vector_angle_scalar
+
+    count = 4
+    foe, loads, outputs = run_steps(0.003, FIRST_DONE + 3 * SUPERFRAME_BLOCKS + 30, hdr_avg=2, noise=40.0)
+    total = header_sum(outputs, FIRST_DONE, count)
+    assert len(loads) == 1 and loads[0][1] == vector_angle_scalar(*total.tolist())
+    # One header alone gives another estimate at this noise
+    single = header_sum(outputs, FIRST_DONE + 3 * SUPERFRAME_BLOCKS, 1)
+    assert vector_angle_scalar(*single.tolist()) != loads[0][1]
+
+
+def test_foe_run_low_clears_the_loop_and_the_header_count():
+    # Four headers end in blocks 79, 143, 207 and 271. foe_run low in steps
+    # 150 to 175 drops the two collected, and the collection restarts at the
+    # header of block 192, so the fourth header ends in block 399.
+    foe, loads, _ = run_steps(0.01, 430, hdr_avg=2, low=(150, 176))
+    assert [step for step, _, _ in loads] == [399 + 21]
+
+    # A load, then a window without foe_run: the loop holds its reset state
+    # until the next whole header after the window is loaded
+    offset = 0.01
+    rng_blocks = 340
+    foe, loads, _ = run_steps(offset, rng_blocks, low=(300, 330))
+    assert (foe.integ, foe.word, foe.updates, foe.freq, foe.clamp, foe.loaded) == (0, 0, 0, 0, 0, 0)
+    assert foe.perr == PERR_RESET >> 3
+    foe, loads, _ = run_steps(offset, 430, low=(300, 330))
+    # The out block of the last low step is 325, inside the header of block 320
+    assert [step for step, _, _ in loads] == [FIRST_DONE + 21, 399 + 21]
+    assert abs(loads[1][2] - offset * 65536) <= 8
+
+
+def test_load_clips_at_the_detector_range():
+    from dl_model.foe import LOOP_LIMIT
+
+    offset = 0.07
+    foe, loads, _ = run_steps(offset, FIRST_DONE + 25)
+    assert abs(loads[0][1] - offset * 65536) <= 8
+    assert loads[0][2] == 4095 and foe.word == LOOP_LIMIT and foe.clamp == 1
+
+
+def test_qpsk_loop_restarts_from_reset_without_foe_run():
+    from dl_model.config import reset_config as config
+
+    rng = np.random.default_rng(6)
+    foe = Foe(SIZES)
+    cfg = config()
+    points = 200 * (1 - 2 * rng.integers(0, 2, size=(2, 400 * S, 2)))
+    turn = np.exp(2j * np.pi * 0.004 * np.arange(400 * S))
+    value = (points[..., 0] + 1j * points[..., 1]) * turn
+    y = np.stack([np.round(value.real), np.round(value.imag)], axis=-1).astype(np.int64)
+    history = []
+    for n in range(400):
+        run_bit = 0 if 300 <= n < 302 else 1
+        foe.step((y[:, n * S:(n + 1) * S], Block(n)), cfg, run_bit, None, [0, 0])
+        history.append((foe.updates, foe.integ, foe.freq))
+    assert history[299][0] > 250 and history[299][2] != 0
+    assert history[300] == (0, 0, 0) and history[301] == (0, 0, 0)
+    # The detector updates go on from the first gear after the window
+    assert history[302][0] == 1

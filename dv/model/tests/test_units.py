@@ -200,7 +200,7 @@ def test_foe_first_updates_follow_the_running_mean():
     foe = Foe(build("reduced"))
     foe.integ = LOOP_LIMIT - 10
     foe.update(1, 4000, cfg, True)
-    assert (foe.integ, foe.word, foe.freq, foe.clamp) == (LOOP_LIMIT, LOOP_LIMIT, 8191, 1)
+    assert (foe.integ, foe.word, foe.freq, foe.clamp) == (LOOP_LIMIT, LOOP_LIMIT, 4095, 1)
 
 
 def test_foe_detector_weights_and_vector_average():
