@@ -245,3 +245,12 @@ def test_qpsk_loop_restarts_from_reset_without_foe_run():
     assert history[300] == (0, 0, 0) and history[301] == (0, 0, 0)
     # The detector updates go on from the first gear after the window
     assert history[302][0] == 1
+
+
+def test_load_in_flight_is_made_after_a_short_foe_run_low_window():
+    # The completion of block 79 is due in step 100. A window of three steps
+    # without foe_run before it clears the loop but not the request.
+    offset = 0.01
+    foe, loads, _ = run_steps(offset, 110, low=(90, 93))
+    assert [step for step, _, _ in loads] == [FIRST_DONE + 21]
+    assert abs(loads[0][2] - offset * 65536) <= 8 and foe.loaded
