@@ -65,11 +65,17 @@ ACQ_TIMES = {
 TED_GAINS = {"qpsk": (8, 14),  "qam": (8, 14)}
 FOE_GAINS = {"qpsk": (10, 18), "qam": (12, 18)}
 
-# Headers summed by the coarse estimate of the QAM formats: 16 up to a
-# superframe of 1,024 symbols, 8 above
-HDR_AVG_SHORT = 4
-HDR_AVG_LONG  = 3
-HDR_AVG_SPLIT = 1024
+# Headers summed by the coarse estimate of the QAM formats: the largest
+# HDR_AVG, at most 4, whose 2^HDR_AVG superframes span at most 512 steps
+HDR_AVG_MAX   = 4
+HDR_AVG_STEPS = 512
+
+
+def header_average(length, symbols):
+    value = 0
+    while value < HDR_AVG_MAX and (2 << value) * length <= HDR_AVG_STEPS * symbols:
+        value += 1
+    return value
 
 # INGRESS with DC_SHIFT 14 and every other field at its reset value
 INGRESS_TRACK = (1 << 0) | (14 << 4) | (1 << 8) | (10 << 12) | (6 << 20)
@@ -84,9 +90,7 @@ def start_up_writes(fmt):
     kp, ki = TED_GAINS[group]
     writes.append((TED_LOOP, (ki << 8) | kp))
     kp, ki = FOE_GAINS[group]
-    hdr_avg = 0
-    if group == "qam":
-        hdr_avg = HDR_AVG_SHORT if frame_format().length <= HDR_AVG_SPLIT else HDR_AVG_LONG
+    hdr_avg = header_average(frame_format().length, build("full").symbols) if group == "qam" else 0
     writes.append((FOE_LOOP, (hdr_avg << 20) | (ki << 8) | kp))
     return writes
 

@@ -254,3 +254,10 @@ def test_load_in_flight_is_made_after_a_short_foe_run_low_window():
     foe, loads, _ = run_steps(offset, 110, low=(90, 93))
     assert [step for step, _, _ in loads] == [FIRST_DONE + 21]
     assert abs(loads[0][2] - offset * 65536) <= 8 and foe.loaded
+
+
+def test_start_up_header_count_follows_the_frame_length():
+    from penalty import header_average
+
+    assert [header_average(length, 32) for length in (256, 1024, 1040, 2048, 8192)] == [4, 4, 3, 3, 1]
+    assert [header_average(length, 4) for length in (96, 256, 1024)] == [4, 3, 1]
