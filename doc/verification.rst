@@ -322,10 +322,12 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - latency above 2.0 samples per symbol
      -
    * - rate_limit
-     - A carrier offset beyond the range (``+limit=foe``) or a rate beyond
-       the timing range (``+limit=ted``). The clamp bit and interrupt are
-       set, acquisition restarts through its timeout and never hangs, the
-       register port answers, and a tap snapshot matches the model.
+     - A carrier offset beyond the range (``+limit=foe``, where a 16QAM or
+       64QAM header load clips) or a rate beyond the timing range
+       (``+limit=ted``). The clamp bit and interrupt are set, acquisition
+       restarts through its timeout at least twice without entering
+       tracking and never hangs, the register port answers, and a tap
+       snapshot matches the model.
      - loop limits, timeout restart
      -
    * - acq

@@ -40,10 +40,13 @@ task automatic rate_registers();
 endtask
 
 // Start-up settings of the Monitor section, for the format of the stream:
-// every state but ACQ_CMA ends by a timeout, and the QAM states are short
+// every state but ACQ_CMA ends by a timeout, and the QAM states are short.
+// The QAM coarse estimate sums the most headers, up to 16, that fit in 512
+// steps.
 task automatic startup_settings();
-  int          dwell  [6];
-  int          timeout[6];
+  int          dwell   [6];
+  int          timeout [6];
+  int          hdr_avg;
   logic [31:0] word;
   dwell   = '{64, 256, 1024, 256, 0, 64};
   timeout = '{1024, 2048, 0, 2048, 4096, 2048};
@@ -55,9 +58,13 @@ task automatic startup_settings();
   rd("TED_LOOP", word);
   wr("TED_LOOP", (word & ~(mask_of("TED_LOOP_KP_SHIFT") | mask_of("TED_LOOP_KI_SHIFT"))) | put(
      "TED_LOOP_KP_SHIFT", 8) | put("TED_LOOP_KI_SHIFT", 14));
+  hdr_avg = 0;
+  if (fmt_code == 1 || fmt_code == 2)
+    while (hdr_avg < 4 && (2 << hdr_avg) * tx.frame_len <= 512 * SYMBOLS) hdr_avg++;
   rd("FOE_LOOP", word);
-  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT"))) | put(
-     "FOE_LOOP_KP_SHIFT", fmt_code == 0 ? 10 : 12) | put("FOE_LOOP_KI_SHIFT", 18));
+  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT") | mask_of(
+     "FOE_LOOP_HDR_AVG"))) | put("FOE_LOOP_KP_SHIFT", fmt_code == 0 ? 10 : 12) | put(
+     "FOE_LOOP_KI_SHIFT", 18) | put("FOE_LOOP_HDR_AVG", hdr_avg));
 endtask
 
 // The last states before tracking: CMA and frame lock for QPSK
@@ -302,6 +309,7 @@ task automatic test_rate_limit();
   check(get(word, "ERR_ACQ_TIMEOUT") == 1 && get(word, "ERR_ACQ_RESTART") == 1, {
         limit, ": acquisition restarted through a state timeout"});
   check(restarts >= 2, $sformatf("%s: %0d restarts counted", limit, restarts));
+  check(get(word, "ERR_TRACK") == 0, {limit, ": tracking never entered"});
 
   // No LLR leaves, so a tap snapshot gives the model its comparison
   take_snapshot(done);
