@@ -83,32 +83,36 @@ The following table lists the tests that fail and the targets not met.
        Its last run reached tracking and matched the model with a BER of
        9.03e-3 at 14.8 dB against its bound of 3.92e-3.
      - The 64QAM penalty target now passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.50 dB, floating-point model
-       16.11 dB, 0.39 dB against the limit of 0.5 dB), with the DC estimate
+       2\ :sup:`21` bits: bit-true model 16.60 dB, floating-point model
+       16.11 dB, 0.49 dB against the limit of 0.5 dB), with the DC estimate
        of 16 fractional bits and the start-up settings of the Monitor
-       specification, ``DC_SHIFT`` 14 in tracking. Before the DC change the
-       stage attribution (``make penalty-64qam``) put 0.35 dB in the DC
-       removal, whose estimate followed the mean of the repeated header and
-       pilot sequence. ``top_qam64`` passes in the reduced build.
+       specification, ``DC_SHIFT`` 14 in tracking and HDR_AVG 4. Before the
+       DC change the stage attribution (``make penalty-64qam``) put 0.35 dB
+       in the DC removal, whose estimate followed the mean of the repeated
+       header and pilot sequence. It still does up to the entry into
+       ACQ_TRACK, and ``DC_SHIFT`` 14 then holds that value. The 16 headers
+       of the coarse estimate move that entry from block 2,272 to 2,588 at
+       17.5 dB, the estimate there from -0.43 to -0.63 input LSB on the X
+       in-phase rail, and the errors at 17.5 dB from 893 to 1,048 (722 with
+       ``DC_EN`` 0, 634 for the floating-point chain), which took the
+       target from 0.39 to 0.49 dB. ``top_qam64`` passes in the reduced
+       build.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
-       penalty-target-16qam``), which passed at 0.23 dB before the
-       reference-power change: the link reaches ACQ_TRACK only at block
-       9,938 (about 318,000 symbols), after two ACQ_FOE_DA timeouts, so
-       920,160 bits are counted where the target needs 1,048,576. On the
-       counted part the bit-true BER is 2.11e-3 against 1.68e-3 for the
-       floating-point chain at 10.5 dB (0.23 dB).
-     - The header estimate of Carrier Recovery, section 2.11 leaves a
-       residual of 9 to 83 units of 2\ :sup:`-16` turn per symbol on these
-       links, and the pilot loop with the gains of the start-up settings
-       pulls in only from about 15 units. From a larger residual it slips
-       without locking (``foe_perr`` 14,000 to 23,700) until the ACQ_FOE_DA
-       timeout restarts acquisition. With the load forced to 0 the loop
-       locks, so the pilot sequence and its quadrants are right. The bound
-       of section 2.12, a residual below 1/(2P) turn per symbol, does not
-       hold for the loop delay of 23 blocks. The spread of a single header
-       estimate at 10.5 dB is about 23 units, so the estimate needs more
-       headers or the loop a frequency step from successive pilot blocks.
+       penalty-target-16qam``): after the reference-power change the link
+       reached ACQ_TRACK only at block 9,938, after two ACQ_FOE_DA
+       timeouts, so 920,160 bits were counted where the target needs
+       1,048,576.
+     - A single header left the coarse estimate of Carrier Recovery,
+       section 2.11 a residual of 19 to 49 units of 2\ :sup:`-16` turn per
+       symbol at 10.5 dB, and the pilot loop with ``kp`` 12 pulls in only
+       from about 15 units (with the load forced to 0, 8, 12 and 15 it
+       locked, with 18 and 25 it did not). The estimate now sums
+       2\ :sup:`HDR_AVG` headers, with HDR_AVG 4 of the start-up settings on
+       this 256-symbol superframe, and the restart clears the loop. The
+       first load is 3 units, the link tracks at block 2,489 on its first
+       attempt, and the target passes: bit-true model 11.09 dB,
+       floating-point model 10.94 dB (0.15 dB).
    * - KI-50
      - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
        24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against

@@ -924,10 +924,10 @@ gives the result.
      - 7.13
      - 0.34
    * - Bit-true model
-     - 7.17
-     - 0.38
+     - 7.18
+     - 0.39
 
-The bit-true model is 0.04 dB from the floating-point model, within the
+The bit-true model is 0.05 dB from the floating-point model, within the
 limit of 0.5 dB.
 
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
@@ -937,8 +937,9 @@ impairments as the QPSK target, with the format and the CMA radius of the
 sent superframe (Equalizer, section 3) committed before the first block, and
 step shift 11. With the 76 header and pilot corners of the 256-symbol
 superframe the radius is 977 for 16QAM and 1246 for 64QAM, against 845 and
-928 for the grid alone. There is no frequency offset, because the
-data-aided frequency detector is not built. Counting starts at superframe
+928 for the grid alone. There is no frequency offset. The start-up
+settings include FOE_LOOP.HDR_AVG 4, so the coarse frequency estimate sums
+16 headers. Counting starts at superframe
 420, after the CMA, RDE and data-aided FOE dwells, and runs over
 2\ :sup:`21` bits. The Eb/N0 points are 10.5 and 12 dB for 16QAM and 15.5
 and 17.5 dB for 64QAM.
@@ -964,22 +965,19 @@ results.
      - Bit-true model (dB)
    * - 16QAM
      - 10.52
-     - 10.91
-     - 11.12
+     - 10.94
+     - 11.09
    * - 64QAM
      - 14.77
-     - 16.05
-     - 17.35
+     - 16.11
+     - 16.60
 
-For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
-the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
-chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
-
-The figures above were taken with the corner pilots. With every format at
-the reference power, the DC estimate of 16 fractional bits and the start-up
-settings of the Monitor specification (``DC_SHIFT`` 14 in tracking), the
-64QAM target passes: the bit-true model needs 16.50 dB and the floating-point
-model 16.11 dB (0.39 dB), and QPSK stays at 0.05 dB. Before the DC change the
-stage attribution (``make penalty-64qam``) put 0.35 dB in the DC removal of
-dl_ingress. The 16QAM link now reaches tracking only after two acquisition
-restarts, so the target counts too few bits (KI-45).
+For 16QAM the bit-true model is 0.15 dB from the floating-point model, within
+the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
+chain and 1.92e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.69e-4.
+For 64QAM it is 0.49 dB from the floating-point model, just within the limit.
+At 15.5 dB the BER is 1.69e-3 and 2.34e-3, and at 17.5 dB 3.00e-4 and
+5.01e-4. The 64QAM figure depends on the DC estimate of dl_ingress at the
+entry into ACQ_TRACK, which ``DC_SHIFT`` 14 then holds (KI-40). It was 0.39 dB
+before the coarse estimate summed 16 headers, which moved that entry by about
+300 blocks. The QPSK target stays at 0.05 dB.
