@@ -86,17 +86,11 @@ The following table lists the tests that fail and the targets not met.
        2\ :sup:`21` bits: bit-true model 16.60 dB, floating-point model
        16.11 dB, 0.49 dB against the limit of 0.5 dB), with the DC estimate
        of 16 fractional bits and the start-up settings of the Monitor
-       specification, ``DC_SHIFT`` 14 in tracking and HDR_AVG 4. Before the
-       DC change the stage attribution (``make penalty-64qam``) put 0.35 dB
-       in the DC removal, whose estimate followed the mean of the repeated
-       header and pilot sequence. It still does up to the entry into
-       ACQ_TRACK, and ``DC_SHIFT`` 14 then holds that value. The 16 headers
-       of the coarse estimate move that entry from block 2,272 to 2,588 at
-       17.5 dB, the estimate there from -0.43 to -0.63 input LSB on the X
-       in-phase rail, and the errors at 17.5 dB from 893 to 1,048 (722 with
-       ``DC_EN`` 0, 634 for the floating-point chain), which took the
-       target from 0.39 to 0.49 dB. ``top_qam64`` passes in the reduced
-       build.
+       specification, ``DC_SHIFT`` 14 in tracking. Before the DC change the
+       stage attribution (``make penalty-64qam``) put 0.35 dB in the DC
+       removal, whose estimate followed the mean of the repeated header and
+       pilot sequence. The margin left is small (KI-110). ``top_qam64``
+       passes in the reduced build.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -191,6 +185,23 @@ The following table lists the tests that fail and the targets not met.
        the dl_frame re-vote joined it. A rebuild at that threshold is not
        expected on a converged bank, and the test does not read CNT_EQ.SING.
        Not traced.
+   * - KI-110
+     - ``penalty_64qam`` (``make penalty-target-64qam``) passes at 0.49 dB,
+       just inside the limit of 0.5 dB, and the figure moves with the block
+       at which the link enters ACQ_TRACK. It was 0.39 dB before the coarse
+       frequency estimate summed 16 headers.
+     - The link has no front-end DC, so the DC estimate of dl_ingress holds
+       only the mean of the repeated header and pilot symbols, which the
+       reset ``DC_SHIFT`` follows during acquisition. ``DC_SHIFT`` 14,
+       committed on the entry into ACQ_TRACK by the start-up sequence, then
+       holds that value for the whole count. At 17.5 dB the 16 headers move
+       the entry from block 2,272 to 2,588 and the estimate there from
+       -0.43 to -0.63 input LSB on the X in-phase rail (-0.06 to -0.23 on
+       the Y in-phase rail), and the bit errors from 893 to 1,048 of
+       2,093,040. A run of the bit-true model by hand with ``DC_EN`` 0 on
+       the same input has 722 errors, and the floating-point chain 634. The
+       DC removal of Ingress, section 5 (known symbols in the estimate, no
+       fresh start in tracking) is not changed.
 
 Features not yet built
 ----------------------

@@ -978,6 +978,6 @@ chain and 1.92e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.69e-4.
 For 64QAM it is 0.49 dB from the floating-point model, just within the limit.
 At 15.5 dB the BER is 1.69e-3 and 2.34e-3, and at 17.5 dB 3.00e-4 and
 5.01e-4. The 64QAM figure depends on the DC estimate of dl_ingress at the
-entry into ACQ_TRACK, which ``DC_SHIFT`` 14 then holds (KI-40). It was 0.39 dB
+entry into ACQ_TRACK, which ``DC_SHIFT`` 14 then holds (KI-110). It was 0.39 dB
 before the coarse estimate summed 16 headers, which moved that entry by about
 300 blocks. The QPSK target stays at 0.05 dB.

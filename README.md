@@ -98,7 +98,7 @@ build:
 
 The penalty targets are met at 0.05 dB (QPSK), 0.15 dB (16QAM) and 0.49 dB
 (64QAM, with little margin because the DC estimate held from the entry into
-tracking costs part of it, KI-40). 64QAM shows a BER floor after a format
+tracking costs part of it, KI-110). 64QAM shows a BER floor after a format
 change at short superframes (KI-50), and the third release's acquisition
 target is shown for QPSK only (KI-58). These and every
 other known limitation are listed in `doc/known_issues.rst`.
