@@ -11,7 +11,7 @@ import numpy as np
 from .fixed import sat, seq_ge, seq_in
 from .params import HDR_LEN, LAT_INGRESS, SEQ_MOD
 
-DC_LOOP_DELAY  = 2
+DC_LOOP_DELAY  = 24
 IQ_LOOP_DELAY  = 23
 ZONE_WRITES    = (22, 23)
 AGC_LOOP_DELAY = 9
@@ -45,7 +45,7 @@ def unpack_block(tdata, lanes):
 
 
 # =============================================================================
-# Superframe zones of the IQ estimate
+# Superframe zones of the DC and IQ estimates
 # =============================================================================
 class SuperframeZones:
     """Lattice of superframe starts in gearbox block numbers, from the lock."""
@@ -153,10 +153,12 @@ class Ingress:
         self.zone_flags[step] = bool(zone)
         self.zone_flags.pop(step - 2 * IQ_LOOP_DELAY, None)
 
-        # DC removal with the estimate holding updates up to block n-2
+        # DC removal with the estimate holding the updates of the blocks up to
+        # n-24 that lay in no zone
         while self.dc_updates and self.dc_updates[0][0] <= self.blocks - DC_LOOP_DELAY:
-            _, total, shift = self.dc_updates.popleft()
-            self.dc = self.dc - (self.dc >> shift) + ((65536 * total) >> (shift + self.lane_bits))
+            block, total, shift = self.dc_updates.popleft()
+            if not self.zoned(block):
+                self.dc = self.dc - (self.dc >> shift) + ((65536 * total) >> (shift + self.lane_bits))
         if cfg.dc_en:
             y = (65536 * x - self.dc[:, None, :] + 8192) >> 14
         else:
@@ -167,8 +169,7 @@ class Ingress:
         # blind update holds when a write of its block lay in a zone.
         while self.iq_updates and self.iq_updates[0][0] <= self.blocks - IQ_LOOP_DELAY:
             block, update = self.iq_updates.popleft()
-            zoned = any(self.zone_flags.get(block + 1 + k, False) for k in ZONE_WRITES)
-            if update[0] == "set" or not zoned:
+            if update[0] == "set" or not self.zoned(block):
                 self._apply_iq(update)
         i_rail = y[:, :, 0]
         q_rail = y[:, :, 1]
@@ -233,6 +234,10 @@ class Ingress:
         self.blocks += 1
         self.settle_step()
         return IngressOut(out, cfg_mark, gain)
+
+    def zoned(self, block):
+        """z of a block, from the write reports of steps s(n)+22 and s(n)+23."""
+        return any(self.zone_flags.get(block + 1 + k, False) for k in ZONE_WRITES)
 
     def _apply_iq(self, update):
         kind, gain, phase = update

@@ -276,17 +276,39 @@ def test_settle_filter_spans_the_same_symbols_in_every_build():
 
 def test_dc_estimate_is_common_to_the_lanes():
     from dl_model.config import reset_config
-    from dl_model.ingress import Ingress
+    from dl_model.ingress import DC_LOOP_DELAY, Ingress
 
     cfg = reset_config()
     unit = Ingress(8)
     raw = np.zeros((2, 8, 2), dtype=np.int64)
     raw[0, :, 0] = np.arange(8) + 6
-    for block in range(3):
+    assert DC_LOOP_DELAY == 24
+    for block in range(DC_LOOP_DELAY + 1):
         unit.process(raw, cfg, 1)
-        # Block 2 is the first to see the update of block 0: lane sum 76, shift 10 + 3
-        expect = (65536 * 76) >> 13 if block == 2 else 0
+        # Block 24 is the first to see the update of block 0: lane sum 76, shift 10 + 3
+        expect = (65536 * 76) >> 13 if block == DC_LOOP_DELAY else 0
         assert unit.dc[0, 0] == expect and not unit.dc[1].any() and unit.dc[0, 1] == 0
+
+
+def test_dc_update_skips_a_zoned_block():
+    from dataclasses import replace
+
+    from dl_model.config import reset_config
+    from dl_model.ingress import DC_LOOP_DELAY, Ingress
+
+    raw = np.zeros((2, 8, 2), dtype=np.int64)
+    raw[0, :, 0] = 8
+    estimates = {}
+    for zoned_step in (None, 23, 24, 25):
+        unit = Ingress(8)
+        for block in range(DC_LOOP_DELAY + 1):
+            # Block 24 holds the update of block 0 alone, with its own shift
+            cfg = replace(reset_config(), dc_shift=4 if block == 0 else 10, dc_en=0)
+            unit.process(raw if block == 0 else 0 * raw, cfg, 1, zone=block + 1 == zoned_step)
+        estimates[zoned_step] = int(unit.dc[0, 0])
+    # Block 0 is zoned by the writes of steps 23 and 24
+    update = (65536 * 64) >> (4 + 3)
+    assert estimates == {None: update, 23: 0, 24: 0, 25: update}
 
 
 def test_foe_detector_turns_by_eight_times_the_offset():
