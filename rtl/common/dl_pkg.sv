@@ -86,6 +86,19 @@ package dl_pkg;
   localparam int LAT_FRAME = 10 + SEG_BLOCKS;
   localparam int LAT_DEMAP = 12;
 
+  // Stages of an adder tree that sums four terms per stage
+  function automatic int tree_latency(input int count);
+    int stages;
+    int left;
+    stages = 0;
+    left   = count;
+    while (left > 1) begin
+      left   = (left + 3) / 4;
+      stages = stages + 1;
+    end
+    return stages;
+  endfunction
+
   // Update delay D and cross-domain lead K, in symbol blocks
   localparam int UPD_DELAY = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_ERR + LAT_GRAD;
   localparam int REQ_DEPTH = LAT_MIMO + LAT_FOE + LAT_CPR + LAT_FRAME + LAT_DEMAP;
@@ -114,6 +127,12 @@ package dl_pkg;
     logic signed [ERR_W-1:0] re;
   } err_t;
 
+  // Tap accumulator, 2^14 per tap LSB
+  typedef struct packed {
+    logic signed [ACC_W-1:0] im;
+    logic signed [ACC_W-1:0] re;
+  } tap_acc_t;
+
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic [SEQ_W-1:0] seq_t;
 
@@ -121,6 +140,7 @@ package dl_pkg;
   typedef smp_t [1:0][ITP_LANES-1:0] itp_blk_t;
   typedef sym_t [1:0][SYMBOLS-1:0] sym_blk_t;
   typedef tap_t [1:0][1:0][MAX_TAPS-1:0] taps_t;
+  typedef tap_acc_t [1:0][1:0][MAX_TAPS-1:0] acc_bank_t;
 
   // ---------------------------------------------------------------------------
   // Enumerations

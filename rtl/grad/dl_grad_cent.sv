@@ -36,18 +36,6 @@ module dl_grad_cent
   localparam int TREE_LAT = tree_latency(MAX_TAPS);
   localparam int PAD = DECIDE_STAGE - 4 - TREE_LAT;
 
-  function automatic int tree_latency(input int count);
-    int stages;
-    int left;
-    stages = 0;
-    left   = count;
-    while (left > 1) begin
-      left   = (left + 3) / 4;
-      stages = stages + 1;
-    end
-    return stages;
-  endfunction
-
   if (PAD < 0) begin : g_latency_check
     $error("dl_grad_cent pipeline is longer than its decision stage");
   end

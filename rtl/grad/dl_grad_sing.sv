@@ -49,18 +49,6 @@ module dl_grad_sing
   localparam int EX_W = ENERGY_W + 1;
   localparam int REF_PAD = DECIDE_STAGE - 3 - LEVELS;
 
-  function automatic int tree_latency(input int count);
-    int stages;
-    int left;
-    stages = 0;
-    left   = count;
-    while (left > 1) begin
-      left   = (left + 3) / 4;
-      stages = stages + 1;
-    end
-    return stages;
-  endfunction
-
   if (SUM_PAD < 0 || REF_PAD < 0 || CENTRE % 2 != 0) begin : g_latency_check
     $error("dl_grad_sing pipeline does not fit its decision stage");
   end

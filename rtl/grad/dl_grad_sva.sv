@@ -236,8 +236,8 @@ bind dl_grad dl_grad_sva u_sva (
     .acc_used    (acc_used),
     .lane_used   (lane_used),
     .tap_used    (tap_used),
-    .error_op    (error_op),
-    .sample_op   (sample_op),
+    .error_op    (u_corr.error_op),
+    .sample_op   (u_corr.sample_op),
     .sing_eval_en(u_sing.eval_en),
     .sing_eval   ({64'(u_sing.scaled_det), 64'(u_sing.scaled_power)})
 );

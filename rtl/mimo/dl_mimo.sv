@@ -26,18 +26,6 @@ module dl_mimo
   localparam int TAP_IDX_W = $clog2(MAX_TAPS + 1);
   localparam int TAPS_MIN = 8;
 
-  function automatic int tree_latency(input int count);
-    int stages;
-    int left;
-    stages = 0;
-    left   = count;
-    while (left > 1) begin
-      left   = (left + 3) / 4;
-      stages = stages + 1;
-    end
-    return stages;
-  endfunction
-
   if (CORE_LAT != LAT_MIMO) begin : g_latency_check
     $error("dl_mimo pipeline does not match LAT_MIMO");
   end
