@@ -179,14 +179,27 @@ The following table lists the tests that fail and the targets not met.
        not having settled when the test reads it. Not traced. AGC, timing
        lock, BER and slips pass on every seed.
    * - KI-73
-     - ``top_reconf_eq``: between the commits that turn the singularity
-       guard on (``SING_THRESH`` 8) and off again, two cycle slips are
-       counted, one per polarization. Every other check passes, and every
+     - ``top_reconf_eq``: two cycle slips are counted on the Y output near the
+       commits that turn the singularity guard on (``SING_THRESH`` 8) and off
+       again, and the test allows none. Every other check passes, and every
        beat and snapshot equals the bit-true model.
-     - The row passed before the reference-power grid, the DC estimate and
-       the dl_frame re-vote joined it. A rebuild at that threshold is not
-       expected on a converged bank, and the test does not read CNT_EQ.SING.
-       Not traced.
+     - The guard does not act in this test. Its evaluated banks give
+       256·(\|re(det)\| + \|im(det)\|)/P between 127.6 and 133.5, against
+       128 for a unitary bank, so no evaluation is low, and CNT_EQ.SING reads
+       0 before, during and after the guard is on. The two counts are one
+       short quarter-turn excursion of the Y phase estimate of dl_cpr at the
+       test's Eb/N0 of 7 dB. The unwrap steps by a quarter turn, one pilot is
+       decided in the new quadrant (+1) and the next pilot, 16 symbols later,
+       in the old one (+3). dl_frame corrects both as specified, so the BER
+       check passes. Over the whole run the unwrap takes between 6 and 70
+       quarter-turn steps per 1,000 blocks on each output, and nearly all of
+       them return before the next pilot. In a run with the guard commits
+       210 cycles later, the two corrections fall on the same symbols (37,500
+       and 37,509 of Y), so they belong to the noise of the stimulus and not
+       to a commit. The ratios come from the determinant test of the RTL and
+       of the bit-true model, the slip positions from the bit-true model run
+       on the input files of the two runs. A test that tells such excursions
+       from slips caused by a commit is proposed.
 
 Features not yet built
 ----------------------
@@ -346,12 +359,6 @@ are not yet fixed.
        tap rounding, a select over ``MAX_TAPS`` positions and a saturating
        negation into the accumulators. dl_grad has not been synthesized on
        this RTL (KI-21).
-   * - KI-66
-     - ``dl_grad.sv`` holds about 800 lines, above the house limit of about
-       600.
-     - The guard is in ``dl_grad_sing.sv``, but the gradient stage and the
-       accumulator priority remain in one file. A split of the gradient
-       stage into its own module is proposed.
    * - KI-67
      - Repeated singularity rebuilds when the X main tap sits near the edge of
        the tap window.
