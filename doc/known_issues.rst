@@ -83,14 +83,14 @@ The following table lists the tests that fail and the targets not met.
        Its last run reached tracking and matched the model with a BER of
        9.03e-3 at 14.8 dB against its bound of 3.92e-3.
      - The 64QAM penalty target now passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.60 dB, floating-point model
-       16.11 dB, 0.49 dB against the limit of 0.5 dB), with the DC estimate
-       of 16 fractional bits and the start-up settings of the Monitor
-       specification, ``DC_SHIFT`` 14 in tracking. Before the DC change the
-       stage attribution (``make penalty-64qam``) put 0.35 dB in the DC
-       removal, whose estimate followed the mean of the repeated header and
-       pilot sequence. The margin left is small (KI-110). ``top_qam64``
-       passes in the reduced build.
+       2\ :sup:`21` bits: bit-true model 16.28 dB, floating-point model
+       16.11 dB, 0.17 dB against the limit of 0.5 dB), with the DC estimate
+       of 16 fractional bits that leaves out the header zones and the
+       start-up settings of the Monitor specification, ``DC_SHIFT`` 14 in
+       tracking. Before the DC changes the stage attribution (``make
+       penalty-64qam``) put 0.35 dB in the DC removal, whose estimate
+       followed the mean of the repeated header and pilot sequence
+       (KI-110). ``top_qam64`` passes in the reduced build.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -105,8 +105,9 @@ The following table lists the tests that fail and the targets not met.
        2\ :sup:`HDR_AVG` headers, with HDR_AVG 4 of the start-up settings on
        this 256-symbol superframe, and the restart clears the loop. The
        first load is 3 units, the link tracks at block 2,489 on its first
-       attempt, and the target passes: bit-true model 11.09 dB,
-       floating-point model 10.94 dB (0.15 dB).
+       attempt, and the target passes: bit-true model 11.03 dB,
+       floating-point model 10.94 dB (0.09 dB, with the DC estimate that
+       leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
        24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against
@@ -186,22 +187,24 @@ The following table lists the tests that fail and the targets not met.
        expected on a converged bank, and the test does not read CNT_EQ.SING.
        Not traced.
    * - KI-110
-     - ``penalty_64qam`` (``make penalty-target-64qam``) passes at 0.49 dB,
-       just inside the limit of 0.5 dB, and the figure moves with the block
-       at which the link enters ACQ_TRACK. It was 0.39 dB before the coarse
+     - ``penalty_64qam`` (``make penalty-target-64qam``) passed at 0.49 dB,
+       just inside the limit of 0.5 dB, and the figure moved with the block
+       at which the link entered ACQ_TRACK. It was 0.39 dB before the coarse
        frequency estimate summed 16 headers.
-     - The link has no front-end DC, so the DC estimate of dl_ingress holds
+     - The link has no front-end DC, so the DC estimate of dl_ingress held
        only the mean of the repeated header and pilot symbols, which the
        reset ``DC_SHIFT`` follows during acquisition. ``DC_SHIFT`` 14,
        committed on the entry into ACQ_TRACK by the start-up sequence, then
-       holds that value for the whole count. At 17.5 dB the 16 headers move
+       held that value for the whole count. At 17.5 dB the 16 headers moved
        the entry from block 2,272 to 2,588 and the estimate there from
        -0.43 to -0.63 input LSB on the X in-phase rail (-0.06 to -0.23 on
        the Y in-phase rail), and the bit errors from 893 to 1,048 of
        2,093,040. A run of the bit-true model by hand with ``DC_EN`` 0 on
-       the same input has 722 errors, and the floating-point chain 634. The
-       DC removal of Ingress, section 5 (known symbols in the estimate, no
-       fresh start in tracking) is not changed.
+       the same input had 722 errors, and the floating-point chain 634. The
+       DC estimate now leaves out the blocks of the header zones (Ingress,
+       section 5), and the target passes at 0.17 dB (bit-true model
+       16.28 dB, floating-point model 16.11 dB), with 762 errors at
+       17.5 dB.
 
 Features not yet built
 ----------------------

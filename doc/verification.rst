@@ -322,12 +322,15 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - latency above 2.0 samples per symbol
      -
    * - rate_limit
-     - A carrier offset beyond the range (``+limit=foe``, where a 16QAM or
-       64QAM header load clips) or a rate beyond the timing range
-       (``+limit=ted``). The clamp bit and interrupt are set, acquisition
-       restarts through its timeout at least twice without entering
-       tracking and never hangs, the register port answers, and a tap
-       snapshot matches the model.
+     - A carrier offset beyond the range (``+limit=foe``) or a rate beyond
+       the timing range (``+limit=ted``). The clamp bit and interrupt are
+       set, acquisition restarts through its timeout at least twice and
+       never hangs, the register port answers, and a tap snapshot matches
+       the model. A 16QAM or 64QAM header load clips, and the link never
+       enters tracking. QPSK normally locks to the alias without the clamp
+       bit but can reach the clip and track on the residual (Carrier
+       Recovery, section 2.13), so for QPSK the test accepts both and checks
+       that tracking comes only with the clamp bit and its interrupt.
      - loop limits, timeout restart
      -
    * - acq
@@ -924,10 +927,10 @@ gives the result.
      - 7.13
      - 0.34
    * - Bit-true model
-     - 7.18
-     - 0.39
+     - 7.15
+     - 0.36
 
-The bit-true model is 0.05 dB from the floating-point model, within the
+The bit-true model is 0.02 dB from the floating-point model, within the
 limit of 0.5 dB.
 
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
@@ -966,18 +969,17 @@ results.
    * - 16QAM
      - 10.52
      - 10.94
-     - 11.09
+     - 11.03
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.60
+     - 16.28
 
-For 16QAM the bit-true model is 0.15 dB from the floating-point model, within
+For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
-chain and 1.92e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.69e-4.
-For 64QAM it is 0.49 dB from the floating-point model, just within the limit.
-At 15.5 dB the BER is 1.69e-3 and 2.34e-3, and at 17.5 dB 3.00e-4 and
-5.01e-4. The 64QAM figure depends on the DC estimate of dl_ingress at the
-entry into ACQ_TRACK, which ``DC_SHIFT`` 14 then holds (KI-110). It was 0.39 dB
-before the coarse estimate summed 16 headers, which moved that entry by about
-300 blocks. The QPSK target stays at 0.05 dB.
+chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
+For 64QAM it is 0.17 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
+17.5 dB 3.00e-4 and 3.64e-4. The DC estimate of dl_ingress leaves out the
+header zones in these runs. While it took in the header, the 64QAM figure
+depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
+then held, and reached 0.49 dB (KI-110).
