@@ -79,17 +79,22 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - ``top_qam64_full`` has not been run since the reference-power change.
-       Its last run reached tracking and matched the model with a BER of
-       9.03e-3 at 14.8 dB against its bound of 3.92e-3.
-     - The 64QAM penalty target now passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.50 dB, floating-point model
-       16.11 dB, 0.39 dB against the limit of 0.5 dB), with the DC estimate
-       of 16 fractional bits and the start-up settings of the Monitor
-       specification, ``DC_SHIFT`` 14 in tracking. Before the DC change the
-       stage attribution (``make penalty-64qam``) put 0.35 dB in the DC
-       removal, whose estimate followed the mean of the repeated header and
-       pilot sequence. ``top_qam64`` passes in the reduced build.
+     - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
+       against its bound of 3.92e-3, run after the reference-power change.
+       Tracking is reached, and every beat and every LLR sign equals the
+       bit-true model.
+     - The test runs a steady carrier phase, so the DC estimate holds the mean
+       of the known symbols (KI-50). On the test's input the bit-true model
+       gives 4.40e-3 over the same superframes, 4.42e-3 with ``DC_SHIFT`` 14
+       committed in tracking, 3.46e-3 with ``DC_EN`` at 0, and 3.67e-3 in a
+       model changed to hold the DC update in the header zones of Ingress,
+       section 6.3. The bound
+       leaves 64QAM no implementation margin (KI-60). The 64QAM penalty target
+       passes (``make penalty-target-64qam``, 2\ :sup:`21` bits: bit-true model
+       16.50 dB, floating-point model 16.11 dB, 0.39 dB against the limit of
+       0.5 dB), with the DC estimate of 16 fractional bits and the start-up
+       settings of the Monitor specification, ``DC_SHIFT`` 14 in tracking.
+       ``top_qam64`` passes in the reduced build with 3.919e-3.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``), which passed at 0.23 dB before the
@@ -136,9 +141,22 @@ The following table lists the tests that fail and the targets not met.
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
        samples per symbol with 0.0543 of the symbol rate reaches the first
        beat, and every beat equals the bit-true model, but the BER counted
-       from the first beat is 5.2e-3 and 6.6e-3 against the bound of 3.9e-3.
-     - The cause is not analysed. The full-build acquisition rows of 16QAM
-       and 64QAM ran only before the dl_frame rotation fix (KI-58).
+       from the first beat over eight superframes is 5.2e-3 and 6.6e-3
+       against the bound of 3.9e-3.
+     - DD-LMS starts with the output in ACQ_TRACK, so the first two
+       superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
+       six 52 of 12,960 (4.0e-3). Settled from the tenth superframe, the same
+       link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
+       3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
+       64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
+       (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
+       64QAM row at 14.8 dB meets the bound by chance. The carrier offset
+       turns the mean of the known symbols, so the DC estimate is not the
+       cause: on the test's input the model counts 91 errors with
+       ``DC_SHIFT`` 14 committed in tracking and 94 with ``DC_EN`` at 0,
+       against 89. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
+       errors in the first two superframes at +0.0543 but did not reach
+       tracking at -0.0543 within the run.
    * - KI-62
      - ``top_rate_limit_foe``: a carrier offset beyond the range sets no
        FOE_CLAMP.
