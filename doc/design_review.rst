@@ -275,7 +275,8 @@ test is not yet in the regression says so.
      - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024`` (QPSK to 64QAM, back and
        to 16QAM with the AGC running, P = 16): lock held, AGC gain within 3 %
        and SIG_X within 10 % across each change, model match. 64QAM misses
-       its AWGN bound at both lengths (KI-50). ``top_fmt_switch``,
+       its AWGN bound at L = 96 (KI-50) and meets it at L = 1024.
+       ``top_fmt_switch``,
        ``top_fmt_switch_back``, ``top_fmt_switch_16_64`` and
        ``top_reconf_fmt`` pass
    * - DR-13
@@ -287,9 +288,10 @@ test is not yet in the regression says so.
        of the alignment, and the phase windows restart at the first symbol of
        the new format (Carrier Recovery, section 3.1).
      - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16`` (offsets -16, -1, 0,
-       +1 and +16, W = 8 and 64, both directions, model match) leave 1 to 8
-       bit errors after the change to 64QAM at 26 dB (KI-51). The full-build
-       rows of ``make targets`` have not been run
+       +1 and +16, W = 8 and 64, both directions, model match): offsets 0
+       and -1 pass, and the others leave 1 to 4 bit errors at W = 8 after the
+       change to 64QAM at 26 dB (KI-51). The full-build rows of ``make
+       targets`` have not been run
    * - DR-14
      - ``DP_RESET`` between COMMIT and the landing of a commit that changes P,
        M and the pilot sequence left the datapath with the new P and M but

@@ -115,28 +115,48 @@ The following table lists the tests that fail and the targets not met.
        estimate at 10.5 dB is about 23 units, so the estimate needs more
        headers or the loop a frequency step from successive pilot blocks.
    * - KI-50
-     - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
-       24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against
-       the AWGN bound of 3e-13. Lock, AGC gain, SIG_X, QPSK and 16QAM meet
-       their checks, and every beat equals the bit-true model.
-     - 64QAM from reset at L = 96 shows the same floor, so it is not a
-       transient of the change. The error at the dl_cpr output is 14 to 19
-       LSB rms on every ring and on header and pilot symbols alike. With
-       ``INGRESS.DC_EN`` at 0 the 64QAM BER fell to 3.96e-4 (measured with
-       the 12-bit DC estimate), so most of the floor comes from the DC
-       removal following the mean of the repeated header. The tests run the
-       reset value of ``DC_SHIFT``, not the 14 of the start-up settings. The
-       rest is not analysed.
-   * - KI-51
-     - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16``: after QPSK to 64QAM
-       at 26 dB, 1 to 8 bits of 12,960 are wrong at W = 8 and 0 or 1 at
-       W = 64. Lock is held, no slip is counted, and every beat equals the
+     - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
+       64QAM BER is 6.8e-3 against the AWGN bound of 3e-13. Lock, AGC gain,
+       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
        bit-true model.
-     - 64QAM from reset at W = 8 and 26 dB has no error in 92,880 bits, and
-       the +16 run at 30 dB has none, so the errors follow the change. In the
-       +16 run the errors lie in the second superframe after the change, not
-       at the window restart. The cause (for example DD-LMS settling after a
-       QPSK CMA solution) is not traced.
+     - The test's carrier phase is steady, so the mean of the known symbols,
+       which repeat in every superframe, does not average out. The DC
+       estimate (Ingress, section 5) settles on that mean at any leak and
+       subtracts it from every sample, which leaves a mean error of about
+       10 LSB per rail at the dl_cpr output against a half level step of
+       28 LSB. On a 64QAM link from reset with the same superframe at 24 dB
+       the bit-true model gives 8.65e-3, 8.47e-3 with ``DC_SHIFT`` 14
+       committed in tracking as the start-up settings give, and 6.26e-3 with
+       ``DC_SHIFT`` 14 at a carrier offset of 1/96 of the symbol rate, where
+       the mean is steady as well. With ``DC_EN`` at 0, or with an offset of
+       0.01 of the symbol rate, no bit of about 260,000 is wrong. In a model
+       changed to hold the DC update in the header zones of section 6.3, as
+       the IQ update is held, no bit is wrong in the last 500 of 1,012
+       superframes. The estimate taken before the first lock decays with the
+       longer time constant of the zones, so errors remain for about 170
+       superframes after tracking. Until the testbench noise followed the
+       format on the line, the 64QAM part of the row ran 4.8 dB below the
+       Eb/N0 of the run (9.7e-3), and ``top_fmt_agc_l1024`` failed on that
+       alone. It now passes.
+   * - KI-51
+     - ``top_fmt_offset_m16``, ``top_fmt_offset_p1`` and
+       ``top_fmt_offset_p16``: after QPSK to 64QAM at 26 dB, 4, 1 and 1 bits
+       of 12,960 are wrong at W = 8 and none at W = 64. Lock is held, no slip
+       is counted, and every beat equals the bit-true model.
+       ``top_fmt_offset_0`` and ``top_fmt_offset_m1`` pass.
+     - The carrier phase is steady, so the DC estimate holds the mean of the
+       known symbols (KI-50), which leaves a mean error of about 3 LSB per
+       rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
+       the second and third superframe after the change, at both windows,
+       the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
+       11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
+       cause of the rise is not traced further. With the
+       bias and the phase noise of the 8-symbol window this leaves little
+       margin to the half level step of 28 LSB. On the test's inputs the
+       model has no error with ``DC_EN`` at 0 from tracking on, and one
+       (``-16``) with the DC update held in the header zones. Until the
+       testbench noise followed the format on the line, the 64QAM part ran
+       4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
        samples per symbol with 0.0543 of the symbol rate reaches the first

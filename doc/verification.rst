@@ -43,7 +43,9 @@ process of ``tb_top``. The following table lists them.
    * - Front end
      - Sampling clock offset in ppm by 24-tap windowed-sinc interpolation,
        X/Y skew, receiver IQ gain and phase imbalance, DC offset, AWGN at a
-       given Eb/N0 and 8-bit quantization with a set RMS level. Valid gaps
+       given Eb/N0 and 8-bit quantization with a set RMS level. The noise
+       level follows the format of the superframe on the line, so each format
+       of a run with format changes sees the Eb/N0 of the run. Valid gaps
        (none, random, bursty, long) on top of the gaps that a slow sample
        clock needs, and lane packing per the Input Block Format. Blocks held
        back by a stall can be sent later in every cycle (catch-up), up to a

@@ -259,6 +259,13 @@ class dl_fiber;
     noise_sigma  = $sqrt(sps / (bits_per_pol * (10.0 ** (ebn0_db / 10.0))));
   endfunction
 
+  // Noise for the Eb/N0 of the format on the line. A format change in traffic
+  // therefore keeps the Eb/N0 of the run, as the BER bound of every format
+  // assumes, where the level set at the start would hold Es/N0 instead.
+  function real line_noise(int bits);
+    return $sqrt(sps / (real'(bits) * (10.0 ** (ebn0_db / 10.0))));
+  endfunction
+
   // The Y path lags X by skew_samples. The receiver IQ imbalance scales
   // Q by iq_gain and leaks I into it by iq_angle, and DC adds per rail.
   function void adc_sample(output logic signed [7:0] value[2][2]);
@@ -272,6 +279,7 @@ class dl_fiber;
     real    rail_i;
     real    rail_q;
     real    scale;
+    real    sigma;
 
     for (int p = 0; p < 2; p++) begin
       when[p] = adc_time(adc_count) + real'(CD_TAPS / 2 + FD_TAPS / 2) +
@@ -298,8 +306,9 @@ class dl_fiber;
         acc.im += chan[p][first[p]-chan_base+i].im * weight;
       end
       if (noise_on) begin
-        acc.re += noise_sigma * $sqrt(0.5) * rng.gauss();
-        acc.im += noise_sigma * $sqrt(0.5) * rng.gauss();
+        sigma = line_noise(tx.line_bits(p, longint'($floor(adc_time(adc_count) / 2.0 + 0.5))));
+        acc.re += sigma * $sqrt(0.5) * rng.gauss();
+        acc.im += sigma * $sqrt(0.5) * rng.gauss();
       end
       rail_i = acc.re;
       rail_q = iq_gain[p] * (acc.im * $cos(iq_angle[p]) + acc.re * $sin(iq_angle[p]));

@@ -33,6 +33,7 @@ class dl_tx;
   longint       frame_first     [      $];
   int           frame_size      [      $];
   int           frame_bits      [      $];
+  longint       frame_symbol    [      $];
   int           next_period;
   int           next_groups;
   bit           next_pending;
@@ -232,6 +233,7 @@ class dl_tx;
       frame_first.push_back(log_base + data_log.size());
       frame_size.push_back(data_per_frame);
       frame_bits.push_back(bits_per_symbol);
+      frame_symbol.push_back(symbol_count);
       corrupt_now = corrupt_left > 0;
       if (corrupt_now) corrupt_left--;
     end
@@ -255,6 +257,17 @@ class dl_tx;
       frame_pos = 0;
       frame_count++;
     end
+  endfunction
+
+  // Bits per symbol of the superframe that polarization p sends at symbol
+  // time c on the line, after the offset between the polarizations
+  function int line_bits(int p, longint c);
+    longint sent;
+    sent = c;
+    if (pol_offset > 0 && p == 1) sent = c - pol_offset;
+    if (pol_offset < 0 && p == 0) sent = c + pol_offset;
+    for (int f = frame_symbol.size() - 1; f >= 0; f--) if (frame_symbol[f] <= sent) return frame_bits[f];
+    return bits_per_symbol;
   endfunction
 
   // New structure and known symbols from superframe at_frame on, or from the
