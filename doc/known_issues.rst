@@ -133,8 +133,8 @@ The following table lists the tests that fail and the targets not met.
        changed to hold the DC update in the header zones of section 6.3, as
        the IQ update is held, no bit is wrong in the last 500 of 1,012
        superframes. The estimate taken before the first lock decays with the
-       longer time constant of the zones, so errors remain for about 170
-       superframes after tracking. Until the testbench noise followed the
+       longer time constant of the zones, so errors remain for about 500
+       superframes after tracking, most of them in the first 170. Until the testbench noise followed the
        format on the line, the 64QAM part of the row ran 4.8 dB below the
        Eb/N0 of the run (9.7e-3), and ``top_fmt_agc_l1024`` failed on that
        alone. It now passes.
