@@ -134,10 +134,10 @@ The following table lists the tests that fail and the targets not met.
        the IQ update is held, no bit is wrong in the last 500 of 1,012
        superframes. The estimate taken before the first lock decays with the
        longer time constant of the zones, so errors remain for about 500
-       superframes after tracking, most of them in the first 170. Until the testbench noise followed the
-       format on the line, the 64QAM part of the row ran 4.8 dB below the
-       Eb/N0 of the run (9.7e-3), and ``top_fmt_agc_l1024`` failed on that
-       alone. It now passes.
+       superframes after tracking, most of them in the first 170. Until the
+       testbench noise followed the format on the line, the 64QAM part of the
+       row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
+       ``top_fmt_agc_l1024`` failed on that alone. It now passes.
    * - KI-51
      - ``top_fmt_offset_m16``, ``top_fmt_offset_p1`` and
        ``top_fmt_offset_p16``: after QPSK to 64QAM at 26 dB, 4, 1 and 1 bits
@@ -150,9 +150,9 @@ The following table lists the tests that fail and the targets not met.
        the second and third superframe after the change, at both windows,
        the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
        11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
-       cause of the rise is not traced further. With the
-       bias and the phase noise of the 8-symbol window this leaves little
-       margin to the half level step of 28 LSB. On the test's inputs the
+       cause of the rise is not traced further. With the bias and the phase
+       noise of the 8-symbol window this leaves little margin to the half
+       level step of 28 LSB. On the test's inputs the
        model has no error with ``DC_EN`` at 0 from tracking on, and one
        (``-16``) with the DC update held in the header zones. Until the
        testbench noise followed the format on the line, the 64QAM part ran
