@@ -161,8 +161,9 @@ The following table lists the tests that fail and the targets not met.
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
        samples per symbol with 0.0543 of the symbol rate reaches the first
        beat, and every beat equals the bit-true model, but the BER counted
-       from the first beat over eight superframes is 5.2e-3 and 6.6e-3
-       against the bound of 3.9e-3.
+       from the first beat over eight superframes is 5.3e-3 and 6.7e-3
+       against the bound of 3.9e-3. The test applies the start-up settings
+       in full, ``DC_SHIFT`` 14 committed once TRACK is set included.
      - DD-LMS starts with the output in ACQ_TRACK, so the first two
        superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
        six 52 of 12,960 (4.0e-3). Settled from the tenth superframe, the same
@@ -172,9 +173,9 @@ The following table lists the tests that fail and the targets not met.
        (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
        64QAM row at 14.8 dB meets the bound by chance. The carrier offset
        turns the mean of the known symbols, so the DC estimate is not the
-       cause: on the test's input the model counts 91 errors with
-       ``DC_SHIFT`` 14 committed in tracking and 94 with ``DC_EN`` at 0,
-       against 89. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
+       cause: at +0.0543 the row counts 91 errors with ``DC_SHIFT`` 14
+       committed in tracking, against 89 without that step, and the model
+       counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
        errors in the first two superframes at +0.0543 but did not reach
        tracking at -0.0543 within the run.
    * - KI-62

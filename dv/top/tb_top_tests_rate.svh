@@ -60,6 +60,15 @@ task automatic startup_settings();
      "FOE_LOOP_KP_SHIFT", fmt_code == 0 ? 10 : 12) | put("FOE_LOOP_KI_SHIFT", 18));
 endtask
 
+// Last step of the start-up sequence, once TRACK is set: INGRESS.DC_SHIFT of
+// 14 for 16QAM and 64QAM, committed in traffic
+task automatic tracking_settings();
+  logic [31:0] word;
+  rd("INGRESS", word);
+  wr("INGRESS", (word & ~mask_of("INGRESS_DC_SHIFT")) | put("INGRESS_DC_SHIFT", 14));
+  wr("CTRL", put("CTRL_COMMIT", 1));
+endtask
+
 // The last states before tracking: CMA and frame lock for QPSK
 function automatic bit qpsk_path(int path[$]);
   string names[3] = '{"DL_ACQ_CMA", "DL_ACQ_FRAME", "DL_ACQ_TRACK"};
@@ -335,6 +344,7 @@ always @(posedge clk)
 
 task automatic test_acq();
   bit            tracking;
+  bit            done;
   bit            with_irq;
   bit            locked;
   real           lock_symbols;
@@ -395,7 +405,14 @@ task automatic test_acq();
   // Tracking holds and the LLRs are right
   wait_track(2000, tracking);
   check(tracking, "tracking");
+  // The commit lands while the superframes are counted, so the count still
+  // covers the first beat and the eight superframes after tracking
+  if ($test$plusargs("startup") && fmt_code != 0) tracking_settings();
   wait_good_frames(8, 200000);
+  if ($test$plusargs("startup") && fmt_code != 0) begin
+    wait_commit(20000, done);
+    check(done, "INGRESS.DC_SHIFT 14 committed in tracking");
+  end
   check_ber("acq", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
   if (!with_irq) return;
 
