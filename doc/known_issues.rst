@@ -166,7 +166,8 @@ The following table lists the tests that fail and the targets not met.
        in full, ``DC_SHIFT`` 14 committed once TRACK is set included.
      - DD-LMS starts with the output in ACQ_TRACK, so the first two
        superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
-       six 52 of 12,960 (4.0e-3). Settled from the tenth superframe, the same
+       six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
+       ``DC_SHIFT`` step). Settled from the tenth superframe, the same
        link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
        3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
        64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
