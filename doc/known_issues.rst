@@ -79,18 +79,22 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - ``top_qam64_full`` has not been run since the reference-power change.
-       Its last run reached tracking and matched the model with a BER of
-       9.03e-3 at 14.8 dB against its bound of 3.92e-3.
-     - The 64QAM penalty target now passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.28 dB, floating-point model
-       16.11 dB, 0.17 dB against the limit of 0.5 dB), with the DC estimate
-       of 16 fractional bits that leaves out the header zones and the
-       start-up settings of the Monitor specification, ``DC_SHIFT`` 14 in
-       tracking. Before the DC changes the stage attribution (``make
-       penalty-64qam``) put 0.35 dB in the DC removal, whose estimate
-       followed the mean of the repeated header and pilot sequence
-       (KI-110). ``top_qam64`` passes in the reduced build.
+     - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
+       against its bound of 3.92e-3, run on the RTL before the DC estimate
+       left out the header zones. Tracking is reached, and every beat and
+       every LLR sign equals the bit-true model.
+     - The test runs a steady carrier phase, so the DC estimate held the mean
+       of the known symbols (KI-50). On the test's input the bit-true model
+       gives 4.40e-3 over the same superframes, 4.42e-3 with ``DC_SHIFT`` 14
+       committed in tracking, 3.46e-3 with ``DC_EN`` at 0, and 3.67e-3 with
+       the DC update held in the header zones of Ingress, section 6.3, as
+       the design now does. The row has not been run on that RTL. The bound
+       leaves 64QAM little implementation margin (KI-60). The 64QAM penalty
+       target passes (``make penalty-target-64qam``, 2\ :sup:`21` bits:
+       bit-true model 16.28 dB, floating-point model 16.11 dB, 0.17 dB
+       against the limit of 0.5 dB) with the zone-held DC estimate and the
+       start-up settings of the Monitor specification. ``top_qam64`` passes
+       in the reduced build with 3.919e-3 on the earlier RTL.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -109,35 +113,70 @@ The following table lists the tests that fail and the targets not met.
        floating-point model 10.94 dB (0.09 dB, with the DC estimate that
        leaves out the header zones).
    * - KI-50
-     - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
-       24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against
-       the AWGN bound of 3e-13. Lock, AGC gain, SIG_X, QPSK and 16QAM meet
-       their checks, and every beat equals the bit-true model.
-     - 64QAM from reset at L = 96 shows the same floor, so it is not a
-       transient of the change. The error at the dl_cpr output is 14 to 19
-       LSB rms on every ring and on header and pilot symbols alike. With
-       ``INGRESS.DC_EN`` at 0 the 64QAM BER fell to 3.96e-4 (measured with
-       the 12-bit DC estimate), so most of the floor comes from the DC
-       removal following the mean of the repeated header. The tests run the
-       reset value of ``DC_SHIFT``, not the 14 of the start-up settings. The
-       rest is not analysed.
-   * - KI-51
-     - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16``: after QPSK to 64QAM
-       at 26 dB, 1 to 8 bits of 12,960 are wrong at W = 8 and 0 or 1 at
-       W = 64. Lock is held, no slip is counted, and every beat equals the
+     - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
+       64QAM BER is 6.8e-3 against the AWGN bound of 3e-13. Lock, AGC gain,
+       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
        bit-true model.
-     - 64QAM from reset at W = 8 and 26 dB has no error in 92,880 bits, and
-       the +16 run at 30 dB has none, so the errors follow the change. In the
-       +16 run the errors lie in the second superframe after the change, not
-       at the window restart. The cause (for example DD-LMS settling after a
-       QPSK CMA solution) is not traced.
+     - The test's carrier phase is steady, so the mean of the known symbols,
+       which repeat in every superframe, does not average out. The DC
+       estimate (Ingress, section 5) settles on that mean at any leak and
+       subtracts it from every sample, which leaves a mean error of about
+       10 LSB per rail at the dl_cpr output against a half level step of
+       28 LSB. On a 64QAM link from reset with the same superframe at 24 dB
+       the bit-true model gives 8.65e-3, 8.47e-3 with ``DC_SHIFT`` 14
+       committed in tracking as the start-up settings give, and 6.26e-3 with
+       ``DC_SHIFT`` 14 at a carrier offset of 1/96 of the symbol rate, where
+       the mean is steady as well. With ``DC_EN`` at 0, or with an offset of
+       0.01 of the symbol rate, no bit of about 260,000 is wrong. In a model
+       changed to hold the DC update in the header zones of section 6.3, as
+       the IQ update is held, no bit is wrong in the last 500 of 1,012
+       superframes. The estimate taken before the first lock decays with the
+       longer time constant of the zones, so errors remain for about 500
+       superframes after tracking, most of them in the first 170. Until the
+       testbench noise followed the format on the line, the 64QAM part of the
+       row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
+       ``top_fmt_agc_l1024`` failed on that alone. It now passes.
+   * - KI-51
+     - ``top_fmt_offset_m16``, ``top_fmt_offset_p1`` and
+       ``top_fmt_offset_p16``: after QPSK to 64QAM at 26 dB, 4, 1 and 1 bits
+       of 12,960 are wrong at W = 8 and none at W = 64. Lock is held, no slip
+       is counted, and every beat equals the bit-true model.
+       ``top_fmt_offset_0`` and ``top_fmt_offset_m1`` pass.
+     - The carrier phase is steady, so the DC estimate holds the mean of the
+       known symbols (KI-50), which leaves a mean error of about 3 LSB per
+       rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
+       the second and third superframe after the change, at both windows,
+       the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
+       11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
+       cause of the rise is not traced further. With the bias and the phase
+       noise of the 8-symbol window this leaves little margin to the half
+       level step of 28 LSB. On the test's inputs the
+       model has no error with ``DC_EN`` at 0 from tracking on, and one
+       (``-16``) with the DC update held in the header zones. Until the
+       testbench noise followed the format on the line, the 64QAM part ran
+       4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
        samples per symbol with 0.0543 of the symbol rate reaches the first
        beat, and every beat equals the bit-true model, but the BER counted
-       from the first beat is 5.2e-3 and 6.6e-3 against the bound of 3.9e-3.
-     - The cause is not analysed. The full-build acquisition rows of 16QAM
-       and 64QAM ran only before the dl_frame rotation fix (KI-58).
+       from the first beat over eight superframes is 5.3e-3 and 6.7e-3
+       against the bound of 3.9e-3. The test applies the start-up settings
+       in full, ``DC_SHIFT`` 14 committed once TRACK is set included.
+     - DD-LMS starts with the output in ACQ_TRACK, so the first two
+       superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
+       six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
+       ``DC_SHIFT`` step). Settled from the tenth superframe, the same
+       link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
+       3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
+       64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
+       (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
+       64QAM row at 14.8 dB meets the bound by chance. The carrier offset
+       turns the mean of the known symbols, so the DC estimate is not the
+       cause: at +0.0543 the row counts 91 errors with ``DC_SHIFT`` 14
+       committed in tracking, against 89 without that step, and the model
+       counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
+       errors in the first two superframes at +0.0543 but did not reach
+       tracking at -0.0543 within the run.
    * - KI-62
      - ``top_rate_limit_foe``: a QPSK carrier offset of 0.0651 of the symbol
        rate (600 MHz at 2.5 samples per symbol), beyond the range of
