@@ -8,8 +8,8 @@ corrects the IQ gain and phase imbalance, both with blind estimates common to
 the lanes of a polarization, aligns the two polarizations in time, and
 scales both polarizations with one common AGC gain. The output is a block of
 10-bit complex samples per lane and polarization. Once dl_frame has locked,
-the IQ estimates leave out the blocks near the superframe header. The unit has
-a fixed latency of LAT_INGRESS = 14 sample steps.
+the DC and IQ estimates leave out the blocks near the superframe header. The
+unit has a fixed latency of LAT_INGRESS = 14 sample steps.
 
 1 Ports
 =======
@@ -203,7 +203,8 @@ The following table lists the fields of ``cfg_t`` used by the unit.
      - Loop shift of the AGC.
    * - ``pilot_period``, ``pilot_groups``
      - 8 each
-     - Superframe length for the zones of the IQ estimate (section 6.3).
+     - Superframe length for the zones of the DC and IQ estimates (section
+       6.3).
 
 Polarization index p is 0 for X and 1 for Y here and in ``out.data[p][l]``.
 
@@ -224,23 +225,39 @@ signed number with two fractional bits (LSB 1/4 of the input LSB) and lies
 within -1020 to +1020.
 
 Stage 1 adds the rail over groups of eight lanes and stage 2 adds the groups,
-which gives the lane sum X of block n. With s = ``dc_shift`` of block n and
-c = log2(LANES), the estimate is updated in step s(n)+2
+which gives the lane sum X of block n. The sum and ``dc_shift`` of block n wait
+in the delay stages D3 to D24 beside the IQ path until the zone flag z(n) of
+section 6.4 is known. With s = ``dc_shift`` of block n and c = log2(LANES),
+the estimate is updated in step s(n)+24 as
 
 .. code-block:: text
 
    m_next = m - (m >>> s) + ((65536·X) >>> (s+c))
 
-so block n is corrected with the estimate that contains the updates of blocks
-0 to n-2. The estimate is updated for every valid block, whatever ``dc_en``
-is, and it never leaves the range -2^23 to 127·65536, so no saturation is
-needed.
+where m is the estimate before the update. The update is skipped when
+z(n) = 1, and it is made for every other valid block, whatever ``dc_en`` is.
+Before the first lattice starts z(n) = 0, so every block is used. Because the
+update of block n is written in step s(n)+24 and the estimate is read in stage
+2, block n is corrected with the estimate that contains the updates of blocks
+0 to n-24 (those among them with z = 0). The estimate never leaves the range
+-2^23 to 127·65536, so no saturation is needed.
 
-The known symbols repeat in every superframe, and their mean over a few
-superframes is not zero while the carrier phase turns slowly. With a short
-leak the estimate follows that mean and subtracts it from every sample, which
-the square formats cannot afford. For 16QAM and 64QAM software therefore sets
-``dc_shift`` to 14 once the link tracks (Monitor, Start-up Settings). The 16
+The known symbols repeat in every superframe, so with a steady carrier phase
+their mean does not average out, and an estimate that took in the header
+would subtract that mean from every sample. Once dl_frame has locked, the
+blocks of the header zones of section 6.3 are therefore left out of the DC
+estimate exactly as they are left out of the IQ estimates. The pilots are not
+left out, so their mean stays in the estimate at their share among the used
+symbols, of the order of sqrt(M)/(L - 64) of the amplitude for M pilots of
+random QPSK values. The leak time constant of about 2^s blocks counts updated
+blocks, so while the zones hold a fraction f of the blocks it grows by
+1/(1 - f) in blocks.
+
+For 16QAM and 64QAM software sets ``dc_shift`` to 14 once the link tracks
+(Monitor, Start-up Settings). With the header left out, the longer leak no
+longer removes a header mean. It lowers the noise of the estimate (its
+variance halves with every step of the shift) and slows its response to a
+change of the front-end offset, and it leaves the pilot mean unchanged. The 16
 fractional bits keep the truncation of the leak below 1/4 of an input LSB at
 that shift, where 12 bits would leave up to 4 LSB.
 
@@ -358,9 +375,10 @@ average out (a few percent of the power for a 256-symbol superframe, which
 moves the estimates by tens of LSB). A carrier frequency offset or laser
 phase noise turns it around so that it averages out, but a steady phase is
 allowed. Once dl_frame has
-locked, the unit therefore leaves out of the estimate every block whose
+locked, the unit therefore leaves out of the IQ estimates every block whose
 samples lie near a header, and the blind estimate is formed from the other
-blocks. Before the first lock every block is used.
+blocks. The DC estimate leaves out the same blocks (section 5). Before the
+first lock every block is used.
 
 The gearbox reports in every sample step the blocks started by the write of
 the previous step (``form.start_seq`` = a, ``form.start_cnt`` = c). With the
@@ -599,7 +617,7 @@ contains the updates of blocks 0 to n-d.
    * - Input register to ``out``
      - 14 sample steps
    * - DC estimate
-     - 2 blocks
+     - 24 blocks
    * - IQ estimates
      - 23 blocks
    * - AGC gain
@@ -620,11 +638,11 @@ following table.
      - Bank
      - Gate enable
    * - dl_ingress_dc
-     - Stages 1 and 2
+     - Stages 1, 2 and D3 to D24
      - Step, or ``rst_n`` low
    * - dl_ingress_dc
      - Mean
-     - Step with a valid block, or ``rst_n`` low
+     - Step with a valid block in D24 and z = 0, or ``rst_n`` low
    * - dl_ingress_iq
      - Correction and estimation stages
      - Step, or ``rst_n`` low
