@@ -121,13 +121,14 @@ module dl_ingress
   // Correction chain
   // ===========================================================================
   dl_ingress_dc u_dc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .step   (step),
-      .raw    (raw),
-      .set_in (set_entry),
-      .corr   (dc_out),
-      .set_out(dc_set)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step),
+      .raw      (raw),
+      .set_in   (set_entry),
+      .zone_skip(zone_skip),
+      .corr     (dc_out),
+      .set_out  (dc_set)
   );
 
   dl_ingress_sf u_sf (

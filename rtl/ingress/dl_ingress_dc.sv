@@ -9,9 +9,10 @@ module dl_ingress_dc
     input  logic     clk,
     input  logic     rst_n,
     input  logic     step,
-    input  raw_t     raw    [POLS][LANES][RAILS],
+    input  raw_t     raw      [POLS][LANES][RAILS],
     input  blk_set_t set_in,
-    output corr_t    corr   [POLS][LANES][RAILS],
+    input  logic     zone_skip,
+    output corr_t    corr     [POLS][LANES][RAILS],
     output blk_set_t set_out
 );
 
@@ -29,13 +30,17 @@ module dl_ingress_dc
     $error("dl_ingress_dc: LANES must be a power of two up to %0d", DC_GROUP * DC_GROUP);
   end
 
-  raw_t     raw_q  [POLS][LANES] [    RAILS];
-  part_t    part_q [POLS][RAILS] [DC_GROUPS];
-  sum_t     total_q[POLS][RAILS];
-  dc_acc_t  mean_q [POLS][RAILS];
-  corr_t    corr_q [POLS][LANES] [    RAILS];
-  blk_set_t set_q1;
-  blk_set_t set_q2;
+  raw_t           raw_q     [   POLS] [LANES] [    RAILS];
+  part_t          part_q    [   POLS] [RAILS] [DC_GROUPS];
+  sum_t           total_q   [   POLS] [RAILS];
+  dc_acc_t        mean_q    [   POLS] [RAILS];
+  corr_t          corr_q    [   POLS] [LANES] [    RAILS];
+  blk_set_t       set_q1;
+  blk_set_t       set_q2;
+  sum_t           total_wait[DC_WAIT] [ POLS] [    RAILS];
+  logic           valid_wait[DC_WAIT];
+  logic     [3:0] shift_wait[DC_WAIT];
+  logic           update;
 
   function automatic part_t add8_part(input part_t v[DC_GROUP]);
     return ((v[0] + v[1]) + (v[2] + v[3])) + ((v[4] + v[5]) + (v[6] + v[7]));
@@ -115,14 +120,41 @@ module dl_ingress_dc
   end
 
   // ===========================================================================
-  // Stage 3: leak the mean toward the lane mean of the block
+  // Stages D3 to D24: wait for the superframe flags of the block
   // ===========================================================================
-  // The mean changes only on a valid step
+  always_ff @(posedge step_clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < DC_WAIT; w++) begin
+        valid_wait[w] <= 1'b0;
+        shift_wait[w] <= '0;
+        for (int p = 0; p < POLS; p++) begin
+          for (int r = 0; r < RAILS; r++) total_wait[w][p][r] <= '0;
+        end
+      end
+    end else if (step || CLOCK_GATING) begin
+      valid_wait[0] <= set_q2.valid;
+      shift_wait[0] <= set_q2.dc_shift;
+      total_wait[0] <= total_q;
+      for (int w = 1; w < DC_WAIT; w++) begin
+        valid_wait[w] <= valid_wait[w-1];
+        shift_wait[w] <= shift_wait[w-1];
+        total_wait[w] <= total_wait[w-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Mean: leak toward the lane mean of the block
+  // ===========================================================================
+  // A block near the known symbols of the superframe leaves the mean alone
+  assign update = step && valid_wait[DC_WAIT-1] && !zone_skip;
+
+  // The mean changes only on an update
   logic mean_clk;
 
   dl_clkgate u_mean_gate (
       .clk    (clk),
-      .en     ((step && set_q2.valid) || !rst_n),
+      .en     (update || !rst_n),
       .test_en(1'b0),
       .gclk   (mean_clk)
   );
@@ -133,11 +165,12 @@ module dl_ingress_dc
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) mean_q[p][r] <= '0;
       end
-    end else if ((step && set_q2.valid) || CLOCK_GATING) begin
+    end else if (update || CLOCK_GATING) begin
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
-          mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> set_q2.dc_shift) + dc_acc_t'(
-              scaled_t'({total_q[p][r], {DC_FRAC{1'b0}}}) >>> (SHIFT_W'(set_q2.dc_shift) + SHIFT_W'(LANE_SHIFT))
+          mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> shift_wait[DC_WAIT-1]) + dc_acc_t'(
+              scaled_t'({total_wait[DC_WAIT-1][p][r], {DC_FRAC{1'b0}}}) >>>
+              (SHIFT_W'(shift_wait[DC_WAIT-1]) + SHIFT_W'(LANE_SHIFT))
           );
         end
       end

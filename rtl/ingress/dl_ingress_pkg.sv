@@ -27,6 +27,9 @@ package dl_ingress_pkg;
   localparam int DC_OUT_SHR = DC_FRAC - 2;
   localparam int CORR_W = IN_W + 3;
 
+  // Steps from the lane sum to the update, to see the superframe flags
+  localparam int DC_WAIT = 22;
+
   // ---------------------------------------------------------------------------
   // IQ correction
   // ---------------------------------------------------------------------------
