@@ -9,7 +9,7 @@ module tb_ingress;
   // Model constants, restated from the specification
   // ===========================================================================
   localparam int BLOCKS = 2600;
-  localparam int DC_DELAY = 2;
+  localparam int DC_DELAY = 24;
   localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
@@ -142,8 +142,11 @@ module tb_ingress;
     longint sum, power_sum, err;
     s = set_of[n];
 
-    // DC: one mean per polarization and rail, the update of block n-2 lands first
-    if (n >= DC_DELAY) begin
+    // DC: one mean per polarization and rail, the update of block n-24 lands
+    // first unless a write of that block lay in a zone
+    if (n >= DC_DELAY && zone_skip(n - DC_DELAY)) begin
+      dc_skipped_blocks++;
+    end else if (n >= DC_DELAY) begin
       set_t old;
       old = set_of[n-DC_DELAY];
       for (int p = 0; p < 2; p++)
@@ -321,17 +324,17 @@ module tb_ingress;
   // ===========================================================================
   int     block_in;
   int     step_index;
-  int     dc_off             [       2] [LANES] [2];
+  int     dc_off                [       2] [LANES] [2];
   set_t   set_pending;
   bit     cfg_armed;
   bit     ctl_armed;
   bit     run_pending;
   int     phase;
   int     seen_block;
-  int     dut_gain           [BLOCKS+2];
-  bit     dut_settled        [BLOCKS+2];
-  int     dut_iq_gain        [BLOCKS+2] [    2];
-  int     dut_iq_phase       [BLOCKS+2] [    2];
+  int     dut_gain              [BLOCKS+2];
+  bit     dut_settled           [BLOCKS+2];
+  int     dut_iq_gain           [BLOCKS+2] [    2];
+  int     dut_iq_phase          [BLOCKS+2] [    2];
 
   // ===========================================================================
   // Superframe zones, from the positions of the gearbox blocks
@@ -339,14 +342,15 @@ module tb_ingress;
   // Each lock names an anchor; its lattice starts at the first superframe
   // start at least LEAD_K blocks past the confirming block and replaces the
   // lattice before it.
-  seq_t   form_seq           [   STEPS];
-  int     form_cnt           [   STEPS];
+  seq_t   form_seq              [   STEPS];
+  int     form_cnt              [   STEPS];
   bit     lattice_on;
   longint lattice_start;
   longint pending_start;
   bit     pending;
-  bit     zone_of_step       [   STEPS];
+  bit     zone_of_step          [   STEPS];
   int     skipped_blocks = 0;
+  int     dc_skipped_blocks = 0;
 
   function automatic longint first_start(input longint anchor);
     longint start;
@@ -617,6 +621,8 @@ module tb_ingress;
     check("settled seen", BLOCKS, longint'(settled_blocks > 0), 1);
     $display("tb_ingress: %0d blind IQ updates left out near known symbols", skipped_blocks);
     check("zone skips seen", BLOCKS, longint'(skipped_blocks > 100), 1);
+    $display("tb_ingress: %0d DC updates left out near known symbols", dc_skipped_blocks);
+    check("DC zone skips seen", BLOCKS, longint'(dc_skipped_blocks > 100), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;
