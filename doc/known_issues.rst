@@ -137,8 +137,8 @@ The following table lists the tests that fail and the targets not met.
        samples per symbol with 0.0543 of the symbol rate reaches the first
        beat, and every beat equals the bit-true model, but the BER counted
        from the first beat is 5.2e-3 and 6.6e-3 against the bound of 3.9e-3.
-     - The cause is not analysed. The full-build acquisition rows of 16QAM
-       and 64QAM ran only before the dl_frame rotation fix (KI-58).
+     - The cause is not analysed. The full-build acquisition rows of 64QAM
+       meet the bound at both signs of the offset (KI-58).
    * - KI-62
      - ``top_rate_limit_foe``: a carrier offset beyond the range sets no
        FOE_CLAMP.
@@ -218,13 +218,19 @@ this release that are not yet built.
        timeout in every state that meets the budget, and the acquisition
        tests apply it.
    * - KI-58
-     - Acquisition target for 16QAM and 64QAM on the full build
-     - With the start-up settings, 2.5 samples per symbol and 0.0543 of the
-       symbol rate, QPSK reaches frame lock at 69,168 symbols and the first
-       beat at 72,496 (52,580 and 56,112 at -0.0543), within 131,072, with
-       every beat equal to the model. 16QAM and 64QAM reached the first beat
-       at 113,454 and 95,022 symbols, but on an RTL before the dl_frame
-       rotation fix, with wrong LLRs, and have not been run again.
+     - Acquisition target for 16QAM on the full build at -0.0543 of the
+       symbol rate
+     - With the start-up settings and 2.5 samples per symbol, QPSK reaches
+       frame lock at 69,168 symbols and the first beat at 72,496 (52,580 and
+       56,112 at -0.0543). At +0.0543, 16QAM and 64QAM reach frame lock at
+       77,001 symbols and the first beat at 113,454 and 95,022, with a BER of
+       2.21e-3 and 3.29e-3 within their bounds, and 64QAM at -0.0543 reaches
+       them at 60,874 and 68,400 with a BER of 3.11e-3. 16QAM at -0.0543
+       reaches the same two figures, but the BER counted from the first beat
+       is 3.33e-2 against 4.39e-3, because the first superframe after lock
+       has 3,923 of its 15,624 bits wrong and the next seven only 29 to 40
+       (KI-59). Every beat of these runs equals the bit-true model
+       (``top_acq_full_*`` and ``top_acq_irq_full_*`` of ``make targets``).
 
 Other limitations
 -----------------

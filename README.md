@@ -99,8 +99,9 @@ build:
 64QAM meets its penalty target at 0.39 dB. The 16QAM penalty link reaches
 tracking only after two acquisition restarts since the reference-power change
 (KI-45), 64QAM shows a BER floor after a format change at short superframes
-(KI-50), and the third release's acquisition target is shown for QPSK only
-(KI-58). These and every
+(KI-50), and the third release's acquisition target is met in every format
+except 16QAM at the negative offset, where the first superframe after lock
+holds the BER above its bound (KI-58). These and every
 other known limitation are listed in `doc/known_issues.rst`.
 
 ## Builds
@@ -160,7 +161,7 @@ again.
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand, earlier RTL | `make targets` (`top_latency_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
-| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM and 64QAM reached the first beat at 113,454 and 95,022 symbols before the dl_frame rotation fix, with wrong LLRs (KI-58) | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
+| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM: frame lock at 77,001 and first beat at 113,454 symbols, BER 2.21e-3, model match; at -0.0543 60,874 and 68,400 symbols, model match, BER 3.33e-2 above its bound (KI-58). 64QAM: 77,001 and 95,022 symbols, BER 3.29e-3 (60,874 and 68,400, BER 3.11e-3 at -0.0543), model match | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
 | Acquisition, reduced build, same relative offset | QPSK first beat at 7,974 and 7,718 symbols, 16QAM at 30,757 and 27,685 symbols, model match; 64QAM above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -2.4 % to +11.2 % over all 75 points (target 10 %), above 10 % at 9 points, all on stimulus seed 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand, earlier RTL | `make targets` (`top_tracking_n*_s*`) |
