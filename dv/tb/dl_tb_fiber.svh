@@ -250,13 +250,18 @@ class dl_fiber;
     return rate_index + longint'($ceil((channel_time - rate_time) / adc_spacing()));
   endfunction
 
-  // New rate from the next ADC sample on, without a jump in time
+  // New rate from the next ADC sample on, without a jump in time. The time
+  // goes through a local because Verilator 5.052 passes rate_time itself as
+  // the result of adc_time and clears it before adc_time reads it, which
+  // moved the stream back by the length of the previous rate.
   function void set_rate(real new_sps);
-    rate_time    = adc_time(adc_count);
-    rate_index   = adc_count;
-    sps          = new_sps;
-    symbol_rate  = real'(dl_pkg::LANES) * 360.0e6 / sps;
-    noise_sigma  = $sqrt(sps / (bits_per_pol * (10.0 ** (ebn0_db / 10.0))));
+    real now;
+    now         = adc_time(adc_count);
+    rate_time   = now;
+    rate_index  = adc_count;
+    sps         = new_sps;
+    symbol_rate = real'(dl_pkg::LANES) * 360.0e6 / sps;
+    noise_sigma = $sqrt(sps / (bits_per_pol * (10.0 ** (ebn0_db / 10.0))));
   endfunction
 
   // The Y path lags X by skew_samples. The receiver IQ imbalance scales

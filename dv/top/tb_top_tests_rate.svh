@@ -157,7 +157,9 @@ int rate_mode_nsamp [$];
 int rate_mode_bps   [$];
 
 task automatic latency_phase(int mode, real phase_sps, output bit tracking);
-  logic [31:0] word;
+  logic   [31:0] word;
+  int            path[$];
+  longint        restarts;
   taps   = rate_mode_taps[mode];
   window = rate_mode_window[mode];
   nsamp  = rate_mode_nsamp[mode];
@@ -177,11 +179,22 @@ task automatic latency_phase(int mode, real phase_sps, output bit tracking);
   sink.latency_min   = 1 << 30;
   sink.latency_max   = -1;
   sink.latency_drift = 0;
-  wait_track(200000, tracking);
+  wait_track_path(200000, tracking, path);
+  read_counter("CNT_ACQ", "RESTART", restarts);
+  $display("INFO rate_latency %0.3f sps: acquisition states %s, %0d restarts, at cycle %0d",
+           phase_sps, path_text(path), restarts, cycle);
   check(tracking, $sformatf("%0.3f sps taps %0d window %0d nsamp %0d bps %0d: tracking", phase_sps,
                             taps, window, nsamp, rate_mode_bps[mode]));
   if (!tracking) return;
+  sink.bit_count  = 0;
+  sink.bit_errors = 0;
   wait_frames(6, 100000);
+  rd("FRAME_STAT", scratch);
+  rd("FOE_STAT", word);
+  $display("INFO rate_latency %0.3f sps: swap %0d, rotation X %0d Y %0d, X/Y offset %0d, FOE_STAT %0d, %0d bit errors in %0d bits",
+           phase_sps, get(scratch, "FRAME_STAT_SWAP"), get(scratch, "FRAME_STAT_ROT_X"), get(
+           scratch, "FRAME_STAT_ROT_Y"), $signed(6'(get(scratch, "FRAME_STAT_OFFSET"))), $signed(
+           word[15:0]), sink.bit_errors, sink.bit_count);
   $display("INFO rate_latency %0.3f sps fmt %0d taps %0d window %0d nsamp %0d bps %0d: %0d to %0d cycles over %0d positions, %0d moves",
            phase_sps, fmt_code, taps, window, nsamp, rate_mode_bps[mode], sink.latency_min,
            sink.latency_max, sink.latency_of.num(), sink.latency_drift);
