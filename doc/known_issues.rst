@@ -390,3 +390,20 @@ are not yet fixed.
        to ``>``, and M86 turns the sum in the expected block of the commit
        target into a difference. Neither has been run against a top-level
        test or given to eqy.
+   * - KI-130
+     - The FEC sink of the testbench aligns a superframe to any logged
+       superframe with at most 40 % of its compared bits wrong, and keeps
+       the transmit log while it is not aligned.
+     - A superframe of wrong LLRs then aligns to an unrelated superframe from
+       the growing log, and the sink counts its bit errors but reports no
+       failure. ``top_rate_latency_250`` checks latency only, so a phase with
+       half its bits wrong met every check at 2.0 samples per symbol and
+       gave a latency offset of whole superframes at 2.5 (KI-63). The
+       latency test now logs the bit errors of each phase.
+   * - KI-131
+     - Verilator 5.052 passes a class member as the result of a class
+       function that reads the same member, and clears the result first.
+     - ``rate_time = adc_time(adc_count)`` in the testbench fiber read a
+       zero time (KI-63). The compiled testbenches of both builds hold no
+       other class function whose result is a member that it reads. Module
+       functions and the RTL were not searched for the pattern.
