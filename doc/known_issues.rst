@@ -154,8 +154,18 @@ The following table lists the tests that fail and the targets not met.
        2.0 and 2.5 samples per symbol, but after the second change of rate in
        the same run the receiver does not reach tracking, or the sink
        measures a constant offset of hundreds of cycles.
-     - The cause is not found. ``top_rate_latency_250_16qam`` meets the
-       bound in every mode. The full-build row has not been run.
+     - The fiber model of the testbench moved its channel time back at every
+       change of rate (KI-131), so after the datapath reset of each phase the
+       receiver saw noise alone for about as long as the previous phase had
+       lasted, 1,734 to 19,712 cycles in the full-build row. Acquiring on
+       that noise, the frequency loop moved to about -2,800 units of
+       2\ :sup:`-16` turn per symbol with no offset on the link, the loop
+       kept it over the restart (KI-62), and QPSK reached ACQ_TRACK with about
+       half its bits wrong, which the sink aligned to an unrelated
+       superframe (KI-130). The offset was therefore always a whole number
+       of superframes. The bit-true model run on the recorded input shows the
+       same. The fiber now keeps its time across a change of rate. Neither
+       row has been run with that change.
    * - KI-70
      - ``top_reconf_frame`` and ``top_dr14``: at a change of the superframe
        length committed in tracking the beats differed from the bit-true
