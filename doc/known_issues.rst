@@ -164,8 +164,10 @@ The following table lists the tests that fail and the targets not met.
        half its bits wrong, which the sink aligned to an unrelated
        superframe (KI-130). The offset was therefore always a whole number
        of superframes. The bit-true model run on the recorded input shows the
-       same. The fiber now keeps its time across a change of rate. Neither
-       row has been run with that change.
+       same. The fiber now keeps its time across a change of rate, and
+       ``top_rate_latency_250`` passes with no restart and no bit error in
+       any phase, at 125 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples
+       per symbol. The full-build row has not been run with the change.
    * - KI-70
      - ``top_reconf_frame`` and ``top_dr14``: at a change of the superframe
        length committed in tracking the beats differed from the bit-true
