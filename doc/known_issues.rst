@@ -176,7 +176,8 @@ The following table lists the tests that fail and the targets not met.
        committed in tracking, against 89 without that step, and the model
        counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
        errors in the first two superframes at +0.0543 but did not reach
-       tracking at -0.0543 within the run.
+       tracking at -0.0543 within the run. The full-build acquisition rows of 64QAM
+       meet the bound at both signs of the offset (KI-58).
    * - KI-62
      - ``top_rate_limit_foe``: a QPSK carrier offset of 0.0651 of the symbol
        rate (600 MHz at 2.5 samples per symbol), beyond the range of
@@ -201,8 +202,20 @@ The following table lists the tests that fail and the targets not met.
        2.0 and 2.5 samples per symbol, but after the second change of rate in
        the same run the receiver does not reach tracking, or the sink
        measures a constant offset of hundreds of cycles.
-     - The cause is not found. ``top_rate_latency_250_16qam`` meets the
-       bound in every mode. The full-build row has not been run.
+     - The fiber model of the testbench moved its channel time back at every
+       change of rate (KI-131), so after the datapath reset of each phase the
+       receiver saw noise alone for about as long as the previous phase had
+       lasted, 1,734 to 19,712 cycles in the full-build row. Acquiring on
+       that noise, the frequency loop moved to about -2,800 units of
+       2\ :sup:`-16` turn per symbol with no offset on the link, the loop
+       kept it over the restart (KI-62), and QPSK reached ACQ_TRACK with about
+       half its bits wrong, which the sink aligned to an unrelated
+       superframe (KI-130). The offset was therefore always a whole number
+       of superframes. The bit-true model run on the recorded input shows the
+       same. The fiber now keeps its time across a change of rate, and
+       ``top_rate_latency_250`` passes with no restart and no bit error in
+       any phase, at 125 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples
+       per symbol. The full-build row has not been run with the change.
    * - KI-70
      - ``top_reconf_frame`` and ``top_dr14``: at a change of the superframe
        length committed in tracking the beats differed from the bit-true
@@ -297,13 +310,19 @@ this release that are not yet built.
        timeout in every state that meets the budget, and the acquisition
        tests apply it.
    * - KI-58
-     - Acquisition target for 16QAM and 64QAM on the full build
-     - With the start-up settings, 2.5 samples per symbol and 0.0543 of the
-       symbol rate, QPSK reaches frame lock at 69,168 symbols and the first
-       beat at 72,496 (52,580 and 56,112 at -0.0543), within 131,072, with
-       every beat equal to the model. 16QAM and 64QAM reached the first beat
-       at 113,454 and 95,022 symbols, but on an RTL before the dl_frame
-       rotation fix, with wrong LLRs, and have not been run again.
+     - Acquisition target for 16QAM on the full build at -0.0543 of the
+       symbol rate
+     - With the start-up settings and 2.5 samples per symbol, QPSK reaches
+       frame lock at 69,168 symbols and the first beat at 72,496 (52,580 and
+       56,112 at -0.0543). At +0.0543, 16QAM and 64QAM reach frame lock at
+       77,001 symbols and the first beat at 113,454 and 95,022, with a BER of
+       2.21e-3 and 3.29e-3 within their bounds, and 64QAM at -0.0543 reaches
+       them at 60,874 and 68,400 with a BER of 3.11e-3. 16QAM at -0.0543
+       reaches the same two figures, but the BER counted from the first beat
+       is 3.33e-2 against 4.39e-3, because the first superframe after lock
+       has 3,923 of its 15,624 bits wrong and the next seven only 29 to 40
+       (KI-59). Every beat of these runs equals the bit-true model
+       (``top_acq_full_*`` and ``top_acq_irq_full_*`` of ``make targets``).
 
 Other limitations
 -----------------
@@ -470,3 +489,20 @@ are not yet fixed.
        to ``>``, and M86 turns the sum in the expected block of the commit
        target into a difference. Neither has been run against a top-level
        test or given to eqy.
+   * - KI-130
+     - The FEC sink of the testbench aligns a superframe to any logged
+       superframe with at most 40 % of its compared bits wrong, and keeps
+       the transmit log while it is not aligned.
+     - A superframe of wrong LLRs then aligns to an unrelated superframe from
+       the growing log, and the sink counts its bit errors but reports no
+       failure. ``top_rate_latency_250`` checks latency only, so a phase with
+       half its bits wrong met every check at 2.0 samples per symbol and
+       gave a latency offset of whole superframes at 2.5 (KI-63). The
+       latency test now logs the bit errors of each phase.
+   * - KI-131
+     - Verilator 5.052 passes a class member as the result of a class
+       function that reads the same member, and clears the result first.
+     - ``rate_time = adc_time(adc_count)`` in the testbench fiber read a
+       zero time (KI-63). The compiled testbenches of both builds hold no
+       other class function whose result is a member that it reads. Module
+       functions and the RTL were not searched for the pattern.
