@@ -121,9 +121,10 @@ The following table lists the tests that fail and the targets not met.
        the 12-bit DC estimate), so most of the floor comes from the DC
        removal following the mean of the repeated header. The tests run the
        reset value of ``DC_SHIFT``, not the 14 of the start-up settings. The
-       rest is not analysed. The DC estimate now leaves out the header zones
-       (Ingress, section 5), and the rows have not yet been rerun with that
-       change.
+       rest is not analysed. With the DC estimate leaving out the header
+       zones (Ingress, section 5) ``top_fmt_agc_l96`` gives a 64QAM BER of
+       2.22e-3, every beat equal to the bit-true model. The L = 1024 row has
+       not been rerun.
    * - KI-51
      - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16``: after QPSK to 64QAM
        at 26 dB, 1 to 8 bits of 12,960 are wrong at W = 8 and 0 or 1 at
