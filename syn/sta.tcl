@@ -40,3 +40,14 @@ puts $summary [format "worst_slack_ps %.1f" $worst]
 puts $summary [format "tns_ps %.1f" $tns]
 puts $summary "failing_endpoints $failing"
 close $summary
+
+# -----------------------------------------------------------------------------
+# Named paths of the unit
+# -----------------------------------------------------------------------------
+# A unit may time chosen paths through the pins of its kept submodules in
+# syn/<unit>/sta_paths.tcl, which writes sta_paths.rpt and sta_paths.txt.
+set unit_paths [file join [file dirname [info script]] \
+                  [string range $design_name 3 end] sta_paths.tcl]
+if {[file exists $unit_paths]} {
+  source $unit_paths
+}

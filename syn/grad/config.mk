@@ -15,5 +15,6 @@ export SYNTH_ARGS += -booth
 ifeq ($(SYN_BUILD),reduced)
 export SYNTH_KEEP_MODULES = dl_mimo_window$$dl_grad.u_window \
                             dl_grad_sched$$dl_grad.u_sched \
-                            dl_grad_cent$$dl_grad.u_cent
+                            dl_grad_cent$$dl_grad.u_cent \
+                            dl_grad_sing$$dl_grad.u_sing
 endif
