@@ -134,8 +134,9 @@ the area of each can be read from the statistics. Only the submodules listed
 in the unit's configuration are kept, and everything else is flattened into
 its parent.
 
-The results of ``make synth SYN_BUILD=reduced`` on the RTL of this release
-are given in the following table. The peak memory is that of the synthesis
+The results of ``make synth SYN_BUILD=reduced`` on the RTL before the
+reference-power grid, the singularity guard and the timing-loop changes of
+this release are given in the following table. The peak memory is that of the synthesis
 step.
 
 .. list-table:: Unit synthesis, reduced build (``make synth SYN_BUILD=reduced``)
@@ -200,12 +201,42 @@ step.
      - ``form.start_seq[9]`` to ``u_sf/distance_q[12]``
 
 dl_interp (182,673 cells, +721 ps) and dl_foe (190,707 cells, +843 ps) were
-synthesized on this RTL before these runs, with ``make synth-interp`` and
+synthesized before these runs, with ``make synth-interp`` and
 ``make synth-foe`` and without kept submodules, and are not repeated here.
-dl_cpr, dl_mimo and dl_grad have no figure on this RTL. The runs were made one
-at a time, the layout of dl_csr held the host for about 50 minutes, and the
-session ended before these three were reached. Their figures on an earlier
-RTL were 582,011 cells for dl_mimo and 536,776 for dl_grad.
+
+dl_mimo was synthesized afterwards, on its own, on the RTL with the
+reference-power grid, the singularity guard and the timing-loop changes. Its
+figures are given in the following table.
+
+.. list-table:: dl_mimo synthesis, reduced build (``make synth-mimo SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 13 11 11 11 10 10 34
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Failing endpoints
+     - Wall time
+     - Peak memory
+     - Worst path
+   * - dl_mimo
+     - 361,408
+     - +1,011 ps
+     - 0
+     - 30 min 26 s
+     - 1,432 MB
+     - ``smp_op[735]`` to ``part_k1[159]``, 36 cells
+
+The cell area of dl_mimo is 41,697 µm². Its worst path runs from a registered
+sample operand through the multiply-add of one group of four products to the
+group register. Technology mapping of the unit's own logic takes about 27 of
+the 30 minutes. A first run of the same target was stopped after 28 minutes,
+still in that step, because the build host fell to 0.4 GB of free memory
+while other jobs compiled. The run had held about 1.9 GB.
+
+dl_cpr and dl_grad have no figure on this RTL. Their earlier runs were
+stopped, or the session ended before they were reached. On an earlier RTL
+dl_mimo held 582,011 cells and dl_grad 536,776.
 
 No unit fails at 360 MHz before placement. The worst path of dl_csr runs from
 an input to an output through the unit, and the slack given is with 555 ps
@@ -307,10 +338,29 @@ the kept submodules.
      - 1,469
      - 1 %
 
+.. list-table:: dl_mimo cells by submodule, reduced build (``make synth-mimo SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_mimo
+     - 343,788
+     - 95 %
+   * - dl_mimo_tree, 24 instances (``u_tree_k1`` to ``u_tree_k3``)
+     - 15,432
+     - 4 %
+   * - ``u_window`` (dl_mimo_window)
+     - 2,188
+     - 1 %
+
 dl_err holds eight dl_err_trig instances and no other submodule, so its own
 logic, the error terms of every lane, is 96 % of the unit. The area of the
 ingress chain is in the skew filter, the IQ correction and the AGC, each of
-which works on every sample lane.
+which works on every sample lane. The own logic of dl_mimo holds the operand
+registers and the group multiply-adds of the three real products of every
+tap, filter and symbol, and the kept trees only add the group sums.
 
 Full-Size Structures
 --------------------

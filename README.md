@@ -197,6 +197,7 @@ this release. Their figures are listed in the following table.
 | dl_interp | reduced | 182,673 | +721 (earlier run) | `make synth-interp` |
 | dl_foe | reduced | 190,707 | +843 (earlier run) | `make synth-foe` |
 | dl_ingress | reduced | 230,822 | +1,062 | `make synth-ingress` |
+| dl_mimo | reduced | 361,408 | +1,011 (RTL of this release) | `make synth-mimo` |
 | dl_frame_slip | full | 36,726 | -209 with every input charged 555 ps, +234 re-timed with the 112 ps of its driving flops | `make synth-frame_slip SYN_BUILD=full` |
 | dl_cpr_unwrap | full | 6,305 | +1,702 | `make synth-cpr_unwrap SYN_BUILD=full` |
 | gradient tree | full | 1,236 | +1,398 | `make synth-grad_tree SYN_BUILD=full` |

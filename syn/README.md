@@ -120,7 +120,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_frame   | 58,326  | +728             | 0                 | 5 min 25 s   | 400 MB       | `make synth SYN_BUILD=reduced`                     |
 | dl_ingress | 230,822 | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`                     |
 | dl_cpr     | not run |                  |                   |              |              | `make synth SYN_BUILD=reduced` did not reach it    |
-| dl_mimo    | not run |                  |                   |              |              | `make synth SYN_BUILD=reduced` did not reach it    |
+| dl_mimo    | 361,408 | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, RTL of this release             |
 | dl_grad    | not run |                  |                   |              |              | `make synth SYN_BUILD=reduced` did not reach it    |
 | dl_interp  | 182,673 | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier run on this RTL, flat |
 | dl_foe     | 190,707 | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier run on this RTL, flat    |
