@@ -204,11 +204,11 @@ dl_interp (182,673 cells, +721 ps) and dl_foe (190,707 cells, +843 ps) were
 synthesized before these runs, with ``make synth-interp`` and
 ``make synth-foe`` and without kept submodules, and are not repeated here.
 
-dl_mimo was synthesized afterwards, on its own, on the RTL with the
-reference-power grid, the singularity guard and the timing-loop changes. Its
-figures are given in the following table.
+dl_mimo and dl_grad were synthesized afterwards, one at a time, on the RTL
+with the reference-power grid, the singularity guard and the timing-loop
+changes. Their figures are given in the following table.
 
-.. list-table:: dl_mimo synthesis, reduced build (``make synth-mimo SYN_BUILD=reduced``)
+.. list-table:: dl_mimo and dl_grad synthesis, reduced build (``make synth-mimo`` and ``make synth-grad``, ``SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 13 11 11 11 10 10 34
 
@@ -226,17 +226,54 @@ figures are given in the following table.
      - 30 min 26 s
      - 1,432 MB
      - ``smp_op[735]`` to ``part_k1[159]``, 36 cells
+   * - dl_grad
+     - 445,257
+     - +763 ps
+     - 0
+     - 47 min 19 s
+     - 2,351 MB
+     - delay line macro ``u_line`` column 6 to ``sum_k1[19]``, 36 cells
 
-The cell area of dl_mimo is 41,697 µm². Its worst path runs from a registered
-sample operand through the multiply-add of one group of four products to the
-group register. Technology mapping of the unit's own logic takes about 27 of
-the 30 minutes. A first run of the same target was stopped after 28 minutes,
-still in that step, because the build host fell to 0.4 GB of free memory
-while other jobs compiled. The run had held about 1.9 GB.
+The cell areas are 41,697 µm² for dl_mimo and 53,587 µm² for dl_grad. The
+worst path of dl_mimo runs from a registered sample operand through the
+multiply-add of one group of four products to the group register. That of
+dl_grad starts at the read port of a ``fakeregfile_64x64`` macro of the delay
+line and ends in a group sum of the gradient. Technology mapping of the own
+logic of each unit takes most of the run (26 minutes of 30 for dl_mimo, 32
+of 47 for dl_grad). A first run of ``make synth-mimo`` was stopped after 28
+minutes, still in that step, because the build host fell to 0.4 GB of free
+memory while other jobs compiled. The run had held about 1.9 GB.
 
-dl_cpr and dl_grad have no figure on this RTL. Their earlier runs were
-stopped, or the session ended before they were reached. On an earlier RTL
-dl_mimo held 582,011 cells and dl_grad 536,776.
+The singularity rebuild path of dl_grad is timed through the pins of the kept
+``u_sing`` by ``syn/grad/sta_paths.tcl``, which ``make synth-grad`` runs after
+the unit timing. Its figures are given in the following table.
+
+.. list-table:: dl_grad singularity rebuild path, reduced build (``make synth-grad SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 34 12 10 44
+
+   * - Path
+     - Slack
+     - Cells
+     - Start and end
+   * - Accumulators through the tap rounding, the mirror select and the
+       negation into the accumulators
+     - +1,710 ps
+     - 20
+     - ``acc[373]`` to ``acc[1430]``
+   * - Rebuild decision (``u_sing/due``) to the accumulator select
+     - +2,165 ps
+     - 11
+     - ``u_sing/due`` to ``acc[375]``
+
+The reduced build selects over 8 tap positions. The full build selects over
+24, and the path has not been timed at that size.
+
+dl_cpr has no figure on this RTL. Its first run stopped on a Yosys assertion
+in memory mapping, since fixed in the RTL, and its second was still in
+technology mapping at its limit of 50 minutes. Both were made before the main
+submodules of dl_cpr were kept whole, and the target has not been run since.
+On an earlier RTL dl_mimo held 582,011 cells and dl_grad 536,776.
 
 No unit fails at 360 MHz before placement. The worst path of dl_csr runs from
 an input to an output through the unit, and the slack given is with 555 ps
@@ -311,6 +348,29 @@ the kept submodules.
    * - ``u_path.u_vote`` (dl_frame_vote)
      - 1,635
      - 3 %
+
+.. list-table:: dl_grad cells by submodule, reduced build (``make synth-grad SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_grad
+     - 362,663
+     - 81 %
+   * - ``u_cent`` (dl_grad_cent)
+     - 51,385
+     - 12 %
+   * - ``u_sing`` (dl_grad_sing)
+     - 28,489
+     - 6 %
+   * - ``u_window`` (dl_mimo_window)
+     - 2,188
+     - 0.5 %
+   * - ``u_sched`` (dl_grad_sched)
+     - 532
+     - 0.1 %
 
 .. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
@@ -569,8 +629,10 @@ timed in this way, while the netlists inside the units are those of the
 per-unit runs.
 
 ``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units
-and runs after them. dl_cpr, dl_mimo and dl_grad had no netlist of this RTL
-when the release was made, so the target has not run. There is therefore no
+and runs after them. dl_cpr had no netlist of this RTL when the release was
+made, and nine of the other netlists are of the RTL before the reference-power
+grid, the singularity guard and the timing-loop changes, so the target has not
+run. There is therefore no
 worst slack of dl_top and no figure for a path between units. The path of
 dl_csr from ``form.rel_seq`` to ``regs.status_clear`` passes through the unit
 from input to output, and it is timed only against the unit budgets of 555 ps

@@ -250,9 +250,13 @@ are not yet fixed.
        were synthesized and timed without a failing endpoint on the RTL
        before the reference-power grid, the singularity guard and the
        timing-loop changes, and dl_interp and dl_foe in an earlier run.
-       dl_cpr, dl_mimo and dl_grad have no figure, so ``make synth-top`` has
-       not run, the paths between units are not timed and the whole dl_top
-       netlist has not been simulated. At full size the slip decisions fail
+       dl_mimo (+1,011 ps) and dl_grad (+763 ps) were synthesized and timed
+       on the RTL with these changes, without a failing endpoint. dl_cpr has
+       no figure, because its two runs stopped (a Yosys assertion in memory
+       mapping, since fixed, and the 50-minute limit in technology mapping)
+       and it has not been run since its submodules were kept whole. So
+       ``make synth-top`` has not run, the paths between units are not timed
+       and the whole dl_top netlist has not been simulated. At full size the slip decisions fail
        by 209 ps with every input charged 555 ps and pass by 234 ps when
        re-timed with the 112 ps of the flops that drive them, but the whole
        dl_frame has not been synthesized again. The dl_cpr unwrap, the
@@ -263,8 +267,9 @@ are not yet fixed.
        or capacitance violation at WC and BC, and its detailed route was
        stopped at 30 % of the first iteration with 1,487 open violations.
        dl_mon and the slices have not been laid out.
-     - Synthesis and layout run one at a time on the build host, and the
-       dl_csr layout held the slot for about 50 minutes. The figures and
+     - Synthesis and layout run one at a time on the build host. The
+       dl_csr layout held the slot for about 50 minutes, and dl_mimo and
+       dl_grad take 30 and 47 minutes, most of it in technology mapping. The figures and
        their make targets are in the Implementation chapter and
        ``syn/README.md``.
    * - KI-22
@@ -341,11 +346,14 @@ are not yet fixed.
        symbols up to that start can be turned wrong. dl_demap releases 16QAM
        and 64QAM only in ACQ_TRACK, after the load.
    * - KI-65
-     - The singularity rebuild path of dl_grad has no timing figure.
+     - The singularity rebuild path of dl_grad is timed in the reduced build
+       only.
      - The mirror is formed in one step, from the accumulators through the
        tap rounding, a select over ``MAX_TAPS`` positions and a saturating
-       negation into the accumulators. dl_grad has not been synthesized on
-       this RTL (KI-21).
+       negation into the accumulators. ``make synth-grad SYN_BUILD=reduced``
+       gives +1,710 ps over 20 cells for it and +2,165 ps from the rebuild
+       decision, with 8 positions. The full build selects over 24 positions,
+       and neither dl_grad nor this path has been synthesized at that size.
    * - KI-66
      - ``dl_grad.sv`` holds about 800 lines, above the house limit of about
        600.

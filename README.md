@@ -182,9 +182,9 @@ Synthesis runs per unit with Yosys and the slang front end for ASAP7, timed
 at the slow corner at 360 MHz before placement (ideal clock, no wire delay),
 one run at a time under a memory limit. The RAM wrappers place ASAP7
 register-file macros for every array over 4,096 bits (`syn/README.md`,
-section 5). The reduced units were synthesized on the RTL before the
-reference-power grid, the singularity guard and the timing-loop changes of
-this release. Their figures are listed in the following table.
+section 5). dl_mimo and dl_grad were synthesized on the RTL of this
+release, and the other reduced units on the RTL before the reference-power
+grid, the singularity guard and the timing-loop changes. Their figures are listed in the following table.
 
 | Unit | Build | Cells | Worst slack (ps) | Target |
 |---|---|---|---|---|
@@ -198,14 +198,16 @@ this release. Their figures are listed in the following table.
 | dl_foe | reduced | 190,707 | +843 (earlier run) | `make synth-foe` |
 | dl_ingress | reduced | 230,822 | +1,062 | `make synth-ingress` |
 | dl_mimo | reduced | 361,408 | +1,011 (RTL of this release) | `make synth-mimo` |
+| dl_grad | reduced | 445,257 | +763 (RTL of this release), singularity rebuild path +1,710 | `make synth-grad` |
 | dl_frame_slip | full | 36,726 | -209 with every input charged 555 ps, +234 re-timed with the 112 ps of its driving flops | `make synth-frame_slip SYN_BUILD=full` |
 | dl_cpr_unwrap | full | 6,305 | +1,702 | `make synth-cpr_unwrap SYN_BUILD=full` |
 | gradient tree | full | 1,236 | +1,398 | `make synth-grad_tree SYN_BUILD=full` |
 | dl_demap_pack | full | 90,172 | +1,801 | `make synth-demap_pack SYN_BUILD=full` |
 
 No listed run has a failing endpoint except the input-charged slip
-decisions. dl_cpr, dl_mimo and dl_grad have no figure on this RTL, so
-`make synth-top` has not run and the paths between units are not timed.
+decisions. dl_cpr has no figure on this RTL (`make synth-cpr` was not run
+again), so `make synth-top` has not run and the paths between units are not
+timed.
 The peak memory, wall time, worst paths and area breakdowns are in the
 Implementation chapter of the datasheet.
 
