@@ -238,7 +238,8 @@ The cell areas are 41,697 µm² for dl_mimo and 53,587 µm² for dl_grad. The
 worst path of dl_mimo runs from a registered sample operand through the
 multiply-add of one group of four products to the group register. That of
 dl_grad starts at the read port of a ``fakeregfile_64x64`` macro of the delay
-line and ends in a group sum of the gradient. Technology mapping of the own
+line (218 ps from clock to data) and ends in the registered product sum of
+one gradient tap. Technology mapping of the own
 logic of each unit takes most of the run (26 minutes of 30 for dl_mimo, 32
 of 47 for dl_grad). A first run of ``make synth-mimo`` was stopped after 28
 minutes, still in that step, because the build host fell to 0.4 GB of free

@@ -392,3 +392,10 @@ are not yet fixed.
        to ``>``, and M86 turns the sum in the expected block of the commit
        target into a difference. Neither has been run against a top-level
        test or given to eqy.
+   * - KI-160
+     - The peak memory that ``syn/run_unit.sh`` records for a stopped
+       synthesis run can be far below the real one.
+     - The timer counts only the processes that are reaped before it
+       returns. A ``make synth-mimo`` run stopped in technology mapping
+       recorded 172 MB, while Yosys had held about 1.9 GB by the process
+       list. The figures of runs that finish are not affected.
