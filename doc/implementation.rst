@@ -273,7 +273,11 @@ The reduced build selects over 8 tap positions. The full build selects over
 dl_cpr has no figure on this RTL. Its first run stopped on a Yosys assertion
 in memory mapping, since fixed in the RTL, and its second was still in
 technology mapping at its limit of 50 minutes. Both were made before the main
-submodules of dl_cpr were kept whole, and the target has not been run since.
+submodules of dl_cpr were kept whole. A third run, with the kept submodules
+and the area mapping script (``ABC_AREA=1 make synth-cpr SYN_LIMIT=1080``),
+was stopped at its limit of 18 minutes in the optimization after generic
+technology mapping, before ABC, at about 4.6 GB by the process list (the
+timer gives 729 MB, KI-160). Elaboration took 4 of the 18 minutes.
 On an earlier RTL dl_mimo held 582,011 cells and dl_grad 536,776.
 
 No unit fails at 360 MHz before placement. The worst path of dl_csr runs from

@@ -254,7 +254,8 @@ are not yet fixed.
        on the RTL with these changes, without a failing endpoint. dl_cpr has
        no figure, because its two runs stopped (a Yosys assertion in memory
        mapping, since fixed, and the 50-minute limit in technology mapping)
-       and it has not been run since its submodules were kept whole. So
+       and a third run with its submodules kept whole was stopped at an
+       18-minute limit before ABC. So
        ``make synth-top`` has not run, the paths between units are not timed
        and the whole dl_top netlist has not been simulated. At full size the slip decisions fail
        by 209 ps with every input charged 555 ps and pass by 234 ps when

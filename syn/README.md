@@ -119,7 +119,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_err     | 85,822  | +1,105           | 0                 | 8 min 27 s   | 516 MB       | `make synth SYN_BUILD=reduced`                     |
 | dl_frame   | 58,326  | +728             | 0                 | 5 min 25 s   | 400 MB       | `make synth SYN_BUILD=reduced`                     |
 | dl_ingress | 230,822 | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`                     |
-| dl_cpr     | not run |                  |                   |              |              | `make synth-cpr`, not run on this RTL              |
+| dl_cpr     | stopped at the 18 min limit before ABC | |          | 18 min       | about 4.6 GB | `ABC_AREA=1 make synth-cpr SYN_LIMIT=1080`         |
 | dl_mimo    | 361,408 | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, RTL of this release             |
 | dl_grad    | 445,257 | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, RTL of this release             |
 | dl_interp  | 182,673 | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier run on this RTL, flat |
@@ -138,7 +138,7 @@ The cross-lane structures at full size are given in the following table.
 | dl_frame_search, 32 lanes                   | stopped in technology mapping at 7 min 46 s, 0.95 GB |                  |                   |            |              | `make synth-frame_search SYN_BUILD=full` |
 | dl_interp_gbx, 66 lanes                     | not run                                              |                  |                   |            |              | `make synth-interp_gbx SYN_BUILD=full`   |
 
-The rows marked as of this release are of the RTL with the reference-power grid, the singularity guard and the timing-loop changes, and the other rows of the RTL before them. dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. The path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). dl_cpr was last run before its submodules were kept whole, once stopped by a Yosys assertion in memory mapping (since fixed in the RTL) and once at a 50-minute limit in technology mapping. A first `make synth-mimo` run of this release was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
+The rows marked as of this release are of the RTL with the reference-power grid, the singularity guard and the timing-loop changes, and the other rows of the RTL before them. dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. The path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). dl_cpr was run before its submodules were kept whole, once stopped by a Yosys assertion in memory mapping (since fixed in the RTL) and once at a 50-minute limit in technology mapping, and with them and the area script it was stopped at an 18-minute limit after generic technology mapping, before ABC. A first `make synth-mimo` run of this release was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build. `make synth-top` has not run, because dl_cpr has no netlist and nine other units have netlists of the RTL before the changes of this release, so the paths between units are not timed and the whole dl_top netlist has not been simulated.
 
