@@ -205,8 +205,8 @@ grid, the singularity guard and the timing-loop changes. Their figures are liste
 | dl_demap_pack | full | 90,172 | +1,801 | `make synth-demap_pack SYN_BUILD=full` |
 
 No listed run has a failing endpoint except the input-charged slip
-decisions. dl_cpr has no figure on this RTL (`make synth-cpr` was not run
-again), so `make synth-top` has not run and the paths between units are not
+decisions. dl_cpr has no figure on this RTL (`make synth-cpr` was stopped at
+an 18-minute limit before ABC), so `make synth-top` has not run and the paths between units are not
 timed.
 The peak memory, wall time, worst paths and area breakdowns are in the
 Implementation chapter of the datasheet.
