@@ -134,8 +134,9 @@ the area of each can be read from the statistics. Only the submodules listed
 in the unit's configuration are kept, and everything else is flattened into
 its parent.
 
-The results of ``make synth SYN_BUILD=reduced`` on the RTL of this release
-are given in the following table. The peak memory is that of the synthesis
+The results of ``make synth SYN_BUILD=reduced`` on the RTL before the
+reference-power grid, the singularity guard and the timing-loop changes of
+this release are given in the following table. The peak memory is that of the synthesis
 step.
 
 .. list-table:: Unit synthesis, reduced build (``make synth SYN_BUILD=reduced``)
@@ -200,12 +201,84 @@ step.
      - ``form.start_seq[9]`` to ``u_sf/distance_q[12]``
 
 dl_interp (182,673 cells, +721 ps) and dl_foe (190,707 cells, +843 ps) were
-synthesized on this RTL before these runs, with ``make synth-interp`` and
+synthesized before these runs, with ``make synth-interp`` and
 ``make synth-foe`` and without kept submodules, and are not repeated here.
-dl_cpr, dl_mimo and dl_grad have no figure on this RTL. The runs were made one
-at a time, the layout of dl_csr held the host for about 50 minutes, and the
-session ended before these three were reached. Their figures on an earlier
-RTL were 582,011 cells for dl_mimo and 536,776 for dl_grad.
+
+dl_mimo and dl_grad were synthesized afterwards, one at a time, on the RTL
+with the reference-power grid, the singularity guard and the timing-loop
+changes. Their figures are given in the following table.
+
+.. list-table:: dl_mimo and dl_grad synthesis, reduced build (``make synth-mimo`` and ``make synth-grad``, ``SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 13 11 11 11 10 10 34
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Failing endpoints
+     - Wall time
+     - Peak memory
+     - Worst path
+   * - dl_mimo
+     - 361,408
+     - +1,011 ps
+     - 0
+     - 30 min 26 s
+     - 1,432 MB
+     - ``smp_op[735]`` to ``part_k1[159]``, 36 cells
+   * - dl_grad
+     - 445,257
+     - +763 ps
+     - 0
+     - 47 min 19 s
+     - 2,351 MB
+     - delay line macro ``u_line`` column 6 to ``sum_k1[19]``, 36 cells
+
+The cell areas are 41,697 µm² for dl_mimo and 53,587 µm² for dl_grad. The
+worst path of dl_mimo runs from a registered sample operand through the
+multiply-add of one group of four products to the group register. That of
+dl_grad starts at the read port of a ``fakeregfile_64x64`` macro of the delay
+line (218 ps from clock to data) and ends in the registered product sum of
+one gradient tap. Technology mapping of the own
+logic of each unit takes most of the run (26 minutes of 30 for dl_mimo, 32
+of 47 for dl_grad). A first run of ``make synth-mimo`` was stopped after 28
+minutes, still in that step, because the build host fell to 0.4 GB of free
+memory while other jobs compiled. The run had held about 1.9 GB.
+
+The singularity rebuild path of dl_grad is timed through the pins of the kept
+``u_sing`` by ``syn/grad/sta_paths.tcl``, which ``make synth-grad`` runs after
+the unit timing. Its figures are given in the following table.
+
+.. list-table:: dl_grad singularity rebuild path, reduced build (``make synth-grad SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 34 12 10 44
+
+   * - Path
+     - Slack
+     - Cells
+     - Start and end
+   * - Accumulators through the tap rounding, the mirror select and the
+       negation into the accumulators
+     - +1,710 ps
+     - 20
+     - ``acc[373]`` to ``acc[1430]``
+   * - Rebuild decision (``u_sing/due``) to the accumulator select
+     - +2,165 ps
+     - 11
+     - ``u_sing/due`` to ``acc[375]``
+
+The reduced build selects over 8 tap positions. The full build selects over
+24, and the path has not been timed at that size.
+
+dl_cpr has no figure on this RTL. Its first run stopped on a Yosys assertion
+in memory mapping, since fixed in the RTL, and its second was still in
+technology mapping at its limit of 50 minutes. Both were made before the main
+submodules of dl_cpr were kept whole. A third run, with the kept submodules
+and the area mapping script (``ABC_AREA=1 make synth-cpr SYN_LIMIT=1080``),
+was stopped at its limit of 18 minutes in the optimization after generic
+technology mapping, before ABC, at about 4.6 GB by the process list (the
+timer gives 729 MB, KI-160). Elaboration took 4 of the 18 minutes.
+On an earlier RTL dl_mimo held 582,011 cells and dl_grad 536,776.
 
 No unit fails at 360 MHz before placement. The worst path of dl_csr runs from
 an input to an output through the unit, and the slack given is with 555 ps
@@ -281,6 +354,29 @@ the kept submodules.
      - 1,635
      - 3 %
 
+.. list-table:: dl_grad cells by submodule, reduced build (``make synth-grad SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_grad
+     - 362,663
+     - 81 %
+   * - ``u_cent`` (dl_grad_cent)
+     - 51,385
+     - 12 %
+   * - ``u_sing`` (dl_grad_sing)
+     - 28,489
+     - 6 %
+   * - ``u_window`` (dl_mimo_window)
+     - 2,188
+     - 0.5 %
+   * - ``u_sched`` (dl_grad_sched)
+     - 532
+     - 0.1 %
+
 .. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
@@ -307,10 +403,29 @@ the kept submodules.
      - 1,469
      - 1 %
 
+.. list-table:: dl_mimo cells by submodule, reduced build (``make synth-mimo SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_mimo
+     - 343,788
+     - 95 %
+   * - dl_mimo_tree, 24 instances (``u_tree_k1`` to ``u_tree_k3``)
+     - 15,432
+     - 4 %
+   * - ``u_window`` (dl_mimo_window)
+     - 2,188
+     - 1 %
+
 dl_err holds eight dl_err_trig instances and no other submodule, so its own
 logic, the error terms of every lane, is 96 % of the unit. The area of the
 ingress chain is in the skew filter, the IQ correction and the AGC, each of
-which works on every sample lane.
+which works on every sample lane. The own logic of dl_mimo holds the operand
+registers and the group multiply-adds of the three real products of every
+tap, filter and symbol, and the kept trees only add the group sums.
 
 Full-Size Structures
 --------------------
@@ -519,8 +634,10 @@ timed in this way, while the netlists inside the units are those of the
 per-unit runs.
 
 ``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units
-and runs after them. dl_cpr, dl_mimo and dl_grad had no netlist of this RTL
-when the release was made, so the target has not run. There is therefore no
+and runs after them. dl_cpr had no netlist of this RTL when the release was
+made, and nine of the other netlists are of the RTL before the reference-power
+grid, the singularity guard and the timing-loop changes, so the target has not
+run. There is therefore no
 worst slack of dl_top and no figure for a path between units. The path of
 dl_csr from ``form.rel_seq`` to ``regs.status_clear`` passes through the unit
 from input to output, and it is timed only against the unit budgets of 555 ps
