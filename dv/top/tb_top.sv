@@ -145,6 +145,7 @@ module tb_top;
   end
 
   `include "tb_top_tests.svh"
+  `include "tb_top_cov_stim.svh"
 
   // ===========================================================================
   // Start
