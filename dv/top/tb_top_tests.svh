@@ -2043,3 +2043,4 @@ endtask
 `include "tb_top_tests_format.svh"
 `include "tb_top_tests_rate.svh"
 `include "tb_top_tests_eq.svh"
+`include "tb_top_tests_mon.svh"

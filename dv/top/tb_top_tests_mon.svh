@@ -1,0 +1,136 @@
+// =============================================================================
+// tb_top_tests_mon.svh : interrupt and counter tests of the monitor
+// =============================================================================
+
+// ===========================================================================
+// irq_mask: sticky bits, IRQ_MASK, W1C strobes and the irq port
+// ===========================================================================
+// A snapshot and a tap load aimed far ahead are cancelled by a datapath
+// reset, which sets SNAP_CANCEL and LOAD_CANCEL without traffic.
+function automatic void check_irq(bit expected, string label);
+  check(irq === expected, $sformatf("%s: irq %b", label, irq));
+endfunction
+
+task automatic expect_pending(logic [31:0] expected, string label);
+  logic [31:0] word;
+  rd("IRQ_PEND", word);
+  check(word == expected, $sformatf("%s: IRQ_PEND %h, expected %h", label, word, expected));
+endtask
+
+task automatic test_irq_mask();
+  logic [31:0] word;
+  logic [31:0] snap_cancel;
+  logic [31:0] load_cancel;
+  logic [31:0] both;
+  snap_cancel = mask_of("ERR_SNAP_CANCEL");
+  load_cancel = mask_of("ERR_LOAD_CANCEL");
+  both        = snap_cancel | load_cancel;
+
+  // Both requests pending, then cancelled
+  wr("SNAP_TARGET", put("SNAP_TARGET_SEQ", 16'h4000));
+  wr("LOAD_TARGET", put("LOAD_TARGET_SEQ", 16'h5000));
+  wr("TAP_CTRL", put("TAP_CTRL_SNAP_REQ", 1) | put("TAP_CTRL_SNAP_AT", 1) | put(
+     "TAP_CTRL_LOAD_REQ", 1) | put("TAP_CTRL_LOAD_AT", 1));
+  rd("STATUS", word);
+  check(get(word, "STATUS_SNAP_PEND") == 1 && get(word, "STATUS_LOAD_PEND") == 1,
+        "snapshot and load pending");
+  dp_reset_pulse(4);
+  wait_cycles(4);
+  rd("ERR_STATUS", word);
+  check((word & both) == both, $sformatf("both cancels sticky (%h)", word));
+  expect_pending(32'h0, "mask clear");
+  check_irq(0, "mask clear");
+
+  // One bit enabled
+  wr("IRQ_MASK", snap_cancel);
+  wait_cycles(3);
+  check_irq(1, "SNAP_CANCEL enabled");
+  expect_pending(snap_cancel, "SNAP_CANCEL enabled");
+
+  // Both enabled, one cleared: the other keeps irq high
+  wr("IRQ_MASK", both);
+  wr("ERR_STATUS", snap_cancel);
+  wait_cycles(3);
+  rd("ERR_STATUS", word);
+  check((word & both) == load_cancel, $sformatf("W1C clears SNAP_CANCEL only (%h)", word));
+  expect_pending(load_cancel, "LOAD_CANCEL left");
+  check_irq(1, "LOAD_CANCEL left");
+
+  // A W1C whose byte strobe is low clears nothing
+  bus.write(addr_of("ERR_STATUS"), load_cancel, 4'b1011);
+  wait_cycles(3);
+  rd("ERR_STATUS", word);
+  check((word & load_cancel) == load_cancel, "W1C without its byte strobe clears nothing");
+  check_irq(1, "W1C without strobe");
+
+  // Mask removed: irq falls, the sticky bit stays
+  wr("IRQ_MASK", 32'h0);
+  wait_cycles(3);
+  check_irq(0, "mask removed");
+  expect_pending(32'h0, "mask removed");
+  rd("ERR_STATUS", word);
+  check((word & load_cancel) == load_cancel, "sticky bit kept under a cleared mask");
+
+  // Mask written over a set bit raises irq again
+  wr("IRQ_MASK", load_cancel);
+  wait_cycles(3);
+  check_irq(1, "mask over a set bit");
+
+  // W1C with its strobe: irq falls
+  bus.write(addr_of("ERR_STATUS"), load_cancel, 4'b0100);
+  wait_cycles(3);
+  check_irq(0, "last pending bit cleared");
+  expect_pending(32'h0, "last pending bit cleared");
+  rd("ERR_STATUS", word);
+  check((word & both) == 0, $sformatf("both cancels cleared (%h)", word));
+  wr("IRQ_MASK", 32'h0);
+endtask
+
+// ===========================================================================
+// cnt_wrap: a counter saturates at 0xFFFF and CNT_CLEAR restarts it
+// ===========================================================================
+// The sink holds ready low for +hold cycles in tracking, so the output FIFO
+// fills and every later beat is dropped and counted in CNT_SLIP.FIFO_DROP.
+task automatic test_cnt_wrap();
+  bit          tracking;
+  logic [31:0] word;
+  longint      hold;
+  longint      early;
+  if (!$value$plusargs("hold=%d", hold)) hold = 150000;
+  configure_link();
+  start_link(1);
+  wait_track(60000, tracking);
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  wait_frames(3, 60000);
+  rd("CNT_SLIP", word);
+  check(get(word, "CNT_SLIP_FIFO_DROP") == 0, "no drop before the hold");
+
+  sink.hold_from  = cycle + 2;
+  sink.hold_until = cycle + 2 + hold;
+  wait_cycles(int'(hold / 4));
+  read_counter("CNT_SLIP", "FIFO_DROP", early);
+  check(early > 0 && early < 'hFFFF, $sformatf("drops counted early in the hold (%0d)", early));
+  wait_cycles(int'(hold - hold / 4) + 8);
+  rd("CNT_SLIP", word);
+  check(get(word, "CNT_SLIP_FIFO_DROP") == 'hFFFF, $sformatf(
+        "FIFO_DROP saturated at 0xFFFF (%h)", get(word, "CNT_SLIP_FIFO_DROP")));
+  check(get(word, "CNT_SLIP_EB_SLIP") == 0, "no elastic-buffer slip in the hold");
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FIFO_DROP") == 1, "FIFO_DROP sticky bit set");
+
+  // Beats flow again, and the count stays at its limit until cleared
+  wait_frames(3, 60000);
+  read_counter("CNT_SLIP", "FIFO_DROP", early);
+  check(early == 'hFFFF, $sformatf("FIFO_DROP held at 0xFFFF after the hold (%h)", early));
+  wr("CTRL", put("CTRL_CNT_CLEAR", 1));
+  read_counter("CNT_SLIP", "FIFO_DROP", early);
+  check(early == 0, $sformatf("CNT_CLEAR restarts FIFO_DROP (%0d)", early));
+  read_counter("CNT_LOCK", "LOCK", early);
+  check(early == 0, $sformatf("CNT_CLEAR clears CNT_LOCK.LOCK (%0d)", early));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FIFO_DROP") == 1, "CNT_CLEAR leaves the sticky bits");
+endtask
+
+`DL_TOP_TEST(irq_mask)
+`DL_TOP_TEST(cnt_wrap)
