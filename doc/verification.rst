@@ -375,6 +375,24 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        second load at the rebuild block cancels it.
      - singularity rebuild
      - DR-5
+   * - irq_mask
+     - Without traffic, a snapshot and a tap load aimed far ahead and
+       cancelled by ``DP_RESET`` set SNAP_CANCEL and LOAD_CANCEL. ``irq`` and
+       IRQ_PEND follow IRQ_MASK: low with the mask clear, high with one bit
+       enabled, kept high by the other bit after a W1C of one, unchanged by a
+       W1C whose byte strobe is low, low after the mask is removed with the
+       sticky bit kept, high again when the mask is written over the set bit,
+       low after the last W1C.
+     - interrupt mask and clear
+     -
+   * - cnt_wrap
+     - In tracking the sink holds ready low for 150,000 cycles (``+hold``),
+       so the FIFO fills and every later beat is dropped. CNT_SLIP.FIFO_DROP
+       counts early in the hold, stays at 0xFFFF after it without wrapping,
+       no elastic-buffer slip, FIFO_DROP sticky, and CTRL.CNT_CLEAR clears
+       the counters but not the sticky bits. No model compare.
+     - counter saturation
+     -
 
 Running
 -------
@@ -403,19 +421,74 @@ Coverage
 branch, toggle and functional coverage, merges the ``coverage.dat`` of every
 run and reports the figures per unit with ``scripts/coverage_report.py``. Line
 and branch coverage of the RTL must each reach 90 %. The bound checker
-modules are left out, as ``dv/coverage/exclusions.txt`` states. The
-functional cover points are the covergroups of ``dv/top/tb_top_cov.sv``,
-bound into dl_top. They sample the tap count, N_samp, CPR window and step
-shift at every commit and two cycles after the datapath leaves reset,
-when the configuration holds the shadow set, and count slips, gearbox shifts, centroid shifts,
-aborts, discontinuities, FIFO drops, DP_RESET, commits, snapshots and their
-cancellation, frame lock and loss, reacquisition and every acquisition state
-of QPSK. While the equalizer runs they also sample the format in force, the error mode
-in force (``err_mode`` when ``err_force`` is set, the mode of the acquisition
-state otherwise), the phase estimator (blind phase search for 16QAM, 64QAM or
-``cpr_bps``, Viterbi-Viterbi otherwise) and a cycle slip counted in each
-polarization. A bin left empty fails the report unless ``dv/coverage/holes.txt``
-gives its reason.
+modules are left out, as ``dv/coverage/exclusions.txt`` states. A bin left
+empty fails the report unless ``dv/coverage/holes.txt`` gives its reason, with
+the row of ``dv/targets.txt`` or the missing test that would hit it.
+
+The functional cover points are the covergroups of ``dv/top/tb_top_cov.sv``,
+bound into dl_top, and of ``dv/top/tb_top_cov_stim.svh`` in the testbench.
+They take their values from the ports of dl_top, the register writes seen on
+the APB port, and the values that the status registers show (STATUS.ACQ_STATE,
+ERR_STATUS and the counters), never from the state of a unit. They are listed
+in the following table.
+
+.. list-table:: Functional cover points
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_settings``
+     - at every commit and two cycles after the datapath leaves reset, when
+       the configuration holds the shadow set
+     - tap count, N_samp, CPR window, step shift, tap count crossed with
+       N_samp
+   * - ``cg_events``
+     - every cycle
+     - slip, gearbox shift, centroid shift, abort, discontinuity, FIFO drop,
+       ``DP_RESET``, commit, snapshot and its cancellation, frame lock and
+       loss, reacquisition, each acquisition state of QPSK in force
+   * - ``cg_modes``
+     - every cycle in which the equalizer runs
+     - format, error mode in force (``err_mode`` when ``err_force`` is set,
+       the mode of the acquisition state otherwise), phase estimator, format
+       crossed with error mode, estimator per format (Viterbi-Viterbi or
+       blind phase search for QPSK, blind phase search for 16QAM and 64QAM),
+       a cycle slip counted in each polarization
+   * - ``cg_stimulus``
+     - every input block of the stream
+     - samples per symbol of the stimulus (2.0, between, 2.5, above 2.5),
+       carrier offset by sign and class: zero, small (up to half the range),
+       at the range edge (0.9 to 1.02 of it), beyond
+   * - ``cg_acq_entry``
+     - a change of STATUS.ACQ_STATE outside a datapath reset
+     - each of the seven states entered
+   * - ``cg_acq_restart``
+     - a count of CNT_ACQ.RESTART, with the state left within the last four
+       cycles (a restart in ACQ_AGC leaves the state unchanged)
+     - timeout in each state other than ACQ_TRACK, restart from ACQ_TRACK
+   * - ``cg_traffic``
+     - COMMIT_DONE of a commit written and landed in ACQ_TRACK
+     - each shadowed register (ACQ_TIME as one group) written with a new
+       value since the previous commit
+   * - ``cg_status_set``
+     - a rise of an ERR_STATUS bit
+     - each sticky bit
+   * - ``cg_counter_full``
+     - a counter reaching 0xFFFF
+     - each counter
+   * - ``cg_irq``
+     - the ``irq`` port and the APB writes
+     - ``irq`` raised, dropped by a W1C, dropped by a mask write, kept by a
+       second pending bit through a W1C, raised by a mask written over a
+       set bit, counters cleared while one is nonzero
+
+The range edge of the carrier offset is 500 MHz at the full-build sample
+rate, 0.0434 of the symbol rate at 2.0 and 0.0543 at 2.5 samples per symbol.
+A register counts as changed when a write gives it a value other than the
+last one written since ``rst_n``, and its first write after ``rst_n`` counts
+as a change, because the port does not show the reset values.
 
 Results
 -------
