@@ -393,6 +393,17 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        the counters but not the sticky bits. No model compare.
      - counter saturation
      -
+   * - frame_relock
+     - The transmitter sends superframes of 257 symbols (one pilot group of
+       193) against the programmed 256 from the start of ACQ_FRAME for 1,500
+       cycles (``+misaligned``), so each repeat of a header candidate lies one
+       lane later in the expected block. No lock in that time. Then the
+       transmitter returns to the programmed structure with the same header,
+       and lock follows within 4,000 cycles (``+bound``), which covers the
+       lock budget of about 600 blocks of the Superframe Handling
+       specification. Four superframes received, no slip. No model compare.
+     - new candidate in VERIFY
+     -
 
 Running
 -------

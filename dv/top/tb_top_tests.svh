@@ -2044,3 +2044,4 @@ endtask
 `include "tb_top_tests_rate.svh"
 `include "tb_top_tests_eq.svh"
 `include "tb_top_tests_mon.svh"
+`include "tb_top_tests_lock.svh"
