@@ -386,7 +386,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - interrupt mask and clear
      -
    * - cnt_wrap
-     - In tracking the sink holds ready low for 150,000 cycles (``+hold``),
+     - In tracking STATUS.NV_VALID, ERR_STATUS.NV_UPDATE, EST_COUNT and
+       CNT_HDR.HDR_SEEN show the estimates and headers. Then the sink holds
+       ready low for 150,000 cycles (``+hold``),
        so the FIFO fills and every later beat is dropped. CNT_SLIP.FIFO_DROP
        counts early in the hold, stays at 0xFFFF after it without wrapping,
        no elastic-buffer slip, FIFO_DROP sticky, and CTRL.CNT_CLEAR clears

@@ -106,6 +106,16 @@ task automatic test_cnt_wrap();
   rd("CNT_SLIP", word);
   check(get(word, "CNT_SLIP_FIFO_DROP") == 0, "no drop before the hold");
 
+  // Estimates made and handed over in tracking
+  rd("STATUS", word);
+  check(get(word, "STATUS_NV_VALID") == 1, "NV holds an estimate");
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_NV_UPDATE") == 1, "NV_UPDATE set by the handover");
+  rd_field("EST_COUNT", "EST_COUNT_COUNT", early);
+  check(early > 0, $sformatf("estimates counted (%0d)", early));
+  read_counter("CNT_HDR", "HDR_SEEN", early);
+  check(early > 0, $sformatf("headers seen counted (%0d)", early));
+
   sink.hold_from  = cycle + 2;
   sink.hold_until = cycle + 2 + hold;
   wait_cycles(int'(hold / 4));
