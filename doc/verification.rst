@@ -376,7 +376,8 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - singularity rebuild
      - DR-5
    * - irq_mask
-     - Without traffic, a snapshot and a tap load aimed far ahead and
+     - Without traffic, NV shows NV_DEFAULT with NV_VALID and EST_COUNT
+       zero. A snapshot and a tap load aimed far ahead and
        cancelled by ``DP_RESET`` set SNAP_CANCEL and LOAD_CANCEL. ``irq`` and
        IRQ_PEND follow IRQ_MASK: low with the mask clear, high with one bit
        enabled, kept high by the other bit after a W1C of one, unchanged by a

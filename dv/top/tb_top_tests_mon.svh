@@ -26,6 +26,13 @@ task automatic test_irq_mask();
   load_cancel = mask_of("ERR_LOAD_CANCEL");
   both        = snap_cancel | load_cancel;
 
+  // No estimate yet: NV shows NV_DEFAULT
+  rd("NV_DEFAULT", word);
+  bus.expect_read(addr_of("NV"), word & mask_of("NV_DEFAULT_NV"), mask_of("NV_NV"),
+                  "NV shows NV_DEFAULT before the first estimate");
+  bus.expect_read(addr_of("STATUS"), 32'h0, mask_of("STATUS_NV_VALID"), "NV_VALID clear");
+  bus.expect_read(addr_of("EST_COUNT"), 32'h0, mask_of("EST_COUNT_COUNT"), "no estimate counted");
+
   // Both requests pending, then cancelled
   wr("SNAP_TARGET", put("SNAP_TARGET_SEQ", 16'h4000));
   wr("LOAD_TARGET", put("LOAD_TARGET_SEQ", 16'h5000));
