@@ -378,6 +378,23 @@ are not yet fixed.
      - The floating-point chain is 1.47 dB from the AWGN curve on 64QAM. 16
        and 24 taps give 3.53e-3 and 3.83e-3, and step shifts 12 and 13 give
        4.00e-3 and 4.03e-3, so the taps are not what limits it.
+   * - KI-150
+     - Monitor behaviour that no test drives through the ports of dl_top.
+       dl_mon reached 57.6 % toggle coverage in ``make coverage``.
+     - From the register map the following is not exercised: saturation of
+       every counter at 0xFFFF, including SLIP_SYMS stepping past the limit by
+       several symbols (the fastest counter, FIFO_DROP, counts one drop per
+       superframe, so 65,535 take over four million cycles); a
+       CNT_CLEAR in the same cycle as a count, and a W1C in the same cycle
+       as the event of its bit, where the specification lets the clear and
+       the event win; LOAD_DONE and FOE_CLAMP (KI-62) are never checked as
+       set; NV against SIG and NOISE and the SNR floor against the power
+       registers are not compared. The interrupt combinations of mask and
+       W1C, NV_DEFAULT before the first estimate, NV_UPDATE, EST_COUNT,
+       HDR_SEEN, the FIFO_DROP count and CNT_CLEAR are checked by
+       ``top_irq_mask`` and ``top_cnt_drop``. The cover points
+       ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
+       these each run reaches.
    * - KI-90
      - Mutants M84 and M86 survive ``unit_frame``.
      - M84 changes the fill test of the dl_frame segment buffer from ``>=``

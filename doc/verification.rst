@@ -386,15 +386,16 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        low after the last W1C.
      - interrupt mask and clear
      -
-   * - cnt_wrap
+   * - cnt_drop
      - In tracking STATUS.NV_VALID, ERR_STATUS.NV_UPDATE, EST_COUNT and
        CNT_HDR.HDR_SEEN show the estimates and headers. Then the sink holds
-       ready low for 150,000 cycles (``+hold``),
-       so the FIFO fills and every later beat is dropped. CNT_SLIP.FIFO_DROP
-       counts early in the hold, stays at 0xFFFF after it without wrapping,
-       no elastic-buffer slip, FIFO_DROP sticky, and CTRL.CNT_CLEAR clears
+       ready low for 20,000 cycles (``+hold``), so the FIFO fills and the
+       first beat of every superframe that starts is dropped.
+       CNT_SLIP.FIFO_DROP equals the input blocks of the hold divided by the
+       superframe length in blocks within three, no elastic-buffer slip,
+       FIFO_DROP sticky, no drop after the hold, and CTRL.CNT_CLEAR clears
        the counters but not the sticky bits. No model compare.
-     - counter saturation
+     - FIFO drop counter and counter clear
      -
    * - frame_relock
      - The transmitter sends superframes of 257 symbols (one pilot group of

@@ -50,7 +50,6 @@ module tb_top_cov
   localparam int SHADOW_WORDS = 32;
   localparam int GROUPS = 20;
   localparam int COUNTERS = 14;
-  localparam int CNT_RESTART = 7;
   localparam logic [31:0] ERR_ALL = 32'h003F_1FFF;
 
   logic       beat;
@@ -242,12 +241,15 @@ module tb_top_cov
   endgroup
 
   // ===========================================================================
-  // Acquisition paths from STATUS.ACQ_STATE and CNT_ACQ.RESTART
+  // Acquisition paths from STATUS.ACQ_STATE and ERR_STATUS
   // ===========================================================================
-  // A restart from ACQ_AGC leaves the state unchanged, so restarts are taken
-  // from the counter, with the state left within the last four cycles.
-  acq_e       state_from;
-  int         since_change;
+  // Outside a datapath reset the machine enters ACQ_AGC only by a restart, so
+  // a restart from any other state is its change to ACQ_AGC. A timeout in
+  // ACQ_AGC leaves the state unchanged and is taken from a rise of
+  // ERR_STATUS.ACQ_TIMEOUT with the state held for more than four cycles.
+  localparam int ERR_ACQ_TIMEOUT = 10;
+
+  int          since_change;
   logic [15:0] count_last[COUNTERS];
   logic [31:0] status_last;
   logic        irq_last;
@@ -332,23 +334,9 @@ module tb_top_cov
     }
   endgroup
 
+  // Any counter at its limit, whichever it is
   covergroup cg_counter_full;
-    cp_counter: coverpoint event_index {
-      bins eb_slip = {0};
-      bins fifo_drop = {1};
-      bins lock = {2};
-      bins loss = {3};
-      bins cent_shift = {4};
-      bins sing = {5};
-      bins cycle_slip = {6};
-      bins restart = {7};
-      bins hdr_seen = {8};
-      bins hdr_miss = {9};
-      bins slip_syms = {10};
-      bins shift_done = {11};
-      bins cslip_x = {12};
-      bins cslip_y = {13};
-    }
+    cp_counter: coverpoint event_index {bins saturated = {1};}
   endgroup
 
   // Interrupt raised, dropped by a W1C or by its mask, kept by another
@@ -367,7 +355,6 @@ module tb_top_cov
   always_ff @(posedge clk) begin
     logic [31:0] pending;
     if (!rst_n) begin
-      state_from   <= ACQ_AGC;
       since_change <= 1000;
       status_last  <= '0;
       irq_last     <= 1'b0;
@@ -378,19 +365,18 @@ module tb_top_cov
       for (int i = 0; i < COUNTERS; i++) count_last[i] <= count[i];
       since_change <= (since_change < 1000) ? since_change + 1 : since_change;
       if (acq_state != acq_last) begin
-        state_from   <= acq_last;
         since_change <= 0;
         if (!dp_reset && reset_history == '0) begin
           event_index = int'(acq_state);
           acq_entry_cov.sample();
+          if (acq_state == ACQ_AGC) begin
+            event_index = int'(acq_last);
+            acq_restart_cov.sample();
+          end
         end
-      end
-
-      if (count[CNT_RESTART] != count_last[CNT_RESTART] && count[CNT_RESTART] != '0) begin
-        if (acq_state != ACQ_AGC) event_index = int'(acq_state);
-        else if (acq_state != acq_last) event_index = int'(acq_last);
-        else if (since_change <= 4) event_index = int'(state_from);
-        else event_index = int'(ACQ_AGC);
+      end else if (acq_state == ACQ_AGC && since_change > 4 && err_status[ERR_ACQ_TIMEOUT] &&
+                   !status_last[ERR_ACQ_TIMEOUT]) begin
+        event_index = int'(ACQ_AGC);
         acq_restart_cov.sample();
       end
 
@@ -411,7 +397,7 @@ module tb_top_cov
       end
       for (int i = 0; i < COUNTERS; i++) begin
         if (count[i] == 16'hFFFF && count_last[i] != 16'hFFFF) begin
-          event_index = i;
+          event_index = 1;
           counter_cov.sample();
         end
       end

@@ -94,16 +94,25 @@ task automatic test_irq_mask();
 endtask
 
 // ===========================================================================
-// cnt_wrap: a counter saturates at 0xFFFF and CNT_CLEAR restarts it
+// cnt_drop: FIFO drops counted per superframe, then CNT_CLEAR
 // ===========================================================================
 // The sink holds ready low for +hold cycles in tracking, so the output FIFO
-// fills and every later beat is dropped and counted in CNT_SLIP.FIFO_DROP.
-task automatic test_cnt_wrap();
+// fills. The writer then drops the first beat of every superframe that
+// starts, counting one drop each (Demapper, FIFO writer actions), so the
+// count follows the input blocks of the hold divided by the superframe
+// length in blocks, within a few superframes for the pipeline and the fill.
+// Saturation at 0xFFFF would take 65,535 superframes, over four million
+// cycles, and is not run.
+task automatic test_cnt_drop();
   bit          tracking;
   logic [31:0] word;
   longint      hold;
-  longint      early;
-  if (!$value$plusargs("hold=%d", hold)) hold = 150000;
+  longint      value;
+  longint      drops;
+  longint      blocks;
+  longint      expected;
+  int          frame_blocks;
+  if (!$value$plusargs("hold=%d", hold)) hold = 20000;
   configure_link();
   start_link(1);
   wait_track(60000, tracking);
@@ -118,36 +127,43 @@ task automatic test_cnt_wrap();
   check(get(word, "STATUS_NV_VALID") == 1, "NV holds an estimate");
   rd("ERR_STATUS", word);
   check(get(word, "ERR_NV_UPDATE") == 1, "NV_UPDATE set by the handover");
-  rd_field("EST_COUNT", "EST_COUNT_COUNT", early);
-  check(early > 0, $sformatf("estimates counted (%0d)", early));
-  read_counter("CNT_HDR", "HDR_SEEN", early);
-  check(early > 0, $sformatf("headers seen counted (%0d)", early));
+  rd_field("EST_COUNT", "EST_COUNT_COUNT", value);
+  check(value > 0, $sformatf("estimates counted (%0d)", value));
+  read_counter("CNT_HDR", "HDR_SEEN", value);
+  check(value > 0, $sformatf("headers seen counted (%0d)", value));
 
+  // Hold, counting the input blocks
+  frame_blocks    = (64 + period * groups) / SYMBOLS;
   sink.hold_from  = cycle + 2;
   sink.hold_until = cycle + 2 + hold;
-  wait_cycles(int'(hold / 4));
-  read_counter("CNT_SLIP", "FIFO_DROP", early);
-  check(early > 0 && early < 'hFFFF, $sformatf("drops counted early in the hold (%0d)", early));
-  wait_cycles(int'(hold - hold / 4) + 8);
-  rd("CNT_SLIP", word);
-  check(get(word, "CNT_SLIP_FIFO_DROP") == 'hFFFF, $sformatf(
-        "FIFO_DROP saturated at 0xFFFF (%h)", get(word, "CNT_SLIP_FIFO_DROP")));
-  check(get(word, "CNT_SLIP_EB_SLIP") == 0, "no elastic-buffer slip in the hold");
+  blocks          = 0;
+  repeat (int'(hold) + 2) begin
+    @(posedge clk);
+    if (in_valid === 1'b1) blocks++;
+  end
+  wait_cycles(200);
+  read_counter("CNT_SLIP", "FIFO_DROP", drops);
+  expected = blocks / frame_blocks;
+  check(drops >= expected - 3 && drops <= expected + 3, $sformatf(
+        "one drop per superframe in the hold (%0d drops, %0d blocks, %0d superframes)", drops,
+        blocks, expected));
+  read_counter("CNT_SLIP", "EB_SLIP", value);
+  check(value == 0, "no elastic-buffer slip in the hold");
   rd("ERR_STATUS", word);
   check(get(word, "ERR_FIFO_DROP") == 1, "FIFO_DROP sticky bit set");
 
-  // Beats flow again, and the count stays at its limit until cleared
+  // Beats flow again without further drops, then the counters are cleared
   wait_frames(3, 60000);
-  read_counter("CNT_SLIP", "FIFO_DROP", early);
-  check(early == 'hFFFF, $sformatf("FIFO_DROP held at 0xFFFF after the hold (%h)", early));
+  read_counter("CNT_SLIP", "FIFO_DROP", value);
+  check(value == drops, $sformatf("no drop after the hold (%0d)", value - drops));
   wr("CTRL", put("CTRL_CNT_CLEAR", 1));
-  read_counter("CNT_SLIP", "FIFO_DROP", early);
-  check(early == 0, $sformatf("CNT_CLEAR restarts FIFO_DROP (%0d)", early));
-  read_counter("CNT_LOCK", "LOCK", early);
-  check(early == 0, $sformatf("CNT_CLEAR clears CNT_LOCK.LOCK (%0d)", early));
+  read_counter("CNT_SLIP", "FIFO_DROP", value);
+  check(value == 0, $sformatf("CNT_CLEAR clears FIFO_DROP (%0d)", value));
+  read_counter("CNT_LOCK", "LOCK", value);
+  check(value == 0, $sformatf("CNT_CLEAR clears CNT_LOCK.LOCK (%0d)", value));
   rd("ERR_STATUS", word);
   check(get(word, "ERR_FIFO_DROP") == 1, "CNT_CLEAR leaves the sticky bits");
 endtask
 
 `DL_TOP_TEST(irq_mask)
-`DL_TOP_TEST(cnt_wrap)
+`DL_TOP_TEST(cnt_drop)
