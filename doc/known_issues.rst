@@ -378,6 +378,27 @@ are not yet fixed.
      - The floating-point chain is 1.47 dB from the AWGN curve on 64QAM. 16
        and 24 taps give 3.53e-3 and 3.83e-3, and step shifts 12 and 13 give
        4.00e-3 and 4.03e-3, so the taps are not what limits it.
+   * - KI-90
+     - Mutant M84 survives every test that was run against it. M86 is
+       killed by ``top_frame_relock``.
+     - M84 makes the dl_frame output path wait one more step after a reset
+       before it passes the segment buffer on (``>`` for ``>=`` in the fill
+       test), so the first record written after the reset is replaced by
+       zeros. That record is the first block from dl_cpr, which is void with
+       every output zero for its first ``LAT_CPR`` steps after a reset
+       (Carrier Recovery, section 3.8), so the fault cannot be seen at the
+       ports of dl_frame or dl_top. It survived ``unit_frame`` and, with the
+       fault applied to a copy, ``top_smoke``, ``top_reset_dp``,
+       ``top_reset_edges``, ``top_reset_rst``, ``top_dr14``,
+       ``top_reconf_frame``, ``top_slip_slow``, ``top_slip_fast`` and
+       ``top_frame_loss``. eqy cannot prove it, because the two fill tests
+       differ in one state. A proof needs the dl_cpr reset behaviour as an
+       assumption and has not been written. M86 turns the expected block of
+       a new candidate in VERIFY (a first detection at another lane of the
+       expected block) into a block already passed, so the controller waits
+       for the sequence number to wrap. ``top_frame_relock`` drives that path
+       and fails with the fault: no lock within 4,128 cycles of the structure
+       change against its bound of 4,000, where the design locks after 518.
    * - KI-150
      - Monitor behaviour that no test drives through the ports of dl_top.
        dl_mon reached 57.6 % toggle coverage in ``make coverage``.
@@ -395,9 +416,3 @@ are not yet fixed.
        ``top_irq_mask`` and ``top_cnt_drop``. The cover points
        ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
        these each run reaches.
-   * - KI-90
-     - Mutants M84 and M86 survive ``unit_frame``.
-     - M84 changes the fill test of the dl_frame segment buffer from ``>=``
-       to ``>``, and M86 turns the sum in the expected block of the commit
-       target into a difference. Neither has been run against a top-level
-       test or given to eqy.
