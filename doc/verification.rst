@@ -480,8 +480,9 @@ in the following table.
      - a change of STATUS.ACQ_STATE outside a datapath reset
      - each of the seven states entered
    * - ``cg_acq_restart``
-     - a count of CNT_ACQ.RESTART, with the state left within the last four
-       cycles (a restart in ACQ_AGC leaves the state unchanged)
+     - a change of STATUS.ACQ_STATE to ACQ_AGC outside a datapath reset,
+       which only a restart makes, and a rise of ERR_STATUS.ACQ_TIMEOUT with
+       ACQ_AGC held, because a restart in ACQ_AGC leaves the state unchanged
      - timeout in each state other than ACQ_TRACK, restart from ACQ_TRACK
    * - ``cg_traffic``
      - COMMIT_DONE of a commit written and landed in ACQ_TRACK
@@ -492,7 +493,7 @@ in the following table.
      - each sticky bit
    * - ``cg_counter_full``
      - a counter reaching 0xFFFF
-     - each counter
+     - any counter saturated
    * - ``cg_irq``
      - the ``irq`` port and the APB writes
      - ``irq`` raised, dropped by a W1C, dropped by a mask write, kept by a
@@ -504,6 +505,11 @@ rate, 0.0434 of the symbol rate at 2.0 and 0.0543 at 2.5 samples per symbol.
 A register counts as changed when a write gives it a value other than the
 last one written since ``rst_n``, and its first write after ``rst_n`` counts
 as a change, because the port does not show the reset values.
+
+A test that fails ends with ``$fatal``, and Verilator then writes no
+``coverage.dat``, so a row listed as a known failure adds nothing to the
+figures. Bins that only such a row reaches are listed in
+``dv/coverage/holes.txt`` with its KI number.
 
 Results
 -------
