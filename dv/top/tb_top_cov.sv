@@ -101,17 +101,17 @@ module tb_top_cov
   // ===========================================================================
   // Register writes seen on the APB port
   // ===========================================================================
-  logic                                apb_write;
-  int                                  write_addr;
-  logic [               31:0]          byte_mask;
-  logic [               31:0]          shadow_word [SHADOW_WORDS];
-  logic [   SHADOW_WORDS-1:0]          shadow_known;
-  logic [         GROUPS-1:0]          changed;
-  logic [         GROUPS-1:0]          committed;
-  logic                                commit_locked;
-  logic [               31:0]          irq_mask;
-  int                                  last_write_reg;
-  int                                  since_write;
+  logic                    apb_write;
+  int                      write_addr;
+  logic [            31:0] byte_mask;
+  logic [            31:0] shadow_word    [SHADOW_WORDS];
+  logic [SHADOW_WORDS-1:0] shadow_known;
+  logic [      GROUPS-1:0] changed;
+  logic [      GROUPS-1:0] committed;
+  logic                    commit_locked;
+  logic [            31:0] irq_mask;
+  int                      last_write_reg;
+  int                      since_write;
 
   assign apb_write  = psel && penable && pready && pwrite && !pslverr;
   assign write_addr = int'(paddr);
@@ -151,7 +151,8 @@ module tb_top_cov
       if (apb_write && group_of(write_addr) >= 0) begin
         word  = (write_addr - A_SHADOW_FIRST) / 4;
         value = (shadow_word[word] & ~byte_mask) | (pwdata & byte_mask);
-        if (!shadow_known[word] || value != shadow_word[word]) changed[group_of(write_addr)] <= 1'b1;
+        if (!shadow_known[word] || value != shadow_word[word])
+          changed[group_of(write_addr)] <= 1'b1;
         shadow_word[word]  <= value;
         shadow_known[word] <= 1'b1;
       end
@@ -250,7 +251,7 @@ module tb_top_cov
   localparam int ERR_ACQ_TIMEOUT = 10;
 
   int          since_change;
-  logic [15:0] count_last[COUNTERS];
+  logic [15:0] count_last   [COUNTERS];
   logic [31:0] status_last;
   logic        irq_last;
   int          event_index;

@@ -26,7 +26,7 @@ function automatic int offset_class(real offset, real sps);
   real size;
   int  magnitude;
   limit = EDGE_PER_SPS * sps;
-  size = (offset < 0.0) ? -offset : offset;
+  size  = (offset < 0.0) ? -offset : offset;
   if (size == 0.0) magnitude = 0;
   else if (size <= 0.5 * limit) magnitude = 1;
   else if (size < 0.9 * limit) magnitude = 2;

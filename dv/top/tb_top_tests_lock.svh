@@ -14,13 +14,13 @@
 // requests of about SHIFT_LEAD blocks and one superframe to confirm, about
 // 600 blocks in the reduced build.
 task automatic test_frame_relock();
-  bit          locked;
-  bit          done;
-  longint      state;
-  longint      start;
-  logic [31:0] word;
-  int          misaligned;
-  int          bound;
+  bit            locked;
+  bit            done;
+  longint        state;
+  longint        start;
+  logic   [31:0] word;
+  int            misaligned;
+  int            bound;
   if (!$value$plusargs("misaligned=%d", misaligned)) misaligned = 1500;
   if (!$value$plusargs("bound=%d", bound)) bound = 4000;
   configure_link();
@@ -47,8 +47,8 @@ task automatic test_frame_relock();
   tx.next_pilots = tx.pilots;
   start = cycle;
   wait_frame_lock(bound, locked);
-  check(locked, $sformatf("lock within %0d cycles of the structure change (%0d)", bound,
-                          cycle - start));
+  check(locked, $sformatf(
+        "lock within %0d cycles of the structure change (%0d)", bound, cycle - start));
   if (!locked) return;
   wait_frames(4, 60000);
   check(sink.frames_ok >= 4, $sformatf("%0d superframes received", sink.frames_ok));

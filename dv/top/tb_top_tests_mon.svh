@@ -104,14 +104,14 @@ endtask
 // Saturation at 0xFFFF would take 65,535 superframes, over four million
 // cycles, and is not run.
 task automatic test_cnt_drop();
-  bit          tracking;
-  logic [31:0] word;
-  longint      hold;
-  longint      value;
-  longint      drops;
-  longint      blocks;
-  longint      expected;
-  int          frame_blocks;
+  bit            tracking;
+  logic   [31:0] word;
+  longint        hold;
+  longint        value;
+  longint        drops;
+  longint        blocks;
+  longint        expected;
+  int            frame_blocks;
   if (!$value$plusargs("hold=%d", hold)) hold = 20000;
   configure_link();
   start_link(1);
@@ -145,8 +145,11 @@ task automatic test_cnt_drop();
   read_counter("CNT_SLIP", "FIFO_DROP", drops);
   expected = blocks / frame_blocks;
   check(drops >= expected - 3 && drops <= expected + 3, $sformatf(
-        "one drop per superframe in the hold (%0d drops, %0d blocks, %0d superframes)", drops,
-        blocks, expected));
+        "one drop per superframe in the hold (%0d drops, %0d blocks, %0d superframes)",
+        drops,
+        blocks,
+        expected
+        ));
   read_counter("CNT_SLIP", "EB_SLIP", value);
   check(value == 0, "no elastic-buffer slip in the hold");
   rd("ERR_STATUS", word);
