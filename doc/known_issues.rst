@@ -401,7 +401,11 @@ are not yet fixed.
        change against its bound of 4,000, where the design locks after 518.
    * - KI-150
      - Monitor behaviour that no test drives through the ports of dl_top.
-       dl_mon reached 57.6 % toggle coverage in ``make coverage``.
+       dl_mon reached 58.0 % toggle coverage in ``make coverage`` on the
+       merged tree: dl_mon_events (counters and sticky bits) 13.7 %, dl_mon
+       39.7 %, dl_mon_snr 69.4 % and dl_mon_sum 77.5 % of their toggle
+       points. Most of the missing toggles are the upper bits of the 16-bit
+       counters, which stay small in every test.
      - From the register map the following is not exercised: saturation of
        every counter at 0xFFFF, including SLIP_SYMS stepping past the limit by
        several symbols (the fastest counter, FIFO_DROP, counts one drop per
