@@ -308,14 +308,22 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - Six of the 42 bins of the functional coverage are empty.
-     - They are listed with their reasons in ``dv/coverage/holes.txt``. They
-       are settings that only the full build or a step shift above 13 reach.
-       The settings bins that the tests set through ``DP_RESET`` are hit,
-       because the cover points also sample when the datapath leaves reset.
-       No cover points exist yet for the rate, the carrier offset class, the
-       acquisition paths, N_samp crossed with the tap count, or the settings
-       changed in traffic.
+     - Part of the functional coverage stays empty in ``make test``, and
+       every empty bin is listed with its reason in
+       ``dv/coverage/holes.txt``.
+     - The cover points now include the rate and carrier offset of the
+       stimulus, the acquisition states entered and the restarts from each
+       state, N_samp crossed with the tap count, the shadowed registers
+       committed in tracking, the format crossed with the error mode and the
+       estimator per format, the sticky bits, the interrupt and counter
+       saturation. The empty bins are settings of the full build (taps above
+       8, N_samp above 4, hit by the ``top_prune_full_*`` rows of
+       ``make targets``), stimuli and timeouts that no row drives (a negative
+       offset up to half the range or beyond it, a timeout in ACQ_AGC,
+       ACQ_TIMING, ACQ_CMA or ACQ_RDE, a saturated counter), and bins that
+       only ``top_reconf_eq`` (KI-73), ``top_rate_latency_250`` (KI-63) or
+       ``top_rate_limit_foe`` (KI-62) reach. A failing run writes no coverage
+       data, so those rows add nothing until they pass.
    * - KI-46
      - A ``CPR.BPS`` change committed within 96 symbols of a format change or
        of another ``CPR.BPS`` change gives wrong search window sums near
