@@ -606,6 +606,19 @@ tests, on fixed seed 1. A test marked failed has an open case.
        by hand with the plusargs of its row on the instrumented build of
        ``make coverage``. dl_mon restarts in the step after the one in which
        dl_frame found the loss, and the frame-loss bin is hit.
+   * - irq_mask
+     - reduced
+     - Passed, 21 checks, run by hand with the plusargs of its row on the
+       instrumented build.
+   * - cnt_drop
+     - reduced
+     - Passed. 313 drops for 20,002 input blocks (312 superframes) in the
+       hold, run by hand on the instrumented build.
+   * - frame_relock
+     - reduced
+     - Passed. Lock 518 cycles after the structure change, run by hand on
+       the instrumented build. With mutant M86 applied to a copy there is no
+       lock within 4,128 cycles and the row fails.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
