@@ -79,76 +79,123 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - ``top_qam64_full`` has not been run since the reference-power change.
-       Its last run reached tracking and matched the model with a BER of
-       9.03e-3 at 14.8 dB against its bound of 3.92e-3.
-     - The 64QAM penalty target now passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.50 dB, floating-point model
-       16.11 dB, 0.39 dB against the limit of 0.5 dB), with the DC estimate
-       of 16 fractional bits and the start-up settings of the Monitor
-       specification, ``DC_SHIFT`` 14 in tracking. Before the DC change the
-       stage attribution (``make penalty-64qam``) put 0.35 dB in the DC
-       removal, whose estimate followed the mean of the repeated header and
-       pilot sequence. ``top_qam64`` passes in the reduced build.
+     - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
+       against its bound of 3.92e-3, run on the RTL before the DC estimate
+       left out the header zones. Tracking is reached, and every beat and
+       every LLR sign equals the bit-true model.
+     - The test runs a steady carrier phase, so the DC estimate held the mean
+       of the known symbols (KI-50). On the test's input the bit-true model
+       gives 4.40e-3 over the same superframes, 4.42e-3 with ``DC_SHIFT`` 14
+       committed in tracking, 3.46e-3 with ``DC_EN`` at 0, and 3.67e-3 with
+       the DC update held in the header zones of Ingress, section 6.3, as
+       the design now does. The row has not been run on that RTL. The bound
+       leaves 64QAM little implementation margin (KI-60). The 64QAM penalty
+       target passes (``make penalty-target-64qam``, 2\ :sup:`21` bits:
+       bit-true model 16.28 dB, floating-point model 16.11 dB, 0.17 dB
+       against the limit of 0.5 dB) with the zone-held DC estimate and the
+       start-up settings of the Monitor specification. ``top_qam64`` passes
+       in the reduced build with 3.919e-3 on the earlier RTL.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
-       penalty-target-16qam``), which passed at 0.23 dB before the
-       reference-power change: the link reaches ACQ_TRACK only at block
-       9,938 (about 318,000 symbols), after two ACQ_FOE_DA timeouts, so
-       920,160 bits are counted where the target needs 1,048,576. On the
-       counted part the bit-true BER is 2.11e-3 against 1.68e-3 for the
-       floating-point chain at 10.5 dB (0.23 dB).
-     - The header estimate of Carrier Recovery, section 2.11 leaves a
-       residual of 9 to 83 units of 2\ :sup:`-16` turn per symbol on these
-       links, and the pilot loop with the gains of the start-up settings
-       pulls in only from about 15 units. From a larger residual it slips
-       without locking (``foe_perr`` 14,000 to 23,700) until the ACQ_FOE_DA
-       timeout restarts acquisition. With the load forced to 0 the loop
-       locks, so the pilot sequence and its quadrants are right. The bound
-       of section 2.12, a residual below 1/(2P) turn per symbol, does not
-       hold for the loop delay of 23 blocks. The spread of a single header
-       estimate at 10.5 dB is about 23 units, so the estimate needs more
-       headers or the loop a frequency step from successive pilot blocks.
+       penalty-target-16qam``): after the reference-power change the link
+       reached ACQ_TRACK only at block 9,938, after two ACQ_FOE_DA
+       timeouts, so 920,160 bits were counted where the target needs
+       1,048,576.
+     - A single header left the coarse estimate of Carrier Recovery,
+       section 2.11 a residual of 19 to 49 units of 2\ :sup:`-16` turn per
+       symbol at 10.5 dB, and the pilot loop with ``kp`` 12 pulls in only
+       from about 15 units (with the load forced to 0, 8, 12 and 15 it
+       locked, with 18 and 25 it did not). The estimate now sums
+       2\ :sup:`HDR_AVG` headers, with HDR_AVG 4 of the start-up settings on
+       this 256-symbol superframe, and the restart clears the loop. The
+       first load is 3 units, the link tracks at block 2,489 on its first
+       attempt, and the target passes: bit-true model 11.03 dB,
+       floating-point model 10.94 dB (0.09 dB, with the DC estimate that
+       leaves out the header zones).
    * - KI-50
-     - ``top_fmt_agc_l96`` and ``top_fmt_agc_l1024``: after QPSK to 64QAM at
-       24 dB the 64QAM BER is 9.7e-3 (L = 96) and 3.5e-5 (L = 1024) against
-       the AWGN bound of 3e-13. Lock, AGC gain, SIG_X, QPSK and 16QAM meet
-       their checks, and every beat equals the bit-true model.
-     - 64QAM from reset at L = 96 shows the same floor, so it is not a
-       transient of the change. The error at the dl_cpr output is 14 to 19
-       LSB rms on every ring and on header and pilot symbols alike. With
-       ``INGRESS.DC_EN`` at 0 the 64QAM BER fell to 3.96e-4 (measured with
-       the 12-bit DC estimate), so most of the floor comes from the DC
-       removal following the mean of the repeated header. The tests run the
-       reset value of ``DC_SHIFT``, not the 14 of the start-up settings. The
-       rest is not analysed.
-   * - KI-51
-     - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16``: after QPSK to 64QAM
-       at 26 dB, 1 to 8 bits of 12,960 are wrong at W = 8 and 0 or 1 at
-       W = 64. Lock is held, no slip is counted, and every beat equals the
+     - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
+       64QAM BER is 6.8e-3 against the AWGN bound of 3e-13. Lock, AGC gain,
+       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
        bit-true model.
-     - 64QAM from reset at W = 8 and 26 dB has no error in 92,880 bits, and
-       the +16 run at 30 dB has none, so the errors follow the change. In the
-       +16 run the errors lie in the second superframe after the change, not
-       at the window restart. The cause (for example DD-LMS settling after a
-       QPSK CMA solution) is not traced.
+     - The test's carrier phase is steady, so the mean of the known symbols,
+       which repeat in every superframe, does not average out. The DC
+       estimate (Ingress, section 5) settles on that mean at any leak and
+       subtracts it from every sample, which leaves a mean error of about
+       10 LSB per rail at the dl_cpr output against a half level step of
+       28 LSB. On a 64QAM link from reset with the same superframe at 24 dB
+       the bit-true model gives 8.65e-3, 8.47e-3 with ``DC_SHIFT`` 14
+       committed in tracking as the start-up settings give, and 6.26e-3 with
+       ``DC_SHIFT`` 14 at a carrier offset of 1/96 of the symbol rate, where
+       the mean is steady as well. With ``DC_EN`` at 0, or with an offset of
+       0.01 of the symbol rate, no bit of about 260,000 is wrong. In a model
+       changed to hold the DC update in the header zones of section 6.3, as
+       the IQ update is held, no bit is wrong in the last 500 of 1,012
+       superframes. The estimate taken before the first lock decays with the
+       longer time constant of the zones, so errors remain for about 500
+       superframes after tracking, most of them in the first 170. Until the
+       testbench noise followed the format on the line, the 64QAM part of the
+       row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
+       ``top_fmt_agc_l1024`` failed on that alone. It now passes.
+   * - KI-51
+     - ``top_fmt_offset_m16``, ``top_fmt_offset_p1`` and
+       ``top_fmt_offset_p16``: after QPSK to 64QAM at 26 dB, 4, 1 and 1 bits
+       of 12,960 are wrong at W = 8 and none at W = 64. Lock is held, no slip
+       is counted, and every beat equals the bit-true model.
+       ``top_fmt_offset_0`` and ``top_fmt_offset_m1`` pass.
+     - The carrier phase is steady, so the DC estimate holds the mean of the
+       known symbols (KI-50), which leaves a mean error of about 3 LSB per
+       rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
+       the second and third superframe after the change, at both windows,
+       the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
+       11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
+       cause of the rise is not traced further. With the bias and the phase
+       noise of the 8-symbol window this leaves little margin to the half
+       level step of 28 LSB. On the test's inputs the
+       model has no error with ``DC_EN`` at 0 from tracking on, and one
+       (``-16``) with the DC update held in the header zones. Until the
+       testbench noise followed the format on the line, the 64QAM part ran
+       4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
        samples per symbol with 0.0543 of the symbol rate reaches the first
        beat, and every beat equals the bit-true model, but the BER counted
-       from the first beat is 5.2e-3 and 6.6e-3 against the bound of 3.9e-3.
-     - The cause is not analysed. The full-build acquisition rows of 16QAM
-       and 64QAM ran only before the dl_frame rotation fix (KI-58).
+       from the first beat over eight superframes is 5.3e-3 and 6.7e-3
+       against the bound of 3.9e-3. The test applies the start-up settings
+       in full, ``DC_SHIFT`` 14 committed once TRACK is set included.
+     - DD-LMS starts with the output in ACQ_TRACK, so the first two
+       superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
+       six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
+       ``DC_SHIFT`` step). Settled from the tenth superframe, the same
+       link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
+       3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
+       64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
+       (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
+       64QAM row at 14.8 dB meets the bound by chance. The carrier offset
+       turns the mean of the known symbols, so the DC estimate is not the
+       cause: at +0.0543 the row counts 91 errors with ``DC_SHIFT`` 14
+       committed in tracking, against 89 without that step, and the model
+       counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
+       errors in the first two superframes at +0.0543 but did not reach
+       tracking at -0.0543 within the run.
    * - KI-62
-     - ``top_rate_limit_foe``: a carrier offset beyond the range sets no
-       FOE_CLAMP.
-     - At 0.0651 of the symbol rate (600 MHz at 2.5 samples per symbol) the
-       fourth-power detector, unambiguous below 1/16 turn per symbol, takes
-       the offset for its alias, and the loop settles inside its clip of
-       just under 1/8 turn. Acquisition restarts through the ACQ_FRAME
-       timeout, never hangs, and the register port answers, but the loop
-       keeps its state over the restart. A clip at the detector range and a
-       loop state cleared in ACQ_AGC are proposed.
+     - ``top_rate_limit_foe``: a QPSK carrier offset of 0.0651 of the symbol
+       rate (600 MHz at 2.5 samples per symbol), beyond the range of
+       1/16 turn per symbol, sets no FOE_CLAMP in most acquisition attempts,
+       and one attempt can reach tracking.
+     - The fourth-power detector cannot tell such an offset from its alias
+       0.0651 - 1/8 = -0.0599, which lies inside the range, so the loop
+       usually locks to the alias without reaching the clip (Carrier
+       recovery, section 2.13). The loop frequency is now clipped at the
+       detector range, and the loop state is cleared in every step without
+       ``foe_run``, so each attempt starts from zero. In the last run,
+       attempts 1 to 18 locked to the alias (F -3,916 to -3,943) and ended
+       in the ACQ_FRAME timeout. In attempt 19 the loop ran to the clip,
+       which set FOE_CLAMP, and with a residual of 171 units of
+       2\ :sup:`-16` turn per symbol the header was found and ACQ_TRACK was
+       entered, which the test's check that tracking is never entered
+       fails. Whether tracking at the clip should be prevented is not
+       decided. For 16QAM the header load clips and sets FOE_CLAMP
+       (``top_rate_limit_foe_16qam`` and unit run ``da_16qam_range``).
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -179,14 +226,46 @@ The following table lists the tests that fail and the targets not met.
        not having settled when the test reads it. Not traced. AGC, timing
        lock, BER and slips pass on every seed.
    * - KI-73
-     - ``top_reconf_eq``: between the commits that turn the singularity
-       guard on (``SING_THRESH`` 8) and off again, two cycle slips are
-       counted, one per polarization. Every other check passes, and every
+     - ``top_reconf_eq``: two cycle slips are counted on the Y output near the
+       commits that turn the singularity guard on (``SING_THRESH`` 8) and off
+       again, and the test allows none. Every other check passes, and every
        beat and snapshot equals the bit-true model.
-     - The row passed before the reference-power grid, the DC estimate and
-       the dl_frame re-vote joined it. A rebuild at that threshold is not
-       expected on a converged bank, and the test does not read CNT_EQ.SING.
-       Not traced.
+     - The guard does not act in this test. Its evaluated banks give
+       256·(\|re(det)\| + \|im(det)\|)/P between 127.6 and 133.5, against
+       128 for a unitary bank, so no evaluation is low, and CNT_EQ.SING reads
+       0 before, during and after the guard is on. The two counts are one
+       short quarter-turn excursion of the Y phase estimate of dl_cpr at the
+       test's Eb/N0 of 7 dB. The unwrap steps by a quarter turn, one pilot is
+       decided in the new quadrant (+1) and the next pilot, 16 symbols later,
+       in the old one (+3). dl_frame corrects both as specified, so the BER
+       check passes. Over the whole run the unwrap takes between 6 and 70
+       quarter-turn steps per 1,000 blocks on each output, and nearly all of
+       them return before the next pilot. In a run with the guard commits
+       210 cycles later, the two corrections fall on the same symbols (37,500
+       and 37,509 of Y), so they belong to the noise of the stimulus and not
+       to a commit. The ratios come from the determinant test of the RTL and
+       of the bit-true model, the slip positions from the bit-true model run
+       on the input files of the two runs. A test that tells such excursions
+       from slips caused by a commit is proposed.
+   * - KI-110
+     - ``penalty_64qam`` (``make penalty-target-64qam``) passed at 0.49 dB,
+       just inside the limit of 0.5 dB, and the figure moved with the block
+       at which the link entered ACQ_TRACK. It was 0.39 dB before the coarse
+       frequency estimate summed 16 headers.
+     - The link has no front-end DC, so the DC estimate of dl_ingress held
+       only the mean of the repeated header and pilot symbols, which the
+       reset ``DC_SHIFT`` follows during acquisition. ``DC_SHIFT`` 14,
+       committed on the entry into ACQ_TRACK by the start-up sequence, then
+       held that value for the whole count. At 17.5 dB the 16 headers moved
+       the entry from block 2,272 to 2,588 and the estimate there from
+       -0.43 to -0.63 input LSB on the X in-phase rail (-0.06 to -0.23 on
+       the Y in-phase rail), and the bit errors from 893 to 1,048 of
+       2,093,040. A run of the bit-true model by hand with ``DC_EN`` 0 on
+       the same input had 722 errors, and the floating-point chain 634. The
+       DC estimate now leaves out the blocks of the header zones (Ingress,
+       section 5), and the target passes at 0.17 dB (bit-true model
+       16.28 dB, floating-point model 16.11 dB), with 762 errors at
+       17.5 dB.
 
 Features not yet built
 ----------------------
@@ -239,6 +318,19 @@ are not yet fixed.
    * - ID
      - Limitation
      - Reason or state
+   * - KI-100
+     - The 16QAM and 64QAM acquisition of the full build at the default
+       frame is budgeted for one attempt, but with HDR_AVG 3 of the start-up
+       settings an attempt can end in the ACQ_FOE_DA timeout.
+     - Eight headers leave the coarse estimate a spread of about 8 units of
+       2\ :sup:`-16` turn per symbol at the 16QAM target SNR (Carrier
+       recovery, section 2.12, by calculation), at the edge of what the
+       pilot loop holds with ``kp`` 12. ``top_acq_16qam`` (reduced build,
+       8 headers) loads 3,573 and 3,563 against a settled 3,551, does not
+       pull in on its first attempt and tracks after one restart. Sixteen
+       headers, as the penalty links use, do not fit the budget at
+       ``L`` = 2,048. The full-build acquisition rows have not been run
+       (KI-58).
    * - KI-20
      - CI runs the shorter proofs only.
      - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (59
@@ -354,12 +446,6 @@ are not yet fixed.
        tap rounding, a select over ``MAX_TAPS`` positions and a saturating
        negation into the accumulators. dl_grad has not been synthesized on
        this RTL (KI-21).
-   * - KI-66
-     - ``dl_grad.sv`` holds about 800 lines, above the house limit of about
-       600.
-     - The guard is in ``dl_grad_sing.sv``, but the gradient stage and the
-       accumulator priority remain in one file. A split of the gradient
-       stage into its own module is proposed.
    * - KI-67
      - Repeated singularity rebuilds when the X main tap sits near the edge of
        the tap window.

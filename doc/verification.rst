@@ -43,7 +43,9 @@ process of ``tb_top``. The following table lists them.
    * - Front end
      - Sampling clock offset in ppm by 24-tap windowed-sinc interpolation,
        X/Y skew, receiver IQ gain and phase imbalance, DC offset, AWGN at a
-       given Eb/N0 and 8-bit quantization with a set RMS level. Valid gaps
+       given Eb/N0 and 8-bit quantization with a set RMS level. The noise
+       level follows the format of the superframe on the line, so each format
+       of a run with format changes sees the Eb/N0 of the run. Valid gaps
        (none, random, bursty, long) on top of the gaps that a slow sample
        clock needs, and lane packing per the Input Block Format. Blocks held
        back by a stall can be sent later in every cycle (catch-up), up to a
@@ -324,8 +326,13 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - rate_limit
      - A carrier offset beyond the range (``+limit=foe``) or a rate beyond
        the timing range (``+limit=ted``). The clamp bit and interrupt are
-       set, acquisition restarts through its timeout and never hangs, the
-       register port answers, and a tap snapshot matches the model.
+       set, acquisition restarts through its timeout at least twice and
+       never hangs, the register port answers, and a tap snapshot matches
+       the model. A 16QAM or 64QAM header load clips, and the link never
+       enters tracking. QPSK normally locks to the alias without the clamp
+       bit but can reach the clip and track on the residual (Carrier
+       Recovery, section 2.13), so for QPSK the test accepts both and checks
+       that tracking comes only with the clamp bit and its interrupt.
      - loop limits, timeout restart
      -
    * - acq
@@ -1029,10 +1036,10 @@ gives the result.
      - 7.13
      - 0.34
    * - Bit-true model
-     - 7.17
-     - 0.38
+     - 7.15
+     - 0.36
 
-The bit-true model is 0.04 dB from the floating-point model, within the
+The bit-true model is 0.02 dB from the floating-point model, within the
 limit of 0.5 dB.
 
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
@@ -1042,8 +1049,9 @@ impairments as the QPSK target, with the format and the CMA radius of the
 sent superframe (Equalizer, section 3) committed before the first block, and
 step shift 11. With the 76 header and pilot corners of the 256-symbol
 superframe the radius is 977 for 16QAM and 1246 for 64QAM, against 845 and
-928 for the grid alone. There is no frequency offset, because the
-data-aided frequency detector is not built. Counting starts at superframe
+928 for the grid alone. There is no frequency offset. The start-up
+settings include FOE_LOOP.HDR_AVG 4, so the coarse frequency estimate sums
+16 headers. Counting starts at superframe
 420, after the CMA, RDE and data-aided FOE dwells, and runs over
 2\ :sup:`21` bits. The Eb/N0 points are 10.5 and 12 dB for 16QAM and 15.5
 and 17.5 dB for 64QAM.
@@ -1069,22 +1077,18 @@ results.
      - Bit-true model (dB)
    * - 16QAM
      - 10.52
-     - 10.91
-     - 11.12
+     - 10.94
+     - 11.03
    * - 64QAM
      - 14.77
-     - 16.05
-     - 17.35
+     - 16.11
+     - 16.28
 
-For 16QAM the bit-true model is 0.21 dB from the floating-point model, within
-the limit of 0.5 dB. At 10.5 dB the BER is 1.63e-3 for the floating-point
-chain and 1.92e-3 for the bit-true model, and at 12 dB 2.77e-4 and 3.98e-4.
-
-The figures above were taken with the corner pilots. With every format at
-the reference power, the DC estimate of 16 fractional bits and the start-up
-settings of the Monitor specification (``DC_SHIFT`` 14 in tracking), the
-64QAM target passes: the bit-true model needs 16.50 dB and the floating-point
-model 16.11 dB (0.39 dB), and QPSK stays at 0.05 dB. Before the DC change the
-stage attribution (``make penalty-64qam``) put 0.35 dB in the DC removal of
-dl_ingress. The 16QAM link now reaches tracking only after two acquisition
-restarts, so the target counts too few bits (KI-45).
+For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
+the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
+chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
+For 64QAM it is 0.17 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
+17.5 dB 3.00e-4 and 3.64e-4. The DC estimate of dl_ingress leaves out the
+header zones in these runs. While it took in the header, the 64QAM figure
+depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
+then held, and reached 0.49 dB (KI-110).

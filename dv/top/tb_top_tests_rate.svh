@@ -40,10 +40,13 @@ task automatic rate_registers();
 endtask
 
 // Start-up settings of the Monitor section, for the format of the stream:
-// every state but ACQ_CMA ends by a timeout, and the QAM states are short
+// every state but ACQ_CMA ends by a timeout, and the QAM states are short.
+// The QAM coarse estimate sums the most headers, up to 16, that fit in 512
+// steps.
 task automatic startup_settings();
-  int          dwell  [6];
-  int          timeout[6];
+  int          dwell   [6];
+  int          timeout [6];
+  int          hdr_avg;
   logic [31:0] word;
   dwell   = '{64, 256, 1024, 256, 0, 64};
   timeout = '{1024, 2048, 0, 2048, 4096, 2048};
@@ -55,9 +58,22 @@ task automatic startup_settings();
   rd("TED_LOOP", word);
   wr("TED_LOOP", (word & ~(mask_of("TED_LOOP_KP_SHIFT") | mask_of("TED_LOOP_KI_SHIFT"))) | put(
      "TED_LOOP_KP_SHIFT", 8) | put("TED_LOOP_KI_SHIFT", 14));
+  hdr_avg = 0;
+  if (fmt_code == 1 || fmt_code == 2)
+    while (hdr_avg < 4 && (2 << hdr_avg) * tx.frame_len <= 512 * SYMBOLS) hdr_avg++;
   rd("FOE_LOOP", word);
-  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT"))) | put(
-     "FOE_LOOP_KP_SHIFT", fmt_code == 0 ? 10 : 12) | put("FOE_LOOP_KI_SHIFT", 18));
+  wr("FOE_LOOP", (word & ~(mask_of("FOE_LOOP_KP_SHIFT") | mask_of("FOE_LOOP_KI_SHIFT") | mask_of(
+     "FOE_LOOP_HDR_AVG"))) | put("FOE_LOOP_KP_SHIFT", fmt_code == 0 ? 10 : 12) | put(
+     "FOE_LOOP_KI_SHIFT", 18) | put("FOE_LOOP_HDR_AVG", hdr_avg));
+endtask
+
+// Last step of the start-up sequence, once TRACK is set: INGRESS.DC_SHIFT of
+// 14 for 16QAM and 64QAM, committed in traffic
+task automatic tracking_settings();
+  logic [31:0] word;
+  rd("INGRESS", word);
+  wr("INGRESS", (word & ~mask_of("INGRESS_DC_SHIFT")) | put("INGRESS_DC_SHIFT", 14));
+  wr("CTRL", put("CTRL_COMMIT", 1));
 endtask
 
 // The last states before tracking: CMA and frame lock for QPSK
@@ -270,7 +286,9 @@ task automatic test_rate_limit();
   longint        start;
   logic   [31:0] word;
   bit            done;
+  bit            qam;
   if (!$value$plusargs("limit=%s", limit)) limit = "foe";
+  qam = fmt_code == 1 || fmt_code == 2;
   want_model = 1;
   rate_setup();
   fiber.freq_offset = freq_offset;
@@ -295,13 +313,33 @@ task automatic test_rate_limit();
   rd_field("STATUS", "STATUS_ACQ_STATE", state);
   $display("INFO rate_limit %s: ERR_STATUS %08h, %0d restarts, state %0d at cycle %0d", limit,
            word, restarts, state, cycle - start);
-  check(get(word, bit_name) == 1, {limit, ": range limit flagged in ", bit_name});
-  check(irq_seen, {limit, ": interrupt raised"});
   rd("IRQ_PEND", scratch);
-  check(get(scratch, bit_name) == 1, {limit, ": IRQ_PEND shows the bit"});
-  check(get(word, "ERR_ACQ_TIMEOUT") == 1 && get(word, "ERR_ACQ_RESTART") == 1, {
-        limit, ": acquisition restarted through a state timeout"});
-  check(restarts >= 2, $sformatf("%s: %0d restarts counted", limit, restarts));
+  if (limit == "foe" && !qam) begin
+    // QPSK normally locks to the alias without the flag and never finds the
+    // header. Near the range the loop can reach the clip instead, set the
+    // flag and track on the small residual.
+    check(get(word, "ERR_ACQ_RESTART") == 1 || get(word, "ERR_TRACK") == 1, {
+          limit, ": acquisition restarts or tracks, never hangs"});
+    check(restarts == 0 || get(word, "ERR_ACQ_TIMEOUT") == 1, {
+          limit, ": acquisition restarted through a state timeout"});
+    check(get(word, "ERR_TRACK") == 0 || get(word, bit_name) == 1, {
+          limit, ": tracking only with the loop at its clip"});
+    check(get(word, bit_name) == 0 || irq_seen, {limit, ": interrupt raised with ", bit_name});
+    check(get(word, bit_name) == 0 || get(scratch, bit_name) == 1, {
+          limit, ": IRQ_PEND shows the bit when set"});
+  end else begin
+    check(get(word, bit_name) == 1, {limit, ": range limit flagged in ", bit_name});
+    check(irq_seen, {limit, ": interrupt raised"});
+    check(get(scratch, bit_name) == 1, {limit, ": IRQ_PEND shows the bit"});
+    check(get(word, "ERR_ACQ_TIMEOUT") == 1 && get(word, "ERR_ACQ_RESTART") == 1, {
+          limit, ": acquisition restarted through a state timeout"});
+    check(restarts >= 2, $sformatf("%s: %0d restarts counted", limit, restarts));
+  end
+
+  // The clipped residual of a QAM header load lies far outside the pull-in
+  // of the pilot loop, so ACQ_FOE_DA can only end by its timeout
+  if (limit == "foe" && qam)
+    check(get(word, "ERR_TRACK") == 0, {limit, ": tracking never entered"});
 
   // No LLR leaves, so a tap snapshot gives the model its comparison
   take_snapshot(done);
@@ -335,6 +373,7 @@ always @(posedge clk)
 
 task automatic test_acq();
   bit            tracking;
+  bit            done;
   bit            with_irq;
   bit            locked;
   real           lock_symbols;
@@ -395,7 +434,14 @@ task automatic test_acq();
   // Tracking holds and the LLRs are right
   wait_track(2000, tracking);
   check(tracking, "tracking");
+  // The commit lands while the superframes are counted, so the count still
+  // covers the first beat and the eight superframes after tracking
+  if ($test$plusargs("startup") && fmt_code != 0) tracking_settings();
   wait_good_frames(8, 200000);
+  if ($test$plusargs("startup") && fmt_code != 0) begin
+    wait_commit(20000, done);
+    check(done, "INGRESS.DC_SHIFT 14 committed in tracking");
+  end
   check_ber("acq", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
   if (!with_irq) return;
 
