@@ -493,15 +493,6 @@ are not yet fixed.
        for the sequence number to wrap. ``top_frame_relock`` drives that path
        and fails with the fault: no lock within 4,128 cycles of the structure
        change against its bound of 4,000, where the design locks after 518.
-   * - KI-151
-     - Mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
-       dl_grad_corr and dl_ingress_dc since the table was last drawn, are not
-       in CI yet (``ci`` is ``no``).
-     - Each row needs its own unit build under the build-slot lock, and none
-       had a slot before the deadline of this change, so none has been run.
-       The rows of dl_grad_corr name ``unit:eq``, which compares the
-       equalizer loop with the bit-true model. The lines added to dl_csr and
-       dl_pkg gave no candidate line.
    * - KI-150
      - Monitor behaviour that no test drives through the ports of dl_top.
        dl_mon reached 58.0 % toggle coverage in ``make coverage`` on the
@@ -523,3 +514,12 @@ are not yet fixed.
        ``top_irq_mask`` and ``top_cnt_drop``. The cover points
        ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
        these each run reaches.
+   * - KI-151
+     - Mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
+       dl_grad_corr and dl_ingress_dc since the table was last drawn, are not
+       in CI yet (``ci`` is ``no``).
+     - Each row needs its own unit build under the build-slot lock, and none
+       had a slot before the deadline of this change, so none has been run.
+       The rows of dl_grad_corr name ``unit:eq``, which compares the
+       equalizer loop with the bit-true model. The lines added to dl_csr and
+       dl_pkg gave no candidate line.
