@@ -515,11 +515,15 @@ are not yet fixed.
        ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
        these each run reaches.
    * - KI-151
-     - Mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
-       dl_grad_corr and dl_ingress_dc since the table was last drawn, are not
-       in CI yet (``ci`` is ``no``).
-     - Each row needs its own unit build under the build-slot lock, and none
-       had a slot before the deadline of this change, so none has been run.
-       The rows of dl_grad_corr name ``unit:eq``, which compares the
-       equalizer loop with the bit-true model. The lines added to dl_csr and
-       dl_pkg gave no candidate line.
+     - Of the mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
+       dl_grad_corr and dl_ingress_dc since the table was last drawn, M96 and
+       M98 are killed and in CI. M94 survives ``unit_eq``, and M92, M93, M95
+       and M97 have not been run (``ci`` is ``no``).
+     - M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in the step shift
+       of dl_grad_corr. At ``mu = TAP_LSB`` both branches shift by zero, so
+       the row is probably equivalent, but no eqy proof has been written.
+       Each row needs its own unit build under the build-slot lock, and the
+       other rows had no slot before the deadline of this change. The rows of
+       dl_grad_corr name ``unit:eq``, which compares the equalizer loop with
+       the bit-true model. The lines added to dl_csr and dl_pkg gave no
+       candidate line.
