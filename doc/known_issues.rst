@@ -520,8 +520,9 @@ are not yet fixed.
        M98 are killed and in CI. M94 survives ``unit_eq``, and M92, M93, M95
        and M97 have not been run (``ci`` is ``no``).
      - M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in the step shift
-       of dl_grad_corr. At ``mu = TAP_LSB`` both branches shift by zero, so
-       the row is probably equivalent, but no eqy proof has been written.
+       of dl_grad_corr. At ``mu = TAP_LSB`` the mutated branch shifts by
+       zero, so the row is equivalent if the other branch does the same
+       there. No eqy proof has been written.
        Each row needs its own unit build under the build-slot lock, and the
        other rows had no slot before the deadline of this change. The rows of
        dl_grad_corr name ``unit:eq``, which compares the equalizer loop with
