@@ -516,15 +516,17 @@ are not yet fixed.
        these each run reaches.
    * - KI-151
      - Of the mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
-       dl_grad_corr and dl_ingress_dc since the table was last drawn, M96 and
-       M98 are killed and in CI. M94 survives ``unit_eq``, and M92, M93, M95
-       and M97 have not been run (``ci`` is ``no``).
-     - M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in the step shift
-       of dl_grad_corr. At ``mu = TAP_LSB`` the mutated branch shifts by
-       zero, so the row is equivalent if the other branch does the same
-       there. No eqy proof has been written.
-       Each row needs its own unit build under the build-slot lock, and the
-       other rows had no slot before the deadline of this change. The rows of
+       dl_grad_corr and dl_ingress_dc since the table was last drawn, M92,
+       M95, M96 and M98 are killed and in CI. M93 and M94 survive
+       ``unit_eq``. M97 survived ``unit_ingress`` and now names
+       ``unit_ingress_ungated``, where it has not been run yet.
+     - M93 turns the saturation test ``value > ACC_MAX`` of dl_grad_corr into
+       ``>=``, and M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in its
+       step shift. Each differs only at the boundary value, where the result
+       is the same if the other branch gives ``ACC_MAX`` or a shift by zero
+       there. M97 makes the DC register of dl_ingress_dc load only on an
+       update, which a gated bank does anyway, so only the ungated build can
+       show it. No eqy proof has been written for M93 or M94. The rows of
        dl_grad_corr name ``unit:eq``, which compares the equalizer loop with
        the bit-true model. The lines added to dl_csr and dl_pkg gave no
        candidate line.
