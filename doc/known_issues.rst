@@ -517,9 +517,9 @@ are not yet fixed.
    * - KI-151
      - Of the mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
        dl_grad_corr and dl_ingress_dc since the table was last drawn, M92,
-       M95, M96 and M98 are killed and in CI. M93 and M94 survive
-       ``unit_eq``. M97 survived ``unit_ingress`` and now names
-       ``unit_ingress_ungated``, where it has not been run yet.
+       M95, M96, M97 and M98 are killed and in CI. M93 and M94 survive
+       ``unit_eq``. M97 survived ``unit_ingress`` and is killed by
+       ``unit_ingress_ungated``.
      - M93 turns the saturation test ``value > ACC_MAX`` of dl_grad_corr into
        ``>=``, and M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in its
        step shift. Each differs only at the boundary value, where the result
