@@ -425,14 +425,22 @@ are not yet fixed.
      - Both follow the commit rule of their own stage. The QPSK-to-64QAM
        change under traffic is ``top_fmt_switch`` (KI-42).
    * - KI-34
-     - Six of the 42 bins of the functional coverage are empty.
-     - They are listed with their reasons in ``dv/coverage/holes.txt``. They
-       are settings that only the full build or a step shift above 13 reach.
-       The settings bins that the tests set through ``DP_RESET`` are hit,
-       because the cover points also sample when the datapath leaves reset.
-       No cover points exist yet for the rate, the carrier offset class, the
-       acquisition paths, N_samp crossed with the tap count, or the settings
-       changed in traffic.
+     - Part of the functional coverage stays empty in ``make test``, and
+       every empty bin is listed with its reason in
+       ``dv/coverage/holes.txt``.
+     - The cover points now include the rate and carrier offset of the
+       stimulus, the acquisition states entered and the restarts from each
+       state, N_samp crossed with the tap count, the shadowed registers
+       committed in tracking, the format crossed with the error mode and the
+       estimator per format, the sticky bits, the interrupt and counter
+       saturation. The empty bins are settings of the full build (taps above
+       8, N_samp above 4, hit by the ``top_prune_full_*`` rows of
+       ``make targets``), stimuli and timeouts that no row drives (a negative
+       offset up to half the range or beyond it, a timeout in ACQ_AGC,
+       ACQ_TIMING, ACQ_CMA or ACQ_RDE, a saturated counter), and bins that
+       only ``top_reconf_eq`` (KI-73), ``top_rate_latency_250`` (KI-63) or
+       ``top_rate_limit_foe`` (KI-62) reach. A failing run writes no coverage
+       data, so those rows add nothing until they pass.
    * - KI-46
      - A ``CPR.BPS`` change committed within 96 symbols of a format change or
        of another ``CPR.BPS`` change gives wrong search window sums near
@@ -493,11 +501,26 @@ are not yet fixed.
        and 24 taps give 3.53e-3 and 3.83e-3, and step shifts 12 and 13 give
        4.00e-3 and 4.03e-3, so the taps are not what limits it.
    * - KI-90
-     - Mutants M84 and M86 survive ``unit_frame``.
-     - M84 changes the fill test of the dl_frame segment buffer from ``>=``
-       to ``>``, and M86 turns the sum in the expected block of the commit
-       target into a difference. Neither has been run against a top-level
-       test or given to eqy.
+     - Mutant M84 survives every test that was run against it. M86 is
+       killed by ``top_frame_relock``.
+     - M84 makes the dl_frame output path wait one more step after a reset
+       before it passes the segment buffer on (``>`` for ``>=`` in the fill
+       test), so the first record written after the reset is replaced by
+       zeros. That record is the first block from dl_cpr, which is void with
+       every output zero for its first ``LAT_CPR`` steps after a reset
+       (Carrier Recovery, section 3.8), so the fault cannot be seen at the
+       ports of dl_frame or dl_top. It survived ``unit_frame`` and, with the
+       fault applied to a copy, ``top_smoke``, ``top_reset_dp``,
+       ``top_reset_edges``, ``top_reset_rst``, ``top_dr14``,
+       ``top_reconf_frame``, ``top_slip_slow``, ``top_slip_fast`` and
+       ``top_frame_loss``. eqy cannot prove it, because the two fill tests
+       differ in one state. A proof needs the dl_cpr reset behaviour as an
+       assumption and has not been written. M86 turns the expected block of
+       a new candidate in VERIFY (a first detection at another lane of the
+       expected block) into a block already passed, so the controller waits
+       for the sequence number to wrap. ``top_frame_relock`` drives that path
+       and fails with the fault: no lock within 4,128 cycles of the structure
+       change against its bound of 4,000, where the design locks after 518.
    * - KI-130
      - The FEC sink of the testbench aligns a superframe to any logged
        superframe with at most 40 % of its compared bits wrong, and keeps
@@ -515,6 +538,43 @@ are not yet fixed.
        zero time (KI-63). The compiled testbenches of both builds hold no
        other class function whose result is a member that it reads. Module
        functions and the RTL were not searched for the pattern.
+   * - KI-150
+     - Monitor behaviour that no test drives through the ports of dl_top.
+       dl_mon reached 58.0 % toggle coverage in ``make coverage`` on the
+       merged tree: dl_mon_events (counters and sticky bits) 13.7 %, dl_mon
+       39.7 %, dl_mon_snr 69.4 % and dl_mon_sum 77.5 % of their toggle
+       points. Most of the missing toggles are the upper bits of the 16-bit
+       counters, which stay small in every test.
+     - From the register map the following is not exercised: saturation of
+       every counter at 0xFFFF, including SLIP_SYMS stepping past the limit by
+       several symbols (the fastest counter, FIFO_DROP, counts one drop per
+       superframe, so 65,535 take over four million cycles); a
+       CNT_CLEAR in the same cycle as a count, and a W1C in the same cycle
+       as the event of its bit, where the specification lets the clear and
+       the event win; LOAD_DONE and FOE_CLAMP (KI-62) are never checked as
+       set; NV against SIG and NOISE and the SNR floor against the power
+       registers are not compared. The interrupt combinations of mask and
+       W1C, NV_DEFAULT before the first estimate, NV_UPDATE, EST_COUNT,
+       HDR_SEEN, the FIFO_DROP count and CNT_CLEAR are checked by
+       ``top_irq_mask`` and ``top_cnt_drop``. The cover points
+       ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
+       these each run reaches.
+   * - KI-151
+     - Of the mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
+       dl_grad_corr and dl_ingress_dc since the table was last drawn, M92,
+       M95, M96, M97 and M98 are killed and in CI. M93 and M94 survive
+       ``unit_eq``. M97 survived ``unit_ingress`` and is killed by
+       ``unit_ingress_ungated``.
+     - M93 turns the saturation test ``value > ACC_MAX`` of dl_grad_corr into
+       ``>=``, and M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in its
+       step shift. Each differs only at the boundary value, where the result
+       is the same if the other branch gives ``ACC_MAX`` or a shift by zero
+       there. M97 makes the DC register of dl_ingress_dc load only on an
+       update, which a gated bank does anyway, so only the ungated build can
+       show it. No eqy proof has been written for M93 or M94. The rows of
+       dl_grad_corr name ``unit:eq``, which compares the equalizer loop with
+       the bit-true model. The lines added to dl_csr and dl_pkg gave no
+       candidate line.
    * - KI-160
      - The peak memory that ``syn/run_unit.sh`` records for a stopped
        synthesis run can be far below the real one.
