@@ -30,8 +30,8 @@ process of ``tb_top``. The following table lists them.
        the rail labels of the Soft Demapping chapter, superframes of a
        64-symbol header per polarization and ``M`` groups of ``P`` symbols
        that start with a pilot, header and pilots from the programmed pilot
-       sequence on the corner level of the grid. The format can change at a
-       chosen superframe. RRC
+       sequence as QPSK points on the ring of the mean data power. The format
+       can change at a chosen superframe. RRC
        shaping with roll-off 0.25 at two samples per symbol, 16 symbols each
        side, normalized to unit power per polarization.
    * - Fiber
@@ -1047,9 +1047,9 @@ and ``make penalty-target-64qam``, the rows ``penalty_16qam`` and
 ``penalty_64qam`` of ``dv/targets.txt``. They use the same link and
 impairments as the QPSK target, with the format and the CMA radius of the
 sent superframe (Equalizer, section 3) committed before the first block, and
-step shift 11. With the 76 header and pilot corners of the 256-symbol
-superframe the radius is 977 for 16QAM and 1246 for 64QAM, against 845 and
-928 for the grid alone. There is no frequency offset. The start-up
+step shift 11. With the 76 header and pilot symbols of the 256-symbol
+superframe on the QPSK ring, the radius is 627 for 16QAM and 649 for 64QAM
+(512 for QPSK). There is no frequency offset. The start-up
 settings include FOE_LOOP.HDR_AVG 4, so the coarse frequency estimate sums
 16 headers. Counting starts at superframe
 420, after the CMA, RDE and data-aided FOE dwells, and runs over
