@@ -63,8 +63,8 @@ The second release is built in the same top level and runs end to end with
   acquisition state
 - 16QAM and 64QAM acquisition states in dl_mon, with lock tests for RDE
   (mean error magnitude) and data-aided frequency recovery
-- data-aided frequency estimate for 16QAM and 64QAM, a coarse estimate from
-  the header and pilot tracking
+- data-aided frequency estimate for 16QAM and 64QAM, a coarse estimate
+  summed over 1 to 16 headers (`FOE_LOOP.HDR_AVG`) and pilot tracking
 - cycle-slip detection at the pilots (a cone around each quadrant centre)
   and correction through the segment buffer, counted per polarization in
   `CNT_CSLIP`
@@ -78,7 +78,9 @@ of that power, so the AGC and CMA hold the same gain for every format and a
 format change in tracking needs no gain step. Slicing, RDE rings, DD-LMS
 decisions, phase search distances and LLR scaling use constant tables of that
 grid. A corrected 16QAM or 64QAM symbol carries the decision of its own grid,
-and the estimator that is not selected is operand-isolated.
+and the estimator that is not selected is operand-isolated. The DC estimate
+leaves out the blocks near the superframe header once the frame is locked, as
+the IQ estimates do, so it does not learn the mean of the repeated header.
 
 Parts of the third release are built and run at the top level of the reduced
 build:
@@ -88,19 +90,24 @@ build:
   with carrier offsets of the full range relative to the symbol rate
 - the timing loop held at its limit and cleared in a stopped loop, with the
   clamp flagged and acquisition restarted through its timeout
+- the frequency loop clipped at the range of its detector and cleared
+  between acquisition attempts, with the clamp flagged where the offset
+  drives the loop to the clip
 - the singularity guard of dl_grad, which rebuilds the Y filters from the X
   filters at a named block and counts the event
 - settings committed in tracking, each reset alone in mid-traffic, and a
   datapath reset between a frame-structure commit and its landing
 - a start-up sequence for the acquisition of every format (Monitor
-  specification), with which the full build reached the first QPSK beat at
-  72,496 symbols with 500 MHz at 2.5 samples per symbol
+  specification), with which the full build reached the first beat within
+  2^17 symbols with 500 MHz at 2.5 samples per symbol in every format, on
+  the RTL before the header averaging and the zone-held DC estimate
 
 The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
-(KI-50), and the third release's acquisition target is met in every format
+(KI-50), and the third release's acquisition target was met in every format
 except 16QAM at the negative offset, where the first superframe after lock
-holds the BER above its bound (KI-58). These and every
+holds the BER above its bound (KI-58), in a run before the header averaging
+and the zone-held DC estimate. These and every
 other known limitation are listed in `doc/known_issues.rst`.
 
 ## Builds
@@ -160,7 +167,7 @@ again.
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand, earlier RTL | `make targets` (`top_latency_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
-| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM: frame lock at 77,001 and first beat at 113,454 symbols, BER 2.21e-3, model match; at -0.0543 60,874 and 68,400 symbols, model match, BER 3.33e-2 above its bound (KI-58). 64QAM: 77,001 and 95,022 symbols, BER 3.29e-3 (60,874 and 68,400, BER 3.11e-3 at -0.0543), model match | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
+| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM: frame lock at 77,001 and first beat at 113,454 symbols, BER 2.21e-3, model match; at -0.0543 60,874 and 68,400 symbols, model match, BER 3.33e-2 above its bound (KI-58). 64QAM: 77,001 and 95,022 symbols, BER 3.29e-3 (60,874 and 68,400, BER 3.11e-3 at -0.0543), model match. All on the RTL before the header averaging and the zone-held DC estimate, not run since (KI-100) | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
 | Acquisition, reduced build, same relative offset | QPSK first beat at 7,974 and 7,718 symbols, 16QAM at 30,757 and 27,685 symbols, model match; 64QAM above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -2.4 % to +11.2 % over all 75 points (target 10 %), above 10 % at 9 points, all on stimulus seed 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand, earlier RTL | `make targets` (`top_tracking_n*_s*`) |
@@ -183,8 +190,12 @@ at the slow corner at 360 MHz before placement (ideal clock, no wire delay),
 one run at a time under a memory limit. The RAM wrappers place ASAP7
 register-file macros for every array over 4,096 bits (`syn/README.md`,
 section 5). dl_mimo and dl_grad were synthesized on the RTL of this
-release, and the other reduced units on the RTL before the reference-power
-grid, the singularity guard and the timing-loop changes. Their figures are listed in the following table.
+release before the gradient stage of dl_grad moved into a module of its own
+(a change of structure only), and the other reduced units on the RTL before
+the reference-power grid, the singularity guard and the timing-loop changes.
+dl_foe and dl_ingress have not been synthesized since the header averaging
+and the zone-held DC estimate. Their figures are listed in the following
+table.
 
 | Unit | Build | Cells | Worst slack (ps) | Target |
 |---|---|---|---|---|
