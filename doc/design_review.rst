@@ -315,7 +315,9 @@ test is not yet in the regression says so.
        of the Monitor specification. Reduced-build runs show function only.
      - ``top_acq_full_*`` and ``top_acq_irq_full_*``: first beat at 72,496
        and 56,112 symbols for QPSK, 113,454 and 68,400 for 16QAM, 95,022 and
-       68,400 for 64QAM. 16QAM at -0.0543 exceeds its BER bound (KI-58)
+       68,400 for 64QAM, on the RTL before the header averaging of the
+       coarse frequency estimate. 16QAM at -0.0543 exceeds its BER bound
+       (KI-58)
    * - DR-16
      - The whole-unit layout threshold of 70,000 cells was above the host's
        routing capacity, so a unit near it would exhaust memory.
