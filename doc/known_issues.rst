@@ -137,11 +137,14 @@ The following table lists the tests that fail and the targets not met.
        row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
        ``top_fmt_agc_l1024`` failed on that alone. It now passes.
    * - KI-51
-     - ``top_fmt_offset_m16``, ``top_fmt_offset_p1`` and
-       ``top_fmt_offset_p16``: after QPSK to 64QAM at 26 dB, 4, 1 and 1 bits
-       of 12,960 are wrong at W = 8 and none at W = 64. Lock is held, no slip
-       is counted, and every beat equals the bit-true model.
-       ``top_fmt_offset_0`` and ``top_fmt_offset_m1`` pass.
+     - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
+       at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
+       the DC estimate held in the header zones. Lock is held, no slip is
+       counted, and every beat equals the bit-true model.
+       ``top_fmt_offset_m1``, ``top_fmt_offset_p1`` and
+       ``top_fmt_offset_p16`` pass. Before the zone-held DC estimate the
+       rows at -16, +1 and +16 had 4, 1 and 1 errors and the rows at 0 and -1
+       none, so the single errors move with the stimulus.
      - The carrier phase is steady, so the DC estimate holds the mean of the
        known symbols (KI-50), which leaves a mean error of about 3 LSB per
        rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
@@ -156,12 +159,15 @@ The following table lists the tests that fail and the targets not met.
        testbench noise followed the format on the line, the 64QAM part ran
        4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
    * - KI-60
-     - ``top_acq_64qam`` and ``top_acq_irq_64qam``: 64QAM acquisition at 2.5
-       samples per symbol with 0.0543 of the symbol rate reaches the first
-       beat, and every beat equals the bit-true model, but the BER counted
-       from the first beat over eight superframes is 5.3e-3 and 6.7e-3
-       against the bound of 3.9e-3. The test applies the start-up settings
-       in full, ``DC_SHIFT`` 14 committed once TRACK is set included.
+     - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
+       0.0543 of the symbol rate reaches the first beat, and every beat
+       equals the bit-true model, but the BER counted from the first beat
+       over eight superframes is 4.69e-3 against the bound of 3.92e-3, with
+       the header averaging and the zone-held DC estimate.
+       ``top_acq_irq_64qam`` (-0.0543) passes with 3.88e-3. Before those
+       changes the two rows gave 5.3e-3 and 6.7e-3. The test applies the
+       start-up settings in full, ``DC_SHIFT`` 14 committed once TRACK is
+       set included.
      - DD-LMS starts with the output in ACQ_TRACK, so the first two
        superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
        six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
@@ -238,28 +244,6 @@ The following table lists the tests that fail and the targets not met.
        stays below its value on every seed, which points at the phase loop
        not having settled when the test reads it. Not traced. AGC, timing
        lock, BER and slips pass on every seed.
-   * - KI-73
-     - ``top_reconf_eq``: two cycle slips are counted on the Y output near the
-       commits that turn the singularity guard on (``SING_THRESH`` 8) and off
-       again, and the test allows none. Every other check passes, and every
-       beat and snapshot equals the bit-true model.
-     - The guard does not act in this test. Its evaluated banks give
-       256·(\|re(det)\| + \|im(det)\|)/P between 127.6 and 133.5, against
-       128 for a unitary bank, so no evaluation is low, and CNT_EQ.SING reads
-       0 before, during and after the guard is on. The two counts are one
-       short quarter-turn excursion of the Y phase estimate of dl_cpr at the
-       test's Eb/N0 of 7 dB. The unwrap steps by a quarter turn, one pilot is
-       decided in the new quadrant (+1) and the next pilot, 16 symbols later,
-       in the old one (+3). dl_frame corrects both as specified, so the BER
-       check passes. Over the whole run the unwrap takes between 6 and 70
-       quarter-turn steps per 1,000 blocks on each output, and nearly all of
-       them return before the next pilot. In a run with the guard commits
-       210 cycles later, the two corrections fall on the same symbols (37,500
-       and 37,509 of Y), so they belong to the noise of the stimulus and not
-       to a commit. The ratios come from the determinant test of the RTL and
-       of the bit-true model, the slip positions from the bit-true model run
-       on the input files of the two runs. A test that tells such excursions
-       from slips caused by a commit is proposed.
    * - KI-110
      - ``penalty_64qam`` (``make penalty-target-64qam``) passed at 0.49 dB,
        just inside the limit of 0.5 dB, and the figure moved with the block
@@ -488,6 +472,31 @@ are not yet fixed.
        and passed once a display of the same values was added. The checker
        now compares with registered history. Other checkers that apply
        ``$stable`` or ``$past`` to combinational signals were not reviewed.
+   * - KI-73
+     - A quarter-turn excursion of the dl_cpr phase estimate that spans one
+       pilot is counted as two cycle slips on that output, and the test of
+       settings committed in traffic cannot tell these from slips caused by
+       a commit.
+     - ``top_reconf_eq`` counted two at 7 dB before the header averaging
+       and the zone-held DC estimate changed its stimulus, and passes now
+       (``top_reconf_eq_10db`` runs it at 10 dB). The guard did not act in
+       that run. Its evaluated banks give
+       256·(\|re(det)\| + \|im(det)\|)/P between 127.6 and 133.5, against
+       128 for a unitary bank, so no evaluation is low, and CNT_EQ.SING reads
+       0 before, during and after the guard is on. The two counts are one
+       short quarter-turn excursion of the Y phase estimate of dl_cpr at the
+       test's Eb/N0 of 7 dB. The unwrap steps by a quarter turn, one pilot is
+       decided in the new quadrant (+1) and the next pilot, 16 symbols later,
+       in the old one (+3). dl_frame corrects both as specified, so the BER
+       check passes. Over the whole run the unwrap takes between 6 and 70
+       quarter-turn steps per 1,000 blocks on each output, and nearly all of
+       them return before the next pilot. In a run with the guard commits
+       210 cycles later, the two corrections fall on the same symbols (37,500
+       and 37,509 of Y), so they belong to the noise of the stimulus and not
+       to a commit. The ratios come from the determinant test of the RTL and
+       of the bit-true model, the slip positions from the bit-true model run
+       on the input files of the two runs. A test that tells such excursions
+       from slips caused by a commit is proposed.
    * - KI-75
      - CTS adds 4,843 hold buffers to dl_csr, 16 % of its cells.
      - Unit inputs that load a gated bank see the gate's insertion delay
