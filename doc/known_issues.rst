@@ -184,25 +184,6 @@ The following table lists the tests that fail and the targets not met.
        errors in the first two superframes at +0.0543 but did not reach
        tracking at -0.0543 within the run. The full-build acquisition rows of 64QAM
        meet the bound at both signs of the offset (KI-58).
-   * - KI-62
-     - ``top_rate_limit_foe``: a QPSK carrier offset of 0.0651 of the symbol
-       rate (600 MHz at 2.5 samples per symbol), beyond the range of
-       1/16 turn per symbol, sets no FOE_CLAMP in most acquisition attempts,
-       and one attempt can reach tracking.
-     - The fourth-power detector cannot tell such an offset from its alias
-       0.0651 - 1/8 = -0.0599, which lies inside the range, so the loop
-       usually locks to the alias without reaching the clip (Carrier
-       recovery, section 2.13). The loop frequency is now clipped at the
-       detector range, and the loop state is cleared in every step without
-       ``foe_run``, so each attempt starts from zero. In the last run,
-       attempts 1 to 18 locked to the alias (F -3,916 to -3,943) and ended
-       in the ACQ_FRAME timeout. In attempt 19 the loop ran to the clip,
-       which set FOE_CLAMP, and with a residual of 171 units of
-       2\ :sup:`-16` turn per symbol the header was found and ACQ_TRACK was
-       entered, which the test's check that tracking is never entered
-       fails. Whether tracking at the clip should be prevented is not
-       decided. For 16QAM the header load clips and sets FOE_CLAMP
-       (``top_rate_limit_foe_16qam`` and unit run ``da_16qam_range``).
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -449,6 +430,23 @@ are not yet fixed.
        two agreeing votes re-anchor at the following superframe start, so the
        symbols up to that start can be turned wrong. dl_demap releases 16QAM
        and 64QAM only in ACQ_TRACK, after the load.
+   * - KI-62
+     - A QPSK carrier offset beyond the range of 1/16 turn per symbol (0.0651
+       of the symbol rate, 600 MHz at 2.5 samples per symbol) sets
+       FOE_CLAMP only in the acquisition attempts in which the loop reaches
+       its clip.
+     - The fourth-power detector cannot tell such an offset from its alias
+       0.0651 - 1/8 = -0.0599, which lies inside the range, so the loop
+       usually locks to the alias without reaching the clip and the attempt
+       ends in the ACQ_FRAME timeout (Carrier Recovery, section 2.13). The
+       loop is clipped at the detector range and cleared in every step
+       without ``foe_run``, so each attempt starts from zero, and an attempt
+       whose loop reaches the clip sets FOE_CLAMP and can track the residual.
+       ``top_rate_limit_foe`` checks exactly this and passes (22 restarts in
+       its run). Whether tracking at the clip should be prevented is not
+       decided. For 16QAM and 64QAM the header load clips and sets
+       FOE_CLAMP (``top_rate_limit_foe_16qam`` and unit run
+       ``da_16qam_range``).
    * - KI-65
      - The singularity rebuild path of dl_grad is timed in the reduced build
        only.
