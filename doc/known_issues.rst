@@ -402,10 +402,10 @@ are not yet fixed.
        8, N_samp above 4, hit by the ``top_prune_full_*`` rows of
        ``make targets``), stimuli and timeouts that no row drives (a negative
        offset up to half the range or beyond it, a timeout in ACQ_AGC,
-       ACQ_TIMING, ACQ_CMA or ACQ_RDE, a saturated counter), and bins that
-       only ``top_reconf_eq`` (KI-73), ``top_rate_latency_250`` (KI-63) or
-       ``top_rate_limit_foe`` (KI-62) reach. A failing run writes no coverage
-       data, so those rows add nothing until they pass.
+       ACQ_TIMING, ACQ_CMA or ACQ_RDE, a saturated counter). In ``make
+       coverage`` on the merged tree 115 of the 141 bins were hit. A failing
+       run writes no coverage data, so the rows listed as failing add
+       nothing until they pass.
    * - KI-46
      - A ``CPR.BPS`` change committed within 96 symbols of a format change or
        of another ``CPR.BPS`` change gives wrong search window sums near

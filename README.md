@@ -159,7 +159,7 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | 107 of the 121 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 14 failed as listed (KI-2, KI-50, KI-51, KI-60, KI-62, KI-63, KI-71, KI-73), by hand on the merged tree; `top_rate_237_16qam` passed with the final frame model in a separate run | `make test` |
+| Regression | 120 of the 126 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51, KI-60, KI-71). From `make coverage` on the merged tree, where the register bench still lacked the new `FOE_LOOP.HDR_AVG` field (`unit_csr` and `unit_csr_ungated` failed, and pass by hand with it) and `top_fmt_offset_0` was still expected to pass | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
@@ -168,7 +168,7 @@ again.
 | Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand, earlier RTL | `make targets` (`top_latency_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM: frame lock at 77,001 and first beat at 113,454 symbols, BER 2.21e-3, model match; at -0.0543 60,874 and 68,400 symbols, model match, BER 3.33e-2 above its bound (KI-58). 64QAM: 77,001 and 95,022 symbols, BER 3.29e-3 (60,874 and 68,400, BER 3.11e-3 at -0.0543), model match. All on the RTL before the header averaging and the zone-held DC estimate, not run since (KI-100) | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
-| Acquisition, reduced build, same relative offset | QPSK first beat at 7,974 and 7,718 symbols, 16QAM at 30,757 and 27,685 symbols, model match; 64QAM above its BER bound (KI-60) | `make test` (`top_acq_*`) |
+| Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -2.4 % to +11.2 % over all 75 points (target 10 %), above 10 % at 9 points, all on stimulus seed 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand, earlier RTL | `make targets` (`top_tracking_n*_s*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
@@ -178,7 +178,7 @@ again.
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
-| Coverage | COVERAGE_FIGURE | `make coverage` |
+| Coverage | 98.8 % of lines, 92.1 % of branches and 87.9 % of toggles over the RTL, 115 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, on the same run (the failing register bench added no data) | `make coverage` |
 | Mutants | MUTANT_FIGURE | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
@@ -242,6 +242,8 @@ with every output known and matched the RTL on all 1,058 compared cycles of
 `top_regs` (`make gate UNIT=csr`). No other unit has been laid out. These
 misses are listed as KI-21.
 
-CI runs `make lint elab coverage mutants`. On an eight-core machine lint,
-elaboration, the instrumented regression and the mutants took 24.5 minutes in
-all, against an aim of half an hour.
+CI runs `make lint elab coverage mutants`. On an eight-core machine shared
+with other jobs, lint, elaboration and the instrumented regression took 33
+minutes, and the mutant rows took 26 minutes with three jobs in a separate
+run, against an aim of half an hour for the whole. The time has not been
+measured on an unshared machine since the regression grew to 126 rows.
