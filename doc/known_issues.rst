@@ -202,7 +202,9 @@ The following table lists the tests that fail and the targets not met.
        same. The fiber now keeps its time across a change of rate, and
        ``top_rate_latency_250`` passes with no restart and no bit error in
        any phase, at 125 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples
-       per symbol. The full-build row has not been run with the change.
+       per symbol. ``top_rate_latency_250_full`` passes as well, with no
+       restart and no bit error in any phase, at 91 to 93 cycles at 2.0 and
+       107 to 109 at 2.5 samples per symbol.
    * - KI-70
      - ``top_reconf_frame`` and ``top_dr14``: at a change of the superframe
        length committed in tracking the beats differed from the bit-true
@@ -244,6 +246,24 @@ The following table lists the tests that fail and the targets not met.
        section 5), and the target passes at 0.17 dB (bit-true model
        16.28 dB, floating-point model 16.11 dB), with 762 errors at
        17.5 dB.
+   * - KI-210
+     - ``top_freq_200_64qam_pos_full`` and ``top_freq_200_64qam_neg_full``:
+       64QAM at 2.0 samples per symbol with the sample clock 100 ppm off
+       gives a BER of 7.78e-3 and 7.59e-3 against the bound of 3.92e-3.
+       Tracking, the frequency estimate, lock and slips pass, and every beat
+       equals the bit-true model.
+     - Runs of the rate test by hand on the same build show that the BER
+       follows the sample clock offset at exactly 2.0 samples per symbol,
+       and not the carrier offset, the gaps, the frame, the start-up
+       settings or the tap count. Without carrier offset and gaps it is
+       3.52e-3 at 0 ppm, 3.60e-3 at -10 ppm and 1.00e-2 at -50 ppm (9.3e-3
+       with 24 taps), and at -100 ppm it is 7.6e-3 to 7.9e-3 on two stimulus
+       seeds with and without gaps. At 2.01 samples per symbol and 0 ppm it
+       is 3.58e-3, and at 2.25 and 2.5 with -100 ppm 2.63e-3 and 2.91e-3.
+       ``top_qam64_full``, which runs 2.0 samples per symbol with the clock
+       at 0 ppm, gives 3.49e-3. QPSK and 16QAM at 2.0 samples per symbol
+       and 100 ppm meet their bounds (16QAM 2.70e-3 and 2.60e-3 against
+       4.39e-3). Not traced further.
 
 Features not yet built
 ----------------------
@@ -259,13 +279,22 @@ this release that are not yet built.
      - Feature
      - State
    * - KI-14
-     - Samples per symbol changed by a commit in traffic, and the full-build
-       rate and frequency rows
+     - Samples per symbol changed by a commit in traffic on the full build,
+       and QAM acquisition with the register reset values
      - Top-level rows run 2.0, 2.25, 2.37 and 2.5 samples per symbol with the
        sample clock 100 ppm off and front-end gaps, in QPSK, 16QAM and 64QAM,
-       on the reduced build, and ``top_reconf_ingress`` commits the rate in
-       tracking. The full-build rate and frequency rows of ``make targets``
-       have not been run, except the acquisition rows (KI-58).
+       on both builds, and the full-build rows have run on the current RTL
+       (Verification, Rate and Acquisition Figures). Two things are left.
+       ``top_reconf_ingress`` commits the rate in tracking on the reduced
+       build only, and no full-build row changes the rate in traffic.
+       ``top_rate_237_16qam_full`` runs 16QAM at 2.37 samples per symbol
+       with the register reset values and fails, because the link is still
+       in ACQ_FOE_DA when the test gives up after 200,000 cycles. That state
+       has no timeout at reset (KI-56), and FOE_LOOP.KP_SHIFT keeps its reset
+       value of 10 where the start-up settings give 12. Why the lock test of
+       the state never passes was not traced. The same link with the
+       start-up settings (``top_rate_237_16qam_startup_full``) tracks at
+       cycle 3,595 with a BER of 1.83e-3.
    * - KI-56
      - Reset values of the acquisition timeouts
      - The reset values of ACQ_TIME give ACQ_RDE and ACQ_FOE_DA a timeout of
@@ -275,19 +304,17 @@ this release that are not yet built.
        timeout in every state that meets the budget, and the acquisition
        tests apply it.
    * - KI-58
-     - Acquisition target for 16QAM on the full build at -0.0543 of the
+     - Acquisition target for 16QAM on the full build at +0.0543 of the
        symbol rate
-     - With the start-up settings and 2.5 samples per symbol, QPSK reaches
-       frame lock at 69,168 symbols and the first beat at 72,496 (52,580 and
-       56,112 at -0.0543). At +0.0543, 16QAM and 64QAM reach frame lock at
-       77,001 symbols and the first beat at 113,454 and 95,022, with a BER of
-       2.21e-3 and 3.29e-3 within their bounds, and 64QAM at -0.0543 reaches
-       them at 60,874 and 68,400 with a BER of 3.11e-3. 16QAM at -0.0543
-       reaches the same two figures, but the BER counted from the first beat
-       is 3.33e-2 against 4.39e-3, because the first superframe after lock
-       has 3,923 of its 15,624 bits wrong and the next seven only 29 to 40
-       (KI-59). Every beat of these runs equals the bit-true model
-       (``top_acq_full_*`` and ``top_acq_irq_full_*`` of ``make targets``).
+     - With the start-up settings and 2.5 samples per symbol the target is
+       met in QPSK and 64QAM at both signs of the offset, with and without
+       the sample clock 100 ppm off and front-end gaps, and in 16QAM at
+       -0.0543 (first beat at 95,022 symbols, BER 2.15e-3). 16QAM at +0.0543
+       reaches frame lock at 77,001 symbols but the first beat only at
+       357,153, after two ACQ_FOE_DA timeouts (KI-100). Every beat of these
+       runs equals the bit-true model (Verification, Rate and Acquisition
+       Figures). Before the header averaging, the first superframe after
+       lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
 
 Other limitations
 -----------------
@@ -306,15 +333,21 @@ are not yet fixed.
      - The 16QAM and 64QAM acquisition of the full build at the default
        frame is budgeted for one attempt, but with HDR_AVG 3 of the start-up
        settings an attempt can end in the ACQ_FOE_DA timeout.
+       ``top_acq_full_16qam`` fails the acquisition target this way.
      - Eight headers leave the coarse estimate a spread of about 8 units of
        2\ :sup:`-16` turn per symbol at the 16QAM target SNR (Carrier
        recovery, section 2.12, by calculation), at the edge of what the
        pilot loop holds with ``kp`` 12. ``top_acq_16qam`` (reduced build,
        8 headers) loads 3,573 and 3,563 against a settled 3,551, does not
-       pull in on its first attempt and tracks after one restart. Sixteen
-       headers, as the penalty links use, do not fit the budget at
-       ``L`` = 2,048. The full-build acquisition rows have not been run
-       (KI-58).
+       pull in on its first attempt and tracks after one restart. In
+       ``top_acq_full_16qam`` (+0.0543, 3,558.6 units) the bit-true model,
+       replayed on the recorded input, loads 3,573, 3,575 and 3,565. The
+       first two residuals do not pull in, and the loop word stands at 3,562
+       and 3,581 when ACQ_FOE_DA times out. The third tracks, so the first
+       beat comes at 357,153 symbols against the target of 131,072. The
+       other QAM acquisition rows load within 6 units of the offset and
+       track on the first attempt. Sixteen headers, as the penalty links
+       use, do not fit the budget at ``L`` = 2,048.
    * - KI-20
      - CI runs the shorter proofs only.
      - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (59
@@ -430,6 +463,13 @@ are not yet fixed.
        two agreeing votes re-anchor at the following superframe start, so the
        symbols up to that start can be turned wrong. dl_demap releases 16QAM
        and 64QAM only in ACQ_TRACK, after the load.
+       ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
+       0.0434 of the symbol rate, -100 ppm, random gaps) fails on this. The
+       first superframe after tracking has more than 40 % of its compared
+       bits wrong, so the FEC sink matches it to no transmitted superframe.
+       The BER of the counted superframes is 2.63e-3 within 3.92e-3, and
+       every beat equals the bit-true model. Whether that superframe is
+       turned by a quarter turn was not checked.
    * - KI-62
      - A QPSK carrier offset beyond the range of 1/16 turn per symbol (0.0651
        of the symbol rate, 600 MHz at 2.5 samples per symbol) sets
