@@ -313,11 +313,13 @@ test is not yet in the regression says so.
      - Medium
      - The target is measured on the full build with the start-up settings
        of the Monitor specification. Reduced-build runs show function only.
-     - ``top_acq_full_*`` and ``top_acq_irq_full_*``: first beat at 72,496
-       and 56,112 symbols for QPSK, 113,454 and 68,400 for 16QAM, 95,022 and
-       68,400 for 64QAM, on the RTL before the header averaging of the
-       coarse frequency estimate. 16QAM at -0.0543 exceeds its BER bound
-       (KI-58)
+     - ``top_acq_full_*``, ``top_acq_irq_full_*`` and
+       ``top_acq_corner_full_*`` (``make targets``), the acq test: first
+       beat at 72,496 and 56,112 symbols for QPSK and 113,454 and 84,783 for
+       64QAM at +0.0543 and -0.0543, and 54,047 to 111,374 with the sample
+       clock 100 ppm off and gaps. 16QAM reaches the first beat at 95,022
+       symbols at -0.0543 and misses the target at +0.0543 (357,153 symbols
+       after two ACQ_FOE_DA timeouts, KI-58, KI-100)
    * - DR-16
      - The whole-unit layout threshold of 70,000 cells was above the host's
        routing capacity, so a unit near it would exhaust memory.

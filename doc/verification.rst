@@ -823,6 +823,304 @@ noise, so the rise depends mostly on the seed. Across the seeds of one
 N_samp it spreads by up to 12.5 points, and on seed 1 it lies between
 +7.8 % and +11.2 % at every N_samp.
 
+Rate and Acquisition Figures
+----------------------------
+
+The rate, frequency, latency, range-limit and acquisition rows of ``make
+targets`` ran on the full build of the current RTL, each with the command of
+its row and up to three at a time. A row took 20 s to 5 minutes, except
+``top_rate_limit_foe_full`` and ``top_rate_237_16qam_full``, which run
+150,000 cycles or more without tracking and took 20 and 37 minutes for the
+model replay of their input.
+
+The acquisition rows and the QAM frequency rows use the superframe of the
+register defaults (``L`` = 2,048, ``Lb`` = 64) and apply the start-up
+sequence of the Monitor specification (Start-up Settings). The settings that
+the rows write are given in the following table. The acquisition rows of
+16QAM and 64QAM also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
+
+.. list-table:: Start-up settings applied by ``+startup``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Register, field
+     - QPSK
+     - 16QAM, 64QAM
+   * - ACQ_TIME[0] to ACQ_TIME[5] DWELL
+     - 64, 256, 1024, 256, 0, 64
+     - 64, 256, 1024, 256, 0, 64
+   * - ACQ_TIME[0] to ACQ_TIME[5] TIMEOUT
+     - 1024, 2048, 0, 2048, 4096, 2048
+     - 1024, 2048, 0, 2048, 4096, 2048
+   * - ACQ_LOCK RDE_WINDOW
+     - 8
+     - 8
+   * - TED_LOOP KP_SHIFT, KI_SHIFT
+     - 8, 14
+     - 8, 14
+   * - FOE_LOOP KP_SHIFT, KI_SHIFT
+     - 10, 18
+     - 12, 18
+   * - FOE_LOOP HDR_AVG
+     - 0
+     - 3 at ``L`` = 2,048, 4 at ``L`` of at most 1,024
+
+The acquisition target is frame lock and the first accepted beat within
+131,072 symbols of the end of reset, with 500 MHz of carrier offset at 2.5
+samples per symbol (0.0543 of the symbol rate). The acq test counts symbols
+at the input, from the first sample after the datapath reset that starts the
+stream to the ADC sample of the block on the input in the cycle of the event.
+Its BER is counted from the first beat over the eight superframes after
+tracking. The results are given in the following table. The clock is
+-50 ppm without gaps unless the row runs the mission corner, and every beat
+of every row equals the bit-true model.
+
+.. list-table:: Acquisition, full build, 2.5 samples per symbol, start-up settings (``make targets``)
+   :header-rows: 1
+   :widths: 28 10 12 12 12 8 18
+
+   * - Row
+     - Offset
+     - Clock, gaps
+     - Frame lock (symbols)
+     - First beat (symbols)
+     - Restarts
+     - BER (bound)
+   * - ``top_acq_full_qpsk``
+     - +0.0543
+     - -50 ppm
+     - 69,168
+     - 72,496
+     - 0
+     - 1.46e-3 (3.86e-3)
+   * - ``top_acq_irq_full_qpsk``
+     - -0.0543
+     - -50 ppm
+     - 52,580
+     - 56,112
+     - 0
+     - 1.38e-3 (3.86e-3)
+   * - ``top_acq_full_16qam``
+     - +0.0543
+     - -50 ppm
+     - 77,001
+     - 357,153
+     - 2
+     - 2.30e-3 (4.39e-3)
+   * - ``top_acq_irq_full_16qam``
+     - -0.0543
+     - -50 ppm
+     - 60,874
+     - 95,022
+     - 0
+     - 2.15e-3 (4.39e-3)
+   * - ``top_acq_full_64qam``
+     - +0.0543
+     - -50 ppm
+     - 77,001
+     - 113,454
+     - 0
+     - 2.94e-3 (3.92e-3)
+   * - ``top_acq_irq_full_64qam``
+     - -0.0543
+     - -50 ppm
+     - 60,874
+     - 84,783
+     - 0
+     - 3.25e-3 (3.92e-3)
+   * - ``top_acq_corner_full_qpsk_pos``
+     - +0.0543
+     - +100 ppm, random
+     - 50,514
+     - 54,047
+     - 0
+     - 1.54e-3 (3.86e-3)
+   * - ``top_acq_corner_full_qpsk_neg``
+     - -0.0543
+     - -100 ppm, random
+     - 54,574
+     - 58,157
+     - 0
+     - 1.26e-3 (3.86e-3)
+   * - ``top_acq_corner_full_64qam_pos``
+     - +0.0543
+     - -100 ppm, random
+     - 77,099
+     - 111,374
+     - 0
+     - 3.04e-3 (3.92e-3)
+   * - ``top_acq_corner_full_64qam_neg``
+     - -0.0543
+     - +100 ppm, random
+     - 58,681
+     - 95,011
+     - 0
+     - 3.14e-3 (3.92e-3)
+
+The target is met in every row but ``top_acq_full_16qam``, where two
+attempts end in the ACQ_FOE_DA timeout before the third tracks (KI-100).
+The rows with ``irq`` also check the lock interrupt, CNT_LOCK, CNT_ACQ and
+CNT_HDR against the state path, and pass those checks.
+
+The rate and frequency rows run the rate test, whose BER is counted over 30
+superframes from the tenth after tracking. Their results are given in the
+following table. Every row that reaches tracking matches the bit-true model
+on every beat and both tap snapshots.
+
+.. list-table:: Rate and frequency range, full build (``make targets``)
+   :header-rows: 1
+   :widths: 30 8 8 14 10 14 16
+
+   * - Row
+     - Format
+     - Samples per symbol
+     - Clock, gaps, offset
+     - FOE_STAT (offset)
+     - BER (bound)
+     - Result
+   * - ``top_rate_225_full``
+     - QPSK
+     - 2.25
+     - -100 ppm, bursty, 0.01
+     - 661 (655.4)
+     - 1.32e-3 (3.86e-3)
+     - Passed
+   * - ``top_rate_237_16qam_full``
+     - 16QAM
+     - 2.37
+     - +100 ppm, random, 0.01
+     - none
+     - none
+     - Failed, no tracking with the register reset values (KI-14)
+   * - ``top_rate_237_16qam_startup_full``
+     - 16QAM
+     - 2.37
+     - +100 ppm, random, 0.01
+     - 655 (655.4)
+     - 1.83e-3 (4.39e-3)
+     - Passed
+   * - ``top_freq_200_qpsk_full``
+     - QPSK
+     - 2.0
+     - +100 ppm, random, +0.0434
+     - 2,812 (2,844.3)
+     - 1.23e-3 (3.86e-3)
+     - Passed
+   * - ``top_freq_200_qpsk_neg_full``
+     - QPSK
+     - 2.0
+     - -100 ppm, random, -0.0434
+     - -2,826 (-2,844.3)
+     - 1.55e-3 (3.86e-3)
+     - Passed
+   * - ``top_freq_200_16qam_pos_full``
+     - 16QAM
+     - 2.0
+     - +100 ppm, random, +0.0434
+     - 2,844 (2,844.3)
+     - 2.70e-3 (4.39e-3)
+     - Passed
+   * - ``top_freq_200_16qam_neg_full``
+     - 16QAM
+     - 2.0
+     - -100 ppm, random, -0.0434
+     - -2,844 (-2,844.3)
+     - 2.60e-3 (4.39e-3)
+     - Passed
+   * - ``top_freq_200_64qam_pos_full``
+     - 64QAM
+     - 2.0
+     - -100 ppm, random, +0.0434
+     - 2,844 (2,844.3)
+     - 7.78e-3 (3.92e-3)
+     - Failed on BER (KI-210)
+   * - ``top_freq_200_64qam_neg_full``
+     - 64QAM
+     - 2.0
+     - +100 ppm, random, -0.0434
+     - -2,845 (-2,844.3)
+     - 7.59e-3 (3.92e-3)
+     - Failed on BER (KI-210)
+   * - ``top_freq_225_64qam_full``
+     - 64QAM
+     - 2.25
+     - -100 ppm, random, +0.0434
+     - 2,844 (2,844.3)
+     - 2.63e-3 (3.92e-3)
+     - Failed, first superframe after tracking unmatched in the sink (KI-59)
+   * - ``top_freq_250_qpsk_full``
+     - QPSK
+     - 2.5
+     - +100 ppm, random, -0.0543
+     - -3,554 (-3,558.6)
+     - 1.25e-3 (3.86e-3)
+     - Passed
+   * - ``top_freq_250_qpsk_pos_full``
+     - QPSK
+     - 2.5
+     - -100 ppm, random, +0.0543
+     - 3,555 (3,558.6)
+     - 1.11e-3 (3.86e-3)
+     - Passed
+   * - ``top_freq_250_64qam_full``
+     - 64QAM
+     - 2.5
+     - -100 ppm, random, +0.0543
+     - 3,558 (3,558.6)
+     - 2.96e-3 (3.92e-3)
+     - Passed
+   * - ``top_freq_250_64qam_neg_full``
+     - 64QAM
+     - 2.5
+     - +100 ppm, random, -0.0543
+     - -3,558 (-3,558.6)
+     - 2.93e-3 (3.92e-3)
+     - Passed
+
+The latency rows meet the bound of 200 cycles in every mode. Their results
+are given in the following table.
+
+.. list-table:: Latency, full build (``make targets``)
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Row
+     - Result
+   * - ``top_latency_full``
+     - Passed, 91 to 92 cycles in each of the five modes.
+   * - ``top_rate_latency_250_full``
+     - Passed. QPSK, 91 to 93 cycles at 2.0 and 107 to 109 at 2.5 samples
+       per symbol in each of the five modes, every position within the
+       bound of its latency at 2.0, no restart and no bit error in any
+       phase at 12 dB.
+   * - ``top_rate_latency_250_16qam_full``
+     - Passed. 16QAM with the start-up settings, 91 to 93 cycles at 2.0 and
+       107 to 109 at 2.5 samples per symbol, every position within its bound,
+       no restart, 0 to 3 bit errors per phase at 14 dB.
+
+The range-limit rows drive the loops beyond their range with the start-up
+settings. Their results are given in the following table.
+
+.. list-table:: Range limits and timeout restarts, full build (``make targets``)
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Row
+     - Result
+   * - ``top_rate_limit_foe_full``
+     - Passed. QPSK at 0.0651 of the symbol rate, 22 restarts through state
+       timeouts in 150,000 cycles, FOE_CLAMP never set because the loop
+       locks to the alias (KI-62), register port answering, snapshot equal
+       to the model.
+   * - ``top_rate_limit_ted_full``
+     - Passed. 2.6 samples per symbol, TED_CLAMP, its interrupt and two
+       restarts through a state timeout within 13,934 cycles,
+       snapshot equal to the model.
+   * - ``top_rate_limit_foe_16qam_full``
+     - Passed. 16QAM at 0.0651 of the symbol rate, the header load clipped
+       with FOE_CLAMP and its interrupt, two restarts within 9,806 cycles,
+       tracking never entered, snapshot equal to the model.
+
 Loss at Rest
 ------------
 

@@ -98,17 +98,21 @@ build:
 - settings committed in tracking, each reset alone in mid-traffic, and a
   datapath reset between a frame-structure commit and its landing
 - a start-up sequence for the acquisition of every format (Monitor
-  specification), with which the full build reached the first beat within
-  2^17 symbols with 500 MHz at 2.5 samples per symbol in every format, on
-  the RTL before the header averaging and the zone-held DC estimate
+  specification), with which the full build reaches the first beat within
+  2^17 symbols with 500 MHz at 2.5 samples per symbol in QPSK and 64QAM at
+  both signs of the offset and in 16QAM at the negative one
+
+The rate, frequency, latency, range-limit and acquisition rows also run on
+the full build, in `make targets`.
 
 The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
-(KI-50), and the third release's acquisition target was met in every format
-except 16QAM at the negative offset, where the first superframe after lock
-holds the BER above its bound (KI-58), in a run before the header averaging
-and the zone-held DC estimate. These and every
-other known limitation are listed in `doc/known_issues.rst`.
+(KI-50). The third release's acquisition target is met in every format at
+both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
+two attempts end in the ACQ_FOE_DA timeout (KI-58, KI-100). 64QAM at 2.0
+samples per symbol has about twice its BER at 0 ppm when the sample clock
+is 50 ppm or more off (KI-210). These and every other known limitation are listed in
+`doc/known_issues.rst`.
 
 ## Builds
 
@@ -165,9 +169,12 @@ again.
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
 | Equalizer loop, full build | 73,788 values of errors, taps and banks equal to the model, earlier RTL | `make targets` (`unit_eq_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
-| Latency, full build | 91 to 92 cycles in all modes tried (target 200), by hand, earlier RTL | `make targets` (`top_latency_full`) |
+| Latency, full build | 91 to 92 cycles in every mode of the test (target 200), by hand | `make targets` (`top_latency_full`) |
+| Latency above 2.0 samples per symbol, full build | 91 to 93 cycles at 2.0 and 107 to 109 at 2.5 samples per symbol in every mode, QPSK and 16QAM, within the bound of the Interpolator specification, section 9.1, no restart, by hand | `make targets` (`top_rate_latency_250_full`, `top_rate_latency_250_16qam_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
-| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | QPSK: frame lock at 69,168 and first beat at 72,496 symbols (52,580 and 56,112 at -0.0543), target 131,072, model match. 16QAM: frame lock at 77,001 and first beat at 113,454 symbols, BER 2.21e-3, model match; at -0.0543 60,874 and 68,400 symbols, model match, BER 3.33e-2 above its bound (KI-58). 64QAM: 77,001 and 95,022 symbols, BER 3.29e-3 (60,874 and 68,400, BER 3.11e-3 at -0.0543), model match. All on the RTL before the header averaging and the zone-held DC estimate, not run since (KI-100) | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`) |
+| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
+| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 7.78e-3 and 7.59e-3 against 3.92e-3 (KI-210), 64QAM at 2.25 leaves its first superframe unmatched (KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`) |
+| Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -2.4 % to +11.2 % over all 75 points (target 10 %), above 10 % at 9 points, all on stimulus seed 1 (KI-5); BER at rest 1.09e-3 to 1.38e-3, within the test's bound, by hand, earlier RTL | `make targets` (`top_tracking_n*_s*`) |
@@ -182,6 +189,15 @@ again.
 | Mutants | 81 rows in CI: 70 killed, 10 proved equivalent by eqy, M84 a survivor listed as KI-90. M93 and M94 survive `unit_eq` and are not in CI (KI-151). Deliberate test bugs, each applied to a copy, run on the merged tree in two parts (the rows of changed units again after the last merge) | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
+
+The acquisition rows and the QAM frequency rows of the full build apply the
+start-up sequence of the Monitor specification. ACQ_TIME holds the dwells
+64, 256, 1024, 256, 0 and 64 and the timeouts 1024, 2048, 0, 2048, 4096 and
+2048 steps for ACQ_AGC to ACQ_FOE_DA, with ACQ_LOCK.RDE_WINDOW 8 and the
+TED_LOOP shifts 8 and 14. FOE_LOOP takes the shifts 10 and 18 for QPSK, and
+12 and 18 with HDR_AVG 3 for 16QAM and 64QAM at the default superframe of
+2,048 symbols. For 16QAM and 64QAM, INGRESS.DC_SHIFT 14 is committed once
+ERR_STATUS.TRACK is set.
 
 ## Implementation
 
