@@ -261,7 +261,9 @@ The following table lists the tests that fail and the targets not met.
        seeds with and without gaps. At 2.01 samples per symbol and 0 ppm it
        is 3.58e-3, and at 2.25 and 2.5 with -100 ppm 2.63e-3 and 2.91e-3.
        ``top_qam64_full``, which runs 2.0 samples per symbol with the clock
-       at 0 ppm, gives 3.49e-3. QPSK and 16QAM at 2.0 samples per symbol
+       at 0 ppm, gives 3.49e-3, and the reduced-build row
+       ``top_freq_200_64qam_neg`` at -100 ppm gives 3.24e-3, so the loss is
+       seen in the full build only. QPSK and 16QAM at 2.0 samples per symbol
        and 100 ppm meet their bounds (16QAM 2.70e-3 and 2.60e-3 against
        4.39e-3). Not traced further.
 

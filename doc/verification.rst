@@ -833,11 +833,13 @@ its row and up to three at a time. A row took 20 s to 5 minutes, except
 150,000 cycles or more without tracking and took 20 and 37 minutes for the
 model replay of their input.
 
-The acquisition rows and the QAM frequency rows use the superframe of the
-register defaults (``L`` = 2,048, ``Lb`` = 64) and apply the start-up
-sequence of the Monitor specification (Start-up Settings). The settings that
-the rows write are given in the following table. The acquisition rows of
-16QAM and 64QAM also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
+The rows with ``+startup`` apply the start-up sequence of the Monitor
+specification (Start-up Settings), and all of them but
+``top_rate_latency_250_16qam_full`` run the superframe of the register
+defaults (``L`` = 2,048, ``Lb`` = 64). The other rows run the shorter
+superframe of the testbench default. The settings that ``+startup`` writes
+are given in the following table. The acquisition rows of 16QAM and 64QAM
+also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
 
 .. list-table:: Start-up settings applied by ``+startup``
    :header-rows: 1

@@ -190,8 +190,9 @@ again.
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
 
-The acquisition rows and the QAM frequency rows of the full build apply the
-start-up sequence of the Monitor specification. ACQ_TIME holds the dwells
+The full-build rows with `+startup` (acquisition, range-limit and 2.5
+samples per symbol rows, and the QAM rate rows but `top_rate_237_16qam_full`)
+apply the start-up sequence of the Monitor specification. ACQ_TIME holds the dwells
 64, 256, 1024, 256, 0 and 64 and the timeouts 1024, 2048, 0, 2048, 4096 and
 2048 steps for ACQ_AGC to ACQ_FOE_DA, with ACQ_LOCK.RDE_WINDOW 8 and the
 TED_LOOP shifts 8 and 14. FOE_LOOP takes the shifts 10 and 18 for QPSK, and
