@@ -346,10 +346,16 @@ are not yet fixed.
        replayed on the recorded input, loads 3,573, 3,575 and 3,565. The
        first two residuals do not pull in, and the loop word stands at 3,562
        and 3,581 when ACQ_FOE_DA times out. The third tracks, so the first
-       beat comes at 357,153 symbols against the target of 131,072. The
-       other QAM acquisition rows load within 6 units of the offset and
-       track on the first attempt. Sixteen headers, as the penalty links
-       use, do not fit the budget at ``L`` = 2,048.
+       beat comes at 357,153 symbols against the target of 131,072. In
+       ``top_acq_irq_full_16qam`` and ``top_acq_full_64qam`` the model loads
+       -3,553 and 3,563, within 6 units of the offset, and the link tracks on
+       the first attempt. By hand on stimulus seeds 2 to 4 (``+seed``,
+       without the model compare) 16QAM misses the target at both signs on
+       seed 3, with one restart and the first beat at 230,184 and 240,423
+       symbols, and meets it on seeds 2 and 4 (105,262 to 113,454). 64QAM
+       meets it at both signs on seeds 2 and 3 (111,406 to 113,454), so
+       16QAM misses the target on three of eight runs. Sixteen headers, as
+       the penalty links use, do not fit the budget at ``L`` = 2,048.
    * - KI-20
      - CI runs the shorter proofs only.
      - ``formal_interp_plain`` (34 minutes) and ``formal_interp_bmc`` (59
@@ -466,12 +472,12 @@ are not yet fixed.
        symbols up to that start can be turned wrong. dl_demap releases 16QAM
        and 64QAM only in ACQ_TRACK, after the load.
        ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
-       0.0434 of the symbol rate, -100 ppm, random gaps) fails on this. The
-       first superframe after tracking has more than 40 % of its compared
-       bits wrong, so the FEC sink matches it to no transmitted superframe.
-       The BER of the counted superframes is 2.63e-3 within 3.92e-3, and
-       every beat equals the bit-true model. Whether that superframe is
-       turned by a quarter turn was not checked.
+       0.0434 of the symbol rate, -100 ppm, random gaps) fails in a way that
+       fits this. The first superframe after tracking has more than 40 % of
+       its compared bits wrong, so the FEC sink matches it to no transmitted
+       superframe. The BER of the counted superframes is 2.63e-3 within
+       3.92e-3, and every beat equals the bit-true model. Whether that
+       superframe is turned by a quarter turn was not checked.
    * - KI-62
      - A QPSK carrier offset beyond the range of 1/16 turn per symbol (0.0651
        of the symbol rate, 600 MHz at 2.5 samples per symbol) sets
