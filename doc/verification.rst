@@ -963,7 +963,8 @@ The target is met in every row but ``top_acq_full_16qam``, where two
 attempts end in the ACQ_FOE_DA timeout before the third tracks (KI-100).
 The rows run on stimulus seed 1. By hand on seeds 2 to 4, without the model
 compare, 16QAM missed the target at both signs on seed 3 after one restart,
-while 64QAM on seeds 2 and 3 and QPSK on seeds 2 and 3 met it (KI-100).
+while 64QAM at both signs on seeds 2 and 3 and QPSK at +0.0543 on seed 2
+and at -0.0543 on seed 3 met it (KI-100).
 The rows with ``irq`` also check the lock interrupt, CNT_LOCK, CNT_ACQ and
 CNT_HDR against the state path, and pass those checks.
 
