@@ -262,15 +262,15 @@ The following table lists the tests that fail and the targets not met.
        is 3.58e-3, and at 2.25 and 2.5 with -100 ppm 2.63e-3 and 2.91e-3.
        ``top_qam64_full``, which runs 2.0 samples per symbol with the clock
        at 0 ppm, gives 3.49e-3, and the reduced-build row
-       ``top_freq_200_64qam_neg`` at -100 ppm gives 3.24e-3, so the loss is
-       seen in the full build only. QPSK and 16QAM at 2.0 samples per symbol
+       ``top_freq_200_64qam_neg`` at -100 ppm gives 3.24e-3 over its count
+       of 5,940 symbols. QPSK and 16QAM at 2.0 samples per symbol
        and 100 ppm meet their bounds (16QAM 2.70e-3 and 2.60e-3 against
-       4.39e-3). The cubic kernel of dl_interp (Interpolator, section 2.2)
-       is the cause. ``dv/model/interp_kernel.py`` replays a recorded input
-       through the bit-true model and gives the mean squared distance of the
-       dl_cpr output to the grid in tracking, once with the cubic branch and
-       once with a 32-tap windowed-sinc interpolator at the same base and
-       fraction. On the input of ``top_freq_200_64qam_pos_full`` it is 18.20
+       4.39e-3). The loss comes from the cubic kernel of dl_interp
+       (Interpolator, section 2.2). ``dv/model/interp_kernel.py`` replays a
+       recorded input through the bit-true model and gives the mean squared
+       distance of the dl_cpr output to the grid in tracking, once with the
+       cubic branch and once with a 32-tap windowed-sinc interpolator at the
+       same base and fraction. On the input of ``top_freq_200_64qam_pos_full`` it is 18.20
        with the cubic and 14.14 with the sinc interpolator (1.1 dB), and at
        -50 ppm without carrier offset 22.52 and 19.38. At 0 ppm it is 19.52
        and 19.69, at 2.01 samples per symbol and 0 ppm 19.86 and 19.66, and
@@ -279,7 +279,9 @@ The following table lists the tests that fail and the targets not met.
        the output only when the fraction drifts slowly at 2.0 samples per
        symbol. At a fixed fraction the equalizer absorbs its response, and at
        2.5 samples per symbol the signal is narrow against the sample rate.
-       Why a fast-turning fraction at 2.01 costs nothing was not traced.
+       The BER was not counted with the replacement, because the run files
+       do not hold the sent bits, and why a fast-turning fraction at 2.01
+       costs nothing was not traced.
 
 Features not yet built
 ----------------------

@@ -111,7 +111,7 @@ The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
 two attempts end in the ACQ_FOE_DA timeout (KI-58, KI-100). 64QAM at 2.0
 samples per symbol has about twice its BER at 0 ppm when the sample clock
-is 50 ppm or more off (KI-210). These and every other known limitation are listed in
+is 50 ppm or more off, a loss of the cubic interpolator kernel (KI-210). These and every other known limitation are listed in
 `doc/known_issues.rst`.
 
 ## Builds
