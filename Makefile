@@ -18,8 +18,10 @@ YOSYS      ?= yosys
 # -----------------------------------------------------------------------------
 # The slow files (initial and settle code, run once) compile at -O0, because
 # gcc spent over half an hour at -O1 on one of them in the coverage build.
+# -Wno-fatal would also let an elaboration-time $error through, so the
+# parameter and latency checks are made errors again.
 VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initial unique \
-              -Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -w \
+              -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -O2 -CFLAGS -w \
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
