@@ -70,14 +70,21 @@ The following table lists the tests that fail and the targets not met.
        of 3.86e-3.
 
    * - KI-27
-     - ``top_reset_dp_full``: no superframe is closed with abort by
+     - ``top_reset_dp_full``, ``top_reset_edges_full`` and
+       ``top_reset_edges_full_p64``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
        with abort" fails.
      - The test premise does not hold in the full build. With 16-symbol pilot
        groups a superframe is six beats long, and the rest of the superframe
        seen open at the sink has left dl_demap before ``DP_RESET`` reaches
        the datapath. The beats equal the bit-true model, and
-       ``top_reset_dp_full_p64`` (64-symbol groups) passes.
+       ``top_reset_dp_full_p64`` (64-symbol groups) passes. In reset_edges
+       the superframe takes 8 or 64 cycles and the test polls in steps of
+       64 cycles, so the reset falls at the same phase of the superframe on
+       every run. The model shows the ``DP_RESET`` write two cycles before
+       the closing beat, at both lengths. Every other check of reset_edges
+       passes in both rows, with the beats of both segments equal to the
+       model.
    * - KI-40
      - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
        against its bound of 3.92e-3, run on the RTL before the DC estimate
@@ -244,6 +251,32 @@ The following table lists the tests that fail and the targets not met.
        section 5), and the target passes at 0.17 dB (bit-true model
        16.28 dB, floating-point model 16.11 dB), with 762 errors at
        17.5 dB.
+   * - KI-230
+     - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
+       ``top_prune_full_n32``, ``top_prune_full_n32_t8`` and
+       ``top_reconf_eq_full``: CNT_ACQ.CYCLE_SLIP rises by 2 in tracking,
+       so the check "no cycle slip" after a commit fails. Tracking, lock,
+       header and restart counters are kept, the BER is within its bound
+       and every beat and snapshot equals the bit-true model.
+     - The model shows two slips of opposite sign on one polarization one
+       to three cycles apart, so the carrier phase left its quadrant for
+       about two pilots and came back. In ``top_prune_full_n28``,
+       ``top_prune_full_n32_t8`` and ``top_reconf_eq_full`` the pair is on
+       X at cycles 2378 and 2379, between two commits, in
+       ``top_prune_full_n4_t24`` on Y at cycles 6869 and 6872, 36 cycles
+       after a commit. The rows run at 7 dB on stimulus seed 1, and
+       ``top_prune_full_n32`` passes with ``+seed=2`` (by hand), so the pair
+       points at a noise event of that stimulus rather than at a commit.
+       ``top_reconf_acq_full`` shows the same pair (KI-231).
+   * - KI-231
+     - ``top_reconf_acq_full``: the beats differ from the bit-true model from
+       the restart made by the SNR floor on, 196 of the last 211 beats. The
+       row also fails "no cycle slip" as in KI-230. The same test passes in
+       the reduced build.
+     - The model restarts at cycle 4590 after 2175 beats and reacquires at
+       cycle 5656. The first beat that differs is beat 2179, where the RTL
+       beat carries the slots of the model beat from its fifth slot on, so
+       the output is four slots ahead of the model. Not traced further.
 
 Features not yet built
 ----------------------
