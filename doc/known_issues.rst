@@ -220,7 +220,7 @@ The following table lists the tests that fail and the targets not met.
        dl_frame now evaluates the target block with the committed settings,
        and both rows pass with every beat equal to the model. The rows
        ``top_dr14_p77`` and ``top_dr14_p102`` of ``make targets``, which
-       failed the same way, have not been run again.
+       failed the same way, now pass with every beat equal to the model.
    * - KI-71
      - ``top_ingress_link``: with 200 kHz linewidth (scaled per symbol) and
        an offset of 0.002 of the symbol rate, the blind IQ estimates of X
@@ -277,6 +277,23 @@ The following table lists the tests that fail and the targets not met.
        cycle 5656. The first beat that differs is beat 2179, where the RTL
        beat carries the slots of the model beat from its fifth slot on, so
        the output is four slots ahead of the model. Not traced further.
+   * - KI-232
+     - ``top_reconf_length``: P and M committed in tracking for a superframe
+       of 320 symbols, while the transmitter sends 256, leave the
+       acquisition in ACQ_TRACK with STATUS.FRAME_LOCK clear, no header
+       missed, no loss counted and no restart until the test gives up
+       (40,000 cycles in the first run). The restart table of the Register
+       Interface (Commits in Traffic) expects the lock to end through missed
+       headers and the acquisition to restart.
+     - The beats equal the bit-true model, so the two follow the unit
+       specifications, which disagree with that table. Superframe Handling
+       (Header Search) sends the lock controller to SEARCH at the target
+       block of a new length, so no header is counted as missed and
+       ``frame_loss`` never pulses, and the Monitor specification restarts
+       from ACQ_TRACK only on ``frame_loss``, a slip burst or a failed SNR
+       test. The link therefore waits without bound for a lock that the
+       line cannot give. Committing the length of the line again restores
+       the lock.
 
 Features not yet built
 ----------------------

@@ -349,8 +349,25 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        error mode and radius; AGC, IQ, skew, rate and loop gains; SNR floor,
        dwells and timeouts; pilot structure and sequence; format. Lock kept
        where the CSR specification says so, restart where it says so, model
-       match.
+       match. Reconfiguration in Traffic gives the row of each setting.
      - settings changed in traffic
+     -
+   * - reconf_restart
+     - With the sample clock 1000 ppm slow (``+ppm``), three settings
+       committed in tracking at values that the line does not match: a slip
+       burst of one event followed by a stall, a header and pilot sequence
+       that the transmitter does not send, and 2.25 samples per symbol
+       against 2.0 on the line. Each restarts the acquisition with its
+       sticky bits and counters, the matching value is committed back in
+       acquisition, tracking again, BER, model match.
+     - restart by a commit
+     -
+   * - reconf_length
+     - P and M committed in tracking for a superframe of 320 symbols while
+       the transmitter keeps 256. The acquisition restarts with one loss
+       counted, the line's structure is committed back, tracking again,
+       BER, model match.
+     - restart by a commit
      -
    * - reset_edges
      - ``rst_n`` and ``DP_RESET`` alone in mid-superframe, with an APB
@@ -366,8 +383,11 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - pilot bank at reset
      - DR-14
    * - prune
-     - N_samp and the tap count of the build committed, window and centred
-       main tap in the snapshots, model match.
+     - Acquisition with ``+nsamp`` positions and NUM_TAPS = ``+taps``, then
+       tap counts 8 to ``MAX_TAPS`` and back in steps of 4 committed in
+       tracking. Lock, header, restart and cycle-slip counters kept at every
+       commit, window and centred main tap in a snapshot after each, BER,
+       model match.
      - pruning settings
      -
    * - ingress_link
@@ -415,6 +435,128 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        specification. Four superframes received, no slip. No model compare.
      - new candidate in VERIFY
      -
+
+Reconfiguration in Traffic
+--------------------------
+
+Every shadowed setting is committed at least once while the link is
+tracking. After each commit the test waits until the target block has left
+the last stage and checks that tracking, superframe lock and the header
+miss, loss, restart and cycle-slip counters are unchanged. Each row below
+compares its beats and snapshots with the bit-true model. In the reduced
+build ``MAX_TAPS`` is 8 and ``S`` is 4, so the tap-count and N_samp commits
+of ``top_reconf_eq`` write the value already in force, and these two
+settings change in traffic only in the full-build rows. The following table
+gives the rows that commit each setting.
+
+.. list-table:: Settings committed in tracking
+   :header-rows: 1
+   :widths: 26 42 32
+
+   * - Setting
+     - Values committed
+     - Rows
+   * - Tap count (EQ_CTRL.NUM_TAPS), window centred
+     - 12 to 24 and back to 8 in steps of 4, each checked in a snapshot.
+       The prune rows do the same from 8 after acquiring at NUM_TAPS 8 to
+       24, at every N_samp from 4 to 32.
+     - ``top_reconf_eq_full``, ``top_prune_full_*``
+   * - N_samp (EQ_CTRL.NUM_SAMP)
+     - 32, 4, 8 and 32
+     - ``top_reconf_eq_full``
+   * - Step shift (EQ_CTRL.MU_SHIFT)
+     - 10, 12 and back to 11
+     - ``top_reconf_eq``, ``top_reconf_eq_10db``, ``top_reconf_eq_full``
+   * - Leakage (EQ_LEAK)
+     - Shift 18, enabled, disabled
+     - as step shift
+   * - Freeze (EQ_CTRL.FREEZE)
+     - Set with a snapshot taken, then cleared
+     - as step shift
+   * - Centroid control (CENTROID)
+     - Enabled and disabled at thresholds that never act. Threshold 0 and
+       persistence 1 until three shifts have run.
+     - as step shift, ``top_dr2_shift``
+   * - Singularity guard (SING)
+     - Enabled and disabled
+     - as step shift
+   * - CPR window and estimator (CPR)
+     - Window 16, 64 and back to 32, blind phase search on and off
+     - as step shift
+   * - Error mode override and CMA radius (ERR_CTRL)
+     - CMA, RDE and DD forced, radius 0x1F0 and back, override cleared
+     - as step shift
+   * - Pilot period, group count and sequence (FRAME, PILOT_SEL, PILOT)
+     - P and M to 32 and 8, the sequence alone, then 16 and 12, each with a
+       bank swap. Sequence changes at the same structure.
+     - ``top_reconf_frame``, ``top_reconf_frame_full``, ``top_dr8_pilot``,
+       ``top_dr6_wrap``
+   * - Header threshold and miss limit (FRAME)
+     - 100 and 3, 104 and 6
+     - ``top_reconf_frame``, ``top_reconf_acq``
+   * - Format (EQ_CTRL.FMT with the CMA radius of the format)
+     - QPSK to 16QAM and back. QPSK, 16QAM and 64QAM in the other rows.
+     - ``top_reconf_fmt``, ``top_reconf_fmt_full``, ``top_fmt_switch*``,
+       ``top_fmt_agc_*``, ``top_fmt_offset_*``
+   * - AGC (INGRESS, AGC_TARGET)
+     - Shift 5, freeze, target 0x1100 and back to 0x1000
+     - ``top_reconf_ingress``, ``top_reconf_ingress_full``
+   * - DC and IQ correction (INGRESS, IQ_GAIN, IQ_PHASE)
+     - DC shift, off and on. IQ shift, freeze, fixed gain and phase by
+       override, blind again, off and on.
+     - as AGC
+   * - Skew (SKEW)
+     - 1 and back to 0
+     - as AGC
+   * - Samples per symbol (TED_SPS)
+     - One LSB above 2.0 and back
+     - as AGC
+   * - Timing and frequency loop gains (TED_LOOP, FOE_LOOP)
+     - Proportional and integral shifts, freeze and release of each loop
+     - as AGC
+   * - SNR floor, slip burst, timing lock threshold (ACQ_LIMIT)
+     - Floor 1, burst 8, threshold 40
+     - ``top_reconf_acq``, ``top_reconf_acq_full``
+   * - Noise default and lock tests (NV_DEFAULT, ACQ_LOCK)
+     - NV 0x0300, RDE threshold and window, DA bound
+     - as ACQ_LIMIT
+   * - Dwells and timeouts (ACQ_TIME)
+     - All seven pairs. They are not used in tracking and govern the
+       acquisition after the restart that follows.
+     - as ACQ_LIMIT
+
+The Register Interface specification (Commits in Traffic) names the
+settings that can restart the acquisition. The following table gives the
+row that commits each of them in tracking at a value that the line does not
+match.
+
+.. list-table:: Settings that restart the acquisition
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Setting
+     - Committed value and result checked
+     - Row
+   * - ``snr_floor``
+     - 0xFF00, restart with SNR_LOW and ACQ_RESTART, tracking again after
+       the floor is cleared
+     - ``top_reconf_acq``
+   * - ``slip_burst``
+     - 1, then a stall makes slips. Restart with SLIP_BURST and
+       ACQ_RESTART.
+     - ``top_reconf_restart``. ``top_dr7_burst`` sets the limit before
+       acquisition.
+   * - Pilot sequence that the transmitter does not send (PILOT_SEL)
+     - Restart with FRAME_LOSS and ACQ_RESTART, one loss counted
+     - ``top_reconf_restart``
+   * - Superframe length that the transmitter does not send (FRAME)
+     - Restart with one loss counted. The acquisition stays in ACQ_TRACK
+       without lock instead (KI-232).
+     - ``top_reconf_length``
+   * - ``sps`` far from the line rate
+     - 2.25 against 2.0 on the line, restart with FRAME_LOSS and
+       ACQ_RESTART, one loss counted
+     - ``top_reconf_restart``
 
 Running
 -------
@@ -626,6 +768,25 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. Lock 518 cycles after the structure change, run by hand on
        the instrumented build. With mutant M86 applied to a copy there is no
        lock within 4,128 cycles and the row fails.
+   * - prune
+     - reduced
+     - Passed, model match (``top_prune_n4``).
+   * - reconf_restart
+     - reduced
+     - Passed. The slip burst, the foreign sequence and 2.25 samples per
+       symbol each restarted the acquisition within 264 cycles, tracking
+       again after each, model match.
+   * - reconf_length
+     - reduced
+     - Failed (KI-232). No restart while the length differs from the line,
+       lock again after the line's length is committed back, model match.
+   * - reset_edges
+     - reduced
+     - Passed, model match in both segments.
+   * - dr14
+     - reduced
+     - Passed, three reset points (``top_dr14``). ``top_dr14_p77`` (25
+       reset points) and ``top_dr14_p102`` also passed, model match.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
@@ -646,11 +807,42 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - dr7_full
      - full
      - Passed, model match (211 beats).
+   * - prune_full
+     - full
+     - 31 rows, every N_samp from 4 to 32, acquisition at every NUM_TAPS
+       from 8 to 24. Every row matched the model (4470 beats and nine
+       snapshots each), every window and main tap check passed, BER 1.1e-3
+       to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
+       ``n32`` and ``n32_t8`` failed only the cycle-slip check (KI-230).
+   * - reconf_eq_full
+     - full
+     - Failed (KI-230) on the cycle-slip check only. 34 commits in
+       tracking, model match (9147 beats, nine snapshots).
+   * - reconf_ingress_full
+     - full
+     - Passed. 27 commits in tracking, model match (5418 beats).
+   * - reconf_acq_full
+     - full
+     - Failed (KI-231). Beats differ from the model after the SNR-floor
+       restart.
+   * - reconf_frame_full
+     - full
+     - Passed. Three structure changes, model match (1352 beats).
+   * - reconf_fmt_full
+     - full
+     - Passed. No bit error after either change, model match (527 beats).
+   * - reset_edges_full, reset_edges_full_p64
+     - full
+     - Failed (KI-27) on the abort check only. Access and input beat in
+       the first cycle after each reset, model match in both segments.
 
 The full-build rows ran on the current RTL (D = 52) by hand, with the
 commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
-run 102 s and each tracking point 90 to 210 s on the shared host.
+run 102 s and each tracking point 90 to 210 s on the shared host. The
+pruning, reconfiguration and reset_edges rows of the full build ran the same
+way, in 49 to 339 s each including the model replay.
+
 ``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
 73788 comparisons with the bit-true model. The testbench drives
 ``ctl.err_mode`` to CMA, the error that the model replays.

@@ -549,6 +549,158 @@ task automatic test_reconf_fmt();
 endtask
 
 // ===========================================================================
+// reconf_restart: settings committed in tracking that end the lock
+// ===========================================================================
+// Each setting of the restart table of the Register Interface (Commits in
+// Traffic) is committed in tracking at a value that the line does not
+// match, the restart is checked, and the matching value is committed back
+// in acquisition. The slip burst needs slips, so the row runs the sample
+// clock 1000 ppm slow and a stall makes them.
+task automatic wait_restart(string label, longint restarts, longint limit);
+  longint value;
+  longint start;
+  start = cycle;
+  do begin
+    wait_cycles(64);
+    read_counter("CNT_ACQ", "RESTART", value);
+  end while (value == restarts && cycle - start < limit);
+  $display("INFO %s: restart %0d cycles after the commit passed", label, cycle - start);
+  check(value > restarts, $sformatf("%s: acquisition restarted (%0d)", label, value - restarts));
+endtask
+
+task automatic commit_wait(string label);
+  bit done;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(40000, done);
+  check(done, {label, ": commit passed the last stage"});
+endtask
+
+task automatic relock(string label);
+  bit tracking;
+  wait_frame_lock(120000, tracking);
+  check(tracking, {label, ": tracking with superframe lock again"});
+  if (!tracking) return;
+  wait_frames(4, 100000);
+  lock_baseline();
+  wr("ERR_STATUS", 32'hffff_ffff);
+endtask
+
+task automatic test_reconf_restart();
+  bit                      tracking;
+  logic   [          31:0] word;
+  logic   [          31:0] mask;
+  longint                  value;
+  longint                  burst;
+  longint                  losses;
+  logic   [PILOT_BITS-1:0] image;
+  want_model       = 1;
+  fiber.clock_ppm  = ppm;
+  front.pattern    = GAP_RANDOM;
+  front.random_pct = 3;
+  link_up(tracking);
+  if (!tracking) return;
+  wr("ERR_STATUS", 32'hffff_ffff);
+
+  // Slip burst of one event, then a stall
+  rd_field("ACQ_LIMIT", "ACQ_LIMIT_SLIP_BURST", burst);
+  change_kept("slip burst 1", "ACQ_LIMIT", "ACQ_LIMIT_SLIP_BURST", 1);
+  stall_and_catch_up(6);
+  wait_restart("slip burst 1", base_restarts, 20000);
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_SLIP_BURST") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
+        "slip burst 1: SLIP_BURST and ACQ_RESTART set");
+  set_field("ACQ_LIMIT", "ACQ_LIMIT_SLIP_BURST", burst);
+  commit_wait("slip burst back");
+  relock("slip burst back");
+
+  // Header and pilot sequence that the transmitter does not send
+  rd("STATUS", word);
+  check(get(word, "STATUS_IDLE_BANK_WR") == 1, "idle bank writable in tracking");
+  image = tx.bank_image(0);
+  mask  = 32'h2545_f491;
+  for (int w = 0; w < PILOT_BITS / 32; w++) begin
+    mask = mask * 32'h0019_660d + 32'h3c6e_f35f;
+    bus.write(addr_of("PILOT", 1 - active_bank, w), image[32*w+:32] ^ mask);
+  end
+  read_counter("CNT_LOCK", "LOSS", losses);
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
+  commit_wait("foreign sequence");
+  wait_restart("foreign sequence", base_restarts, 40000);
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
+        "foreign sequence: FRAME_LOSS and ACQ_RESTART set");
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == losses + 1, $sformatf("foreign sequence: one loss counted (%0d)", value - losses));
+  wr("PILOT_SEL", put("PILOT_SEL_BANK", active_bank));
+  commit_wait("sequence back");
+  relock("sequence back");
+
+  // Samples per symbol an eighth above the line rate
+  read_counter("CNT_LOCK", "LOSS", losses);
+  set_field("TED_SPS", "TED_SPS_SPS", 16'h9000);
+  commit_wait("sps 2.25");
+  wait_restart("sps 2.25", base_restarts, 40000);
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
+        "sps 2.25: FRAME_LOSS and ACQ_RESTART set");
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == losses + 1, $sformatf("sps 2.25: one loss counted (%0d)", value - losses));
+  set_field("TED_SPS", "TED_SPS_SPS", 16'h8000);
+  commit_wait("sps back");
+  relock("sps back");
+
+  settle_ber();
+  wait_frames(6, 100000);
+  check_kept("reconf_restart end");
+  check_ber("reconf_restart", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
+// reconf_length: a superframe length that the line does not carry
+// ===========================================================================
+// P and M are committed in tracking while the transmitter keeps its own.
+// The restart table of the Register Interface expects the lock to end
+// through missed headers and the acquisition to restart.
+task automatic test_reconf_length();
+  bit            tracking;
+  logic   [31:0] word;
+  longint        value;
+  longint        misses;
+  want_model = 1;
+  link_up(tracking);
+  if (!tracking) return;
+  wr("ERR_STATUS", 32'hffff_ffff);
+
+  // Length 320 against 256 on the line
+  rd("FRAME", word);
+  wr("FRAME", (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) | put(
+     "FRAME_PILOT_PERIOD", 32) | put("FRAME_PILOT_GROUPS", 8));
+  commit_wait("length 320");
+  wait_restart("length 320", base_restarts, 8000);
+  rd("STATUS", word);
+  read_counter("CNT_HDR", "HDR_MISS", misses);
+  $display("INFO reconf_length: FRAME_LOCK %0d, ACQ_STATE %0d, %0d headers missed", get(
+           word, "STATUS_FRAME_LOCK"), get(word, "STATUS_ACQ_STATE"), misses - base_misses);
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_ACQ_RESTART") == 1, "length 320: ACQ_RESTART set");
+  read_counter("CNT_LOCK", "LOSS", value);
+  check(value == base_losses + 1, $sformatf(
+        "length 320: one loss counted (%0d)", value - base_losses));
+
+  // Structure of the line again
+  rd("FRAME", word);
+  wr("FRAME", (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) | put(
+     "FRAME_PILOT_PERIOD", period) | put("FRAME_PILOT_GROUPS", groups));
+  commit_wait("length back");
+  relock("length back");
+
+  settle_ber();
+  wait_frames(6, 100000);
+  check_kept("reconf_length end");
+  check_ber("reconf_length", qpsk_ber(ebn0 - penalty_db));
+endtask
+
+// ===========================================================================
 // reset_edges: each reset alone in traffic, with an APB access and an input
 // beat in the first cycle after it ends
 // ===========================================================================
@@ -958,6 +1110,8 @@ endtask
 `DL_TOP_TEST(reconf_acq)
 `DL_TOP_TEST(reconf_frame)
 `DL_TOP_TEST(reconf_fmt)
+`DL_TOP_TEST(reconf_restart)
+`DL_TOP_TEST(reconf_length)
 `DL_TOP_TEST(reset_edges)
 `DL_TOP_TEST(dr14)
 `DL_TOP_TEST(prune)
