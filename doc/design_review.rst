@@ -302,11 +302,9 @@ test is not yet in the regression says so.
        leaves reset reading the committed bank.
      - ``unit_csr`` (a swap pending at the reset is applied, the released bank
        takes the first write after the reset and the new bank refuses it),
-       ``top_dr14``, ``top_dr14_m48``, ``top_dr14_p2``, ``top_dr14_p52``,
-       ``top_dr14_p77`` and ``top_dr14_p102`` (reset points one block
-       apart, lock on the new frame, no false slip, model match). The other
-       ``top_dr14_*`` rows of ``make targets`` have not been run on this
-       RTL
+       ``top_dr14`` and every ``top_dr14_*`` row of ``make targets``
+       (reset points one block apart from 198 blocks before the target to
+       102 after it, lock on the new frame, no false slip, model match)
    * - DR-15
      - Dwells count blocks, so a reduced-build pass says nothing about the
        full build, and 500 MHz at 2.5 samples per symbol is 0.0543 turn per

@@ -265,9 +265,12 @@ The following table lists the tests that fail and the targets not met.
        X at cycles 2378 and 2379, between two commits, in
        ``top_prune_full_n4_t24`` on Y at cycles 6869 and 6872, 36 cycles
        after a commit. The rows run at 7 dB on stimulus seed 1, and
-       ``top_prune_full_n32`` passes with ``+seed=2`` (by hand), so the pair
-       points at a noise event of that stimulus rather than at a commit.
-       ``top_reconf_acq_full`` shows the same pair (KI-231).
+       the same five rows pass on stimulus seed 2 (``_s2`` rows), so the
+       pair points at a noise event of that stimulus rather than at a
+       commit.
+       This is the excursion of KI-73, which the test cannot tell from a
+       slip caused by a commit. ``top_reconf_acq_full`` shows the same pair
+       (KI-231).
    * - KI-231
      - ``top_reconf_acq_full``: the beats differ from the bit-true model from
        the restart made by the SNR floor on, 196 of the last 211 beats. The

@@ -443,7 +443,9 @@ Every shadowed setting is committed at least once while the link is
 tracking. After each commit the test waits until the target block has left
 the last stage and checks that tracking, superframe lock and the header
 miss, loss, restart and cycle-slip counters are unchanged. Each row below
-compares its beats and snapshots with the bit-true model. In the reduced
+compares its beats and snapshots with the bit-true model, except
+``top_dr6_wrap``, whose comparison is the row ``top_dr6_wrap_model`` of
+``make targets``. In the reduced
 build ``MAX_TAPS`` is 8 and ``S`` is 4, so the tap-count and N_samp commits
 of ``top_reconf_eq`` write the value already in force, and these two
 settings change in traffic only in the full-build rows. The following table
@@ -785,8 +787,9 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match in both segments.
    * - dr14
      - reduced
-     - Passed, three reset points (``top_dr14``). ``top_dr14_p77`` (25
-       reset points) and ``top_dr14_p102`` also passed, model match.
+     - Passed, three reset points (``top_dr14``), model match. The ten
+       ``top_dr14_*`` rows of ``make targets`` from ``m198`` to ``m73``,
+       ``m23``, ``p27``, ``p77`` and ``p102`` also passed, model match.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
@@ -813,11 +816,13 @@ tests, on fixed seed 1. A test marked failed has an open case.
        from 8 to 24. Every row matched the model (4470 beats and nine
        snapshots each), every window and main tap check passed, BER 1.1e-3
        to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
-       ``n32`` and ``n32_t8`` failed only the cycle-slip check (KI-230).
+       ``n32`` and ``n32_t8`` failed only the cycle-slip check (KI-230), and
+       their ``_s2`` rows on stimulus seed 2 passed.
    * - reconf_eq_full
      - full
      - Failed (KI-230) on the cycle-slip check only. 34 commits in
-       tracking, model match (9147 beats, nine snapshots).
+       tracking, model match (9147 beats, nine snapshots). Passed on
+       stimulus seed 2 (``top_reconf_eq_full_s2``).
    * - reconf_ingress_full
      - full
      - Passed. 27 commits in tracking, model match (5418 beats).
