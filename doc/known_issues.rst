@@ -84,7 +84,10 @@ The following table lists the tests that fail and the targets not met.
        every run. The model shows the ``DP_RESET`` write two cycles before
        the closing beat, at both lengths. Every other check of reset_edges
        passes in both rows, with the beats of both segments equal to the
-       model.
+       model. reset_dp and reset_edges now raise the reset once half of the
+       data pairs of the open superframe have reached the sink. They pass
+       in the reduced build with that change, which has not been run on the
+       full build, so the three full rows stay listed here.
    * - KI-40
      - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
        against its bound of 3.92e-3, run on the RTL before the DC estimate
@@ -285,18 +288,23 @@ The following table lists the tests that fail and the targets not met.
        of 320 symbols, while the transmitter sends 256, leave the
        acquisition in ACQ_TRACK with STATUS.FRAME_LOCK clear, no header
        missed, no loss counted and no restart until the test gives up
-       (40,000 cycles in the first run). The restart table of the Register
-       Interface (Commits in Traffic) expects the lock to end through missed
-       headers and the acquisition to restart.
-     - The beats equal the bit-true model, so the two follow the unit
-       specifications, which disagree with that table. Superframe Handling
-       (Header Search) sends the lock controller to SEARCH at the target
-       block of a new length, so no header is counted as missed and
+       after 8,000 cycles (40,000 in a first run). The restart table of the
+       Register Interface (Commits in Traffic) expects the lock to end
+       through missed headers and the acquisition to restart.
+     - In the first run the beats equalled the bit-true model, so the two
+       follow the unit specifications, which disagree with that table.
+       Superframe Handling (Header Search) sends the lock controller to
+       SEARCH at the target block of a new length, so no header is counted
+       as missed and
        ``frame_loss`` never pulses, and the Monitor specification restarts
        from ACQ_TRACK only on ``frame_loss``, a slip burst or a failed SNR
        test. The link therefore waits without bound for a lock that the
-       line cannot give. Committing the length of the line again restores
-       the lock.
+       line cannot give. With the test's wait of 40,000 cycles, committing
+       the length of the line again restored the lock with every beat equal
+       to the model. With the wait of 8,000 cycles that the row now uses,
+       the commit back lands at cycle 11,239 and the assertion
+       ``a_phase_in_group`` of dl_foe_sva fails 124 cycles later, which ends
+       the run. That failure has not been traced.
 
 Features not yet built
 ----------------------
@@ -642,3 +650,15 @@ are not yet fixed.
        returns. A ``make synth-mimo`` run stopped in technology mapping
        recorded 172 MB, while Yosys had held about 1.9 GB by the process
        list. The figures of runs that finish are not affected.
+   * - KI-233
+     - The pruning and reconfiguration tests check less than their rows
+       suggest in three places.
+     - In the prune test the snapshot variable hides the tap count of the
+       plusargs, so the test commits every tap count of its list, the first
+       one even when it is the count in force, and takes no snapshot at the
+       tap count of ``+taps``. NUM_TAPS values that are not a multiple of 4
+       are therefore checked through the model comparison only. In the full
+       build the BER of the prune test is counted over 7200 bits, so it shows
+       only gross failures. reconf_acq commits new dwells and timeouts in
+       tracking and prints the state path of the acquisition that follows,
+       but does not check the path against them.

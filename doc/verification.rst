@@ -177,7 +177,8 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - reset under traffic
      -
    * - reset_dp
-     - DP_RESET alone in mid-superframe. Acquisition held, no block
+     - DP_RESET alone in mid-superframe, once half of the data pairs of the
+       open superframe have reached the sink. Acquisition held, no block
        released, open superframe closed with abort, registers and counters
        kept, access in the first cycles after it, tracking again and BER.
      - reset under traffic
@@ -370,8 +371,11 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      - restart by a commit
      -
    * - reset_edges
-     - ``rst_n`` and ``DP_RESET`` alone in mid-superframe, with an APB
+     - ``rst_n`` and ``DP_RESET`` alone in mid-superframe, once half of the
+       data pairs of the open superframe have reached the sink, with an APB
        access and an input beat in the first cycle after each reset ends.
+       ``DP_RESET`` closes the open superframe with abort, and both
+       segments are compared with the model.
      - resets
      -
    * - dr14
@@ -780,11 +784,14 @@ tests, on fixed seed 1. A test marked failed has an open case.
        again after each, model match.
    * - reconf_length
      - reduced
-     - Failed (KI-232). No restart while the length differs from the line,
-       lock again after the line's length is committed back, model match.
+     - Failed (KI-232). No restart in 8,000 cycles while the length
+       differs from the line, then an assertion of dl_foe_sva fails after
+       the line's length is committed back. With a wait of 40,000 cycles
+       the lock came back and the beats matched the model.
    * - reset_edges
      - reduced
-     - Passed, model match in both segments.
+     - Passed, model match in both segments, with the reset raised half-way
+       through the open superframe. reset_dp passed with the same change.
    * - dr14
      - reduced
      - Passed, three reset points (``top_dr14``), model match. The ten
@@ -838,8 +845,9 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. No bit error after either change, model match (527 beats).
    * - reset_edges_full, reset_edges_full_p64
      - full
-     - Failed (KI-27) on the abort check only. Access and input beat in
-       the first cycle after each reset, model match in both segments.
+     - Failed (KI-27) on the abort check only, before the reset was moved
+       half-way into the superframe. Access and input beat in the first
+       cycle after each reset, model match in both segments. Not run since.
 
 The full-build rows ran on the current RTL (D = 52) by hand, with the
 commands of their ``make targets`` rows and up to three at a time. Each

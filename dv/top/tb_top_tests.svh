@@ -141,6 +141,13 @@ task automatic wait_frames(int count, longint limit);
   while (sink.frames_ok < target && cycle - start < limit) wait_cycles(64);
 endtask
 
+// Half of the data pairs of the open superframe delivered, so that a reset
+// that follows finds the other half still upstream of dl_demap. Polling in
+// steps of whole superframes would otherwise always land at the same phase.
+task automatic wait_mid_frame();
+  while (!sink.in_frame || sink.frame_slots.size() < tx.data_per_frame / 2) @(posedge clk);
+endtask
+
 // Snapshot LEAD_K ahead, read back and logged for the model
 task automatic take_snapshot(output bit done);
   logic  [31:0] word;
@@ -610,7 +617,7 @@ task automatic test_reset_dp();
   wait_frames(3, 60000);
 
   // DP_RESET in the middle of a superframe
-  while (!sink.in_frame) @(posedge clk);
+  wait_mid_frame();
   aborted = sink.frames_aborted;
   wr("CTRL", put("CTRL_DP_RESET", 1));
   wait_cycles(20);

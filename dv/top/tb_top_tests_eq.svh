@@ -720,7 +720,7 @@ task automatic test_reset_edges();
   if (!tracking) return;
 
   // DP_RESET alone in mid-superframe
-  while (!sink.in_frame) @(posedge clk);
+  wait_mid_frame();
   aborted = sink.frames_aborted;
   wr("CTRL", put("CTRL_DP_RESET", 1));
   wait_cycles(24);
@@ -740,7 +740,7 @@ task automatic test_reset_edges();
 
   // rst_n alone in mid-superframe, input flowing through it. The run before
   // it is compared with the model at once, the run after it at the end.
-  while (!sink.in_frame) @(posedge clk);
+  wait_mid_frame();
   @(posedge clk);
   rst_n <= 1'b0;
   bus.idle();
