@@ -70,14 +70,24 @@ The following table lists the tests that fail and the targets not met.
        of 3.86e-3.
 
    * - KI-27
-     - ``top_reset_dp_full``: no superframe is closed with abort by
+     - ``top_reset_dp_full``, ``top_reset_edges_full`` and
+       ``top_reset_edges_full_p64``: no superframe is closed with abort by
        ``DP_RESET`` in the full build, so the check "open superframe closed
        with abort" fails.
      - The test premise does not hold in the full build. With 16-symbol pilot
        groups a superframe is six beats long, and the rest of the superframe
        seen open at the sink has left dl_demap before ``DP_RESET`` reaches
        the datapath. The beats equal the bit-true model, and
-       ``top_reset_dp_full_p64`` (64-symbol groups) passes.
+       ``top_reset_dp_full_p64`` (64-symbol groups) passes. In reset_edges
+       the superframe takes 8 or 64 cycles and the test polls in steps of
+       64 cycles, so the reset falls at the same phase of the superframe on
+       every run. The model shows the ``DP_RESET`` write two cycles before
+       the closing beat, at both lengths. Every other check of reset_edges
+       passes in both rows, with the beats of both segments equal to the
+       model. reset_dp and reset_edges now raise the reset once half of the
+       data pairs of the open superframe have reached the sink. They pass
+       in the reduced build with that change, which has not been run on the
+       full build, so the three full rows stay listed here.
    * - KI-40
      - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
        against its bound of 3.92e-3, run on the RTL before the DC estimate
@@ -215,7 +225,7 @@ The following table lists the tests that fail and the targets not met.
        dl_frame now evaluates the target block with the committed settings,
        and both rows pass with every beat equal to the model. The rows
        ``top_dr14_p77`` and ``top_dr14_p102`` of ``make targets``, which
-       failed the same way, have not been run again.
+       failed the same way, now pass with every beat equal to the model.
    * - KI-71
      - ``top_ingress_link``: with 200 kHz linewidth (scaled per symbol) and
        an offset of 0.002 of the symbol rate, the blind IQ estimates of X
@@ -282,6 +292,57 @@ The following table lists the tests that fail and the targets not met.
        The BER was not counted with the replacement, because the run files
        do not hold the sent bits, and why a fast-turning fraction at 2.01
        costs nothing was not traced.
+   * - KI-230
+     - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
+       ``top_prune_full_n32``, ``top_prune_full_n32_t8`` and
+       ``top_reconf_eq_full``: CNT_ACQ.CYCLE_SLIP rises by 2 in tracking,
+       so the check "no cycle slip" after a commit fails. Tracking, lock,
+       header and restart counters are kept, the BER is within its bound
+       and every beat and snapshot equals the bit-true model.
+     - The model shows two slips of opposite sign on one polarization one
+       to three cycles apart, so the carrier phase left its quadrant for
+       about two pilots and came back. In ``top_prune_full_n28``,
+       ``top_prune_full_n32_t8`` and ``top_reconf_eq_full`` the pair is on
+       X at cycles 2378 and 2379, between two commits, in
+       ``top_prune_full_n4_t24`` on Y at cycles 6869 and 6872, 36 cycles
+       after a commit. The rows run at 7 dB on stimulus seed 1, and
+       the same five rows pass on stimulus seed 2 (``_s2`` rows), so the
+       pair points at a noise event of that stimulus rather than at a
+       commit.
+       This is the excursion of KI-73, which the test cannot tell from a
+       slip caused by a commit. ``top_reconf_acq_full`` shows the same pair
+       (KI-231).
+   * - KI-231
+     - ``top_reconf_acq_full``: the beats differ from the bit-true model from
+       the restart made by the SNR floor on, 196 of the last 211 beats. The
+       row also fails "no cycle slip" as in KI-230. The same test passes in
+       the reduced build.
+     - The model restarts at cycle 4590 after 2175 beats and reacquires at
+       cycle 5656. The first beat that differs is beat 2179, where the RTL
+       beat carries the slots of the model beat from its fifth slot on, so
+       the output is four slots ahead of the model. Not traced further.
+   * - KI-232
+     - ``top_reconf_length``: P and M committed in tracking for a superframe
+       of 320 symbols, while the transmitter sends 256, leave the
+       acquisition in ACQ_TRACK with STATUS.FRAME_LOCK clear, no header
+       missed, no loss counted and no restart until the test gives up
+       after 8,000 cycles (40,000 in a first run). The restart table of the
+       Register Interface (Commits in Traffic) expects the lock to end
+       through missed headers and the acquisition to restart.
+     - In the first run the beats equalled the bit-true model, so the two
+       follow the unit specifications, which disagree with that table.
+       Superframe Handling (Header Search) sends the lock controller to
+       SEARCH at the target block of a new length, so no header is counted
+       as missed and
+       ``frame_loss`` never pulses, and the Monitor specification restarts
+       from ACQ_TRACK only on ``frame_loss``, a slip burst or a failed SNR
+       test. The link therefore waits without bound for a lock that the
+       line cannot give. With the test's wait of 40,000 cycles, committing
+       the length of the line again restored the lock with every beat equal
+       to the model. With the wait of 8,000 cycles that the row now uses,
+       the commit back lands at cycle 11,239 and the assertion
+       ``a_phase_in_group`` of dl_foe_sva fails 124 cycles later, which ends
+       the run. That failure has not been traced.
 
 Features not yet built
 ----------------------
@@ -653,3 +714,15 @@ are not yet fixed.
        returns. A ``make synth-mimo`` run stopped in technology mapping
        recorded 172 MB, while Yosys had held about 1.9 GB by the process
        list. The figures of runs that finish are not affected.
+   * - KI-233
+     - The pruning and reconfiguration tests check less than their rows
+       suggest in three places.
+     - In the prune test the snapshot variable hides the tap count of the
+       plusargs, so the test commits every tap count of its list, the first
+       one even when it is the count in force, and takes no snapshot at the
+       tap count of ``+taps``. NUM_TAPS values that are not a multiple of 4
+       are therefore checked through the model comparison only. In the full
+       build the BER of the prune test is counted over 7200 bits, so it shows
+       only gross failures. reconf_acq commits new dwells and timeouts in
+       tracking and prints the state path of the acquisition that follows,
+       but does not check the path against them.
