@@ -342,7 +342,19 @@ The following table lists the tests that fail and the targets not met.
        to the model. With the wait of 8,000 cycles that the row now uses,
        the commit back lands at cycle 11,239 and the assertion
        ``a_phase_in_group`` of dl_foe_sva fails 124 cycles later, which ends
-       the run. That failure has not been traced.
+       the run. The position counters of dl_foe_ksb keep the geometry of the
+       last map from dl_frame and are realigned only by the next map, while
+       the period they wrap at follows the committed setting at once. A
+       commit that lands while the link has no frame lock therefore meets
+       the counters at any phase, and a phase above the new period is
+       brought back only at the next superframe end (in the full build it
+       can stay out of range for that whole superframe). The known-symbol
+       sideband of that superframe is wrong, which does no harm while the
+       link is not locked, but the property expects the phase within the new
+       period in every mapped step. Either the property needs a guard that
+       holds from a frame-settings change until the next map, or
+       ``mapped`` should clear at such a change. Neither has been done,
+       and which of the two the design should take has not been decided.
 
 Features not yet built
 ----------------------
