@@ -32,7 +32,7 @@ VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
 .PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target \
-        penalty-16qam penalty-64qam penalty-target-16qam penalty-target-64qam rest-loss model-bps
+        penalty-16qam penalty-64qam penalty-target-16qam penalty-target-64qam rest-loss track-study model-bps
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -120,6 +120,11 @@ penalty-target-64qam:
 # Full-build BER at rest by cause: step shift, update delay, CPR window, DD-LMS
 rest-loss:
 	$(PYTHON) scripts/rest_loss.py --dir $(BUILD)/rest_loss --bit-true --jobs 2
+
+# BER rise of the bit-true equalizer loop at 100 krad/s by update delay, step
+# shift and gradient normalization
+track-study:
+	cd dv/unit/eq && $(PYTHON) track_ber.py --study
 
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome
