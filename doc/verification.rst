@@ -823,6 +823,280 @@ noise, so the rise depends mostly on the seed. Across the seeds of one
 N_samp it spreads by up to 12.5 points, and on seed 1 it lies between
 +7.8 % and +11.2 % at every N_samp.
 
+Sources of the Tracking Rise
+----------------------------
+
+The rise was split into its sources with the bit-true equalizer loop of
+``dv/unit/eq/check.py``, run by ``make track-study``
+(``dv/unit/eq/track_ber.py``). The loop is that of the Equalizer
+specification, sections 4 to 6, with an ideal carrier path (θ = 0). It runs
+QPSK with the transmit pulse of the testbench (root-raised cosine, roll-off
+0.25, two samples per symbol) at Eb/N0 = 7 dB, 8 taps and the input at
+64 LSB RMS. Each point runs 40,000 blocks twice on the same data and noise,
+once at rest and once with a rotation of 100 krad/s about S3 from block
+3,000, and scores 4.6e6 bits per speed from block 4,000. The bits are
+decided after a complex gain fit per 32 blocks, which stands in for carrier
+recovery. Besides the rise of the bit count, the table gives the rise of the
+Gaussian BER of the measured MSE, which does not carry the count noise of
+about 2 % of the bit-count ratio. Unless stated, a point uses D = 52, step
+shift 10, N_samp = 8, the NORM table and seed 1.
+
+.. list-table:: Equalizer loop at 100 krad/s (``make track-study``)
+   :header-rows: 1
+   :widths: 30 16 16 19 19
+
+   * - Point
+     - BER at rest
+     - BER at 100 krad/s
+     - Rise (%)
+     - Rise from MSE (%)
+   * - Seeds 1 to 5
+     - 0.97e-3 to 1.00e-3
+     - 1.02e-3 to 1.04e-3
+     - +2.0 to +5.8, mean +4.6
+     - +3.8 to +4.6, mean +4.3
+   * - D = 36
+     - 0.96e-3
+     - 1.00e-3
+     - +3.6
+     - +4.1
+   * - D = 26
+     - 0.96e-3
+     - 0.99e-3
+     - +3.0
+     - +4.1
+   * - D = 8, seeds 1 to 3
+     - 0.94e-3
+     - 0.98e-3 to 0.99e-3
+     - +3.8, +5.5, +5.0
+     - +4.2, +4.7, +4.7
+   * - D = 68
+     - 1.75e-3
+     - 1.73e-3
+     - -1.1
+     - +1.5
+   * - Step shift 11, seeds 1 to 3
+     - 0.90e-3 to 0.92e-3
+     - 1.07e-3 to 1.09e-3
+     - +17.2, +20.5, +20.0
+     - +19.4, +20.4, +20.4
+   * - Step shift 9
+     - 0.34 (unstable)
+     - 0.32
+     - none
+     - none
+   * - D = 26, step shift 9, seeds 1 to 3
+     - 1.13e-3 to 1.15e-3
+     - 1.14e-3 to 1.16e-3
+     - +2.4, +0.6, +0.1
+     - +1.3, +1.3, +1.0
+   * - D = 20, step shift 9
+     - 1.09e-3
+     - 1.09e-3
+     - -0.4
+     - +0.9
+   * - Exact division by N_samp
+     - 1.01e-3
+     - 1.02e-3
+     - +1.1
+     - +4.2
+   * - N_samp = 13, NORM table and exact division
+     - 0.96e-3, 0.96e-3
+     - 0.96e-3, 0.96e-3
+     - -0.7, -0.6
+     - +4.1, +4.1
+   * - N_samp = 16
+     - 0.93e-3
+     - 0.94e-3
+     - +1.1
+     - +4.2
+   * - N_samp = 32, seeds 1 to 3
+     - 0.88e-3 to 0.91e-3
+     - 0.91e-3 to 0.93e-3
+     - -0.6, +5.9, +4.6
+     - +4.4, +4.7, +4.8
+   * - Division by S, seeds 1 and 2
+     - 0.90e-3, 0.88e-3
+     - 1.69e-3, 1.73e-3
+     - +88, +96
+     - +105, +108
+   * - Division by S, N_samp = 32
+     - 0.91e-3
+     - 0.91e-3
+     - -0.5
+     - +4.4
+   * - Velocity term, shift 9, seeds 1 to 3
+     - 1.06e-3 to 1.08e-3
+     - 1.07e-3
+     - -1.7, +0.8, +0.7
+     - +0.6, +0.3, +0.6
+   * - Velocity term, shift 9, N_samp = 32
+     - 0.95e-3
+     - 0.91e-3
+     - -4.1
+     - +0.1
+   * - Velocity term, shifts 8, 10 and 11
+     - 1.21e-3, 1.09e-3, 1.31e-3
+     - 1.19e-3, 1.06e-3, 1.32e-3
+     - -1.3, -2.7, +0.8
+     - +1.2, +0.4, +3.5
+
+At the point of the target rows the loop rises by +4.3 % from the MSE and
++4.6 % by bit count, averaged over five seeds. All of it is the lag of the
+first-order loop behind the rotation (Equalizer, section 7), which adds
+0.8 % to the MSE. The three candidates share it as follows:
+
+* Step shift. It sets the loop gain k and with it the whole rise, because
+  the lag is rate/k. Step shift 11 doubles the lag and gives about +20 %.
+  Step shift 9 would halve it but is unstable at D = 52.
+* Update delay. At a given step shift it has no share. From D = 8 to
+  D = 52 the rise from the MSE stays between +4.1 % and +4.7 %, because the
+  lag of a first-order loop does not depend on its delay. A shorter D only
+  lowers the BER at rest and at speed alike, by 4 % to 6 % at D = 8. D acts on the
+  rise through the stability limit alone, which keeps the step shift at 10
+  or above while D is more than about 30. With D = 26 or 20, step shift 9
+  gives about +1 %, but its gradient noise raises the BER at rest by 9 % to
+  17 %, so the BER at 100 krad/s (1.09e-3 to 1.16e-3) is higher than with
+  step shift 10 at D = 52.
+* Gradient normalization. It has no share. The NORM table and an exact
+  division by N_samp give the same figures, and the rise is the same at
+  every N_samp because the gradient is a mean. A division by S instead
+  would lower k by S/N_samp and give about +90 % at N_samp = 8.
+
+A velocity term, which turns the loop into a second-order one and is not
+part of the design, removes the lag. At shift 9 it also raises the BER at
+rest by 4 % to 9 %, so it lowers the ratio while the BER under rotation
+stays equal or rises. No RTL change follows from the study.
+
+The full build rises by +5.3 % on average over the 75 points of Tracking
+Figures (+9.5 %, +6.3 % and 0.0 % on seeds 1, 2 and 3), close to the loop
+figure. The loop study leaves out carrier and timing recovery and the other
+impairments of the channel. A point of 2\ :sup:`21` bits counts about 2,500
+errors per speed, so its ratio carries a count noise of about 2.8 % (one
+standard deviation), shared by the points of one seed.
+
+Tracking Runs by Hand
+---------------------
+
+The runs of the following table were made on the full build of the current
+RTL with the commands of their rows, up to three at a time. With
+``+speed=0.0`` the second window of the test also runs at rest, which
+measures the part of the rise that comes from the stream alone. The rows
+``top_tracking_long_n<N>_s1`` of ``make targets`` repeat the nine points
+that missed on seed 1 with 2\ :sup:`23` bits per speed, which lowers the
+count noise of the ratio to about 1.4 %. They measure the same target more
+precisely and do not replace the rows of Tracking Figures.
+
+.. list-table:: Tracking runs by hand, full build, step shift 10
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - BER, first window
+     - BER, second window
+     - Rise (%)
+   * - ``top_tracking_n8_s1``
+     - 1.209e-3
+     - 1.305e-3
+     - +7.9
+   * - ``top_tracking_n13_s1``
+     - 1.138e-3
+     - 1.214e-3
+     - +6.7
+   * - ``top_tracking_n19_s1``
+     - 1.116e-3
+     - 1.190e-3
+     - +6.6
+   * - ``top_tracking_n21_s1``
+     - 1.128e-3
+     - 1.212e-3
+     - +7.4
+   * - ``top_tracking_n22_s1``
+     - 1.108e-3
+     - 1.189e-3
+     - +7.3
+   * - ``top_tracking_n23_s1``
+     - 1.113e-3
+     - 1.177e-3
+     - +5.8
+   * - ``top_tracking_n27_s1``
+     - 1.103e-3
+     - 1.162e-3
+     - +5.3
+   * - ``top_tracking_n30_s1``
+     - 1.102e-3
+     - 1.176e-3
+     - +6.8
+   * - ``top_tracking_n31_s1``
+     - 1.096e-3
+     - 1.155e-3
+     - +5.4
+   * - ``top_tracking_n13_s1``, ``+speed=0.0``
+     - 1.138e-3
+     - 1.214e-3
+     - +6.7
+   * - ``top_tracking_n8_s1``, ``+speed=0.0``
+     - 1.209e-3
+     - 1.315e-3
+     - +8.8
+   * - ``top_tracking_n13_s3``, ``+speed=0.0``
+     - 1.252e-3
+     - 1.220e-3
+     - -2.5
+   * - ``top_tracking_long_n8_s1``
+     - 1.262e-3
+     - 1.278e-3
+     - +1.3
+   * - ``top_tracking_long_n13_s1``
+     - 1.179e-3
+     - 1.171e-3
+     - -0.6
+   * - ``top_tracking_long_n19_s1``
+     - 1.138e-3
+     - 1.158e-3
+     - +1.8
+   * - ``top_tracking_long_n21_s1``
+     - 1.147e-3
+     - 1.134e-3
+     - -1.1
+   * - ``top_tracking_long_n22_s1``
+     - 1.129e-3
+     - 1.128e-3
+     - -0.1
+   * - ``top_tracking_long_n23_s1``
+     - 1.135e-3
+     - 1.133e-3
+     - -0.2
+   * - ``top_tracking_long_n27_s1``
+     - 1.115e-3
+     - 1.123e-3
+     - +0.7
+   * - ``top_tracking_long_n30_s1``
+     - 1.115e-3
+     - 1.120e-3
+     - +0.4
+   * - ``top_tracking_long_n31_s1``
+     - 1.116e-3
+     - 1.114e-3
+     - -0.2
+
+On seed 1 the second window counts 6.7 % and 8.8 % more errors than the
+first without any rotation, as many as the rows of the same N_samp add with
+it (+6.7 % and +7.9 %). On seed 3 it counts 2.5 % fewer, in line with the rise
+near zero of that seed. The row and the run at rest of N_samp 13 give the
+same count (2,574 errors) although their input differs from the start of
+the rotation on.
+The nine rows of seed 1 that missed in Tracking Figures, which was taken on
+the RTL before the latest ingress and frequency-estimate changes, pass on
+the current RTL with a rise of +5.3 % to +7.9 %.
+
+The nine long rows rise by -1.1 % to +1.8 % and pass. Over 2\ :sup:`23`
+bits seed 1 therefore rises by much less than the 2\ :sup:`21`-bit rows
+show, and also by less than the loop figure of about +4.5 %. The cause of
+that last difference was not measured. The rise of the 2\ :sup:`21`-bit
+rows of seed 1 therefore comes mostly from the stream of that seed, and the
+rotation adds a few percent at most.
+
 Loss at Rest
 ------------
 
