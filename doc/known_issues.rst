@@ -56,10 +56,12 @@ The following table lists the tests that fail and the targets not met.
        11 it failed (+14 % and +25 %). It stays listed until it has passed on
        more seeds.
    * - KI-5
-     - Tracking target on the full build (``make targets``): the BER rise
-       from rest to 100 krad/s exceeded 10 % on seed 1 at N_samp 8, 13, 19,
-       21, 22, 23, 27, 30 and 31 on the RTL before the latest ingress and
-       frequency-estimate changes.
+     - Tracking target on the full build (``make targets``): on the current
+       RTL the BER rise from rest to 100 krad/s exceeds 10 % at N_samp 12
+       and 13 on seed 2 (+10.8 % and +13.0 %), whose rows are listed as
+       pass. On the RTL before the latest ingress and frequency-estimate
+       changes it exceeded 10 % on seed 1 at N_samp 8, 13, 19, 21, 22, 23,
+       27, 30 and 31.
      - At step shift 10 on the RTL before the latest ingress and
        frequency-estimate changes (D = 52), all 75 points ran
        (Verification, Tracking Figures). On seed 1 the rise is +7.8 % to
@@ -89,8 +91,15 @@ The following table lists the tests that fail and the targets not met.
        the target. They measure the same target more precisely. Without
        rotation the second 2\ :sup:`21`-bit window of seed 1 counts 6.7 %
        (N_samp 13) and 8.8 % (N_samp 8) more errors than the first, as many as
-       the seed-1 rows add with rotation. The nine original rows of seed 1
-       pass on the current RTL as well, with a rise of +5.3 % to +7.9 %.
+       the seed-1 rows add with rotation.
+
+       All 75 rows ran again on the current RTL (Verification, Tracking
+       Figures). The rise is -6.7 % to +13.0 % with a mean of +2.9 %, and
+       +6.0 %, +7.6 % and -5.0 % on average on seeds 1, 2 and 3. The nine
+       rows of seed 1 now pass (+5.3 % to +7.9 %), and the two rows of
+       seed 2 above fail. The RTL changes altered the stream of every seed,
+       so the seed whose rows lie near the target moved from 1 to 2.
+       The two points of seed 2 have not been run with 2\ :sup:`23` bits.
 
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by

@@ -673,9 +673,9 @@ Tracking Figures
 
 The tracking rows of ``make targets`` (``top_tracking_n<N>_s<seed>``) run
 the tracking test on the full build at step shift 10, Eb/N0 = 7 dB and
-2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They ran on the
-current RTL (D = 52) with the commands of their rows, three at a time, and
-every point finished. The following table gives the BER at rest and at 100 krad/s and the rise per seed, and the
+2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They first ran
+on the RTL before the latest ingress and frequency-estimate changes (D = 52)
+with the commands of their rows, three at a time, and every point finished. The following table gives the BER at rest and at 100 krad/s and the rise per seed, and the
 spread of the rise across the seeds run. The target is a rise of at most
 10 % at every N_samp on every seed, and the test's bound on the BER at rest
 is 3.86e-3.
@@ -823,6 +823,153 @@ noise, so the rise depends mostly on the seed. Across the seeds of one
 N_samp it spreads by up to 12.5 points, and on seed 1 it lies between
 +7.8 % and +11.2 % at every N_samp.
 
+The 75 rows were run again on the current RTL with the same commands, on the
+shared full build, three at a time. The following table gives them in the
+same form.
+
+.. list-table:: Tracking at 100 krad/s, full build, step shift 10, current RTL (``make targets``)
+   :header-rows: 1
+   :widths: 10 26 26 26 12
+
+   * - N_samp
+     - Seed 1: rest / 100 krad/s (rise)
+     - Seed 2
+     - Seed 3
+     - Spread (%)
+   * - 8
+     - 1.21e-3 / 1.30e-3 (+7.9 %)
+     - 1.18e-3 / 1.26e-3 (+7.2 %)
+     - 1.32e-3 / 1.25e-3 (-4.8 %)
+     - 12.7
+   * - 9
+     - 1.19e-3 / 1.25e-3 (+5.2 %)
+     - 1.15e-3 / 1.26e-3 (+8.7 %)
+     - 1.28e-3 / 1.27e-3 (-0.9 %)
+     - 9.7
+   * - 10
+     - 1.21e-3 / 1.25e-3 (+3.0 %)
+     - 1.17e-3 / 1.25e-3 (+6.6 %)
+     - 1.30e-3 / 1.23e-3 (-5.4 %)
+     - 12.0
+   * - 11
+     - 1.15e-3 / 1.23e-3 (+7.1 %)
+     - 1.13e-3 / 1.23e-3 (+8.5 %)
+     - 1.25e-3 / 1.21e-3 (-3.4 %)
+     - 11.9
+   * - 12
+     - 1.17e-3 / 1.22e-3 (+4.3 %)
+     - 1.11e-3 / 1.23e-3 (+10.8 %)
+     - 1.27e-3 / 1.19e-3 (-6.3 %)
+     - 17.2
+   * - 13
+     - 1.14e-3 / 1.21e-3 (+6.7 %)
+     - 1.11e-3 / 1.26e-3 (+13.0 %)
+     - 1.25e-3 / 1.18e-3 (-5.8 %)
+     - 18.8
+   * - 14
+     - 1.15e-3 / 1.20e-3 (+4.0 %)
+     - 1.13e-3 / 1.23e-3 (+8.7 %)
+     - 1.23e-3 / 1.18e-3 (-3.5 %)
+     - 12.2
+   * - 15
+     - 1.16e-3 / 1.18e-3 (+2.3 %)
+     - 1.09e-3 / 1.19e-3 (+9.5 %)
+     - 1.23e-3 / 1.18e-3 (-4.2 %)
+     - 13.7
+   * - 16
+     - 1.13e-3 / 1.19e-3 (+6.0 %)
+     - 1.10e-3 / 1.18e-3 (+7.1 %)
+     - 1.24e-3 / 1.17e-3 (-6.0 %)
+     - 13.2
+   * - 17
+     - 1.14e-3 / 1.23e-3 (+7.8 %)
+     - 1.10e-3 / 1.20e-3 (+9.2 %)
+     - 1.21e-3 / 1.18e-3 (-2.4 %)
+     - 11.7
+   * - 18
+     - 1.12e-3 / 1.19e-3 (+5.9 %)
+     - 1.11e-3 / 1.17e-3 (+6.1 %)
+     - 1.25e-3 / 1.17e-3 (-6.6 %)
+     - 12.8
+   * - 19
+     - 1.12e-3 / 1.19e-3 (+6.6 %)
+     - 1.09e-3 / 1.19e-3 (+8.4 %)
+     - 1.26e-3 / 1.18e-3 (-6.6 %)
+     - 15.0
+   * - 20
+     - 1.12e-3 / 1.18e-3 (+5.4 %)
+     - 1.11e-3 / 1.16e-3 (+4.1 %)
+     - 1.20e-3 / 1.14e-3 (-5.3 %)
+     - 10.7
+   * - 21
+     - 1.13e-3 / 1.21e-3 (+7.4 %)
+     - 1.10e-3 / 1.15e-3 (+5.2 %)
+     - 1.23e-3 / 1.15e-3 (-6.7 %)
+     - 14.0
+   * - 22
+     - 1.11e-3 / 1.19e-3 (+7.3 %)
+     - 1.08e-3 / 1.16e-3 (+7.1 %)
+     - 1.18e-3 / 1.15e-3 (-2.1 %)
+     - 9.4
+   * - 23
+     - 1.11e-3 / 1.18e-3 (+5.8 %)
+     - 1.08e-3 / 1.18e-3 (+8.7 %)
+     - 1.19e-3 / 1.14e-3 (-4.5 %)
+     - 13.3
+   * - 24
+     - 1.10e-3 / 1.19e-3 (+8.2 %)
+     - 1.08e-3 / 1.18e-3 (+9.3 %)
+     - 1.20e-3 / 1.15e-3 (-4.9 %)
+     - 14.2
+   * - 25
+     - 1.09e-3 / 1.17e-3 (+7.3 %)
+     - 1.08e-3 / 1.15e-3 (+6.7 %)
+     - 1.20e-3 / 1.14e-3 (-4.8 %)
+     - 12.1
+   * - 26
+     - 1.10e-3 / 1.17e-3 (+5.8 %)
+     - 1.08e-3 / 1.14e-3 (+6.1 %)
+     - 1.19e-3 / 1.13e-3 (-5.3 %)
+     - 11.5
+   * - 27
+     - 1.10e-3 / 1.16e-3 (+5.3 %)
+     - 1.09e-3 / 1.16e-3 (+6.8 %)
+     - 1.21e-3 / 1.14e-3 (-6.2 %)
+     - 12.9
+   * - 28
+     - 1.10e-3 / 1.16e-3 (+5.5 %)
+     - 1.08e-3 / 1.15e-3 (+6.5 %)
+     - 1.19e-3 / 1.13e-3 (-4.5 %)
+     - 11.0
+   * - 29
+     - 1.11e-3 / 1.18e-3 (+5.5 %)
+     - 1.08e-3 / 1.14e-3 (+5.4 %)
+     - 1.19e-3 / 1.12e-3 (-6.0 %)
+     - 11.6
+   * - 30
+     - 1.10e-3 / 1.18e-3 (+6.8 %)
+     - 1.07e-3 / 1.15e-3 (+7.1 %)
+     - 1.19e-3 / 1.11e-3 (-6.7 %)
+     - 13.8
+   * - 31
+     - 1.10e-3 / 1.16e-3 (+5.4 %)
+     - 1.07e-3 / 1.14e-3 (+6.8 %)
+     - 1.19e-3 / 1.12e-3 (-5.6 %)
+     - 12.3
+   * - 32
+     - 1.09e-3 / 1.16e-3 (+7.0 %)
+     - 1.08e-3 / 1.15e-3 (+6.5 %)
+     - 1.18e-3 / 1.12e-3 (-5.6 %)
+     - 12.6
+
+On the current RTL every point meets the bound at rest, with 1.07e-3 to
+1.32e-3 at rest and 1.11e-3 to 1.30e-3 at 100 krad/s. The rise is -6.7 % to
++13.0 % over the 75 points, with a mean of +2.9 %, and two of them exceed
+the target (N_samp 12 and 13 on seed 2, +10.8 % and +13.0 %). The mean rise
+of the seeds is +6.0 %, +7.6 % and -5.0 % on seeds 1, 2 and 3. The ingress
+and frequency-estimate changes altered the stream of every seed, and with it
+the seed whose rows lie close to the target.
+
 Sources of the Tracking Rise
 ----------------------------
 
@@ -969,8 +1116,8 @@ rest by 4 % to 9 %, so it lowers the ratio while the BER under rotation
 stays equal or rises. No RTL change follows from the study.
 
 The full build rises by +5.3 % on average over the 75 points of Tracking
-Figures (+9.5 %, +6.3 % and 0.0 % on seeds 1, 2 and 3), close to the loop
-figure. The loop study leaves out carrier and timing recovery and the other
+Figures (+9.5 %, +6.3 % and 0.0 % on seeds 1, 2 and 3) and by +2.9 % on the
+current RTL, close to the loop figure. The loop study leaves out carrier and timing recovery and the other
 impairments of the channel. A point of 2\ :sup:`21` bits counts about 2,500
 errors per speed, so its ratio carries a count noise of about 2.8 % (one
 standard deviation), shared by the points of one seed.
@@ -995,42 +1142,6 @@ precisely and do not replace the rows of Tracking Figures.
      - BER, first window
      - BER, second window
      - Rise (%)
-   * - ``top_tracking_n8_s1``
-     - 1.209e-3
-     - 1.305e-3
-     - +7.9
-   * - ``top_tracking_n13_s1``
-     - 1.138e-3
-     - 1.214e-3
-     - +6.7
-   * - ``top_tracking_n19_s1``
-     - 1.116e-3
-     - 1.190e-3
-     - +6.6
-   * - ``top_tracking_n21_s1``
-     - 1.128e-3
-     - 1.212e-3
-     - +7.4
-   * - ``top_tracking_n22_s1``
-     - 1.108e-3
-     - 1.189e-3
-     - +7.3
-   * - ``top_tracking_n23_s1``
-     - 1.113e-3
-     - 1.177e-3
-     - +5.8
-   * - ``top_tracking_n27_s1``
-     - 1.103e-3
-     - 1.162e-3
-     - +5.3
-   * - ``top_tracking_n30_s1``
-     - 1.102e-3
-     - 1.176e-3
-     - +6.8
-   * - ``top_tracking_n31_s1``
-     - 1.096e-3
-     - 1.155e-3
-     - +5.4
    * - ``top_tracking_n13_s1``, ``+speed=0.0``
      - 1.138e-3
      - 1.214e-3
@@ -1082,13 +1193,12 @@ precisely and do not replace the rows of Tracking Figures.
 
 On seed 1 the second window counts 6.7 % and 8.8 % more errors than the
 first without any rotation, as many as the rows of the same N_samp add with
-it (+6.7 % and +7.9 %). On seed 3 it counts 2.5 % fewer, in line with the rise
-near zero of that seed. The row and the run at rest of N_samp 13 give the
-same count (2,574 errors) although their input differs from the start of
-the rotation on.
-The nine rows of seed 1 that missed in Tracking Figures, which was taken on
-the RTL before the latest ingress and frequency-estimate changes, pass on
-the current RTL with a rise of +5.3 % to +7.9 %.
+it (+6.7 % and +7.9 %, Tracking Figures). On seed 3 it counts 2.5 % fewer,
+where the row with rotation gives -5.8 %. The row of N_samp 13 on seed 1
+and its run at rest give the same count (2,574 errors), although their
+input differs from the start of the rotation on. The nine rows of seed 1
+that missed on the earlier RTL pass on the current RTL with a rise of
++5.3 % to +7.9 %.
 
 The nine long rows rise by -1.1 % to +1.8 % and pass. Over 2\ :sup:`23`
 bits seed 1 therefore rises by much less than the 2\ :sup:`21`-bit rows
