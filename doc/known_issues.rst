@@ -99,7 +99,9 @@ The following table lists the tests that fail and the targets not met.
        rows of seed 1 now pass (+5.3 % to +7.9 %), and the two rows of
        seed 2 above fail. The RTL changes altered the stream of every seed,
        so the seed whose rows lie near the target moved from 1 to 2.
-       The two points of seed 2 have not been run with 2\ :sup:`23` bits.
+       ``top_tracking_long_n12_s2`` and ``top_tracking_long_n13_s2`` repeat
+       them with 2\ :sup:`23` bits and rise by +4.0 % and +2.3 %, within
+       the target.
 
    * - KI-27
      - ``top_reset_dp_full``: no superframe is closed with abort by

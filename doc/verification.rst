@@ -1129,9 +1129,10 @@ The runs of the following table were made on the full build of the current
 RTL with the commands of their rows, up to three at a time. With
 ``+speed=0.0`` the second window of the test also runs at rest, which
 measures the part of the rise that comes from the stream alone. The rows
-``top_tracking_long_n<N>_s1`` of ``make targets`` repeat the nine points
-that missed on seed 1 with 2\ :sup:`23` bits per speed, which lowers the
-count noise of the ratio to about 1.4 %. They measure the same target more
+``top_tracking_long_n<N>_s<seed>`` of ``make targets`` repeat the nine
+points that missed on seed 1 on the earlier RTL and the two that miss on
+seed 2 on the current RTL with 2\ :sup:`23` bits per speed, which lowers
+the count noise of the ratio to about 1.4 %. They measure the same target more
 precisely and do not replace the rows of Tracking Figures.
 
 .. list-table:: Tracking runs by hand, full build, step shift 10
@@ -1190,6 +1191,14 @@ precisely and do not replace the rows of Tracking Figures.
      - 1.116e-3
      - 1.114e-3
      - -0.2
+   * - ``top_tracking_long_n12_s2``
+     - 1.179e-3
+     - 1.227e-3
+     - +4.0
+   * - ``top_tracking_long_n13_s2``
+     - 1.172e-3
+     - 1.199e-3
+     - +2.3
 
 On seed 1 the second window counts 6.7 % and 8.8 % more errors than the
 first without any rotation, as many as the rows of the same N_samp add with
@@ -1200,12 +1209,13 @@ input differs from the start of the rotation on. The nine rows of seed 1
 that missed on the earlier RTL pass on the current RTL with a rise of
 +5.3 % to +7.9 %.
 
-The nine long rows rise by -1.1 % to +1.8 % and pass. Over 2\ :sup:`23`
-bits seed 1 therefore rises by much less than the 2\ :sup:`21`-bit rows
-show, and also by less than the loop figure of about +4.5 %. The cause of
-that last difference was not measured. The rise of the 2\ :sup:`21`-bit
-rows of seed 1 therefore comes mostly from the stream of that seed, and the
-rotation adds a few percent at most.
+The nine long rows of seed 1 rise by -1.1 % to +1.8 % and the two of
+seed 2 by +4.0 % and +2.3 %, and all of them pass. Over 2\ :sup:`23` bits
+both seeds therefore rise by much less than their 2\ :sup:`21`-bit rows
+show. Seed 1 also rises by less than the loop figure of about +4.5 %, and
+the cause of that difference was not measured. The misses of the
+2\ :sup:`21`-bit rows come mostly from the stream of their seed, and the
+rotation adds a few percent.
 
 Loss at Rest
 ------------
