@@ -1099,9 +1099,9 @@ first-order loop behind the rotation (Equalizer, section 7), which adds
 * Update delay. At a given step shift it has no share. From D = 8 to
   D = 52 the rise from the MSE stays between +4.1 % and +4.7 %, because the
   lag of a first-order loop does not depend on its delay. A shorter D only
-  lowers the BER at rest and at speed alike, by 4 % to 6 % at D = 8. D acts on the
-  rise through the stability limit alone, which keeps the step shift at 10
-  or above while D is more than about 30. With D = 26 or 20, step shift 9
+  lowers the BER at rest and at speed alike, by 4 % to 6 % at D = 8. D acts
+  on the rise through the stability limit alone, which keeps the step shift
+  at 10 or above while D is more than about 30. With D = 26 or 20, step shift 9
   gives about +1 %, but its gradient noise raises the BER at rest by 9 % to
   17 %, so the BER at 100 krad/s (1.09e-3 to 1.16e-3) is higher than with
   step shift 10 at D = 52.
@@ -1115,10 +1115,11 @@ part of the design, removes the lag. At shift 9 it also raises the BER at
 rest by 4 % to 9 %, so it lowers the ratio while the BER under rotation
 stays equal or rises. No RTL change follows from the study.
 
-The full build rises by +5.3 % on average over the 75 points of Tracking
-Figures (+9.5 %, +6.3 % and 0.0 % on seeds 1, 2 and 3) and by +2.9 % on the
-current RTL, close to the loop figure. The loop study leaves out carrier and timing recovery and the other
-impairments of the channel. A point of 2\ :sup:`21` bits counts about 2,500
+The full build rises by +5.3 % on average over the 75 points on the earlier
+RTL (+9.5 %, +6.3 % and 0.0 % on seeds 1, 2 and 3) and by +2.9 % on the
+current RTL (Tracking Figures), close to the loop figure. The loop study
+leaves out carrier and timing recovery and the other impairments of the
+channel. A point of 2\ :sup:`21` bits counts about 2,500
 errors per speed, so its ratio carries a count noise of about 2.8 % (one
 standard deviation), shared by the points of one seed.
 
