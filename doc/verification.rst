@@ -878,9 +878,9 @@ Tracking Figures
 
 The tracking rows of ``make targets`` (``top_tracking_n<N>_s<seed>``) run
 the tracking test on the full build at step shift 10, Eb/N0 = 7 dB and
-2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They ran on the
-current RTL (D = 52) with the commands of their rows, three at a time, and
-every point finished. The following table gives the BER at rest and at 100 krad/s and the rise per seed, and the
+2\ :sup:`21` bits per speed, with the stimulus seed 1 to 3. They first ran
+on the RTL before the latest ingress and frequency-estimate changes (D = 52)
+with the commands of their rows, three at a time, and every point finished. The following table gives the BER at rest and at 100 krad/s and the rise per seed, and the
 spread of the rise across the seeds run. The target is a rise of at most
 10 % at every N_samp on every seed, and the test's bound on the BER at rest
 is 3.86e-3.
@@ -1027,6 +1027,401 @@ Every point meets the bound at rest, with 1.09e-3 to 1.38e-3 at rest and
 noise, so the rise depends mostly on the seed. Across the seeds of one
 N_samp it spreads by up to 12.5 points, and on seed 1 it lies between
 +7.8 % and +11.2 % at every N_samp.
+
+The 75 rows were run again on the current RTL with the same commands, on the
+shared full build, three at a time. The following table gives them in the
+same form.
+
+.. list-table:: Tracking at 100 krad/s, full build, step shift 10, current RTL (``make targets``)
+   :header-rows: 1
+   :widths: 10 26 26 26 12
+
+   * - N_samp
+     - Seed 1: rest / 100 krad/s (rise)
+     - Seed 2
+     - Seed 3
+     - Spread (%)
+   * - 8
+     - 1.21e-3 / 1.30e-3 (+7.9 %)
+     - 1.18e-3 / 1.26e-3 (+7.2 %)
+     - 1.32e-3 / 1.25e-3 (-4.8 %)
+     - 12.7
+   * - 9
+     - 1.19e-3 / 1.25e-3 (+5.2 %)
+     - 1.15e-3 / 1.26e-3 (+8.7 %)
+     - 1.28e-3 / 1.27e-3 (-0.9 %)
+     - 9.7
+   * - 10
+     - 1.21e-3 / 1.25e-3 (+3.0 %)
+     - 1.17e-3 / 1.25e-3 (+6.6 %)
+     - 1.30e-3 / 1.23e-3 (-5.4 %)
+     - 12.0
+   * - 11
+     - 1.15e-3 / 1.23e-3 (+7.1 %)
+     - 1.13e-3 / 1.23e-3 (+8.5 %)
+     - 1.25e-3 / 1.21e-3 (-3.4 %)
+     - 11.9
+   * - 12
+     - 1.17e-3 / 1.22e-3 (+4.3 %)
+     - 1.11e-3 / 1.23e-3 (+10.8 %)
+     - 1.27e-3 / 1.19e-3 (-6.3 %)
+     - 17.2
+   * - 13
+     - 1.14e-3 / 1.21e-3 (+6.7 %)
+     - 1.11e-3 / 1.26e-3 (+13.0 %)
+     - 1.25e-3 / 1.18e-3 (-5.8 %)
+     - 18.8
+   * - 14
+     - 1.15e-3 / 1.20e-3 (+4.0 %)
+     - 1.13e-3 / 1.23e-3 (+8.7 %)
+     - 1.23e-3 / 1.18e-3 (-3.5 %)
+     - 12.2
+   * - 15
+     - 1.16e-3 / 1.18e-3 (+2.3 %)
+     - 1.09e-3 / 1.19e-3 (+9.5 %)
+     - 1.23e-3 / 1.18e-3 (-4.2 %)
+     - 13.7
+   * - 16
+     - 1.13e-3 / 1.19e-3 (+6.0 %)
+     - 1.10e-3 / 1.18e-3 (+7.1 %)
+     - 1.24e-3 / 1.17e-3 (-6.0 %)
+     - 13.2
+   * - 17
+     - 1.14e-3 / 1.23e-3 (+7.8 %)
+     - 1.10e-3 / 1.20e-3 (+9.2 %)
+     - 1.21e-3 / 1.18e-3 (-2.4 %)
+     - 11.7
+   * - 18
+     - 1.12e-3 / 1.19e-3 (+5.9 %)
+     - 1.11e-3 / 1.17e-3 (+6.1 %)
+     - 1.25e-3 / 1.17e-3 (-6.6 %)
+     - 12.8
+   * - 19
+     - 1.12e-3 / 1.19e-3 (+6.6 %)
+     - 1.09e-3 / 1.19e-3 (+8.4 %)
+     - 1.26e-3 / 1.18e-3 (-6.6 %)
+     - 15.0
+   * - 20
+     - 1.12e-3 / 1.18e-3 (+5.4 %)
+     - 1.11e-3 / 1.16e-3 (+4.1 %)
+     - 1.20e-3 / 1.14e-3 (-5.3 %)
+     - 10.7
+   * - 21
+     - 1.13e-3 / 1.21e-3 (+7.4 %)
+     - 1.10e-3 / 1.15e-3 (+5.2 %)
+     - 1.23e-3 / 1.15e-3 (-6.7 %)
+     - 14.0
+   * - 22
+     - 1.11e-3 / 1.19e-3 (+7.3 %)
+     - 1.08e-3 / 1.16e-3 (+7.1 %)
+     - 1.18e-3 / 1.15e-3 (-2.1 %)
+     - 9.4
+   * - 23
+     - 1.11e-3 / 1.18e-3 (+5.8 %)
+     - 1.08e-3 / 1.18e-3 (+8.7 %)
+     - 1.19e-3 / 1.14e-3 (-4.5 %)
+     - 13.3
+   * - 24
+     - 1.10e-3 / 1.19e-3 (+8.2 %)
+     - 1.08e-3 / 1.18e-3 (+9.3 %)
+     - 1.20e-3 / 1.15e-3 (-4.9 %)
+     - 14.2
+   * - 25
+     - 1.09e-3 / 1.17e-3 (+7.3 %)
+     - 1.08e-3 / 1.15e-3 (+6.7 %)
+     - 1.20e-3 / 1.14e-3 (-4.8 %)
+     - 12.1
+   * - 26
+     - 1.10e-3 / 1.17e-3 (+5.8 %)
+     - 1.08e-3 / 1.14e-3 (+6.1 %)
+     - 1.19e-3 / 1.13e-3 (-5.3 %)
+     - 11.5
+   * - 27
+     - 1.10e-3 / 1.16e-3 (+5.3 %)
+     - 1.09e-3 / 1.16e-3 (+6.8 %)
+     - 1.21e-3 / 1.14e-3 (-6.2 %)
+     - 12.9
+   * - 28
+     - 1.10e-3 / 1.16e-3 (+5.5 %)
+     - 1.08e-3 / 1.15e-3 (+6.5 %)
+     - 1.19e-3 / 1.13e-3 (-4.5 %)
+     - 11.0
+   * - 29
+     - 1.11e-3 / 1.18e-3 (+5.5 %)
+     - 1.08e-3 / 1.14e-3 (+5.4 %)
+     - 1.19e-3 / 1.12e-3 (-6.0 %)
+     - 11.6
+   * - 30
+     - 1.10e-3 / 1.18e-3 (+6.8 %)
+     - 1.07e-3 / 1.15e-3 (+7.1 %)
+     - 1.19e-3 / 1.11e-3 (-6.7 %)
+     - 13.8
+   * - 31
+     - 1.10e-3 / 1.16e-3 (+5.4 %)
+     - 1.07e-3 / 1.14e-3 (+6.8 %)
+     - 1.19e-3 / 1.12e-3 (-5.6 %)
+     - 12.3
+   * - 32
+     - 1.09e-3 / 1.16e-3 (+7.0 %)
+     - 1.08e-3 / 1.15e-3 (+6.5 %)
+     - 1.18e-3 / 1.12e-3 (-5.6 %)
+     - 12.6
+
+On the current RTL every point meets the bound at rest, with 1.07e-3 to
+1.32e-3 at rest and 1.11e-3 to 1.30e-3 at 100 krad/s. The rise is -6.7 % to
++13.0 % over the 75 points, with a mean of +2.9 %, and two of them exceed
+the target (N_samp 12 and 13 on seed 2, +10.8 % and +13.0 %). The mean rise
+of the seeds is +6.0 %, +7.6 % and -5.0 % on seeds 1, 2 and 3. The ingress
+and frequency-estimate changes altered the stream of every seed, and with it
+the seed whose rows lie close to the target.
+
+Sources of the Tracking Rise
+----------------------------
+
+The rise was split into its sources with the bit-true equalizer loop of
+``dv/unit/eq/check.py``, run by ``make track-study``
+(``dv/unit/eq/track_ber.py``). The loop is that of the Equalizer
+specification, sections 4 to 6, with an ideal carrier path (θ = 0). It runs
+QPSK with the transmit pulse of the testbench (root-raised cosine, roll-off
+0.25, two samples per symbol) at Eb/N0 = 7 dB, 8 taps and the input at
+64 LSB RMS. Each point runs 40,000 blocks twice on the same data and noise,
+once at rest and once with a rotation of 100 krad/s about S3 from block
+3,000, and scores 4.6e6 bits per speed from block 4,000. The bits are
+decided after a complex gain fit per 32 blocks, which stands in for carrier
+recovery. Besides the rise of the bit count, the table gives the rise of the
+Gaussian BER of the measured MSE, which does not carry the count noise of
+about 2 % of the bit-count ratio. Unless stated, a point uses D = 52, step
+shift 10, N_samp = 8, the NORM table and seed 1.
+
+.. list-table:: Equalizer loop at 100 krad/s (``make track-study``)
+   :header-rows: 1
+   :widths: 30 16 16 19 19
+
+   * - Point
+     - BER at rest
+     - BER at 100 krad/s
+     - Rise (%)
+     - Rise from MSE (%)
+   * - Seeds 1 to 5
+     - 0.97e-3 to 1.00e-3
+     - 1.02e-3 to 1.04e-3
+     - +2.0 to +5.8, mean +4.6
+     - +3.8 to +4.6, mean +4.3
+   * - D = 36
+     - 0.96e-3
+     - 1.00e-3
+     - +3.6
+     - +4.1
+   * - D = 26
+     - 0.96e-3
+     - 0.99e-3
+     - +3.0
+     - +4.1
+   * - D = 8, seeds 1 to 3
+     - 0.94e-3
+     - 0.98e-3 to 0.99e-3
+     - +3.8, +5.5, +5.0
+     - +4.2, +4.7, +4.7
+   * - D = 68
+     - 1.75e-3
+     - 1.73e-3
+     - -1.1
+     - +1.5
+   * - Step shift 11, seeds 1 to 3
+     - 0.90e-3 to 0.92e-3
+     - 1.07e-3 to 1.09e-3
+     - +17.2, +20.5, +20.0
+     - +19.4, +20.4, +20.4
+   * - Step shift 9
+     - 0.34 (unstable)
+     - 0.32
+     - none
+     - none
+   * - D = 26, step shift 9, seeds 1 to 3
+     - 1.13e-3 to 1.15e-3
+     - 1.14e-3 to 1.16e-3
+     - +2.4, +0.6, +0.1
+     - +1.3, +1.3, +1.0
+   * - D = 20, step shift 9
+     - 1.09e-3
+     - 1.09e-3
+     - -0.4
+     - +0.9
+   * - Exact division by N_samp
+     - 1.01e-3
+     - 1.02e-3
+     - +1.1
+     - +4.2
+   * - N_samp = 13, NORM table and exact division
+     - 0.96e-3, 0.96e-3
+     - 0.96e-3, 0.96e-3
+     - -0.7, -0.6
+     - +4.1, +4.1
+   * - N_samp = 16
+     - 0.93e-3
+     - 0.94e-3
+     - +1.1
+     - +4.2
+   * - N_samp = 32, seeds 1 to 3
+     - 0.88e-3 to 0.91e-3
+     - 0.91e-3 to 0.93e-3
+     - -0.6, +5.9, +4.6
+     - +4.4, +4.7, +4.8
+   * - Division by S, seeds 1 and 2
+     - 0.90e-3, 0.88e-3
+     - 1.69e-3, 1.73e-3
+     - +88, +96
+     - +105, +108
+   * - Division by S, N_samp = 32
+     - 0.91e-3
+     - 0.91e-3
+     - -0.5
+     - +4.4
+   * - Velocity term, shift 9, seeds 1 to 3
+     - 1.06e-3 to 1.08e-3
+     - 1.07e-3
+     - -1.7, +0.8, +0.7
+     - +0.6, +0.3, +0.6
+   * - Velocity term, shift 9, N_samp = 32
+     - 0.95e-3
+     - 0.91e-3
+     - -4.1
+     - +0.1
+   * - Velocity term, shifts 8, 10 and 11
+     - 1.21e-3, 1.09e-3, 1.31e-3
+     - 1.19e-3, 1.06e-3, 1.32e-3
+     - -1.3, -2.7, +0.8
+     - +1.2, +0.4, +3.5
+
+At the point of the target rows the loop rises by +4.3 % from the MSE and
++4.6 % by bit count, averaged over five seeds. All of it is the lag of the
+first-order loop behind the rotation (Equalizer, section 7), which adds
+0.8 % to the MSE. The three candidates share it as follows:
+
+* Step shift. It sets the loop gain k and with it the whole rise, because
+  the lag is rate/k. Step shift 11 doubles the lag and gives about +20 %.
+  Step shift 9 would halve it but is unstable at D = 52.
+* Update delay. At a given step shift it has no share. From D = 8 to
+  D = 52 the rise from the MSE stays between +4.1 % and +4.7 %, because the
+  lag of a first-order loop does not depend on its delay. A shorter D only
+  lowers the BER at rest and at speed alike, by 4 % to 6 % at D = 8. D acts
+  on the rise through the stability limit alone, which keeps the step shift
+  at 10 or above while D is more than about 30. With D = 26 or 20, step shift 9
+  gives about +1 %, but its gradient noise raises the BER at rest by 9 % to
+  17 %, so the BER at 100 krad/s (1.09e-3 to 1.16e-3) is higher than with
+  step shift 10 at D = 52.
+* Gradient normalization. It has no share. The NORM table and an exact
+  division by N_samp give the same figures, and the rise is the same at
+  every N_samp because the gradient is a mean. A division by S instead
+  would lower k by S/N_samp and give about +90 % at N_samp = 8.
+
+A velocity term, which turns the loop into a second-order one and is not
+part of the design, removes the lag. At shift 9 it also raises the BER at
+rest by 4 % to 9 %, so it lowers the ratio while the BER under rotation
+stays equal or rises. No RTL change follows from the study.
+
+The full build rises by +5.3 % on average over the 75 points on the earlier
+RTL (+9.5 %, +6.3 % and 0.0 % on seeds 1, 2 and 3) and by +2.9 % on the
+current RTL (Tracking Figures), close to the loop figure. The loop study
+leaves out carrier and timing recovery and the other impairments of the
+channel. A point of 2\ :sup:`21` bits counts about 2,500
+errors per speed, so its ratio carries a count noise of about 2.8 % (one
+standard deviation), shared by the points of one seed.
+
+Tracking Runs by Hand
+---------------------
+
+The runs of the following table were made on the full build of the current
+RTL with the commands of their rows, up to three at a time. With
+``+speed=0.0`` the second window of the test also runs at rest, which
+measures the part of the rise that comes from the stream alone. The rows
+``top_tracking_long_n<N>_s<seed>`` of ``make targets`` repeat the nine
+points that missed on seed 1 on the earlier RTL and the two that miss on
+seed 2 on the current RTL with 2\ :sup:`23` bits per speed, which lowers
+the count noise of the ratio to about 1.4 %. They measure the same target more
+precisely and do not replace the rows of Tracking Figures.
+
+.. list-table:: Tracking runs by hand, full build, step shift 10
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - BER, first window
+     - BER, second window
+     - Rise (%)
+   * - ``top_tracking_n13_s1``, ``+speed=0.0``
+     - 1.138e-3
+     - 1.214e-3
+     - +6.7
+   * - ``top_tracking_n8_s1``, ``+speed=0.0``
+     - 1.209e-3
+     - 1.315e-3
+     - +8.8
+   * - ``top_tracking_n13_s3``, ``+speed=0.0``
+     - 1.252e-3
+     - 1.220e-3
+     - -2.5
+   * - ``top_tracking_long_n8_s1``
+     - 1.262e-3
+     - 1.278e-3
+     - +1.3
+   * - ``top_tracking_long_n13_s1``
+     - 1.179e-3
+     - 1.171e-3
+     - -0.6
+   * - ``top_tracking_long_n19_s1``
+     - 1.138e-3
+     - 1.158e-3
+     - +1.8
+   * - ``top_tracking_long_n21_s1``
+     - 1.147e-3
+     - 1.134e-3
+     - -1.1
+   * - ``top_tracking_long_n22_s1``
+     - 1.129e-3
+     - 1.128e-3
+     - -0.1
+   * - ``top_tracking_long_n23_s1``
+     - 1.135e-3
+     - 1.133e-3
+     - -0.2
+   * - ``top_tracking_long_n27_s1``
+     - 1.115e-3
+     - 1.123e-3
+     - +0.7
+   * - ``top_tracking_long_n30_s1``
+     - 1.115e-3
+     - 1.120e-3
+     - +0.4
+   * - ``top_tracking_long_n31_s1``
+     - 1.116e-3
+     - 1.114e-3
+     - -0.2
+   * - ``top_tracking_long_n12_s2``
+     - 1.179e-3
+     - 1.227e-3
+     - +4.0
+   * - ``top_tracking_long_n13_s2``
+     - 1.172e-3
+     - 1.199e-3
+     - +2.3
+
+On seed 1 the second window counts 6.7 % and 8.8 % more errors than the
+first without any rotation, as many as the rows of the same N_samp add with
+it (+6.7 % and +7.9 %, Tracking Figures). On seed 3 it counts 2.5 % fewer,
+where the row with rotation gives -5.8 %. The row of N_samp 13 on seed 1
+and its run at rest give the same count (2,574 errors), although their
+input differs from the start of the rotation on. The nine rows of seed 1
+that missed on the earlier RTL pass on the current RTL with a rise of
++5.3 % to +7.9 %.
+
+The nine long rows of seed 1 rise by -1.1 % to +1.8 % and the two of
+seed 2 by +4.0 % and +2.3 %, and all of them pass. Over 2\ :sup:`23` bits
+both seeds therefore rise by much less than their 2\ :sup:`21`-bit rows
+show. Seed 1 also rises by less than the loop figure of about +4.5 %, and
+the cause of that difference was not measured. The misses of the
+2\ :sup:`21`-bit rows come mostly from the stream of their seed, and the
+rotation adds a few percent.
 
 Rate and Acquisition Figures
 ----------------------------
