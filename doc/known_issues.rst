@@ -58,8 +58,11 @@ The following table lists the tests that fail and the targets not met.
    * - KI-5
      - Tracking target on the full build (``make targets``): on the current
        RTL the BER rise from rest to 100 krad/s exceeds 10 % at N_samp 12
-       and 13 on seed 2 (+10.8 % and +13.0 %), whose rows are listed as
-       pass. On the RTL before the latest ingress and frequency-estimate
+       and 13 on seed 2 (+10.8 % and +13.0 %), and these two rows are listed
+       here. The seed-1 rows now pass and are listed as pass. Here the
+       current RTL is the RTL before the DC leak gear of dl_ingress and the
+       carried SNR floor of dl_mon, and the rows have not been run on those
+       two changes. On the RTL before the latest ingress and frequency-estimate
        changes it exceeded 10 % on seed 1 at N_samp 8, 13, 19, 21, 22, 23,
        27, 30 and 31.
      - At step shift 10 on the RTL before the latest ingress and
