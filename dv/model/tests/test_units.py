@@ -402,3 +402,53 @@ def test_blind_iq_update_holds_in_a_zone():
         gains[zoned_step] = unit.acc_gain[0]
     # Block 0 is written in steps 23 and 24 and reaches block 23
     assert gains[None] == 300 and gains[24] == 0 and gains[25] == 300
+
+
+def test_dc_leak_gear_from_the_first_lattice():
+    from dataclasses import replace
+
+    from dl_model.config import reset_config
+    from dl_model.ingress import Ingress
+
+    cfg = replace(reset_config(), dc_shift=10, dc_en=0)
+    raw = np.zeros((2, 8, 2), dtype=np.int64)
+    raw[0, :, 0] = 8
+    began_step = 30
+    zoned_step = 60
+    unit = Ingress(8)
+    gears = {}
+    estimates = {}
+    for step in range(1, 121):
+        unit.process(raw, cfg, 1, zone=step == zoned_step, lattice_began=step == began_step)
+        gears[step] = (unit.gear, unit.gear_count)
+        estimates[step] = int(unit.dc[0, 0])
+
+    # Set leak up to the update written in the start step, G = 4 from the next
+    assert gears[began_step - 1] == (15, 0)
+    before = estimates[began_step - 1]
+    at_start = before - (before >> 10) + ((65536 * 64) >> 13)
+    assert estimates[began_step] == at_start and gears[began_step] == (4, 0)
+    assert estimates[began_step + 1] == at_start - (at_start >> 4) + ((65536 * 64) >> 7)
+    assert gears[began_step + 1] == (4, 1)
+
+    # 16 updates per gear at G = 4, 32 at G = 5. The zone of step 60 leaves
+    # out blocks 36 and 37, written in steps 61 and 62, which do not count.
+    assert gears[began_step + 16] == (5, 0)
+    assert gears[began_step + 16 + 32] == (5, 30)
+    assert gears[began_step + 16 + 34] == (6, 0)
+
+
+def test_dc_leak_gear_ignores_later_lattices():
+    from dl_model.ingress import SuperframeZones
+
+    cfg = zone_config()
+    zones = SuperframeZones(build("reduced"))
+    zones.start = 100
+    zones.flag(99, 2, cfg)
+    assert zones.began
+    zones.end_step(2, cfg)
+    zones.flag(101, 2, cfg)
+    assert not zones.began
+    zones.start = 300
+    zones.flag(299, 2, cfg)
+    assert not zones.began and zones.started
