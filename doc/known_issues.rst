@@ -529,15 +529,25 @@ are not yet fixed.
        and fails with the fault: no lock within 4,128 cycles of the structure
        change against its bound of 4,000, where the design locks after 518.
    * - KI-130
-     - The FEC sink of the testbench aligns a superframe to any logged
-       superframe with at most 40 % of its compared bits wrong, and keeps
-       the transmit log while it is not aligned.
-     - A superframe of wrong LLRs then aligns to an unrelated superframe from
-       the growing log, and the sink counts its bit errors but reports no
-       failure. ``top_rate_latency_250`` checks latency only, so a phase with
-       half its bits wrong met every check at 2.0 samples per symbol and
-       gave a latency offset of whole superframes at 2.5 (KI-63). The
-       latency test now logs the bit errors of each phase.
+     - The FEC sink of the testbench aligned a superframe to any logged
+       superframe with at most 40 % of the bits of its first 64 pairs wrong,
+       and kept the transmit log while it was not aligned.
+     - A superframe of wrong LLRs could then align to an unrelated superframe
+       from the growing log, and the sink counted its bit errors but reported
+       no failure. ``top_rate_latency_250`` checked latency only, so a phase
+       with half its bits wrong met every check at 2.0 samples per symbol and
+       gave a latency offset of whole superframes at 2.5 (KI-63). The sink
+       now aligns as given in the Verification chapter (Environment), only to
+       a superframe sent after the last one delivered and sampled before it
+       left the port, and it reports any superframe no closer to the sent one
+       than unrelated data. ``unit_sink`` passes with random LLRs aligned to
+       nothing and an earlier superframe refused after a later one. The
+       latency rows check the bit errors of every phase. The 83 reduced
+       top-level rows of ``dv/tests.txt`` gave the same outcomes, failure
+       lines and bit-error counts as on the previous testbench, with no
+       sink error. ``top_smoke_ungated`` and the rows of ``dv/targets.txt``
+       were not run. No upper latency limit is applied, so after a long hold
+       any later superframe is still a candidate.
    * - KI-131
      - Verilator 5.052 passes a class member as the result of a class
        function that reads the same member, and clears the result first.

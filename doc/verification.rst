@@ -55,10 +55,26 @@ process of ``tb_top``. The following table lists them.
        AXI4-Stream handshake, ``tkeep``, the ``tuser`` flags and the framing
        rules of the Output Beat Format, unpacks the LLRs, decides them, aligns
        each superframe with the transmitted ones and counts bit errors.
+       Superframes are aligned as given below.
    * - APB master
      - Write, read and expected-error transfers. Addresses and fields come
        from ``sw/dl_regs.h`` at run time, and the regs test takes reset values
        and access types from the register map tables.
+
+A superframe that opens the output, follows a discontinuity or follows a
+reset is aligned with the transmitted superframes of its length that come
+after the last one delivered, because the output never goes back, and whose
+last pair was sampled before the cycle in which it left the port. Holds and
+input gaps stretch the latency without a bound, so no upper limit is set.
+Each candidate is compared over the whole superframe, and the closest is
+taken only when no more than ``n/2 - 4*sqrt(n)`` of its ``n`` bits are wrong
+(``n/8`` below 114 bits). By the Hoeffding bound, unrelated data meets this
+with a probability under exp(-32) per candidate, and under 1e-7 with the
+``n/8`` limit down to 60 bits. Every following superframe
+is taken as the next one sent, and the sink reports a failure when it misses
+the same limit, since it then carries data no closer than unrelated data.
+The unit bench ``unit_sink`` feeds the sink built superframes and checks
+these rules.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -218,7 +234,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        is accepted, with ``tready`` high and no gaps. At most 200 cycles and
        the same for each slot position in every superframe, for tap counts
        8 to ``MAX_TAPS``, windows 8 to 64 and ``N_samp`` from 4 to
-       ``SYMBOLS``.
+       ``SYMBOLS``. The bit errors of the six superframes after tracking in
+       each mode stay below ``b*n + 6*sqrt(b*n) + 6`` of ``n`` bits at the
+       bound ``b``, because so few bits cannot test the curve itself.
      - every tap count and window
      -
    * - tracking
@@ -320,7 +338,8 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - rate_latency
      - Every mode at 2.0 samples per symbol, then the same at ``+sps``. The
        latency of every marked sample lies within the bound of the
-       Interpolator specification, section 9.1.
+       Interpolator specification, section 9.1. The bit errors of each phase
+       stay below the limit of the latency test.
      - latency above 2.0 samples per symbol
      -
    * - rate_limit

@@ -12,7 +12,6 @@ typedef enum int {
 class dl_fec_sink;
   localparam int SLOT_BITS = dl_pkg::SLOT_W;
   localparam int LLR_BITS = dl_pkg::LLR_W;
-  localparam int SEARCH = 64;
 
   // Beat flags in m_axis_tuser
   localparam int USER_FIRST = 0;
@@ -51,6 +50,7 @@ class dl_fec_sink;
   bit                                              in_frame;
   bit                                              expect_discont;
   longint                                          aligned_frame;
+  longint                                          delivered_frame;
   bit                                              aligned;
   longint                                          beats;
   longint                                          close_cycle;
@@ -82,20 +82,21 @@ class dl_fec_sink;
   longint                                          frames_of_bits[int];
 
   function new(dl_tx source, dl_frontend front, int unsigned seed);
-    tx            = source;
-    frontend      = front;
-    rng           = new(seed);
-    pattern       = READY_ALWAYS;
-    ready_pct     = 70;
-    hold_from     = -1;
-    hold_until    = -1;
-    ready         = 1;
-    verbose       = 0;
-    track_frame   = -1;
-    tracked_seen  = 0;
-    tracked_wrong = 0;
-    tracked_first = -1;
-    tracked_last  = -1;
+    tx              = source;
+    frontend        = front;
+    rng             = new(seed);
+    pattern         = READY_ALWAYS;
+    ready_pct       = 70;
+    hold_from       = -1;
+    hold_until      = -1;
+    ready           = 1;
+    verbose         = 0;
+    track_frame     = -1;
+    tracked_seen    = 0;
+    tracked_wrong   = 0;
+    tracked_first   = -1;
+    tracked_last    = -1;
+    delivered_frame = -1;
     reset_state();
     beats            = 0;
     close_cycle      = -1;
@@ -288,7 +289,7 @@ class dl_fec_sink;
     int     count;
     int     bits;
     int     pair_wrong;
-    if (frame_discont || !aligned) align();
+    if (frame_discont || !aligned) align(cycle);
     else aligned_frame++;
     if (!aligned) begin
       fail(
@@ -335,6 +336,7 @@ class dl_fec_sink;
     bit_errors += wrong;
     bit_count += count;
     frames_ok++;
+    delivered_frame = aligned_frame;
     if (frames_of_bits.exists(bits)) frames_of_bits[bits]++;
     else frames_of_bits[bits] = 1;
     if (verbose)
@@ -345,40 +347,90 @@ class dl_fec_sink;
           wrong,
           count
       );
+
+    // A superframe that follows without a discontinuity must still be the
+    // next one sent, so one no closer to it than unrelated data is a fault
+    if (!related(wrong, count))
+      fail($sformatf(
+           "cycle %0d: superframe %0d has %0d of %0d bits wrong, as many as unrelated data",
+           cycle,
+           aligned_frame,
+           wrong,
+           count
+           ));
     if (aligned_frame > 4) tx.trim_log(tx.frame_first[aligned_frame-4]);
   endfunction
 
-  // Match the first pairs against every logged superframe of the same size
-  function void align();
+  // ---------------------------------------------------------------------------
+  // Alignment
+  // ---------------------------------------------------------------------------
+  // Unrelated data gives each bit wrong with probability one half, so by
+  // Hoeffding at most n/2 - 4*sqrt(n) of n bits are wrong with probability
+  // exp(-32). Superframes under 114 bits use n/8, which keeps it under
+  // 1e-7 down to 60 bits (P = 16, M = 1, QPSK).
+  static function bit related(int wrong, int count);
+    real limit;
+    limit = real'(count) / 2.0 - 4.0 * $sqrt(real'(count));
+    if (limit < real'(count) / 8.0) limit = real'(count) / 8.0;
+    return count > 0 && real'(wrong) <= limit;
+  endfunction
+
+  // The centre sample of the last pair entered before that pair left
+  function bit sampled_before(longint base);
+    longint sample;
+    longint in_cycle;
+    int     last;
+    last     = frame_slots.size() - 1;
+    sample   = frontend.fiber.first_sample_at(2.0 * real'(tx.data_index[base+last]));
+    in_cycle = frontend.sample_cycle(sample);
+    return in_cycle >= 0 && in_cycle < frame_cycles[last];
+  endfunction
+
+  // Candidates are the superframes sent after the last one delivered, since
+  // the output never goes back, whose pairs had all been sampled when they
+  // left the port. Holds and input gaps stretch the latency without a bound,
+  // so no upper limit applies. The whole superframe is compared.
+  function void align(longint cycle);
     longint best;
+    real    best_rate;
     int     best_wrong;
+    int     best_count;
     int     wrong;
-    int     span;
+    int     bits;
     longint base;
-    span       = frame_slots.size() < SEARCH ? frame_slots.size() : SEARCH;
     best       = -1;
-    best_wrong = 1 << 30;
-    for (int f = tx.frame_first.size() - 1; f >= 0; f--) begin
+    best_rate  = 2.0;
+    best_wrong = 0;
+    best_count = 0;
+    for (longint f = delivered_frame + 1; f < tx.frame_first.size(); f++) begin
       base = tx.frame_first[f] - tx.log_base;
-      if (base < 0) break;
-      if (tx.frame_size[f] != frame_slots.size() || base + span > tx.data_log.size()) continue;
+      if (base < 0) continue;
+      if (tx.frame_size[f] != frame_slots.size()) continue;
+      if (base + frame_slots.size() > tx.data_log.size()) break;
+      if (!sampled_before(base)) break;
+      bits  = tx.frame_bits[f];
       wrong = 0;
-      for (int i = 0; i < span; i++)
-      wrong += $countones(frame_pair(i, tx.frame_bits[f]) ^ tx.data_log[base+i]);
-      wrong = wrong * 2 / tx.frame_bits[f];
-      if (wrong < best_wrong) begin
+      for (int i = 0; i < frame_slots.size(); i++)
+      wrong += $countones(frame_pair(i, bits) ^ tx.data_log[base+i]);
+      if (real'(wrong) / real'(2 * bits * frame_slots.size()) < best_rate) begin
+        best_rate  = real'(wrong) / real'(2 * bits * frame_slots.size());
         best_wrong = wrong;
+        best_count = 2 * bits * frame_slots.size();
         best       = f;
       end
     end
-    // Unrelated data gives half the bits wrong. A superframe with a cycle
-    // slip still aligns and its errors count in the BER.
-    aligned = best >= 0 && best_wrong * 5 < span * 4 * 2;
+    aligned = best >= 0 && related(best_wrong, best_count);
     if (aligned) aligned_frame = best;
-    else if (errors < 3 && tx.bits_per_symbol == 2) diagnose(span);
+    else if (errors < 3 && tx.bits_per_symbol == 2)
+      diagnose(frame_slots.size() < 64 ? frame_slots.size() : 64);
     if (verbose)
       $display(
-          "SINK: align to superframe %0d, %0d wrong in first %0d pairs", best, best_wrong, span
+          "SINK: cycle %0d, align to superframe %0d after %0d, %0d of %0d bits wrong",
+          cycle,
+          best,
+          delivered_frame,
+          best_wrong,
+          best_count
       );
   endfunction
 
@@ -436,7 +488,7 @@ class dl_fec_sink;
     longint sample;
     longint in_cycle;
     longint latency;
-    sample = frontend.fiber.first_sample_at(2.0 * real'(symbol));
+    sample   = frontend.fiber.first_sample_at(2.0 * real'(symbol));
     in_cycle = frontend.sample_cycle(sample);
     if (in_cycle < 0) return;
     latency = out_cycle - in_cycle;

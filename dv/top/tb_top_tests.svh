@@ -183,6 +183,20 @@ function automatic void check_ber(string label, real bound);
         "%s: BER %e within %e", label, sink.ber(), bound));
 endfunction
 
+// A run of a few superframes cannot test the curve itself, so it fails only
+// far above it: more errors than b*n + 6*sqrt(b*n) + 6 of n bits at bound b
+function automatic void check_ber_far(string label, real bound);
+  real expected;
+  real limit;
+  expected = bound * real'(sink.bit_count);
+  limit    = expected + 6.0 * $sqrt(expected) + 6.0;
+  $display("INFO %s: %0d bit errors in %0d bits, BER %e, bound %e, at most %0d errors", label,
+           sink.bit_errors, sink.bit_count, sink.ber(), bound, longint'($floor(limit)));
+  check(sink.bit_count > 0, {label, ": LLR bits compared"});
+  check(sink.bit_count > 0 && real'(sink.bit_errors) <= limit, $sformatf(
+        "%s: %0d bit errors not far above the bound", label, sink.bit_errors));
+endfunction
+
 // Steady state: counting starts after the equalizer has settled
 int settle;
 
@@ -900,9 +914,13 @@ task automatic test_latency();
     wait_track(60000, tracking);
     check(tracking, $sformatf("taps %0d window %0d nsamp %0d: tracking", taps, window, nsamp));
     if (!tracking) continue;
+    sink.bit_count  = 0;
+    sink.bit_errors = 0;
     wait_frames(6, 60000);
     $display("INFO latency taps %0d window %0d nsamp %0d: %0d to %0d cycles", taps, window, nsamp,
              sink.latency_min, sink.latency_max);
+    check_ber_far($sformatf("taps %0d window %0d nsamp %0d", taps, window, nsamp), qpsk_ber(
+                  ebn0 - penalty_db));
     check(sink.latency_max >= 0 && sink.latency_max <= 200, $sformatf(
           "taps %0d window %0d nsamp %0d: latency at most 200 (%0d)",
           taps,

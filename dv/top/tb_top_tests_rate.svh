@@ -214,6 +214,9 @@ task automatic latency_phase(int mode, real phase_sps, output bit tracking);
   $display("INFO rate_latency %0.3f sps fmt %0d taps %0d window %0d nsamp %0d bps %0d: %0d to %0d cycles over %0d positions, %0d moves",
            phase_sps, fmt_code, taps, window, nsamp, rate_mode_bps[mode], sink.latency_min,
            sink.latency_max, sink.latency_of.num(), sink.latency_drift);
+  check_ber_far($sformatf(
+                "%0.3f sps taps %0d window %0d nsamp %0d bps %0d", phase_sps, taps, window, nsamp,
+                rate_mode_bps[mode]), qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
   check(sink.latency_of.num() > 0, $sformatf("%0.3f sps taps %0d: latencies measured", phase_sps,
                                              taps));
   check(sink.latency_max >= 0 && sink.latency_max <= 200, $sformatf(
