@@ -91,9 +91,9 @@ The following table lists the tests that fail and the targets not met.
        the design now does. The row has not been run on that RTL. The bound
        leaves 64QAM little implementation margin (KI-60). The 64QAM penalty
        target passes (``make penalty-target-64qam``, 2\ :sup:`21` bits:
-       bit-true model 16.39 dB, floating-point model 16.11 dB, 0.28 dB
-       against the limit of 0.5 dB) with the zone-held DC estimate, its leak
-       gear and the start-up settings of the Monitor specification. ``top_qam64`` passes
+       bit-true model 16.28 dB, floating-point model 16.11 dB, 0.17 dB
+       against the limit of 0.5 dB) with the zone-held DC estimate and the
+       start-up settings of the Monitor specification. ``top_qam64`` passes
        in the reduced build with 3.919e-3 on the earlier RTL.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
