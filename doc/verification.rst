@@ -55,10 +55,26 @@ process of ``tb_top``. The following table lists them.
        AXI4-Stream handshake, ``tkeep``, the ``tuser`` flags and the framing
        rules of the Output Beat Format, unpacks the LLRs, decides them, aligns
        each superframe with the transmitted ones and counts bit errors.
+       Superframes are aligned as given below.
    * - APB master
      - Write, read and expected-error transfers. Addresses and fields come
        from ``sw/dl_regs.h`` at run time, and the regs test takes reset values
        and access types from the register map tables.
+
+A superframe that opens the output, follows a discontinuity or follows a
+reset is aligned with the transmitted superframes of its length that come
+after the last one delivered, because the output never goes back, and whose
+last pair was sampled before the cycle in which it left the port. Holds and
+input gaps stretch the latency without a bound, so no upper limit is set.
+Each candidate is compared over the whole superframe, and the closest is
+taken only when no more than ``n/2 - 4*sqrt(n)`` of its ``n`` bits are wrong
+(``n/8`` below 114 bits). By the Hoeffding bound, unrelated data meets this
+with a probability under exp(-32) per candidate, and under 1e-7 with the
+``n/8`` limit down to 60 bits. Every following superframe
+is taken as the next one sent, and the sink reports a failure when it misses
+the same limit, since it then carries data no closer than unrelated data.
+The unit bench ``unit_sink`` feeds the sink built superframes and checks
+these rules.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -219,7 +235,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        is accepted, with ``tready`` high and no gaps. At most 200 cycles and
        the same for each slot position in every superframe, for tap counts
        8 to ``MAX_TAPS``, windows 8 to 64 and ``N_samp`` from 4 to
-       ``SYMBOLS``.
+       ``SYMBOLS``. The bit errors of the six superframes after tracking in
+       each mode stay below ``b*n + 6*sqrt(b*n) + 6`` of ``n`` bits at the
+       bound ``b``, because so few bits cannot test the curve itself.
      - every tap count and window
      -
    * - tracking
@@ -321,7 +339,8 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - rate_latency
      - Every mode at 2.0 samples per symbol, then the same at ``+sps``. The
        latency of every marked sample lies within the bound of the
-       Interpolator specification, section 9.1.
+       Interpolator specification, section 9.1. The bit errors of each phase
+       stay below the limit of the latency test.
      - latency above 2.0 samples per symbol
      -
    * - rate_limit
@@ -1982,17 +2001,19 @@ results.
    * - 16QAM
      - 10.52
      - 10.94
-     - 11.03
+     - 11.02
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.28
+     - 16.39
 
-For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
+For 16QAM the bit-true model is 0.08 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
-chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
-For 64QAM it is 0.17 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
-17.5 dB 3.00e-4 and 3.64e-4. The DC estimate of dl_ingress leaves out the
-header zones in these runs. While it took in the header, the 64QAM figure
+chain and 1.80e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.33e-4.
+For 64QAM it is 0.28 dB. At 15.5 dB the BER is 1.69e-3 and 2.05e-3, and at
+17.5 dB 3.00e-4 and 4.09e-4. The DC estimate of dl_ingress leaves out the
+header zones in these runs and runs the leak gear of Ingress, section 5,
+from the first lattice. The gear is still below ``DC_SHIFT`` 14 over the
+counted bits, and without it the bit-true model gave 11.03 dB and 16.28 dB. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).
