@@ -268,19 +268,24 @@ the leak gear G, a 4-bit register reset to 15, and its update count K, a
 * An update made while G < 15 advances the count. If K = 2^G - 1, G rises
   by one and K returns to 0. Otherwise K rises by one.
 * In the step t0 in which the first lattice after a reset starts (section
-  6.4), G is set to 4 and K to 0 at the end of the step. An update made in
-  step t0 uses the value of G from before. The first update with G = 4 is
+  6.4), G is set to 8 and K to 0 at the end of the step. An update made in
+  step t0 uses the value of G from before. The first update with G = 8 is
   therefore the one written in step t0+1, which is that of block t0-24
   unless that block lies in a zone. Later locks and lattices leave G and K
   unchanged.
 
 Each gear lasts 2^G updates and reduces what the estimate held at its start
 by a factor of about e, so by the time G reaches s the header mean taken
-before lock has fallen by about e^(s-4). Over the ramp the estimate behaves
+before lock has fallen by about e^(s-8). Over the ramp the estimate behaves
 as the running mean of the updates since the lattice started, in which the
-earlier estimate counts as 16 updates. A front-end offset is held both by
+earlier estimate counts as 256 updates. A front-end offset is held both by
 the earlier estimate and by every update, so the ramp does not disturb it.
-The gear reaches 15 after 2^15 - 2^4 updates.
+The gear reaches 15 after 2^15 - 2^8 updates.
+
+The first gear is 8 because the few blocks outside the zones of a short
+superframe carry little data. A first gear of 4 followed their noise, and
+``top_fmt_agc_l96`` counted 165 errors in its 64QAM part against 77 without
+the gear.
 
 For 16QAM and 64QAM software sets ``dc_shift`` to 14 once the link tracks
 (Monitor, Start-up Settings), and the longer leak takes hold once the gear

@@ -32,7 +32,7 @@ package dl_ingress_pkg;
 
   // Leak gear after the first lock, 15 leaves the set shift in force
   localparam int DC_GEAR_W = 4;
-  localparam int DC_GEAR_START = 4;
+  localparam int DC_GEAR_START = 8;
   localparam int DC_GEAR_DONE = 15;
   localparam int DC_GEAR_COUNT_W = 14;
 

@@ -13,7 +13,7 @@ module tb_ingress;
   localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
-  localparam int GEAR_START = 4;
+  localparam int GEAR_START = 8;
   localparam int GEAR_DONE = 15;
   localparam int SETTLE_SHIFT = 3 + $clog2(64 / LANES);
   localparam int MAX_J = BLOCKS * LANES;
@@ -470,7 +470,7 @@ module tb_ingress;
     // A leak above the first gear at the lock, so the gear sets the shift
     set_now = '{
         dc_en: 1,
-        dc_shift: 9,
+        dc_shift: 12,
         iq_en: 1,
         iq_freeze: 0,
         iq_override: 0,
@@ -658,7 +658,7 @@ module tb_ingress;
     $display("tb_ingress: %0d DC updates left out near known symbols", dc_skipped_blocks);
     check("DC zone skips seen", BLOCKS, longint'(dc_skipped_blocks > 100), 1);
     $display("tb_ingress: DC leak gear %0d after %0d rises", dc_gear, dc_gear_rises);
-    check("DC gear rises seen", BLOCKS, longint'(dc_gear_rises >= 4), 1);
+    check("DC gear rises seen", BLOCKS, longint'(dc_gear_rises >= 2), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;
