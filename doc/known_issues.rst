@@ -79,22 +79,21 @@ The following table lists the tests that fail and the targets not met.
        the datapath. The beats equal the bit-true model, and
        ``top_reset_dp_full_p64`` (64-symbol groups) passes.
    * - KI-40
-     - ``top_qam64_full``: BER 4.24e-3 (715 errors in 168,480 bits) at 14.8 dB
-       against its bound of 3.92e-3, run on the RTL before the DC estimate
-       left out the header zones. Tracking is reached, and every beat and
-       every LLR sign equals the bit-true model.
-     - The test runs a steady carrier phase, so the DC estimate held the mean
-       of the known symbols (KI-50). On the test's input the bit-true model
-       gives 4.40e-3 over the same superframes, 4.42e-3 with ``DC_SHIFT`` 14
-       committed in tracking, 3.46e-3 with ``DC_EN`` at 0, and 3.67e-3 with
-       the DC update held in the header zones of Ingress, section 6.3, as
-       the design now does. The row has not been run on that RTL. The bound
-       leaves 64QAM little implementation margin (KI-60). The 64QAM penalty
-       target passes (``make penalty-target-64qam``, 2\ :sup:`21` bits:
-       bit-true model 16.28 dB, floating-point model 16.11 dB, 0.17 dB
-       against the limit of 0.5 dB) with the zone-held DC estimate and the
-       start-up settings of the Monitor specification. ``top_qam64`` passes
-       in the reduced build with 3.919e-3 on the earlier RTL.
+     - ``top_qam64_full``: not run on the RTL with the leak gear of the DC
+       estimate. On the RTL before it the row passes with 580 errors in
+       166,320 bits (3.49e-3) against its bound of 3.92e-3, tracking is
+       reached, and every beat and every LLR sign equals the bit-true model.
+     - The full build was not compiled with the gear. In the full build the
+       zones of a 256-symbol superframe leave one block in eight to the DC
+       estimate, so the gear stays below 14 for the whole row, which probably
+       leaves the estimate noisier than ``DC_SHIFT`` 14 held from tracking
+       (not traced). The
+       64QAM penalty target (``make penalty-target-64qam``, bit-true model
+       only) moved from 16.28 dB to 16.39 dB with the gear, against the
+       floating-point model at 16.11 dB (0.28 dB against the limit of
+       0.5 dB). The bound leaves 64QAM little implementation margin (KI-60).
+       ``top_qam64`` passes in the reduced build with 3.47e-3 before the gear
+       and 3.49e-3 with a first gear of 4.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -114,50 +113,46 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM BER is 6.8e-3 against the AWGN bound of 3e-13. Lock, AGC gain,
-       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
-       bit-true model.
-     - The test's carrier phase is steady, so the mean of the known symbols,
-       which repeat in every superframe, does not average out. The DC
-       estimate (Ingress, section 5) settles on that mean at any leak and
-       subtracts it from every sample, which leaves a mean error of about
-       10 LSB per rail at the dl_cpr output against a half level step of
-       28 LSB. On a 64QAM link from reset with the same superframe at 24 dB
-       the bit-true model gives 8.65e-3, 8.47e-3 with ``DC_SHIFT`` 14
-       committed in tracking as the start-up settings give, and 6.26e-3 with
-       ``DC_SHIFT`` 14 at a carrier offset of 1/96 of the symbol rate, where
-       the mean is steady as well. With ``DC_EN`` at 0, or with an offset of
-       0.01 of the symbol rate, no bit of about 260,000 is wrong. In a model
-       changed to hold the DC update in the header zones of section 6.3, as
-       the IQ update is held, no bit is wrong in the last 500 of 1,012
-       superframes. The estimate taken before the first lock decays with the
-       longer time constant of the zones, so errors remain for about 500
-       superframes after tracking, most of them in the first 170. Until the
-       testbench noise followed the format on the line, the 64QAM part of the
-       row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
-       ``top_fmt_agc_l1024`` failed on that alone. It now passes.
+       64QAM part has 77 bit errors in 144,000 (5.3e-4) against the AWGN
+       bound of 3e-13 on the RTL before the leak gear of the DC estimate,
+       and 165 with a first gear of 4. Lock, AGC gain, SIG_X, QPSK and 16QAM
+       meet their checks. With the first gear of 8 of the design the row has
+       not been run.
+     - Before the first lock the DC estimate takes in every block, so with the
+       test's steady carrier phase it holds the mean of the known symbols,
+       2 to 3 input LSB on three of the four rails when the lattice starts.
+       At L = 96 the zones leave one block in 24 to the estimate, and at the
+       leak of 2\ :sup:`10` that the test keeps, that mean decayed over about
+       400 superframes of 64QAM. The leak gear of Ingress, section 5 now
+       shortens the leak from the lattice start. The test changes to 64QAM
+       about 75 superframes after the lock, while the gear is still at 8, and
+       the estimate carries the noise of the few blocks it is given. On the
+       test's input the bit-true model with the gear counts 12 errors, the
+       last 250 superframes after the change, against none with the estimate
+       held at zero, 78 without the gear and 165 with a first gear of 4. On
+       a 64QAM link from reset with the same superframe at 24 dB and the
+       start-up settings (``DC_SHIFT`` 14 in tracking), bit-true model runs
+       by hand over 1,000 superframes after tracking count no error with the
+       gear against 90 without, and with a front-end offset of 6, -4, -3 and
+       5 LSB on the four rails no error against 662.
    * - KI-51
-     - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
-       at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
-       the DC estimate held in the header zones. Lock is held, no slip is
-       counted, and every beat equals the bit-true model.
-       ``top_fmt_offset_m1``, ``top_fmt_offset_p1`` and
-       ``top_fmt_offset_p16`` pass. Before the zone-held DC estimate the
-       rows at -16, +1 and +16 had 4, 1 and 1 errors and the rows at 0 and -1
-       none, so the single errors move with the stimulus.
-     - The carrier phase is steady, so the DC estimate holds the mean of the
-       known symbols (KI-50), which leaves a mean error of about 3 LSB per
-       rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
-       the second and third superframe after the change, at both windows,
-       the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
-       11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
-       cause of the rise is not traced further. With the bias and the phase
-       noise of the 8-symbol window this leaves little margin to the half
-       level step of 28 LSB. On the test's inputs the
-       model has no error with ``DC_EN`` at 0 from tracking on, and one
-       (``-16``) with the DC update held in the header zones. Until the
-       testbench noise followed the format on the line, the 64QAM part ran
-       4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
+     - ``top_fmt_offset_m16``: after QPSK to 64QAM at 26 dB, 1 bit of
+       12,960 is wrong at W = 8 and none at W = 64. Lock is held, no slip is
+       counted, and every beat equals the bit-true model. The rows at -1, 0,
+       +1 and +16 pass in the bit-true model with the leak gear of the DC
+       estimate. On the RTL with a first gear of 4 the rows at -16 and 0
+       passed and the row at +1 had 1 error. The rows have not been run on
+       the RTL with the first gear of 8.
+     - The single errors at W = 8 move with any change of the stimulus or
+       of the DC estimate. On the inputs of the five rows the bit-true model
+       with first gears of 4 to 8 leaves 0 to 2 single errors per row with no
+       trend, and none with the estimate held at zero. Before the gear the
+       rows at -16 and 0 had one error each. In the second and third
+       superframe after the change, at both windows, the rms error at the
+       dl_cpr output rises from 7 to 8 LSB to 10 to 11.5 LSB. The error mode
+       changes there from CMA to DD-LMS, but the cause of the rise is not
+       traced further. With the phase noise of the 8-symbol window this
+       leaves little margin to the half level step of 28 LSB.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
