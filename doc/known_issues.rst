@@ -139,19 +139,17 @@ The following table lists the tests that fail and the targets not met.
      - ``top_fmt_offset_m16``: after QPSK to 64QAM at 26 dB, 1 bit of
        12,960 is wrong at W = 8 and none at W = 64. Lock is held, no slip is
        counted, and every beat equals the bit-true model. The rows at -1, 0,
-       +1 and +16 pass in the bit-true model with the leak gear of the DC
-       estimate. On the RTL with a first gear of 4 the rows at -16 and 0
-       passed and the row at +1 had 1 error. The rows have not been run on
-       the RTL with the first gear of 8.
+       +1 and +16 pass with the leak gear of the DC estimate. Before it the
+       row at 0 had 1 error as well, and on the RTL with a first gear of 4
+       the rows at -16 and 0 passed and the row at +1 had 1 error.
      - The single errors at W = 8 move with any change of the stimulus or
        of the DC estimate. On the inputs of the five rows the bit-true model
        with first gears of 4 to 8 leaves 0 to 2 single errors per row with no
-       trend, and none with the estimate held at zero. Before the gear the
-       rows at -16 and 0 had one error each. In the second and third
-       superframe after the change, at both windows, the rms error at the
-       dl_cpr output rises from 7 to 8 LSB to 10 to 11.5 LSB. The error mode
-       changes there from CMA to DD-LMS, but the cause of the rise is not
-       traced further. With the phase noise of the 8-symbol window this
+       trend, and none with the estimate held at zero. In the second and
+       third superframe after the change, at both windows, the rms error at
+       the dl_cpr output rises from 7 to 8 LSB to 10 to 11.5 LSB. The error
+       mode changes there from CMA to DD-LMS, but the cause of the rise is
+       not traced further. With the phase noise of the 8-symbol window this
        leaves little margin to the half level step of 28 LSB.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
