@@ -92,8 +92,8 @@ The following table lists the tests that fail and the targets not met.
        only) moved from 16.28 dB to 16.39 dB with the gear, against the
        floating-point model at 16.11 dB (0.28 dB against the limit of
        0.5 dB). The bound leaves 64QAM little implementation margin (KI-60).
-       ``top_qam64`` passes in the reduced build with 3.47e-3 before the gear
-       and 3.49e-3 with a first gear of 4.
+       ``top_qam64`` passes in the reduced build with 3.28e-3 with the gear
+       and 3.47e-3 before it.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -113,28 +113,27 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM part has 77 bit errors in 144,000 (5.3e-4) against the AWGN
-       bound of 3e-13 on the RTL before the leak gear of the DC estimate,
-       and 165 with a first gear of 4. Lock, AGC gain, SIG_X, QPSK and 16QAM
-       meet their checks. With the first gear of 8 of the design the row has
-       not been run.
+       64QAM part has 12 bit errors in 144,000 (8.3e-5) against the AWGN
+       bound of 3e-13, the last of them 250 superframes after the change.
+       Lock, AGC gain, SIG_X, QPSK and 16QAM meet their checks, and every
+       beat equals the bit-true model. Before the leak gear of the DC
+       estimate the row had 77 errors, and with a first gear of 4 it had 165.
      - Before the first lock the DC estimate takes in every block, so with the
        test's steady carrier phase it holds the mean of the known symbols,
        2 to 3 input LSB on three of the four rails when the lattice starts.
        At L = 96 the zones leave one block in 24 to the estimate, and at the
-       leak of 2\ :sup:`10` that the test keeps, that mean decayed over about
+       leak of 2\ :sup:`10` that the test keeps, that mean lasted through the
        400 superframes of 64QAM. The leak gear of Ingress, section 5 now
        shortens the leak from the lattice start. The test changes to 64QAM
        about 75 superframes after the lock, while the gear is still at 8, and
-       the estimate carries the noise of the few blocks it is given. On the
-       test's input the bit-true model with the gear counts 12 errors, the
-       last 250 superframes after the change, against none with the estimate
-       held at zero, 78 without the gear and 165 with a first gear of 4. On
-       a 64QAM link from reset with the same superframe at 24 dB and the
-       start-up settings (``DC_SHIFT`` 14 in tracking), bit-true model runs
-       by hand over 1,000 superframes after tracking count no error with the
-       gear against 90 without, and with a front-end offset of 6, -4, -3 and
-       5 LSB on the four rails no error against 662.
+       the estimate then also carries the noise of the few blocks it is
+       given. On the test's input the bit-true model counts no error with the
+       estimate held at zero. On a 64QAM link from reset with the same
+       superframe at 24 dB and the start-up settings (``DC_SHIFT`` 14 in
+       tracking), bit-true model runs by hand over 1,000 superframes after
+       tracking count no error with the gear against 90 without it, and with
+       a front-end offset of 6, -4, -3 and 5 LSB on the four rails no error
+       against 662.
    * - KI-51
      - ``top_fmt_offset_m16``: after QPSK to 64QAM at 26 dB, 1 bit of
        12,960 is wrong at W = 8 and none at W = 64. Lock is held, no slip is
