@@ -105,7 +105,7 @@ build:
 The rate, frequency, latency, range-limit and acquisition rows also run on
 the full build, in `make targets`.
 
-The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
+The penalty targets are met at 0.02 dB (QPSK), 0.08 dB (16QAM) and 0.28 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
 (KI-50). The third release's acquisition target is met in every format at
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
