@@ -43,11 +43,12 @@ module dl_mon_snr
   // ===========================================================================
   // S1: per-symbol correlation and energy
   // ===========================================================================
-  logic [1:0][SYMBOLS-1:0][CORR_W-1:0] corr_s1;
-  logic [1:0][SYMBOLS-1:0][  SQ_W-1:0] sq_i_s1;
-  logic [1:0][SYMBOLS-1:0][  SQ_W-1:0] sq_q_s1;
-  logic [1:0][SYMBOLS-1:0]             hdr_s1;
-  logic                                sf_s1;
+  logic [ 1:0][SYMBOLS-1:0][CORR_W-1:0] corr_s1;
+  logic [ 1:0][SYMBOLS-1:0][  SQ_W-1:0] sq_i_s1;
+  logic [ 1:0][SYMBOLS-1:0][  SQ_W-1:0] sq_q_s1;
+  logic [ 1:0][SYMBOLS-1:0]             hdr_s1;
+  logic                                 sf_s1;
+  logic [15:0]                          floor_s1;
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -87,16 +88,18 @@ module dl_mon_snr
           sq_q_s1[q][s] <= SQ_W'(r[q][s].im * r[q][s].im);
         end
       end
+      floor_s1 <= snr_floor;
     end
   end
 
   // ===========================================================================
   // S2: masked terms
   // ===========================================================================
-  logic [1:0][SYMBOLS-1:0][  CORR_W-1:0] corr_s2;
-  logic [1:0][SYMBOLS-1:0][ENERGY_W-1:0] energy_s2;
-  logic [1:0][SYMBOLS-1:0][         0:0] hdr_s2;
-  logic                                  sf_s2;
+  logic [ 1:0][SYMBOLS-1:0][  CORR_W-1:0] corr_s2;
+  logic [ 1:0][SYMBOLS-1:0][ENERGY_W-1:0] energy_s2;
+  logic [ 1:0][SYMBOLS-1:0][         0:0] hdr_s2;
+  logic                                   sf_s2;
+  logic [15:0]                            floor_s2;
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -117,6 +120,7 @@ module dl_mon_snr
               ENERGY_W'(sq_i_s1[q][s]) + ENERGY_W'(sq_q_s1[q][s]) : '0;
         end
       end
+      floor_s2 <= floor_s1;
     end
   end
 
@@ -175,6 +179,17 @@ module dl_mon_snr
     else if (step) sf_tree[TREE_LAT:1] <= sf_tree[TREE_LAT-1:0];
   end
 
+  // The floor travels with the block, so that an estimate is tested against
+  // the value active at its closing block and a commit after it waits for
+  // the next estimate.
+  logic [TREE_LAT:0][15:0] floor_tree;
+
+  assign floor_tree[0] = floor_s2;
+
+  always_ff @(posedge step_clk) begin
+    if (step || CLOCK_GATING) floor_tree[TREE_LAT:1] <= floor_tree[TREE_LAT-1:0];
+  end
+
   // ===========================================================================
   // Superframe accumulation and close
   // ===========================================================================
@@ -203,11 +218,12 @@ module dl_mon_snr
     close_ok = (hdr_next[0] == H_W'(HDR_SYMS)) && (hdr_next[1] == H_W'(HDR_SYMS));
   end
 
-  logic                close_q;
-  logic [1:0][C_W-1:0] corr_fin;
-  logic [1:0][E_W-1:0] energy_fin;
+  logic                 close_q;
+  logic [ 1:0][C_W-1:0] corr_fin;
+  logic [ 1:0][E_W-1:0] energy_fin;
+  logic [15:0]          floor_fin;
 
-  logic                acc_clk;
+  logic                 acc_clk;
 
   dl_clkgate u_acc_gate (
       .clk    (clk),
@@ -249,15 +265,17 @@ module dl_mon_snr
     if (fin_en || CLOCK_GATING) begin
       corr_fin   <= corr_next;
       energy_fin <= energy_next;
+      floor_fin  <= floor_tree[TREE_LAT];
     end
   end
 
   // ===========================================================================
   // F1: correlation squared
   // ===========================================================================
-  logic                  f1;
-  logic [1:0][RAW_W-1:0] csq_f1;
-  logic [1:0][  E_W-1:0] energy_f1;
+  logic                   f1;
+  logic [ 1:0][RAW_W-1:0] csq_f1;
+  logic [ 1:0][  E_W-1:0] energy_f1;
+  logic [15:0]            floor_f1;
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) f1 <= 1'b0;
@@ -287,6 +305,7 @@ module dl_mon_snr
         csq_f1[q]    <= RAW_W'(square);
         energy_f1[q] <= energy_fin[q];
       end
+      floor_f1 <= floor_fin;
     end
   end
 
@@ -296,6 +315,7 @@ module dl_mon_snr
   logic                      f2;
   logic [RAW_W:0]            noise_sum_f2;
   logic [    1:0][RAW_W-1:0] noise_raw;
+  logic [   15:0]            floor_f2;
 
   always_comb begin
     for (int q = 0; q < 2; q++) begin
@@ -324,8 +344,10 @@ module dl_mon_snr
   );
 
   always_ff @(posedge f2_clk) begin
-    if (f2_en || CLOCK_GATING)
+    if (f2_en || CLOCK_GATING) begin
       noise_sum_f2 <= (RAW_W + 1)'(noise_raw[0]) + (RAW_W + 1)'(noise_raw[1]);
+      floor_f2     <= floor_f1;
+    end
   end
 
   dl_clkgate u_power_gate (
@@ -400,9 +422,9 @@ module dl_mon_snr
 
   always_ff @(posedge f3_clk) begin
     if (f3_en || CLOCK_GATING) begin
-      floor_on <= snr_floor != '0;
+      floor_on <= floor_f2 != '0;
       for (int q = 0; q < 2; q++) begin
-        floor_prod[q] <= snr_floor * noise[q][PWR_W-1:0];
+        floor_prod[q] <= floor_f2 * noise[q][PWR_W-1:0];
         sig_f3[q]     <= sig[q][PWR_W-1:0];
       end
     end
