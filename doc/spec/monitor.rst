@@ -376,9 +376,11 @@ The SNR test of a used estimate fails when ``snr_floor`` is not zero and, for
 X or Y, ``SIG_q * 256 < snr_floor * NOISE_q``, so ``snr_floor`` is a linear
 power ratio with 8 fractional bits. A failed test restarts the state machine
 at the step of block ``b + SNR_LAT`` if it is then in ACQ_TRACK, where ``b``
-is the block at which the estimate closed. The latencies are given in the
-following table, with ``TL = ceil(log2(SYMBOLS)/2)`` the depth of the adder
-tree.
+is the block at which the estimate closed. The test uses the ``snr_floor``
+of the step of block ``b``. A commit whose target is block ``b`` or later
+therefore applies first to the next estimate, even when it takes effect
+before the restart step. The latencies are given in the following table,
+with ``TL = ceil(log2(SYMBOLS)/2)`` the depth of the adder tree.
 
 .. list-table:: Estimator latencies in blocks
    :header-rows: 1
