@@ -330,6 +330,92 @@ module tb_mon;
   endtask
 
   // ===========================================================================
+  // SNR floor committed between the close of an estimate and its test
+  // ===========================================================================
+  localparam int HDR_BLOCKS = 64 / SYMBOLS;
+  localparam int SF_BLOCKS = HDR_BLOCKS + 8;
+  localparam int SNR_LAT = 7 + ($clog2(SYMBOLS) + 1) / 2;
+
+  task automatic run_snr_commit(int target_offset, string name);
+    int first_close;
+    int tested_close;
+    int restart_step;
+    int tracking;
+    first_close                = SF_BLOCKS + HDR_BLOCKS - 1;
+    tested_close               = first_close + SF_BLOCKS;
+    restart_step               = -1;
+    tracking                   = 0;
+
+    rst_n                      = 1'b0;
+    dp_rst_n                   = 1'b0;
+    cfg_if.cfg                 = '0;
+    cfg_if.cfg.fmt             = FMT_QPSK;
+    cfg_if.cfg.ted_lock_thresh = 8'd10;
+    cfg_if.cfg.nv_default      = 16'd100;
+    for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
+    cfg_if.pend         = 1'b0;
+    cfg_if.smp_pend     = 1'b0;
+    cfg_if.target       = '0;
+    frm_if.step         = 1'b0;
+    frm_if.sb           = '0;
+    frm_if.valid        = 1'b0;
+    frm_if.sf_start     = 1'b0;
+    frm_if.abort        = 1'b0;
+    frm_if.r            = '0;
+    frm_if.dec          = '0;
+    frm_if.ksb          = '0;
+    err_if.valid        = 1'b0;
+    err_if.e            = '0;
+    stat_if.agc_settled = 1'b1;
+    stat_if.frame_lock  = 1'b1;
+    stat_if.foe_loaded  = 1'b1;
+    stat_if.foe_perr    = '0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    rst_n                = 1'b1;
+    dp_rst_n             = 1'b1;
+
+    // The floor applies after block first_close + target_offset
+    cfg_if.cfg.snr_floor = 16'h0100;
+    cfg_if.pend          = 1'b1;
+    cfg_if.target        = seq_t'(first_close + target_offset);
+
+    for (int k = 0; k < tested_close + SNR_LAT + 8; k++) begin
+      int position;
+      @(posedge clk);
+      #0.5;
+      if (ctl_if.state == ACQ_TRACK) tracking = 1;
+      if (tracking != 0 && restart_step < 0 && ctl_if.state == ACQ_AGC) restart_step = k - 1;
+      if (k > first_close + target_offset) cfg_if.pend = 1'b0;
+
+      // Header blocks whose correlation cancels, so every estimate is all noise
+      position        = k % SF_BLOCKS;
+      frm_if.step     = 1'b1;
+      frm_if.sb.live  = 1'b1;
+      frm_if.sb.seq   = seq_t'(k);
+      frm_if.valid    = 1'b1;
+      frm_if.sf_start = (position == 0);
+      for (int q = 0; q < 2; q++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          frm_if.r[q][n].re      = SYM_W'(64);
+          frm_if.r[q][n].im      = '0;
+          frm_if.ksb[q][n].mark  = (position < HDR_BLOCKS) ? MARK_HEADER : MARK_DATA;
+          frm_if.ksb[q][n].known = {1'b0, n[0]};
+        end
+      end
+    end
+    @(posedge clk);
+    #0.5;
+    frm_if.step  = 1'b0;
+    frm_if.valid = 1'b0;
+    cfg_if.pend  = 1'b0;
+
+    if (restart_step == tested_close + SNR_LAT) passed++;
+    else failed++;
+    $display("%s: restart in step %0d, expected %0d", name, restart_step, tested_close + SNR_LAT);
+  endtask
+
+  // ===========================================================================
   // Test list
   // ===========================================================================
   initial begin
@@ -371,6 +457,11 @@ module tb_mon;
     run_lock(2, 4, 30, 500, 120, 80, 0, "lock_64qam");
     run_lock(1, 3, 0, 1000, 1000, 40, 50, "rde_timeout");
     run_lock(2, 1, 200, 50, 10, 1000, 60, "foe_da_timeout");
+
+    // A floor committed after an estimate closed waits for the next estimate
+    for (int offset = 0; offset < SNR_LAT; offset++) begin
+      run_snr_commit(offset, $sformatf("snr_commit_after_close_%0d", offset));
+    end
 
     $fclose(log_fd);
     $display("TEST tb_mon: %0d passed, %0d failed", passed, failed);
