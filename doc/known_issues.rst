@@ -363,7 +363,19 @@ The following table lists the tests that fail and the targets not met.
      - The model restarts at cycle 4590 after 2175 beats and reacquires at
        cycle 5656. The first beat that differs is beat 2179, where the RTL
        beat carries the slots of the model beat from its fifth slot on, so
-       the output is four slots ahead of the model. Not traced further.
+       the output is four slots ahead of the model. The RTL was at fault.
+       dl_mon_snr read ``snr_floor`` from the live setting at its F3 stage,
+       about eight steps after the closing block of the estimate, so the
+       estimate that closed just before the commit of 0xFF00 already failed
+       and the acquisition restarted one superframe early. A copy of the
+       model that reads the floor at that stage reproduced all 2,390 beats
+       of the run. The floor now travels with the block down the estimator
+       pipeline, and the Monitor specification (Power Estimates) states that
+       an estimate is tested against the floor of the step of its closing
+       block. ``unit_mon`` checks a commit 0 to SNR_LAT - 1 blocks after a
+       close, and fails on the old RTL. ``top_reconf_acq`` passes on the
+       fix, but the full-build row has not been run on it, so it stays
+       listed.
    * - KI-232
      - ``top_reconf_length``: P and M committed in tracking for a superframe
        of 320 symbols, while the transmitter sends 256, leave the
