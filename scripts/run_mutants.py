@@ -97,17 +97,22 @@ def run_row(row, build_root, timeout):
     return row, "survived", "the test passed with the fault in place"
 
 
-def equivalence(config):
-    # A survivor counts only if eqy proves the mutated function equal
+def equivalence(config, mutant_tree):
+    # A survivor counts only if eqy proves the mutated function equal. A
+    # configuration that reads the mutated unit itself names its copy of the
+    # tree as @MUTANT@.
     folder = ROOT / "dv" / "mutants" / "eqy"
     work = pathlib.Path("/tmp") / f"eqy_{pathlib.Path(config).stem}_{os.getpid()}"
+    filled = work.with_suffix(".eqy")
+    filled.write_text((folder / config).read_text().replace("@MUTANT@", str(mutant_tree)))
     try:
-        result = subprocess.run(["eqy", "-f", config, "-d", str(work)], cwd=folder,
+        result = subprocess.run(["eqy", "-f", str(filled), "-d", str(work)], cwd=folder,
                                 stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=600)
     except subprocess.TimeoutExpired:
         return "timeout", f"eqy did not finish {config} in 600 s"
     finally:
         shutil.rmtree(work, ignore_errors=True)
+        filled.unlink(missing_ok=True)
     if result.returncode == 0:
         return "equivalent", f"proved by {config}"
     return "unproved", f"eqy did not prove {config}"
@@ -140,7 +145,7 @@ def main():
             row, outcome, note = future.result()
             resolution = row.get("resolution", "")
             if outcome == "survived" and resolution.startswith("eqy:"):
-                outcome, note = equivalence(resolution[4:])
+                outcome, note = equivalence(resolution[4:], build_root / row["id"])
             if outcome == "killed":
                 killed += 1
             elif outcome == "equivalent":
