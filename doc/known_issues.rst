@@ -508,26 +508,22 @@ are not yet fixed.
        and 24 taps give 3.53e-3 and 3.83e-3, and step shifts 12 and 13 give
        4.00e-3 and 4.03e-3, so the taps are not what limits it.
    * - KI-90
-     - Mutant M84 survives every test that was run against it. M86 is
-       killed by ``top_frame_relock``.
-     - M84 makes the dl_frame output path wait one more step after a reset
-       before it passes the segment buffer on (``>`` for ``>=`` in the fill
-       test), so the first record written after the reset is replaced by
-       zeros. That record is the first block from dl_cpr, which is void with
-       every output zero for its first ``LAT_CPR`` steps after a reset
-       (Carrier Recovery, section 3.8), so the fault cannot be seen at the
-       ports of dl_frame or dl_top. It survived ``unit_frame`` and, with the
-       fault applied to a copy, ``top_smoke``, ``top_reset_dp``,
-       ``top_reset_edges``, ``top_reset_rst``, ``top_dr14``,
-       ``top_reconf_frame``, ``top_slip_slow``, ``top_slip_fast`` and
-       ``top_frame_loss``. eqy cannot prove it, because the two fill tests
-       differ in one state. A proof needs the dl_cpr reset behaviour as an
-       assumption and has not been written. M86 turns the expected block of
-       a new candidate in VERIFY (a first detection at another lane of the
-       expected block) into a block already passed, so the controller waits
-       for the sequence number to wrap. ``top_frame_relock`` drives that path
-       and fails with the fault: no lock within 4,128 cycles of the structure
-       change against its bound of 4,000, where the design locks after 518.
+     - Mutant M84 is proved equivalent only under an assumption on the
+       input of dl_frame, the void blocks that dl_cpr sends after a reset.
+       No test at the ports of dl_top can kill it.
+     - M84 (``>`` for ``>=`` in the fill test of the dl_frame output path)
+       raises ``align_live`` one step later after a reset. ``align_live``
+       only steps the configuration match of the rotator, so the fault
+       would lose a commit whose target is the block shown on ``in`` in the
+       second step after the reset. dl_cpr leaves reset together with
+       dl_frame, and its first ``LAT_CPR`` blocks are void (Carrier
+       Recovery, section 3.8), so that block is never live. The Superframe
+       Handling section does not state this for the inputs of dl_frame.
+       ``m84.eqy`` proves ``align_live`` of dl_frame_path equal in the full
+       build with this assumption, and ``make mutants`` runs it. The same
+       harness passes in the reduced build when run by hand, and it fails in
+       both builds when only the first block after the reset is void. M84
+       survived ``unit_frame`` and nine top-level tests.
    * - KI-130
      - The FEC sink of the testbench aligns a superframe to any logged
        superframe with at most 40 % of its compared bits wrong, and keeps
@@ -567,21 +563,19 @@ are not yet fixed.
        ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
        these each run reaches.
    * - KI-151
-     - Of the mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
-       dl_grad_corr and dl_ingress_dc since the table was last drawn, M92,
-       M95, M96, M97 and M98 are killed and in CI. M93 and M94 survive
-       ``unit_eq``. M97 survived ``unit_ingress`` and is killed by
-       ``unit_ingress_ungated``.
-     - M93 turns the saturation test ``value > ACC_MAX`` of dl_grad_corr into
-       ``>=``, and M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in its
-       step shift. Each differs only at the boundary value, where the result
-       is the same if the other branch gives ``ACC_MAX`` or a shift by zero
-       there. M97 makes the DC register of dl_ingress_dc load only on an
-       update, which a gated bank does anyway, so only the ungated build can
-       show it. No eqy proof has been written for M93 or M94. The rows of
-       dl_grad_corr name ``unit:eq``, which compares the equalizer loop with
-       the bit-true model. The lines added to dl_csr and dl_pkg gave no
-       candidate line.
+     - Mutant M94 is killed only by the full-build equalizer testbench
+       ``unit_eq_full``, which ``make test`` does not run.
+     - M94 turns ``mu <= TAP_LSB`` into ``mu < TAP_LSB`` in the step shift
+       of dl_grad_corr, so a step shift of 14 takes the rounding branch. Its
+       rounding term is then shifted by 31 places, which leaves it zero in
+       the 29-bit step word of the reduced build and sets the sign bit of
+       the 32-bit word of the full build, where every step saturates. The
+       row therefore names ``unit:eq_full``, whose second segment adapts
+       with a step shift of 14 and fails 5,412 of 73,788 comparisons with
+       the bit-true model. ``make mutants`` builds that testbench for this
+       row. M93 returns ``ACC_MAX`` for a step equal to ``ACC_MAX`` on either
+       branch and is proved equivalent for the step width of every build by
+       ``m93.eqy``.
    * - KI-160
      - The peak memory that ``syn/run_unit.sh`` records for a stopped
        synthesis run can be far below the real one.
