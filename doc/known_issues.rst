@@ -710,7 +710,7 @@ are not yet fixed.
        second step after the reset. dl_cpr leaves reset together with
        dl_frame, and its first ``LAT_CPR`` blocks are void (Carrier
        Recovery, section 3.8), so that block is never live. The Superframe
-       Handling section does not state this for the inputs of dl_frame.
+       Handling specification states this as an input rule of dl_frame.
        ``m84.eqy`` proves ``align_live`` of dl_frame_path equal in the full
        build with this assumption, and ``make mutants`` runs it. The same
        harness passes in the reduced build when run by hand, and it fails in

@@ -25,6 +25,11 @@ by the lock controller, casts no rotation votes and is never valid on ``out``.
 The output ``sb`` and ``ksb`` are all zeros until the output path has filled
 after a reset, which takes ``LAT_FRAME`` steps.
 
+dl_frame shares the datapath reset with dl_cpr, whose stages clear ``sb`` on
+reset (Carrier Recovery, section 3.8). The first ``LAT_CPR`` blocks that reach
+dl_frame after either reset are therefore void, and the output path may take
+them as void without looking at their contents.
+
 Superframe
 ----------
 
