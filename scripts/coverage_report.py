@@ -38,8 +38,12 @@ def merge(build, merged):
     return info, len(data)
 
 
+# A rule is a file pattern, or <file>:<line> or <file>:<line>:<kind> for the
+# points of one source line. A line rule that matches no point fails, so that
+# it cannot drift onto other code when the file changes.
 def tally(info, excluded):
     counts = collections.defaultdict(lambda: collections.Counter())
+    used = set()
     source = None
     for line in info.read_text().splitlines():
         if line.startswith("SF:"):
@@ -51,8 +55,14 @@ def tally(info, excluded):
             continue
         if any(fnmatch.fnmatch(source, rule) for rule in excluded):
             continue
-        _, _, name, hits = line[5:].split(",", 3)
+        line_number, _, name, hits = line[5:].split(",", 3)
         kind = "toggle" if "->" in name else name.split(":", 1)[0]
+        point = f"{source}:{line_number}:{kind}"
+        matched = [rule for rule in excluded if ":" in rule and
+                   (fnmatch.fnmatch(point, rule) or fnmatch.fnmatch(point, rule + ":*"))]
+        if matched:
+            used.update(matched)
+            continue
         if kind in LINE_KINDS:
             group = "line"
         elif kind in BRANCH_KINDS:
@@ -66,6 +76,9 @@ def tally(info, excluded):
         for key in (unit, "total"):
             counts[key][group + "_all"] += 1
             counts[key][group + "_hit"] += hit
+    stale = [rule for rule in excluded if ":" in rule and rule not in used]
+    if stale:
+        sys.exit(f"exclusion rules that match no coverage point: {', '.join(stale)}")
     return counts
 
 
