@@ -161,8 +161,10 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - smoke
      - QPSK, CMA, Viterbi-Viterbi at 2.0 samples per symbol from reset to
        tracking, 40 superframes, BER within the AWGN curve at Eb/N0 less
-       1.5 dB, no slip, two tap snapshots, model match.
-     - every acquisition state, tap snapshot
+       1.5 dB, no slip, two tap snapshots, model match. The row
+       ``top_smoke_taps4`` programs EQ_CTRL.NUM_TAPS to 4, which the
+       equalizer clamps to 8, with the same checks.
+     - every acquisition state, tap snapshot, tap count below 8
      -
    * - backpressure
      - No drop at 92% random ready. A 120-cycle stall fills the FIFO: drop
@@ -443,7 +445,10 @@ Coverage
 branch, toggle and functional coverage, merges the ``coverage.dat`` of every
 run and reports the figures per unit with ``scripts/coverage_report.py``. Line
 and branch coverage of the RTL must each reach 90 %. The bound checker
-modules are left out, as ``dv/coverage/exclusions.txt`` states. A bin left
+modules are left out, as ``dv/coverage/exclusions.txt`` states. The same
+file names single lines that no run of the reduced build can reach, such as
+the tap-count rounding of dl_mimo, which needs MAX_TAPS above 8. A line rule
+that matches no coverage point fails the report. A bin left
 empty fails the report unless ``dv/coverage/holes.txt`` gives its reason, with
 the row of ``dv/targets.txt`` or the missing test that would hit it.
 
