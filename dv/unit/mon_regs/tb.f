@@ -1,0 +1,5 @@
++define+DL_REDUCED
+-f rtl/dl_common.f
+-f rtl/mon/mon.f
+-f rtl/mon/sva.f
+dv/unit/mon_regs/tb_mon_regs.sv
