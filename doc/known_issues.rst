@@ -393,19 +393,23 @@ are not yet fixed.
      - Part of the functional coverage stays empty in ``make test``, and
        every empty bin is listed with its reason in
        ``dv/coverage/holes.txt``.
-     - The cover points now include the rate and carrier offset of the
+     - The cover points include the rate and carrier offset of the
        stimulus, the acquisition states entered and the restarts from each
        state, N_samp crossed with the tap count, the shadowed registers
        committed in tracking, the format crossed with the error mode and the
        estimator per format, the sticky bits, the interrupt and counter
        saturation. The empty bins are settings of the full build (taps above
-       8, N_samp above 4, hit by the ``top_prune_full_*`` rows of
-       ``make targets``), stimuli and timeouts that no row drives (a negative
-       offset up to half the range or beyond it, a timeout in ACQ_AGC,
-       ACQ_TIMING, ACQ_CMA or ACQ_RDE, a saturated counter). In ``make
-       coverage`` on the merged tree 115 of the 141 bins were hit. A failing
-       run writes no coverage data, so the rows listed as failing add
-       nothing until they pass.
+       8, N_samp above 4, hit by the ``top_prune_full_*`` rows of ``make
+       targets``), a step shift above 13, which no row runs, and a negative
+       offset beyond the range, which only ``top_rate_limit_foe_neg`` of
+       ``make targets`` runs because it takes about five minutes. The state timeouts, a
+       saturated counter (CNT_ACQ.RESTART) and a negative offset up to half
+       the range are hit by ``top_acq_timeout_*`` and
+       ``top_rate_225_qpsk_neg``. In a merge of the ``make coverage`` data of
+       the clean-clone run with runs of the rows added since, made by hand
+       on the instrumented build, 121 of the 141 bins were hit.
+       A failing run writes no coverage data, so the rows listed as failing
+       add nothing until they pass.
    * - KI-46
      - A ``CPR.BPS`` change committed within 96 symbols of a format change or
        of another ``CPR.BPS`` change gives wrong search window sums near
@@ -546,26 +550,33 @@ are not yet fixed.
        other class function whose result is a member that it reads. Module
        functions and the RTL were not searched for the pattern.
    * - KI-150
-     - Monitor behaviour that no test drives through the ports of dl_top.
-       dl_mon reached 58.0 % toggle coverage in ``make coverage`` on the
-       merged tree: dl_mon_events (counters and sticky bits) 13.7 %, dl_mon
-       39.7 %, dl_mon_snr 69.4 % and dl_mon_sum 77.5 % of their toggle
-       points. Most of the missing toggles are the upper bits of the 16-bit
-       counters, which stay small in every test.
-     - From the register map the following is not exercised: saturation of
-       every counter at 0xFFFF, including SLIP_SYMS stepping past the limit by
-       several symbols (the fastest counter, FIFO_DROP, counts one drop per
-       superframe, so 65,535 take over four million cycles); a
-       CNT_CLEAR in the same cycle as a count, and a W1C in the same cycle
-       as the event of its bit, where the specification lets the clear and
-       the event win; LOAD_DONE and FOE_CLAMP (KI-62) are never checked as
-       set; NV against SIG and NOISE and the SNR floor against the power
-       registers are not compared. The interrupt combinations of mask and
-       W1C, NV_DEFAULT before the first estimate, NV_UPDATE, EST_COUNT,
-       HDR_SEEN, the FIFO_DROP count and CNT_CLEAR are checked by
-       ``top_irq_mask`` and ``top_cnt_drop``. The cover points
-       ``cg_status_set``, ``cg_counter_full`` and ``cg_irq`` show which of
-       these each run reaches.
+     - Monitor behaviour that the top-level tests reach only in part. Many
+       of the toggle points of dl_mon that no run reaches are the upper bits
+       of the counters in the top-level instances, the upper bits of the
+       counter increments and of EST_COUNT, and the ERR_STATUS bits that
+       hold no field.
+     - Saturation of every counter at 0xFFFF (SLIP_SYMS stepping past the
+       limit by four symbols and held under steps of 255, CYCLE_SLIP
+       counting two at a time), a CNT_CLEAR in
+       the same cycle as a count of every counter, a W1C in the same cycle as
+       the event of its bit (the event wins), LOAD_DONE and FOE_CLAMP set,
+       ``irq`` one cycle after a sticky bit and its mask, SIG, NOISE, NV and
+       the SNR floor against the integer forms of the Monitor section
+       (including NV at 1 and at 0xFFFF) are checked only in the dl_mon
+       unit testbench (``unit_mon_regs``), because 65,535 counts of the
+       fastest event take over four million cycles at the top and the cycle
+       of an event cannot be aimed from the APB port. At the top,
+       ``top_acq_timeout_agc`` takes CNT_ACQ.RESTART to 0xFFFF and clears it
+       while it counts, ``top_rate_limit_foe`` checks FOE_CLAMP and
+       ``top_irq_mask`` and ``top_cnt_drop`` check the interrupt combinations
+       of mask and W1C, NV_DEFAULT before the first estimate, NV_UPDATE,
+       EST_COUNT, HDR_SEEN, the FIFO_DROP count and CNT_CLEAR. In the merge
+       of KI-34 dl_mon reached 61.2 % of its toggle points (58.1 % in
+       ``make coverage`` of the clean-clone run): dl_mon_events 22.3 %,
+       dl_mon 39.8 %, dl_mon_snr 72.6 % and dl_mon_sum 78.8 %. The instance
+       of ``unit_mon_regs`` alone reaches 76.5 %, and the figure counts every
+       instance, of which those of the top keep the upper counter bits at
+       zero.
    * - KI-151
      - Of the mutant rows M92 to M98, drawn on the lines added to dl_foe_da,
        dl_grad_corr and dl_ingress_dc since the table was last drawn, M92,

@@ -345,6 +345,18 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        state path seen.
      - acquisition paths
      - DR-15
+   * - acq_timeout
+     - ACQ_TIME of one state (``+state``: agc, timing, cma or rde) gets a
+       timeout (``+timeout``) 64 steps below its dwell, so the state can end
+       only by its timeout. The machine restarts at least four times and
+       never passes the state, ACQ_TIMEOUT, ACQ_RESTART and the interrupt
+       are set, TRACK is not. With ``+saturate`` and a timeout of 1 in
+       ACQ_AGC every step restarts, CNT_ACQ.RESTART reaches 0xFFFF and stays
+       there, and CNT_CLEAR starts it again from zero. The link then reaches
+       tracking with the timing restored under ``DP_RESET``. No model
+       compare.
+     - state timeouts, counter saturation
+     -
    * - reconf_eq, reconf_ingress, reconf_acq, reconf_frame, reconf_fmt
      - Settings committed in tracking, grouped by unit: tap count, N_samp,
        step shift, leakage, freeze, centroid, guard, window, estimator,
@@ -626,6 +638,25 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - reduced
      - Passed. 313 drops for 20,002 input blocks (312 superframes) in the
        hold, run by hand on the instrumented build.
+   * - acq_timeout
+     - reduced
+     - Passed in the four rows, run by hand on the instrumented build. Four
+       restarts from ACQ_TIMING by cycle 700, from ACQ_CMA by 2,160 and from
+       ACQ_RDE by 7,160. With a timeout of 1 in ACQ_AGC, CNT_ACQ.RESTART
+       reached 0xFFFF at cycle 82,244 and held there. Tracking after the
+       restore in each row, for 16QAM after two ACQ_FOE_DA timeouts.
+   * - rate, ``top_rate_225_qpsk_neg``
+     - reduced
+     - Passed. BER 1.14e-3, FOE_STAT -659 for -655.4, run by hand on the
+       instrumented build.
+   * - smoke, ``top_smoke_taps4``
+     - reduced
+     - Passed, BER 1.51e-3, model match, run by hand on the instrumented
+       build.
+   * - rate_limit, ``top_rate_limit_foe_neg``
+     - reduced
+     - Passed. 22 restarts in 150,158 cycles through the state timeouts,
+       run by hand on the instrumented build.
    * - frame_relock
      - reduced
      - Passed. Lock 518 cycles after the structure change, run by hand on

@@ -168,5 +168,119 @@ task automatic test_cnt_drop();
   check(get(word, "ERR_FIFO_DROP") == 1, "CNT_CLEAR leaves the sticky bits");
 endtask
 
+// ===========================================================================
+// acq_timeout: a state whose timeout is shorter than its dwell
+// ===========================================================================
+// ACQ_TIME[+state] gets a dwell 64 steps above its timeout, so the state
+// can only end by the timeout whatever its lock test says, and the machine
+// restarts from it for as long as the setting stands. A timeout of 1 in
+// ACQ_AGC restarts in every step, which takes CNT_ACQ.RESTART to 0xFFFF in
+// about 65,535 steps (+saturate). The normal timing is then restored under
+// a datapath reset and the link must reach tracking.
+function automatic int state_code(string name);
+  case (name)
+    "agc":    return int'(regs.get("DL_ACQ_AGC"));
+    "timing": return int'(regs.get("DL_ACQ_TIMING"));
+    "cma":    return int'(regs.get("DL_ACQ_CMA"));
+    "rde":    return int'(regs.get("DL_ACQ_RDE"));
+    "frame":  return int'(regs.get("DL_ACQ_FRAME"));
+    "foe_da": return int'(regs.get("DL_ACQ_FOE_DA"));
+    default:  return -1;
+  endcase
+endfunction
+
+task automatic test_acq_timeout();
+  string         state_name;
+  int            state;
+  int            timeout;
+  int            path       [$];
+  int            highest;
+  bit            tracking;
+  bit            saturate;
+  longint        start;
+  longint        restarts;
+  longint        value;
+  logic   [31:0] word;
+  logic   [31:0] normal;
+  if (!$value$plusargs("state=%s", state_name)) state_name = "agc";
+  if (!$value$plusargs("timeout=%d", timeout)) timeout = 32;
+  saturate = $test$plusargs("saturate");
+  state    = state_code(state_name);
+  check(state >= 0, {"known state ", state_name});
+  if (state < 0) return;
+
+  rate_setup();
+  fiber.freq_offset = freq_offset;
+  write_format(fmt_code);
+  rate_registers();
+  bus.read(addr_of("ACQ_TIME", state), normal);
+  bus.write(addr_of("ACQ_TIME", state), put("ACQ_TIME_DWELL", timeout + 64) | put(
+            "ACQ_TIME_TIMEOUT", timeout));
+  configure_link();
+  wr("IRQ_MASK", mask_of("ERR_ACQ_TIMEOUT"));
+  irq_seen  = 0;
+  irq_watch = 1;
+  start_link(1);
+
+  // Restarts from the state, never past it
+  start    = cycle;
+  restarts = 0;
+  highest  = 0;
+  while (cycle - start < 100000 && restarts < 4) begin
+    rd_field("STATUS", "STATUS_ACQ_STATE", value);
+    if (path.size() == 0 || path[$] != int'(value)) path.push_back(int'(value));
+    if (int'(value) > highest) highest = int'(value);
+    read_counter("CNT_ACQ", "RESTART", restarts);
+    wait_cycles(16);
+  end
+  $display("INFO acq_timeout %s: %0d restarts by cycle %0d, states %s", state_name, restarts,
+           cycle - start, path.size() > 40 ? "(many)" : path_text(path));
+  check(restarts >= 4, $sformatf("%s: %0d restarts counted", state_name, restarts));
+  check(highest == state, $sformatf(
+        "%s: highest state %0d, expected %0d", state_name, highest, state));
+  rd("ERR_STATUS", word);
+  check(get(word, "ERR_ACQ_TIMEOUT") == 1 && get(word, "ERR_ACQ_RESTART") == 1, {
+        state_name, ": ACQ_TIMEOUT and ACQ_RESTART set"});
+  check(get(word, "ERR_TRACK") == 0, {state_name, ": tracking never entered"});
+  check(get(word, "ERR_SLIP_BURST") == 0 && get(word, "ERR_SNR_LOW") == 0, {
+        state_name, ": no other restart cause"});
+  check(irq_seen, {state_name, ": timeout interrupt raised"});
+  read_counter("CNT_LOCK", "LOCK", value);
+  check(value == 0, $sformatf("%s: CNT_LOCK.LOCK is 0 (%0d)", state_name, value));
+
+  // Restart counter held at its limit, then cleared while it still counts
+  if (saturate) begin
+    while (cycle - start < 400000 && restarts != 16'hFFFF) begin
+      wait_cycles(1024);
+      read_counter("CNT_ACQ", "RESTART", restarts);
+    end
+    $display("INFO acq_timeout %s: CNT_ACQ.RESTART %0d at cycle %0d", state_name, restarts,
+             cycle - start);
+    check(restarts == 16'hFFFF, $sformatf("%s: restart counter reaches 0xFFFF", state_name));
+    wait_cycles(2000);
+    read_counter("CNT_ACQ", "RESTART", restarts);
+    check(restarts == 16'hFFFF, $sformatf(
+          "%s: restart counter held at 0xFFFF (%0d)", state_name, restarts));
+    wr("CTRL", put("CTRL_CNT_CLEAR", 1));
+    read_counter("CNT_ACQ", "RESTART", restarts);
+    check(restarts < 64, $sformatf("%s: CNT_CLEAR restarts the count (%0d)", state_name, restarts));
+    wait_cycles(200);
+    read_counter("CNT_ACQ", "RESTART", value);
+    check(value > restarts, $sformatf(
+          "%s: counting goes on after the clear (%0d)", state_name, value));
+  end
+
+  // Normal timing restored: the link acquires
+  irq_watch = 0;
+  bus.write(addr_of("ACQ_TIME", state), normal);
+  dp_reset_pulse(4);
+  wr("ERR_STATUS", 32'hFFFF_FFFF);
+  wait_track_path(200000, tracking, path);
+  $display("INFO acq_timeout %s: states %s after the restore", state_name, path_text(path));
+  check(tracking, {state_name, ": tracking after the timing is restored"});
+  wr("IRQ_MASK", 32'h0);
+endtask
+
 `DL_TOP_TEST(irq_mask)
 `DL_TOP_TEST(cnt_drop)
+`DL_TOP_TEST(acq_timeout)
