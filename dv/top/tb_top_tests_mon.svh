@@ -171,12 +171,13 @@ endtask
 // ===========================================================================
 // acq_timeout: a state whose timeout is shorter than its dwell
 // ===========================================================================
-// ACQ_TIME[+state] gets a dwell 64 steps above its timeout, so the state
-// can only end by the timeout whatever its lock test says, and the machine
-// restarts from it for as long as the setting stands. A timeout of 1 in
-// ACQ_AGC restarts in every step, which takes CNT_ACQ.RESTART to 0xFFFF in
-// about 65,535 steps (+saturate). The normal timing is then restored under
-// a datapath reset and the link must reach tracking.
+// The ACQ_TIME word of the state named by +state gets a dwell 64 steps
+// above its timeout, so the state can only end by the timeout whatever its
+// lock test says, and the machine restarts from it for as long as the
+// setting stands. A timeout of 1 in ACQ_AGC restarts in every step, which
+// takes CNT_ACQ.RESTART to 0xFFFF in about 65,535 steps (+saturate). The
+// normal timing is then restored under a datapath reset and the link must
+// reach tracking.
 function automatic int state_code(string name);
   case (name)
     "agc":    return int'(regs.get("DL_ACQ_AGC"));
