@@ -402,14 +402,14 @@ are not yet fixed.
        8, N_samp above 4, hit by the ``top_prune_full_*`` rows of ``make
        targets``), a step shift above 13, which no row runs, and a negative
        offset beyond the range, which only ``top_rate_limit_foe_neg`` of
-       ``make targets`` runs because it takes about five minutes. The state timeouts, a
-       saturated counter (CNT_ACQ.RESTART) and a negative offset up to half
-       the range are hit by ``top_acq_timeout_*`` and
+       ``make targets`` runs because it takes several minutes. The state
+       timeouts, a saturated counter (CNT_ACQ.RESTART) and a negative offset
+       up to half the range are hit by ``top_acq_timeout_*`` and
        ``top_rate_225_qpsk_neg``. In a merge of the ``make coverage`` data of
        the clean-clone run with runs of the rows added since, made by hand
-       on the instrumented build, 121 of the 141 bins were hit.
-       A failing run writes no coverage data, so the rows listed as failing
-       add nothing until they pass.
+       on the instrumented build, 121 of the 141 bins were hit. A failing
+       run writes no coverage data, so the rows listed as failing add
+       nothing until they pass.
    * - KI-46
      - A ``CPR.BPS`` change committed within 96 symbols of a format change or
        of another ``CPR.BPS`` change gives wrong search window sums near
