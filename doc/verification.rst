@@ -177,8 +177,10 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - smoke
      - QPSK, CMA, Viterbi-Viterbi at 2.0 samples per symbol from reset to
        tracking, 40 superframes, BER within the AWGN curve at Eb/N0 less
-       1.5 dB, no slip, two tap snapshots, model match.
-     - every acquisition state, tap snapshot
+       1.5 dB, no slip, two tap snapshots, model match. The row
+       ``top_smoke_taps4`` programs EQ_CTRL.NUM_TAPS to 4, which the
+       equalizer clamps to 8, with the same checks.
+     - every acquisition state, tap snapshot, tap count below 8
      -
    * - backpressure
      - No drop at 92% random ready. A 120-cycle stall fills the FIFO: drop
@@ -363,6 +365,18 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        state path seen.
      - acquisition paths
      - DR-15
+   * - acq_timeout
+     - ACQ_TIME of one state (``+state``: agc, timing, cma or rde) gets a
+       timeout (``+timeout``) 64 steps below its dwell, so the state can end
+       only by its timeout. The machine restarts at least four times and
+       never passes the state, ACQ_TIMEOUT, ACQ_RESTART and the interrupt
+       are set, TRACK is not. With ``+saturate`` and a timeout of 1 in
+       ACQ_AGC every step restarts, CNT_ACQ.RESTART reaches 0xFFFF and stays
+       there, and CNT_CLEAR starts it again from zero. The link then reaches
+       tracking with the timing restored under ``DP_RESET``. No model
+       compare.
+     - state timeouts, counter saturation
+     -
    * - reconf_eq, reconf_ingress, reconf_acq, reconf_frame, reconf_fmt
      - Settings committed in tracking, grouped by unit: tap count, N_samp,
        step shift, leakage, freeze, centroid, guard, window, estimator,
@@ -610,7 +624,10 @@ Coverage
 branch, toggle and functional coverage, merges the ``coverage.dat`` of every
 run and reports the figures per unit with ``scripts/coverage_report.py``. Line
 and branch coverage of the RTL must each reach 90 %. The bound checker
-modules are left out, as ``dv/coverage/exclusions.txt`` states. A bin left
+modules are left out, as ``dv/coverage/exclusions.txt`` states. The same
+file names single lines that no run of the reduced build can reach, such as
+the tap-count rounding of dl_mimo, which needs MAX_TAPS above 8. A line rule
+that matches no coverage point fails the report. A bin left
 empty fails the report unless ``dv/coverage/holes.txt`` gives its reason, with
 the row of ``dv/targets.txt`` or the missing test that would hit it.
 
@@ -788,6 +805,25 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - reduced
      - Passed. 313 drops for 20,002 input blocks (312 superframes) in the
        hold, run by hand on the instrumented build.
+   * - acq_timeout
+     - reduced
+     - Passed in the four rows, run by hand on the instrumented build. Four
+       restarts from ACQ_TIMING by cycle 700, from ACQ_CMA by 2,160 and from
+       ACQ_RDE by 7,160. With a timeout of 1 in ACQ_AGC, CNT_ACQ.RESTART
+       reached 0xFFFF at cycle 82,244 and held there. Tracking after the
+       restore in each row, for 16QAM after two ACQ_FOE_DA timeouts.
+   * - rate, ``top_rate_225_qpsk_neg``
+     - reduced
+     - Passed. BER 1.14e-3, FOE_STAT -659 for -655.4, run by hand on the
+       instrumented build.
+   * - smoke, ``top_smoke_taps4``
+     - reduced
+     - Passed, BER 1.51e-3, model match, run by hand on the instrumented
+       build.
+   * - rate_limit, ``top_rate_limit_foe_neg``
+     - reduced
+     - Passed. 22 restarts in 150,158 cycles through the state timeouts,
+       run by hand on the instrumented build.
    * - frame_relock
      - reduced
      - Passed. Lock 518 cycles after the structure change, run by hand on
