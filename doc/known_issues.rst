@@ -545,8 +545,9 @@ are not yet fixed.
        latency rows check the bit errors of every phase. The 83 reduced
        top-level rows of ``dv/tests.txt`` gave the same outcomes, failure
        lines and bit-error counts as on the previous testbench, with no
-       sink error. ``top_smoke_ungated`` and the rows of ``dv/targets.txt``
-       were not run. No upper latency limit is applied, so after a long hold
+       sink error. The 15 reduced rows of ``dv/targets.txt`` passed, among
+       them ``top_dr14_p77`` and ``top_dr14_p102`` (KI-70).
+       ``top_smoke_ungated`` and the full-build rows were not run. No upper latency limit is applied, so after a long hold
        any later superframe is still a candidate.
    * - KI-131
      - Verilator 5.052 passes a class member as the result of a class
