@@ -583,9 +583,12 @@ are not yet fixed.
        the bit-true model. The lines added to dl_csr and dl_pkg gave no
        candidate line.
    * - KI-160
-     - The peak memory that ``syn/run_unit.sh`` records for a stopped
-       synthesis run can be far below the real one.
+     - The peak memory of the stopped synthesis runs of earlier releases was
+       taken from the timer or read from the process list, and the timer's
+       figure can be far below the real one.
      - The timer counts only the processes that are reaped before it
-       returns. A ``make synth-mimo`` run stopped in technology mapping
-       recorded 172 MB, while Yosys had held about 1.9 GB by the process
-       list. The figures of runs that finish are not affected.
+       returns. ``syn/run_unit.sh``, ``syn/top/run_top.sh`` and ``make pnr``
+       now also sample the summed resident size of the run's process tree
+       every two seconds and record the larger figure. The first dl_cpr_bps
+       run, stopped at its limit, gives 717 MB by the timer and 4,848 MB by
+       the sampler. A peak shorter than two seconds can still be missed.

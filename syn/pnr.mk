@@ -25,18 +25,22 @@ PNR_TARGETS     ?= finish
 # The lock is the one the synthesis targets hold, so one synthesis or layout
 # run is on the machine at a time, because a routed unit of 60,000 cells
 # takes 18 GB. The address space of every process of the run is capped, and
-# the wall time and peak memory close pnr_run.log. The summary is written
-# whether or not the flow finished, and the target then fails.
+# the wall time and peak memory close pnr_run.log. The peak is the larger of
+# the timer's figure and the sampled sum over the process tree. The summary
+# is written whether or not the flow finished, and the target then fails.
 PNR_LOG_DIR  = $(PNR_WORK)/logs/$(PNR_DIRS)
 
 .PHONY: pnr pnr-report
 pnr:
 	@mkdir -p $(PNR_LOG_DIR)
 	@status=0; \
-	flock /tmp/dl_synth.lock /usr/bin/time -v -o $(PNR_LOG_DIR)/pnr_time.txt \
+	flock /tmp/dl_synth.lock syn/peak_rss.sh $(PNR_LOG_DIR)/pnr_rss.txt \
+	  /usr/bin/time -v -o $(PNR_LOG_DIR)/pnr_time.txt \
 	  prlimit --as=$$(( $(PNR_MEM_GB) * 1024 * 1024 * 1024 )) nice -n 10 \
 	  $(PNR_FLOW) $(PNR_TARGETS) > $(PNR_LOG_DIR)/pnr_run.log 2>&1 || status=$$?; \
 	peak=$$(awk -F': ' '/Maximum resident set size/ {print int($$2 / 1024)}' $(PNR_LOG_DIR)/pnr_time.txt); \
+	sampled=$$(cat $(PNR_LOG_DIR)/pnr_rss.txt 2>/dev/null || echo 0); \
+	[ "$${peak:-0}" -ge "$$sampled" ] || peak=$$sampled; \
 	wall=$$(awk -F'): ' '/Elapsed \(wall clock\)/ {print $$2}' $(PNR_LOG_DIR)/pnr_time.txt); \
 	echo "pnr: wall time $$wall, peak memory $$peak MB, exit status $$status" \
 	  | tee -a $(PNR_LOG_DIR)/pnr_run.log; \

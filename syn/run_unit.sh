@@ -33,18 +33,26 @@ start=$(date +%s)
 cd "$root"
 rm -f "$report_dir/summary.txt"
 status=0
-# The timer sits outside the time limit, so a run that is stopped still has
-# its wall time and peak memory.
-/usr/bin/time -v -o "$report_dir/synth_time.txt" timeout "$limit" \
+# The timer and the memory sampler sit outside the time limit, so a run that
+# is stopped still has its wall time and peak memory. The timer gives the
+# largest single process it reaped, the sampler the sum over the process tree,
+# and the larger of the two is recorded.
+rm -f "$report_dir/synth_rss.txt"
+"$root/syn/peak_rss.sh" "$report_dir/synth_rss.txt" \
+  /usr/bin/time -v -o "$report_dir/synth_time.txt" timeout "$limit" \
   prlimit --as="$mem_limit" nice -n 10 "${flow[@]}" "$results_dir/1_2_yosys.v" \
   > "$report_dir/flow.log" 2>&1 || status=$?
 elapsed=$(( $(date +%s) - start ))
-peak_mb=$(awk -F': ' '/Maximum resident set size/ {print int($2 / 1024)}' \
+timer_mb=$(awk -F': ' '/Maximum resident set size/ {print int($2 / 1024)}' \
   "$report_dir/synth_time.txt" 2>/dev/null || true)
+sampled_mb=$(cat "$report_dir/synth_rss.txt" 2>/dev/null || true)
+peak_mb=$(( ${timer_mb:-0} > ${sampled_mb:-0} ? ${timer_mb:-0} : ${sampled_mb:-0} ))
+[ "$peak_mb" -gt 0 ] || peak_mb=""
 
 # Wall time and peak memory close the log of every run, finished or not.
 {
-  echo "run_unit: wall time ${elapsed} s, peak memory ${peak_mb:-unknown} MB, exit status $status"
+  echo "run_unit: wall time ${elapsed} s, peak memory ${peak_mb:-unknown} MB" \
+    "(timer ${timer_mb:-unknown} MB, process tree ${sampled_mb:-unknown} MB), exit status $status"
   cat "$report_dir/synth_time.txt" 2>/dev/null || true
 } >> "$report_dir/flow.log"
 if [ "$status" -ne 0 ]; then
