@@ -26,11 +26,16 @@ synth:
 synth-summary:
 	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
 
-# Bottom-up dl_top: the glue is synthesized over the unit stubs and linked
-# with the unit netlists of the same build for flat timing.
-.PHONY: synth-top
+# Bottom-up builds: the glue is synthesized over the part stubs and linked
+# with the part netlists of the same build for flat timing. The parts of
+# dl_top are the unit netlists of make synth, and those of dl_cpr are
+# synthesized first. The script takes the lock for each step itself.
+.PHONY: synth-top synth-cpr-parts
 synth-top:
-	flock /tmp/dl_synth.lock syn/top/run_top.sh $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
+	syn/top/run_top.sh top $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
+
+synth-cpr-parts:
+	syn/top/run_top.sh cpr $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
 
 synth-%:
 	flock /tmp/dl_synth.lock syn/run_unit.sh $* $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
