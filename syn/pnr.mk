@@ -60,14 +60,23 @@ pnr-report:
 # The top-level test runs on the RTL with a recorder bound to the unit, and
 # Icarus replays the recorded inputs into the unit netlist, which starts
 # from X. Every output must be known on the first cycle out of reset and
-# match the recording on every cycle after it.
+# match the recording on every cycle after it. make gate checks the layout
+# netlist of UNIT. make gate-units checks the synthesis netlists of every
+# unit in GATE_UNITS against one recording, in four steps that can also be
+# run alone, so that only gate-units-build takes a build slot.
 GATE_TEST     ?= regs
 GATE_NETLIST  ?= $(PNR_WORK)/results/$(PNR_DIRS)/6_final.v
 GATE_WORK      = $(abspath $(BUILD))/gate/$(UNIT)
+GATE_UNITS    ?= $(SYN_UNITS)
+GATE_ALL_WORK  = $(abspath $(BUILD))/gate/units
 GATE_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
+                 $(wildcard rtl/common/asap7/*.sv)
+GATE_REPLAY    = iverilog -g2012 -s tb_gate -o $(1)/replay $(1)/tb_gate.v $(2) $(GATE_CELLS) && \
+                 cd $(1) && vvp -n replay > replay.log 2>&1; tail -3 $(1)/replay.log; \
+                 grep -q '^PASS tb_gate' $(1)/replay.log
 
-.PHONY: gate
+.PHONY: gate gate-units gate-units-bench gate-units-build gate-units-record gate-units-replay
 gate:
 	$(PYTHON) syn/gate/gen_gate_bench.py --netlist $(GATE_NETLIST) --design dl_$(UNIT) \
 	  --out $(GATE_WORK)
@@ -76,6 +85,33 @@ gate:
 	  { tail -40 $(GATE_WORK)/build.log; exit 1; }
 	cd $(GATE_WORK) && top/sim $(VRUN_FLAGS) +test=$(GATE_TEST) +root=$(CURDIR) \
 	  +regs=$(CURDIR)/sw/dl_regs.h +outdir=. > top.log 2>&1 || { tail -20 top.log; exit 1; }
-	iverilog -g2012 -o $(GATE_WORK)/replay $(GATE_WORK)/tb_gate.v $(GATE_NETLIST) $(GATE_CELLS)
-	cd $(GATE_WORK) && vvp -n replay | tee replay.log | tail -30
-	@grep -q '^PASS tb_gate' $(GATE_WORK)/replay.log
+	$(call GATE_REPLAY,$(GATE_WORK),$(GATE_NETLIST))
+
+gate-units: gate-units-bench gate-units-build gate-units-record gate-units-replay
+
+gate-units-bench:
+	for unit in $(GATE_UNITS); do \
+	  $(PYTHON) syn/gate/gen_gate_bench.py --design dl_$$unit --out $(GATE_ALL_WORK)/$$unit \
+	    --netlist $(SYN_WORK)/results/asap7/dl_$$unit/$(SYN_BUILD)/1_2_yosys.v || exit 1; \
+	done
+
+gate-units-build:
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(GATE_ALL_WORK)/top -f dv/top/reduced.f \
+	  $(foreach unit,$(GATE_UNITS),$(GATE_ALL_WORK)/$(unit)/gate_trace.sv) \
+	  --top-module tb_top -o sim > $(GATE_ALL_WORK)/build.log 2>&1 || \
+	  { tail -40 $(GATE_ALL_WORK)/build.log; exit 1; }
+
+gate-units-record:
+	cd $(GATE_ALL_WORK) && top/sim $(VRUN_FLAGS) +test=$(GATE_TEST) +root=$(CURDIR) \
+	  +regs=$(CURDIR)/sw/dl_regs.h +outdir=. > top.log 2>&1 || { tail -20 top.log; exit 1; }
+
+# Every unit is replayed even if an earlier one fails, and the target then
+# fails.
+gate-units-replay:
+	@status=0; \
+	for unit in $(GATE_UNITS); do \
+	  echo "dl_$$unit"; \
+	  ( $(call GATE_REPLAY,$(GATE_ALL_WORK)/$$unit,$(SYN_WORK)/results/asap7/dl_$$unit/$(SYN_BUILD)/1_2_yosys.v) ) \
+	    || status=1; \
+	done; \
+	exit $$status

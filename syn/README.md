@@ -12,15 +12,18 @@ The files are listed in the following table.
 | `macros.mk`          | RAM macros placed by the wrappers, their LEF and Liberty files |
 | `<unit>/config.mk`   | Design name, file lists and kept submodules of one unit       |
 | `<module>/config.mk` | One cross-lane structure at full size (`frame_slip`, `cpr_min`, `cpr_unwrap`, `cpr_slide`, `grad_tree`, `demap_pack`, `frame_search`, `interp_gbx`) |
+| `<part>/config.mk`   | One part of dl_cpr for the bottom-up build (`cpr_window`, `cpr_bps`, `cpr_unwrap`, `cordic_vec`, `sincos`, `derotate`) |
 | `constraints.sdc`    | Clock, boundary delays and the reset and step exceptions      |
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
+| `peak_rss.sh`        | Peak resident memory of a run's whole process tree            |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
-| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top` and `synth-summary` targets |
-| `top/run_top.sh`     | Bottom-up dl_top: glue synthesis over unit stubs, flat timing |
-| `top/synth_top.tcl`  | Yosys script of the dl_top glue with the units as black boxes |
-| `top/sta_top.tcl`    | Flat timing of the linked dl_top and its paths between units  |
-| `top/constraints.sdc`| Block constraints of the flat timing                          |
-| `pnr.mk`             | The `pnr`, `pnr-report` and `gate` targets                    |
+| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top`, `synth-cpr-parts` and `synth-summary` targets |
+| `top/run_top.sh`     | Bottom-up dl_top or dl_cpr: glue synthesis over part stubs, flat timing |
+| `top/parts.sh`, `cpr/parts.sh` | Parts, file lists and constraints of each bottom-up design |
+| `top/synth_top.tcl`  | Yosys script of the glue with the parts as black boxes        |
+| `top/sta_top.tcl`    | Flat timing of a linked design and its paths between parts    |
+| `top/constraints.sdc`| Block constraints of the flat timing of dl_top                |
+| `pnr.mk`             | The `pnr`, `pnr-report`, `gate` and `gate-units` targets      |
 | `pnr/config.mk`      | Layout configuration of the reduced build, dl_top or a unit   |
 | `pnr/constraints.sdc`| Layout constraints with minimum and maximum boundary delays   |
 | `pnr/cts_hold.tcl`   | Hold repair allowance after CTS                               |
@@ -54,15 +57,27 @@ make synth-summary
 
 The reports of a unit are placed in `$(BUILD)/syn/reports/asap7/dl_<unit>/<build>/`. They contain `synth_stat.txt` (cells and area), `sta_worst.rpt` (the worst path), `sta_endpoints.rpt` (the worst path to each endpoint) and `summary.txt`, whose line gives the cell count, the worst slack in picoseconds, the number of failing endpoints, the number of cut memories and the start and end of the worst path.
 
-A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis) or `PNR_MEM_GB` (layout) of address space, 12 GB by default. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). A unit that fails or times out leaves `failed.txt` with the same two figures.
+A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis) or `PNR_MEM_GB` (layout) of address space, 12 GB by default. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). The peak memory of a synthesis run is the larger of the timer's figure and the peak of the summed resident sizes of the run's process tree, which `peak_rss.sh` samples every two seconds, because the timer misses the processes of a run that is stopped. A unit that fails or times out leaves `failed.txt` with the same two figures.
 
 In the reduced build the main submodules of each unit are kept whole (`SYNTH_KEEP_MODULES` in the unit config, named by instance path as the slang front end names them), and `synth_breakdown.txt` gives the cells and area of each module without its kept submodules. A structure that spans the lanes is synthesized at full size on its own, for example `make synth-frame_slip SYN_BUILD=full`.
 
-## 4. Whole-block timing
+## 4. Bottom-up builds
 
-dl_top is too large to synthesize flat, so `make synth-top SYN_BUILD=<build>` builds it bottom up and times it flat. The glue of dl_top (the reset flop, the two step replicators and the interface wiring) is synthesized over stubs that hold only the unit headers. The slang front end cannot take a black box with interface ports, so the empty units are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the twelve unit netlists of the same build from `make synth` and times the whole block at the slow corner with `top/constraints.sdc`. These carry the unit constraints over to the block ports and cut the resets and steps at the unit pins, so only data pins are timed, including every path from one unit to another.
+dl_top and dl_cpr are too large to synthesize whole on the build host, so `make synth-top` and `make synth-cpr-parts` build them bottom up with `top/run_top.sh` and time them flat. The parts of each design are listed in `parts.sh` in its folder. The parts of dl_top are the twelve units of `make synth` of the same build. The parts of dl_cpr are the kept submodules directly below it (dl_cpr_window, dl_cpr_bps, dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate), and `make synth-cpr-parts` first synthesizes each of them as a design of its own with `run_unit.sh` and the `config.mk` in its folder, with the window sums and the minimum search kept whole inside their parts. Each part run takes the lock on its own, so other runs can go in between. `SYN_REUSE_PARTS=1` links the part netlists already in the work folder without synthesizing them again.
 
-The reports are placed in `$(BUILD)/syn/reports/asap7/dl_top/<build>/`. `sta_worst.rpt` and `sta_endpoints.rpt` cover the whole block, `sta_inter_unit.rpt` and `sta_inter_unit_endpoints.rpt` the paths that leave one unit and enter another, and `summary.txt` gives the glue cell count, the worst slack, the number of failing endpoints, the worst slack between units and the peak memory of the timing run. A unit without a netlist is linked as a black box and named in the summary, and the target then fails.
+The glue of the design is synthesized over stubs that hold only the part headers. For dl_top the glue is the reset flop, the two step replicators and the interface wiring, and for dl_cpr it is everything outside the parts. The slang front end cannot take a black box with interface ports, so the empty parts are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the part netlists and times the whole design at the slow corner. dl_top is timed with `top/constraints.sdc`, which carries the unit constraints over to the block ports and cuts the resets and steps at the unit pins. dl_cpr is timed with the unit constraints. The linked netlist is written to `1_2_yosys.v` in the results folder of the design, where `make synth-top` finds the netlist of dl_cpr.
+
+The reports are placed in `$(BUILD)/syn/reports/asap7/<design>/<build>/` and are listed in the following table.
+
+| File                                                      | Contents                                                                 |
+|-----------------------------------------------------------|--------------------------------------------------------------------------|
+| `sta_worst.rpt`, `sta_endpoints.rpt`                      | Worst path of the design and the worst path to each endpoint            |
+| `sta_between_parts.rpt`, `sta_between_parts_endpoints.rpt`| The same for the paths that leave one part and enter another            |
+| `sta_through.txt`, `sta_through.rpt`                      | Worst slack and path from an input to an output of each part instance   |
+| `glue_stat.txt`                                           | Cells and area of the glue                                               |
+| `summary.txt`                                             | Cells, glue cells, worst slack, failing endpoints, worst slack between parts, wall time, peak memory of the glue synthesis and of the timing, black boxes and the worst path |
+
+The cell count is the glue plus the cells of each part netlist times its instances. A part without a netlist is linked as a black box and named in the summary, and the target then fails.
 
 ## 5. RAM macros
 
@@ -103,6 +118,8 @@ The layout constraints differ from the synthesis ones in the following items.
 `make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
 
 A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
+
+`make gate-units GATE_UNITS="<units>"` applies the same check to the synthesis netlists of several units (all twelve by default) from one recording. Each unit gets its own recorder, and one top-level build holds them all. The target runs in four steps that can also be run alone: `gate-units-bench` writes the recorders and the replay benches, `gate-units-build` compiles the top-level testbench (the only step that takes a build slot), `gate-units-record` runs `GATE_TEST` on the RTL and `gate-units-replay` replays every unit in Icarus. The RAM macro models of `rtl/common/asap7` are read with the cell models. The glue of dl_top (the reset flop and the step replicators) has no recorder and is not replayed.
 
 ## 8. Results
 
