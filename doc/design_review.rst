@@ -325,8 +325,10 @@ test is not yet in the regression says so.
      - Whole-unit layout below about 45,000 cells, slices above it, one
        synthesis or layout run at a time with a memory limit, cells and peak
        memory recorded per run.
-     - ``make synth SYN_BUILD=reduced`` (dl_csr 22,183 and dl_mon 26,962
-       cells below the limit, dl_demap 77,099 above it). ``make pnr
-       UNIT=csr`` reached detailed routing at 8.8 GB peak, but the route has
-       not finished and dl_mon has not been laid out, so the check is not met
-       (KI-21)
+     - ``make synth SYN_BUILD=reduced`` (dl_csr 22,080 and dl_mon 26,830
+       cells below the limit, dl_demap 79,372 above it). Every synthesis and
+       layout run records its peak memory over its whole process tree
+       (KI-160). ``make pnr UNIT=csr`` reached detailed routing at 8.8 GB
+       peak, but the route has not finished, and ``make pnr UNIT=mon`` has
+       not run, so the check is not met (KI-21). The memory limit applies to
+       each process and not to the run (KI-201)

@@ -128,20 +128,23 @@ with OpenSTA at the slow corner before placement, with an ideal clock and no
 wire delay. The resets and the block steps are excluded there because they
 are buffered only in placement. The runs are made one at a time, and every
 process of a run is limited to 12 GB of address space. The wall time and the
-peak memory of each run close its log (``flow.log`` in the reports folder).
+peak memory of each run close its log (``flow.log`` in the reports folder),
+and the peak memory is the larger of the timer's figure and the sampled sum
+over the run's process tree.
 In the reduced build the main submodules of each unit are kept whole, so that
 the area of each can be read from the statistics. Only the submodules listed
 in the unit's configuration are kept, and everything else is flattened into
 its parent.
 
-The results of ``make synth SYN_BUILD=reduced`` on the RTL before the
-reference-power grid, the singularity guard and the timing-loop changes of
-this release are given in the following table. The peak memory is that of the synthesis
-step.
+The results of the reduced build are given in the following table. The rows
+whose target is ``make synth`` are of the RTL of this release, from one run of
+``make synth SYN_BUILD=reduced``. The other rows are of an earlier RTL, which
+the last column names, because their runs on this RTL had not ended when the
+release was made.
 
-.. list-table:: Unit synthesis, reduced build (``make synth SYN_BUILD=reduced``)
+.. list-table:: Unit synthesis, reduced build
    :header-rows: 1
-   :widths: 13 11 11 11 10 10 34
+   :widths: 12 10 10 10 11 10 37
 
    * - Unit
      - Cells
@@ -149,101 +152,119 @@ step.
      - Failing endpoints
      - Wall time
      - Peak memory
-     - Worst path
+     - Target and RTL
    * - dl_csr
-     - 22,183
-     - +957 ps
+     - 22,080
+     - +828 ps
      - 0
-     - 1 min 0 s
+     - 44 s
      - 194 MB
-     - ``form.rel_seq[1]`` to ``regs.status_clear[10]``
+     - ``make synth``
    * - dl_mon
-     - 26,962
-     - +540 ps
+     - 26,830
+     - +503 ps
      - 0
-     - 2 min 25 s
-     - 245 MB
-     - ``err.e[9]`` to ``group_q[10]``
-   * - dl_demap
-     - 77,099
-     - +1,583 ps
-     - 0
-     - 5 min 44 s
-     - 562 MB
-     - ``u_llr/recip3[5]`` to ``u_llr/prod4[838]``
+     - 1 min 39 s
+     - 252 MB
+     - ``make synth``
    * - dl_ted
-     - 49,243
-     - +1,492 ps
+     - 47,569
+     - +1,454 ps
      - 0
-     - 5 min 27 s
-     - 293 MB
-     - ``u_detect/lane_t3[6][1]`` to ``u_detect/tree_t[1][51]``
-   * - dl_err
-     - 85,822
-     - +1,105 ps
-     - 0
-     - 8 min 27 s
-     - 516 MB
-     - ``cpr.r[144]`` to ``sq_re1[157]``
+     - 2 min 51 s
+     - 302 MB
+     - ``make synth``
    * - dl_frame
-     - 58,326
-     - +728 ps
+     - 60,311
+     - +799 ps
      - 0
-     - 5 min 25 s
-     - 400 MB
-     - ``u_path/in_rec_q[39]`` to ``u_path/u_slip/tag_line[193]``
+     - 3 min 9 s
+     - 419 MB
+     - ``make synth``
+   * - dl_demap
+     - 79,372
+     - +1,608 ps
+     - 0
+     - 4 min 5 s
+     - 667 MB
+     - ``make synth``
+   * - dl_err
+     - 86,715
+     - +1,085 ps
+     - 0
+     - 5 min 5 s
+     - 512 MB
+     - ``make synth``
    * - dl_ingress
      - 230,822
      - +1,062 ps
      - 0
      - 24 min 43 s
      - 1,144 MB
-     - ``form.start_seq[9]`` to ``u_sf/distance_q[12]``
-
-dl_interp (182,673 cells, +721 ps) and dl_foe (190,707 cells, +843 ps) were
-synthesized before these runs, with ``make synth-interp`` and
-``make synth-foe`` and without kept submodules, and are not repeated here.
-
-dl_mimo and dl_grad were synthesized afterwards, one at a time, on the RTL
-with the reference-power grid, the singularity guard and the timing-loop
-changes. Their figures are given in the following table.
-
-.. list-table:: dl_mimo and dl_grad synthesis, reduced build (``make synth-mimo`` and ``make synth-grad``, ``SYN_BUILD=reduced``)
-   :header-rows: 1
-   :widths: 13 11 11 11 10 10 34
-
-   * - Unit
-     - Cells
-     - Worst slack
-     - Failing endpoints
-     - Wall time
-     - Peak memory
-     - Worst path
+     - ``make synth``, RTL before the reference-power grid, the singularity guard and the timing-loop changes
+   * - dl_interp
+     - 182,673
+     - +721 ps
+     - 0
+     - not recorded
+     - not recorded
+     - ``make synth-interp``, earlier run without kept submodules
+   * - dl_foe
+     - 190,707
+     - +843 ps
+     - 0
+     - not recorded
+     - not recorded
+     - ``make synth-foe``, earlier run without kept submodules
    * - dl_mimo
      - 361,408
      - +1,011 ps
      - 0
      - 30 min 26 s
      - 1,432 MB
-     - ``smp_op[735]`` to ``part_k1[159]``, 36 cells
+     - ``make synth-mimo``, RTL before dl_grad_corr and the header averaging
    * - dl_grad
      - 445,257
      - +763 ps
      - 0
      - 47 min 19 s
      - 2,351 MB
-     - delay line macro ``u_line`` column 6 to ``sum_k1[19]``, 36 cells
+     - ``make synth-grad``, RTL before dl_grad_corr and the header averaging
+   * - dl_cpr
+     - no netlist
+     -
+     -
+     -
+     -
+     - ``make synth-cpr-parts``, dl_cpr_bps stopped twice (see below)
 
-The cell areas are 41,697 µm² for dl_mimo and 53,587 µm² for dl_grad. The
-worst path of dl_mimo runs from a registered sample operand through the
-multiply-add of one group of four products to the group register. That of
-dl_grad starts at the read port of a ``fakeregfile_64x64`` macro of the delay
-line (218 ps from clock to data) and ends in the registered product sum of
-one gradient tap. Technology mapping of the own
-logic of each unit takes most of the run (26 minutes of 30 for dl_mimo, 32
-of 47 for dl_grad). A first run of ``make synth-mimo`` was stopped after 28
-minutes, still in that step, because the build host fell to 0.4 GB of free
-memory while other jobs compiled. The run had held about 1.9 GB.
+dl_csr, dl_mon, dl_ted, dl_frame, dl_demap and dl_err meet 360 MHz before
+placement on this RTL. The worst path of dl_csr runs from ``form.rel_seq[1]`` to
+``regs.status_clear[11]`` through the unit, from input to output, with 555 ps
+charged at each end. That of dl_frame ends in the slip decisions
+(``u_path/u_slip/tag_line``). The earlier rows are of the RTL before the
+reference-power grid, the singularity guard and the timing-loop changes
+(dl_ingress), of an earlier run without kept submodules (dl_interp, dl_foe),
+and of the RTL before the gradient stage of dl_grad was moved into
+dl_grad_corr and the header averaging of the coarse frequency estimate added
+three configuration bits (dl_mimo, dl_grad).
+
+The RTL of the dl_mimo and dl_grad netlists was found by elaborating the RTL
+of this release with the same configuration and comparing the result with the
+design that each run had read. dl_grad then had no dl_grad_corr. The
+elaborated dl_mimo differed only in its configuration port, 531 bits wide
+instead of 534, and in the names of generated multiplexers, so its logic is
+that of this release but its netlist does not link with this dl_top. Both are
+re-run after the units of ``make synth`` (30 and 47 minutes), and until then
+their figures stand for the earlier RTL.
+
+The cell areas of those runs are 41,697 µm² for dl_mimo and 53,587 µm² for
+dl_grad. The worst path of dl_mimo runs from a registered sample operand
+through the multiply-add of one group of four products to the group register.
+That of dl_grad starts at the read port of a ``fakeregfile_64x64`` macro of
+the delay line (218 ps from clock to data) and ends in the registered product
+sum of one gradient tap. Technology mapping of the own logic of each unit
+takes most of the run (26 minutes of 30 for dl_mimo, 32 of 47 for dl_grad).
 
 The singularity rebuild path of dl_grad is timed through the pins of the kept
 ``u_sing`` by ``syn/grad/sta_paths.tcl``, which ``make synth-grad`` runs after
@@ -270,22 +291,66 @@ the unit timing. Its figures are given in the following table.
 The reduced build selects over 8 tap positions. The full build selects over
 24, and the path has not been timed at that size.
 
-dl_cpr has no figure on this RTL. Its first run stopped on a Yosys assertion
-in memory mapping, since fixed in the RTL, and its second was still in
-technology mapping at its limit of 50 minutes. Both were made before the main
-submodules of dl_cpr were kept whole. A third run, with the kept submodules
-and the area mapping script (``ABC_AREA=1 make synth-cpr SYN_LIMIT=1080``),
-was stopped at its limit of 18 minutes in the optimization after generic
-technology mapping, before ABC, at about 4.6 GB by the process list (the
-timer gives 729 MB, KI-160). Elaboration took 4 of the 18 minutes.
-On an earlier RTL dl_mimo held 582,011 cells and dl_grad 536,776.
+dl_cpr is built bottom up (section Whole-Block Timing), because three
+whole-unit runs stopped. The first stopped on a Yosys assertion in memory
+mapping, since fixed in the RTL, and the second in technology mapping at its
+limit of 50 minutes. The third, with the main submodules kept whole and the
+area script (``ABC_AREA=1 make synth-cpr SYN_LIMIT=1080``), was stopped at its
+limit of 18 minutes before ABC, at about 4.6 GB by the process list. dl_cpr_bps
+is 85 % of the elaborated unit. ``make synth-cpr-parts`` synthesizes each kept
+submodule directly below dl_cpr as a design of its own, with the window sums
+and the minimum search kept whole inside their parts. The part runs are given
+in the following table. Every part alone is timed with the unit constraints,
+so each of its inputs and outputs is charged 555 ps.
 
-No unit fails at 360 MHz before placement. The worst path of dl_csr runs from
-an input to an output through the unit, and the slack given is with 555 ps
-charged at each end. The paths between units are timed by
-``make synth-top`` (section Whole-Block Timing). The worst path of dl_frame
-now ends in the slip decisions with +728 ps. Before the slip decisions were
-restructured the unit held 68,907 cells with +864 ps.
+.. list-table:: dl_cpr parts, reduced build (``make synth-<part> SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 15 9 10 10 11 10 35
+
+   * - Part
+     - Instances
+     - Cells
+     - Worst slack alone
+     - Wall time
+     - Peak memory
+     - Result
+   * - dl_cpr_bps
+     - 1
+     - stopped
+     -
+     - 50 min 2 s
+     - 4,848 MB
+     - ``make synth-cpr_bps SYN_LIMIT=3000``, speed script, stopped at its
+       limit in ABC of the window sums (``u_slide``, 477,514 generic gates), after the own logic
+       (389,803 gates) and the minimum search were mapped
+   * - dl_cpr_bps
+     - 1
+     - failed
+     -
+     - 27 min 38 s
+     - 16,169 MB
+     - ``ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000``, area script, ABC
+       of the window sums failed at the 12 GB address-space limit of its
+       process
+   * - dl_cpr_window
+     - 1
+     - stopped
+     -
+     - 10 min 0 s
+     - 484 MB
+     - ``make synth-cpr_window SYN_LIMIT=600``, stopped at a limit set too
+       short, in ABC of the own logic after the window sums were mapped
+
+The window sums of dl_cpr_bps hold a sliding sum for each of the 32 test
+phases of each of the 8 symbols, 256 channels in one module, and ABC mapped
+neither their 477,514 generic gates within 50 minutes nor within the 12 GB
+limit of its process, while the own logic of dl_cpr_bps, with 389,803
+generic gates, was mapped in about 12 minutes with the speed script. So dl_cpr has
+no netlist and no figure. The window sums would have to be synthesized as a
+part of their own, or split by symbol, for the bottom-up build to finish.
+``SYN_REUSE_PARTS=1 make synth-cpr-parts`` links the parts that exist with
+dl_cpr_bps as a black box and times the rest, and its run was queued behind
+the other synthesis runs when this release was made.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside
@@ -300,16 +365,16 @@ the kept submodules.
      - Share
    * - own logic of dl_demap
      - 386
-     - 1 %
+     - 0.5 %
    * - ``u_llr`` (dl_demap_llr)
-     - 46,480
-     - 60 %
+     - 48,753
+     - 61 %
    * - ``u_fifo`` (dl_demap_fifo)
      - 21,980
-     - 29 %
+     - 28 %
    * - ``u_pack`` (dl_demap_pack)
      - 8,253
-     - 11 %
+     - 10 %
 
 .. list-table:: dl_err cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
@@ -319,10 +384,10 @@ the kept submodules.
      - Cells
      - Share
    * - own logic of dl_err
-     - 82,493
+     - 83,401
      - 96 %
    * - dl_err_trig, 8 instances
-     - 3,329
+     - 3,314
      - 4 %
 
 .. list-table:: dl_frame cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
@@ -333,28 +398,28 @@ the kept submodules.
      - Cells
      - Share
    * - own logic of dl_frame
-     - 725
+     - 802
      - 1 %
    * - ``u_search`` (dl_frame_search)
      - 26,474
-     - 45 %
+     - 44 %
    * - ``u_path`` (dl_frame_path)
-     - 14,836
-     - 25 %
+     - 16,251
+     - 27 %
    * - ``u_path.u_slip`` (dl_frame_slip)
-     - 8,702
+     - 8,951
      - 15 %
    * - ``u_ctl`` (dl_frame_ctl)
-     - 3,332
+     - 3,554
      - 6 %
    * - dl_frame_delay, 2 instances
      - 2,622
      - 4 %
    * - ``u_path.u_vote`` (dl_frame_vote)
-     - 1,635
+     - 1,657
      - 3 %
 
-.. list-table:: dl_grad cells by submodule, reduced build (``make synth-grad SYN_BUILD=reduced``)
+.. list-table:: dl_grad cells by submodule, reduced build, earlier RTL (``make synth-grad SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -377,7 +442,7 @@ the kept submodules.
      - 532
      - 0.1 %
 
-.. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+.. list-table:: dl_ingress cells by submodule, reduced build, earlier RTL (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -403,7 +468,7 @@ the kept submodules.
      - 1,469
      - 1 %
 
-.. list-table:: dl_mimo cells by submodule, reduced build (``make synth-mimo SYN_BUILD=reduced``)
+.. list-table:: dl_mimo cells by submodule, reduced build, earlier RTL (``make synth-mimo SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -512,7 +577,7 @@ moved outside it). The first run of ``synth-cpr_slide`` stopped in
 elaboration because its configuration did not read the dl_foe file list,
 which holds the step delay that dl_cpr_slide uses. The configuration has been
 corrected. The run of dl_frame_search was stopped in technology mapping after
-7 minutes 46 seconds, at a resident size of 0.95 GB, to end the session, and
+7 minutes 46 seconds, at a resident size of 0.95 GB, to free the host, and
 dl_interp_gbx was not reached. The gradient tree is timed alone. The four-position group sums that
 feed it in dl_grad lie outside it and are timed only with dl_grad.
 
@@ -535,7 +600,7 @@ output. Four slots cover every lane of the reduced build, so its logic is
 unchanged, and a checker assertion fails if a block ever holds more pilots
 than slots. The whole dl_frame has not been synthesized again at full size
 after the change, because the run takes about half an hour of the single
-synthesis slot and the session ended first. So it is not yet shown in place
+synthesis slot and the release was made first. So it is not yet shown in place
 that the full dl_frame meets 360 MHz.
 
 The slice build (``SYN_BUILD=slice``, 16 lanes with 24 taps and the full word
@@ -615,35 +680,42 @@ when this release was made, so no before figure is given.
      - +843 ps
      - Timed, no failing endpoint
    * - dl_cpr
-     - not run
+     - no netlist
      - none
      - none
-     - Not reached by the synthesis runs of this release
+     - The window sums of dl_cpr_bps were not mapped (section Synthesis)
 
 Whole-Block Timing
 ------------------
 
 The reduced dl_top holds about 2.2 million cells and is too large to
-synthesize flat. ``make synth-top`` builds it bottom up instead. The top-level
-glue (the datapath reset flop, the two step replicators and the interface
-wiring) is synthesized with the units as black boxes, and OpenSTA links it
-with the unit netlists of ``make synth`` and times the whole block flat at the
-slow corner at 360 MHz. Only data pins are timed, as in the unit runs, so the
-resets and steps are cut at the unit pins. Every path between two units is
-timed in this way, while the netlists inside the units are those of the
-per-unit runs.
+synthesize flat. ``make synth-top`` builds it bottom up instead, and
+``make synth-cpr-parts`` builds dl_cpr in the same way from its parts. The
+glue of the design is synthesized with the parts as black boxes. For dl_top
+the glue is the datapath reset flop, the two step replicators and the
+interface wiring, and the parts are the unit netlists of ``make synth``. For
+dl_cpr the glue is everything outside its six kept submodules, and the target
+first synthesizes each of them as a design of its own. OpenSTA links the glue
+with the part netlists and times the whole design flat at the slow corner at
+360 MHz. Only data pins are timed, as in the unit runs, so the resets and
+steps are cut at the unit pins of dl_top and at the ports of dl_cpr. Every
+path between two parts is timed in this way, and so is every path that enters
+a part at an input and leaves it at an output without a flop. The path of
+dl_csr from ``form.rel_seq`` to ``regs.status_clear`` is such a path, which the
+unit run times only against the budgets of 555 ps at each end (+828 ps).
 
-``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units
-and runs after them. dl_cpr had no netlist of this RTL when the release was
-made, and nine of the other netlists are of the RTL before the reference-power
-grid, the singularity guard and the timing-loop changes, so the target has not
-run. There is therefore no
-worst slack of dl_top and no figure for a path between units. The path of
-dl_csr from ``form.rel_seq`` to ``regs.status_clear`` passes through the unit
-from input to output, and it is timed only against the unit budgets of 555 ps
-at each end (+957 ps). The target fails when a unit is linked as a black box
-or when no path between units is timed. Yosys merges the step replica flops of the glue into one per
-replicator, so the glue netlist does not yet keep the replication.
+A part without a netlist is linked as a black box, and the target then fails
+after its reports, so the paths into and out of that part are not timed.
+``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units of
+one RTL in one work folder. Yosys merges the step replica flops of the glue
+into one per replicator, so the glue netlist does not yet keep the
+replication.
+
+``make synth-top`` has not run on one RTL. When this release was made,
+dl_ingress, dl_interp and dl_foe were still being re-run, dl_cpr had no
+netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL. The
+target is queued after those runs, and until it runs there is no worst slack
+of dl_top and no figure for a path between units.
 
 Layout
 ------
@@ -700,7 +772,7 @@ carried other jobs at a load of 13 to 17 on eight cores.
        of its first iteration with 1,487 open violations after 13 minutes,
        at 8.4 GB, and was stopped there, because the iteration would have
        ended at about 45 minutes and the later iterations could not finish
-       in the session.
+       in the time left for the run.
 
 The third run's database after global route was timed with
 ``make pnr-report UNIT=csr``, on placement parasitics. Its figures are given
@@ -749,8 +821,10 @@ of other units, such as the equalizer tap banks, are in units that have not
 been laid out.
 
 dl_mon, the slices of the larger units and the whole dl_top have not been laid
-out in this release. The layout slot was given to dl_csr, and the session
-ended before another run could start.
+out in this release, and the second dl_csr layout, with a floorplan and pin
+placement changed so that detailed routing can finish, has not been made.
+The synthesis runs of this release held the lock that the layout shares with
+them, so ``make pnr UNIT=mon`` did not start.
 
 Netlist Check
 -------------
@@ -781,7 +855,68 @@ the clock tree and the 4,843 hold buffers in the netlist, and with
    * - Outputs unknown after reset
      - 0
 
-The whole reduced dl_top netlist has not been simulated, because
-``make synth-top`` has not run. So ``top_smoke`` on that netlist, and the
-check that it leaves reset from X with every control output known, are
-still to be done.
+The whole reduced dl_top netlist is too large for Icarus on the build host.
+The replays take about 10 kB of memory per cell, so the 2.2 million cells
+would need about 22 GB, and a simulation of every unit at once would also
+need the netlists of all twelve units of one RTL. The netlists are therefore
+checked unit by unit with ``make gate-units``, which records ``top_smoke``
+(``GATE_TEST='smoke +mu=11 +frames=40'``) once on the RTL with a recorder
+bound to each unit and replays each unit netlist from X. Its results on the
+synthesis netlists of this RTL are given in the following table.
+
+.. list-table:: Unit netlists replaying top_smoke, reduced build (``make gate-units``)
+   :header-rows: 1
+   :widths: 14 10 14 12 14 12 12 12
+
+   * - Unit
+     - Cells
+     - Cycles replayed, compared
+     - Mismatching cycles
+     - Outputs unknown after reset
+     - Result
+     - Wall time
+     - Peak memory
+   * - dl_csr
+     - 22,080
+     - 5,775, 5,768
+     - 0
+     - 0
+     - pass
+     - 4 s
+     - 233 MB
+   * - dl_mon
+     - 26,830
+     - 5,775, 5,768
+     - 0
+     - 0
+     - pass
+     - 1 min 35 s
+     - 299 MB
+   * - dl_ted
+     - 47,569
+     - 5,775, 5,755
+     - 0
+     - 0
+     - pass
+     - 5 min 4 s
+     - 498 MB
+   * - dl_frame
+     - 60,311
+     - 5,775, 5,755
+     - 141
+     - 2 (``out.r``, ``out.dec``)
+     - fail (KI-200)
+     - 6 min 37 s
+     - 644 MB
+
+Every mismatch of dl_frame is an unknown value of ``out.r`` or ``out.dec``
+while ``out.valid`` is low, and every known bit of the netlist equals the RTL
+on all compared cycles. The recorders were built when only these four
+netlists of this RTL existed. dl_demap and dl_err were synthesized later,
+dl_ingress, dl_interp and dl_foe were still being re-run, dl_cpr has no
+netlist, and the dl_mimo and dl_grad netlists are of an earlier RTL with a
+narrower configuration port, so none of them is in the recording. The
+replays of the largest units would take about 4 GB (dl_mimo) and 5 GB
+(dl_grad) each by the same measure. The glue of dl_top has no recorder and is
+not replayed. So ``top_smoke`` has not been run on the whole dl_top netlist,
+and the units not in the table have not been checked from X.

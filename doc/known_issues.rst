@@ -244,6 +244,17 @@ The following table lists the tests that fail and the targets not met.
        section 5), and the target passes at 0.17 dB (bit-true model
        16.28 dB, floating-point model 16.11 dB), with 762 errors at
        17.5 dB.
+   * - KI-200
+     - ``make gate-units`` fails on the synthesis netlist of dl_frame with
+       ``top_smoke``. ``out.r`` and ``out.dec`` are unknown on the first
+       cycle after reset and on 141 cycles up to cycle 160 of the recording.
+     - Every unknown cycle has ``out.valid`` low in both the netlist and the
+       RTL, every other output is known after reset, and every known bit
+       matches the RTL on all 5,755 compared cycles. The output data
+       registers are datapath registers without reset, which load unknown
+       values from the pipeline until the first live block reaches them. The
+       check requires every output to be known after reset and cannot tell a
+       data output qualified by a valid flag from a control output.
 
 Features not yet built
 ----------------------
@@ -322,19 +333,20 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
-       dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err and dl_ingress
-       were synthesized and timed without a failing endpoint on the RTL
-       before the reference-power grid, the singularity guard and the
-       timing-loop changes, and dl_interp and dl_foe in an earlier run.
-       dl_mimo (+1,011 ps) and dl_grad (+763 ps) were synthesized and timed
-       on the RTL with these changes, without a failing endpoint. dl_cpr has
-       no figure, because its two runs stopped (a Yosys assertion in memory
-       mapping, since fixed, and the 50-minute limit in technology mapping)
-       and a third run with its submodules kept whole was stopped at an
-       18-minute limit before ABC. So
-       ``make synth-top`` has not run, the paths between units are not timed
-       and the whole dl_top netlist has not been simulated. At full size the slip decisions fail
-       by 209 ps with every input charged 555 ps and pass by 234 ps when
+       dl_csr, dl_mon, dl_ted, dl_frame, dl_demap and dl_err meet 360 MHz
+       before placement on the RTL of this release. dl_ingress, dl_interp
+       and dl_foe have figures without a failing endpoint on earlier RTL only,
+       and so have dl_mimo (+1,011 ps) and dl_grad (+763 ps), whose netlists
+       predate dl_grad_corr and the three configuration bits of the header
+       averaging. dl_cpr has no figure. Built bottom up, its part dl_cpr_bps
+       stopped twice in ABC of its window sums, at the 50-minute limit with
+       the speed script and at the 12 GB limit with the area script. So
+       ``make synth-top`` has not run on one RTL, the paths between units
+       are not timed, and the whole dl_top netlist has not been simulated.
+       The synthesis netlists of dl_csr, dl_mon and dl_ted replay
+       ``top_smoke`` exactly from X, and dl_frame does so wherever its
+       outputs are known (KI-200). At full size the slip decisions fail by
+       209 ps with every input charged 555 ps and pass by 234 ps when
        re-timed with the 112 ps of the flops that drive them, but the whole
        dl_frame has not been synthesized again. The dl_cpr unwrap, the
        gradient tree and the demap packing pass at full size. The blind
@@ -344,11 +356,12 @@ are not yet fixed.
        or capacitance violation at WC and BC, and its detailed route was
        stopped at 30 % of the first iteration with 1,487 open violations.
        dl_mon and the slices have not been laid out.
-     - Synthesis and layout run one at a time on the build host. The
-       dl_csr layout held the slot for about 50 minutes, and dl_mimo and
-       dl_grad take 30 and 47 minutes, most of it in technology mapping. The figures and
-       their make targets are in the Implementation chapter and
-       ``syn/README.md``.
+     - Synthesis and layout run one at a time on the build host, and the
+       re-runs of this release held the lock throughout. The window sums of
+       dl_cpr_bps form one module of 477,514 generic gates for 256 channels,
+       which ABC did not map within 50 minutes or 12 GB. dl_mimo and dl_grad
+       take 30 and 47 minutes. The figures and their make targets are in the
+       Implementation chapter and ``syn/README.md``.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
@@ -592,3 +605,9 @@ are not yet fixed.
        every two seconds and record the larger figure. The first dl_cpr_bps
        run, stopped at its limit, gives 717 MB by the timer and 4,848 MB by
        the sampler. A peak shorter than two seconds can still be missed.
+   * - KI-201
+     - ``SYN_MEM_GB`` and ``PNR_MEM_GB`` limit the address space of each
+       process of a run, not of the whole run.
+     - The area-script run of dl_cpr_bps held 16.2 GB summed over its
+       process tree, Yosys about 4 GB and ABC 12 GB, on a host of 24 GB,
+       before ABC failed at its own limit.

@@ -123,24 +123,34 @@ A layout that stopped before the end has no routed netlist. The netlist of an ea
 
 ## 8. Results
 
-The figures of the RTL of this release are given per build in the tables below. The Implementation chapter of the datasheet gives the worst paths, the area breakdowns and the reasons for the missing figures.
+The figures are given per build in the tables below, and the Implementation chapter of the datasheet gives the worst paths, the area breakdowns and the reasons for the missing figures. A row is of the RTL of this release unless its target says otherwise.
 
 The reduced build, synthesized and timed at WC before placement, is given in the following table.
 
-| Unit       | Cells   | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                             |
-|------------|---------|------------------|-------------------|--------------|--------------|----------------------------------------------------|
-| dl_csr     | 22,183  | +957             | 0                 | 1 min 0 s    | 194 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_mon     | 26,962  | +540             | 0                 | 2 min 25 s   | 245 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_demap   | 77,099  | +1,583           | 0                 | 5 min 44 s   | 562 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_ted     | 49,243  | +1,492           | 0                 | 5 min 27 s   | 293 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_err     | 85,822  | +1,105           | 0                 | 8 min 27 s   | 516 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_frame   | 58,326  | +728             | 0                 | 5 min 25 s   | 400 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_ingress | 230,822 | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`                     |
-| dl_cpr     | stopped at the 18 min limit before ABC | |          | 18 min       | about 4.6 GB | `ABC_AREA=1 make synth-cpr SYN_LIMIT=1080`         |
-| dl_mimo    | 361,408 | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, RTL of this release             |
-| dl_grad    | 445,257 | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, RTL of this release             |
-| dl_interp  | 182,673 | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier run on this RTL, flat |
-| dl_foe     | 190,707 | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier run on this RTL, flat    |
+| Unit       | Cells                                | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                      |
+|------------|--------------------------------------|------------------|-------------------|--------------|--------------|---------------------------------------------|
+| dl_csr     | 22,080                               | +828             | 0                 | 44 s         | 194 MB       | `make synth SYN_BUILD=reduced`              |
+| dl_mon     | 26,830                               | +503             | 0                 | 1 min 39 s   | 252 MB       | `make synth SYN_BUILD=reduced`              |
+| dl_ted     | 47,569                               | +1,454           | 0                 | 2 min 51 s   | 302 MB       | `make synth SYN_BUILD=reduced`              |
+| dl_frame   | 60,311                               | +799             | 0                 | 3 min 9 s    | 419 MB       | `make synth SYN_BUILD=reduced`              |
+| dl_demap   | 79,372                               | +1,608           | 0                 | 4 min 5 s    | 667 MB       | `make synth SYN_BUILD=reduced`              |
+| dl_err     | 86,715                               | +1,085           | 0                 | 5 min 5 s    | 512 MB       | `make synth SYN_BUILD=reduced`              |
+| dl_ingress | 230,822                              | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`, earlier RTL |
+| dl_interp  | 182,673                              | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier RTL, flat      |
+| dl_foe     | 190,707                              | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier RTL, flat         |
+| dl_mimo    | 361,408                              | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, earlier RTL              |
+| dl_grad    | 445,257                              | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, earlier RTL              |
+| dl_cpr     | no netlist, dl_cpr_bps stopped twice |                  |                   |              |              | `make synth-cpr-parts`                      |
+
+The earlier RTL of dl_ingress is that before the reference-power grid, the singularity guard and the timing-loop changes, and dl_interp and dl_foe were run earlier without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
+
+dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped (a Yosys assertion in memory mapping, since fixed in the RTL, the 50-minute limit in technology mapping, and with the submodules kept whole and the area script an 18-minute limit before ABC). Its parts are given in the following table, each timed alone with the unit constraints.
+
+| Part          | Instances | Cells   | Worst slack alone (ps) | Wall time   | Peak memory | Result                                                                       | Target                                   |
+|---------------|-----------|---------|------------------------|-------------|-------------|------------------------------------------------------------------------------|------------------------------------------|
+| dl_cpr_bps    | 1         | stopped |                        | 50 min 2 s  | 4,848 MB    | Speed script, stopped at its limit in ABC of the window sums (`u_slide`, 477,514 generic gates) after the own logic (389,803 gates) and the minimum search were mapped | `make synth-cpr_bps SYN_LIMIT=3000`      |
+| dl_cpr_bps    | 1         | failed  |                        | 27 min 38 s | 16,169 MB   | Area script, ABC of the window sums failed at the 12 GB limit of its process | `ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000` |
+| dl_cpr_window | 1         | stopped |                        | 10 min 0 s  | 484 MB      | Stopped at a limit set too short, in ABC of the own logic                    | `make synth-cpr_window SYN_LIMIT=600`    |
 
 The cross-lane structures at full size are given in the following table.
 
@@ -155,11 +165,13 @@ The cross-lane structures at full size are given in the following table.
 | dl_frame_search, 32 lanes                   | stopped in technology mapping at 7 min 46 s, 0.95 GB |                  |                   |            |              | `make synth-frame_search SYN_BUILD=full` |
 | dl_interp_gbx, 66 lanes                     | not run                                              |                  |                   |            |              | `make synth-interp_gbx SYN_BUILD=full`   |
 
-The rows marked as of this release are of the RTL with the reference-power grid, the singularity guard and the timing-loop changes, and the other rows of the RTL before them. dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. The path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). dl_cpr was run before its submodules were kept whole, once stopped by a Yosys assertion in memory mapping (since fixed in the RTL) and once at a 50-minute limit in technology mapping, and with them and the area script it was stopped at an 18-minute limit after generic technology mapping, before ABC. A first `make synth-mimo` run of this release was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
+dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. On the earlier RTL the path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). A first `make synth-mimo` run was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
 
-The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build. `make synth-top` has not run, because dl_cpr has no netlist and nine other units have netlists of the RTL before the changes of this release, so the paths between units are not timed and the whole dl_top netlist has not been simulated.
+The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build.
 
-The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the session. The figures of its global-route database are given in the following table.
+`make synth-top` has not run on one RTL. When this release was made, dl_ingress, dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_mon and dl_ted from X with every output known after reset and no mismatching cycle. dl_frame matched on every known bit but left `out.r` and `out.dec` unknown while `out.valid` was low (KI-200). The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+
+The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the time left for it. The figures of its global-route database are given in the following table.
 
 | Figure, dl_csr after global route       | WC              | BC      | Target                     |
 |-----------------------------------------|-----------------|---------|----------------------------|
@@ -171,4 +183,4 @@ The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The firs
 | Cell area, utilization                  | 3,941 µm², 31 % |         | `make pnr-report UNIT=csr` |
 | Peak memory, wall time of the third run | 8.8 GB, 47 min  |         | `make pnr UNIT=csr`        |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out.
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out, and no second dl_csr layout with a changed floorplan and pin placement has been made, because the synthesis runs of this release held the shared lock.
