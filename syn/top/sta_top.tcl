@@ -67,16 +67,18 @@ puts "part_pins [llength $instances] instances [llength $part_outputs] out [llen
 # -----------------------------------------------------------------------------
 # A path between parts leaves one part at an output pin and enters a part at
 # an input pin.
-report_checks -path_delay max -through $part_outputs -through $part_inputs \
-  -group_path_count 1 -fields {slew cap fanout} -digits 1 > $report_dir/sta_between_parts.rpt
-report_checks -path_delay max -through $part_outputs -through $part_inputs \
-  -group_path_count 200 -endpoint_path_count 1 -unique_paths_to_endpoint -format end \
-  -digits 1 > $report_dir/sta_between_parts_endpoints.rpt
-set between_paths [find_timing_paths -path_delay max -through $part_outputs \
-                     -through $part_inputs -group_path_count 1]
 set between_slack none
-if {[llength $between_paths] > 0} {
-  set between_slack [format "%.1f" [get_property [lindex $between_paths 0] slack]]
+if {[llength $part_outputs] > 0 && [llength $part_inputs] > 0} {
+  report_checks -path_delay max -through $part_outputs -through $part_inputs \
+    -group_path_count 1 -fields {slew cap fanout} -digits 1 > $report_dir/sta_between_parts.rpt
+  report_checks -path_delay max -through $part_outputs -through $part_inputs \
+    -group_path_count 200 -endpoint_path_count 1 -unique_paths_to_endpoint -format end \
+    -digits 1 > $report_dir/sta_between_parts_endpoints.rpt
+  set between_paths [find_timing_paths -path_delay max -through $part_outputs \
+                       -through $part_inputs -group_path_count 1]
+  if {[llength $between_paths] > 0} {
+    set between_slack [format "%.1f" [get_property [lindex $between_paths 0] slack]]
+  }
 }
 
 # -----------------------------------------------------------------------------
