@@ -467,8 +467,9 @@ are not yet fixed.
        tap rounding, a select over ``MAX_TAPS`` positions and a saturating
        negation into the accumulators. ``make synth-grad SYN_BUILD=reduced``
        gives +1,710 ps over 20 cells for it and +2,165 ps from the rebuild
-       decision, with 8 positions. The full build selects over 24 positions,
-       and neither dl_grad nor this path has been synthesized at that size.
+       decision, with 8 positions, on the RTL before the gradient stage moved
+       into dl_grad_corr. The full build selects over 24 positions, and
+       neither dl_grad nor this path has been synthesized at that size.
    * - KI-67
      - Repeated singularity rebuilds when the X main tap sits near the edge of
        the tap window.
