@@ -340,14 +340,25 @@ so each of its inputs and outputs is charged 555 ps.
      - 484 MB
      - ``make synth-cpr_window SYN_LIMIT=600``, stopped at a limit set too
        short, in ABC of the own logic after the window sums were mapped
+   * - dl_cpr_window
+     - 1
+     - 96,269
+     - +802 ps
+     - 5 min 31 s
+     - 484 MB
+     - ``make synth-cpr_window SYN_LIMIT=2400``, timed, no failing endpoint.
+       The window sums (``u_slide``) hold 56,143 cells
 
 The window sums of dl_cpr_bps hold a sliding sum for each of the 32 test
-phases of each of the 8 symbols, 256 channels in one module, and ABC mapped
-neither their 477,514 generic gates within 50 minutes nor within the 12 GB
-limit of its process, while the own logic of dl_cpr_bps, with 389,803
-generic gates, was mapped in about 12 minutes with the speed script. So dl_cpr has
-no netlist and no figure. The window sums would have to be synthesized as a
-part of their own, or split by symbol, for the bottom-up build to finish.
+phases of each of the 8 symbols, 256 channels of 17 bits in one module. ABC
+took the 477,514 generic gates of that module for the last 20 minutes of the
+speed-script run without finishing, and it failed at the 12 GB limit of its
+process with the area script. The own logic of dl_cpr_bps, with 389,803
+generic gates, was mapped in about 12 minutes with the speed script. The
+same module in dl_cpr_window sums 2 channels of 27 bits per symbol and maps
+to 56,143 cells. So dl_cpr has no netlist and no figure. The window sums of
+dl_cpr_bps would have to be synthesized as a part of their own, or split by
+symbol, for the bottom-up build to finish.
 ``SYN_REUSE_PARTS=1 make synth-cpr-parts`` links the parts that exist with
 dl_cpr_bps as a black box and times the rest, and its run was queued behind
 the other synthesis runs when this release was made.

@@ -151,6 +151,7 @@ dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three w
 | dl_cpr_bps    | 1         | stopped |                        | 50 min 2 s  | 4,848 MB    | Speed script, stopped at its limit in ABC of the window sums (`u_slide`, 477,514 generic gates) after the own logic (389,803 gates) and the minimum search were mapped | `make synth-cpr_bps SYN_LIMIT=3000`      |
 | dl_cpr_bps    | 1         | failed  |                        | 27 min 38 s | 16,169 MB   | Area script, ABC of the window sums failed at the 12 GB limit of its process | `ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000` |
 | dl_cpr_window | 1         | stopped |                        | 10 min 0 s  | 484 MB      | Stopped at a limit set too short, in ABC of the own logic                    | `make synth-cpr_window SYN_LIMIT=600`    |
+| dl_cpr_window | 1         | 96,269  | +802                   | 5 min 31 s  | 484 MB      | Timed, no failing endpoint, window sums (`u_slide`) 56,143 cells              | `make synth-cpr_window SYN_LIMIT=2400`   |
 
 The cross-lane structures at full size are given in the following table.
 
