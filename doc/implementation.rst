@@ -296,8 +296,8 @@ whole-unit runs stopped. The first stopped on a Yosys assertion in memory
 mapping, since fixed in the RTL, and the second in technology mapping at its
 limit of 50 minutes. The third, with the main submodules kept whole and the
 area script (``ABC_AREA=1 make synth-cpr SYN_LIMIT=1080``), was stopped at its
-limit of 18 minutes before ABC, at about 4.6 GB by the process list. dl_cpr_bps
-is 85 % of the elaborated unit. ``make synth-cpr-parts`` synthesizes each kept
+limit of 18 minutes before ABC, at about 4.6 GB by the process list.
+dl_cpr_bps holds 92 % of the cells of the elaborated unit. ``make synth-cpr-parts`` synthesizes each kept
 submodule directly below dl_cpr as a design of its own, with the window sums
 and the minimum search kept whole inside their parts. The part runs are given
 in the following table. Every part alone is timed with the unit constraints,
@@ -321,8 +321,9 @@ so each of its inputs and outputs is charged 555 ps.
      - 50 min 2 s
      - 4,848 MB
      - ``make synth-cpr_bps SYN_LIMIT=3000``, speed script, stopped at its
-       limit in ABC of the window sums (``u_slide``, 477,514 generic gates), after the own logic
-       (389,803 gates) and the minimum search were mapped
+       limit in ABC of the window sums (``u_slide``, 477,514 generic
+       gates), after the own logic (389,803 gates) and the minimum search
+       were mapped
    * - dl_cpr_bps
      - 1
      - failed
