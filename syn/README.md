@@ -153,6 +153,8 @@ dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three w
 | dl_cpr_window | 1         | stopped |                        | 10 min 0 s  | 484 MB      | Stopped at a limit set too short, in ABC of the own logic                    | `make synth-cpr_window SYN_LIMIT=600`    |
 | dl_cpr_window | 1         | 96,269  | +802                   | 5 min 31 s  | 484 MB      | Timed, no failing endpoint, window sums (`u_slide`) 56,143 cells              | `make synth-cpr_window SYN_LIMIT=2400`   |
 
+ABC did not map the window sums of dl_cpr_bps, one module of 477,514 generic gates for 256 channels of 17 bits, with either script, so dl_cpr has no netlist. They would have to become a part of their own, or be split by symbol. The runs of dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate and the link with dl_cpr_bps as a black box (`SYN_REUSE_PARTS=1 make synth-cpr-parts`) were queued behind the other runs when this release was made.
+
 The cross-lane structures at full size are given in the following table.
 
 | Structure                                   | Cells                                                | Worst slack (ps) | Failing endpoints | Wall time  | Peak memory  | Target                                   |
