@@ -196,12 +196,12 @@ release was made.
      - 512 MB
      - ``make synth``
    * - dl_ingress
-     - 230,822
+     - 234,089
      - +1,062 ps
      - 0
-     - 24 min 43 s
-     - 1,144 MB
-     - ``make synth``, RTL before the reference-power grid, the singularity guard and the timing-loop changes
+     - 16 min 13 s
+     - 1,152 MB
+     - ``make synth``
    * - dl_interp
      - 182,673
      - +721 ps
@@ -238,14 +238,12 @@ release was made.
      -
      - ``make synth-cpr-parts``, dl_cpr_bps stopped twice (see below)
 
-dl_csr, dl_mon, dl_ted, dl_frame, dl_demap and dl_err meet 360 MHz before
-placement on this RTL. The worst path of dl_csr runs from ``form.rel_seq[1]`` to
+dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err and dl_ingress meet
+360 MHz before placement on this RTL. The worst path of dl_csr runs from ``form.rel_seq[1]`` to
 ``regs.status_clear[11]`` through the unit, from input to output, with 555 ps
 charged at each end. That of dl_frame ends in the slip decisions
-(``u_path/u_slip/tag_line``). The earlier rows are of the RTL before the
-reference-power grid, the singularity guard and the timing-loop changes
-(dl_ingress), of an earlier run without kept submodules (dl_interp, dl_foe),
-and of the RTL before the gradient stage of dl_grad was moved into
+(``u_path/u_slip/tag_line``). The earlier rows are of an earlier run
+without kept submodules (dl_interp, dl_foe) and of the RTL before the gradient stage of dl_grad was moved into
 dl_grad_corr and the header averaging of the coarse frequency estimate added
 three configuration bits (dl_mimo, dl_grad).
 
@@ -454,7 +452,7 @@ the kept submodules.
      - 532
      - 0.1 %
 
-.. list-table:: dl_ingress cells by submodule, reduced build, earlier RTL (``make synth SYN_BUILD=reduced``)
+.. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -463,22 +461,22 @@ the kept submodules.
      - Share
    * - own logic of dl_ingress
      - 1,906
-     - 1 %
+     - 0.8 %
    * - ``u_skew`` (dl_ingress_skew)
-     - 99,431
+     - 99,779
      - 43 %
    * - ``u_iq`` (dl_ingress_iq)
-     - 71,067
-     - 31 %
+     - 71,228
+     - 30 %
    * - ``u_agc`` (dl_ingress_agc)
      - 50,373
      - 22 %
    * - ``u_dc`` (dl_ingress_dc)
-     - 6,576
-     - 3 %
+     - 9,334
+     - 4 %
    * - ``u_sf`` (dl_ingress_sf)
      - 1,469
-     - 1 %
+     - 0.6 %
 
 .. list-table:: dl_mimo cells by submodule, reduced build, earlier RTL (``make synth-mimo SYN_BUILD=reduced``)
    :header-rows: 1
@@ -724,8 +722,7 @@ into one per replicator, so the glue netlist does not yet keep the
 replication.
 
 ``make synth-top`` has not run on one RTL. When this release was made,
-dl_ingress, dl_interp and dl_foe were still being re-run, dl_cpr had no
-netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL. The
+dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL. The
 target is queued after those runs, and until it runs there is no worst slack
 of dl_top and no figure for a path between units.
 
@@ -920,15 +917,27 @@ synthesis netlists of this RTL are given in the following table.
      - fail (KI-200)
      - 6 min 37 s
      - 644 MB
+   * - dl_demap
+     - 79,372
+     - 5,775, 5,768
+     - 2,084
+     - 4 (``m_axis_tdata``, ``tkeep``, ``tlast``, ``tuser``)
+     - fail (KI-200)
+     - 2 min 37 s
+     - 812 MB
 
 Every mismatch of dl_frame is an unknown value of ``out.r`` or ``out.dec``
-while ``out.valid`` is low, and every known bit of the netlist equals the RTL
-on all compared cycles. The recorders were built when only these four
-netlists of this RTL existed. dl_demap and dl_err were synthesized later,
-dl_ingress, dl_interp and dl_foe were still being re-run, dl_cpr has no
-netlist, and the dl_mimo and dl_grad netlists are of an earlier RTL with a
-narrower configuration port, so none of them is in the recording. The
-replays of the largest units would take about 4 GB (dl_mimo) and 5 GB
-(dl_grad) each by the same measure. The glue of dl_top has no recorder and is
+while ``out.valid`` is low, and every mismatch of dl_demap is an unknown value
+of the stream data, keep, last or user signals while ``m_axis_tvalid`` is
+low, on the cycles from 7 to 2,090. Every known bit of both netlists
+equals the RTL on all compared cycles. dl_csr, dl_mon, dl_ted and dl_frame
+were recorded in one build and dl_demap and dl_err in a second, made when
+their netlists of this RTL existed. The replay of dl_err had not ended when
+this release was made, the dl_ingress netlist came after the second build,
+dl_interp and dl_foe were still being re-run, dl_cpr has
+no netlist, and the dl_mimo and dl_grad netlists are of an earlier RTL with a
+narrower configuration port, so none of them has been replayed. The replays
+of the largest units would take about 4 GB (dl_mimo) and 5 GB (dl_grad) each
+by the same measure. The glue of dl_top has no recorder and is
 not replayed. So ``top_smoke`` has not been run on the whole dl_top netlist,
 and the units not in the table have not been checked from X.

@@ -245,16 +245,18 @@ The following table lists the tests that fail and the targets not met.
        16.28 dB, floating-point model 16.11 dB), with 762 errors at
        17.5 dB.
    * - KI-200
-     - ``make gate-units`` fails on the synthesis netlist of dl_frame with
-       ``top_smoke``. ``out.r`` and ``out.dec`` are unknown on the first
-       cycle after reset and on 141 cycles up to cycle 160 of the recording.
-     - Every unknown cycle has ``out.valid`` low in both the netlist and the
-       RTL, every other output is known after reset, and every known bit
-       matches the RTL on all 5,755 compared cycles. The output data
-       registers are datapath registers without reset, which load unknown
-       values from the pipeline until the first live block reaches them. The
-       check requires every output to be known after reset and cannot tell a
-       data output qualified by a valid flag from a control output.
+     - ``make gate-units`` fails on the synthesis netlists of dl_frame and
+       dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame
+       are unknown on the first cycle after reset and on 141 cycles up to
+       cycle 160 of the recording, and the stream data, keep, last and user
+       signals of dl_demap on the cycles from 7 to 2,090.
+     - Every unknown cycle has the valid flag of the output low in both the
+       netlist and the RTL, every other output is known after reset, and
+       every known bit matches the RTL on every compared cycle. The output
+       data registers are datapath registers without reset, which hold
+       unknown values until the first live data reaches them. The check
+       requires every output to be known after reset and cannot tell a data
+       output qualified by a valid flag from a control output.
 
 Features not yet built
 ----------------------
@@ -333,8 +335,8 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
-       dl_csr, dl_mon, dl_ted, dl_frame, dl_demap and dl_err meet 360 MHz
-       before placement on the RTL of this release. dl_ingress, dl_interp
+       dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err and dl_ingress
+       meet 360 MHz before placement on the RTL of this release. dl_interp
        and dl_foe have figures without a failing endpoint on earlier RTL only,
        and so have dl_mimo (+1,011 ps) and dl_grad (+763 ps), whose netlists
        predate dl_grad_corr and the three configuration bits of the header
@@ -344,8 +346,8 @@ are not yet fixed.
        ``make synth-top`` has not run on one RTL, the paths between units
        are not timed, and the whole dl_top netlist has not been simulated.
        The synthesis netlists of dl_csr, dl_mon and dl_ted replay
-       ``top_smoke`` exactly from X, and dl_frame does so wherever its
-       outputs are known (KI-200). At full size the slip decisions fail by
+       ``top_smoke`` exactly from X, and dl_frame and dl_demap do so
+       wherever their outputs are known (KI-200). At full size the slip decisions fail by
        209 ps with every input charged 555 ps and pass by 234 ps when
        re-timed with the 112 ps of the flops that drive them, but the whole
        dl_frame has not been synthesized again. The dl_cpr unwrap, the

@@ -127,22 +127,22 @@ The figures are given per build in the tables below, and the Implementation chap
 
 The reduced build, synthesized and timed at WC before placement, is given in the following table.
 
-| Unit       | Cells                                | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                      |
-|------------|--------------------------------------|------------------|-------------------|--------------|--------------|---------------------------------------------|
-| dl_csr     | 22,080                               | +828             | 0                 | 44 s         | 194 MB       | `make synth SYN_BUILD=reduced`              |
-| dl_mon     | 26,830                               | +503             | 0                 | 1 min 39 s   | 252 MB       | `make synth SYN_BUILD=reduced`              |
-| dl_ted     | 47,569                               | +1,454           | 0                 | 2 min 51 s   | 302 MB       | `make synth SYN_BUILD=reduced`              |
-| dl_frame   | 60,311                               | +799             | 0                 | 3 min 9 s    | 419 MB       | `make synth SYN_BUILD=reduced`              |
-| dl_demap   | 79,372                               | +1,608           | 0                 | 4 min 5 s    | 667 MB       | `make synth SYN_BUILD=reduced`              |
-| dl_err     | 86,715                               | +1,085           | 0                 | 5 min 5 s    | 512 MB       | `make synth SYN_BUILD=reduced`              |
-| dl_ingress | 230,822                              | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`, earlier RTL |
-| dl_interp  | 182,673                              | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier RTL, flat      |
-| dl_foe     | 190,707                              | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier RTL, flat         |
-| dl_mimo    | 361,408                              | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, earlier RTL              |
-| dl_grad    | 445,257                              | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, earlier RTL              |
-| dl_cpr     | no netlist, dl_cpr_bps stopped twice |                  |                   |              |              | `make synth-cpr-parts`                      |
+| Unit       | Cells                                | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                 |
+|------------|--------------------------------------|------------------|-------------------|--------------|--------------|----------------------------------------|
+| dl_csr     | 22,080                               | +828             | 0                 | 44 s         | 194 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_mon     | 26,830                               | +503             | 0                 | 1 min 39 s   | 252 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_ted     | 47,569                               | +1,454           | 0                 | 2 min 51 s   | 302 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_frame   | 60,311                               | +799             | 0                 | 3 min 9 s    | 419 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_demap   | 79,372                               | +1,608           | 0                 | 4 min 5 s    | 667 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_err     | 86,715                               | +1,085           | 0                 | 5 min 5 s    | 512 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_ingress | 234,089                              | +1,062           | 0                 | 16 min 13 s  | 1,152 MB     | `make synth SYN_BUILD=reduced`         |
+| dl_interp  | 182,673                              | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier RTL, flat |
+| dl_foe     | 190,707                              | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier RTL, flat    |
+| dl_mimo    | 361,408                              | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, earlier RTL         |
+| dl_grad    | 445,257                              | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, earlier RTL         |
+| dl_cpr     | no netlist, dl_cpr_bps stopped twice |                  |                   |              |              | `make synth-cpr-parts`                 |
 
-The earlier RTL of dl_ingress is that before the reference-power grid, the singularity guard and the timing-loop changes, and dl_interp and dl_foe were run earlier without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
+dl_interp and dl_foe were run on an earlier RTL without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped (a Yosys assertion in memory mapping, since fixed in the RTL, the 50-minute limit in technology mapping, and with the submodules kept whole and the area script an 18-minute limit before ABC). Its parts are given in the following table, each timed alone with the unit constraints.
 
@@ -172,7 +172,7 @@ dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build.
 
-`make synth-top` has not run on one RTL. When this release was made, dl_ingress, dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_mon and dl_ted from X with every output known after reset and no mismatching cycle. dl_frame matched on every known bit but left `out.r` and `out.dec` unknown while `out.valid` was low (KI-200). The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+`make synth-top` has not run on one RTL. When this release was made, dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_mon and dl_ted from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
 
 The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the time left for it. The figures of its global-route database are given in the following table.
 
