@@ -347,6 +347,20 @@ so each of its inputs and outputs is charged 555 ps.
      - 484 MB
      - ``make synth-cpr_window SYN_LIMIT=2400``, timed, no failing endpoint.
        The window sums (``u_slide``) hold 56,143 cells
+   * - dl_cpr_unwrap
+     - 1
+     - 867
+     - +1,887 ps
+     - 8 s
+     - 205 MB
+     - ``make synth-cpr_unwrap SYN_LIMIT=600``, timed, no failing endpoint
+   * - dl_cordic_vec
+     - 8
+     - 7,787
+     - +1,419 ps
+     - 41 s
+     - 246 MB
+     - ``make synth-cordic_vec SYN_LIMIT=600``, timed, no failing endpoint
 
 The window sums of dl_cpr_bps hold a sliding sum for each of the 32 test
 phases of each of the 8 symbols, 256 channels of 17 bits in one module. ABC
@@ -358,9 +372,9 @@ same module in dl_cpr_window sums 2 channels of 27 bits per symbol and maps
 to 56,143 cells. So dl_cpr has no netlist and no figure. The window sums of
 dl_cpr_bps would have to be synthesized as a part of their own, or split by
 symbol, for the bottom-up build to finish.
-``SYN_REUSE_PARTS=1 make synth-cpr-parts`` links the parts that exist with
-dl_cpr_bps as a black box and times the rest, and its run was queued behind
-the other synthesis runs when this release was made.
+The runs of dl_sincos and dl_derotate and the link of the parts that exist
+with dl_cpr_bps as a black box (``SYN_REUSE_PARTS=1 make synth-cpr-parts``)
+were queued behind the other synthesis runs when this release was made.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside

@@ -152,8 +152,10 @@ dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three w
 | dl_cpr_bps    | 1         | failed  |                        | 27 min 38 s | 16,169 MB   | Area script, ABC of the window sums failed at the 12 GB limit of its process | `ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000` |
 | dl_cpr_window | 1         | stopped |                        | 10 min 0 s  | 484 MB      | Stopped at a limit set too short, in ABC of the own logic                    | `make synth-cpr_window SYN_LIMIT=600`    |
 | dl_cpr_window | 1         | 96,269  | +802                   | 5 min 31 s  | 484 MB      | Timed, no failing endpoint, window sums (`u_slide`) 56,143 cells              | `make synth-cpr_window SYN_LIMIT=2400`   |
+| dl_cpr_unwrap | 1         | 867     | +1,887                 | 8 s         | 205 MB      | Timed, no failing endpoint                                                   | `make synth-cpr_unwrap SYN_LIMIT=600`    |
+| dl_cordic_vec | 8         | 7,787   | +1,419                 | 41 s        | 246 MB      | Timed, no failing endpoint                                                   | `make synth-cordic_vec SYN_LIMIT=600`    |
 
-ABC did not map the window sums of dl_cpr_bps, one module of 477,514 generic gates for 256 channels of 17 bits, with either script, so dl_cpr has no netlist. They would have to become a part of their own, or be split by symbol. The runs of dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate and the link with dl_cpr_bps as a black box (`SYN_REUSE_PARTS=1 make synth-cpr-parts`) were queued behind the other runs when this release was made.
+ABC did not map the window sums of dl_cpr_bps, one module of 477,514 generic gates for 256 channels of 17 bits, with either script, so dl_cpr has no netlist. They would have to become a part of their own, or be split by symbol. The runs of dl_sincos and dl_derotate and the link with dl_cpr_bps as a black box (`SYN_REUSE_PARTS=1 make synth-cpr-parts`) were queued behind the other runs when this release was made.
 
 The cross-lane structures at full size are given in the following table.
 
