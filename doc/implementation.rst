@@ -939,15 +939,25 @@ synthesis netlists of this RTL are given in the following table.
      - fail (KI-200)
      - 2 min 37 s
      - 812 MB
+   * - dl_err
+     - 86,715
+     - 5,775, 5,755
+     - 105
+     - 1 (``err.e``)
+     - fail (KI-200)
+     - 14 min 48 s
+     - 914 MB
 
 Every mismatch of dl_frame is an unknown value of ``out.r`` or ``out.dec``
 while ``out.valid`` is low, and every mismatch of dl_demap is an unknown value
 of the stream data, keep, last or user signals while ``m_axis_tvalid`` is
 low, on the cycles from 7 to 2,090. Every known bit of both netlists
-equals the RTL on all compared cycles. dl_csr, dl_mon, dl_ted and dl_frame
+equals the RTL on all compared cycles. dl_err leaves ``err.e`` unknown after
+reset, and whether every one of its mismatches is an unknown value while
+``err.valid`` is low has not been checked. dl_csr, dl_mon, dl_ted and dl_frame
 were recorded in one build and dl_demap and dl_err in a second, made when
-their netlists of this RTL existed. The replay of dl_err had not ended when
-this release was made, the dl_ingress netlist came after the second build,
+their netlists of this RTL existed. The dl_ingress netlist came after the
+second build,
 dl_interp and dl_foe were still being re-run, dl_cpr has
 no netlist, and the dl_mimo and dl_grad netlists are of an earlier RTL with a
 narrower configuration port, so none of them has been replayed. The replays
