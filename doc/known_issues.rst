@@ -256,7 +256,9 @@ The following table lists the tests that fail and the targets not met.
        data registers are datapath registers without reset, which hold
        unknown values until the first live data reaches them. The check
        requires every output to be known after reset and cannot tell a data
-       output qualified by a valid flag from a control output.
+       output qualified by a valid flag from a control output. dl_err also
+       fails, with ``err.e`` unknown after reset, and its mismatches have not
+       been checked in this way.
 
 Features not yet built
 ----------------------
