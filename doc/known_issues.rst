@@ -410,6 +410,21 @@ The following table lists the tests that fail and the targets not met.
        holds from a frame-settings change until the next map, or
        ``mapped`` should clear at such a change. Neither has been done,
        and which of the two the design should take has not been decided.
+   * - KI-200
+     - ``make gate-units`` fails on the synthesis netlists of dl_frame and
+       dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame
+       are unknown on the first cycle after reset and on 141 cycles up to
+       cycle 160 of the recording, and the stream data, keep, last and user
+       signals of dl_demap on the cycles from 7 to 2,090.
+     - Every unknown cycle has the valid flag of the output low in both the
+       netlist and the RTL, every other output is known after reset, and
+       every known bit matches the RTL on every compared cycle. The output
+       data registers are datapath registers without reset, which hold
+       unknown values until the first live data reaches them. The check
+       requires every output to be known after reset and cannot tell a data
+       output qualified by a valid flag from a control output. dl_err also
+       fails, with ``err.e`` unknown after reset, and its mismatches have not
+       been checked in this way.
 
 Features not yet built
 ----------------------
@@ -508,18 +523,19 @@ are not yet fixed.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
        dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err and dl_ingress
-       were synthesized and timed without a failing endpoint on the RTL
-       before the reference-power grid, the singularity guard and the
-       timing-loop changes, and dl_interp and dl_foe in an earlier run.
-       dl_mimo (+1,011 ps) and dl_grad (+763 ps) were synthesized and timed
-       on the RTL with these changes, without a failing endpoint. dl_cpr has
-       no figure, because its two runs stopped (a Yosys assertion in memory
-       mapping, since fixed, and the 50-minute limit in technology mapping)
-       and a third run with its submodules kept whole was stopped at an
-       18-minute limit before ABC. So
-       ``make synth-top`` has not run, the paths between units are not timed
-       and the whole dl_top netlist has not been simulated. At full size the slip decisions fail
-       by 209 ps with every input charged 555 ps and pass by 234 ps when
+       meet 360 MHz before placement on the RTL of this release. dl_interp
+       and dl_foe have figures without a failing endpoint on earlier RTL only,
+       and so have dl_mimo (+1,011 ps) and dl_grad (+763 ps), whose netlists
+       predate dl_grad_corr and the three configuration bits of the header
+       averaging. dl_cpr has no figure. Built bottom up, its part dl_cpr_bps
+       stopped twice in ABC of its window sums, at the 50-minute limit with
+       the speed script and at the 12 GB limit with the area script. So
+       ``make synth-top`` has not run on one RTL, the paths between units
+       are not timed, and the whole dl_top netlist has not been simulated.
+       The synthesis netlists of dl_csr, dl_mon and dl_ted replay
+       ``top_smoke`` exactly from X, and dl_frame and dl_demap do so
+       wherever their outputs are known (KI-200). At full size the slip decisions fail by
+       209 ps with every input charged 555 ps and pass by 234 ps when
        re-timed with the 112 ps of the flops that drive them, but the whole
        dl_frame has not been synthesized again. The dl_cpr unwrap, the
        gradient tree and the demap packing pass at full size. The blind
@@ -529,11 +545,12 @@ are not yet fixed.
        or capacitance violation at WC and BC, and its detailed route was
        stopped at 30 % of the first iteration with 1,487 open violations.
        dl_mon and the slices have not been laid out.
-     - Synthesis and layout run one at a time on the build host. The
-       dl_csr layout held the slot for about 50 minutes, and dl_mimo and
-       dl_grad take 30 and 47 minutes, most of it in technology mapping. The figures and
-       their make targets are in the Implementation chapter and
-       ``syn/README.md``.
+     - Synthesis and layout run one at a time on the build host, and the
+       re-runs of this release held the lock throughout. The window sums of
+       dl_cpr_bps form one module of 477,514 generic gates for 256 channels,
+       which ABC did not map within 50 minutes or 12 GB. dl_mimo and dl_grad
+       take 30 and 47 minutes. The figures and their make targets are in the
+       Implementation chapter and ``syn/README.md``.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
@@ -650,8 +667,9 @@ are not yet fixed.
        tap rounding, a select over ``MAX_TAPS`` positions and a saturating
        negation into the accumulators. ``make synth-grad SYN_BUILD=reduced``
        gives +1,710 ps over 20 cells for it and +2,165 ps from the rebuild
-       decision, with 8 positions. The full build selects over 24 positions,
-       and neither dl_grad nor this path has been synthesized at that size.
+       decision, with 8 positions, on the RTL before the gradient stage moved
+       into dl_grad_corr. The full build selects over 24 positions, and
+       neither dl_grad nor this path has been synthesized at that size.
    * - KI-67
      - Repeated singularity rebuilds when the X main tap sits near the edge of
        the tap window.
@@ -791,12 +809,15 @@ are not yet fixed.
        branch and is proved equivalent for the step width of every build by
        ``m93.eqy``.
    * - KI-160
-     - The peak memory that ``syn/run_unit.sh`` records for a stopped
-       synthesis run can be far below the real one.
+     - The peak memory of the stopped synthesis runs of earlier releases was
+       taken from the timer or read from the process list, and the timer's
+       figure can be far below the real one.
      - The timer counts only the processes that are reaped before it
-       returns. A ``make synth-mimo`` run stopped in technology mapping
-       recorded 172 MB, while Yosys had held about 1.9 GB by the process
-       list. The figures of runs that finish are not affected.
+       returns. ``syn/run_unit.sh``, ``syn/top/run_top.sh`` and ``make pnr``
+       now also sample the summed resident size of the run's process tree
+       every two seconds and record the larger figure. The first dl_cpr_bps
+       run, stopped at its limit, gives 717 MB by the timer and 4,848 MB by
+       the sampler. A peak shorter than two seconds can still be missed.
    * - KI-233
      - The pruning and reconfiguration tests check less than their rows
        suggest in three places.
@@ -809,3 +830,9 @@ are not yet fixed.
        only gross failures. reconf_acq commits new dwells and timeouts in
        tracking and prints the state path of the acquisition that follows,
        but does not check the path against them.
+   * - KI-201
+     - ``SYN_MEM_GB`` and ``PNR_MEM_GB`` limit the address space of each
+       process of a run, not of the whole run.
+     - The area-script run of dl_cpr_bps held 16.2 GB summed over its
+       process tree, Yosys about 4 GB and ABC 12 GB, on a host of 24 GB,
+       before ABC failed at its own limit.

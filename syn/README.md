@@ -12,15 +12,18 @@ The files are listed in the following table.
 | `macros.mk`          | RAM macros placed by the wrappers, their LEF and Liberty files |
 | `<unit>/config.mk`   | Design name, file lists and kept submodules of one unit       |
 | `<module>/config.mk` | One cross-lane structure at full size (`frame_slip`, `cpr_min`, `cpr_unwrap`, `cpr_slide`, `grad_tree`, `demap_pack`, `frame_search`, `interp_gbx`) |
+| `<part>/config.mk`   | One part of dl_cpr for the bottom-up build (`cpr_window`, `cpr_bps`, `cpr_unwrap`, `cordic_vec`, `sincos`, `derotate`) |
 | `constraints.sdc`    | Clock, boundary delays and the reset and step exceptions      |
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
+| `peak_rss.sh`        | Peak resident memory of a run's whole process tree            |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
-| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top` and `synth-summary` targets |
-| `top/run_top.sh`     | Bottom-up dl_top: glue synthesis over unit stubs, flat timing |
-| `top/synth_top.tcl`  | Yosys script of the dl_top glue with the units as black boxes |
-| `top/sta_top.tcl`    | Flat timing of the linked dl_top and its paths between units  |
-| `top/constraints.sdc`| Block constraints of the flat timing                          |
-| `pnr.mk`             | The `pnr`, `pnr-report` and `gate` targets                    |
+| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top`, `synth-cpr-parts` and `synth-summary` targets |
+| `top/run_top.sh`     | Bottom-up dl_top or dl_cpr: glue synthesis over part stubs, flat timing |
+| `top/parts.sh`, `cpr/parts.sh` | Parts, file lists and constraints of each bottom-up design |
+| `top/synth_top.tcl`  | Yosys script of the glue with the parts as black boxes        |
+| `top/sta_top.tcl`    | Flat timing of a linked design and its paths between parts    |
+| `top/constraints.sdc`| Block constraints of the flat timing of dl_top                |
+| `pnr.mk`             | The `pnr`, `pnr-report`, `gate` and `gate-units` targets      |
 | `pnr/config.mk`      | Layout configuration of the reduced build, dl_top or a unit   |
 | `pnr/constraints.sdc`| Layout constraints with minimum and maximum boundary delays   |
 | `pnr/cts_hold.tcl`   | Hold repair allowance after CTS                               |
@@ -54,15 +57,27 @@ make synth-summary
 
 The reports of a unit are placed in `$(BUILD)/syn/reports/asap7/dl_<unit>/<build>/`. They contain `synth_stat.txt` (cells and area), `sta_worst.rpt` (the worst path), `sta_endpoints.rpt` (the worst path to each endpoint) and `summary.txt`, whose line gives the cell count, the worst slack in picoseconds, the number of failing endpoints, the number of cut memories and the start and end of the worst path.
 
-A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis) or `PNR_MEM_GB` (layout) of address space, 12 GB by default. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). A unit that fails or times out leaves `failed.txt` with the same two figures.
+A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis) or `PNR_MEM_GB` (layout) of address space, 12 GB by default. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). The peak memory of a synthesis run is the larger of the timer's figure and the peak of the summed resident sizes of the run's process tree, which `peak_rss.sh` samples every two seconds, because the timer misses the processes of a run that is stopped. A unit that fails or times out leaves `failed.txt` with the same two figures.
 
 In the reduced build the main submodules of each unit are kept whole (`SYNTH_KEEP_MODULES` in the unit config, named by instance path as the slang front end names them), and `synth_breakdown.txt` gives the cells and area of each module without its kept submodules. A structure that spans the lanes is synthesized at full size on its own, for example `make synth-frame_slip SYN_BUILD=full`.
 
-## 4. Whole-block timing
+## 4. Bottom-up builds
 
-dl_top is too large to synthesize flat, so `make synth-top SYN_BUILD=<build>` builds it bottom up and times it flat. The glue of dl_top (the reset flop, the two step replicators and the interface wiring) is synthesized over stubs that hold only the unit headers. The slang front end cannot take a black box with interface ports, so the empty units are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the twelve unit netlists of the same build from `make synth` and times the whole block at the slow corner with `top/constraints.sdc`. These carry the unit constraints over to the block ports and cut the resets and steps at the unit pins, so only data pins are timed, including every path from one unit to another.
+dl_top and dl_cpr are too large to synthesize whole on the build host, so `make synth-top` and `make synth-cpr-parts` build them bottom up with `top/run_top.sh` and time them flat. The parts of each design are listed in `parts.sh` in its folder. The parts of dl_top are the twelve units of `make synth` of the same build. The parts of dl_cpr are the kept submodules directly below it (dl_cpr_window, dl_cpr_bps, dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate), and `make synth-cpr-parts` first synthesizes each of them as a design of its own with `run_unit.sh` and the `config.mk` in its folder, with the window sums and the minimum search kept whole inside their parts. Each part run takes the lock on its own, so other runs can go in between. `SYN_REUSE_PARTS=1` links the part netlists already in the work folder without synthesizing them again.
 
-The reports are placed in `$(BUILD)/syn/reports/asap7/dl_top/<build>/`. `sta_worst.rpt` and `sta_endpoints.rpt` cover the whole block, `sta_inter_unit.rpt` and `sta_inter_unit_endpoints.rpt` the paths that leave one unit and enter another, and `summary.txt` gives the glue cell count, the worst slack, the number of failing endpoints, the worst slack between units and the peak memory of the timing run. A unit without a netlist is linked as a black box and named in the summary, and the target then fails.
+The glue of the design is synthesized over stubs that hold only the part headers. For dl_top the glue is the reset flop, the two step replicators and the interface wiring, and for dl_cpr it is everything outside the parts. The slang front end cannot take a black box with interface ports, so the empty parts are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the part netlists and times the whole design at the slow corner. dl_top is timed with `top/constraints.sdc`, which carries the unit constraints over to the block ports and cuts the resets and steps at the unit pins. dl_cpr is timed with the unit constraints. The linked netlist is written to `1_2_yosys.v` in the results folder of the design, where `make synth-top` finds the netlist of dl_cpr.
+
+The reports are placed in `$(BUILD)/syn/reports/asap7/<design>/<build>/` and are listed in the following table.
+
+| File                                                      | Contents                                                                 |
+|-----------------------------------------------------------|--------------------------------------------------------------------------|
+| `sta_worst.rpt`, `sta_endpoints.rpt`                      | Worst path of the design and the worst path to each endpoint            |
+| `sta_between_parts.rpt`, `sta_between_parts_endpoints.rpt`| The same for the paths that leave one part and enter another            |
+| `sta_through.txt`, `sta_through.rpt`                      | Worst slack and path from an input to an output of each part instance   |
+| `glue_stat.txt`                                           | Cells and area of the glue                                               |
+| `summary.txt`                                             | Cells, glue cells, worst slack, failing endpoints, worst slack between parts, wall time, peak memory of the glue synthesis and of the timing, black boxes and the worst path |
+
+The cell count is the glue plus the cells of each part netlist times its instances. A part without a netlist is linked as a black box and named in the summary, and the target then fails.
 
 ## 5. RAM macros
 
@@ -104,26 +119,43 @@ The layout constraints differ from the synthesis ones in the following items.
 
 A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
 
+`make gate-units GATE_UNITS="<units>"` applies the same check to the synthesis netlists of several units (all twelve by default) from one recording. Each unit gets its own recorder, and one top-level build holds them all. The target runs in four steps that can also be run alone: `gate-units-bench` writes the recorders and the replay benches, `gate-units-build` compiles the top-level testbench (the only step that takes a build slot), `gate-units-record` runs `GATE_TEST` on the RTL and `gate-units-replay` replays every unit in Icarus. The RAM macro models of `rtl/common/asap7` are read with the cell models. The glue of dl_top (the reset flop and the step replicators) has no recorder and is not replayed.
+
 ## 8. Results
 
-The figures of the RTL of this release are given per build in the tables below. The Implementation chapter of the datasheet gives the worst paths, the area breakdowns and the reasons for the missing figures.
+The figures are given per build in the tables below, and the Implementation chapter of the datasheet gives the worst paths, the area breakdowns and the reasons for the missing figures. A row is of the RTL of this release unless its target says otherwise.
 
 The reduced build, synthesized and timed at WC before placement, is given in the following table.
 
-| Unit       | Cells   | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                             |
-|------------|---------|------------------|-------------------|--------------|--------------|----------------------------------------------------|
-| dl_csr     | 22,183  | +957             | 0                 | 1 min 0 s    | 194 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_mon     | 26,962  | +540             | 0                 | 2 min 25 s   | 245 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_demap   | 77,099  | +1,583           | 0                 | 5 min 44 s   | 562 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_ted     | 49,243  | +1,492           | 0                 | 5 min 27 s   | 293 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_err     | 85,822  | +1,105           | 0                 | 8 min 27 s   | 516 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_frame   | 58,326  | +728             | 0                 | 5 min 25 s   | 400 MB       | `make synth SYN_BUILD=reduced`                     |
-| dl_ingress | 230,822 | +1,062           | 0                 | 24 min 43 s  | 1,144 MB     | `make synth SYN_BUILD=reduced`                     |
-| dl_cpr     | stopped at the 18 min limit before ABC | |          | 18 min       | about 4.6 GB | `ABC_AREA=1 make synth-cpr SYN_LIMIT=1080`         |
-| dl_mimo    | 361,408 | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, RTL of this release             |
-| dl_grad    | 445,257 | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, RTL of this release             |
-| dl_interp  | 182,673 | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier run on this RTL, flat |
-| dl_foe     | 190,707 | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier run on this RTL, flat    |
+| Unit       | Cells                                | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                 |
+|------------|--------------------------------------|------------------|-------------------|--------------|--------------|----------------------------------------|
+| dl_csr     | 22,080                               | +828             | 0                 | 44 s         | 194 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_mon     | 26,830                               | +503             | 0                 | 1 min 39 s   | 252 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_ted     | 47,569                               | +1,454           | 0                 | 2 min 51 s   | 302 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_frame   | 60,311                               | +799             | 0                 | 3 min 9 s    | 419 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_demap   | 79,372                               | +1,608           | 0                 | 4 min 5 s    | 667 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_err     | 86,715                               | +1,085           | 0                 | 5 min 5 s    | 512 MB       | `make synth SYN_BUILD=reduced`         |
+| dl_ingress | 234,089                              | +1,062           | 0                 | 16 min 13 s  | 1,152 MB     | `make synth SYN_BUILD=reduced`         |
+| dl_interp  | 182,673                              | +721             | 0                 | not recorded | not recorded | `make synth-interp`, earlier RTL, flat |
+| dl_foe     | 190,707                              | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier RTL, flat    |
+| dl_mimo    | 361,408                              | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, earlier RTL         |
+| dl_grad    | 445,257                              | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, earlier RTL         |
+| dl_cpr     | no netlist, dl_cpr_bps stopped twice |                  |                   |              |              | `make synth-cpr-parts`                 |
+
+dl_interp and dl_foe were run on an earlier RTL without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
+
+dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped (a Yosys assertion in memory mapping, since fixed in the RTL, the 50-minute limit in technology mapping, and with the submodules kept whole and the area script an 18-minute limit before ABC). Its parts are given in the following table, each timed alone with the unit constraints.
+
+| Part          | Instances | Cells   | Worst slack alone (ps) | Wall time   | Peak memory | Result                                                                       | Target                                   |
+|---------------|-----------|---------|------------------------|-------------|-------------|------------------------------------------------------------------------------|------------------------------------------|
+| dl_cpr_bps    | 1         | stopped |                        | 50 min 2 s  | 4,848 MB    | Speed script, stopped at its limit in ABC of the window sums (`u_slide`, 477,514 generic gates) after the own logic (389,803 gates) and the minimum search were mapped | `make synth-cpr_bps SYN_LIMIT=3000`      |
+| dl_cpr_bps    | 1         | failed  |                        | 27 min 38 s | 16,169 MB   | Area script, ABC of the window sums failed at the 12 GB limit of its process | `ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000` |
+| dl_cpr_window | 1         | stopped |                        | 10 min 0 s  | 484 MB      | Stopped at a limit set too short, in ABC of the own logic                    | `make synth-cpr_window SYN_LIMIT=600`    |
+| dl_cpr_window | 1         | 96,269  | +802                   | 5 min 31 s  | 484 MB      | Timed, no failing endpoint, window sums (`u_slide`) 56,143 cells              | `make synth-cpr_window SYN_LIMIT=2400`   |
+| dl_cpr_unwrap | 1         | 867     | +1,887                 | 8 s         | 205 MB      | Timed, no failing endpoint                                                   | `make synth-cpr_unwrap SYN_LIMIT=600`    |
+| dl_cordic_vec | 8         | 7,787   | +1,419                 | 41 s        | 246 MB      | Timed, no failing endpoint                                                   | `make synth-cordic_vec SYN_LIMIT=600`    |
+
+ABC did not map the window sums of dl_cpr_bps, one module of 477,514 generic gates for 256 channels of 17 bits, with either script, so dl_cpr has no netlist. They would have to become a part of their own, or be split by symbol. The runs of dl_sincos and dl_derotate and the link with dl_cpr_bps as a black box (`SYN_REUSE_PARTS=1 make synth-cpr-parts`) were queued behind the other runs when this release was made.
 
 The cross-lane structures at full size are given in the following table.
 
@@ -138,11 +170,13 @@ The cross-lane structures at full size are given in the following table.
 | dl_frame_search, 32 lanes                   | stopped in technology mapping at 7 min 46 s, 0.95 GB |                  |                   |            |              | `make synth-frame_search SYN_BUILD=full` |
 | dl_interp_gbx, 66 lanes                     | not run                                              |                  |                   |            |              | `make synth-interp_gbx SYN_BUILD=full`   |
 
-The rows marked as of this release are of the RTL with the reference-power grid, the singularity guard and the timing-loop changes, and the other rows of the RTL before them. dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. The path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). dl_cpr was run before its submodules were kept whole, once stopped by a Yosys assertion in memory mapping (since fixed in the RTL) and once at a 50-minute limit in technology mapping, and with them and the area script it was stopped at an 18-minute limit after generic technology mapping, before ABC. A first `make synth-mimo` run of this release was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
+dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. On the earlier RTL the path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). A first `make synth-mimo` run was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
 
-The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build. `make synth-top` has not run, because dl_cpr has no netlist and nine other units have netlists of the RTL before the changes of this release, so the paths between units are not timed and the whole dl_top netlist has not been simulated.
+The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build.
 
-The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the session. The figures of its global-route database are given in the following table.
+`make synth-top` has not run on one RTL. When this release was made, dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_mon and dl_ted from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+
+The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the time left for it. The figures of its global-route database are given in the following table.
 
 | Figure, dl_csr after global route       | WC              | BC      | Target                     |
 |-----------------------------------------|-----------------|---------|----------------------------|
@@ -154,4 +188,4 @@ The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The firs
 | Cell area, utilization                  | 3,941 µm², 31 % |         | `make pnr-report UNIT=csr` |
 | Peak memory, wall time of the third run | 8.8 GB, 47 min  |         | `make pnr UNIT=csr`        |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out.
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out, and no second dl_csr layout with a changed floorplan and pin placement has been made, because the synthesis runs of this release held the shared lock.
