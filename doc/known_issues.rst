@@ -123,14 +123,19 @@ The following table lists the tests that fail and the targets not met.
        passes in both rows, with the beats of both segments equal to the
        model. reset_dp and reset_edges now raise the reset once half of the
        data pairs of the open superframe have reached the sink. They pass
-       in the reduced build with that change, which has not been run on the
-       full build, so the three full rows stay listed here.
+       in the reduced build with that change. On a full build of the merged
+       RTL with that change, ``top_reset_dp_full`` and
+       ``top_reset_edges_full`` pass and are listed as pass, and
+       ``top_reset_edges_full_p64`` still fails this one check (by hand,
+       ``make targets``).
    * - KI-40
-     - ``top_qam64_full``: not run on the RTL with the leak gear of the DC
-       estimate. On the RTL before it the row passes with 580 errors in
-       166,320 bits (3.49e-3) against its bound of 3.92e-3, tracking is
+     - ``top_qam64_full`` now passes and is listed as pass. On a full build
+       of the RTL with the leak gear of the DC estimate it counts 602 errors
+       in 168,480 bits (3.57e-3) against its bound of 3.92e-3, and on the RTL
+       before the gear 580 errors in 166,320 bits (3.49e-3). Tracking is
        reached, and every beat and every LLR sign equals the bit-true model.
-     - The full build was not compiled with the gear. In the full build the
+     - It failed with 4.24e-3 before the DC estimate left out the header
+       zones. In the full build the
        zones of a 256-symbol superframe leave one block in eight to the DC
        estimate, so the gear stays below 14 for the whole row, which probably
        leaves the estimate noisier than ``DC_SHIFT`` 14 held from tracking
@@ -353,7 +358,9 @@ The following table lists the tests that fail and the targets not met.
        pair points at a noise event of that stimulus rather than at a
        commit.
        This is the excursion of KI-73, which the test cannot tell from a
-       slip caused by a commit. ``top_reconf_acq_full`` shows the same pair
+       slip caused by a commit. On a full build of the RTL with the DC leak
+       gear the stimulus changes, and ``top_reconf_eq_full_s2`` shows the
+       pair on every commit check instead, so it is listed here as well. ``top_reconf_acq_full`` shows the same pair
        (KI-231).
    * - KI-231
      - ``top_reconf_acq_full``: the beats differ from the bit-true model from
@@ -374,8 +381,8 @@ The following table lists the tests that fail and the targets not met.
        an estimate is tested against the floor of the step of its closing
        block. ``unit_mon`` checks a commit 0 to SNR_LAT - 1 blocks after a
        close, and fails on the old RTL. ``top_reconf_acq`` passes on the
-       fix, but the full-build row has not been run on it, so it stays
-       listed.
+       fix, and so does ``top_reconf_acq_full`` on a full build of the
+       merged RTL (by hand, ``make targets``), which is now listed as pass.
    * - KI-232
      - ``top_reconf_length``: P and M committed in tracking for a superframe
        of 320 symbols, while the transmitter sends 256, leave the
@@ -830,6 +837,19 @@ are not yet fixed.
        only gross failures. reconf_acq commits new dwells and timeouts in
        tracking and prints the state path of the acquisition that follows,
        but does not check the path against them.
+   * - KI-285
+     - ``top_fmt_offset_m16_full``, ``top_fmt_offset_0_full``,
+       ``top_fmt_offset_p1_full`` and ``top_fmt_offset_p16_full`` fail, and
+       ``top_fmt_offset_m1_full`` passes, on the full build of the RTL
+       before and after the DC leak gear.
+     - The -16 row fails only the check "superframe start block matched to
+       a transmitted superframe (64.0 symbols)", five times, with no bit
+       error. The 0 row counts 2 bit errors over all changes and the +1 row
+       one, outside the windows that the test prints, and the +16 row fails
+       as the -16 row does. The rows were listed as pass from an earlier
+       RTL, and the -16 and 0 rows fail in the same way on a full build of
+       the RTL before this release's ingress, monitor and testbench
+       changes, so the cause is older than these. Not traced.
    * - KI-201
      - ``SYN_MEM_GB`` and ``PNR_MEM_GB`` limit the address space of each
        process of a run, not of the whole run.
