@@ -432,6 +432,19 @@ The following table lists the tests that fail and the targets not met.
        output qualified by a valid flag from a control output. dl_err also
        fails, with ``err.e`` unknown after reset, and its mismatches have not
        been checked in this way.
+   * - KI-285
+     - ``top_fmt_offset_m16_full``, ``top_fmt_offset_0_full``,
+       ``top_fmt_offset_p1_full`` and ``top_fmt_offset_p16_full`` fail, and
+       ``top_fmt_offset_m1_full`` passes, on the full build of the RTL
+       before and after the DC leak gear.
+     - The -16 row fails only the check "superframe start block matched to
+       a transmitted superframe (64.0 symbols)", five times, with no bit
+       error. The 0 row counts 2 bit errors over all changes and the +1 row
+       one, outside the windows that the test prints, and the +16 row fails
+       as the -16 row does. The rows were listed as pass from an earlier
+       RTL, and the -16 and 0 rows fail in the same way on a full build of
+       the RTL before this release's ingress, monitor and testbench
+       changes, so the cause is older than these. Not traced.
 
 Features not yet built
 ----------------------
@@ -837,19 +850,6 @@ are not yet fixed.
        only gross failures. reconf_acq commits new dwells and timeouts in
        tracking and prints the state path of the acquisition that follows,
        but does not check the path against them.
-   * - KI-285
-     - ``top_fmt_offset_m16_full``, ``top_fmt_offset_0_full``,
-       ``top_fmt_offset_p1_full`` and ``top_fmt_offset_p16_full`` fail, and
-       ``top_fmt_offset_m1_full`` passes, on the full build of the RTL
-       before and after the DC leak gear.
-     - The -16 row fails only the check "superframe start block matched to
-       a transmitted superframe (64.0 symbols)", five times, with no bit
-       error. The 0 row counts 2 bit errors over all changes and the +1 row
-       one, outside the windows that the test prints, and the +16 row fails
-       as the -16 row does. The rows were listed as pass from an earlier
-       RTL, and the -16 and 0 rows fail in the same way on a full build of
-       the RTL before this release's ingress, monitor and testbench
-       changes, so the cause is older than these. Not traced.
    * - KI-201
      - ``SYN_MEM_GB`` and ``PNR_MEM_GB`` limit the address space of each
        process of a run, not of the whole run.
