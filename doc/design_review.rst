@@ -288,8 +288,8 @@ test is not yet in the regression says so.
        of the alignment, and the phase windows restart at the first symbol of
        the new format (Carrier Recovery, section 3.1).
      - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16`` (offsets -16, -1, 0,
-       +1 and +16, W = 8 and 64, both directions, model match): offsets -1,
-       0, +1 and +16 pass, and -16 leaves 1 bit error at W = 8 after the
+       +1 and +16, W = 8 and 64, both directions, model match): offsets 0
+       and -1 pass, and the others leave 1 to 4 bit errors at W = 8 after the
        change to 64QAM at 26 dB (KI-51). The full-build rows of ``make
        targets`` have not been run
    * - DR-14

@@ -129,23 +129,16 @@ The following table lists the tests that fail and the targets not met.
        ``top_reset_edges_full_p64`` still fails this one check (by hand,
        ``make targets``).
    * - KI-40
-     - ``top_qam64_full`` now passes and is listed as pass. On a full build
-       of the RTL with the leak gear of the DC estimate it counts 602 errors
-       in 168,480 bits (3.57e-3) against its bound of 3.92e-3, and on the RTL
-       before the gear 580 errors in 166,320 bits (3.49e-3). Tracking is
-       reached, and every beat and every LLR sign equals the bit-true model.
+     - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
+       in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
+       build of this RTL (by hand, ``make targets``). Tracking is reached,
+       and every beat and every LLR sign equals the bit-true model.
      - It failed with 4.24e-3 before the DC estimate left out the header
-       zones. In the full build the
-       zones of a 256-symbol superframe leave one block in eight to the DC
-       estimate, so the gear stays below 14 for the whole row, which probably
-       leaves the estimate noisier than ``DC_SHIFT`` 14 held from tracking
-       (not traced). The
-       64QAM penalty target (``make penalty-target-64qam``, bit-true model
-       only) moved from 16.28 dB to 16.39 dB with the gear, against the
-       floating-point model at 16.11 dB (0.28 dB against the limit of
-       0.5 dB). The bound leaves 64QAM little implementation margin (KI-60).
-       ``top_qam64`` passes in the reduced build with 3.28e-3 with the gear
-       and 3.47e-3 before it.
+       zones. The bound leaves 64QAM little implementation margin (KI-60).
+       The 64QAM penalty target passes (``make penalty-target-64qam``,
+       2\ :sup:`21` bits: bit-true model 16.28 dB, floating-point model
+       16.11 dB, 0.17 dB against the limit of 0.5 dB) with the zone-held DC
+       estimate and the start-up settings of the Monitor specification.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -165,43 +158,50 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM part has 12 bit errors in 144,000 (8.3e-5) against the AWGN
-       bound of 3e-13, the last of them 250 superframes after the change.
-       Lock, AGC gain, SIG_X, QPSK and 16QAM meet their checks, and every
-       beat equals the bit-true model. Before the leak gear of the DC
-       estimate the row had 77 errors, and with a first gear of 4 it had 165.
-     - Before the first lock the DC estimate takes in every block, so with the
-       test's steady carrier phase it holds the mean of the known symbols,
-       2 to 3 input LSB on three of the four rails when the lattice starts.
-       At L = 96 the zones leave one block in 24 to the estimate, and at the
-       leak of 2\ :sup:`10` that the test keeps, that mean lasted through the
-       400 superframes of 64QAM. The leak gear of Ingress, section 5 now
-       shortens the leak from the lattice start. The test changes to 64QAM
-       about 75 superframes after the lock, while the gear is still at 8, and
-       the estimate then also carries the noise of the few blocks it is
-       given. On the test's input the bit-true model counts no error with the
-       estimate held at zero. On a 64QAM link from reset with the same
-       superframe at 24 dB and the start-up settings (``DC_SHIFT`` 14 in
-       tracking), bit-true model runs by hand over 1,000 superframes after
-       tracking count no error with the gear against 90 without it, and with
-       a front-end offset of 6, -4, -3 and 5 LSB on the four rails no error
-       against 662.
+       64QAM BER is 6.8e-3 against the AWGN bound of 3e-13. Lock, AGC gain,
+       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
+       bit-true model.
+     - The test's carrier phase is steady, so the mean of the known symbols,
+       which repeat in every superframe, does not average out. The DC
+       estimate (Ingress, section 5) settles on that mean at any leak and
+       subtracts it from every sample, which leaves a mean error of about
+       10 LSB per rail at the dl_cpr output against a half level step of
+       28 LSB. On a 64QAM link from reset with the same superframe at 24 dB
+       the bit-true model gives 8.65e-3, 8.47e-3 with ``DC_SHIFT`` 14
+       committed in tracking as the start-up settings give, and 6.26e-3 with
+       ``DC_SHIFT`` 14 at a carrier offset of 1/96 of the symbol rate, where
+       the mean is steady as well. With ``DC_EN`` at 0, or with an offset of
+       0.01 of the symbol rate, no bit of about 260,000 is wrong. In a model
+       changed to hold the DC update in the header zones of section 6.3, as
+       the IQ update is held, no bit is wrong in the last 500 of 1,012
+       superframes. The estimate taken before the first lock decays with the
+       longer time constant of the zones, so errors remain for about 500
+       superframes after tracking, most of them in the first 170. Until the
+       testbench noise followed the format on the line, the 64QAM part of the
+       row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
+       ``top_fmt_agc_l1024`` failed on that alone. It now passes.
    * - KI-51
-     - ``top_fmt_offset_m16``: after QPSK to 64QAM at 26 dB, 1 bit of
-       12,960 is wrong at W = 8 and none at W = 64. Lock is held, no slip is
-       counted, and every beat equals the bit-true model. The rows at -1, 0,
-       +1 and +16 pass with the leak gear of the DC estimate. Before it the
-       row at 0 had 1 error as well, and on the RTL with a first gear of 4
-       the rows at -16 and 0 passed and the row at +1 had 1 error.
-     - The single errors at W = 8 move with any change of the stimulus or
-       of the DC estimate. On the inputs of the five rows the bit-true model
-       with first gears of 4 to 8 leaves 0 to 2 single errors per row with no
-       trend, and none with the estimate held at zero. In the second and
-       third superframe after the change, at both windows, the rms error at
-       the dl_cpr output rises from 7 to 8 LSB to 10 to 11.5 LSB. The error
-       mode changes there from CMA to DD-LMS, but the cause of the rise is
-       not traced further. With the phase noise of the 8-symbol window this
-       leaves little margin to the half level step of 28 LSB.
+     - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
+       at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
+       the DC estimate held in the header zones. Lock is held, no slip is
+       counted, and every beat equals the bit-true model.
+       ``top_fmt_offset_m1``, ``top_fmt_offset_p1`` and
+       ``top_fmt_offset_p16`` pass. Before the zone-held DC estimate the
+       rows at -16, +1 and +16 had 4, 1 and 1 errors and the rows at 0 and -1
+       none, so the single errors move with the stimulus.
+     - The carrier phase is steady, so the DC estimate holds the mean of the
+       known symbols (KI-50), which leaves a mean error of about 3 LSB per
+       rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
+       the second and third superframe after the change, at both windows,
+       the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
+       11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
+       cause of the rise is not traced further. With the bias and the phase
+       noise of the 8-symbol window this leaves little margin to the half
+       level step of 28 LSB. On the test's inputs the
+       model has no error with ``DC_EN`` at 0 from tracking on, and one
+       (``-16``) with the DC update held in the header zones. Until the
+       testbench noise followed the format on the line, the 64QAM part ran
+       4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
@@ -266,25 +266,11 @@ The following table lists the tests that fail and the targets not met.
        miss the imbalance by more than 8 LSB on seeds 1, 3 and 6.
      - Over seeds 1 to 6 the X gain is off by -8.3, +1.7, -9.3, -2.3, -3.3
        and -1.3 LSB and the X phase by -4.1, -6.1, -10.1, -5.1, -7.1 and
-       -9.1 LSB. AGC, timing lock, BER and slips pass on every seed. Traced
-       for ``+seed=1`` with the bit-true model on the row's input, which
-       ends at block 3,840 with the estimates the test reads (X gain -32, X
-       phase 23). Two effects add up. The phase loop starts from zero with
-       a time constant of about 2,048 updated blocks at the test's level
-       and the reset ``IQ_SHIFT`` of 10 (Ingress, section 6.2), and the
-       zones hold back 23 of every 64 blocks from the lattice start at block
-       1,942, so the read comes after about 1.5 time constants, which leaves
-       about a fifth of the 28.1 LSB (about 6 LSB) still to come. With
-       ``IQ_SHIFT`` 9 forced in the model on the same input the X phase
-       reads 27. On top of that the estimates swing with a period of about
-       2,700 blocks, the X phase by 3 LSB at ``IQ_SHIFT`` 10 and by 7 LSB at
-       9, and the X gain by similar amounts. The offset of 0.002 of the symbol rate
-       turns the pseudo-covariance of the repeated known symbols by
-       2 x 0.002 x 256 = 1.024 turns per superframe, so it returns almost to
-       the same angle every superframe and only rotates once in about 42
-       superframes (2,667 blocks). The pilots, which the zones keep, hold
-       this slow residue after lock, which accounts for X gain errors of
-       both signs. The test's 8 LSB limit is kept.
+       -9.1 LSB. The moving phase removes most of the pseudo-covariance of
+       the repeated known symbols that KI-2 names, but the phase estimate
+       stays below its value on every seed, which points at the phase loop
+       not having settled when the test reads it. Not traced. AGC, timing
+       lock, BER and slips pass on every seed.
    * - KI-110
      - ``penalty_64qam`` (``make penalty-target-64qam``) passed at 0.49 dB,
        just inside the limit of 0.5 dB, and the figure moved with the block

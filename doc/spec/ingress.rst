@@ -227,13 +227,12 @@ within -1020 to +1020.
 Stage 1 adds the rail over groups of eight lanes and stage 2 adds the groups,
 which gives the lane sum X of block n. The sum and ``dc_shift`` of block n wait
 in the delay stages D3 to D24 beside the IQ path until the zone flag z(n) of
-section 6.4 is known. With s = ``dc_shift`` of block n, G the leak gear
-described below and c = log2(LANES), the estimate is updated in step s(n)+24 as
+section 6.4 is known. With s = ``dc_shift`` of block n and c = log2(LANES),
+the estimate is updated in step s(n)+24 as
 
 .. code-block:: text
 
-   u      = min(s, G)
-   m_next = m - (m >>> u) + ((65536·X) >>> (u+c))
+   m_next = m - (m >>> s) + ((65536·X) >>> (s+c))
 
 where m is the estimate before the update. The update is skipped when
 z(n) = 1, and it is made for every other valid block, whatever ``dc_en`` is.
@@ -254,43 +253,9 @@ random QPSK values. The leak time constant of about 2^s blocks counts updated
 blocks, so while the zones hold a fraction f of the blocks it grows by
 1/(1 - f) in blocks.
 
-Before the first lock no block can be left out, so the estimate holds the
-header mean as well as the front-end offset when the zones begin. Only the
-blocks outside the zones can remove that mean, and on a short superframe
-they are few (one block in 24 for L = 96 in the reduced build), so at the
-set leak it would stay for hundreds of superframes. The leak is therefore
-shortened when the first lattice starts and lengthened step by step with
-the leak gear G, a 4-bit register reset to 15, and its update count K, a
-14-bit register reset to 0. The rules are as follows.
-
-* Every update of the estimate uses the shift u = min(s, G), so G = 15
-  leaves the set leak in force.
-* An update made while G < 15 advances the count. If K = 2^G - 1, G rises
-  by one and K returns to 0. Otherwise K rises by one.
-* In the step t0 in which the first lattice after a reset starts (section
-  6.4), G is set to 8 and K to 0 at the end of the step. An update made in
-  step t0 uses the value of G from before. The first update with G = 8 is
-  therefore the one written in step t0+1, which is that of block t0-24
-  unless that block lies in a zone. Later locks and lattices leave G and K
-  unchanged.
-
-Each gear lasts 2^G updates and reduces what the estimate held at its start
-by a factor of about e, so by the time G reaches s the header mean taken
-before lock has fallen by about e^(s-8). Over the ramp the estimate behaves
-as the running mean of the updates since the lattice started, in which the
-earlier estimate counts as 256 updates. A front-end offset is held both by
-the earlier estimate and by every update, so the ramp does not disturb it.
-The gear reaches 15 after 2^15 - 2^8 updates.
-
-The first gear is 8 because the few blocks outside the zones of a short
-superframe carry little data. A first gear of 4 followed their noise, and
-``top_fmt_agc_l96`` counted 165 errors in its 64QAM part against 77 without
-the gear.
-
 For 16QAM and 64QAM software sets ``dc_shift`` to 14 once the link tracks
-(Monitor, Start-up Settings), and the longer leak takes hold once the gear
-has reached it. With the header left out, the longer leak no longer removes a
-header mean. It lowers the noise of the estimate (its
+(Monitor, Start-up Settings). With the header left out, the longer leak no
+longer removes a header mean. It lowers the noise of the estimate (its
 variance halves with every step of the shift) and slows its response to a
 change of the front-end offset, and it leaves the pilot mean unchanged. The 16
 fractional bits keep the truncation of the leak below 1/4 of an input LSB at

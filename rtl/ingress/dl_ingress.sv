@@ -29,18 +29,17 @@ module dl_ingress
   logic                     ctl_hit;
   logic                     cfg_hit;
   logic                     zone_skip;
-  logic                     first_start;
-  raw_t                     raw         [POLS] [LANES][RAILS];
+  raw_t                     raw       [POLS] [LANES][RAILS];
   blk_set_t                 set_entry;
 
-  corr_t                    dc_out      [POLS] [LANES][RAILS];
-  corr_t                    iq_out      [POLS] [LANES][RAILS];
-  corr_t                    skew_out    [POLS] [LANES][RAILS];
+  corr_t                    dc_out    [POLS] [LANES][RAILS];
+  corr_t                    iq_out    [POLS] [LANES][RAILS];
+  corr_t                    skew_out  [POLS] [LANES][RAILS];
   blk_set_t                 dc_set;
   blk_set_t                 iq_set;
   blk_set_t                 skew_set;
-  iq_est_t                  gain_est    [POLS];
-  iq_est_t                  phase_est   [POLS];
+  iq_est_t                  gain_est  [POLS];
+  iq_est_t                  phase_est [POLS];
 
   assign step = out.step;
 
@@ -122,30 +121,28 @@ module dl_ingress
   // Correction chain
   // ===========================================================================
   dl_ingress_dc u_dc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (step),
-      .raw        (raw),
-      .set_in     (set_entry),
-      .zone_skip  (zone_skip),
-      .first_start(first_start),
-      .corr       (dc_out),
-      .set_out    (dc_set)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step),
+      .raw      (raw),
+      .set_in   (set_entry),
+      .zone_skip(zone_skip),
+      .corr     (dc_out),
+      .set_out  (dc_set)
   );
 
   dl_ingress_sf u_sf (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (step),
-      .start_seq  (form.start_seq),
-      .start_cnt  (form.start_cnt),
-      .sf_valid   (stat.sf_valid),
-      .sf_seq     (stat.sf_seq),
-      .period     (cfg_if.cfg.pilot_period),
-      .groups     (cfg_if.cfg.pilot_groups),
-      .apply      (step && cfg_hit),
-      .skip       (zone_skip),
-      .first_start(first_start)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step),
+      .start_seq(form.start_seq),
+      .start_cnt(form.start_cnt),
+      .sf_valid (stat.sf_valid),
+      .sf_seq   (stat.sf_seq),
+      .period   (cfg_if.cfg.pilot_period),
+      .groups   (cfg_if.cfg.pilot_groups),
+      .apply    (step && cfg_hit),
+      .skip     (zone_skip)
   );
 
   dl_ingress_iq u_iq (

@@ -9,11 +9,10 @@ module dl_ingress_dc
     input  logic     clk,
     input  logic     rst_n,
     input  logic     step,
-    input  raw_t     raw        [POLS][LANES][RAILS],
+    input  raw_t     raw      [POLS][LANES][RAILS],
     input  blk_set_t set_in,
     input  logic     zone_skip,
-    input  logic     first_start,
-    output corr_t    corr       [POLS][LANES][RAILS],
+    output corr_t    corr     [POLS][LANES][RAILS],
     output blk_set_t set_out
 );
 
@@ -25,31 +24,23 @@ module dl_ingress_dc
   typedef logic signed [DC_PART_W-1:0] part_t;
   typedef logic signed [DC_SUM_W-1:0] sum_t;
   typedef logic signed [DC_SUM_W+DC_FRAC-1:0] scaled_t;
-  typedef logic [DC_GEAR_W-1:0] gear_t;
-  typedef logic [DC_GEAR_COUNT_W-1:0] gear_count_t;
 
   // The lane sum is two levels of eight-input adds and its mean is a shift
   if (LANES > DC_GROUP * DC_GROUP || (1 << LANE_SHIFT) != LANES) begin : g_lanes_check
     $error("dl_ingress_dc: LANES must be a power of two up to %0d", DC_GROUP * DC_GROUP);
   end
 
-  raw_t              raw_q        [     POLS] [LANES] [    RAILS];
-  part_t             part_q       [     POLS] [RAILS] [DC_GROUPS];
-  sum_t              total_q      [     POLS] [RAILS];
-  dc_acc_t           mean_q       [     POLS] [RAILS];
-  corr_t             corr_q       [     POLS] [LANES] [    RAILS];
-  blk_set_t          set_q1;
-  blk_set_t          set_q2;
-  sum_t              total_wait   [  DC_WAIT] [ POLS] [    RAILS];
-  logic              valid_wait   [  DC_WAIT];
-  logic        [3:0] shift_wait   [DC_WAIT-1];
-  logic        [3:0] shift_use;
-  logic              update;
-  gear_t             gear_q;
-  gear_t             gear_next;
-  gear_count_t       gear_count_q;
-  gear_count_t       gear_last;
-  logic              gear_roll;
+  raw_t           raw_q     [   POLS] [LANES] [    RAILS];
+  part_t          part_q    [   POLS] [RAILS] [DC_GROUPS];
+  sum_t           total_q   [   POLS] [RAILS];
+  dc_acc_t        mean_q    [   POLS] [RAILS];
+  corr_t          corr_q    [   POLS] [LANES] [    RAILS];
+  blk_set_t       set_q1;
+  blk_set_t       set_q2;
+  sum_t           total_wait[DC_WAIT] [ POLS] [    RAILS];
+  logic           valid_wait[DC_WAIT];
+  logic     [3:0] shift_wait[DC_WAIT];
+  logic           update;
 
   function automatic part_t add8_part(input part_t v[DC_GROUP]);
     return ((v[0] + v[1]) + (v[2] + v[3])) + ((v[4] + v[5]) + (v[6] + v[7]));
@@ -133,50 +124,22 @@ module dl_ingress_dc
   // ===========================================================================
   always_ff @(posedge step_clk) begin
     if (!rst_n) begin
-      shift_use <= '0;
       for (int w = 0; w < DC_WAIT; w++) begin
         valid_wait[w] <= 1'b0;
+        shift_wait[w] <= '0;
         for (int p = 0; p < POLS; p++) begin
           for (int r = 0; r < RAILS; r++) total_wait[w][p][r] <= '0;
         end
       end
-      for (int w = 0; w < DC_WAIT - 1; w++) shift_wait[w] <= '0;
     end else if (step || CLOCK_GATING) begin
       valid_wait[0] <= set_q2.valid;
       shift_wait[0] <= set_q2.dc_shift;
       total_wait[0] <= total_q;
       for (int w = 1; w < DC_WAIT; w++) begin
         valid_wait[w] <= valid_wait[w-1];
+        shift_wait[w] <= shift_wait[w-1];
         total_wait[w] <= total_wait[w-1];
       end
-      for (int w = 1; w < DC_WAIT - 1; w++) shift_wait[w] <= shift_wait[w-1];
-
-      // The last stage takes the shift of the block under the gear of the
-      // next step, which keeps the compare out of the leak adders
-      shift_use <= (gear_t'(shift_wait[DC_WAIT-2]) < gear_next) ? shift_wait[DC_WAIT-2] : gear_next;
-    end
-  end
-
-  // ===========================================================================
-  // Leak gear: short leak after the first lock, lengthened in steps
-  // ===========================================================================
-  assign gear_last = gear_count_t'((1 << gear_q) - 1);
-  assign gear_roll = (gear_q != gear_t'(DC_GEAR_DONE)) && (gear_count_q == gear_last);
-
-  always_comb begin
-    if (first_start) gear_next = gear_t'(DC_GEAR_START);
-    else if (update && gear_roll) gear_next = gear_q + gear_t'(1);
-    else gear_next = gear_q;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gear_q       <= gear_t'(DC_GEAR_DONE);
-      gear_count_q <= '0;
-    end else if (step) begin
-      gear_q <= gear_next;
-      if (first_start || (update && gear_roll)) gear_count_q <= '0;
-      else if (update && gear_q != gear_t'(DC_GEAR_DONE)) gear_count_q <= gear_count_q + 1'b1;
     end
   end
 
@@ -205,9 +168,9 @@ module dl_ingress_dc
     end else if (update || CLOCK_GATING) begin
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
-          mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> shift_use) + dc_acc_t'(
+          mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> shift_wait[DC_WAIT-1]) + dc_acc_t'(
               scaled_t'({total_wait[DC_WAIT-1][p][r], {DC_FRAC{1'b0}}}) >>>
-              (SHIFT_W'(shift_use) + SHIFT_W'(LANE_SHIFT))
+              (SHIFT_W'(shift_wait[DC_WAIT-1]) + SHIFT_W'(LANE_SHIFT))
           );
         end
       end

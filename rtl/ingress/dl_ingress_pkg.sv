@@ -30,12 +30,6 @@ package dl_ingress_pkg;
   // Steps from the lane sum to the update, to see the superframe flags
   localparam int DC_WAIT = 22;
 
-  // Leak gear after the first lock, 15 leaves the set shift in force
-  localparam int DC_GEAR_W = 4;
-  localparam int DC_GEAR_START = 8;
-  localparam int DC_GEAR_DONE = 15;
-  localparam int DC_GEAR_COUNT_W = 14;
-
   // ---------------------------------------------------------------------------
   // IQ correction
   // ---------------------------------------------------------------------------

@@ -16,8 +16,7 @@ module dl_ingress_sf
     input  logic [7:0] period,
     input  logic [7:0] groups,
     input  logic       apply,
-    output logic       skip,
-    output logic       first_start
+    output logic       skip
 );
 
   logic sf_valid_q;
@@ -112,7 +111,6 @@ module dl_ingress_sf
   // ===========================================================================
   assign start_hit = ready && seq_in(start_seq, start_cnt, ready_seq);
   assign active = lattice_on || start_hit;
-  assign first_start = step && start_hit && !lattice_on;
   assign distance = start_hit ? ready_seq - start_seq : distance_q;
   assign distance_next = (distance < seq_t'(start_cnt)) ? distance - seq_t'(start_cnt) + len_step :
                      distance - seq_t'(start_cnt);

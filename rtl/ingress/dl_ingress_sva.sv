@@ -6,31 +6,27 @@ module dl_ingress_sva
   import dl_pkg::*;
   import dl_ingress_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                step,
-    input logic                                in_valid,
-    input logic     [      IN_DATA_W-1:0]      in_q,
-    input smp_blk_t                            out_data,
-    input logic     [         GAIN_W-1:0]      out_gain,
-    input logic                                out_mark,
-    input logic                                applied,
-    input logic                                mark_pend,
-    input logic     [         GAIN_W-1:0]      gain_now,
-    input logic                                settled,
-    input logic                                iq_hold,
-    input logic     [                1:0][9:0] iq_gain_est,
-    input logic     [                1:0][9:0] iq_phase_est,
-    input logic                                agc_update,
-    input logic                                zone_skip,
-    input logic                                search_on,
-    input seq_t                                search_bound,
-    input seq_t                                start_seq,
-    input logic     [                1:0]      start_cnt,
-    input logic                                first_start,
-    input logic     [      DC_GEAR_W-1:0]      gear,
-    input logic     [DC_GEAR_COUNT_W-1:0]      gear_count,
-    input logic     [                3:0]      shift_use
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          step,
+    input logic                          in_valid,
+    input logic     [IN_DATA_W-1:0]      in_q,
+    input smp_blk_t                      out_data,
+    input logic     [   GAIN_W-1:0]      out_gain,
+    input logic                          out_mark,
+    input logic                          applied,
+    input logic                          mark_pend,
+    input logic     [   GAIN_W-1:0]      gain_now,
+    input logic                          settled,
+    input logic                          iq_hold,
+    input logic     [          1:0][9:0] iq_gain_est,
+    input logic     [          1:0][9:0] iq_phase_est,
+    input logic                          agc_update,
+    input logic                          zone_skip,
+    input logic                          search_on,
+    input seq_t                          search_bound,
+    input seq_t                          start_seq,
+    input logic     [          1:0]      start_cnt
 );
 
   // ===========================================================================
@@ -99,32 +95,6 @@ module dl_ingress_sva
   c_zone_skip :
   cover property (@(posedge clk) disable iff (!rst_n) step && zone_skip);
 
-  // ===========================================================================
-  // Leak gear of the DC estimate
-  // ===========================================================================
-  // The gear rests at its end value until the first lattice starts
-  a_gear_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_start |-> gear == DC_GEAR_W'(DC_GEAR_DONE) && gear_count == '0);
-
-  a_gear_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear == DC_GEAR_W'(DC_GEAR_DONE) || gear >= DC_GEAR_W'(DC_GEAR_START));
-
-  a_gear_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear == DC_GEAR_W'(DC_GEAR_DONE) ? gear_count == '0 :
-      32'(gear_count) < (32'd1 << gear));
-
-  a_gear_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) 4'(shift_use) <= 4'(gear));
-
-  c_gear_start :
-  cover property (@(posedge clk) disable iff (!rst_n) first_start);
-
-  c_gear_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) step && gear != $past(gear));
-
   c_settled :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(settled));
 
@@ -152,9 +122,5 @@ bind dl_ingress dl_ingress_sva u_ingress_sva (
     .search_on(u_sf.search_on),
     .search_bound(u_sf.search_bound),
     .start_seq(form.start_seq),
-    .start_cnt(form.start_cnt),
-    .first_start(first_start),
-    .gear(u_dc.gear_q),
-    .gear_count(u_dc.gear_count_q),
-    .shift_use(u_dc.shift_use)
+    .start_cnt(form.start_cnt)
 );

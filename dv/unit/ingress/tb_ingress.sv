@@ -13,8 +13,6 @@ module tb_ingress;
   localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
-  localparam int GEAR_START = 8;
-  localparam int GEAR_DONE = 15;
   localparam int SETTLE_SHIFT = 3 + $clog2(64 / LANES);
   localparam int MAX_J = BLOCKS * LANES;
 
@@ -87,9 +85,6 @@ module tb_ingress;
   set_t   set_of             [BLOCKS];
   int     raw                [BLOCKS] [2] [LANES] [2];
   int     dc_mean            [     2] [2];
-  int     dc_gear;
-  int     dc_gear_count;
-  int     dc_gear_rises = 0;
   int     raw_sum            [BLOCKS] [2] [    2];
   int     acc_g              [     2];
   int     acc_p              [     2];
@@ -148,34 +143,16 @@ module tb_ingress;
     s = set_of[n];
 
     // DC: one mean per polarization and rail, the update of block n-24 lands
-    // first unless a write of that block lay in a zone. It is written in step
-    // n+1, so the gear set at the end of the first lattice step applies to it
-    // when that step came earlier.
-    if (gear_pending && first_lattice_step < n + 1) begin
-      dc_gear = GEAR_START;
-      dc_gear_count = 0;
-      gear_pending = 0;
-    end
+    // first unless a write of that block lay in a zone
     if (n >= DC_DELAY && zone_skip(n - DC_DELAY)) begin
       dc_skipped_blocks++;
     end else if (n >= DC_DELAY) begin
       set_t old;
-      int   shift;
       old = set_of[n-DC_DELAY];
-      shift = old.dc_shift < dc_gear ? old.dc_shift : dc_gear;
       for (int p = 0; p < 2; p++)
       for (int r = 0; r < 2; r++)
-      dc_mean[p][r] = dc_mean[p][r] - (dc_mean[p][r] >>> shift)
-              + ((65536 * raw_sum[n-DC_DELAY][p][r]) >>> (shift + LANE_SHIFT));
-      if (dc_gear < GEAR_DONE) begin
-        if (dc_gear_count == (1 << dc_gear) - 1) begin
-          dc_gear++;
-          dc_gear_count = 0;
-          dc_gear_rises++;
-        end else begin
-          dc_gear_count++;
-        end
-      end
+      dc_mean[p][r] = dc_mean[p][r] - (dc_mean[p][r] >>> old.dc_shift)
+              + ((65536 * raw_sum[n-DC_DELAY][p][r]) >>> (old.dc_shift + LANE_SHIFT));
     end
     for (int p = 0; p < 2; p++)
       for (int r = 0; r < 2; r++) begin
@@ -372,8 +349,6 @@ module tb_ingress;
   longint pending_start;
   bit     pending;
   bit     zone_of_step          [   STEPS];
-  bit     gear_pending;
-  int     first_lattice_step;
   int     skipped_blocks = 0;
   int     dc_skipped_blocks = 0;
 
@@ -400,10 +375,6 @@ module tb_ingress;
     longint first;
     first = longint'(form_seq[t]);
     if (pending && first <= pending_start && pending_start < first + form_cnt[t]) begin
-      if (!lattice_on) begin
-        gear_pending       = 1;
-        first_lattice_step = t;
-      end
       lattice_on    = 1;
       lattice_start = pending_start;
       pending       = 0;
@@ -447,10 +418,6 @@ module tb_ingress;
     stat.sf_seq = '0;
     lattice_on = 0;
     pending = 0;
-    gear_pending = 0;
-    first_lattice_step = 0;
-    dc_gear = GEAR_DONE;
-    dc_gear_count = 0;
     form.start_cnt = 2'd1;
     form.rel_seq = '0;
     form.rel_valid = 1'b0;
@@ -467,10 +434,9 @@ module tb_ingress;
     gain_acc = longint'(1) << 20;
     settle_count = 0;
 
-    // A leak above the first gear at the lock, so the gear sets the shift
     set_now = '{
         dc_en: 1,
-        dc_shift: 12,
+        dc_shift: 4,
         iq_en: 1,
         iq_freeze: 0,
         iq_override: 0,
@@ -657,8 +623,6 @@ module tb_ingress;
     check("zone skips seen", BLOCKS, longint'(skipped_blocks > 100), 1);
     $display("tb_ingress: %0d DC updates left out near known symbols", dc_skipped_blocks);
     check("DC zone skips seen", BLOCKS, longint'(dc_skipped_blocks > 100), 1);
-    $display("tb_ingress: DC leak gear %0d after %0d rises", dc_gear, dc_gear_rises);
-    check("DC gear rises seen", BLOCKS, longint'(dc_gear_rises >= 2), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;
