@@ -2045,19 +2045,17 @@ results.
    * - 16QAM
      - 10.52
      - 10.94
-     - 11.02
+     - 11.03
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.39
+     - 16.28
 
-For 16QAM the bit-true model is 0.08 dB from the floating-point model, within
+For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
-chain and 1.80e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.33e-4.
-For 64QAM it is 0.28 dB. At 15.5 dB the BER is 1.69e-3 and 2.05e-3, and at
-17.5 dB 3.00e-4 and 4.09e-4. The DC estimate of dl_ingress leaves out the
-header zones in these runs and runs the leak gear of Ingress, section 5,
-from the first lattice. The gear is still below ``DC_SHIFT`` 14 over the
-counted bits, and without it the bit-true model gave 11.03 dB and 16.28 dB. While it took in the header, the 64QAM figure
+chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
+For 64QAM it is 0.17 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
+17.5 dB 3.00e-4 and 3.64e-4. The DC estimate of dl_ingress leaves out the
+header zones in these runs. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).
