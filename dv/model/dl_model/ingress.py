@@ -20,7 +20,7 @@ V_HISTORY      = 8
 U_HISTORY      = 7
 LEAD_DELAY     = 3
 GEAR_RESET     = 15
-GEAR_START     = 8
+GEAR_START     = 4
 GAIN_UNITY     = 1 << 20
 GAIN_MAX       = (1 << 24) - 1
 

@@ -418,25 +418,24 @@ def test_dc_leak_gear_from_the_first_lattice():
     unit = Ingress(8)
     gears = {}
     estimates = {}
-    for step in range(1, 301):
+    for step in range(1, 121):
         unit.process(raw, cfg, 1, zone=step == zoned_step, lattice_began=step == began_step)
         gears[step] = (unit.gear, unit.gear_count)
         estimates[step] = int(unit.dc[0, 0])
 
-    # Set leak up to the update written in the start step, G = 8 from the next
+    # Set leak up to the update written in the start step, G = 4 from the next
     assert gears[began_step - 1] == (15, 0)
     before = estimates[began_step - 1]
     at_start = before - (before >> 10) + ((65536 * 64) >> 13)
-    assert estimates[began_step] == at_start and gears[began_step] == (8, 0)
-    assert estimates[began_step + 1] == at_start - (at_start >> 8) + ((65536 * 64) >> 11)
-    assert gears[began_step + 1] == (8, 1)
+    assert estimates[began_step] == at_start and gears[began_step] == (4, 0)
+    assert estimates[began_step + 1] == at_start - (at_start >> 4) + ((65536 * 64) >> 7)
+    assert gears[began_step + 1] == (4, 1)
 
-    # 256 updates at G = 8. The zone of step 60 leaves out blocks 36 and 37,
-    # written in steps 61 and 62, which do not count.
-    assert gears[began_step + 256] == (8, 254)
-    assert gears[began_step + 257] == (8, 255)
-    assert gears[began_step + 258] == (9, 0)
-    assert gears[300] == (9, 12)
+    # 16 updates per gear at G = 4, 32 at G = 5. The zone of step 60 leaves
+    # out blocks 36 and 37, written in steps 61 and 62, which do not count.
+    assert gears[began_step + 16] == (5, 0)
+    assert gears[began_step + 16 + 32] == (5, 30)
+    assert gears[began_step + 16 + 34] == (6, 0)
 
 
 def test_dc_leak_gear_ignores_later_lattices():
