@@ -19,8 +19,6 @@ SETTLE_DELAY   = 18
 V_HISTORY      = 8
 U_HISTORY      = 7
 LEAD_DELAY     = 3
-GEAR_RESET     = 15
-GEAR_START     = 4
 GAIN_UNITY     = 1 << 20
 GAIN_MAX       = (1 << 24) - 1
 
@@ -63,7 +61,6 @@ class SuperframeZones:
         self.search = None
         self.start = None
         self.started = False
-        self.began = False
         self.distance = 0
         self.step_distance = None
 
@@ -86,10 +83,8 @@ class SuperframeZones:
 
     def flag(self, first, count, cfg):
         """k of a sample step, from the blocks its write report names."""
-        self.began = False
         if self.start is not None and seq_in(first, count, self.start):
             distance = (self.start - first) % SEQ_MOD
-            self.began = not self.started
             self.started = True
             self.start = None
         elif self.started:
@@ -133,8 +128,6 @@ class Ingress:
         self.zone_flags = {}
         self.dc = np.zeros((2, 2), dtype=np.int64)
         self.dc_updates = deque()
-        self.gear = GEAR_RESET
-        self.gear_count = 0
         self.lane_bits = lanes.bit_length() - 1
         self.acc_gain = np.zeros(2, dtype=np.int64)
         self.acc_phase = np.zeros(2, dtype=np.int64)
@@ -152,10 +145,8 @@ class Ingress:
     # -------------------------------------------------------------------------
     # One block
     # -------------------------------------------------------------------------
-    def process(self, raw, cfg, agc_run, cfg_mark=False, zone=False, lattice_began=False):
-        """zone is k of this step, which is step s(n) = n + 1 for block n.
-        lattice_began is set in the step in which the first lattice after a
-        reset starts."""
+    def process(self, raw, cfg, agc_run, cfg_mark=False, zone=False):
+        """zone is k of this step, which is step s(n) = n + 1 for block n."""
         lanes = self.lanes
         x = raw
         step = self.blocks + 1
@@ -167,14 +158,7 @@ class Ingress:
         while self.dc_updates and self.dc_updates[0][0] <= self.blocks - DC_LOOP_DELAY:
             block, total, shift = self.dc_updates.popleft()
             if not self.zoned(block):
-                leak = min(shift, self.gear)
-                self.dc = self.dc - (self.dc >> leak) + ((65536 * total) >> (leak + self.lane_bits))
-                self._advance_gear()
-
-        # The first lattice shortens the leak from the next update on
-        if lattice_began:
-            self.gear = GEAR_START
-            self.gear_count = 0
+                self.dc = self.dc - (self.dc >> shift) + ((65536 * total) >> (shift + self.lane_bits))
         if cfg.dc_en:
             y = (65536 * x - self.dc[:, None, :] + 8192) >> 14
         else:
@@ -250,15 +234,6 @@ class Ingress:
         self.blocks += 1
         self.settle_step()
         return IngressOut(out, cfg_mark, gain)
-
-    def _advance_gear(self):
-        if self.gear >= GEAR_RESET:
-            return
-        if self.gear_count == (1 << self.gear) - 1:
-            self.gear += 1
-            self.gear_count = 0
-        else:
-            self.gear_count += 1
 
     def zoned(self, block):
         """z of a block, from the write reports of steps s(n)+22 and s(n)+23."""

@@ -242,7 +242,7 @@ class Top:
         # Ingress takes the block that leaves its input register
         zone = dp.ingress.zones.flag(start_seq, start_cnt, dp.smp_cfg)
         result = dp.ingress.process(unpack_block(raw, self.build.lanes), dp.smp_cfg, dp.agc_run, dp.mark_next,
-                                    zone, dp.ingress.zones.began)
+                                    zone)
         dp.mark_next = False
         dp.ingress_out[t + LAT_INGRESS] = result
         presented = dp.ingress_out.pop(t, dp.zero_block)
