@@ -60,9 +60,8 @@ The following table lists the tests that fail and the targets not met.
        RTL the BER rise from rest to 100 krad/s exceeds 10 % at N_samp 12
        and 13 on seed 2 (+10.8 % and +13.0 %), and these two rows are listed
        here. The seed-1 rows now pass and are listed as pass. Here the
-       current RTL is the RTL before the DC leak gear of dl_ingress and the
-       carried SNR floor of dl_mon, and the rows have not been run on those
-       two changes. On the RTL before the latest ingress and frequency-estimate
+       current RTL is the RTL before the carried SNR floor of dl_mon, which
+       does not act in these rows, and the rows have not been run on it. On the RTL before the latest ingress and frequency-estimate
        changes it exceeded 10 % on seed 1 at N_samp 8, 13, 19, 21, 22, 23,
        27, 30 and 31.
      - At step shift 10 on the RTL before the latest ingress and
@@ -123,11 +122,11 @@ The following table lists the tests that fail and the targets not met.
        passes in both rows, with the beats of both segments equal to the
        model. reset_dp and reset_edges now raise the reset once half of the
        data pairs of the open superframe have reached the sink. They pass
-       in the reduced build with that change. On a full build of the merged
-       RTL with that change, ``top_reset_dp_full`` and
-       ``top_reset_edges_full`` pass and are listed as pass, and
-       ``top_reset_edges_full_p64`` still fails this one check (by hand,
-       ``make targets``).
+       in the reduced build with that change. On a full build with that
+       change, whose RTL also held a DC estimate change since withdrawn,
+       ``top_reset_dp_full`` and ``top_reset_edges_full`` passed and
+       ``top_reset_edges_full_p64`` still failed this one check (by hand).
+       The rows have not been run on the final RTL and stay listed.
    * - KI-40
      - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
        in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
@@ -344,9 +343,7 @@ The following table lists the tests that fail and the targets not met.
        pair points at a noise event of that stimulus rather than at a
        commit.
        This is the excursion of KI-73, which the test cannot tell from a
-       slip caused by a commit. On a full build of the RTL with the DC leak
-       gear the stimulus changes, and ``top_reconf_eq_full_s2`` shows the
-       pair on every commit check instead, so it is listed here as well. ``top_reconf_acq_full`` shows the same pair
+       slip caused by a commit. ``top_reconf_acq_full`` shows the same pair
        (KI-231).
    * - KI-231
      - ``top_reconf_acq_full``: the beats differ from the bit-true model from
@@ -367,8 +364,9 @@ The following table lists the tests that fail and the targets not met.
        an estimate is tested against the floor of the step of its closing
        block. ``unit_mon`` checks a commit 0 to SNR_LAT - 1 blocks after a
        close, and fails on the old RTL. ``top_reconf_acq`` passes on the
-       fix, and so does ``top_reconf_acq_full`` on a full build of the
-       merged RTL (by hand, ``make targets``), which is now listed as pass.
+       fix, and ``top_reconf_acq_full`` passed on a full build with the fix
+       whose RTL also held a DC estimate change since withdrawn (by hand).
+       It has not been run on the final RTL and stays listed.
    * - KI-232
      - ``top_reconf_length``: P and M committed in tracking for a superframe
        of 320 symbols, while the transmitter sends 256, leave the
@@ -422,7 +420,9 @@ The following table lists the tests that fail and the targets not met.
      - ``top_fmt_offset_m16_full``, ``top_fmt_offset_0_full``,
        ``top_fmt_offset_p1_full`` and ``top_fmt_offset_p16_full`` fail, and
        ``top_fmt_offset_m1_full`` passes, on the full build of the RTL
-       before and after the DC leak gear.
+       before the carried SNR floor of dl_mon (-16 and 0), and on a build
+       that held that change and a DC estimate change since withdrawn (all
+       five rows).
      - The -16 row fails only the check "superframe start block matched to
        a transmitted superframe (64.0 symbols)", five times, with no bit
        error. The 0 row counts 2 bit errors over all changes and the +1 row
@@ -431,6 +431,21 @@ The following table lists the tests that fail and the targets not met.
        RTL, and the -16 and 0 rows fail in the same way on a full build of
        the RTL before this release's ingress, monitor and testbench
        changes, so the cause is older than these. Not traced.
+   * - KI-286
+     - ``top_reconf_restart``: the FEC sink of the testbench reports
+       superframes with about half of their bits wrong after the commits of
+       this test that break the link on purpose (a foreign superframe
+       sequence, 2.25 samples per symbol while the line runs 2.0), so the
+       check "sink protocol and framing" fails. Every other check passes,
+       the acquisition restarts as specified, and every beat equals the
+       bit-true model.
+     - The superframes delivered between such a commit and the loss of lock
+       carry wrong data by design, because the receiver cannot tell them
+       from good ones until headers are missed. The sink treats a
+       superframe that follows its predecessor without a discontinuity and
+       has as many wrong bits as unrelated data as a failure (KI-130). The
+       test was written against the earlier sink, and it does not yet tell
+       the sink which window to expect lost.
 
 Features not yet built
 ----------------------

@@ -1623,14 +1623,6 @@ and at -0.0543 on seed 3 met it (KI-100).
 The rows with ``irq`` also check the lock interrupt, CNT_LOCK, CNT_ACQ and
 CNT_HDR against the state path, and pass those checks.
 
-The table was taken on the RTL before the DC leak gear of dl_ingress and the
-carried SNR floor of dl_mon. On a full build with both, the six
-``top_acq_full_*`` and ``top_acq_irq_full_*`` rows and
-``top_acq_corner_full_qpsk_pos`` and ``_64qam_pos`` ran again with the same
-results, except that ``top_acq_full_64qam`` reached its first beat at 111,406
-symbols with a BER of 3.07e-3 and ``top_acq_full_qpsk`` counted 1.50e-3. The
-negative corner rows were not run again.
-
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
 following table. Every row that reaches tracking matches the bit-true model

@@ -105,7 +105,7 @@ build:
 The rate, frequency, latency, range-limit and acquisition rows also run on
 the full build, in `make targets`.
 
-The penalty targets are met at 0.02 dB (QPSK), 0.08 dB (16QAM) and 0.28 dB
+The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
 (KI-50). The third release's acquisition target is met in every format at
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
@@ -177,7 +177,7 @@ again.
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
-| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the DC leak gear and the carried SNR floor | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.02 dB from the floating-point model (7.15 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
 | Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.09 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
@@ -186,7 +186,7 @@ again.
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
 | Coverage | 98.8 % of lines, 92.4 % of branches and 87.1 % of toggles over the RTL, 115 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, same run | `make coverage` |
-| Mutants | 82 rows in CI: 70 killed and 12 proved equivalent by eqy, no survivor. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). M27, M84 and M94 were run again with `scripts/run_mutants.py --only` after their rows changed, and M93 had its proof run on its own. The other rows are the results of the earlier runs on the merged tree. M99 to M104, drawn on the lines of the DC leak gear of dl_ingress, are not yet in CI. Deliberate test bugs, each applied to a copy | `make mutants` |
+| Mutants | 83 rows in CI: 71 killed and 12 proved equivalent by eqy, no survivor. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). M27, M84 and M94 were run again with `scripts/run_mutants.py --only` after their rows changed, and M93 had its proof run on its own. M03 and M04 point at the same statements of dl_mon_snr after lines were added above them. The other rows are the results of the earlier runs on the merged tree. Deliberate test bugs, each applied to a copy | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
 
