@@ -265,11 +265,25 @@ The following table lists the tests that fail and the targets not met.
        miss the imbalance by more than 8 LSB on seeds 1, 3 and 6.
      - Over seeds 1 to 6 the X gain is off by -8.3, +1.7, -9.3, -2.3, -3.3
        and -1.3 LSB and the X phase by -4.1, -6.1, -10.1, -5.1, -7.1 and
-       -9.1 LSB. The moving phase removes most of the pseudo-covariance of
-       the repeated known symbols that KI-2 names, but the phase estimate
-       stays below its value on every seed, which points at the phase loop
-       not having settled when the test reads it. Not traced. AGC, timing
-       lock, BER and slips pass on every seed.
+       -9.1 LSB. AGC, timing lock, BER and slips pass on every seed. Traced
+       for ``+seed=1`` with the bit-true model on the row's input, which
+       ends at block 3,840 with the estimates the test reads (X gain -32, X
+       phase 23). Two effects add up. The phase loop starts from zero with
+       a time constant of about 2,048 updated blocks at the test's level
+       and the reset ``IQ_SHIFT`` of 10 (Ingress, section 6.2), and the
+       zones hold back 23 of every 64 blocks from the lattice start at block
+       1,942, so the read comes after about 1.5 time constants, which leaves
+       about a fifth of the 28.1 LSB (about 6 LSB) still to come. With
+       ``IQ_SHIFT`` 9 forced in the model on the same input the X phase
+       reads 27. On top of that the estimates swing with a period of about
+       2,700 blocks, the X phase by 3 LSB at ``IQ_SHIFT`` 10 and by 7 LSB at
+       9, and the X gain by similar amounts. The offset of 0.002 of the symbol rate
+       turns the pseudo-covariance of the repeated known symbols by
+       2 x 0.002 x 256 = 1.024 turns per superframe, so it returns almost to
+       the same angle every superframe and only rotates once in about 42
+       superframes (2,667 blocks). The pilots, which the zones keep, hold
+       this slow residue after lock, which accounts for X gain errors of
+       both signs. The test's 8 LSB limit is kept.
    * - KI-110
      - ``penalty_64qam`` (``make penalty-target-64qam``) passed at 0.49 dB,
        just inside the limit of 0.5 dB, and the figure moved with the block
