@@ -179,6 +179,15 @@ The following table lists the tests that fail and the targets not met.
        testbench noise followed the format on the line, the 64QAM part of the
        row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
        ``top_fmt_agc_l1024`` failed on that alone. It now passes.
+
+       A leak gear was tried and not kept. It restarted the DC leak at a
+       shift of 8 at the first superframe lattice after a reset and
+       lengthened it by one every 2\ :sup:`G` updates up to 15. With it this
+       row counted 12 errors instead of 77 and ``top_fmt_offset_0`` passed,
+       every beat equal to a model changed to match. But
+       ``top_acq_irq_64qam`` rose from 67 to 69 errors of 17,280, above its
+       bound of 3.92e-3, and the 64QAM penalty target from 0.17 to 0.28 dB,
+       because the short leak leaves the estimate noisier in early tracking.
    * - KI-51
      - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
        at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
