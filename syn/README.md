@@ -142,7 +142,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_grad    | 445,257                              | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, earlier RTL         |
 | dl_cpr     | no netlist, dl_cpr_bps stopped twice |                  |                   |              |              | `make synth-cpr-parts`                 |
 
-dl_interp and dl_foe were run on an earlier RTL without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
+dl_mon was run before its SNR floor was carried down the estimator pipeline, which adds 16 flops per pipeline stage, and has not been run again. dl_interp and dl_foe were run on an earlier RTL without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped (a Yosys assertion in memory mapping, since fixed in the RTL, the 50-minute limit in technology mapping, and with the submodules kept whole and the area script an 18-minute limit before ABC). Its parts are given in the following table, each timed alone with the unit constraints.
 
