@@ -651,9 +651,8 @@ are not yet fixed.
        ``make targets`` runs because it takes several minutes. The state
        timeouts, a saturated counter (CNT_ACQ.RESTART) and a negative offset
        up to half the range are hit by ``top_acq_timeout_*`` and
-       ``top_rate_225_qpsk_neg``. In a merge of the ``make coverage`` data of
-       the clean-clone run with runs of the rows added since, made by hand
-       on the instrumented build, 121 of the 141 bins were hit. A failing
+       ``top_rate_225_qpsk_neg``. In ``make coverage`` of ``.ci/run`` on a
+       clean clone, 121 of the 141 bins were hit. A failing
        run writes no coverage data, so the rows listed as failing add
        nothing until they pass.
    * - KI-46
@@ -831,10 +830,11 @@ are not yet fixed.
        while it counts, ``top_rate_limit_foe`` checks FOE_CLAMP and
        ``top_irq_mask`` and ``top_cnt_drop`` check the interrupt combinations
        of mask and W1C, NV_DEFAULT before the first estimate, NV_UPDATE,
-       EST_COUNT, HDR_SEEN, the FIFO_DROP count and CNT_CLEAR. In the merge
-       of KI-34 dl_mon reached 61.2 % of its toggle points (58.1 % in
-       ``make coverage`` of the clean-clone run): dl_mon_events 22.3 %,
-       dl_mon 39.8 %, dl_mon_snr 72.6 % and dl_mon_sum 78.8 %. The instance
+       EST_COUNT, HDR_SEEN, the FIFO_DROP count and CNT_CLEAR. In ``make
+       coverage`` of ``.ci/run`` on a clean clone dl_mon reached 65.7 % of
+       its toggle points (58.1 % before ``unit_mon_regs``). In a merge by
+       hand of the earlier run with the new rows it was dl_mon_events
+       22.3 %, dl_mon 39.8 %, dl_mon_snr 72.6 % and dl_mon_sum 78.8 %. The instance
        of ``unit_mon_regs`` alone reaches 76.5 %, and the figure counts every
        instance, of which those of the top keep the upper counter bits at
        zero.
