@@ -131,8 +131,12 @@ track-study:
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome
 # -----------------------------------------------------------------------------
+# TIDY=1 deletes each test's large recordings once it has finished
+TIDY       ?= 0
+export TIDY
+
 test:
-	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS) $(if $(filter 1,$(TIDY)),--tidy)
 
 formal:
 	$(PYTHON) scripts/run_tests.py --list dv/formal/proofs.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600

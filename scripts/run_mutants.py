@@ -97,6 +97,18 @@ def run_row(row, build_root, timeout):
     return row, "survived", "the test passed with the fault in place"
 
 
+def tidy(work):
+    # Keep the log of a finished row and free its copy and build, because
+    # the whole table would not fit a small disk
+    for item in work.iterdir():
+        if item.name == "mutant.log":
+            continue
+        if item.is_dir():
+            shutil.rmtree(item, ignore_errors=True)
+        else:
+            item.unlink(missing_ok=True)
+
+
 def equivalence(config, mutant_tree):
     # A survivor counts only if eqy proves the mutated function equal. A
     # configuration that reads the mutated unit itself names its copy of the
@@ -126,6 +138,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run rows not yet in CI too")
     parser.add_argument("--only", nargs="+", default=[], help="run just these ids")
+    parser.add_argument("--keep", action="store_true", help="keep each row's copy and build")
     args = parser.parse_args()
 
     rows = read_table(ROOT / args.table)
@@ -146,6 +159,8 @@ def main():
             resolution = row.get("resolution", "")
             if outcome == "survived" and resolution.startswith("eqy:"):
                 outcome, note = equivalence(resolution[4:], build_root / row["id"])
+            if not args.keep:
+                tidy(build_root / row["id"])
             if outcome == "killed":
                 killed += 1
             elif outcome == "equivalent":

@@ -66,7 +66,27 @@ def top_command(test, build, root=ROOT):
             f"+root={root} +regs={root}/sw/dl_regs.h +outdir={run_dir}")
 
 
-def run_one(test, build, timeout):
+def data_folder(test, build):
+    # Where a finished test leaves its recordings
+    if test["kind"] == "unit":
+        return pathlib.Path(build) / "unit" / test["arg"]
+    if test["kind"] == "top":
+        return pathlib.Path(build).resolve() / "runs" / test["name"]
+    return None
+
+
+def tidy(folder):
+    # Drop recordings and objects over 1 MB, keeping logs and coverage data,
+    # so that the whole list fits a small disk
+    if folder is None or not folder.is_dir():
+        return
+    for item in folder.rglob("*"):
+        if item.is_file() and item.name != "coverage.dat" and not item.name.endswith(".log") \
+                and item.stat().st_size > 1 << 20:
+            item.unlink(missing_ok=True)
+
+
+def run_one(test, build, timeout, clean=False):
     command, cwd = command_for(test, build)
     log = pathlib.Path(build) / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -79,6 +99,8 @@ def run_one(test, build, timeout):
             reason = "" if passed else f"exit {result.returncode}"
         except subprocess.TimeoutExpired:
             passed, reason = False, f"wall-clock limit of {timeout} s"
+    if clean:
+        tidy(data_folder(test, build))
     return test, passed, reason, time.time() - start, log
 
 
@@ -89,6 +111,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--kind", default="")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--tidy", action="store_true", help="delete large recordings after each test")
     args = parser.parse_args()
 
     tests = parse_list(ROOT / args.list, args.kind)
@@ -118,13 +141,14 @@ def main():
     def run_top(test, build_future):
         if not build_future.result():
             return test, False, "top-level testbench did not compile", 0.0, "-"
-        return run_one(test, args.build, args.timeout)
+        return run_one(test, args.build, args.timeout, args.tidy)
 
     # Top-level testbenches compile while the unit tests run
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         builds = {b: pool.submit(compile_top, b)
                   for b in sorted({t["arg"] for t in tests if t["kind"] == "top"})}
-        jobs = [pool.submit(run_one, t, args.build, args.timeout) for t in tests if t["kind"] != "top"]
+        jobs = [pool.submit(run_one, t, args.build, args.timeout, args.tidy)
+                for t in tests if t["kind"] != "top"]
         jobs += [pool.submit(run_top, t, builds[t["arg"]]) for t in tests if t["kind"] == "top"]
         for job in concurrent.futures.as_completed(jobs):
             report(*job.result())
