@@ -134,7 +134,7 @@ def main():
             print(f"KNOWN-FAIL  {test['name']} ({test['expect']}, {reason}, {seconds:.0f} s)", flush=True)
 
     def compile_top(build_name):
-        step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build}",
+        step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build} JOBS={args.jobs}",
                               shell=True, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         return step.returncode == 0
 
