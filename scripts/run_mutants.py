@@ -178,7 +178,8 @@ def main():
     if waived > 2:
         print(f"{waived} waived survivors, at most two are allowed")
         not_killed += waived - 2
-    print(f"rows not in CI yet: {len(rows) - len(selected)}; waived survivors: {waived}; "
+    outside = sum(1 for r in rows if r.get("ci") != "yes")
+    print(f"rows run: {len(selected)} of {len(rows)}; rows not in CI yet: {outside}; waived survivors: {waived}; "
           f"known survivors listed in doc/known_issues.rst: {known}")
     print(f"{killed} killed, {equivalent} proved equivalent, {not_killed} failed")
     sys.exit(1 if not_killed else 0)
