@@ -7,7 +7,8 @@ Known Issues
 ============
 
 Every test expected to fail, every missed target, every mutant that survives
-its test and every feature not yet built is listed here with its reason. The
+its test without an equivalence proof or is proved only under an assumption on
+its inputs, and every feature not yet built is listed here with its reason. The
 regression lists (``dv/tests.txt``, ``dv/targets.txt``) and the mutant table
 (``dv/mutants/mutants.tsv``) refer to these entries by number.
 

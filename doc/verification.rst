@@ -702,6 +702,85 @@ A test that fails ends with ``$fatal``, and Verilator then writes no
 figures. Bins that only such a row reaches are listed in
 ``dv/coverage/holes.txt`` with its KI number.
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults planted in
+the RTL. Each row gives the file and line, the original text, the faulty text
+and the test that must fail with it (``unit:<bench>`` or ``top:<test>``).
+``make mutants`` runs ``scripts/run_mutants.py`` over the rows with ``ci``
+set to ``yes``, which is every row of the table. The script applies each
+fault to a copy of the tree, builds the row's test in that copy and runs it.
+A row is killed only when its test builds and then fails. A build error, a
+wall-clock time-out or a line that no longer matches fails the row.
+
+A row whose test passes is a survivor. It passes only when its resolution
+names an eqy configuration in ``dv/mutants/eqy`` and eqy proves the faulty
+logic equal to the original, so a failed or undecided proof fails the row.
+At most two survivors may be waived with a written reason. A survivor left
+after a real effort to kill or prove it stays in the table, is listed in the
+known issues and is counted apart. The script ends with the counts of killed,
+proved and failed rows.
+
+A row leaves the table only when its fault no longer builds or its line is
+gone, and a later draw only adds rows. The comment lines at the head of the
+table name every row that left, moved or came back. The following table
+summarizes them.
+
+.. list-table:: Mutant rows that left, moved or came back
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Rows
+     - Change
+     - Reason
+   * - M02, M06, M48
+     - Left
+     - The drawn operator turned a nonblocking assignment into a comparison,
+       which does not build.
+   * - M55
+     - Left
+     - The fault swapped the branches of a generate block, which does not
+       build.
+   * - M89
+     - Left
+     - The fault changes the adder-tree depth that dl_grad and dl_grad_corr
+       check at elaboration, and an elaboration-time ``$error`` now stops
+       the simulation builds. ``unit_grad_sing`` killed it while it built.
+   * - M20, M26, M38, M39, M44, M58
+     - Left
+     - Their lines are gone. Each was killed while it ran.
+   * - M99 to M104
+     - Left
+     - They were drawn on the DC leak gear of dl_ingress_dc, which was taken
+       back out.
+   * - M19, M37
+     - Came back
+     - Both had survived and been proved equivalent by eqy before their
+       lines went. Each came back with its original fault, on the line that
+       now does the same job: the sum of the stage-1 squares in dl_err and
+       the rounding sum of each LLR bit in dl_demap_llr. The square of a
+       rail still fits the narrower word, so M19 is proved again by
+       ``m19.eqy``. The 64QAM products of large rails now reach the bit that
+       M37 drops, and ``unit_demap`` kills it.
+   * - M03, M04, M28, M60
+     - Moved
+     - Same statements, after lines were added above them.
+   * - M16, M27, M45, M60, M89
+     - Moved
+     - M27 and M89 followed the tree depth function into dl_pkg, and M60 the
+       reset of the window sums into dl_cpr_slide. M45 was rewritten with
+       the same fault onto the running sum of dl_cpr_slide, which replaced
+       the real-rail sum of dl_cpr_window. The text of M16 follows its line
+       after the formatter removed the alignment spaces.
+
+Some rows name a stronger test than the one they were drawn with: M28
+(``unit_vote``), M29 (``unit_foe_full``), M86 (``top_frame_relock``), M94
+(``unit_eq_full``) and M97 (``unit_ingress_ungated``). M93 to M96 were moved
+from ``unit_grad_sing`` to ``unit_eq`` before they first ran, and M19 now
+runs on ``unit_err``, the dl_err testbench, which did not exist when it was
+drawn.
+
 Results
 -------
 
