@@ -72,6 +72,7 @@ class dl_fec_sink;
   int                                              errors;
   string                                           first_error;
   int                                              verbose;
+  int                                              frame_fd;
 
   // Wrong pairs of one transmitted superframe, and superframes per format
   longint                                          track_frame;
@@ -91,6 +92,7 @@ class dl_fec_sink;
     hold_until      = -1;
     ready           = 1;
     verbose         = 0;
+    frame_fd        = 0;
     track_frame     = -1;
     tracked_seen    = 0;
     tracked_wrong   = 0;
@@ -114,6 +116,25 @@ class dl_fec_sink;
     latency_drift    = 0;
     errors           = 0;
     first_error      = "";
+  endfunction
+
+  // Per-superframe record of the transmitted data and the errors counted
+  function void open_frame_log(string path);
+    if (frame_fd != 0) $fclose(frame_fd);
+    frame_fd = $fopen(path, "w");
+  endfunction
+
+  function void log_frame(string kind, int pairs, int bits, int wrong, int count, longint base);
+    if (frame_fd == 0) return;
+    $fwrite(frame_fd, "%s %0d %0d %0d %0d %0d %0d %0d", kind, aligned_frame, pairs, bits, wrong,
+            count, bit_count, bit_errors);
+    if (kind == "F") for (int i = 0; i < pairs; i++) $fwrite(frame_fd, " %0h", tx.data_log[base+i]);
+    $fwrite(frame_fd, "\n");
+  endfunction
+
+  // End of a counted window, with the bits and errors it covers
+  function void log_window(string label, longint bits, longint wrong);
+    if (frame_fd != 0) $fwrite(frame_fd, "M %s %0d %0d\n", label, bits, wrong);
   endfunction
 
   // After a reset the first superframe follows lost data
@@ -220,6 +241,7 @@ class dl_fec_sink;
       if (user[USER_ABORT]) begin
         frames_aborted++;
         abort_pairs = frame_slots.size();
+        log_frame("A", frame_slots.size(), 0, 0, 0, 0);
         check_slots(cycle, aligned ? next_bits() : tx.bits_per_symbol);
         expect_discont = 1;
         aligned        = 0;
@@ -292,6 +314,7 @@ class dl_fec_sink;
     if (frame_discont || !aligned) align(cycle);
     else aligned_frame++;
     if (!aligned) begin
+      log_frame("U", frame_slots.size(), 0, 0, 0, 0);
       fail(
           $sformatf(
           "cycle %0d: superframe of %0d pairs matches no transmitted one", cycle, frame_slots.size()
@@ -301,6 +324,7 @@ class dl_fec_sink;
     if (aligned_frame >= tx.frame_first.size() ||
         frame_slots.size() != tx.frame_size[aligned_frame]) begin
       frames_bad_len++;
+      log_frame("U", frame_slots.size(), 0, 0, 0, 0);
       fail($sformatf(
            "cycle %0d: superframe of %0d symbol pairs, expected %0d",
            cycle,
@@ -315,6 +339,7 @@ class dl_fec_sink;
     bits = tx.frame_bits[aligned_frame];
     check_slots(cycle, bits);
     if (base < 0 || base + frame_slots.size() > tx.data_log.size()) begin
+      log_frame("U", frame_slots.size(), 0, 0, 0, 0);
       fail($sformatf("cycle %0d: superframe %0d not in the transmit log", cycle, aligned_frame));
       aligned = 0;
       return;
@@ -335,6 +360,7 @@ class dl_fec_sink;
     end
     bit_errors += wrong;
     bit_count += count;
+    log_frame("F", frame_slots.size(), bits, wrong, count, base);
     frames_ok++;
     delivered_frame = aligned_frame;
     if (frames_of_bits.exists(bits)) frames_of_bits[bits]++;

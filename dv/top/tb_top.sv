@@ -183,6 +183,7 @@ module tb_top;
     bus       = new(apb);
     regs      = new(regs_path);
     writer    = new(outdir);
+    if ($test$plusargs("frame_log")) sink.open_frame_log({outdir, "/frames.txt"});
     bus.idle();
 
     setup_test();

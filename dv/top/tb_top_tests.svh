@@ -183,6 +183,7 @@ real penalty_db;
 real ebn0;
 
 function automatic void check_ber(string label, real bound);
+  sink.log_window(label, sink.bit_count, sink.bit_errors);
   $display("INFO %s: %0d bit errors in %0d bits, BER %e, bound %e", label, sink.bit_errors,
            sink.bit_count, sink.ber(), bound);
   check(sink.bit_count > 0, {label, ": LLR bits compared"});
@@ -195,6 +196,7 @@ endfunction
 function automatic void check_ber_far(string label, real bound);
   real expected;
   real limit;
+  sink.log_window(label, sink.bit_count, sink.bit_errors);
   expected = bound * real'(sink.bit_count);
   limit    = expected + 6.0 * $sqrt(expected) + 6.0;
   $display("INFO %s: %0d bit errors in %0d bits, BER %e, bound %e, at most %0d errors", label,

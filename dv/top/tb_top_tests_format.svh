@@ -29,6 +29,7 @@ task automatic count_new_format(int bits, longint frames, longint limit, output 
         sink.format_frames(bits) - frames_before));
   errors = sink.bit_errors - errors_before;
   count  = sink.bit_count - bits_before;
+  sink.log_window("format", count, errors);
 endtask
 
 // Mean of a few readings of a status field, or of the whole register
