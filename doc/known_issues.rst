@@ -188,6 +188,20 @@ The following table lists the tests that fail and the targets not met.
        ``top_acq_irq_64qam`` rose from 67 to 69 errors of 17,280, above its
        bound of 3.92e-3, and the 64QAM penalty target from 0.17 to 0.28 dB,
        because the short leak leaves the estimate noisier in early tracking.
+
+       Further variants were run in the bit-true model on the inputs that the
+       rows recorded, and on the inputs of the penalty targets. They are
+       listed in the table of DC estimate variants below. A gear that starts
+       at a shift of 10 or more leaves the format-change rows as they are,
+       because those rows keep the reset ``DC_SHIFT`` of 10, so it cannot
+       remove the header mean there. Clearing the estimate to 0 when the
+       first lattice starts removes the header mean at once. With it this row
+       and both KI-51 rows pass in the model, the passing rows that were run
+       still pass, and the penalties fall. It was not kept either, because
+       it also drops the front-end offset
+       learnt during acquisition, which then returns only with the set leak.
+       No row has a front-end offset on a QAM link, so the rows do not show
+       this.
    * - KI-51
      - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
        at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
@@ -210,6 +224,8 @@ The following table lists the tests that fail and the targets not met.
        (``-16``) with the DC update held in the header zones. Until the
        testbench noise followed the format on the line, the 64QAM part ran
        4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
+       Both rows are among the DC estimate variants run for KI-50, in the
+       table below.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
@@ -469,6 +485,140 @@ The following table lists the tests that fail and the targets not met.
        has as many wrong bits as unrelated data as a failure (KI-130). The
        test was written against the earlier sink, and it does not yet tell
        the sink which window to expect lost.
+
+DC estimate variants
+--------------------
+
+The variants of the DC estimate tried for KI-50 and KI-51 are listed in the
+following table. The row figures are bit errors of the bit-true model,
+changed as given, on the input that each row recorded with the present RTL
+(``+frame_log``, scored with ``frame_errors.py`` over the windows of the
+test). The model repeats the testbench figures exactly with the present
+estimate. A changed model reacts to the same input and register writes, so
+where it reaches the first beat later the window holds fewer superframes,
+which is noted. The penalty figures are those of ``make
+penalty-target-64qam`` and ``make penalty-target-16qam``, with the bit-true
+part rerun on the same inputs for each variant and the floating-point figures
+of the unchanged run. The variants were run with a copy of the model changed
+for the study, which is not kept. The bounds are 0 errors for the
+format-change rows, 67
+of 17,280 bits for ``top_acq_irq_64qam`` and ``top_acq_64qam``, and 50 of
+11,520 and 56 of 12,960 bits for the 16QAM acquisition rows.
+
+.. list-table:: DC estimate variants in the bit-true model
+   :header-rows: 1
+   :widths: 28 10 12 10 12 14 14
+
+   * - Variant
+     - ``fmt_agc_l96``, of 144,000
+     - ``fmt_offset_m16``, ``fmt_offset_0``, of 12,960
+     - ``acq_irq_64qam``, of 17,280
+     - ``acq_64qam``, of 17,280
+     - ``acq_irq_16qam``, of 11,520, ``acq_16qam``, of 12,960
+     - Penalty 64QAM, 16QAM (dB)
+   * - Present estimate, held in the zones
+     - 77
+     - 1, 1
+     - 67
+     - 81
+     - 35, 35
+     - 0.17, 0.09
+   * - Gear from shift 8 at the first lattice (withdrawn)
+     - 12
+     - 1, 0
+     - 69
+     - 58 (6 of 8 superframes)
+     - 37, 33
+     - 0.28, not run
+   * - Gear from shift 8 at the first lock
+     - 16
+     - 1, 1
+     - 67
+     - 57 (6 of 8 superframes)
+     - 37, 33
+     - 0.28, not run
+   * - Gear from shift 9 at the first lattice
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.24, not run
+   * - Gear from shift 10 at the first lattice
+     - as present
+     - as present
+     - 67
+     - 78
+     - not run
+     - 0.24, not run
+   * - Gear from shift 12 at the first lattice
+     - as present
+     - as present
+     - 69
+     - 80
+     - 35, 35
+     - 0.17, not run
+   * - Shift 8 for 512 updates from the first lattice, then the set shift
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.27, not run
+   * - Estimate cleared at the first lattice
+     - 0
+     - 0, 0
+     - 67
+     - 77
+     - 34, 30 (8 of 9 superframes)
+     - 0.14, 0.07
+   * - Estimate cleared at the first lock
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.15, not run
+   * - Estimate cleared at the first lattice, gear from shift 4
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.36, not run
+
+A gear from a shift of 10 or more gives the format-change rows the same
+estimate as today, because their leak stays at the reset ``DC_SHIFT`` of 10.
+In the acquisition rows such a gear only slows the step to ``DC_SHIFT`` 14
+after tracking, and even the gear from 12 moves ``top_acq_irq_64qam`` from 67
+to 69 errors. That row meets its bound of 67 errors exactly, so any change of
+the estimate in early tracking can move it across the bound by chance. The
+gear from shift 8 started at the first lock keeps that row at 67 errors but
+leaves both KI-51 rows at 1 error and costs the same 0.28 dB.
+With the estimate cleared at the first lattice, the other rows that pass
+today still pass in the model: ``top_fmt_offset_m1``, ``top_fmt_offset_p1``
+and ``top_fmt_offset_p16`` with no error, ``top_freq_250_64qam_neg``,
+``top_freq_250_64qam_pos`` and ``top_freq_200_64qam_neg`` with 257, 234 and
+254 errors of 71,280 bits (bound 279), ``top_qam64`` with 305 of 92,880,
+``top_qam16`` with 113 of 61,920, and ``top_fmt_switch`` and
+``top_fmt_switch_16_64`` with no error. ``top_fmt_agc_l1024`` has no error in any of its three formats.
+
+The clear also drops the front-end offset that the estimate learnt during
+acquisition. On the inputs of the 64QAM penalty target with a front-end
+offset of +2, -1, -1 and +2 LSB added to the XI, XQ, YI and YQ rails (about
+9 % of the rail RMS of 22.6 LSB), the bit-true model counts at 15.5 dB
+4,868 errors of 2,093,040 bits with the present estimate, 4,417 with the
+gear from shift 8 at the first lattice and 19,509 with the clear (3,998
+with the present estimate and no offset). The penalty on these inputs is
+0.53 dB with the present estimate and 0.32 dB with the gear, and with the
+clear the BER stays above 1e-3 at both points (9.3e-3 and 4.1e-3). After the
+clear the offset returns only with the set leak, which is 2\ :sup:`14`
+updates once the start-up settings commit ``DC_SHIFT`` 14. Note that the
+present estimate misses the penalty limit of 0.5 dB on this link, which the
+penalty target does not cover because it has no front-end offset. The clear has therefore not been taken into the RTL. A
+version of the RTL, model and unit bench with the clear was written and
+``unit_ingress`` passed on it (103,505 checks), but it was not run at the
+top level.
 
 Features not yet built
 ----------------------
