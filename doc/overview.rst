@@ -270,6 +270,8 @@ The following table lists each error and the response of the block.
    * - Header missed beyond the limit
      - Loss of lock, open superframe closed with the abort flag, acquisition
        restarts
+   * - No superframe lock in tracking for the ACQ_FRAME timeout
+     - Loss of lock counted, acquisition restarts
    * - Datapath reset under traffic
      - Presented beat held until accepted, superframe closed with the abort
        flag, pending named-block actions cancelled and flagged

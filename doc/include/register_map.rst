@@ -175,7 +175,7 @@ becomes zero again. The bits are listed in the following table.
    "1", "FIFO_DROP", "W1C", "0", "no", "Output beat dropped at a full FIFO"
    "2", "TED_CLAMP", "W1C", "0", "no", "Timing loop at its range limit"
    "3", "FOE_CLAMP", "W1C", "0", "no", "Frequency loop at its range limit"
-   "4", "FRAME_LOSS", "W1C", "0", "no", "Loss of superframe lock"
+   "4", "FRAME_LOSS", "W1C", "0", "no", "Loss of superframe lock, or a lock lapse in tracking"
    "5", "CYCLE_SLIP", "W1C", "0", "no", "Cycle slip corrected at a pilot"
    "6", "SING", "W1C", "0", "no", "Singularity rebuild of the Y filters"
    "7", "CENT_SHIFT", "W1C", "0", "no", "Centroid shift executed"
@@ -281,7 +281,9 @@ is indexed by the acquisition state encoding of the Monitor section.
    "ACQ_TIME[s]", "15:0", "DWELL", "RW", "see below", "yes", "dwell[s]"
    "ACQ_TIME[s]", "31:16", "TIMEOUT", "RW", "see below", "yes", "timeout[s]"
 
-The reset values of ACQ_TIME[s] are given in the following table.
+The reset values of ACQ_TIME[s] are given in the following table. The
+TIMEOUT of ACQ_FRAME also bounds the time in ACQ_TRACK without superframe
+lock (the lock lapse of the Monitor section), and ACQ_TIME[6] is not used.
 
 .. csv-table:: ACQ_TIME reset values
    :header: "s", "Offset", "State", "DWELL", "TIMEOUT"
@@ -315,7 +317,7 @@ the last completed power estimates of the Monitor section in all 32 bits
    "CNT_SLIP", "15:0", "EB_SLIP", "RO", "0", "no", "Elastic-buffer slips"
    "CNT_SLIP", "31:16", "FIFO_DROP", "RO", "0", "no", "Dropped output beats"
    "CNT_LOCK", "15:0", "LOCK", "RO", "0", "no", "Entries into tracking"
-   "CNT_LOCK", "31:16", "LOSS", "RO", "0", "no", "Losses of superframe lock"
+   "CNT_LOCK", "31:16", "LOSS", "RO", "0", "no", "Losses of superframe lock and lock lapses"
    "CNT_EQ", "15:0", "CENT_SHIFT", "RO", "0", "no", "Centroid shifts"
    "CNT_EQ", "31:16", "SING", "RO", "0", "no", "Singularity rebuilds"
    "CNT_ACQ", "15:0", "CYCLE_SLIP", "RO", "0", "no", "Corrected cycle slips, both polarizations"

@@ -447,14 +447,23 @@ block ``map.target`` is on ``in`` while ``map.valid`` is set, unless the same
 target was already taken. ``map.valid``, ``target``, ``pos`` and ``hdr_sel`` must be
 steady in that step and the three steps before it, because the pilot count of
 the first block is found by a three-stage shift-and-subtract division. From
-the mapped block on, lane ``i`` of output ``o`` is at position
-``(pos[o] + i) mod L``, and the position advances by ``S`` per block. A
-mapping stays in force when ``map.valid`` falls and is replaced only by the
-next mapping taken. A change of ``P`` or ``M`` needs a new mapping.
+the mapped block on, lane 0 of output ``o`` is at position ``pos[o]`` and
+lane ``i`` at ``(pos[o] + i) mod L``. The position of lane 0 advances by ``S``
+per block, modulo the ``L`` of the block before. A mapping stays in force when
+``map.valid`` falls and is replaced only by the next mapping taken.
 
-Each symbol of each output carries ``ksb = {mark, known}``. Before the first
-mapping every mark is ``MARK_DATA`` and ``known`` is 0. After it the mark
-follows the position, ``known`` is the symbol of the sequence of
+A change of ``P`` or ``M`` in the active configuration keeps the mapping only
+when lane 0 of the block of the change lies in the header on both outputs
+(position below 64), including a mapping taken at that block. Position,
+pilot phase and pilot count are then the same under both structures. At any
+other block the change drops the mapping, because the position counters still
+follow the old structure. From that block on every mark is ``MARK_DATA``
+until the next mapping is taken. In tracking a commit lands at a superframe
+start (Register Interface, Shadow Commit), so the mapping is kept there.
+
+Each symbol of each output carries ``ksb = {mark, known}``. While no mapping
+is in force every mark is ``MARK_DATA`` and ``known`` is 0. Otherwise the
+mark follows the position, ``known`` is the symbol of the sequence of
 ``hdr_sel[o]`` for headers and pilots, and 0 for data.
 
 The pilot banks are read at one point of the pipeline, in the step after the

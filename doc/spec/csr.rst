@@ -178,7 +178,8 @@ Commits in Traffic
 Every shadowed setting can be committed while the link is tracking. No
 commit restarts the acquisition by itself, because the acquisition state
 machine restarts only for the causes listed in the Monitor section (loss of
-superframe lock, a slip burst, a failed SNR test and a state timeout). A
+superframe lock, a slip burst, a failed SNR test, a state timeout and a lock
+lapse). A
 commit restarts the acquisition only when the new setting makes one of these
 causes true. The following table lists the settings that can do so.
 
@@ -192,10 +193,15 @@ causes true. The following table lists the settings that can do so.
      - A floor above the link SNR fails the next SNR test.
    * - ``slip_burst`` (ACQ_LIMIT)
      - A lower limit declares a slip burst after fewer slip events.
-   * - Superframe and pilot settings (FRAME, PILOT_SEL) that differ from the
+   * - Header sequence (PILOT_SEL) that differs from the transmitter
+     - The headers are no longer found, and the frame loses lock after its
+       programmed number of missed headers.
+   * - Superframe length (FRAME, ``P`` and ``M``) that differs from the
        transmitter
-     - The headers are no longer found where the new structure expects them,
-       and the frame loses lock after its programmed number of missed headers.
+     - The lock controller searches again from the target block and finds no
+       lock, and the acquisition restarts after ``timeout[ACQ_FRAME]`` steps
+       in tracking without lock (lock lapse). A zero timeout disables this
+       restart.
    * - ``sps`` (SPS), far from the line rate
      - The timing loop loses the symbols, and lock is lost.
 

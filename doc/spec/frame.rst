@@ -219,7 +219,9 @@ pilot memory in every cycle. The search configuration (``hdr_thresh``,
 controller when it evaluates block ``cfg_if.target``, and that block is
 evaluated with the committed values. A committed change of ``L`` therefore
 sends the controller to SEARCH at the target block itself, which is invalid
-and carries ``out.abort`` when the block before it was valid.
+and carries ``out.abort`` when the block before it was valid. No header is
+counted as missed there and ``frame_loss`` does not pulse. dl_mon bounds the
+search that follows by its lock lapse (Monitor, Acquisition State Machine).
 
 Within one block, the first detection of output ``o`` is the lowest lane with
 ``det(o,0,e) or det(o,1,e)``. Sequence X wins when both detect at that lane.

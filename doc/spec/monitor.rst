@@ -143,7 +143,8 @@ saturating at 65535. In a state other than ACQ_TRACK the machine moves to the
 next state when ``n >= dwell[s]`` and the lock test holds. Otherwise, when
 ``timeout[s]`` is not zero and ``n >= timeout[s]``, it restarts in ACQ_AGC.
 A timeout of zero disables the timeout. Advancing wins over a timeout in the
-same step. ``timeout[ACQ_TRACK]`` and ``dwell[ACQ_TRACK]`` are not used.
+same step. ``timeout[ACQ_TRACK]`` and ``dwell[ACQ_TRACK]`` are not used, and
+``timeout[ACQ_FRAME]`` also sets the lock lapse of ACQ_TRACK.
 
 In ACQ_TRACK the machine restarts in ACQ_AGC in a step where any of the
 following holds:
@@ -158,11 +159,27 @@ following holds:
   step. The windows are 1024 blocks long and the first one starts at the
   first step in ACQ_TRACK.
 * SNR low: the SNR test of an estimate fails (see below).
+* Lock lapse: ``timeout[ACQ_FRAME]`` is not zero and ``u >= timeout[ACQ_FRAME]``,
+  where ``u`` is the number of consecutive steps in ACQ_TRACK with
+  ``stat.frame_lock`` low, counting the current step and saturating at
+  65535. ``u`` starts from zero at the entry into ACQ_TRACK and returns to
+  zero in every step with ``stat.frame_lock`` high.
+
+dl_frame can leave its lock without ``stat.frame_loss``, when a committed
+change of the superframe length sends the lock controller to SEARCH or when a
+realignment after a slip is not confirmed (Superframe Handling, Lock
+Controller). The lock lapse bounds the search that follows by the timeout of
+ACQ_FRAME, which already bounds the first search. A length that the line does
+not carry therefore ends in a restart, and a length that the transmitter has
+changed together with the commit is found again without one, as long as the
+search ends within the timeout.
 
 Every restart sets ERR_STATUS.ACQ_RESTART and counts in CNT_ACQ.RESTART. A
 timeout also sets ACQ_TIMEOUT, a slip burst SLIP_BURST and a failed SNR test
-SNR_LOW, and every cause present in the step sets its bit. Each entry into
-ACQ_TRACK sets ERR_STATUS.TRACK and counts in CNT_LOCK.LOCK.
+SNR_LOW, and every cause present in the step sets its bit. A lock lapse is a
+loss of superframe lock and sets FRAME_LOSS and counts in CNT_LOCK.LOSS. A
+cycle with both a lock lapse and ``stat.frame_loss`` counts one loss. Each
+entry into ACQ_TRACK sets ERR_STATUS.TRACK and counts in CNT_LOCK.LOCK.
 
 AGC settling is a level from the sample domain, sampled in the step. Its
 block of arrival therefore depends on input gaps. The AGC dwell should be
@@ -481,7 +498,8 @@ listed keep their reset values.
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
 timeout is needed. Every other state of the sequence has a timeout, so an
 offset or a sample clock outside the range of a loop ends in a restart through
-ACQ_AGC and never in a wait without bound. The restart stops the timing loop,
+ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
+of superframe lock in ACQ_TRACK in the same way. The restart stops the timing loop,
 which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
 again with ``ctl.eq_init``. FOE_LOOP.KP_SHIFT of 12 is the stable pilot gain
 of the full build at the frame of the register defaults (Carrier recovery,
@@ -574,6 +592,9 @@ following table.
      - none
      - FOE_CLAMP
    * - ``stat.frame_loss``
+     - CNT_LOCK.LOSS
+     - FRAME_LOSS
+   * - Lock lapse in ACQ_TRACK
      - CNT_LOCK.LOSS
      - FRAME_LOSS
    * - ``stat.frame_cslip[p]``
