@@ -204,6 +204,9 @@ class Foe:
         self.outputs = deque([None] * LAT_FOE)
         self.mapping = None
         self.map_taken = None
+        self.lane0 = None
+        self.last_seq = None
+        self.last_frame = None
         self.foe_bank = 0
 
         # Data-aided detector
@@ -443,23 +446,37 @@ class Foe:
         mark = np.zeros((2, symbols), dtype=np.int64)
         known = np.zeros((2, symbols), dtype=np.int64)
         self.foe_bank = cfg.pilot_bank
-        if sb is not None and sb.live and map_state is not None:
+        if sb is None:
+            return mark, known, None
+        frame = (cfg.pilot_period, cfg.pilot_groups, cfg.superframe_len)
+
+        # Lane 0 advances by S per block modulo the L of the block before
+        if self.lane0 is not None and self.last_seq is not None:
+            blocks = (sb.seq - self.last_seq) % 65536
+            self.lane0 = [(p + blocks * symbols) % self.last_frame[2] for p in self.lane0]
+        if sb.live and map_state is not None:
             valid, target, hdr_sel, pos = map_state
             if valid and sb.seq == target and self.map_taken != target:
                 self.map_taken = target
-                self.mapping = (list(hdr_sel), list(pos), sb.seq)
+                self.mapping = list(hdr_sel)
+                self.lane0 = list(pos)
                 self.map_out_step = self.block + LAT_FOE
-        if self.mapping is None or sb is None:
+
+        # A change of P or M keeps the mapping only in the header of both outputs
+        changed = sb.live and self.last_frame is not None and frame[:2] != self.last_frame[:2]
+        if changed and self.mapping is not None and not all(p < HDR_LEN for p in self.lane0):
+            self.mapping = None
+        self.last_frame = frame
+        self.last_seq = sb.seq
+        if self.mapping is None:
             return mark, known, None
-        # Positions count from the mapped block with the current L, so a change
-        # of P or M is only right once a new mapping has been taken.
-        hdr_sel, pos, first = self.mapping
-        length = cfg.superframe_len
+
+        hdr_sel = self.mapping
+        length = frame[2]
         bank = pilot_banks[cfg.pilot_bank]
-        blocks = (sb.seq - first) % 65536
         positions = np.zeros((2, symbols), dtype=np.int64)
         for out in range(2):
-            position = (pos[out] + blocks * symbols + np.arange(symbols)) % length
+            position = (self.lane0[out] + np.arange(symbols)) % length
             m, index = superframe_marks(position, cfg.pilot_period, cfg.pilot_groups)
             mark[out] = m
             known[out] = [known_symbol(bank, hdr_sel[out], m[i], index[i]) for i in range(symbols)]

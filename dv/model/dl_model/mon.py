@@ -86,6 +86,7 @@ class Mon:
         self.window_left = 0
         self.loss_seen = False
         self.cslip_seen = False
+        self.unlocked = 0
         self.restarts = 0
         self.lane_bits = (2 * build.symbols).bit_length() - 1
         self.levels = deque([0] * LEVEL_DELAY)
@@ -133,6 +134,10 @@ class Mon:
                     restart = True
             if self.steps in self.snr_fail_at:
                 restart = True
+            # Lock lapse: no superframe lock for the ACQ_FRAME timeout
+            self.unlocked = 0 if frame_lock else min(self.unlocked + 1, 65535)
+            if cfg.timeout[ACQ_FRAME] and self.unlocked >= cfg.timeout[ACQ_FRAME]:
+                restart = True
         else:
             lock = {
                 ACQ_AGC: bool(agc_settled),
@@ -179,6 +184,7 @@ class Mon:
             self.restarts += 1
         self.state = state
         self.count = 0
+        self.unlocked = 0
         self.window_left = 0
         self.window_sum = self.window_count = 0
         self.window_closed = False
