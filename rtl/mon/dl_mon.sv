@@ -149,6 +149,7 @@ module dl_mon
   logic               loss_seen;
   logic               loss_now;
   logic               burst_now;
+  logic               lapse;
   logic               restart;
   logic               enter_track;
   logic               qam;
@@ -185,6 +186,16 @@ module dl_mon
   end
 
   assign loss_now = loss_seen || stat.frame_loss;
+
+  // Steps in ACQ_TRACK without superframe lock, counting this one
+  logic [DWELL_W-1:0] unlocked;
+  logic [DWELL_W-1:0] unlocked_now;
+  logic [DWELL_W-1:0] frame_timeout;
+
+  assign frame_timeout = cfg.timeout[ACQ_FRAME];
+  assign unlocked_now = stat.frame_lock ? '0 : (unlocked == '1) ? unlocked : unlocked + 1'b1;
+  assign lapse = (state == ACQ_TRACK) && (frame_timeout != '0) && (unlocked_now >= frame_timeout);
+
   assign advance = (state != ACQ_TRACK) && (blocks_now >= dwell) && lock_ok;
   assign timed_out = (state != ACQ_TRACK) && !advance && (timeout != '0) && (blocks_now >= timeout);
 
@@ -201,7 +212,7 @@ module dl_mon
       default:    state_next = ACQ_AGC;
     endcase
     if (state == ACQ_TRACK) begin
-      restart    = loss_now || burst_now || snr_low;
+      restart    = loss_now || burst_now || snr_low || lapse;
       state_next = restart ? ACQ_AGC : ACQ_TRACK;
     end else if (timed_out) begin
       restart    = 1'b1;
@@ -215,11 +226,13 @@ module dl_mon
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
-      state  <= ACQ_AGC;
-      blocks <= '0;
+      state    <= ACQ_AGC;
+      blocks   <= '0;
+      unlocked <= '0;
     end else if (live_step) begin
-      state  <= state_next;
-      blocks <= (state_next != state || restart) ? '0 : blocks_now;
+      state    <= state_next;
+      blocks   <= (state_next != state || restart) ? '0 : blocks_now;
+      unlocked <= (state == ACQ_TRACK && !restart) ? unlocked_now : '0;
     end
   end
 
@@ -451,7 +464,7 @@ module dl_mon
     status_set[ST_FIFO_DROP]   = stat.fifo_drop;
     status_set[ST_TED_CLAMP]   = stat.ted_clamp;
     status_set[ST_FOE_CLAMP]   = stat.foe_clamp;
-    status_set[ST_FRAME_LOSS]  = stat.frame_loss;
+    status_set[ST_FRAME_LOSS]  = stat.frame_loss || (acq_step && lapse);
     status_set[ST_CYCLE_SLIP]  = |stat.frame_cslip;
     status_set[ST_SING]        = stat.sing_event;
     status_set[ST_CENT_SHIFT]  = stat.cent_shift;
@@ -473,7 +486,7 @@ module dl_mon
     count_add[CNT_EB_SLIP]    = COUNT_W'(stat.eb_slip);
     count_add[CNT_FIFO_DROP]  = COUNT_W'(stat.fifo_drop);
     count_add[CNT_LOCK]       = COUNT_W'(acq_step && enter_track);
-    count_add[CNT_LOSS]       = COUNT_W'(stat.frame_loss);
+    count_add[CNT_LOSS]       = COUNT_W'(stat.frame_loss || (acq_step && lapse));
     count_add[CNT_CENT_SHIFT] = COUNT_W'(stat.cent_shift);
     count_add[CNT_SING]       = COUNT_W'(stat.sing_event);
     count_add[CNT_CYCLE_SLIP] = COUNT_W'(stat.frame_cslip[0]) + COUNT_W'(stat.frame_cslip[1]);

@@ -17,6 +17,9 @@ module dl_mon_sva
     input logic             smp_pend,
     input seq_t             smp_target,
     input logic             smp_change,
+    input logic             live_step,
+    input logic             frame_lock,
+    input logic      [15:0] frame_timeout,
     input logic      [31:0] status,
     input logic      [31:0] irq_mask,
     input logic             irq
@@ -59,6 +62,30 @@ module dl_mon_sva
   ));
 
   // ===========================================================================
+  // Lock lapse in tracking
+  // ===========================================================================
+  localparam int ST_FRAME_LOSS = 4;
+
+  logic [15:0] unlocked;
+  logic [15:0] unlocked_now;
+
+  assign unlocked_now = frame_lock ? '0 : (unlocked == '1) ? unlocked : unlocked + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) unlocked <= '0;
+    else if (live_step) unlocked <= (state == ACQ_TRACK) ? unlocked_now : '0;
+  end
+
+  a_lapse_restarts :
+  assert property (disable iff (!rst_n || !dp_rst_n)
+      live_step && (state == ACQ_TRACK) && (frame_timeout != '0) && (unlocked_now >= frame_timeout)
+      |=> (state == ACQ_AGC) && status[ST_FRAME_LOSS]);
+
+  c_lapse :
+  cover property (disable iff (!rst_n || !dp_rst_n)
+      live_step && (state == ACQ_TRACK) && (frame_timeout != '0) && (unlocked_now >= frame_timeout));
+
+  // ===========================================================================
   // Interrupt
   // ===========================================================================
   a_irq :
@@ -67,19 +94,22 @@ module dl_mon_sva
 endmodule
 
 bind dl_mon dl_mon_sva u_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .dp_rst_n  (dp_rst_n),
-    .step      (frm.step),
-    .state     (state),
-    .qam       (qam),
-    .err_mode  (ctl.err_mode),
-    .eq_init   (ctl.eq_init),
-    .ted_run   (ctl.ted_run),
-    .smp_pend  (ctl.smp_pend),
-    .smp_target(ctl.smp_target),
-    .smp_change(smp_change),
-    .status    (regs.status),
-    .irq_mask  (regs.irq_mask),
-    .irq       (irq)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dp_rst_n     (dp_rst_n),
+    .step         (frm.step),
+    .state        (state),
+    .qam          (qam),
+    .err_mode     (ctl.err_mode),
+    .eq_init      (ctl.eq_init),
+    .ted_run      (ctl.ted_run),
+    .smp_pend     (ctl.smp_pend),
+    .smp_target   (ctl.smp_target),
+    .smp_change   (smp_change),
+    .live_step    (live_step),
+    .frame_lock   (stat.frame_lock),
+    .frame_timeout(cfg.timeout[ACQ_FRAME]),
+    .status       (regs.status),
+    .irq_mask     (regs.irq_mask),
+    .irq          (irq)
 );

@@ -172,6 +172,143 @@ module tb_mon;
   endtask
 
   // ===========================================================================
+  // Lock lapse: frame lock lost in ACQ_TRACK without frame_loss
+  // ===========================================================================
+  // The first stay in ACQ_TRACK has a gap one step shorter than the ACQ_FRAME
+  // timeout, a few locked steps, and then no lock, which restarts exactly
+  // timeout steps later. The second stay keeps the lock.
+  localparam int CNT_LOCK = 2;
+  localparam int CNT_LOSS = 3;
+  localparam int CNT_RESTART = 7;
+  localparam int ST_FRAME_LOSS = 4;
+  localparam int ST_ACQ_RESTART = 8;
+  localparam int ST_ACQ_TIMEOUT = 10;
+
+  task automatic run_lapse(int fmt, int frame_timeout, int gap_at, string name);
+    acq_e state;
+    int   in_state;
+    int   in_track;
+    int   visits;
+    int   unlocked;
+    int   run_failed;
+    int   restart_step;
+    int   expected_step;
+    run_failed    = 0;
+    visits        = 0;
+    unlocked      = 0;
+    restart_step  = -1;
+    expected_step = -1;
+    $fwrite(log_fd, "X %s %0d %0d 2 2 2 2 1 2 2\n", name, fmt, frame_timeout);
+
+    rst_n                      = 1'b0;
+    dp_rst_n                   = 1'b0;
+    cfg_if.cfg                 = '0;
+    cfg_if.cfg.fmt             = fmt_e'(fmt);
+    cfg_if.cfg.ted_lock_thresh = 8'd10;
+    cfg_if.cfg.nv_default      = 16'd100;
+    for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
+    // ACQ_FRAME locks in its first step, ahead of a timeout of one step
+    cfg_if.cfg.dwell[ACQ_FRAME]   = 16'd1;
+    cfg_if.cfg.timeout[ACQ_FRAME] = 16'(frame_timeout);
+    cfg_if.pend                   = 1'b0;
+    cfg_if.smp_pend               = 1'b0;
+    cfg_if.target                 = '0;
+    err_if.valid                  = 1'b0;
+    err_if.e                      = '0;
+    stat_if.foe_loaded            = 1'b1;
+    stat_if.foe_perr              = '0;
+    stat_if.agc_settled           = 1'b1;
+    stat_if.frame_lock            = 1'b0;
+    frm_if.step                   = 1'b0;
+    frm_if.sb                     = '0;
+    frm_if.valid                  = 1'b0;
+    frm_if.sf_start               = 1'b0;
+    frm_if.abort                  = 1'b0;
+    frm_if.r                      = '0;
+    frm_if.dec                    = '0;
+    frm_if.ksb                    = '0;
+    repeat (4) @(posedge clk);
+    #0.5;
+    rst_n    = 1'b1;
+    dp_rst_n = 1'b1;
+
+    state    = ACQ_AGC;
+    in_state = 0;
+    in_track = 0;
+    for (int k = 0; k < STEPS; k++) begin
+      bit lock;
+      @(posedge clk);
+      #0.5;
+      if (restart_step < 0 && visits == 1 && ctl_if.state == ACQ_AGC) restart_step = k - 1;
+      lock = (state == ACQ_FRAME);
+      if (state == ACQ_TRACK) begin
+        lock = 1'b1;
+        if (visits == 1) begin
+          if (in_track >= gap_at && in_track < gap_at + frame_timeout - 1) lock = 1'b0;
+          if (in_track >= gap_at + frame_timeout + 3) lock = 1'b0;
+        end
+      end
+      frm_if.step        = 1'b1;
+      frm_if.sb.live     = 1'b1;
+      frm_if.sb.seq      = seq_t'(k);
+      stat_if.frame_lock = lock;
+
+      if (ctl_if.state != state || ctl_if.track != (state == ACQ_TRACK)) begin
+        run_failed++;
+        if (shown < 8) begin
+          $display("%s step %0d: state %s, expected %s", name, k, ctl_if.state.name(),
+                   state.name());
+          shown++;
+        end
+      end
+
+      @(negedge clk);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
+              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
+
+      // Reference transition at the end of the step
+      in_state++;
+      if (state == ACQ_TRACK) begin
+        in_track++;
+        unlocked = lock ? 0 : unlocked + 1;
+        if (unlocked >= frame_timeout) begin
+          expected_step = k;
+          state         = ACQ_AGC;
+          in_state      = 0;
+        end
+      end else if (in_state >= ((state == ACQ_FRAME) ? 1 : 2) && (state != ACQ_FRAME || lock)) begin
+        state    = next_state(state, fmt);
+        in_state = 0;
+        if (state == ACQ_TRACK) begin
+          visits++;
+          in_track = 0;
+          unlocked = 0;
+        end
+      end
+    end
+    @(posedge clk);
+    #0.5 frm_if.step = 1'b0;
+    stat_if.frame_lock = 1'b0;
+
+    if (restart_step != expected_step || expected_step < 0) run_failed++;
+    if (state != ACQ_TRACK || visits != 2) run_failed++;
+    if (regs_if.count[CNT_LOSS] != 16'd1 || regs_if.count[CNT_RESTART] != 16'd1 ||
+        regs_if.count[CNT_LOCK] != 16'd2) begin
+      run_failed++;
+    end
+    if (!regs_if.status[ST_FRAME_LOSS] || !regs_if.status[ST_ACQ_RESTART] ||
+        regs_if.status[ST_ACQ_TIMEOUT]) begin
+      run_failed++;
+    end
+    if (run_failed == 0) passed++;
+    else failed++;
+    $display(
+        "%s: restart in step %0d, expected %0d, losses %0d, restarts %0d, status %h, %0d errors",
+        name, restart_step, expected_step, regs_if.count[CNT_LOSS], regs_if.count[CNT_RESTART],
+        regs_if.status, run_failed);
+  endtask
+
+  // ===========================================================================
   // Lock tests of ACQ_RDE and ACQ_FOE_DA against a reference of the windows
   // ===========================================================================
   localparam int PAIRS = 2 * SYMBOLS;
@@ -451,6 +588,11 @@ module tb_mon;
       run(fmt, 3, 0, $sformatf("sequence_fmt%0d", fmt));
       run(fmt, 1000, 20, $sformatf("frame_timeout_fmt%0d", fmt));
     end
+
+    // Frame lock lost in tracking restarts after the ACQ_FRAME timeout
+    run_lapse(0, 12, 5, "lapse_qpsk");
+    run_lapse(1, 1, 3, "lapse_16qam_one_step");
+    run_lapse(2, 40, 20, "lapse_64qam");
 
     // Lock tests: converging error and pilot phase, then a timeout of each
     run_lock(1, 2, 20, 1000, 60, 40, 0, "lock_16qam");
