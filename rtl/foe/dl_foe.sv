@@ -167,24 +167,31 @@ module dl_foe
   logic     [1:0][SYMBOLS-1:0] last_read;
   logic                        taken;
   logic                        mapped;
+  logic                        frame_change;
+
+  // P or M changes at this block
+  assign frame_change = live_in && cfg_if.pend && (in.sb.seq == cfg_if.target) &&
+      ((cfg_if.cfg.pilot_period != active.pilot_period) ||
+       (cfg_if.cfg.pilot_groups != active.pilot_groups));
 
   dl_foe_ksb u_ksb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .step      (step),
-      .live      (live_in),
-      .seq       (in.sb.seq),
-      .period    (active.pilot_period),
-      .groups    (active.pilot_groups),
-      .bank_sel  (active.pilot_bank),
-      .bank_reset(cfg_if.cfg.pilot_bank),
-      .map       (map),
-      .pilot     (pilot),
-      .ksb       (ksb_read),
-      .hdr_first (first_read),
-      .hdr_last  (last_read),
-      .taken     (taken),
-      .mapped    (mapped)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step        (step),
+      .live        (live_in),
+      .seq         (in.sb.seq),
+      .period      (active.pilot_period),
+      .groups      (active.pilot_groups),
+      .bank_sel    (active.pilot_bank),
+      .bank_reset  (cfg_if.cfg.pilot_bank),
+      .frame_change(frame_change),
+      .map         (map),
+      .pilot       (pilot),
+      .ksb         (ksb_read),
+      .hdr_first   (first_read),
+      .hdr_last    (last_read),
+      .taken       (taken),
+      .mapped      (mapped)
   );
 
   dl_step_delay #(

@@ -19,6 +19,7 @@ module dl_foe_ksb
     input  logic           [7:0]              groups,
     input  logic                              bank_sel,
     input  logic                              bank_reset,
+    input  logic                              frame_change,
            dl_map_if.foe                      map,
            dl_pilot_if.foe                    pilot,
     output ksb_blk_t                          ksb,
@@ -103,12 +104,23 @@ module dl_foe_ksb
     if (!rst_n) begin
       taken_q        <= 1'b0;
       taken_target_q <= '0;
-      mapped         <= 1'b0;
     end else if (step && load) begin
       taken_q        <= 1'b1;
       taken_target_q <= map.target;
-      mapped         <= 1'b1;
     end
+  end
+
+  // A change of P or M keeps the mapping only in the header of both outputs,
+  // where the counters read the same under either structure.
+  logic [1:0] enter_header;
+  logic       unmap;
+
+  assign unmap = frame_change && !(&enter_header);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) mapped <= 1'b0;
+    else if (step && unmap) mapped <= 1'b0;
+    else if (step && load) mapped <= 1'b1;
   end
 
   // ===========================================================================
@@ -150,6 +162,8 @@ module dl_foe_ksb
         end
       end
     end
+
+    assign enter_header[o] = load ? (map.pos[o] < HDR) : (adv_phase < 0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

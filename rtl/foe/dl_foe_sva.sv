@@ -30,9 +30,11 @@ module dl_foe_sva
     input logic                                 mapped,
     input logic                                 map_taken,
     input logic                                 load,
-    input logic        [  POS_W-1:0]            first      [2],
-    input logic signed [PHASE_G-1:0]            phase      [2],
-    input logic        [COUNT_W-1:0]            count      [2],
+    input logic                                 frame_change,
+    input logic        [        1:0]            enter_header,
+    input logic        [  POS_W-1:0]            first       [2],
+    input logic signed [PHASE_G-1:0]            phase       [2],
+    input logic        [COUNT_W-1:0]            count       [2],
     input logic        [  LEN_W-1:0]            length,
     input logic        [        7:0]            period,
     input logic        [        7:0]            groups,
@@ -125,6 +127,23 @@ module dl_foe_sva
         mapped && (phase[o] >= 0) |-> count[o] < COUNT_W'(groups));
   end
 
+  // A change of P or M outside the header of both outputs drops the mapping
+  a_change_unmaps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && frame_change && !(&enter_header) |=> !mapped);
+
+  a_change_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && frame_change && (&enter_header) && (mapped || load) |=> mapped);
+
+  c_change_unmaps :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step && frame_change && !(&enter_header) && mapped);
+
+  c_change_keeps :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step && frame_change && (&enter_header) && mapped);
+
   // ===========================================================================
   // Marks follow the superframe order within a block
   // ===========================================================================
@@ -196,36 +215,38 @@ module dl_foe_sva
 endmodule
 
 bind dl_foe dl_foe_sva u_foe_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .step       (in.step),
-    .live_in    (live_in),
-    .update     (u_det.update_q),
-    .run        (ctl.foe_run),
-    .gear       (u_det.gear_q),
-    .avg_load   (u_det.step && u_det.live_sum),
-    .avg_re     (u_det.avg_re_q),
-    .avg_im     (u_det.avg_im_q),
-    .freq       (freq),
-    .da_load    (u_da.load),
-    .da_update  (u_da.update),
-    .load_made  (load_made),
-    .pilot_made (pilot_made),
-    .loaded     (loaded),
-    .map_taken  (da_restart),
-    .mapped     (mapped),
-    .load       (u_ksb.load),
-    .first      (u_ksb.first_q),
-    .phase      (u_ksb.phase_q),
-    .count      (u_ksb.count_q),
-    .length     (u_ksb.length_q),
-    .period     (active.pilot_period),
-    .groups     (active.pilot_groups),
-    .map_valid  (map.valid),
-    .map_target (map.target),
-    .map_pos    (map.pos),
-    .map_hdr_sel(map.hdr_sel),
-    .out_data   (out.data),
-    .out_phase  (out.foe_phase),
-    .out_ksb    (out.ksb)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step        (in.step),
+    .live_in     (live_in),
+    .update      (u_det.update_q),
+    .run         (ctl.foe_run),
+    .gear        (u_det.gear_q),
+    .avg_load    (u_det.step && u_det.live_sum),
+    .avg_re      (u_det.avg_re_q),
+    .avg_im      (u_det.avg_im_q),
+    .freq        (freq),
+    .da_load     (u_da.load),
+    .da_update   (u_da.update),
+    .load_made   (load_made),
+    .pilot_made  (pilot_made),
+    .loaded      (loaded),
+    .map_taken   (da_restart),
+    .mapped      (mapped),
+    .load        (u_ksb.load),
+    .frame_change(frame_change),
+    .enter_header(u_ksb.enter_header),
+    .first       (u_ksb.first_q),
+    .phase       (u_ksb.phase_q),
+    .count       (u_ksb.count_q),
+    .length      (u_ksb.length_q),
+    .period      (active.pilot_period),
+    .groups      (active.pilot_groups),
+    .map_valid   (map.valid),
+    .map_target  (map.target),
+    .map_pos     (map.pos),
+    .map_hdr_sel (map.hdr_sel),
+    .out_data    (out.data),
+    .out_phase   (out.foe_phase),
+    .out_ksb     (out.ksb)
 );

@@ -912,6 +912,195 @@ module tb_foe
   endtask
 
   // ===========================================================================
+  // Structure changes against a mapping
+  // ===========================================================================
+  // The first change of P and M keeps L and lands one superframe after the
+  // mapping, in the header of both outputs, so the mapping is kept. The
+  // second lengthens the superframe in the middle of the payload, which drops
+  // the mapping until the next one is taken. Each commit is pending from six
+  // blocks before its target to two after it, so the changes lie further apart.
+  localparam int SHORT_PERIOD = 2 * PERIOD;
+  localparam int SHORT_GROUPS = GROUPS / 2;
+  localparam int LONG_GROUPS = GROUPS + 4;
+  localparam int LONG_FRAME = HDR_LEN + PERIOD * LONG_GROUPS;
+
+  task automatic run_structure(string name);
+    bit        [1:0][PILOT_BITS-1:0] banks;
+    map_plan_t                       maps          [       2];
+    int                              change_at     [       2];
+    int                              period_after  [       2];
+    int                              groups_after  [       2];
+    int                              period_of     [BLOCKS+1];
+    int                              groups_of     [BLOCKS+1];
+    int                              sent;
+    int                              steps;
+    int                              last;
+    int                              lane0         [       2];
+    int                              sel           [       2];
+    int                              length_before;
+    bit                              in_force;
+    int                              bad;
+    int                              kept;
+    int                              dropped;
+
+    for (int k = 0; k < PILOT_BITS; k += 32) begin
+      banks[0][k+:32] = $urandom;
+      banks[1][k+:32] = $urandom;
+    end
+    maps[0]                 = '{target: FILL + 20, pos: '{0, 8}, sel: '{0, 1}};
+    change_at[0]            = maps[0].target + FRAME / SYMBOLS;
+    period_after[0]         = SHORT_PERIOD;
+    groups_after[0]         = SHORT_GROUPS;
+    change_at[1]            = change_at[0] + 3 * FRAME / SYMBOLS / 2;
+    period_after[1]         = PERIOD;
+    groups_after[1]         = LONG_GROUPS;
+    maps[1]                 = '{target: change_at[1] + 40, pos: '{96, 104}, sel: '{1, 0}};
+    last                    = maps[1].target + 3 * LONG_FRAME / SYMBOLS;
+
+    rst_n                   = 1'b0;
+    cfg_if.cfg              = '0;
+    cfg_if.cfg.foe_kp_shift = 5'd2;
+    cfg_if.cfg.foe_ki_shift = 5'd6;
+    cfg_if.cfg.pilot_period = 8'(PERIOD);
+    cfg_if.cfg.pilot_groups = 8'(GROUPS);
+    cfg_if.cfg.pilot_bank   = 1'b0;
+    cfg_if.pend             = 1'b0;
+    cfg_if.smp_pend         = 1'b0;
+    cfg_if.target           = '0;
+    pilot_if.bank           = banks;
+    map_if.valid            = 1'b0;
+    map_if.target           = '0;
+    map_if.pos              = '0;
+    map_if.hdr_sel          = '0;
+    in_if.step              = 1'b0;
+    ctl_if.foe_run          = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    sent  = 0;
+    steps = 0;
+    while (sent < last) begin
+      @(posedge clk);
+      #0.5;
+      if ($urandom_range(4) == 0) begin
+        in_if.step = 1'b0;
+      end else begin
+        sent++;
+        in_if.step    = 1'b1;
+        in_if.sb      = '0;
+        in_if.sb.seq  = seq_t'(sent - 1);
+        in_if.sb.live = (sent > FILL);
+        in_if.data    = '0;
+        for (int m = 0; m < 2; m++) begin
+          if (sent == maps[m].target - 6) begin
+            map_if.valid  = 1'b1;
+            map_if.target = seq_t'(maps[m].target - 1);
+            for (int o = 0; o < 2; o++) begin
+              map_if.pos[o]     = POS_W'(maps[m].pos[o]);
+              map_if.hdr_sel[o] = maps[m].sel[o][0];
+            end
+          end
+        end
+        for (int c = 0; c < 2; c++) begin
+          if (sent == change_at[c] - 6) begin
+            cfg_if.cfg.pilot_period = 8'(period_after[c]);
+            cfg_if.cfg.pilot_groups = 8'(groups_after[c]);
+            cfg_if.pend             = 1'b1;
+            cfg_if.target           = seq_t'(change_at[c] - 1);
+          end
+          if (sent == change_at[c] + 2) cfg_if.pend = 1'b0;
+        end
+      end
+      @(negedge clk);
+      if (in_if.step) begin
+        steps++;
+        if (steps > LAT) got_ksb[steps-LAT] = out_if.ksb;
+      end
+    end
+    for (int k = 0; k < LAT; k++) begin
+      @(posedge clk);
+      #0.5 in_if.step = 1'b1;
+      in_if.sb.seq = in_if.sb.seq + 1'b1;
+      @(negedge clk);
+      steps++;
+      got_ksb[steps-LAT] = out_if.ksb;
+    end
+    @(posedge clk);
+    #0.5 in_if.step = 1'b0;
+    map_if.valid  = 1'b0;
+
+    // Reference: lane 0 advances modulo the L of the block before
+    bad           = 0;
+    kept          = 0;
+    dropped       = 0;
+    in_force      = 1'b0;
+    lane0         = '{0, 0};
+    sel           = '{0, 0};
+    length_before = FRAME;
+    for (int b = 1; b <= last; b++) begin
+      int period;
+      int groups;
+      int length;
+      period = PERIOD;
+      groups = GROUPS;
+      for (int c = 0; c < 2; c++) begin
+        if (b >= change_at[c]) begin
+          period = period_after[c];
+          groups = groups_after[c];
+        end
+      end
+      length = HDR_LEN + period * groups;
+      for (int o = 0; o < 2; o++) lane0[o] = (lane0[o] + SYMBOLS) % length_before;
+      for (int m = 0; m < 2; m++) begin
+        if (b == maps[m].target) begin
+          in_force = 1'b1;
+          lane0    = maps[m].pos;
+          sel      = maps[m].sel;
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (b == change_at[c] && in_force) begin
+          if (lane0[0] < HDR_LEN && lane0[1] < HDR_LEN) kept++;
+          else begin
+            in_force = 1'b0;
+            dropped++;
+          end
+        end
+      end
+      length_before = length;
+
+      for (int o = 0; o < 2; o++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          ksb_t exp;
+          int   j;
+          exp = '{mark: MARK_DATA, known: 2'b00};
+          j   = (lane0[o] + n) % length;
+          if (in_force && j < HDR_LEN) begin
+            exp.mark  = MARK_HEADER;
+            exp.known = banks[0][2*HDR_LEN*sel[o]+2*j+:2];
+          end else if (in_force && (j - HDR_LEN) % period == 0) begin
+            exp.mark  = MARK_PILOT;
+            exp.known = banks[0][4*HDR_LEN+2*MAX_PILOTS*sel[o]+2*((j-HDR_LEN)/period)+:2];
+          end
+          if (got_ksb[b][o][n] != exp) begin
+            bad++;
+            if (shown < 6) begin
+              $display("%s block %0d output %0d lane %0d: mark %0d known %0d, expected %0d %0d",
+                       name, b, o, n, got_ksb[b][o][n].mark, got_ksb[b][o][n].known, exp.mark,
+                       exp.known);
+              shown++;
+            end
+          end
+        end
+      end
+    end
+    if (bad == 0 && kept == 1 && dropped == 1) passed++;
+    else failed++;
+    $display("%s: %0d changes kept the mapping, %0d dropped it, %0d lane errors", name, kept,
+             dropped, bad);
+  endtask
+
+  // ===========================================================================
   // Test list
   // ===========================================================================
   initial begin
@@ -963,6 +1152,9 @@ module tb_foe
     da_pos = '{70, 5};
     da_sel = '{1, 0};
     run_da(0.07, 1, 4.0, DA_KP, DA_KP + DA_KI_STEP, 0, 0, 0, 0, "da_16qam_range");
+
+    // P and M changed against a mapping, in the header and in the payload
+    run_structure("structure_change");
 
     $fclose(log_fd);
     $display("TEST tb_foe: %0d passed, %0d failed", passed, failed);
