@@ -390,40 +390,6 @@ The following table lists the tests that fail and the targets not met.
        fix, and ``top_reconf_acq_full`` passed on a full build with the fix
        whose RTL also held a DC estimate change since withdrawn (by hand).
        It has not been run on the final RTL and stays listed.
-   * - KI-232
-     - ``top_reconf_length``: P and M committed in tracking for a superframe
-       of 320 symbols, while the transmitter sends 256, leave the
-       acquisition in ACQ_TRACK with STATUS.FRAME_LOCK clear, no header
-       missed, no loss counted and no restart until the test gives up
-       after 8,000 cycles (40,000 in a first run). The restart table of the
-       Register Interface (Commits in Traffic) expects the lock to end
-       through missed headers and the acquisition to restart.
-     - In the first run the beats equalled the bit-true model, so the two
-       follow the unit specifications, which disagree with that table.
-       Superframe Handling (Header Search) sends the lock controller to
-       SEARCH at the target block of a new length, so no header is counted
-       as missed and
-       ``frame_loss`` never pulses, and the Monitor specification restarts
-       from ACQ_TRACK only on ``frame_loss``, a slip burst or a failed SNR
-       test. The link therefore waits without bound for a lock that the
-       line cannot give. With the test's wait of 40,000 cycles, committing
-       the length of the line again restored the lock with every beat equal
-       to the model. With the wait of 8,000 cycles that the row now uses,
-       the commit back lands at cycle 11,239 and the assertion
-       ``a_phase_in_group`` of dl_foe_sva fails 124 cycles later, which ends
-       the run. The position counters of dl_foe_ksb keep the geometry of the
-       last map from dl_frame and are realigned only by the next map, while
-       the period they wrap at follows the committed setting at once. A
-       commit that lands while the link has no frame lock therefore meets
-       the counters at any phase, and a phase above the new period is
-       brought back only at the next superframe end (in the full build it
-       can stay out of range for that whole superframe). The known-symbol
-       sideband of that superframe is wrong, which does no harm while the
-       link is not locked, but the property expects the phase within the new
-       period in every mapped step. Either the property needs a guard that
-       holds from a frame-settings change until the next map, or
-       ``mapped`` should clear at such a change. Neither has been done,
-       and which of the two the design should take has not been decided.
    * - KI-200
      - ``make gate-units`` fails on the synthesis netlists of dl_frame and
        dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame

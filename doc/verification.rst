@@ -398,9 +398,10 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
      -
    * - reconf_length
      - P and M committed in tracking for a superframe of 320 symbols while
-       the transmitter keeps 256. The acquisition restarts with one loss
-       counted, the line's structure is committed back, tracking again,
-       BER, model match.
+       the transmitter keeps 256. The acquisition restarts through the lock
+       lapse within twice the ACQ_FRAME timeout in cycles, with FRAME_LOSS
+       and ACQ_RESTART set and one loss counted, the line's structure is
+       committed back, tracking again, BER, model match.
      - restart by a commit
      -
    * - reset_edges
@@ -560,8 +561,9 @@ gives the rows that commit each setting.
      - NV 0x0300, RDE threshold and window, DA bound
      - as ACQ_LIMIT
    * - Dwells and timeouts (ACQ_TIME)
-     - All seven pairs. They are not used in tracking and govern the
-       acquisition after the restart that follows.
+     - All seven pairs. Apart from the ACQ_FRAME timeout, which sets the
+       lock lapse, they are not used in tracking and govern the acquisition
+       after the restart that follows.
      - as ACQ_LIMIT
 
 The Register Interface specification (Commits in Traffic) names the
@@ -589,8 +591,8 @@ match.
      - Restart with FRAME_LOSS and ACQ_RESTART, one loss counted
      - ``top_reconf_restart``
    * - Superframe length that the transmitter does not send (FRAME)
-     - Restart with one loss counted. The acquisition stays in ACQ_TRACK
-       without lock instead (KI-232).
+     - Restart by the lock lapse with FRAME_LOSS and ACQ_RESTART, one loss
+       counted
      - ``top_reconf_length``
    * - ``sps`` far from the line rate
      - 2.25 against 2.0 on the line, restart with FRAME_LOSS and
@@ -839,10 +841,12 @@ tests, on fixed seed 1. A test marked failed has an open case.
        again after each, model match.
    * - reconf_length
      - reduced
-     - Failed (KI-232). No restart in 8,000 cycles while the length
-       differs from the line, then an assertion of dl_foe_sva fails after
-       the line's length is committed back. With a wait of 40,000 cycles
-       the lock came back and the beats matched the model.
+     - Passed. With the ACQ_FRAME timeout of 16,384 steps at its reset
+       value, the lock lapse restarted the acquisition 16,302 cycles after
+       the commit of the length of 320 passed the last stage, with
+       FRAME_LOSS, ACQ_RESTART and one loss counted. Tracking again after
+       the line's length was committed back, BER 9.3e-4 within 3.9e-3,
+       model match.
    * - reset_edges
      - reduced
      - Passed, model match in both segments, with the reset raised half-way

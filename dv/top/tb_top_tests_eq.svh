@@ -659,30 +659,37 @@ endtask
 // reconf_length: a superframe length that the line does not carry
 // ===========================================================================
 // P and M are committed in tracking while the transmitter keeps its own.
-// The restart table of the Register Interface expects the lock to end
-// through missed headers and the acquisition to restart.
+// The lock controller searches again from the target block without a
+// missed header, and the restart table of the Register Interface expects
+// the acquisition to restart through the lock lapse of the monitor, which
+// counts a loss. The lapse lasts the ACQ_FRAME timeout in steps, and the
+// line brings about one block per cycle, so the wait allows twice that.
 task automatic test_reconf_length();
   bit            tracking;
   logic   [31:0] word;
   longint        value;
   longint        misses;
+  longint        frame_timeout;
   want_model = 1;
   link_up(tracking);
   if (!tracking) return;
   wr("ERR_STATUS", 32'hffff_ffff);
+  bus.read(addr_of("ACQ_TIME", int'(regs.get("DL_ACQ_FRAME"))), word);
+  frame_timeout = get(word, "ACQ_TIME_TIMEOUT");
 
   // Length 320 against 256 on the line
   rd("FRAME", word);
   wr("FRAME", (word & ~(mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"))) | put(
      "FRAME_PILOT_PERIOD", 32) | put("FRAME_PILOT_GROUPS", 8));
   commit_wait("length 320");
-  wait_restart("length 320", base_restarts, 8000);
+  wait_restart("length 320", base_restarts, 2 * frame_timeout + 8000);
   rd("STATUS", word);
   read_counter("CNT_HDR", "HDR_MISS", misses);
   $display("INFO reconf_length: FRAME_LOCK %0d, ACQ_STATE %0d, %0d headers missed", get(
            word, "STATUS_FRAME_LOCK"), get(word, "STATUS_ACQ_STATE"), misses - base_misses);
   rd("ERR_STATUS", word);
-  check(get(word, "ERR_ACQ_RESTART") == 1, "length 320: ACQ_RESTART set");
+  check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
+        "length 320: FRAME_LOSS and ACQ_RESTART set");
   read_counter("CNT_LOCK", "LOSS", value);
   check(value == base_losses + 1, $sformatf(
         "length 320: one loss counted (%0d)", value - base_losses));
