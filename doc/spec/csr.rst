@@ -179,9 +179,8 @@ Every shadowed setting can be committed while the link is tracking. No
 commit restarts the acquisition by itself, because the acquisition state
 machine restarts only for the causes listed in the Monitor section (loss of
 superframe lock, a slip burst, a failed SNR test, a state timeout and a lock
-lapse). A
-commit restarts the acquisition only when the new setting makes one of these
-causes true. The following table lists the settings that can do so.
+lapse). A commit restarts the acquisition only when the new setting makes one
+of these causes true. The following table lists the settings that can do so.
 
 .. list-table:: Settings that can restart the acquisition
    :header-rows: 1

@@ -499,8 +499,8 @@ ACQ_CMA passes its lock test in every step, so its dwell ends it and no
 timeout is needed. Every other state of the sequence has a timeout, so an
 offset or a sample clock outside the range of a loop ends in a restart through
 ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
-of superframe lock in ACQ_TRACK in the same way. The restart stops the timing loop,
-which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
+of superframe lock in ACQ_TRACK in the same way. The restart stops the timing
+loop, which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
 again with ``ctl.eq_init``. FOE_LOOP.KP_SHIFT of 12 is the stable pilot gain
 of the full build at the frame of the register defaults (Carrier recovery,
 section 2.12). FOE_LOOP.HDR_AVG sums ``2^HDR_AVG`` headers into the coarse
