@@ -452,6 +452,16 @@ The following table lists the tests that fail and the targets not met.
        has as many wrong bits as unrelated data as a failure (KI-130). The
        test was written against the earlier sink, and it does not yet tell
        the sink which window to expect lost.
+   * - KI-287
+     - 64QAM penalty with a DC offset at the front end: with +2, -1, -1 and
+       +2 LSB added to the XI, XQ, YI and YQ rails of the inputs of ``make
+       penalty-target-64qam``, the bit-true model needs 16.64 dB against
+       16.11 dB for the floating-point model (0.53 dB, target 0.5 dB).
+     - The penalty target and every top-level row run without a front-end
+       DC offset, so no test checks this case, and the figure is of the
+       model only (the study is described under DC estimate variants). The
+       DC estimate learns the offset and the mean of the known symbols
+       together, and the leak that rejects the latter slows the former.
 
 DC estimate variants
 --------------------
