@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from dl_model.params import SLOT_W, TUSER_W, build, build_for_data_width  # noqa: E402
 from dl_model.top import Top  # noqa: E402
-from dl_model.vectors import read_input, write_beats, write_snapshots  # noqa: E402
+from dl_model.vectors import read_input, write_beats, write_cycle_slips, write_snapshots  # noqa: E402
 
 
 def main():
@@ -50,10 +50,12 @@ def main():
     taps_bits = 4 * sizes.max_taps * 20
     write_beats(os.path.join(args.run_dir, "model_beats.txt"), top.beats(), sizes.symbols, SLOT_W, TUSER_W)
     write_snapshots(os.path.join(args.run_dir, "model_snapshots.txt"), top.snapshots, taps_bits)
+    write_cycle_slips(os.path.join(args.run_dir, "model_cycle_slips.txt"), top.cycle_slips)
     with open(os.path.join(args.run_dir, "model_labels.txt"), "w") as handle:
         handle.writelines(f"{bits} {word:x}\n" for bits, word in top.labels)
     print(f"model: {len(cycles)} cycles, {len(top.fifo.accepted)} beats, "
-          f"{len(top.snapshots)} snapshots, build {sizes.name}")
+          f"{len(top.snapshots)} snapshots, {sum(n for _, n in top.cycle_slips)} cycle slips, "
+          f"build {sizes.name}")
     return 0
 
 

@@ -219,6 +219,8 @@ class Top:
         self.snapshots = []
         self.cycle = 0
         self.labels = []
+        # Counter events kept over the datapath reset, as the counters are
+        self.cycle_slips = []
         self.dp = Datapath(build, self.csr, self.labels)
         self.starts_reg = superframe_starts(0, 0, build.symbols)
         self.select_next = (self.csr.target, self.starts_reg)
@@ -318,6 +320,8 @@ class Top:
         loss = dp.frame.loss_pulse
         frm = dp.frame.output_step(cpr_out, dp.stages["rotator"].at)
         cslip = dp.frame.cslip.any()
+        if cslip:
+            self.cycle_slips.append((self.cycle, int(dp.frame.cslip.sum())))
 
         # Demapper, monitor
         live_d = frm is not None and frm.sb is not None and bool(frm.sb.live)

@@ -100,6 +100,12 @@ def write_snapshots(path, snapshots, taps_bits):
             handle.write(snapshot_line(snapshot, taps_bits) + "\n")
 
 
+def write_cycle_slips(path, events):
+    with open(path, "w") as handle:
+        for cycle, count in events:
+            handle.write(f"{cycle} {count}\n")
+
+
 def read_beats(path):
     beats = []
     with open(path) as handle:

@@ -60,6 +60,13 @@ def test_input_file_records(tmp_path):
     assert cycles[1].writes == [(0x8, 1, 1)]
 
 
+def test_cycle_slip_file(tmp_path):
+    from dl_model.vectors import write_cycle_slips
+    path = tmp_path / "model_cycle_slips.txt"
+    write_cycle_slips(str(path), [(2378, 1), (2379, 2)])
+    assert path.read_text() == "2378 1\n2379 2\n"
+
+
 def test_sideband_round_trip():
     block = Block(0x1234, slip=1, slip_syms=7, shift=1, shift_taps=1,
                   dropped=np.arange(8).reshape(2, 2, 2) - 4, smp_cfg=1, agc_gain=0x123, ted_lock=9)
@@ -88,6 +95,7 @@ def test_short_run_is_deterministic_and_leaves_nothing_to_compare(tmp_path):
     assert (run / "model_beats.txt").read_text() == first
     # Three superframes do not reach tracking, and an empty comparison fails
     assert first == ""
+    assert (run / "model_cycle_slips.txt").read_text() == ""
     compare = os.path.join(MODEL_DIR, "compare.py")
     assert subprocess.call([sys.executable, compare, str(run)], stdout=subprocess.DEVNULL) == 1
 
