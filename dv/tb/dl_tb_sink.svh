@@ -19,6 +19,9 @@ class dl_fec_sink;
   localparam int USER_ABORT = 2;
   localparam int USER_RESERVED = 3;
 
+  // Pairs from the superframe start that a failed alignment is diagnosed on
+  localparam int DIAGNOSE_PAIRS = 64;
+
   dl_tx                                            tx;
   dl_frontend                                      frontend;
   dl_rng                                           rng;
@@ -375,14 +378,18 @@ class dl_fec_sink;
     return count > 0 && real'(wrong) <= limit;
   endfunction
 
+  // Input cycle of the first ADC sample at or after the centre of a symbol,
+  // or -1 when that sample has not been sent
+  function longint input_cycle(longint symbol);
+    return frontend.sample_cycle(frontend.fiber.first_sample_at(2.0 * real'(symbol)));
+  endfunction
+
   // The centre sample of the last pair entered before that pair left
   function bit sampled_before(longint base);
-    longint sample;
     longint in_cycle;
     int     last;
     last     = frame_slots.size() - 1;
-    sample   = frontend.fiber.first_sample_at(2.0 * real'(tx.data_index[base+last]));
-    in_cycle = frontend.sample_cycle(sample);
+    in_cycle = input_cycle(tx.data_index[base+last]);
     return in_cycle >= 0 && in_cycle < frame_cycles[last];
   endfunction
 
@@ -396,6 +403,8 @@ class dl_fec_sink;
     int     best_wrong;
     int     best_count;
     int     wrong;
+    int     count;
+    real    rate;
     int     bits;
     longint base;
     best       = -1;
@@ -409,20 +418,22 @@ class dl_fec_sink;
       if (base + frame_slots.size() > tx.data_log.size()) break;
       if (!sampled_before(base)) break;
       bits  = tx.frame_bits[f];
+      count = 2 * bits * frame_slots.size();
       wrong = 0;
       for (int i = 0; i < frame_slots.size(); i++)
       wrong += $countones(frame_pair(i, bits) ^ tx.data_log[base+i]);
-      if (real'(wrong) / real'(2 * bits * frame_slots.size()) < best_rate) begin
-        best_rate  = real'(wrong) / real'(2 * bits * frame_slots.size());
+      rate = real'(wrong) / real'(count);
+      if (rate < best_rate) begin
+        best_rate  = rate;
         best_wrong = wrong;
-        best_count = 2 * bits * frame_slots.size();
+        best_count = count;
         best       = f;
       end
     end
     aligned = best >= 0 && related(best_wrong, best_count);
     if (aligned) aligned_frame = best;
     else if (errors < 3 && tx.bits_per_symbol == 2)
-      diagnose(frame_slots.size() < 64 ? frame_slots.size() : 64);
+      diagnose(frame_slots.size() < DIAGNOSE_PAIRS ? frame_slots.size() : DIAGNOSE_PAIRS);
     if (verbose)
       $display(
           "SINK: cycle %0d, align to superframe %0d after %0d, %0d of %0d bits wrong",
@@ -485,11 +496,9 @@ class dl_fec_sink;
   // ---------------------------------------------------------------------------
   // The marked sample is the first ADC sample at or after the symbol centre.
   function void measure_latency(int position, longint out_cycle, longint symbol);
-    longint sample;
     longint in_cycle;
     longint latency;
-    sample   = frontend.fiber.first_sample_at(2.0 * real'(symbol));
-    in_cycle = frontend.sample_cycle(sample);
+    in_cycle = input_cycle(symbol);
     if (in_cycle < 0) return;
     latency = out_cycle - in_cycle;
     if (latency < latency_min) latency_min = latency;

@@ -48,11 +48,9 @@ module tb_sink;
   // Cycle at which the last pair of superframe f has been sampled
   function automatic longint sampled_cycle(longint f);
     longint last;
-    longint sample;
     last = tx.frame_first[f] + tx.frame_size[f] - 1 - tx.log_base;
     if (last < 0 || last >= tx.data_index.size()) return -1;
-    sample = fiber.first_sample_at(2.0 * real'(tx.data_index[last]));
-    return front.sample_cycle(sample);
+    return sink.input_cycle(tx.data_index[last]);
   endfunction
 
   function automatic bit due(longint f);
