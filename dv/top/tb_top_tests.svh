@@ -1160,15 +1160,17 @@ task automatic pilot_prepare(int unsigned draw_seed);
   wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
 endtask
 
-task automatic pilot_commit(output logic [15:0] target);
+// Target of the COMMIT just written, once applied, and the transmitted
+// superframe of the last superframe start released (SEQ.SF_SEQ) with its
+// residual in symbols. The target lies frames_ahead superframes later.
+task automatic commit_applied(output logic [15:0] target, output longint rel_seq,
+                              output longint start_frame, output longint frames_ahead,
+                              output real residual);
   logic   [31:0] word;
   logic   [31:0] seq_word;
   longint        read_cycle;
-  longint        start_frame;
   longint        ahead;
   longint        blocks_per_frame;
-  real           residual;
-  wr("CTRL", put("CTRL_COMMIT", 1));
   for (int poll = 0; poll < 64; poll++) begin
     rd("STATUS", word);
     if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
@@ -1183,13 +1185,28 @@ task automatic pilot_commit(output logic [15:0] target);
   blocks_per_frame = tx.frame_len / SYMBOLS;
   ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
   check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  start_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
-  $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
-           get(seq_word, "SEQ_REL_SEQ"), start_frame + ahead / blocks_per_frame, residual);
+  rel_seq = get(seq_word, "SEQ_REL_SEQ");
+  start_frame = frame_of_release(read_cycle - seq_ahead(rel_seq, get(seq_word, "SEQ_SF_SEQ")),
+                                 residual);
+  frames_ahead = ahead / blocks_per_frame;
+endtask
+
+function automatic void check_residual(real residual);
   check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
         "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
-  tx.next_frame = start_frame + ahead / blocks_per_frame;
+endfunction
+
+task automatic pilot_commit(output logic [15:0] target);
+  longint rel_seq;
+  longint start_frame;
+  longint frames_ahead;
+  real    residual;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  commit_applied(target, rel_seq, start_frame, frames_ahead, residual);
+  $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
+           rel_seq, start_frame + frames_ahead, residual);
+  check_residual(residual);
+  tx.next_frame = start_frame + frames_ahead;
   check(tx.frame_count < tx.next_frame, "target superframe not yet transmitted");
   active_bank = 1 - active_bank;
 endtask
@@ -1817,36 +1834,18 @@ endtask
 // The transmitter sends Y 16 symbols late. A skew that large at the
 // receiver is beyond the skew correction and the equalizer span.
 task automatic format_commit(int code, output logic [15:0] target);
-  logic   [31:0] word;
-  logic   [31:0] seq_word;
-  longint        read_cycle;
-  longint        start_frame;
-  longint        ahead;
-  longint        blocks_per_frame;
-  real           residual;
+  longint rel_seq;
+  longint start_frame;
+  longint frames_ahead;
+  real    residual;
   write_format(code);
   wr("CTRL", put("CTRL_COMMIT", 1));
-  for (int poll = 0; poll < 64; poll++) begin
-    rd("STATUS", word);
-    if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
-  end
-  check(get(word, "STATUS_COMMIT_PEND") == 1, "commit pending after the COMMIT write");
-  rd("COMMIT_SEQ", word);
-  target = word[15:0];
-  rd("SEQ", seq_word);
-  read_cycle = cycle;
-  blocks_per_frame = tx.frame_len / SYMBOLS;
-  ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
-  check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  start_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
-  check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
-        "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
+  commit_applied(target, rel_seq, start_frame, frames_ahead, residual);
+  check_residual(residual);
   $display("INFO format commit to %0d: target %0d, superframe %0d", code, target,
-           start_frame + ahead / blocks_per_frame);
-  tx.change_format(code, start_frame + ahead / blocks_per_frame);
-  check(tx.frame_count < start_frame + ahead / blocks_per_frame,
-        "target superframe not yet transmitted");
+           start_frame + frames_ahead);
+  tx.change_format(code, start_frame + frames_ahead);
+  check(tx.frame_count < start_frame + frames_ahead, "target superframe not yet transmitted");
 endtask
 
 task automatic test_fmt_switch();

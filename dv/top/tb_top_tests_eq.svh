@@ -407,37 +407,20 @@ endfunction
 
 // pilot_commit with the superframe found through the list of lengths
 task automatic structure_commit(int new_len, output logic [15:0] target);
-  logic   [31:0] word;
-  logic   [31:0] seq_word;
-  longint        read_cycle;
-  longint        start_frame;
-  longint        ahead;
-  longint        blocks_per_frame;
-  longint        uniform_frame;
-  real           residual;
-  real           symbol;
+  longint rel_seq;
+  longint start_frame;
+  longint frames_ahead;
+  longint uniform_frame;
+  real    residual;
+  real    symbol;
   wr("CTRL", put("CTRL_COMMIT", 1));
-  for (int poll = 0; poll < 64; poll++) begin
-    rd("STATUS", word);
-    if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
-  end
-  check(get(word, "STATUS_COMMIT_PEND") == 1, "commit pending after the COMMIT write");
-  rd("COMMIT_SEQ", word);
-  target = word[15:0];
-  rd("SEQ", seq_word);
-  read_cycle = cycle;
-  blocks_per_frame = tx.frame_len / SYMBOLS;
-  ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
-  check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  uniform_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  commit_applied(target, rel_seq, uniform_frame, frames_ahead, residual);
   symbol = real'(uniform_frame * tx.frame_len) + residual;
   start_frame = frame_at_symbol(symbol, residual);
   $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
-           get(seq_word, "SEQ_REL_SEQ"), start_frame + ahead / blocks_per_frame, residual);
-  check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
-        "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
-  tx.next_frame = start_frame + ahead / blocks_per_frame;
+           rel_seq, start_frame + frames_ahead, residual);
+  check_residual(residual);
+  tx.next_frame = start_frame + frames_ahead;
   check(tx.frame_count < tx.next_frame, "target superframe not yet transmitted");
   length_symbol.push_back(frame_start_symbol(tx.next_frame));
   length_frame.push_back(tx.next_frame);
