@@ -454,21 +454,6 @@ The following table lists the tests that fail and the targets not met.
        RTL, and the -16 and 0 rows fail in the same way on a full build of
        the RTL before this release's ingress, monitor and testbench
        changes, so the cause is older than these. Not traced.
-   * - KI-286
-     - ``top_reconf_restart``: the FEC sink of the testbench reports
-       superframes with about half of their bits wrong after the commits of
-       this test that break the link on purpose (a foreign superframe
-       sequence, 2.25 samples per symbol while the line runs 2.0), so the
-       check "sink protocol and framing" fails. Every other check passes,
-       the acquisition restarts as specified, and every beat equals the
-       bit-true model.
-     - The superframes delivered between such a commit and the loss of lock
-       carry wrong data by design, because the receiver cannot tell them
-       from good ones until headers are missed. The sink treats a
-       superframe that follows its predecessor without a discontinuity and
-       has as many wrong bits as unrelated data as a failure (KI-130). The
-       test was written against the earlier sink, and it does not yet tell
-       the sink which window to expect lost.
 
 Features not yet built
 ----------------------

@@ -73,8 +73,22 @@ with a probability under exp(-32) per candidate, and under 1e-7 with the
 ``n/8`` limit down to 60 bits. Every following superframe
 is taken as the next one sent, and the sink reports a failure when it misses
 the same limit, since it then carries data no closer than unrelated data.
+
+A test that commits a setting which breaks the link on purpose tells the sink
+to expect a loss. The commit lands at the superframe start of its target
+block, and the superframes from there until the lock is lost carry wrong data
+by design. The window opens at the transmitted superframe that starts at the
+target, found from COMMIT_SEQ and SEQ as for a pilot change, and closes when
+the test reads the acquisition restart in CNT_ACQ.RESTART. A superframe that
+follows inside the window at or after that superframe, or that aligns with
+none while the window is open, is counted apart as lost. Its beats, flags
+and LLR ranges are checked, but it is not aligned, adds nothing to the bit
+counts and reports no failure. A superframe that aligns ahead of the window
+start is checked as usual, and so is every superframe after the window.
+
 The unit bench ``unit_sink`` feeds the sink built superframes and checks
-these rules.
+these rules, including a random superframe just ahead of a window, inside
+it, and after it.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -393,7 +407,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        that the transmitter does not send, and 2.25 samples per symbol
        against 2.0 on the line. Each restarts the acquisition with its
        sticky bits and counters, the matching value is committed back in
-       acquisition, tracking again, BER, model match.
+       acquisition, tracking again, BER, model match. The superframes from
+       the target of the last two commits to the restart are expected lost
+       at the sink (Environment).
      - restart by a commit
      -
    * - reconf_length
@@ -836,7 +852,10 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - reduced
      - Passed. The slip burst, the foreign sequence and 2.25 samples per
        symbol each restarted the acquisition within 264 cycles, tracking
-       again after each, model match.
+       again after each, model match (4715 beats). Two superframes after the
+       foreign sequence and three after 2.25 samples per symbol fell inside
+       the expected loss, and the superframe ahead of each window had at
+       most 4 of 720 bits wrong.
    * - reconf_length
      - reduced
      - Failed (KI-232). No restart in 8,000 cycles while the length

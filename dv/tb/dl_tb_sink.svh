@@ -84,6 +84,13 @@ class dl_fec_sink;
   int                                              tracked_last;
   longint                                          frames_of_bits[int];
 
+  // Expected loss: superframes from transmitted superframe loss_from on,
+  // until the test ends the window
+  bit                                              loss_open;
+  longint                                          loss_from;
+  longint                                          frames_lost;
+  longint                                          lost_pairs;
+
   function new(dl_tx source, dl_frontend front, int unsigned seed);
     tx              = source;
     frontend        = front;
@@ -100,6 +107,10 @@ class dl_fec_sink;
     tracked_first   = -1;
     tracked_last    = -1;
     delivered_frame = -1;
+    loss_open       = 0;
+    loss_from       = -1;
+    frames_lost     = 0;
+    lost_pairs      = 0;
     reset_state();
     beats            = 0;
     close_cycle      = -1;
@@ -294,6 +305,10 @@ class dl_fec_sink;
     int     pair_wrong;
     if (frame_discont || !aligned) align(cycle);
     else aligned_frame++;
+    if (loss_open && (!aligned || aligned_frame >= loss_from)) begin
+      take_lost(cycle);
+      return;
+    end
     if (!aligned) begin
       fail(
           $sformatf(
@@ -365,6 +380,38 @@ class dl_fec_sink;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Expected loss
+  // ---------------------------------------------------------------------------
+  // A commit that breaks the link lands at a superframe start, and the
+  // superframes from there to the restart carry wrong data by design. They
+  // keep the beat checks but are neither aligned nor failed, and the bit
+  // counts leave them out. A superframe that follows a discontinuity inside
+  // the window and aligns before loss_from is checked as usual.
+  function void expect_loss(longint first_frame);
+    loss_open = 1;
+    loss_from = first_frame;
+  endfunction
+
+  function void end_loss();
+    loss_open = 0;
+  endfunction
+
+  function void take_lost(longint cycle);
+    check_slots(cycle,
+                aligned && aligned_frame < tx.frame_bits.size() ?
+                tx.frame_bits[aligned_frame] : tx.bits_per_symbol);
+    frames_lost++;
+    lost_pairs += frame_slots.size();
+    if (verbose)
+      $display(
+          "SINK: superframe of %0d pairs at cycle %0d inside the expected loss from %0d",
+          frame_slots.size(),
+          cycle,
+          loss_from
+      );
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Alignment
   // ---------------------------------------------------------------------------
   // Unrelated data gives each bit wrong with probability one half, so by
@@ -432,7 +479,7 @@ class dl_fec_sink;
     end
     aligned = best >= 0 && related(best_wrong, best_count);
     if (aligned) aligned_frame = best;
-    else if (errors < 3 && tx.bits_per_symbol == 2)
+    else if (errors < 3 && !loss_open && tx.bits_per_symbol == 2)
       diagnose(frame_slots.size() < DIAGNOSE_PAIRS ? frame_slots.size() : DIAGNOSE_PAIRS);
     if (verbose)
       $display(

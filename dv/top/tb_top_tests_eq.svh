@@ -558,6 +558,35 @@ task automatic commit_wait(string label);
   check(done, {label, ": commit passed the last stage"});
 endtask
 
+// A commit that breaks the link lands at the superframe start of its target,
+// so the sink expects that superframe and the ones after it lost until the
+// restart is seen
+task automatic commit_breaking(string label);
+  logic   [15:0] target;
+  longint        rel_seq;
+  longint        start_frame;
+  longint        frames_ahead;
+  real           residual;
+  bit            done;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  commit_applied(target, rel_seq, start_frame, frames_ahead, residual);
+  $display("INFO %s: target %0d, superframes from %0d expected lost", label, target,
+           start_frame + frames_ahead);
+  check_residual(residual);
+  sink.expect_loss(start_frame + frames_ahead);
+  wait_commit(40000, done);
+  check(done, {label, ": commit passed the last stage"});
+endtask
+
+task automatic restart_after_loss(string label);
+  longint lost;
+  lost = sink.frames_lost;
+  wait_restart(label, base_restarts, 40000);
+  sink.end_loss();
+  $display("INFO %s: %0d superframes delivered inside the expected loss", label,
+           sink.frames_lost - lost);
+endtask
+
 task automatic relock(string label);
   bit tracking;
   wait_frame_lock(120000, tracking);
@@ -607,8 +636,8 @@ task automatic test_reconf_restart();
   end
   read_counter("CNT_LOCK", "LOSS", losses);
   wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
-  commit_wait("foreign sequence");
-  wait_restart("foreign sequence", base_restarts, 40000);
+  commit_breaking("foreign sequence");
+  restart_after_loss("foreign sequence");
   rd("ERR_STATUS", word);
   check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
         "foreign sequence: FRAME_LOSS and ACQ_RESTART set");
@@ -621,8 +650,8 @@ task automatic test_reconf_restart();
   // Samples per symbol an eighth above the line rate
   read_counter("CNT_LOCK", "LOSS", losses);
   set_field("TED_SPS", "TED_SPS_SPS", 16'h9000);
-  commit_wait("sps 2.25");
-  wait_restart("sps 2.25", base_restarts, 40000);
+  commit_breaking("sps 2.25");
+  restart_after_loss("sps 2.25");
   rd("ERR_STATUS", word);
   check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
         "sps 2.25: FRAME_LOSS and ACQ_RESTART set");

@@ -107,6 +107,8 @@ module tb_sink;
     int     errors;
     longint frames;
     longint bit_errors;
+    longint bit_count;
+    longint lost;
     passed = 0;
     failed = 0;
     cycle  = 0;
@@ -158,6 +160,49 @@ module tb_sink;
         sink.errors == errors && sink.delivered_frame == 16 &&
               sink.bit_errors - bit_errors == (tx.frame_size[16] + 9) / 10,
         $sformatf("superframe 16 with %0d wrong bits aligned", sink.bit_errors - bit_errors));
+
+    // Expected loss from superframe 20: the superframe before it stays strict
+    sink.expect_loss(20);
+    errors = sink.errors;
+    send_frame(18, FRAME_SENT, 1);
+    send_frame(19, FRAME_RANDOM, 0);
+    check(sink.errors == errors + 1, "random superframe 19 ahead of the expected loss fails");
+
+    // Inside the window, after it by succession and after a discontinuity
+    errors    = sink.errors;
+    frames    = sink.frames_ok;
+    bit_count = sink.bit_count;
+    lost      = sink.frames_lost;
+    send_frame(20, FRAME_RANDOM, 0);
+    send_frame(21, FRAME_RANDOM, 0);
+    check(
+        sink.errors == errors && sink.frames_ok == frames && sink.bit_count == bit_count &&
+              sink.frames_lost == lost + 2,
+        "random superframes 20 and 21 inside the expected loss counted apart, not failed");
+
+    // Closed again: the next superframe by succession is strict
+    sink.end_loss();
+    send_frame(22, FRAME_RANDOM, 0);
+    check(sink.errors == errors + 1, "random superframe 22 after the expected loss fails");
+
+    // A superframe that aligns ahead of the window is checked, one that
+    // aligns to nothing inside it is not failed
+    sink.expect_loss(26);
+    errors = sink.errors;
+    frames = sink.frames_ok;
+    lost   = sink.frames_lost;
+    send_frame(25, FRAME_SENT, 1);
+    check(sink.errors == errors && sink.frames_ok == frames + 1 && sink.delivered_frame == 25,
+          "superframe 25 aligned ahead of the expected loss from 26");
+    send_frame(27, FRAME_RANDOM, 1);
+    check(sink.errors == errors && sink.frames_lost == lost + 1,
+          "random superframe after a discontinuity inside the expected loss not failed");
+    sink.end_loss();
+    send_frame(29, FRAME_RANDOM, 1);
+    check(sink.errors == errors + 1, "random superframe after the expected loss matches none");
+    errors = sink.errors;
+    send_frame(30, FRAME_SENT, 1);
+    check(sink.errors == errors && sink.delivered_frame == 30, "superframe 30 aligned");
 
     $display("TEST tb_sink: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sink failed");
