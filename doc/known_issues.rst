@@ -351,10 +351,12 @@ The following table lists the tests that fail and the targets not met.
    * - KI-230
      - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
        ``top_prune_full_n32``, ``top_prune_full_n32_t8`` and
-       ``top_reconf_eq_full``: CNT_ACQ.CYCLE_SLIP rises by 2 in tracking,
-       so the check "no cycle slip" after a commit fails. Tracking, lock,
-       header and restart counters are kept, the BER is within its bound
-       and every beat and snapshot equals the bit-true model.
+       ``top_reconf_eq_full`` failed the former check "no cycle slip" after
+       a commit, with CNT_ACQ.CYCLE_SLIP 2 up in tracking. Tracking, lock,
+       header and restart counters were kept, the BER was within its bound
+       and every beat and snapshot equalled the bit-true model. The check
+       now compares the counter with the slips of the model over the same
+       span, and these rows have not been run on a full build since.
      - The model shows two slips of opposite sign on one polarization one
        to three cycles apart, so the carrier phase left its quadrant for
        about two pilots and came back. In ``top_prune_full_n28``,
@@ -364,15 +366,14 @@ The following table lists the tests that fail and the targets not met.
        after a commit. The rows run at 7 dB on stimulus seed 1, and
        the same five rows pass on stimulus seed 2 (``_s2`` rows), so the
        pair points at a noise event of that stimulus rather than at a
-       commit.
-       This is the excursion of KI-73, which the test cannot tell from a
-       slip caused by a commit. ``top_reconf_acq_full`` shows the same pair
-       (KI-231).
+       commit. This is the excursion of KI-73. The model takes the same
+       pair, so the rows are expected to pass the new check, and they stay
+       listed until a full build has run them.
    * - KI-231
      - ``top_reconf_acq_full``: the beats differ from the bit-true model from
        the restart made by the SNR floor on, 196 of the last 211 beats. The
-       row also fails "no cycle slip" as in KI-230. The same test passes in
-       the reduced build.
+       row also failed the former check "no cycle slip" as in KI-230. The
+       same test passes in the reduced build.
      - The model restarts at cycle 4590 after 2175 beats and reacquires at
        cycle 5656. The first beat that differs is beat 2179, where the RTL
        beat carries the slots of the model beat from its fifth slot on, so
@@ -714,9 +715,10 @@ are not yet fixed.
        ``$stable`` or ``$past`` to combinational signals were not reviewed.
    * - KI-73
      - A quarter-turn excursion of the dl_cpr phase estimate that spans one
-       pilot is counted as two cycle slips on that output, and the test of
-       settings committed in traffic cannot tell these from slips caused by
-       a commit.
+       pilot is counted as two cycle slips on that output. The test of
+       settings committed in traffic compares the count with the bit-true
+       model, which takes the same excursion, so it cannot tell a slip that
+       the specification makes at a commit from one of noise.
      - ``top_reconf_eq`` counted two at 7 dB before the header averaging
        and the zone-held DC estimate changed its stimulus, and passes now
        (``top_reconf_eq_10db`` runs it at 10 dB). The guard did not act in
@@ -735,8 +737,10 @@ are not yet fixed.
        and 37,509 of Y), so they belong to the noise of the stimulus and not
        to a commit. The ratios come from the determinant test of the RTL and
        of the bit-true model, the slip positions from the bit-true model run
-       on the input files of the two runs. A test that tells such excursions
-       from slips caused by a commit is proposed.
+       on the input files of the two runs. The check of the reconfiguration
+       tests now expects the slips of the model over each span instead of
+       none (Verification, Reconfiguration in Traffic), and the log lists the
+       cycle of each model slip for review against the commit targets.
    * - KI-75
      - CTS adds 4,843 hold buffers to dl_csr, 16 % of its cells.
      - Unit inputs that load a gated bank see the gate's insertion delay

@@ -124,7 +124,8 @@ subdirectory ``seg1``, because the input file starts at the first cycle after
    * - ``snapshots.txt``
      - One line per tap snapshot read back: ``<SNAP_SEQ> <taps_t>``.
 
-All numbers are hexadecimal, most significant digit first.
+All numbers are hexadecimal, most significant digit first. The bit-true model
+adds its own files to the same directory (Reference Models, Running).
 
 Tests
 -----
@@ -438,9 +439,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - prune
      - Acquisition with ``+nsamp`` positions and NUM_TAPS = ``+taps``, then
        tap counts 8 to ``MAX_TAPS`` and back in steps of 4 committed in
-       tracking. Lock, header, restart and cycle-slip counters kept at every
-       commit, window and centred main tap in a snapshot after each, BER,
-       model match.
+       tracking. Lock, header and restart counters kept and cycle slips as
+       the model at every commit, window and centred main tap in a snapshot
+       after each, BER, model match.
      - pruning settings
      -
    * - ingress_link
@@ -494,8 +495,10 @@ Reconfiguration in Traffic
 
 Every shadowed setting is committed at least once while the link is
 tracking. After each commit the test waits until the target block has left
-the last stage and checks that tracking, superframe lock and the header
-miss, loss, restart and cycle-slip counters are unchanged. Each row below
+the last stage and checks that tracking and superframe lock are kept, that
+the header miss, loss and restart counters are unchanged, and that
+CNT_ACQ.CYCLE_SLIP has risen by the slips of the bit-true model over the
+same span. Each row below
 compares its beats and snapshots with the bit-true model, except
 ``top_dr6_wrap``, whose comparison is the row ``top_dr6_wrap_model`` of
 ``make targets``. In the reduced
@@ -579,6 +582,19 @@ gives the rows that commit each setting.
      - All seven pairs. They are not used in tracking and govern the
        acquisition after the restart that follows.
      - as ACQ_LIMIT
+
+Noise alone can take the phase estimate of dl_cpr a quarter turn away and
+back between two pilots, which dl_frame counts as two slips, so no fixed
+count can be expected. The model runs on the same input and writes the cycle
+of each slip pulse. The span of a check runs from the read of the counter at
+the last baseline to the read of the check, both in input-file cycles, and
+the comparison is made once the model has run. A model slip within six
+cycles of either read may be counted on either side, because the read task
+and the per-cycle logging process do not run in a fixed order within an
+edge. Without the model (``+model=0``) the check fails. A slip that the
+specification itself makes at a commit is taken by the model as well and
+passes this check, so the log lists the cycle of every model slip in a span
+for review against the commit targets.
 
 The Register Interface specification (Commits in Traffic) names the
 settings that can restart the acquisition. The following table gives the
@@ -897,13 +913,16 @@ tests, on fixed seed 1. A test marked failed has an open case.
        from 8 to 24. Every row matched the model (4470 beats and nine
        snapshots each), every window and main tap check passed, BER 1.1e-3
        to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
-       ``n32`` and ``n32_t8`` failed only the cycle-slip check (KI-230), and
-       their ``_s2`` rows on stimulus seed 2 passed.
+       ``n32`` and ``n32_t8`` failed only the former cycle-slip check, which
+       expected no slip (KI-230), and their ``_s2`` rows on stimulus seed 2
+       passed. These rows have not been run with the comparison against the
+       model.
    * - reconf_eq_full
      - full
-     - Failed (KI-230) on the cycle-slip check only. 34 commits in
+     - Failed (KI-230) on the former cycle-slip check only. 34 commits in
        tracking, model match (9147 beats, nine snapshots). Passed on
-       stimulus seed 2 (``top_reconf_eq_full_s2``).
+       stimulus seed 2 (``top_reconf_eq_full_s2``). Not run with the
+       comparison against the model.
    * - reconf_ingress_full
      - full
      - Passed. 27 commits in tracking, model match (5418 beats).

@@ -3,13 +3,15 @@
 // =============================================================================
 
 class dl_writer;
-  string dir;
-  int    input_fd;
-  int    beats_fd;
-  int    snap_fd;
-  bit    last_ready;
-  bit    first_line;
-  int    segment;
+  string  dir;
+  string  run_dir;
+  longint lines;
+  int     input_fd;
+  int     beats_fd;
+  int     snap_fd;
+  bit     last_ready;
+  bit     first_line;
+  int     segment;
 
   function new(string outdir);
     dir      = outdir;
@@ -24,6 +26,8 @@ class dl_writer;
     beats_fd   = $fopen({path, "/beats.txt"}, "w");
     snap_fd    = $fopen({path, "/snapshots.txt"}, "w");
     first_line = 1;
+    run_dir    = path;
+    lines      = 0;
     if (input_fd == 0) $display("WRITER: cannot open %s/input.txt", path);
   endfunction
 
@@ -61,6 +65,7 @@ class dl_writer;
     if (first_line || ready != last_ready) $fwrite(input_fd, "T %0d\n", ready);
     last_ready = ready;
     first_line = 0;
+    lines++;
   endfunction
 
   function void marker(string text);

@@ -103,6 +103,7 @@ module tb_top;
     if (writer != null) writer.close();
     if (want_model && model_on) model_compare();
     else if (want_model) $display("NOT RUN model compare: +model=0");
+    check_slip_spans(want_model && model_on);
     $display("TEST tb_top %s: %0d passed, %0d failed", test_name, passed, failed);
     if (failed != 0) $fatal(1, "tb_top %s failed", test_name);
     $finish;

@@ -22,13 +22,106 @@ longint base_misses;
 longint base_losses;
 longint base_restarts;
 longint base_slips;
+longint base_slip_line;
 
 task automatic lock_baseline();
   read_counter("CNT_HDR", "HDR_MISS", base_misses);
   read_counter("CNT_LOCK", "LOSS", base_losses);
   read_counter("CNT_ACQ", "RESTART", base_restarts);
   read_counter("CNT_ACQ", "CYCLE_SLIP", base_slips);
+  base_slip_line = writer.lines;
 endtask
+
+// ===========================================================================
+// Cycle slips against the bit-true model
+// ===========================================================================
+// Noise alone can take the phase estimate a quarter turn out and back, which
+// counts two slips (Superframe Handling, Cycle Slips). The model runs on the
+// same samples, so CNT_ACQ.CYCLE_SLIP over a span between two reads must
+// equal the slips of the model in that span. A span is kept in input-file
+// cycles and compared once the model has run.
+typedef struct {
+  string  label;
+  string  dir;
+  longint first;
+  longint last;
+  longint counted;
+} slip_span_t;
+
+slip_span_t slip_spans[$];
+
+// A slip decided in model cycle c is first read by a read that returns at
+// input line c + SLIP_READ_LAG. The order of the read task and the logging
+// process within an edge is not fixed, so a model slip within SLIP_GUARD
+// cycles of either read may be counted on either side.
+localparam int SLIP_READ_LAG = 4;
+localparam int SLIP_GUARD = 6;
+
+function automatic void slip_span(string label, longint value);
+  slip_span_t span;
+  span.label   = label;
+  span.dir     = writer.run_dir;
+  span.first   = base_slip_line - SLIP_READ_LAG;
+  span.last    = writer.lines - SLIP_READ_LAG;
+  span.counted = value - base_slips;
+  slip_spans.push_back(span);
+endfunction
+
+function automatic void check_slip_spans(bit model_ran);
+  int     fd;
+  int     status;
+  longint at;
+  longint count;
+  longint event_at   [$];
+  longint event_count[$];
+  longint low;
+  longint high;
+  string  dir;
+  string  shown;
+  if (slip_spans.size() == 0) return;
+  dir = "";
+  fd  = 0;
+  foreach (slip_spans[k]) begin
+    if (slip_spans[k].dir != dir) begin
+      dir = slip_spans[k].dir;
+      event_at.delete();
+      event_count.delete();
+      fd = model_ran ? $fopen({dir, "/model_cycle_slips.txt"}, "r") : 0;
+      if (fd != 0) begin
+        while (!$feof(fd)) begin
+          status = $fscanf(fd, "%d %d\n", at, count);
+          if (status != 2) break;
+          event_at.push_back(at);
+          event_count.push_back(count);
+        end
+        $fclose(fd);
+      end
+    end
+    if (fd == 0) begin
+      check(0, $sformatf("%s: cycle slips compared with the bit-true model (no slip file)",
+                         slip_spans[k].label));
+      continue;
+    end
+    low   = 0;
+    high  = 0;
+    shown = "";
+    foreach (event_at[e]) begin
+      if (event_at[e] > slip_spans[k].first + SLIP_GUARD &&
+          event_at[e] <= slip_spans[k].last - SLIP_GUARD)
+        low += event_count[e];
+      if (event_at[e] > slip_spans[k].first - SLIP_GUARD &&
+          event_at[e] <= slip_spans[k].last + SLIP_GUARD) begin
+        high += event_count[e];
+        shown = $sformatf("%s %0d", shown, event_at[e]);
+      end
+    end
+    if (high != 0)
+      $display("INFO %s: model slips at cycles%s", slip_spans[k].label, shown);
+    check(slip_spans[k].counted >= low && slip_spans[k].counted <= high, $sformatf(
+          "%s: cycle slips as the bit-true model (%0d counted, model %0d to %0d)",
+          slip_spans[k].label, slip_spans[k].counted, low, high));
+  end
+endfunction
 
 task automatic check_kept(string label);
   longint value;
@@ -44,7 +137,7 @@ task automatic check_kept(string label);
   check(value == base_restarts, $sformatf(
         "%s: no acquisition restart (%0d)", label, value - base_restarts));
   read_counter("CNT_ACQ", "CYCLE_SLIP", value);
-  check(value == base_slips, $sformatf("%s: no cycle slip (%0d)", label, value - base_slips));
+  slip_span(label, value);
 endtask
 
 // Commit the shadow registers written before, wait until the target block
