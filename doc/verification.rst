@@ -73,8 +73,22 @@ with a probability under exp(-32) per candidate, and under 1e-7 with the
 ``n/8`` limit down to 60 bits. Every following superframe
 is taken as the next one sent, and the sink reports a failure when it misses
 the same limit, since it then carries data no closer than unrelated data.
+
+A test that commits a setting which breaks the link on purpose tells the sink
+to expect a loss. The commit lands at the superframe start of its target
+block, and the superframes from there until the lock is lost carry wrong data
+by design. The window opens at the transmitted superframe that starts at the
+target, found from COMMIT_SEQ and SEQ as for a pilot change, and closes when
+the test reads the acquisition restart in CNT_ACQ.RESTART. A superframe that
+follows inside the window at or after that superframe, or that aligns with
+none while the window is open, is counted apart as lost. Its beats, flags
+and LLR ranges are checked, but it is not aligned, adds nothing to the bit
+counts and reports no failure. A superframe that aligns ahead of the window
+start is checked as usual, and so is every superframe after the window.
+
 The unit bench ``unit_sink`` feeds the sink built superframes and checks
-these rules.
+these rules, including a random superframe just ahead of a window, inside
+it, and after it.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -110,7 +124,8 @@ subdirectory ``seg1``, because the input file starts at the first cycle after
    * - ``snapshots.txt``
      - One line per tap snapshot read back: ``<SNAP_SEQ> <taps_t>``.
 
-All numbers are hexadecimal, most significant digit first.
+All numbers are hexadecimal, most significant digit first. The bit-true model
+adds its own files to the same directory (Reference Models, Running).
 
 Tests
 -----
@@ -393,7 +408,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
        that the transmitter does not send, and 2.25 samples per symbol
        against 2.0 on the line. Each restarts the acquisition with its
        sticky bits and counters, the matching value is committed back in
-       acquisition, tracking again, BER, model match.
+       acquisition, tracking again, BER, model match. The superframes from
+       the target of the last two commits to the restart are expected lost
+       at the sink (Environment).
      - restart by a commit
      -
    * - reconf_length
@@ -423,9 +440,9 @@ at 7 dB unless stated. A test that stops making progress is ended by a cycle wat
    * - prune
      - Acquisition with ``+nsamp`` positions and NUM_TAPS = ``+taps``, then
        tap counts 8 to ``MAX_TAPS`` and back in steps of 4 committed in
-       tracking. Lock, header, restart and cycle-slip counters kept at every
-       commit, window and centred main tap in a snapshot after each, BER,
-       model match.
+       tracking. Lock, header and restart counters kept and cycle slips as
+       the model at every commit, window and centred main tap in a snapshot
+       after each, BER, model match.
      - pruning settings
      -
    * - ingress_link
@@ -479,8 +496,10 @@ Reconfiguration in Traffic
 
 Every shadowed setting is committed at least once while the link is
 tracking. After each commit the test waits until the target block has left
-the last stage and checks that tracking, superframe lock and the header
-miss, loss, restart and cycle-slip counters are unchanged. Each row below
+the last stage and checks that tracking and superframe lock are kept, that
+the header miss, loss and restart counters are unchanged, and that
+CNT_ACQ.CYCLE_SLIP has risen by the slips of the bit-true model over the
+same span. Each row below
 compares its beats and snapshots with the bit-true model, except
 ``top_dr6_wrap``, whose comparison is the row ``top_dr6_wrap_model`` of
 ``make targets``. In the reduced
@@ -565,6 +584,19 @@ gives the rows that commit each setting.
        lock lapse, they are not used in tracking and govern the acquisition
        after the restart that follows.
      - as ACQ_LIMIT
+
+Noise alone can take the phase estimate of dl_cpr a quarter turn away and
+back between two pilots, which dl_frame counts as two slips, so no fixed
+count can be expected. The model runs on the same input and writes the cycle
+of each slip pulse. The span of a check runs from the read of the counter at
+the last baseline to the read of the check, both in input-file cycles, and
+the comparison is made once the model has run. A model slip within six
+cycles of either read may be counted on either side, because the read task
+and the per-cycle logging process do not run in a fixed order within an
+edge. Without the model (``+model=0``) the check fails. A slip that the
+specification itself makes at a commit is taken by the model as well and
+passes this check, so the log lists the cycle of every model slip in a span
+for review against the commit targets.
 
 The Register Interface specification (Commits in Traffic) names the
 settings that can restart the acquisition. The following table gives the
@@ -917,7 +949,10 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - reduced
      - Passed. The slip burst, the foreign sequence and 2.25 samples per
        symbol each restarted the acquisition within 264 cycles, tracking
-       again after each, model match.
+       again after each, model match (4715 beats). Two superframes after the
+       foreign sequence and three after 2.25 samples per symbol fell inside
+       the expected loss, and the superframe ahead of each window had at
+       most 4 of 720 bits wrong.
    * - reconf_length
      - reduced
      - Passed. With the ACQ_FRAME timeout of 16,384 steps at its reset
@@ -961,13 +996,16 @@ tests, on fixed seed 1. A test marked failed has an open case.
        from 8 to 24. Every row matched the model (4470 beats and nine
        snapshots each), every window and main tap check passed, BER 1.1e-3
        to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
-       ``n32`` and ``n32_t8`` failed only the cycle-slip check (KI-230), and
-       their ``_s2`` rows on stimulus seed 2 passed.
+       ``n32`` and ``n32_t8`` failed only the former cycle-slip check, which
+       expected no slip (KI-230), and their ``_s2`` rows on stimulus seed 2
+       passed. These rows have not been run with the comparison against the
+       model.
    * - reconf_eq_full
      - full
-     - Failed (KI-230) on the cycle-slip check only. 34 commits in
+     - Failed (KI-230) on the former cycle-slip check only. 34 commits in
        tracking, model match (9147 beats, nine snapshots). Passed on
-       stimulus seed 2 (``top_reconf_eq_full_s2``).
+       stimulus seed 2 (``top_reconf_eq_full_s2``). Not run with the
+       comparison against the model.
    * - reconf_ingress_full
      - full
      - Passed. 27 commits in tracking, model match (5418 beats).

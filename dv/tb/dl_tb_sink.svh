@@ -19,6 +19,9 @@ class dl_fec_sink;
   localparam int USER_ABORT = 2;
   localparam int USER_RESERVED = 3;
 
+  // Pairs from the superframe start that a failed alignment is diagnosed on
+  localparam int DIAGNOSE_PAIRS = 64;
+
   dl_tx                                            tx;
   dl_frontend                                      frontend;
   dl_rng                                           rng;
@@ -82,6 +85,13 @@ class dl_fec_sink;
   int                                              tracked_last;
   longint                                          frames_of_bits[int];
 
+  // Expected loss: superframes from transmitted superframe loss_from on,
+  // until the test ends the window
+  bit                                              loss_open;
+  longint                                          loss_from;
+  longint                                          frames_lost;
+  longint                                          lost_pairs;
+
   function new(dl_tx source, dl_frontend front, int unsigned seed);
     tx              = source;
     frontend        = front;
@@ -99,6 +109,10 @@ class dl_fec_sink;
     tracked_first   = -1;
     tracked_last    = -1;
     delivered_frame = -1;
+    loss_open       = 0;
+    loss_from       = -1;
+    frames_lost     = 0;
+    lost_pairs      = 0;
     reset_state();
     beats            = 0;
     close_cycle      = -1;
@@ -313,6 +327,10 @@ class dl_fec_sink;
     int     pair_wrong;
     if (frame_discont || !aligned) align(cycle);
     else aligned_frame++;
+    if (loss_open && (!aligned || aligned_frame >= loss_from)) begin
+      take_lost(cycle);
+      return;
+    end
     if (!aligned) begin
       log_frame("U", frame_slots.size(), 0, 0, 0, 0);
       fail(
@@ -388,6 +406,38 @@ class dl_fec_sink;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Expected loss
+  // ---------------------------------------------------------------------------
+  // A commit that breaks the link lands at a superframe start, and the
+  // superframes from there to the restart carry wrong data by design. They
+  // keep the beat checks but are neither aligned nor failed, and the bit
+  // counts leave them out. A superframe that follows a discontinuity inside
+  // the window and aligns before loss_from is checked as usual.
+  function void expect_loss(longint first_frame);
+    loss_open = 1;
+    loss_from = first_frame;
+  endfunction
+
+  function void end_loss();
+    loss_open = 0;
+  endfunction
+
+  function void take_lost(longint cycle);
+    check_slots(cycle,
+                aligned && aligned_frame < tx.frame_bits.size() ?
+                tx.frame_bits[aligned_frame] : tx.bits_per_symbol);
+    frames_lost++;
+    lost_pairs += frame_slots.size();
+    if (verbose)
+      $display(
+          "SINK: superframe of %0d pairs at cycle %0d inside the expected loss from %0d",
+          frame_slots.size(),
+          cycle,
+          loss_from
+      );
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Alignment
   // ---------------------------------------------------------------------------
   // Unrelated data gives each bit wrong with probability one half, so by
@@ -401,14 +451,18 @@ class dl_fec_sink;
     return count > 0 && real'(wrong) <= limit;
   endfunction
 
+  // Input cycle of the first ADC sample at or after the centre of a symbol,
+  // or -1 when that sample has not been sent
+  function longint input_cycle(longint symbol);
+    return frontend.sample_cycle(frontend.fiber.first_sample_at(2.0 * real'(symbol)));
+  endfunction
+
   // The centre sample of the last pair entered before that pair left
   function bit sampled_before(longint base);
-    longint sample;
     longint in_cycle;
     int     last;
     last     = frame_slots.size() - 1;
-    sample   = frontend.fiber.first_sample_at(2.0 * real'(tx.data_index[base+last]));
-    in_cycle = frontend.sample_cycle(sample);
+    in_cycle = input_cycle(tx.data_index[base+last]);
     return in_cycle >= 0 && in_cycle < frame_cycles[last];
   endfunction
 
@@ -422,6 +476,8 @@ class dl_fec_sink;
     int     best_wrong;
     int     best_count;
     int     wrong;
+    int     count;
+    real    rate;
     int     bits;
     longint base;
     best       = -1;
@@ -435,20 +491,22 @@ class dl_fec_sink;
       if (base + frame_slots.size() > tx.data_log.size()) break;
       if (!sampled_before(base)) break;
       bits  = tx.frame_bits[f];
+      count = 2 * bits * frame_slots.size();
       wrong = 0;
       for (int i = 0; i < frame_slots.size(); i++)
       wrong += $countones(frame_pair(i, bits) ^ tx.data_log[base+i]);
-      if (real'(wrong) / real'(2 * bits * frame_slots.size()) < best_rate) begin
-        best_rate  = real'(wrong) / real'(2 * bits * frame_slots.size());
+      rate = real'(wrong) / real'(count);
+      if (rate < best_rate) begin
+        best_rate  = rate;
         best_wrong = wrong;
-        best_count = 2 * bits * frame_slots.size();
+        best_count = count;
         best       = f;
       end
     end
     aligned = best >= 0 && related(best_wrong, best_count);
     if (aligned) aligned_frame = best;
-    else if (errors < 3 && tx.bits_per_symbol == 2)
-      diagnose(frame_slots.size() < 64 ? frame_slots.size() : 64);
+    else if (errors < 3 && !loss_open && tx.bits_per_symbol == 2)
+      diagnose(frame_slots.size() < DIAGNOSE_PAIRS ? frame_slots.size() : DIAGNOSE_PAIRS);
     if (verbose)
       $display(
           "SINK: cycle %0d, align to superframe %0d after %0d, %0d of %0d bits wrong",
@@ -511,11 +569,9 @@ class dl_fec_sink;
   // ---------------------------------------------------------------------------
   // The marked sample is the first ADC sample at or after the symbol centre.
   function void measure_latency(int position, longint out_cycle, longint symbol);
-    longint sample;
     longint in_cycle;
     longint latency;
-    sample   = frontend.fiber.first_sample_at(2.0 * real'(symbol));
-    in_cycle = frontend.sample_cycle(sample);
+    in_cycle = input_cycle(symbol);
     if (in_cycle < 0) return;
     latency = out_cycle - in_cycle;
     if (latency < latency_min) latency_min = latency;

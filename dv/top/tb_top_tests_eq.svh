@@ -22,13 +22,106 @@ longint base_misses;
 longint base_losses;
 longint base_restarts;
 longint base_slips;
+longint base_slip_line;
 
 task automatic lock_baseline();
   read_counter("CNT_HDR", "HDR_MISS", base_misses);
   read_counter("CNT_LOCK", "LOSS", base_losses);
   read_counter("CNT_ACQ", "RESTART", base_restarts);
   read_counter("CNT_ACQ", "CYCLE_SLIP", base_slips);
+  base_slip_line = writer.lines;
 endtask
+
+// ===========================================================================
+// Cycle slips against the bit-true model
+// ===========================================================================
+// Noise alone can take the phase estimate a quarter turn out and back, which
+// counts two slips (Superframe Handling, Cycle Slips). The model runs on the
+// same samples, so CNT_ACQ.CYCLE_SLIP over a span between two reads must
+// equal the slips of the model in that span. A span is kept in input-file
+// cycles and compared once the model has run.
+typedef struct {
+  string  label;
+  string  dir;
+  longint first;
+  longint last;
+  longint counted;
+} slip_span_t;
+
+slip_span_t slip_spans[$];
+
+// A slip decided in model cycle c is first read by a read that returns at
+// input line c + SLIP_READ_LAG. The order of the read task and the logging
+// process within an edge is not fixed, so a model slip within SLIP_GUARD
+// cycles of either read may be counted on either side.
+localparam int SLIP_READ_LAG = 4;
+localparam int SLIP_GUARD = 6;
+
+function automatic void slip_span(string label, longint value);
+  slip_span_t span;
+  span.label   = label;
+  span.dir     = writer.run_dir;
+  span.first   = base_slip_line - SLIP_READ_LAG;
+  span.last    = writer.lines - SLIP_READ_LAG;
+  span.counted = value - base_slips;
+  slip_spans.push_back(span);
+endfunction
+
+function automatic void check_slip_spans(bit model_ran);
+  int     fd;
+  int     status;
+  longint at;
+  longint count;
+  longint event_at   [$];
+  longint event_count[$];
+  longint low;
+  longint high;
+  string  dir;
+  string  shown;
+  if (slip_spans.size() == 0) return;
+  dir = "";
+  fd  = 0;
+  foreach (slip_spans[k]) begin
+    if (slip_spans[k].dir != dir) begin
+      dir = slip_spans[k].dir;
+      event_at.delete();
+      event_count.delete();
+      fd = model_ran ? $fopen({dir, "/model_cycle_slips.txt"}, "r") : 0;
+      if (fd != 0) begin
+        while (!$feof(fd)) begin
+          status = $fscanf(fd, "%d %d\n", at, count);
+          if (status != 2) break;
+          event_at.push_back(at);
+          event_count.push_back(count);
+        end
+        $fclose(fd);
+      end
+    end
+    if (fd == 0) begin
+      check(0, $sformatf("%s: cycle slips compared with the bit-true model (no slip file)",
+                         slip_spans[k].label));
+      continue;
+    end
+    low   = 0;
+    high  = 0;
+    shown = "";
+    foreach (event_at[e]) begin
+      if (event_at[e] > slip_spans[k].first + SLIP_GUARD &&
+          event_at[e] <= slip_spans[k].last - SLIP_GUARD)
+        low += event_count[e];
+      if (event_at[e] > slip_spans[k].first - SLIP_GUARD &&
+          event_at[e] <= slip_spans[k].last + SLIP_GUARD) begin
+        high += event_count[e];
+        shown = $sformatf("%s %0d", shown, event_at[e]);
+      end
+    end
+    if (high != 0)
+      $display("INFO %s: model slips at cycles%s", slip_spans[k].label, shown);
+    check(slip_spans[k].counted >= low && slip_spans[k].counted <= high, $sformatf(
+          "%s: cycle slips as the bit-true model (%0d counted, model %0d to %0d)",
+          slip_spans[k].label, slip_spans[k].counted, low, high));
+  end
+endfunction
 
 task automatic check_kept(string label);
   longint value;
@@ -44,7 +137,7 @@ task automatic check_kept(string label);
   check(value == base_restarts, $sformatf(
         "%s: no acquisition restart (%0d)", label, value - base_restarts));
   read_counter("CNT_ACQ", "CYCLE_SLIP", value);
-  check(value == base_slips, $sformatf("%s: no cycle slip (%0d)", label, value - base_slips));
+  slip_span(label, value);
 endtask
 
 // Commit the shadow registers written before, wait until the target block
@@ -407,37 +500,20 @@ endfunction
 
 // pilot_commit with the superframe found through the list of lengths
 task automatic structure_commit(int new_len, output logic [15:0] target);
-  logic   [31:0] word;
-  logic   [31:0] seq_word;
-  longint        read_cycle;
-  longint        start_frame;
-  longint        ahead;
-  longint        blocks_per_frame;
-  longint        uniform_frame;
-  real           residual;
-  real           symbol;
+  longint rel_seq;
+  longint start_frame;
+  longint frames_ahead;
+  longint uniform_frame;
+  real    residual;
+  real    symbol;
   wr("CTRL", put("CTRL_COMMIT", 1));
-  for (int poll = 0; poll < 64; poll++) begin
-    rd("STATUS", word);
-    if (get(word, "STATUS_COMMIT_WAIT") == 0) break;
-  end
-  check(get(word, "STATUS_COMMIT_PEND") == 1, "commit pending after the COMMIT write");
-  rd("COMMIT_SEQ", word);
-  target = word[15:0];
-  rd("SEQ", seq_word);
-  read_cycle = cycle;
-  blocks_per_frame = tx.frame_len / SYMBOLS;
-  ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
-  check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  uniform_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  commit_applied(target, rel_seq, uniform_frame, frames_ahead, residual);
   symbol = real'(uniform_frame * tx.frame_len) + residual;
   start_frame = frame_at_symbol(symbol, residual);
   $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
-           get(seq_word, "SEQ_REL_SEQ"), start_frame + ahead / blocks_per_frame, residual);
-  check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
-        "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
-  tx.next_frame = start_frame + ahead / blocks_per_frame;
+           rel_seq, start_frame + frames_ahead, residual);
+  check_residual(residual);
+  tx.next_frame = start_frame + frames_ahead;
   check(tx.frame_count < tx.next_frame, "target superframe not yet transmitted");
   length_symbol.push_back(frame_start_symbol(tx.next_frame));
   length_frame.push_back(tx.next_frame);
@@ -575,6 +651,35 @@ task automatic commit_wait(string label);
   check(done, {label, ": commit passed the last stage"});
 endtask
 
+// A commit that breaks the link lands at the superframe start of its target,
+// so the sink expects that superframe and the ones after it lost until the
+// restart is seen
+task automatic commit_breaking(string label);
+  logic   [15:0] target;
+  longint        rel_seq;
+  longint        start_frame;
+  longint        frames_ahead;
+  real           residual;
+  bit            done;
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  commit_applied(target, rel_seq, start_frame, frames_ahead, residual);
+  $display("INFO %s: target %0d, superframes from %0d expected lost", label, target,
+           start_frame + frames_ahead);
+  check_residual(residual);
+  sink.expect_loss(start_frame + frames_ahead);
+  wait_commit(40000, done);
+  check(done, {label, ": commit passed the last stage"});
+endtask
+
+task automatic restart_after_loss(string label);
+  longint lost;
+  lost = sink.frames_lost;
+  wait_restart(label, base_restarts, 40000);
+  sink.end_loss();
+  $display("INFO %s: %0d superframes delivered inside the expected loss", label,
+           sink.frames_lost - lost);
+endtask
+
 task automatic relock(string label);
   bit tracking;
   wait_frame_lock(120000, tracking);
@@ -624,8 +729,8 @@ task automatic test_reconf_restart();
   end
   read_counter("CNT_LOCK", "LOSS", losses);
   wr("PILOT_SEL", put("PILOT_SEL_BANK", 1 - active_bank));
-  commit_wait("foreign sequence");
-  wait_restart("foreign sequence", base_restarts, 40000);
+  commit_breaking("foreign sequence");
+  restart_after_loss("foreign sequence");
   rd("ERR_STATUS", word);
   check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
         "foreign sequence: FRAME_LOSS and ACQ_RESTART set");
@@ -638,8 +743,8 @@ task automatic test_reconf_restart();
   // Samples per symbol an eighth above the line rate
   read_counter("CNT_LOCK", "LOSS", losses);
   set_field("TED_SPS", "TED_SPS_SPS", 16'h9000);
-  commit_wait("sps 2.25");
-  wait_restart("sps 2.25", base_restarts, 40000);
+  commit_breaking("sps 2.25");
+  restart_after_loss("sps 2.25");
   rd("ERR_STATUS", word);
   check(get(word, "ERR_FRAME_LOSS") == 1 && get(word, "ERR_ACQ_RESTART") == 1,
         "sps 2.25: FRAME_LOSS and ACQ_RESTART set");
