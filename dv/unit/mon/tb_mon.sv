@@ -69,6 +69,45 @@ module tb_mon;
   endfunction
 
   // ===========================================================================
+  // Inputs of a run
+  // ===========================================================================
+  // Both resets held, the configuration cleared but for the format and the
+  // fields every run needs, every step input idle. A run sets its own
+  // dwells, limits and status inputs after this.
+  task automatic idle_inputs(int fmt);
+    rst_n                      = 1'b0;
+    dp_rst_n                   = 1'b0;
+    cfg_if.cfg                 = '0;
+    cfg_if.cfg.fmt             = fmt_e'(fmt);
+    cfg_if.cfg.ted_lock_thresh = 8'd10;
+    cfg_if.cfg.nv_default      = 16'd100;
+    cfg_if.pend                = 1'b0;
+    cfg_if.smp_pend            = 1'b0;
+    cfg_if.target              = '0;
+    frm_if.step                = 1'b0;
+    frm_if.sb                  = '0;
+    frm_if.valid               = 1'b0;
+    frm_if.sf_start            = 1'b0;
+    frm_if.abort               = 1'b0;
+    frm_if.r                   = '0;
+    frm_if.dec                 = '0;
+    frm_if.ksb                 = '0;
+    err_if.valid               = 1'b0;
+    err_if.e                   = '0;
+    stat_if.agc_settled        = 1'b1;
+    stat_if.frame_lock         = 1'b0;
+    stat_if.foe_loaded         = 1'b1;
+    stat_if.foe_perr           = '0;
+  endtask
+
+  task automatic release_resets();
+    repeat (4) @(posedge clk);
+    #0.5;
+    rst_n    = 1'b1;
+    dp_rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
   // One run: dwell per state, frame lock after a number of steps in ACQ_FRAME
   // ===========================================================================
   task automatic run(int fmt, int frame_after, int frame_timeout, string name);
@@ -85,38 +124,10 @@ module tb_mon;
     $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", name, fmt, frame_timeout,
             dwell[0], dwell[1], dwell[2], dwell[3], dwell[4], dwell[5], dwell[6]);
 
-    rst_n                      = 1'b0;
-    dp_rst_n                   = 1'b0;
-    cfg_if.cfg                 = '0;
-    cfg_if.cfg.fmt             = fmt_e'(fmt);
-    cfg_if.cfg.ted_lock_thresh = 8'd10;
-    cfg_if.cfg.nv_default      = 16'd100;
-    cfg_if.cfg.rde_window      = 4'd0;
-    cfg_if.cfg.rde_thresh      = 9'd0;
-    cfg_if.cfg.da_bound        = 16'd0;
-    err_if.valid               = 1'b0;
-    err_if.e                   = '0;
-    stat_if.foe_loaded         = 1'b1;
-    stat_if.foe_perr           = '0;
+    idle_inputs(fmt);
     for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'(dwell[s]);
     cfg_if.cfg.timeout[ACQ_FRAME] = 16'(frame_timeout);
-    cfg_if.pend                   = 1'b0;
-    cfg_if.smp_pend               = 1'b0;
-    cfg_if.target                 = '0;
-    frm_if.step                   = 1'b0;
-    frm_if.sb                     = '0;
-    frm_if.valid                  = 1'b0;
-    frm_if.sf_start               = 1'b0;
-    frm_if.abort                  = 1'b0;
-    frm_if.r                      = '0;
-    frm_if.dec                    = '0;
-    frm_if.ksb                    = '0;
-    stat_if.agc_settled           = 1'b1;
-    stat_if.frame_lock            = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.5;
-    rst_n    = 1'b1;
-    dp_rst_n = 1'b1;
+    release_resets();
 
     state    = ACQ_AGC;
     in_state = 0;
@@ -200,37 +211,12 @@ module tb_mon;
     expected_step = -1;
     $fwrite(log_fd, "X %s %0d %0d 2 2 2 2 1 2 2\n", name, fmt, frame_timeout);
 
-    rst_n                      = 1'b0;
-    dp_rst_n                   = 1'b0;
-    cfg_if.cfg                 = '0;
-    cfg_if.cfg.fmt             = fmt_e'(fmt);
-    cfg_if.cfg.ted_lock_thresh = 8'd10;
-    cfg_if.cfg.nv_default      = 16'd100;
+    idle_inputs(fmt);
     for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
     // ACQ_FRAME locks in its first step, ahead of a timeout of one step
     cfg_if.cfg.dwell[ACQ_FRAME]   = 16'd1;
     cfg_if.cfg.timeout[ACQ_FRAME] = 16'(frame_timeout);
-    cfg_if.pend                   = 1'b0;
-    cfg_if.smp_pend               = 1'b0;
-    cfg_if.target                 = '0;
-    err_if.valid                  = 1'b0;
-    err_if.e                      = '0;
-    stat_if.foe_loaded            = 1'b1;
-    stat_if.foe_perr              = '0;
-    stat_if.agc_settled           = 1'b1;
-    stat_if.frame_lock            = 1'b0;
-    frm_if.step                   = 1'b0;
-    frm_if.sb                     = '0;
-    frm_if.valid                  = 1'b0;
-    frm_if.sf_start               = 1'b0;
-    frm_if.abort                  = 1'b0;
-    frm_if.r                      = '0;
-    frm_if.dec                    = '0;
-    frm_if.ksb                    = '0;
-    repeat (4) @(posedge clk);
-    #0.5;
-    rst_n    = 1'b1;
-    dp_rst_n = 1'b1;
+    release_resets();
 
     state    = ACQ_AGC;
     in_state = 0;
@@ -327,48 +313,25 @@ module tb_mon;
     int   level      [STEPS+2];
     int   loaded_at;
     int   visits     [NUM_ACQ];
-    run_failed                 = 0;
-    restarts                   = 0;
-    count                      = 0;
-    sum                        = 0;
-    ready                      = 0;
-    mean                       = 0;
-    loaded_at                  = -1;
-    visits                     = '{default: 0};
+    run_failed = 0;
+    restarts   = 0;
+    count      = 0;
+    sum        = 0;
+    ready      = 0;
+    mean       = 0;
+    loaded_at  = -1;
+    visits     = '{default: 0};
 
-    rst_n                      = 1'b0;
-    dp_rst_n                   = 1'b0;
-    cfg_if.cfg                 = '0;
-    cfg_if.cfg.fmt             = fmt_e'(fmt);
-    cfg_if.cfg.ted_lock_thresh = 8'd10;
-    cfg_if.cfg.nv_default      = 16'd100;
-    cfg_if.cfg.rde_window      = 4'(window);
-    cfg_if.cfg.rde_thresh      = 9'(thresh);
-    cfg_if.cfg.da_bound        = 16'(bound);
+    idle_inputs(fmt);
+    cfg_if.cfg.rde_window = 4'(window);
+    cfg_if.cfg.rde_thresh = 9'(thresh);
+    cfg_if.cfg.da_bound   = 16'(bound);
     for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
     cfg_if.cfg.timeout[ACQ_RDE] = 16'(timeout);
     cfg_if.cfg.timeout[ACQ_FOE_DA] = 16'(timeout);
-    cfg_if.pend = 1'b0;
-    cfg_if.smp_pend = 1'b0;
-    cfg_if.target = '0;
-    frm_if.step = 1'b0;
-    frm_if.sb = '0;
-    frm_if.valid = 1'b0;
-    frm_if.sf_start = 1'b0;
-    frm_if.abort = 1'b0;
-    frm_if.r = '0;
-    frm_if.dec = '0;
-    frm_if.ksb = '0;
-    err_if.valid = 1'b0;
-    err_if.e = '0;
-    stat_if.agc_settled = 1'b1;
-    stat_if.frame_lock = 1'b0;
     stat_if.foe_loaded = 1'b0;
     stat_if.foe_perr = 16'hFFFF;
-    repeat (4) @(posedge clk);
-    #0.5;
-    rst_n    = 1'b1;
-    dp_rst_n = 1'b1;
+    release_resets();
     level[0] = 0;
     level[1] = 0;
 
@@ -478,39 +441,15 @@ module tb_mon;
     int tested_close;
     int restart_step;
     int tracking;
-    first_close                = SF_BLOCKS + HDR_BLOCKS - 1;
-    tested_close               = first_close + SF_BLOCKS;
-    restart_step               = -1;
-    tracking                   = 0;
+    first_close  = SF_BLOCKS + HDR_BLOCKS - 1;
+    tested_close = first_close + SF_BLOCKS;
+    restart_step = -1;
+    tracking     = 0;
 
-    rst_n                      = 1'b0;
-    dp_rst_n                   = 1'b0;
-    cfg_if.cfg                 = '0;
-    cfg_if.cfg.fmt             = FMT_QPSK;
-    cfg_if.cfg.ted_lock_thresh = 8'd10;
-    cfg_if.cfg.nv_default      = 16'd100;
+    idle_inputs(FMT_QPSK);
     for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
-    cfg_if.pend         = 1'b0;
-    cfg_if.smp_pend     = 1'b0;
-    cfg_if.target       = '0;
-    frm_if.step         = 1'b0;
-    frm_if.sb           = '0;
-    frm_if.valid        = 1'b0;
-    frm_if.sf_start     = 1'b0;
-    frm_if.abort        = 1'b0;
-    frm_if.r            = '0;
-    frm_if.dec          = '0;
-    frm_if.ksb          = '0;
-    err_if.valid        = 1'b0;
-    err_if.e            = '0;
-    stat_if.agc_settled = 1'b1;
-    stat_if.frame_lock  = 1'b1;
-    stat_if.foe_loaded  = 1'b1;
-    stat_if.foe_perr    = '0;
-    repeat (4) @(posedge clk);
-    #0.5;
-    rst_n                = 1'b1;
-    dp_rst_n             = 1'b1;
+    stat_if.frame_lock = 1'b1;
+    release_resets();
 
     // The floor applies after block first_close + target_offset
     cfg_if.cfg.snr_floor = 16'h0100;
