@@ -106,27 +106,17 @@ The following table lists the tests that fail and the targets not met.
        the target.
 
    * - KI-27
-     - ``top_reset_dp_full``, ``top_reset_edges_full`` and
-       ``top_reset_edges_full_p64``: no superframe is closed with abort by
-       ``DP_RESET`` in the full build, so the check "open superframe closed
-       with abort" fails.
-     - The test premise does not hold in the full build. With 16-symbol pilot
-       groups a superframe is six beats long, and the rest of the superframe
-       seen open at the sink has left dl_demap before ``DP_RESET`` reaches
-       the datapath. The beats equal the bit-true model, and
-       ``top_reset_dp_full_p64`` (64-symbol groups) passes. In reset_edges
-       the superframe takes 8 or 64 cycles and the test polls in steps of
-       64 cycles, so the reset falls at the same phase of the superframe on
-       every run. The model shows the ``DP_RESET`` write two cycles before
-       the closing beat, at both lengths. Every other check of reset_edges
-       passes in both rows, with the beats of both segments equal to the
-       model. reset_dp and reset_edges now raise the reset once half of the
-       data pairs of the open superframe have reached the sink. They pass
-       in the reduced build with that change. On a full build with that
-       change, whose RTL also held a DC estimate change since withdrawn,
-       ``top_reset_dp_full`` and ``top_reset_edges_full`` passed and
-       ``top_reset_edges_full_p64`` still failed this one check (by hand).
-       The rows have not been run on the final RTL and stay listed.
+     - ``top_reset_edges_full_p64``: no superframe is closed with abort by
+       ``DP_RESET``, so the check "open superframe closed with abort by
+       DP_RESET" fails. Every other check passes, and the beats of both
+       segments equal the bit-true model. ``top_reset_dp_full`` and
+       ``top_reset_edges_full`` now pass and are listed as pass.
+     - reset_dp and reset_edges raise the reset once half of the data pairs
+       of the open superframe have reached the sink, so that the rest is
+       still upstream of dl_demap. The wait returns at once when it is
+       called in the second half of a superframe. In this row it is, and the
+       model shows the ``DP_RESET`` write two cycles before the closing beat
+       of the 64-beat superframe, whose rest has then left dl_demap.
    * - KI-40
      - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
        in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
@@ -350,46 +340,38 @@ The following table lists the tests that fail and the targets not met.
        costs nothing was not traced.
    * - KI-230
      - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
-       ``top_prune_full_n32``, ``top_prune_full_n32_t8`` and
-       ``top_reconf_eq_full``: CNT_ACQ.CYCLE_SLIP rises by 2 in tracking,
+       ``top_prune_full_n32``, ``top_prune_full_n32_t8``,
+       ``top_reconf_eq_full`` and ``top_reconf_acq_full``:
+       CNT_ACQ.CYCLE_SLIP rises by 2 in tracking,
        so the check "no cycle slip" after a commit fails. Tracking, lock,
        header and restart counters are kept, the BER is within its bound
        and every beat and snapshot equals the bit-true model.
      - The model shows two slips of opposite sign on one polarization one
        to three cycles apart, so the carrier phase left its quadrant for
        about two pilots and came back. In ``top_prune_full_n28``,
-       ``top_prune_full_n32_t8`` and ``top_reconf_eq_full`` the pair is on
-       X at cycles 2378 and 2379, between two commits, in
+       ``top_prune_full_n32_t8``, ``top_reconf_eq_full`` and
+       ``top_reconf_acq_full`` the pair is on X at cycles 2378 and 2379,
+       between two commits, in
        ``top_prune_full_n4_t24`` on Y at cycles 6869 and 6872, 36 cycles
        after a commit. The rows run at 7 dB on stimulus seed 1, and
-       the same five rows pass on stimulus seed 2 (``_s2`` rows), so the
+       the same six rows pass on stimulus seed 2 (``_s2`` rows), so the
        pair points at a noise event of that stimulus rather than at a
        commit.
        This is the excursion of KI-73, which the test cannot tell from a
-       slip caused by a commit. ``top_reconf_acq_full`` shows the same pair
-       (KI-231).
+       slip caused by a commit.
    * - KI-231
-     - ``top_reconf_acq_full``: the beats differ from the bit-true model from
-       the restart made by the SNR floor on, 196 of the last 211 beats. The
-       row also fails "no cycle slip" as in KI-230. The same test passes in
-       the reduced build.
-     - The model restarts at cycle 4590 after 2175 beats and reacquires at
-       cycle 5656. The first beat that differs is beat 2179, where the RTL
-       beat carries the slots of the model beat from its fifth slot on, so
-       the output is four slots ahead of the model. The RTL was at fault.
-       dl_mon_snr read ``snr_floor`` from the live setting at its F3 stage,
+     - ``top_reconf_acq_full`` differed from the bit-true model from the
+       restart made by the SNR floor on. On this RTL every one of its 2,390
+       beats equals the model, and the row fails only "no cycle slip", with
+       the pair of KI-230, under which it is now listed.
+     - dl_mon_snr read ``snr_floor`` from the live setting at its F3 stage,
        about eight steps after the closing block of the estimate, so the
        estimate that closed just before the commit of 0xFF00 already failed
-       and the acquisition restarted one superframe early. A copy of the
-       model that reads the floor at that stage reproduced all 2,390 beats
-       of the run. The floor now travels with the block down the estimator
-       pipeline, and the Monitor specification (Power Estimates) states that
-       an estimate is tested against the floor of the step of its closing
-       block. ``unit_mon`` checks a commit 0 to SNR_LAT - 1 blocks after a
-       close, and fails on the old RTL. ``top_reconf_acq`` passes on the
-       fix, and ``top_reconf_acq_full`` passed on a full build with the fix
-       whose RTL also held a DC estimate change since withdrawn (by hand).
-       It has not been run on the final RTL and stays listed.
+       and the acquisition restarted one superframe early. The floor now
+       travels with the block down the estimator pipeline, as the Monitor
+       specification (Power Estimates) states. ``unit_mon`` checks a commit
+       0 to SNR_LAT - 1 blocks after a close. ``top_reconf_acq_full_s2``
+       (stimulus seed 2) passes with no slip.
    * - KI-232
      - ``top_reconf_length``: P and M committed in tracking for a superframe
        of 320 symbols, while the transmitter sends 256, leave the
@@ -440,20 +422,31 @@ The following table lists the tests that fail and the targets not met.
        fails, with ``err.e`` unknown after reset, and its mismatches have not
        been checked in this way.
    * - KI-285
-     - ``top_fmt_offset_m16_full``, ``top_fmt_offset_0_full``,
-       ``top_fmt_offset_p1_full`` and ``top_fmt_offset_p16_full`` fail, and
-       ``top_fmt_offset_m1_full`` passes, on the full build of the RTL
-       before the carried SNR floor of dl_mon (-16 and 0), and on a build
-       that held that change and a DC estimate change since withdrawn (all
-       five rows).
-     - The -16 row fails only the check "superframe start block matched to
-       a transmitted superframe (64.0 symbols)", five times, with no bit
-       error. The 0 row counts 2 bit errors over all changes and the +1 row
-       one, outside the windows that the test prints, and the +16 row fails
-       as the -16 row does. The rows were listed as pass from an earlier
-       RTL, and the -16 and 0 rows fail in the same way on a full build of
-       the RTL before this release's ingress, monitor and testbench
-       changes, so the cause is older than these. Not traced.
+     - ``top_fmt_offset_m16_full`` and ``top_fmt_offset_p16_full`` fail only
+       the check "superframe start block matched to a transmitted
+       superframe", at all five commits with 64.0 symbols against the bound
+       of 64, with no bit error. ``top_fmt_offset_0_full`` fails "no bit
+       error around any change" with 2 of 2,160 bits wrong in superframe 252,
+       the eighth in 64QAM at W = 8 and outside the six that the test counts
+       after the change. Lock is held, no slip is counted and every beat
+       equals the bit-true model in all three rows. ``top_fmt_offset_m1_full``
+       and ``top_fmt_offset_p1_full`` pass.
+     - The -16 and +16 rows fail on the testbench estimate, whose error is a
+       few blocks wide and therefore reaches the quarter-superframe bound in
+       the full build (32-symbol blocks, 256-symbol superframe). It takes
+       the SEQ value as that of the cycle in which the read returns, one
+       cycle late, and the first symbol of the input block that completes
+       the start block, which lies 0 to 31 symbols after lane 0, and it
+       measures from the earlier output while SF_SEQ marks the later one,
+       16 symbols behind. In these two rows one full block also waits in the
+       elastic buffer (77 of 128 symbols held at the release in the model),
+       which adds a cycle. In the model the target block of every commit
+       holds header symbol 0 of the later output of the superframe that the
+       testbench chose, at the same place relative to the transmitted
+       stream in all five rows, so the DUT and the model agree with the
+       specification. The errors of the 0 row are made by the model too,
+       like the single errors at W = 8 of the reduced rows (KI-51), and were
+       not traced further.
    * - KI-286
      - ``top_reconf_restart``: the FEC sink of the testbench reports
        superframes with about half of their bits wrong after the commits of

@@ -864,8 +864,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match (323 beats).
    * - reset_dp_full
      - full
-     - Failed (KI-27). No superframe open when ``DP_RESET`` arrives, beats
-       equal to the model (219 beats).
+     - Passed, model match (223 beats).
    * - reset_dp_full_p64
      - full
      - Passed, model match (1519 beats).
@@ -890,8 +889,9 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. 27 commits in tracking, model match (5418 beats).
    * - reconf_acq_full
      - full
-     - Failed (KI-231). Beats differ from the model after the SNR-floor
-       restart.
+     - Failed (KI-230) on the cycle-slip check only, model match (2390
+       beats), restart by the SNR floor 66 cycles after its commit. Passed
+       on stimulus seed 2 (``top_reconf_acq_full_s2``).
    * - reconf_frame_full
      - full
      - Passed. Three structure changes, model match (1352 beats).
@@ -900,11 +900,21 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. No bit error after either change, model match (527 beats).
    * - reset_edges_full, reset_edges_full_p64
      - full
-     - Failed (KI-27) on the abort check only, before the reset was moved
-       half-way into the superframe. Access and input beat in the first
-       cycle after each reset, model match in both segments. Not run since.
+     - ``reset_edges_full`` passed. ``reset_edges_full_p64`` failed the
+       abort check only (KI-27). Access and input beat in the first cycle
+       after each reset, model match in both segments of both rows.
+   * - fmt_offset_full
+     - full
+     - Five rows (-16, -1, 0, +1, +16), model match (988 to 994 beats).
+       -1 and +1 passed. -16 and +16 failed only the superframe-start
+       estimate of the testbench, and 0 failed with 2 bit errors in the
+       eighth 64QAM superframe at W = 8, which the model makes too
+       (KI-285).
 
-The full-build rows ran on the current RTL (D = 52) by hand, with the
+The reconfiguration, reset and format-offset rows of the full build ran
+again on the RTL of this release, with the command of each row that
+run_tests.py forms, two at a time, in 20 to 173 s each including the model
+replay. The full-build rows ran on the current RTL (D = 52) by hand, with the
 commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
 run 102 s and each tracking point 90 to 210 s on the shared host. The
