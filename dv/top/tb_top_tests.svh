@@ -1123,26 +1123,45 @@ endfunction
 // ===========================================================================
 // Block and superframe bookkeeping
 // ===========================================================================
-// Cycles from an input block on s_axis to the release of its symbols:
-// LAT_INGRESS, dl_interp and the top step registers. Full blocks waiting in
-// the elastic buffer add a few cycles, well inside half a superframe.
+// Cycles from an input block on s_axis to the first cycle in which REL_SEQ
+// shows the block that its symbols complete: LAT_INGRESS, dl_interp and the
+// top step registers. Every full block waiting in the elastic buffer adds a
+// cycle, so the estimate is then one block (SYMBOLS symbols) late for each
+// of them. In the full build a block is an eighth of the default superframe,
+// and the quarter superframe that the checks allow holds about one waiting
+// block.
 localparam int RELEASE_LAG = 25;
 
 function automatic longint seq_ahead(longint later, longint earlier);
   return (later - earlier) & 16'hffff;
 endfunction
 
-// Transmitted superframe whose first symbol sits in the block released in
-// release_cycle, with input valid in every cycle since that block
+// Cycle in which REL_SEQ first showed block SF_SEQ, from a SEQ read that
+// returned in read_cycle. The read data is the register value in the setup
+// phase, one cycle before the read returns, and one block is released per
+// cycle since SF_SEQ.
+function automatic longint sf_release_cycle(longint read_cycle, logic [31:0] seq_word);
+  return read_cycle - 1 - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ"));
+endfunction
+
+// Transmitted superframe whose first symbol sits in the superframe start
+// block released in release_cycle, with input valid in every cycle since
+// that block
 function automatic longint frame_of_release(longint release_cycle, output real residual);
   longint in_cycle;
   longint index;
   real    symbol;
+  real    later;
   longint frame;
   in_cycle = release_cycle - RELEASE_LAG;
   index    = front.block_cycle.size() - 1;
   while (index > 0 && front.block_cycle[index] > in_cycle) index--;
-  symbol   = fiber.adc_time((index + front.cycle_base) * LANES) / 2.0;
+
+  // Lane 0 of the block lies 0 to SYMBOLS - 1 symbols ahead of the input
+  // block that completes it, so the middle of that span is taken. SF_SEQ
+  // marks the start of the later output, pol_offset symbols behind.
+  later    = real'(tx.pol_offset < 0 ? -tx.pol_offset : tx.pol_offset);
+  symbol   = fiber.adc_time((index + front.cycle_base) * LANES) / 2.0 - real'(SYMBOLS) / 2.0 - later;
   frame    = longint'($floor(symbol / real'(tx.frame_len) + 0.5));
   residual = symbol - real'(frame * tx.frame_len);
   return frame;
@@ -1183,8 +1202,7 @@ task automatic pilot_commit(output logic [15:0] target);
   blocks_per_frame = tx.frame_len / SYMBOLS;
   ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
   check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  start_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  start_frame = frame_of_release(sf_release_cycle(read_cycle, seq_word), residual);
   $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
            get(seq_word, "SEQ_REL_SEQ"), start_frame + ahead / blocks_per_frame, residual);
   check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
@@ -1838,8 +1856,9 @@ task automatic format_commit(int code, output logic [15:0] target);
   blocks_per_frame = tx.frame_len / SYMBOLS;
   ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
   check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  start_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  start_frame = frame_of_release(sf_release_cycle(read_cycle, seq_word), residual);
+  $display("INFO format commit at REL_SEQ %0d, SF_SEQ %0d, cycle %0d, residual %0.1f symbols",
+           get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ"), read_cycle, residual);
   check(residual > -real'(tx.frame_len) / 4.0 && residual < real'(tx.frame_len) / 4.0, $sformatf(
         "superframe start block matched to a transmitted superframe (%0.1f symbols)", residual));
   $display("INFO format commit to %0d: target %0d, superframe %0d", code, target,

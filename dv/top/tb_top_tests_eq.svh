@@ -429,8 +429,7 @@ task automatic structure_commit(int new_len, output logic [15:0] target);
   blocks_per_frame = tx.frame_len / SYMBOLS;
   ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
   check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
-  uniform_frame = frame_of_release(
-      read_cycle - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ")), residual);
+  uniform_frame = frame_of_release(sf_release_cycle(read_cycle, seq_word), residual);
   symbol = real'(uniform_frame * tx.frame_len) + residual;
   start_frame = frame_at_symbol(symbol, residual);
   $display("INFO commit target %0d at REL_SEQ %0d, superframe %0d, residual %0.1f symbols", target,
