@@ -144,7 +144,10 @@ endtask
 // Half of the data pairs of the open superframe delivered, so that a reset
 // that follows finds the other half still upstream of dl_demap. Polling in
 // steps of whole superframes would otherwise always land at the same phase.
+// A superframe already past its middle when the task is called is let go,
+// because a reset near its end finds the rest beyond dl_demap.
 task automatic wait_mid_frame();
+  while (sink.in_frame && sink.frame_slots.size() >= tx.data_per_frame / 2) @(posedge clk);
   while (!sink.in_frame || sink.frame_slots.size() < tx.data_per_frame / 2) @(posedge clk);
 endtask
 
