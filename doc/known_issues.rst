@@ -116,7 +116,9 @@ The following table lists the tests that fail and the targets not met.
        still upstream of dl_demap. The wait returns at once when it is
        called in the second half of a superframe. In this row it is, and the
        model shows the ``DP_RESET`` write two cycles before the closing beat
-       of the 64-beat superframe, whose rest has then left dl_demap.
+       of the 64-beat superframe, whose rest has then left dl_demap. The
+       wait now lets such a superframe close first. The row has not been
+       run with that change.
    * - KI-40
      - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
        in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
@@ -446,7 +448,11 @@ The following table lists the tests that fail and the targets not met.
        stream in all five rows, so the DUT and the model agree with the
        specification. The errors of the 0 row are made by the model too,
        like the single errors at W = 8 of the reduced rows (KI-51), and were
-       not traced further.
+       not traced further. The estimate now takes the setup-phase value, the
+       middle of the block span and the later output, which puts the five
+       commits of the -16 and +16 rows at 0 symbols and those of the other
+       three rows at -16 or -17 symbols by the figures of their runs. The
+       rows have not been run with that change.
    * - KI-286
      - ``top_reconf_restart``: the FEC sink of the testbench reports
        superframes with about half of their bits wrong after the commits of
