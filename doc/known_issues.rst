@@ -117,8 +117,9 @@ The following table lists the tests that fail and the targets not met.
        called in the second half of a superframe. In this row it is, and the
        model shows the ``DP_RESET`` write two cycles before the closing beat
        of the 64-beat superframe, whose rest has then left dl_demap. The
-       wait now lets such a superframe close first. The row has not been
-       run with that change.
+       wait now lets such a superframe close first, and with it the row
+       passes and is listed as pass, as do ``top_reset_dp_full`` and
+       ``top_reset_edges_full`` (by hand on this RTL).
    * - KI-40
      - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
        in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
@@ -451,8 +452,10 @@ The following table lists the tests that fail and the targets not met.
        not traced further. The estimate now takes the setup-phase value, the
        middle of the block span and the later output, which puts the five
        commits of the -16 and +16 rows at 0 symbols and those of the other
-       three rows at -16 or -17 symbols by the figures of their runs. The
-       rows have not been run with that change.
+       three rows at -16 or -17 symbols by the figures of their runs. With
+       that change ``top_fmt_offset_m16_full`` and ``top_fmt_offset_p16_full``
+       pass at 0.0 symbols and are listed as pass (by hand). The -1, 0 and
+       +1 rows were not run again with it.
    * - KI-286
      - ``top_reconf_restart``: the FEC sink of the testbench reports
        superframes with about half of their bits wrong after the commits of
