@@ -106,9 +106,10 @@ The following table lists the tests that fail and the targets not met.
        the target.
 
    * - KI-27
-     - ``top_reset_edges_full_p64``: no superframe is closed with abort by
-       ``DP_RESET``, so the check "open superframe closed with abort by
-       DP_RESET" fails. Every other check passes, and the beats of both
+     - ``top_reset_edges_full_p64`` closed no superframe with abort by
+       ``DP_RESET`` on the testbench before this release's change, so the
+       check "open superframe closed with abort by DP_RESET" failed. Every
+       other check passed, and the beats of both
        segments equal the bit-true model. ``top_reset_dp_full`` and
        ``top_reset_edges_full`` now pass and are listed as pass.
      - reset_dp and reset_edges raise the reset once half of the data pairs
@@ -425,8 +426,8 @@ The following table lists the tests that fail and the targets not met.
        fails, with ``err.e`` unknown after reset, and its mismatches have not
        been checked in this way.
    * - KI-285
-     - ``top_fmt_offset_m16_full`` and ``top_fmt_offset_p16_full`` fail only
-       the check "superframe start block matched to a transmitted
+     - ``top_fmt_offset_m16_full`` and ``top_fmt_offset_p16_full`` failed,
+       before the testbench change below, only the check "superframe start block matched to a transmitted
        superframe", at all five commits with 64.0 symbols against the bound
        of 64, with no bit error. ``top_fmt_offset_0_full`` fails "no bit
        error around any change" with 2 of 2,160 bits wrong in superframe 252,
