@@ -455,8 +455,8 @@ The following table lists the tests that fail and the targets not met.
        commits of the -16 and +16 rows at 0 symbols and those of the other
        three rows at -16 or -17 symbols by the figures of their runs. With
        that change ``top_fmt_offset_m16_full`` and ``top_fmt_offset_p16_full``
-       pass at 0.0 symbols and are listed as pass (by hand). The -1, 0 and
-       +1 rows were not run again with it.
+       pass at 0.0 symbols and are listed as pass (by hand). With it the -1
+       and +1 rows pass, and the 0 row fails again only on its 2 bit errors.
    * - KI-286
      - ``top_reconf_restart``: the FEC sink of the testbench reports
        superframes with about half of their bits wrong after the commits of
