@@ -144,7 +144,10 @@ endtask
 // Half of the data pairs of the open superframe delivered, so that a reset
 // that follows finds the other half still upstream of dl_demap. Polling in
 // steps of whole superframes would otherwise always land at the same phase.
+// A superframe already past its middle when the task is called is let go,
+// because a reset near its end finds the rest beyond dl_demap.
 task automatic wait_mid_frame();
+  while (sink.in_frame && sink.frame_slots.size() >= tx.data_per_frame / 2) @(posedge clk);
   while (!sink.in_frame || sink.frame_slots.size() < tx.data_per_frame / 2) @(posedge clk);
 endtask
 
@@ -1125,26 +1128,45 @@ endfunction
 // ===========================================================================
 // Block and superframe bookkeeping
 // ===========================================================================
-// Cycles from an input block on s_axis to the release of its symbols:
-// LAT_INGRESS, dl_interp and the top step registers. Full blocks waiting in
-// the elastic buffer add a few cycles, well inside half a superframe.
+// Cycles from an input block on s_axis to the first cycle in which REL_SEQ
+// shows the block that its symbols complete: LAT_INGRESS, dl_interp and the
+// top step registers. Every full block waiting in the elastic buffer adds a
+// cycle, so the estimate is then one block (SYMBOLS symbols) late for each
+// of them. In the full build a block is an eighth of the default superframe,
+// and the quarter superframe that the checks allow holds about one waiting
+// block.
 localparam int RELEASE_LAG = 25;
 
 function automatic longint seq_ahead(longint later, longint earlier);
   return (later - earlier) & 16'hffff;
 endfunction
 
-// Transmitted superframe whose first symbol sits in the block released in
-// release_cycle, with input valid in every cycle since that block
+// Cycle in which REL_SEQ first showed block SF_SEQ, from a SEQ read that
+// returned in read_cycle. The read data is the register value in the setup
+// phase, one cycle before the read returns, and one block is released per
+// cycle since SF_SEQ.
+function automatic longint sf_release_cycle(longint read_cycle, logic [31:0] seq_word);
+  return read_cycle - 1 - seq_ahead(get(seq_word, "SEQ_REL_SEQ"), get(seq_word, "SEQ_SF_SEQ"));
+endfunction
+
+// Transmitted superframe whose first symbol sits in the superframe start
+// block released in release_cycle, with input valid in every cycle since
+// that block
 function automatic longint frame_of_release(longint release_cycle, output real residual);
   longint in_cycle;
   longint index;
   real    symbol;
+  real    later;
   longint frame;
   in_cycle = release_cycle - RELEASE_LAG;
   index    = front.block_cycle.size() - 1;
   while (index > 0 && front.block_cycle[index] > in_cycle) index--;
-  symbol   = fiber.adc_time((index + front.cycle_base) * LANES) / 2.0;
+
+  // Lane 0 of the block lies 0 to SYMBOLS - 1 symbols ahead of the input
+  // block that completes it, so the middle of that span is taken. SF_SEQ
+  // marks the start of the later output, pol_offset symbols behind.
+  later    = real'(tx.pol_offset < 0 ? -tx.pol_offset : tx.pol_offset);
+  symbol   = fiber.adc_time((index + front.cycle_base) * LANES) / 2.0 - real'(SYMBOLS) / 2.0 - later;
   frame    = longint'($floor(symbol / real'(tx.frame_len) + 0.5));
   residual = symbol - real'(frame * tx.frame_len);
   return frame;
@@ -1188,8 +1210,7 @@ task automatic commit_applied(output logic [15:0] target, output longint rel_seq
   ahead = seq_ahead(target, get(seq_word, "SEQ_SF_SEQ"));
   check(ahead % blocks_per_frame == 0, $sformatf("target %0d on the superframe grid", target));
   rel_seq = get(seq_word, "SEQ_REL_SEQ");
-  start_frame = frame_of_release(read_cycle - seq_ahead(rel_seq, get(seq_word, "SEQ_SF_SEQ")),
-                                 residual);
+  start_frame = frame_of_release(sf_release_cycle(read_cycle, seq_word), residual);
   frames_ahead = ahead / blocks_per_frame;
 endtask
 
