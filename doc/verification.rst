@@ -1022,15 +1022,17 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - reset_edges_full, reset_edges_full_p64
      - full
      - ``reset_edges_full`` passed. ``reset_edges_full_p64`` failed the
-       abort check only (KI-27). Access and input beat in the first cycle
-       after each reset, model match in both segments of both rows.
+       abort check only, and passed once the wait for the middle of a
+       superframe let a superframe already past it close first (KI-27).
+       Access and input beat in the first cycle after each reset, model
+       match in both segments of both rows.
    * - fmt_offset_full
      - full
      - Five rows (-16, -1, 0, +1, +16), model match (988 to 994 beats).
        -1 and +1 passed. -16 and +16 failed only the superframe-start
-       estimate of the testbench, and 0 failed with 2 bit errors in the
-       eighth 64QAM superframe at W = 8, which the model makes too
-       (KI-285).
+       estimate of the testbench, and passed at 0.0 symbols once it was
+       corrected. 0 failed with 2 bit errors in the eighth 64QAM superframe
+       at W = 8, which the model makes too (KI-285).
 
 The reconfiguration, reset and format-offset rows of the full build ran
 again on the RTL of this release, with the command of each row that
