@@ -256,10 +256,9 @@ design that each run had read. dl_grad then had no dl_grad_corr. The
 elaborated dl_mimo differed only in its configuration port, 531 bits wide
 instead of 534, and in the names of generated multiplexers, so its logic is
 that of this release but its netlist does not link with this dl_top. The
-re-run of dl_mimo on this release (``make synth-mimo SYN_LIMIT=3000``)
-stopped at its limit of 50 minutes in technology mapping of the own logic, at
-1,939 MB. The build host was loaded with simulations, and ABC got about 21
-minutes of processor time in the last 35 minutes of the run. dl_grad was not
+re-run of dl_mimo on this release (``make synth-mimo``) was still in
+technology mapping after about 25 minutes on a build host loaded with
+simulations and was stopped when the release was made, and dl_grad was not
 re-run. Their figures stand for the earlier RTL.
 
 The cell areas of those runs are 41,697 µm² for dl_mimo and 53,587 µm² for

@@ -190,4 +190,4 @@ The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The firs
 | Cell area, utilization                  | 3,941 µm², 31 % |         | `make pnr-report UNIT=csr` |
 | Peak memory, wall time of the third run | 8.8 GB, 47 min  |         | `make pnr UNIT=csr`        |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out, and no second dl_csr layout with a changed floorplan and pin placement has been made, because the synthesis runs of this release held the shared lock. The `make synth-mimo SYN_LIMIT=3000` run of this release stopped at its limit of 50 minutes in technology mapping of the own logic, at 1,939 MB, on a host loaded with simulations, and `make synth-grad` was not started.
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out, and no second dl_csr layout with a changed floorplan and pin placement has been made, because the synthesis runs of this release held the shared lock. The `make synth-mimo` run of this release was in technology mapping after about 25 minutes on the loaded host and was stopped when the release was made, and `make synth-grad` was not started.
