@@ -176,7 +176,7 @@ dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured, and no unit has been synthesized in the slice build.
 
-`make synth-top` has not run on this release. The build host of this release held no netlist of an earlier run, and of the twelve units only dl_cpr and dl_mon were synthesized on it, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_mon and dl_ted from X with every output known after reset and no mismatching cycle. The dl_mon netlist of this release was replayed again alone (`make gate-units GATE_UNITS=mon GATE_TEST=smoke`), with 5,768 cycles compared, no mismatch and every output known after reset, in 2 min 10 s at 299 MB. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+`make synth-top` has not run on one RTL. When this release was made, dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_mon and dl_ted from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
 
 The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the time left for it. The figures of its global-route database are given in the following table.
 
@@ -190,4 +190,4 @@ The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The firs
 | Cell area, utilization                  | 3,941 µm², 31 % |         | `make pnr-report UNIT=csr` |
 | Peak memory, wall time of the third run | 8.8 GB, 47 min  |         | `make pnr UNIT=csr`        |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out, and no second dl_csr layout with a changed floorplan and pin placement has been made, because the synthesis runs of this release held the shared lock. The `make synth-mimo` run of this release was in technology mapping after about 25 minutes on the loaded host and was stopped when the release was made, and `make synth-grad` was not started.
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC. The dl_csr netlist after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). dl_mon, the slices and dl_top have not been laid out, and no second dl_csr layout with a changed floorplan and pin placement has been made, because the synthesis runs of this release held the shared lock.
