@@ -138,12 +138,9 @@ its parent.
 
 The results of the reduced build are given in the following table. The rows
 whose target is ``make synth`` are of the RTL of this release, from one run of
-``make synth SYN_BUILD=reduced``, and so are those of dl_mon and dl_cpr. The
-rows of dl_interp, dl_foe, dl_mimo and dl_grad are of an earlier RTL, which
+``make synth SYN_BUILD=reduced``. The other rows are of an earlier RTL, which
 the last column names, because their runs on this RTL had not ended when the
-release was made. dl_mon was run again with ``make synth-mon`` on a build host
-loaded with simulations, where its mapping got about a sixth of a core, so its
-wall time is ten times that of the earlier run.
+release was made.
 
 .. list-table:: Unit synthesis, reduced build
    :header-rows: 1
@@ -164,12 +161,12 @@ wall time is ten times that of the earlier run.
      - 194 MB
      - ``make synth``
    * - dl_mon
-     - 26,705
-     - +475 ps
+     - 26,830
+     - +503 ps
      - 0
-     - 17 min 4 s
-     - 340 MB
-     - ``make synth-mon``
+     - 1 min 39 s
+     - 252 MB
+     - ``make synth``
    * - dl_ted
      - 47,569
      - +1,454 ps
@@ -234,15 +231,15 @@ wall time is ten times that of the earlier run.
      - 2,351 MB
      - ``make synth-grad``, RTL before dl_grad_corr and the header averaging
    * - dl_cpr
-     - 1,064,206
-     - +897 ps
-     - 0
-     - 45 min 55 s
-     - 3,652 MB
-     - ``make synth-cpr-parts``, bottom up, last timing step stopped (see below)
+     - no netlist
+     -
+     -
+     -
+     -
+     - ``make synth-cpr-parts``, dl_cpr_bps stopped twice (see below)
 
-dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err, dl_ingress and dl_cpr
-meet 360 MHz before placement on this RTL. The worst path of dl_csr runs from ``form.rel_seq[1]`` to
+dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err and dl_ingress meet
+360 MHz before placement on this RTL. The worst path of dl_csr runs from ``form.rel_seq[1]`` to
 ``regs.status_clear[11]`` through the unit, from input to output, with 555 ps
 charged at each end. That of dl_frame ends in the slip decisions
 (``u_path/u_slip/tag_line``). The earlier rows are of an earlier run
@@ -297,26 +294,16 @@ whole-unit runs stopped. The first stopped on a Yosys assertion in memory
 mapping, since fixed in the RTL, and the second in technology mapping at its
 limit of 50 minutes. The third, with the main submodules kept whole and the
 area script (``ABC_AREA=1 make synth-cpr SYN_LIMIT=1080``), was stopped at its
-limit of 18 minutes before ABC, at about 4.6 GB by the process list. On the
-RTL before this release dl_cpr_bps was one part. Its window sums formed one
-module of 477,514 generic gates for 256 channels of 17 bits, which ABC mapped
-neither within 50 minutes with the speed script nor within the 12 GB limit of
-its process with the area script (16.2 GB summed over the run).
+limit of 18 minutes before ABC, at about 4.6 GB by the process list.
+dl_cpr_bps holds 92 % of the cells of the elaborated unit. ``make synth-cpr-parts`` synthesizes each kept
+submodule directly below dl_cpr as a design of its own, with the window sums
+and the minimum search kept whole inside their parts. The part runs are given
+in the following table. Every part alone is timed with the unit constraints,
+so each of its inputs and outputs is charged 555 ps.
 
-The phase search is therefore split into repeated modules. dl_cpr_bps_lane
-holds the rotation, distance and square stages of one symbol lane, and
-dl_cpr_slide_group holds the prefix sums, the history and the window sums of
-one polarization and eight test phases. dl_cpr_slide keeps the start flags,
-the half window and the cut decisions, which all groups share, and
-dl_cpr_window places one group per polarization. ``make synth-cpr-parts``
-synthesizes each repeated module once as a design of its own, with its
-default parameters, and links that netlist for every instance. The part runs
-are given in the following table. Every part alone is timed with the unit
-constraints, so each of its inputs and outputs is charged 555 ps.
-
-.. list-table:: dl_cpr parts, reduced build (``make synth-cpr-parts``)
+.. list-table:: dl_cpr parts, reduced build (``make synth-<part> SYN_BUILD=reduced``)
    :header-rows: 1
-   :widths: 20 9 10 10 11 10 30
+   :widths: 15 9 10 10 11 10 35
 
    * - Part
      - Instances
@@ -324,82 +311,70 @@ constraints, so each of its inputs and outputs is charged 555 ps.
      - Worst slack alone
      - Wall time
      - Peak memory
-     - Worst path alone
+     - Result
+   * - dl_cpr_bps
+     - 1
+     - stopped
+     -
+     - 50 min 2 s
+     - 4,848 MB
+     - ``make synth-cpr_bps SYN_LIMIT=3000``, speed script, stopped at its
+       limit in ABC of the window sums (``u_slide``, 477,514 generic
+       gates), after the own logic (389,803 gates) and the minimum search
+       were mapped
+   * - dl_cpr_bps
+     - 1
+     - failed
+     -
+     - 27 min 38 s
+     - 16,169 MB
+     - ``ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000``, area script, ABC
+       of the window sums failed at the 12 GB address-space limit of its
+       process
    * - dl_cpr_window
      - 1
-     - 97,890
-     - +819 ps
-     - 11 min 21 s
-     - 501 MB
-     - ``sym_in`` to ``xdd_q``
-   * - dl_cpr_bps_lane
-     - 8
-     - 20,657
-     - +1,167 ps
-     - 3 min 25 s
-     - 574 MB
-     - ``z_re`` to ``rot_im``
-   * - dl_cpr_slide_group
-     - 8
-     - 81,247
-     - +1,239 ps
-     - 6 min 9 s
-     - 442 MB
-     - ``lead_shift`` to ``sum``
-   * - dl_cpr_min
+     - stopped
+     -
+     - 10 min 0 s
+     - 484 MB
+     - ``make synth-cpr_window SYN_LIMIT=600``, stopped at a limit set too
+       short, in ABC of the own logic after the window sums were mapped
+   * - dl_cpr_window
      - 1
-     - 25,480
-     - +1,381 ps
-     - 2 min 0 s
-     - 358 MB
-     - ``value`` to ``g_stage[0].row_q``
+     - 96,269
+     - +802 ps
+     - 5 min 31 s
+     - 484 MB
+     - ``make synth-cpr_window SYN_LIMIT=2400``, timed, no failing endpoint.
+       The window sums (``u_slide``) hold 56,143 cells
    * - dl_cpr_unwrap
      - 1
      - 867
      - +1,887 ps
-     - 14 s
-     - 206 MB
-     - ``est_in`` to ``delta_q``
+     - 8 s
+     - 205 MB
+     - ``make synth-cpr_unwrap SYN_LIMIT=600``, timed, no failing endpoint
    * - dl_cordic_vec
      - 8
      - 7,787
-     - +1,420 ps
-     - 1 min 11 s
+     - +1,419 ps
+     - 41 s
      - 246 MB
-     - ``y_fold_q`` to ``g_stage[0].x_q2``
-   * - dl_sincos
-     - 8
-     - 1,021
-     - +1,957 ps
-     - 16 s
-     - 205 MB
-     - ``phase`` to ``index_q``
-   * - dl_derotate
-     - 8
-     - 3,683
-     - +877 ps
-     - 39 s
-     - 220 MB
-     - ``sym_in`` to ``common_q``
+     - ``make synth-cordic_vec SYN_LIMIT=600``, timed, no failing endpoint
 
-The linked dl_cpr holds 1,064,206 cells with a cell area of 141,500 µm², the
-sum over the part instances and the glue. The glue holds 24,809 of them, which
-are the settings pipe of dl_cpr_bps, the start flags and cut decisions of
-dl_cpr_slide and the logic of dl_cpr outside its parts. Timed flat at WC, the
-unit has a worst slack of +897 ps and no failing endpoint. The worst path
-starts at the half window leaving its delay line
-(``u_bps.u_slide.half_late``), passes its clamp and the cut decision in the
-glue and ends in the window sums of a group. The worst path between two
-parts, from a CORDIC angle to the quadrant steps of dl_cpr_unwrap, has
-+2,294 ps. The glue synthesis took 23 s at 208 MB, and the flat timing took
-3,652 MB. The wall time in the unit table is the sum of the part runs
-(25 min 15 s) and of the link run until it was stopped (20 min 40 s).
-
-The last step of the flat timing times each of the 43 part instances from its
-inputs to its outputs. It found no path in 17 minutes and was stopped, so the
-summary line of dl_cpr was not written. The outputs of dl_cpr_bps_lane,
-dl_cpr_slide_group and dl_cpr_min are flops, so these parts have no such path.
-The other parts have not been checked for one.
+The window sums of dl_cpr_bps hold a sliding sum for each of the 32 test
+phases of each of the 8 symbols, 256 channels of 17 bits in one module. ABC
+took the 477,514 generic gates of that module for the last 20 minutes of the
+speed-script run without finishing, and it failed at the 12 GB limit of its
+process with the area script. The own logic of dl_cpr_bps, with 389,803
+generic gates, was mapped in about 12 minutes with the speed script. The
+same module in dl_cpr_window sums 2 channels of 27 bits per symbol and maps
+to 56,143 cells. So dl_cpr has no netlist and no figure. The window sums of
+dl_cpr_bps would have to be synthesized as a part of their own, or split by
+symbol, for the bottom-up build to finish.
+The runs of dl_sincos and dl_derotate and the link of the parts that exist
+with dl_cpr_bps as a black box (``SYN_REUSE_PARTS=1 make synth-cpr-parts``)
+were queued behind the other synthesis runs when this release was made.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside
@@ -709,7 +684,7 @@ are given in the following table. The same target on the RTL before the
 changes, which gives the before figures, had not reached these three units
 when this release was made, so no before figure is given.
 
-.. list-table:: Synthesis after the multiplier changes, reduced build (``make synth-<unit> SYN_BUILD=reduced``, dl_cpr by ``make synth-cpr-parts``)
+.. list-table:: Synthesis after the multiplier changes, reduced build (``make synth-<unit> SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 16 16 18 16 34
 
@@ -729,10 +704,10 @@ when this release was made, so no before figure is given.
      - +843 ps
      - Timed, no failing endpoint
    * - dl_cpr
-     - 1,064,206
-     - 141,500 µm²
-     - +897 ps
-     - Built bottom up, timed flat (section Synthesis)
+     - no netlist
+     - none
+     - none
+     - The window sums of dl_cpr_bps were not mapped (section Synthesis)
 
 Whole-Block Timing
 ------------------
@@ -743,8 +718,8 @@ synthesize flat. ``make synth-top`` builds it bottom up instead, and
 glue of the design is synthesized with the parts as black boxes. For dl_top
 the glue is the datapath reset flop, the two step replicators and the
 interface wiring, and the parts are the unit netlists of ``make synth``. For
-dl_cpr the parts are its repeated modules and its fourth-power window, and
-the target first synthesizes each of them once as a design of its own. OpenSTA links the glue
+dl_cpr the glue is everything outside its six kept submodules, and the target
+first synthesizes each of them as a design of its own. OpenSTA links the glue
 with the part netlists and times the whole design flat at the slow corner at
 360 MHz. Only data pins are timed, as in the unit runs, so the resets and
 steps are cut at the unit pins of dl_top and at the ports of dl_cpr. Every
@@ -760,11 +735,10 @@ one RTL in one work folder. Yosys merges the step replica flops of the glue
 into one per replicator, so the glue netlist does not yet keep the
 replication.
 
-``make synth-top`` has not run on this release. The build host of this
-release held no netlist of an earlier run, and the units of ``make synth``
-take about two and a half hours one after another. Of the twelve units only
-dl_cpr, dl_mon, dl_mimo and dl_grad were synthesized on this host, so there is
-no worst slack of dl_top and no figure for a path between units.
+``make synth-top`` has not run on one RTL. When this release was made,
+dl_interp and dl_foe were still being re-run, dl_cpr had no netlist, and the dl_mimo and dl_grad netlists were of the earlier RTL. The
+target is queued after those runs, and until it runs there is no worst slack
+of dl_top and no figure for a path between units.
 
 Layout
 ------
@@ -984,8 +958,8 @@ reset, and whether every one of its mismatches is an unknown value while
 were recorded in one build and dl_demap and dl_err in a second, made when
 their netlists of this RTL existed. The dl_ingress netlist came after the
 second build,
-dl_interp and dl_foe were still being re-run, the linked dl_cpr netlist
-of ``make synth-cpr-parts`` came later and has not been replayed, and the dl_mimo and dl_grad netlists are of an earlier RTL with a
+dl_interp and dl_foe were still being re-run, dl_cpr has
+no netlist, and the dl_mimo and dl_grad netlists are of an earlier RTL with a
 narrower configuration port, so none of them has been replayed. The replays
 of the largest units would take about 4 GB (dl_mimo) and 5 GB (dl_grad) each
 by the same measure. The glue of dl_top has no recorder and is

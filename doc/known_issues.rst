@@ -675,12 +675,11 @@ are not yet fixed.
        and dl_foe have figures without a failing endpoint on earlier RTL only,
        and so have dl_mimo (+1,011 ps) and dl_grad (+763 ps), whose netlists
        predate dl_grad_corr and the three configuration bits of the header
-       averaging. dl_cpr, built bottom up from its repeated modules, is timed
-       flat with +897 ps and no failing endpoint, but the last step of that
-       timing, which times each part instance from its inputs to its outputs,
-       was stopped after 17 minutes without a result. ``make synth-top`` has
-       not run on this release, the paths between units are not timed, and
-       the whole dl_top netlist has not been simulated.
+       averaging. dl_cpr has no figure. Built bottom up, its part dl_cpr_bps
+       stopped twice in ABC of its window sums, at the 50-minute limit with
+       the speed script and at the 12 GB limit with the area script. So
+       ``make synth-top`` has not run on one RTL, the paths between units
+       are not timed, and the whole dl_top netlist has not been simulated.
        The synthesis netlists of dl_csr, dl_mon and dl_ted replay
        ``top_smoke`` exactly from X, and dl_frame and dl_demap do so
        wherever their outputs are known (KI-200). At full size the slip decisions fail by
@@ -695,9 +694,10 @@ are not yet fixed.
        stopped at 30 % of the first iteration with 1,487 open violations.
        dl_mon and the slices have not been laid out.
      - Synthesis and layout run one at a time on the build host, and the
-       re-runs of this release held the lock throughout. The build host of this
-       release held no earlier netlist, and the twelve units take about two
-       and a half hours one after another. The figures and their make targets are in the
+       re-runs of this release held the lock throughout. The window sums of
+       dl_cpr_bps form one module of 477,514 generic gates for 256 channels,
+       which ABC did not map within 50 minutes or 12 GB. dl_mimo and dl_grad
+       take 30 and 47 minutes. The figures and their make targets are in the
        Implementation chapter and ``syn/README.md``.
    * - KI-22
      - Registers with a reset that share a block with control state, the

@@ -12,7 +12,7 @@ The files are listed in the following table.
 | `macros.mk`          | RAM macros placed by the wrappers, their LEF and Liberty files |
 | `<unit>/config.mk`   | Design name, file lists and kept submodules of one unit       |
 | `<module>/config.mk` | One cross-lane structure at full size (`frame_slip`, `cpr_min`, `cpr_unwrap`, `cpr_slide`, `grad_tree`, `demap_pack`, `frame_search`, `interp_gbx`) |
-| `<part>/config.mk`   | One part of dl_cpr for the bottom-up build (`cpr_window`, `cpr_bps_lane`, `cpr_slide_group`, `cpr_min`, `cpr_unwrap`, `cordic_vec`, `sincos`, `derotate`) |
+| `<part>/config.mk`   | One part of dl_cpr for the bottom-up build (`cpr_window`, `cpr_bps`, `cpr_unwrap`, `cordic_vec`, `sincos`, `derotate`) |
 | `constraints.sdc`    | Clock, boundary delays and the reset and step exceptions      |
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
 | `peak_rss.sh`        | Peak resident memory of a run's whole process tree            |
@@ -63,7 +63,7 @@ In the reduced build the main submodules of each unit are kept whole (`SYNTH_KEE
 
 ## 4. Bottom-up builds
 
-dl_top and dl_cpr are too large to synthesize whole on the build host, so `make synth-top` and `make synth-cpr-parts` build them bottom up with `top/run_top.sh` and time them flat. The parts of each design are listed in `parts.sh` in its folder. The parts of dl_top are the twelve units of `make synth` of the same build. The parts of dl_cpr are its repeated modules and its fourth-power window (dl_cpr_window, dl_cpr_bps_lane, dl_cpr_slide_group, dl_cpr_min, dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate), and `make synth-cpr-parts` first synthesizes each of them once as a design of its own with `run_unit.sh` and the `config.mk` in its folder. A part is synthesized with its default parameters, which are those of its instances in dl_cpr, and its netlist is linked for every instance. The settings pipe of dl_cpr_bps and the start flags and cut decisions of dl_cpr_slide belong to the glue. Each part run takes the lock on its own, so other runs can go in between. `SYN_REUSE_PARTS=1` links the part netlists already in the work folder without synthesizing them again.
+dl_top and dl_cpr are too large to synthesize whole on the build host, so `make synth-top` and `make synth-cpr-parts` build them bottom up with `top/run_top.sh` and time them flat. The parts of each design are listed in `parts.sh` in its folder. The parts of dl_top are the twelve units of `make synth` of the same build. The parts of dl_cpr are the kept submodules directly below it (dl_cpr_window, dl_cpr_bps, dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate), and `make synth-cpr-parts` first synthesizes each of them as a design of its own with `run_unit.sh` and the `config.mk` in its folder, with the window sums and the minimum search kept whole inside their parts. Each part run takes the lock on its own, so other runs can go in between. `SYN_REUSE_PARTS=1` links the part netlists already in the work folder without synthesizing them again.
 
 The glue of the design is synthesized over stubs that hold only the part headers. For dl_top the glue is the reset flop, the two step replicators and the interface wiring, and for dl_cpr it is everything outside the parts. The slang front end cannot take a black box with interface ports, so the empty parts are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the part netlists and times the whole design at the slow corner. dl_top is timed with `top/constraints.sdc`, which carries the unit constraints over to the block ports and cuts the resets and steps at the unit pins. dl_cpr is timed with the unit constraints. The linked netlist is written to `1_2_yosys.v` in the results folder of the design, where `make synth-top` finds the netlist of dl_cpr.
 
@@ -130,7 +130,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | Unit       | Cells                                | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory  | Target                                 |
 |------------|--------------------------------------|------------------|-------------------|--------------|--------------|----------------------------------------|
 | dl_csr     | 22,080                               | +828             | 0                 | 44 s         | 194 MB       | `make synth SYN_BUILD=reduced`         |
-| dl_mon     | 26,705                               | +475             | 0                 | 17 min 4 s   | 340 MB       | `make synth-mon SYN_BUILD=reduced`     |
+| dl_mon     | 26,830                               | +503             | 0                 | 1 min 39 s   | 252 MB       | `make synth SYN_BUILD=reduced`         |
 | dl_ted     | 47,569                               | +1,454           | 0                 | 2 min 51 s   | 302 MB       | `make synth SYN_BUILD=reduced`         |
 | dl_frame   | 60,311                               | +799             | 0                 | 3 min 9 s    | 419 MB       | `make synth SYN_BUILD=reduced`         |
 | dl_demap   | 79,372                               | +1,608           | 0                 | 4 min 5 s    | 667 MB       | `make synth SYN_BUILD=reduced`         |
@@ -140,29 +140,27 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_foe     | 190,707                              | +843             | 0                 | not recorded | not recorded | `make synth-foe`, earlier RTL, flat    |
 | dl_mimo    | 361,408                              | +1,011           | 0                 | 30 min 26 s  | 1,432 MB     | `make synth-mimo`, earlier RTL         |
 | dl_grad    | 445,257                              | +763             | 0                 | 47 min 19 s  | 2,351 MB     | `make synth-grad`, earlier RTL         |
-| dl_cpr     | 1,064,206                            | +897             | 0                 | 45 min 55 s  | 3,652 MB     | `make synth-cpr-parts`, flat timing stopped in its last step |
+| dl_cpr     | no netlist, dl_cpr_bps stopped twice |                  |                   |              |              | `make synth-cpr-parts`                 |
 
-dl_mon was run again on this release with `make synth-mon` on a host loaded with simulations, where the niced ABC process got about a sixth of a core, so its wall time is ten times that of the earlier run. Its worst path runs from `err.e` to the group registers of the estimator. dl_interp and dl_foe were run on an earlier RTL without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
+dl_mon was run before its SNR floor was carried down the estimator pipeline, which adds 16 flops per pipeline stage, and has not been run again. dl_interp and dl_foe were run on an earlier RTL without kept submodules. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top.
 
-dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped (a Yosys assertion in memory mapping, since fixed in the RTL, the 50-minute limit in technology mapping, and with the submodules kept whole and the area script an 18-minute limit before ABC). On the RTL before this release dl_cpr_bps was one part, and ABC mapped its window sums, one module of 477,514 generic gates for 256 channels of 17 bits, neither within 50 minutes with the speed script nor within the 12 GB limit of its process with the area script. The phase search is now split into dl_cpr_bps_lane, the rotation, distance and square stages of one symbol lane, and dl_cpr_slide_group, the window sums of one polarization and eight test phases, and each is synthesized once. The parts are given in the following table, each timed alone with the unit constraints and the speed script.
+dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped (a Yosys assertion in memory mapping, since fixed in the RTL, the 50-minute limit in technology mapping, and with the submodules kept whole and the area script an 18-minute limit before ABC). Its parts are given in the following table, each timed alone with the unit constraints.
 
-| Part               | Instances | Cells  | Worst slack alone (ps) | Wall time   | Peak memory | Worst path alone                          | Target                                       |
-|--------------------|-----------|--------|------------------------|-------------|-------------|-------------------------------------------|----------------------------------------------|
-| dl_cpr_window      | 1         | 97,890 | +819                   | 11 min 21 s | 501 MB      | `sym_in` to `xdd_q`                       | `make synth-cpr_window SYN_LIMIT=3000`       |
-| dl_cpr_bps_lane    | 8         | 20,657 | +1,167                 | 3 min 25 s  | 574 MB      | `z_re` to `rot_im`                        | `make synth-cpr_bps_lane SYN_LIMIT=3000`     |
-| dl_cpr_slide_group | 8         | 81,247 | +1,239                 | 6 min 9 s   | 442 MB      | `lead_shift` to `sum`                     | `make synth-cpr_slide_group SYN_LIMIT=3000`  |
-| dl_cpr_min         | 1         | 25,480 | +1,381                 | 2 min 0 s   | 358 MB      | `value` to `g_stage[0].row_q`             | `make synth-cpr_min SYN_LIMIT=3000`          |
-| dl_cpr_unwrap      | 1         | 867    | +1,887                 | 14 s        | 206 MB      | `est_in` to `delta_q`                     | `make synth-cpr_unwrap SYN_LIMIT=3000`       |
-| dl_cordic_vec      | 8         | 7,787  | +1,420                 | 1 min 11 s  | 246 MB      | `y_fold_q` to `g_stage[0].x_q2`           | `make synth-cordic_vec SYN_LIMIT=3000`       |
-| dl_sincos          | 8         | 1,021  | +1,957                 | 16 s        | 205 MB      | `phase` to `index_q`                      | `make synth-sincos SYN_LIMIT=3000`           |
-| dl_derotate        | 8         | 3,683  | +877                   | 39 s        | 220 MB      | `sym_in` to `common_q`                    | `make synth-derotate SYN_LIMIT=3000`         |
+| Part          | Instances | Cells   | Worst slack alone (ps) | Wall time   | Peak memory | Result                                                                       | Target                                   |
+|---------------|-----------|---------|------------------------|-------------|-------------|------------------------------------------------------------------------------|------------------------------------------|
+| dl_cpr_bps    | 1         | stopped |                        | 50 min 2 s  | 4,848 MB    | Speed script, stopped at its limit in ABC of the window sums (`u_slide`, 477,514 generic gates) after the own logic (389,803 gates) and the minimum search were mapped | `make synth-cpr_bps SYN_LIMIT=3000`      |
+| dl_cpr_bps    | 1         | failed  |                        | 27 min 38 s | 16,169 MB   | Area script, ABC of the window sums failed at the 12 GB limit of its process | `ABC_AREA=1 make synth-cpr_bps SYN_LIMIT=3000` |
+| dl_cpr_window | 1         | stopped |                        | 10 min 0 s  | 484 MB      | Stopped at a limit set too short, in ABC of the own logic                    | `make synth-cpr_window SYN_LIMIT=600`    |
+| dl_cpr_window | 1         | 96,269  | +802                   | 5 min 31 s  | 484 MB      | Timed, no failing endpoint, window sums (`u_slide`) 56,143 cells              | `make synth-cpr_window SYN_LIMIT=2400`   |
+| dl_cpr_unwrap | 1         | 867     | +1,887                 | 8 s         | 205 MB      | Timed, no failing endpoint                                                   | `make synth-cpr_unwrap SYN_LIMIT=600`    |
+| dl_cordic_vec | 8         | 7,787   | +1,419                 | 41 s        | 246 MB      | Timed, no failing endpoint                                                   | `make synth-cordic_vec SYN_LIMIT=600`    |
 
-The linked dl_cpr holds 1,064,206 cells, of which 24,809 are glue (the settings pipe of dl_cpr_bps, the start flags and cut decisions of dl_cpr_slide and the logic of dl_cpr outside its parts). It is timed flat at WC with a worst slack of +897 ps and no failing endpoint. The worst path starts at the half window leaving its delay line (`u_bps.u_slide.half_late`), runs through its clamp and the cut decision of the glue and ends in the window sums of a group. The worst path between two parts, from a CORDIC angle to the quadrant steps of dl_cpr_unwrap, has +2,294 ps. The glue synthesis took 23 s at 208 MB and the flat timing 3,652 MB. The last step of the timing, which times each part instance from its inputs to its outputs (`sta_through.txt`), found no path in 17 minutes and was stopped, so `summary.txt` was not written and `make synth-top` cannot yet read the cell count of dl_cpr. The outputs of dl_cpr_bps_lane, dl_cpr_slide_group and dl_cpr_min are flops, so those parts have no such path, and the other parts have not been checked for one. The wall time in the unit table is the sum of the part runs (25 min 15 s) and of the link run up to the stop (20 min 40 s).
+ABC did not map the window sums of dl_cpr_bps, one module of 477,514 generic gates for 256 channels of 17 bits, with either script, so dl_cpr has no netlist. They would have to become a part of their own, or be split by symbol. The runs of dl_sincos and dl_derotate and the link with dl_cpr_bps as a black box (`SYN_REUSE_PARTS=1 make synth-cpr-parts`) were queued behind the other runs when this release was made.
 
 The cross-lane structures at full size are given in the following table.
 
 | Structure                                   | Cells                                                | Worst slack (ps) | Failing endpoints | Wall time  | Peak memory  | Target                                   |
-|---------------------------------------------|------------------------------------------------------|------------------|-------------------|------------|--------------|-------------------------------------------|
+|---------------------------------------------|------------------------------------------------------|------------------|-------------------|------------|--------------|------------------------------------------|
 | dl_frame_slip, 32 lanes                     | 36,726                                               | -209             | 627               | 5 min 23 s | 738 MB       | `make synth-frame_slip SYN_BUILD=full`   |
 | dl_cpr_min, 32 symbols                      | stopped at the 10 min limit in coarse synthesis      |                  |                   | 10 min     | about 0.4 GB | `make synth-cpr_min SYN_BUILD=full`      |
 | dl_cpr_unwrap, 32 symbols                   | 6,305                                                | +1,702           | 0                 | 40 s       | 205 MB       | `make synth-cpr_unwrap SYN_BUILD=full`   |
