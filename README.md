@@ -163,7 +163,7 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | 129 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 8 failed as listed (KI-2, KI-50, KI-51, KI-60, KI-71, KI-232, KI-286), in `make coverage` of `.ci/run` on a clean clone | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, while it still held a split of dl_cpr that was then taken back out: 128 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51 twice, KI-60, KI-71). `unit_cpr` and `unit_cpr_ungated` stopped at the 900 s limit of a test while the split compiled, and `top_rate_limit_foe` stopped at that limit after every check had passed, with a mutant run started beside it. On this RTL `unit_cpr` and `unit_cpr_ungated` pass with coverage on in 383 and 377 s, by hand. The run stopped before the coverage report and the mutants | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
@@ -186,8 +186,8 @@ again.
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
-| Coverage | 99.0 % of lines, 92.7 % of branches and 86.8 % of toggles over the RTL, 121 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, same run | `make coverage` |
-| Mutants | 84 rows, all in CI: 71 killed and 13 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). M19, M37 and M86 were run with `scripts/run_mutants.py --only` on this tree. M86 was killed by `top_frame_relock` (lock 4,128 cycles after the structure change, bound 4,000) in 43 minutes, nearly all of it the build of the reduced top-level testbench at `JOBS=2` on a shared machine. M27, M84 and M94 were run again with `--only` after their rows changed, and M93 had its proof run on its own. The other rows are the results of earlier runs on the merged tree, and the whole table has not yet been run in one pass on this tree. Deliberate test bugs, each applied to a copy | `make mutants` |
+| Coverage | 99.0 % of lines, 92.7 % of branches and 86.8 % of toggles over the RTL, 121 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, in the clean-clone run of the tree before this release's monitor, sink and mutant changes | `make coverage` |
+| Mutants | 84 rows, all in CI: 71 killed and 13 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). M19, M37 and M86 were run with `scripts/run_mutants.py --only` on this tree. M86 was killed by `top_frame_relock` (lock 4,128 cycles after the structure change, bound 4,000) in 43 minutes, nearly all of it the build of the reduced top-level testbench at `JOBS=2` on a shared machine. M27, M84 and M94 were run again with `--only` after their rows changed, and M93 had its proof run on its own. The other rows are the results of earlier runs on the merged tree, and the whole table has not yet been run in one pass on this tree. A `make mutants` run on this tree was stopped for time after 42 rows, 32 killed and 10 proved. Deliberate test bugs, each applied to a copy | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
 
