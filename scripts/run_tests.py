@@ -110,7 +110,10 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--kind", default="")
-    parser.add_argument("--timeout", type=int, default=900)
+    # A guard against a hung process only; each test's own cycle watchdog is
+    # the check. top_rate_limit_foe takes about 680 s with coverage on an idle
+    # host, so 900 s left no room for a loaded one.
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--tidy", action="store_true", help="delete large recordings after each test")
     args = parser.parse_args()
 

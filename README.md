@@ -163,7 +163,7 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, while it still held a split of dl_cpr that was then taken back out: 128 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51 twice, KI-60, KI-71). `unit_cpr` and `unit_cpr_ungated` stopped at the 900 s limit of a test while the split compiled, and `top_rate_limit_foe` stopped at that limit after every check had passed, with a mutant run started beside it. On this RTL `unit_cpr` and `unit_cpr_ungated` pass with coverage on in 383 and 377 s, by hand. The run stopped before the coverage report and the mutants | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, while it still held a split of dl_cpr that was then taken back out: 128 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51 twice, KI-60, KI-71). `unit_cpr` and `unit_cpr_ungated` stopped at the 900 s limit of a test while the split compiled, and `top_rate_limit_foe` stopped at that limit after every check had passed, with a mutant run started beside it. It takes 677 s with coverage on an idle host, so the limit is now 1,800 s. On this RTL `unit_cpr` and `unit_cpr_ungated` pass with coverage on in 383 and 377 s, by hand. The run stopped before the coverage report and the mutants | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
