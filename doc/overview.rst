@@ -123,12 +123,16 @@ Block stepping makes every loop close after a fixed number of blocks. The
 block output is therefore a function of the input block sequence, the cycle
 pattern of input gaps only where it changes the elastic buffer fill (slips),
 the FEC backpressure only where it changes the output FIFO fill (drops), the
-register writes, and the block at which each write took effect. The bit-true
-model depends on this. Two rules keep it so.
+register writes, and the block at which each write took effect. During
+acquisition it also depends on the step in which dl_mon first sees AGC
+settling, unless the ACQ_AGC dwell decides the exit, and on the cycles of the
+alignment-shift handshakes of dl_frame. The bit-true model depends on this.
+Two rules keep it so.
 
 1. Information from the sample domain to the symbol domain travels as
    sideband of the symbol block it belongs to (slips, the shift tag, the AGC
-   gain and the timing lock metric).
+   gain and the timing lock metric). The one exception is ``agc_settled``,
+   which dl_mon samples as a level in its step.
 2. A request from the symbol domain to the sample domain names the symbol block
    at which it takes effect, a target sequence number at least ``K`` blocks
    ahead of the requester's own block. The gearbox applies it when it forms
@@ -175,11 +179,11 @@ cycle. The following table gives the latencies (``dl_pkg`` constants
      - 9
      - 9
    * - dl_mimo
-     - 12
-     - 12
+     - 6
+     - 5
    * - dl_foe
-     - 8
-     - 8
+     - 4
+     - 4
    * - dl_cpr (lookahead of 32 symbols)
      - 28
      - 35
@@ -190,14 +194,14 @@ cycle. The following table gives the latencies (``dl_pkg`` constants
      - 12
      - 12
    * - Total
-     - 97
-     - 132
+     - 87
+     - 121
    * - dl_err (update path only)
      - 6
      - 6
    * - dl_grad (update path only)
-     - 10
-     - 10
+     - 8
+     - 6
 
 The lookahead of dl_cpr and the segment buffer of dl_frame are fixed in symbols,
 so they are longer in blocks in the reduced build. The latency from an input

@@ -72,7 +72,8 @@ The sideband signals of a beat are listed in the following table.
    * - ``m_axis_tuser[1]``
      - Discontinuity: data was lost before this beat (a reset, a stop or a
        dropped beat). Set on the first beat of the first superframe after it,
-       and on the closing beat that follows a dropped beat
+       and on the closing beat that follows a dropped beat. It may be set on
+       the closing beat that a datapath reset writes
    * - ``m_axis_tuser[2]``
      - Abort: the superframe is incomplete. Only with ``m_axis_tlast``
    * - ``m_axis_tuser[3]``

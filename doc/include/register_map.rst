@@ -52,7 +52,7 @@ in the full build and 8 in the reduced build.
    "0x048", "IQ_PHASE", "RW", "IQ phase override (shadowed)"
    "0x04C", "SKEW", "RW", "X/Y skew (shadowed)"
    "0x050", "AGC_TARGET", "RW", "AGC power target (shadowed)"
-   "0x054", "TED_SPS", "RW", "Nominal samples per symbol (shadowed)"
+   "0x054", "TED_SPS", "RW", "Nominal samples per symbol, 1.98 to 2.50 (shadowed)"
    "0x058", "TED_LOOP", "RW", "Timing loop gains (shadowed)"
    "0x05C", "EQ_CTRL", "RW", "Format, taps, positions, step (shadowed)"
    "0x060", "EQ_LEAK", "RW", "Tap leakage (shadowed)"

@@ -208,6 +208,9 @@ The other settings change the processing of the blocks from their target on
 and keep lock, provided that the link still closes with them (for example a
 step shift inside the stable range of the Equalizer specification).
 
+The block does not number superframes, so software agrees the switching
+superframe with the transmitter and learns its block from COMMIT_SEQ.
+
 Datapath Reset
 --------------
 
@@ -221,7 +224,7 @@ the cycle after it falls, dl_csr does the following:
   This includes ``pilot_bank``, so a bank swap goes with the rest of its
   commit.
 * ``cfg_if.pend``, ``cfg_if.smp_pend`` and STATUS.COMMIT_WAIT are cleared.
-  COMMIT_SEQ is kept.
+  COMMIT_SEQ is kept. ERR_STATUS.COMMIT_DONE is not set.
 * A pending snapshot is cancelled and sets ERR_STATUS.SNAP_CANCEL, and a
   pending tap load is cancelled and sets ERR_STATUS.LOAD_CANCEL.
 

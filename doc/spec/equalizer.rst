@@ -809,7 +809,7 @@ The recommended settings are given in the following table for both builds.
    * - Acquisition and every run without fast rotation
      - 11
      - The reduced-build top-level tests of ``make test`` pass on stimulus
-       seeds 1 to 4 (D = 60). At mu = 13 the loop is too slow and three of
+       seeds 1 to 4 (D = 56). At mu = 13 the loop is too slow and three of
        them fail on seed 1.
    * - Tracking up to 100 krad/s
      - 10
