@@ -59,18 +59,22 @@ module dl_csr_sva
   // ===========================================================================
   // Commit
   // ===========================================================================
+  // rst_n has no minimum length, so a check that looks back one cycle also
+  // requires $past(rst_n). After a one-cycle reset the sampled history still
+  // holds the values from before it.
+
   // The committed set changes only at a commit or under the datapath reset
   a_cfg_stable :
-  assert property (!$past(dp_hold) && !$rose(pend) |-> $stable(cfg));
+  assert property ($past(rst_n) && !$past(dp_hold) && !$rose(pend) |-> $stable(cfg));
 
   // Every commit lands at least LEAD_K blocks after the last released block
   a_target_lead :
-  assert property ($rose(pend) |-> seq_ge(commit_target, $past(rel) + seq_t'(LEAD_K)));
+  assert property ($past(rst_n) && $rose(pend) |-> seq_ge(commit_target, $past(rel) + seq_t'(LEAD_K)));
 
   a_wait_excl :
   assert property (waiting |-> !pend && !smp_pend);
   a_hold_cfg :
-  assert property ($past(dp_hold) |-> cfg == $past(shadow));
+  assert property ($past(rst_n) && $past(dp_hold) |-> cfg == $past(shadow));
   a_hold_clear :
   assert property (dp_hold |=> !pend && !smp_pend && !waiting);
 
@@ -81,19 +85,19 @@ module dl_csr_sva
   assign demap_hit = demap_step && (demap_seq == commit_target);
 
   a_apply_shadow :
-  assert property ($rose(pend) |-> cfg == $past(shadow) && commit_seq == commit_target);
+  assert property ($past(rst_n) && $rose(pend) |-> cfg == $past(shadow) && commit_seq == commit_target);
   a_target_free :
-  assert property ($rose(pend) && !$past(sf_valid) |-> commit_target == $past(lead));
+  assert property ($past(rst_n) && $rose(pend) && !$past(sf_valid) |-> commit_target == $past(lead));
   a_target_held :
-  assert property (pend && $past(pend) |-> $stable(commit_target));
+  assert property ($past(rst_n) && pend && $past(pend) |-> $stable(commit_target));
   a_commit_single :
   assert property (commit_go |-> !pend && !smp_pend && !waiting);
   a_wait_source :
-  assert property ($rose(waiting) |-> $past(commit_go));
+  assert property ($past(rst_n) && $rose(waiting) |-> $past(commit_go));
 
   // pend clears exactly one cycle after the target block passes dl_demap
   a_pend_clear :
-  assert property ($fell(pend) && !$past(dp_hold) |-> $past(demap_hit));
+  assert property ($past(rst_n) && $fell(pend) && !$past(dp_hold) |-> $past(demap_hit));
   a_pend_done :
   assert property (pend && demap_hit && !dp_hold |=> !pend);
 
@@ -118,16 +122,17 @@ module dl_csr_sva
   a_snap_held :
   assert property (snap_pend && !snap_done && !snap_cancel |=> snap_pend && $stable(snap_req_seq));
   a_load_stable :
-  assert property (load_pend && $past(load_pend) |-> $stable(load_taps));
+  assert property ($past(rst_n) && load_pend && $past(load_pend) |-> $stable(load_taps));
   a_load_target :
-  assert property (load_pend && $past(load_pend) |-> $stable(load_req_seq));
+  assert property ($past(rst_n) && load_pend && $past(load_pend) |-> $stable(load_req_seq));
 
   // ===========================================================================
   // Pilot banks
   // ===========================================================================
   // The bank in use never changes under an APB write
   a_active_bank :
-  assert property ($stable(cfg.pilot_bank) |-> $stable(cfg.pilot_bank ? banks[1] : banks[0]));
+  assert property ($past(rst_n) && $stable(cfg.pilot_bank) |->
+      $stable(cfg.pilot_bank ? banks[1] : banks[0]));
 
 endmodule
 

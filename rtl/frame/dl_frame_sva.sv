@@ -93,7 +93,7 @@ module dl_frame_sva
   // Mapping
   // ===========================================================================
   a_map_steady :
-  assert property (map_valid && $past(
+  assert property ($past(rst_n) && map_valid && $past(
       map_valid
   ) |-> $stable(
       map_target
@@ -166,7 +166,7 @@ module dl_frame_sva
     end
 
     a_slip_at_pilot :
-    assert property (slip[o] |-> $past(in_step && pilot_any[o]));
+    assert property ($past(rst_n) && slip[o] |-> $past(in_step && pilot_any[o]));
 
     // Every pilot of a decided block has a decision slot
     a_slip_slots :

@@ -191,7 +191,7 @@ module dl_grad_sva
 
     always_ff @(posedge clk) begin
       operands_q <= operands;
-      unused_q   <= !lane_used[n];
+      unused_q   <= rst_n && !lane_used[n];
     end
 
     a_lane_held :

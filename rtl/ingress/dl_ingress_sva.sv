@@ -96,7 +96,7 @@ module dl_ingress_sva
   cover property (@(posedge clk) disable iff (!rst_n) step && zone_skip);
 
   c_settled :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(settled));
+  cover property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(settled));
 
 endmodule
 

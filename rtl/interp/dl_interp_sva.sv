@@ -139,10 +139,10 @@ module dl_interp_sva
   assert property (!(frame_hit && eq_hit));
 
   a_frame_done_after_hit :
-  assert property (frame_done |-> $past(frame_hit));
+  assert property ($past(rst_n) && frame_done |-> $past(frame_hit));
 
   a_eq_done_after_hit :
-  assert property (eq_done |-> $past(eq_hit));
+  assert property ($past(rst_n) && eq_done |-> $past(eq_hit));
 
   a_frame_pulse :
   assert property ((frame_done || frame_reject) |=> !(frame_done || frame_reject));
@@ -158,7 +158,7 @@ module dl_interp_sva
 
   // Requesters hold target and direction until the answer
   a_frame_stable :
-  assert property ((frame_req && $past(
+  assert property (($past(rst_n) && frame_req && $past(
       frame_req
   ) && !$past(
       frame_done || frame_reject
@@ -169,7 +169,7 @@ module dl_interp_sva
   )));
 
   a_eq_stable :
-  assert property ((eq_req && $past(
+  assert property (($past(rst_n) && eq_req && $past(
       eq_req
   ) && !$past(
       eq_done || eq_reject

@@ -1148,6 +1148,49 @@ module tb_csr;
     apply_by_reset();
   endtask
 
+  // rst_n low for exactly one cycle with a released set, an open commit and
+  // a pending load
+  task automatic test_short_reset();
+    logic [31:0] data;
+    logic        err;
+
+    form.rel_valid = 1'b1;
+    form.rel_seq   = 16'd300;
+    stat.sf_valid  = 1'b0;
+    wr_ok(12'h050, 32'h0000_2345);
+    wr_ok(12'h008, 32'h2);
+    wr_ok(12'h008, 32'h0);
+    wait_cycles(3);
+    check(cfg_if.cfg.agc_target == 16'h2345, "set released before the short reset");
+
+    wr_ok(12'h050, 32'h0000_3456);
+    wr_ok(12'h008, 32'h1);
+    wr_ok(12'h20C, 32'h0000_0400);
+    wr_ok(12'h200, 32'h0000_0202);
+    check(cfg_if.pend && tap.load_req, "commit and load open before the short reset");
+
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk);
+      form.rel_seq    = form.rel_seq + 16'd1;
+      stat.demap_step = 1'b1;
+      stat.demap_seq  = form.rel_seq - 16'd20;
+    end
+    @(negedge clk);
+    stat.demap_step = 1'b0;
+
+    // Single-cycle reset
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(4);
+    check(!cfg_if.pend && !cfg_if.smp_pend && !tap.load_req, "short reset clears the requests");
+    check(cfg_if.cfg.agc_target == 16'h1000, "short reset restores the committed set");
+    rd_expect(12'h000, 32'h444C_0001, "ID after the short reset");
+    rd(12'h018, data, err);
+    check(!err && data[20] == 1'b0, "no commit reported after the short reset");
+    form.rel_valid = 1'b0;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1174,6 +1217,7 @@ module tb_csr;
     test_acquisition();
     test_estimator();
     test_snr_floor();
+    test_short_reset();
 
     $display("TEST tb_csr: %0d passed, %0d failed in %0d cycles", passed, failed, cycles);
     if (failed != 0) $fatal(1, "tb_csr failed");
