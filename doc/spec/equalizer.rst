@@ -149,8 +149,9 @@ The coefficient interface carries the signals in the following table.
      - Use
    * - ``load``
      - grad to mimo
-     - ``tag`` is valid. It is 1 in step q >= D + 1, counting the first step
-       after reset as step 0.
+     - ``tag`` is valid. It is 1 in every step from step D + 1 on, counting
+       the first step after reset as step 0, and in the step after a tap
+       load (section 6.4).
    * - ``tag``
      - grad to mimo
      - Block for which ``taps`` is meant.
@@ -586,8 +587,10 @@ In step q the accumulators take their next value, and in step q + 1 the bank
 h = sat10 of those accumulators is on ``coef.taps`` with ``coef.tag`` = q + 1.
 The next value in step q is chosen in the following order of priority:
 
-1. ``tap.load_req`` = 1 and ``tap.load_target`` equals the tag formed in
-   this step (q + 1): tap load. ``tap.load_done`` pulses in the next cycle.
+1. ``tap.load_req`` = 1, block q on ``in`` is live and
+   ``tap.load_target`` = q + 1: tap load. ``tap.load_done`` pulses in the
+   next cycle, and ``coef.load`` is 1 in step q + 1 with ``coef.tag`` =
+   q + 1.
 2. ``ctl.eq_init`` = 1 in step q: centre spike.
 3. Block q on ``in`` is a landing block: the accumulators shift by two
    positions as in section 4.3. The update of this step is dropped.
@@ -600,8 +603,10 @@ The next value in step q is chosen in the following order of priority:
 6. Hold.
 
 So the update of block n is used by block n + D, and a loaded bank is used by
-block ``load_target``. The error of block n is on ``err`` in step
-n + D - LAT_GRAD. The LAT_GRAD steps to the bank are the error register
+block ``load_target``. This holds in the first D steps after reset as well,
+while the error pipeline still carries void blocks and ``coef.load`` is 0
+apart from the step after a load. The error of block n is on ``err`` in
+step n + D - LAT_GRAD. The LAT_GRAD steps to the bank are the error register
 (with the delay-line read), the products summed in groups of four lanes, the
 rest of the adder tree (no stage in the reduced build, two in the full
 build), the recombination, the normalization, the scaling and the
@@ -621,8 +626,8 @@ E(m) = re(h)² + im(h)²::
    over   = |d| > 16·centroid_thresh
 
 A persistence count (8 bits, saturating, reset 0) is updated per evaluation:
-0 when ``coef.load`` was 0 for the bank, ``centroid_en`` = 0, a hold is active
-or ``over`` = 0; otherwise count + 1 when the count is not 0 and the last
+0 when the bank was on ``coef.taps`` before step D + 1, ``centroid_en`` = 0, a
+hold is active or ``over`` = 0; otherwise count + 1 when the count is not 0 and the last
 counted evaluation had the same sign of d, else 1.
 When the new count reaches ``centroid_persist``, no request is outstanding and
 no hold is active, dl_grad raises ``shift.req`` with:
@@ -686,9 +691,9 @@ So m_r reads the on-time sample of the X input, as the main tap c does
 (section 4.2), and a mirror about it keeps Y on the symbol centres.
 
 **Decision.** The decision register of the evaluation of tag t updates in
-step t + 8. A persistence count (3 bits, reset 0) is set to 0 when
-``coef.load`` was 0 for the bank, ``sing_en`` = 0, the guard is holding or
-``low`` = 0, and is incremented otherwise. When the new count reaches
+step t + 8. A persistence count (3 bits, reset 0) is set to 0 when the bank
+was on ``coef.taps`` before step D + 1, ``sing_en`` = 0, the guard is holding
+or ``low`` = 0, and is incremented otherwise. When the new count reaches
 SING_PERSIST = 4, the guard decides a rebuild with:
 
 * the rebuild block R = t + 10, the bank of which is the first with the
