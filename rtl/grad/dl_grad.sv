@@ -258,6 +258,7 @@ module dl_grad
   logic      [TAP_IDX_W-1:0]               acc_taps;
   logic                                    landing;
   logic                                    load_hit;
+  seq_t                                    load_tag;
   logic                                    discard_live;
   seq_t                                    discard_target;
   logic                                    discard;
@@ -276,7 +277,12 @@ module dl_grad
 
   assign tag_next = upd_seq + seq_t'(UPD_DELAY);
   assign landing = in.sb.live && (in.sb.shift != SHIFT_NONE) && in.sb.shift_taps;
-  assign load_hit = tap.load_req && (tap.load_target == tag_next);
+  assign load_tag = in.sb.seq + 1'b1;
+
+  // The load takes its tag from the block on in, because upd_seq holds 0
+  // while void blocks fill the error pipeline after reset.
+  assign load_hit = tap.load_req && in.sb.live && (tap.load_target == load_tag);
+
   assign discard = discard_live && seq_ge(
       tag_next, discard_target
   ) && !seq_ge(
@@ -467,8 +473,24 @@ module dl_grad
   logic  [          1:0][MAX_TAPS-1:0][2*TAP_W:0] held_energy;
   logic  [TAP_IDX_W-1:0]                          sing_ref;
 
-  assign coef.load = tag_valid;
-  assign coef.tag  = tag;
+  // Bank offered to dl_mimo
+  logic load_made;
+  seq_t load_made_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_made     <= 1'b0;
+      load_made_tag <= '0;
+    end else if (in.step) begin
+      load_made     <= load_hit;
+      load_made_tag <= load_tag;
+    end
+  end
+
+  // A load before the schedule fills is offered on its own tag. The
+  // centroid and singularity evaluations still wait for tag_valid.
+  assign coef.load = tag_valid || load_made;
+  assign coef.tag  = load_made ? load_made_tag : tag;
   assign coef.taps = bank;
 
   // ===========================================================================

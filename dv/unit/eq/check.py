@@ -301,6 +301,7 @@ def replay(model, seg, number, tally):
     requests = []
     snaps = []
     loads = 0
+    loaded_for = set()
     landings = 0
     count_state = 0
     last_behind = 0
@@ -314,7 +315,8 @@ def replay(model, seg, number, tally):
         landing = blk.shift != 0 and blk.shift_taps == 1
 
         # dl_mimo active bank and output of block q
-        pick = bank[q] if (q >= D + 1 and q in bank) else active
+        offered = q >= D + 1 or q in loaded_for
+        pick = bank[q] if (offered and q in bank) else active
         active = model.shifted(pick, blk.shift) if landing else pick.copy()
         actives[q] = active
         outputs[q] = model.mimo(wins[q], active, cfg_at(q)["num_taps"])
@@ -338,6 +340,7 @@ def replay(model, seg, number, tally):
         if blk.load_req and blk.load_target == q + 1:
             acc = np.stack([blk.load_taps[0] << 14, blk.load_taps[1] << 14])
             loads += 1
+            loaded_for.add(q + 1)
         elif blk.eq_init:
             acc = np.zeros_like(acc)
             acc[0, 0, 0, model.centre] = 256 << 14
@@ -399,7 +402,7 @@ def replay(model, seg, number, tally):
             valid = blocks[b + edel].eq_run
             tally.check(f"{tag} err valid block {b}", blk.err_valid == valid)
             tally.check(f"{tag} err block {b}", np.array_equal(blk.err, errors[b]))
-        if q >= D + 1 and q in bank:
+        if (q >= D + 1 or q in loaded_for) and q in bank:
             tally.check(f"{tag} coef load step {q}", blk.coef_load == 1 and blk.coef_tag == q)
             tally.check(f"{tag} coef taps tag {q}", np.array_equal(blk.coef, bank[q]))
         if q >= 1 and q - 1 in actives:

@@ -424,14 +424,16 @@ module tb_eq;
         if (step_index == seg.commit_target[c] + UPD_DELAY + 16) cfg_link.pend = 1'b0;
       end
 
+      // Requests 40 blocks ahead, or with the first block for an early target
       for (int s = 0; s < 3; s++) begin
-        if (step_index == seg.snap_at[s] - 40) begin
+        if (seg.snap_at[s] >= 0 && step_index == ((seg.snap_at[s] > 40) ? seg.snap_at[s] - 40 : 0))
+        begin
           tap_link.snap_req    = 1'b1;
           tap_link.snap_target = seq_t'(seg.snap_at[s]);
         end
       end
 
-      if (step_index == seg.load_at - 40) begin
+      if (seg.load_at >= 0 && step_index == ((seg.load_at > 40) ? seg.load_at - 40 : 0)) begin
         tap_link.load_req    = 1'b1;
         tap_link.load_target = seq_t'(seg.load_at);
       end
@@ -465,6 +467,11 @@ module tb_eq;
   string    outdir;
   segment_t seg;
   int       shifts_seen;
+  int       loads_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && tap_link.load_done) loads_seen++;
+  end
 
   always @(posedge clk) begin
     if (rst_n && stat_link.cent_shift) shifts_seen++;
@@ -616,6 +623,28 @@ module tb_eq;
     rail_seen         = 0;
     run_segment(seg);
     check("outputs at the negative rail", rail_seen > 20);
+
+    // Loads inside the first D blocks after reset, requested with the first
+    // block, one well before D and one at D
+    for (int k = 0; k < 2; k++) begin
+      seg               = '{default: 0};
+      seg.length        = 400;
+      seg.noise         = 6;
+      seg.cfg           = equalizer_cfg(MAX_TAPS, FULL ? 8 : 4, 12, 0, 0, 0, 0);
+      seg.run_from      = 150;
+      seg.run_off_from  = 1 << 30;
+      seg.init_at       = -1;
+      seg.commit_at     = '{-1, -1};
+      seg.commit_target = '{-1000, -1000};
+      seg.load_at       = (k == 0) ? 20 : UPD_DELAY;
+      seg.snap_at       = '{seg.load_at - 1, seg.load_at + 60, 350};
+      seg.drop_at       = -1000;
+      seg.repeat_at     = -1000;
+      seg.gap_percent   = 0;
+      loads_seen        = 0;
+      run_segment(seg);
+      check($sformatf("early load at %0d made once", seg.load_at), loads_seen == 1);
+    end
 
     $fclose(log_file);
     $display("TEST tb_eq: %0d passed, %0d failed", passed, failed);
