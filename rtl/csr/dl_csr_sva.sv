@@ -69,7 +69,13 @@ module dl_csr_sva
 
   // Every commit lands at least LEAD_K blocks after the last released block
   a_target_lead :
-  assert property ($past(rst_n) && $rose(pend) |-> seq_ge(commit_target, $past(rel) + seq_t'(LEAD_K)));
+  assert property ($past(
+      rst_n
+  ) && $rose(
+      pend
+  ) |-> seq_ge(
+      commit_target, $past(rel) + seq_t'(LEAD_K)
+  ));
 
   a_wait_excl :
   assert property (waiting |-> !pend && !smp_pend);
@@ -85,9 +91,23 @@ module dl_csr_sva
   assign demap_hit = demap_step && (demap_seq == commit_target);
 
   a_apply_shadow :
-  assert property ($past(rst_n) && $rose(pend) |-> cfg == $past(shadow) && commit_seq == commit_target);
+  assert property ($past(
+      rst_n
+  ) && $rose(
+      pend
+  ) |-> cfg == $past(
+      shadow
+  ) && commit_seq == commit_target);
   a_target_free :
-  assert property ($past(rst_n) && $rose(pend) && !$past(sf_valid) |-> commit_target == $past(lead));
+  assert property ($past(
+      rst_n
+  ) && $rose(
+      pend
+  ) && !$past(
+      sf_valid
+  ) |-> commit_target == $past(
+      lead
+  ));
   a_target_held :
   assert property ($past(rst_n) && pend && $past(pend) |-> $stable(commit_target));
   a_commit_single :
@@ -131,8 +151,13 @@ module dl_csr_sva
   // ===========================================================================
   // The bank in use never changes under an APB write
   a_active_bank :
-  assert property ($past(rst_n) && $stable(cfg.pilot_bank) |->
-      $stable(cfg.pilot_bank ? banks[1] : banks[0]));
+  assert property ($past(
+      rst_n
+  ) && $stable(
+      cfg.pilot_bank
+  ) |-> $stable(
+      cfg.pilot_bank ? banks[1] : banks[0]
+  ));
 
 endmodule
 

@@ -104,15 +104,18 @@ module dl_foe_sva
   always_ff @(posedge clk) gear_last <= gear;
 
   a_gear_rises_by_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && gear != gear_last |-> (gear == gear_last + 5'd1) || (gear == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && gear != gear_last |-> (gear == gear_last + 5'd1) || (gear == '0));
 
   // ===========================================================================
   // Superframe position counters
   // ===========================================================================
   for (genvar o = 0; o < 2; o++) begin : g_out
     a_first_in_frame :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && mapped && $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && mapped && $stable(
         length
     ) |-> LEN_W'(first[o]) < length);
 

@@ -93,7 +93,9 @@ module dl_frame_sva
   // Mapping
   // ===========================================================================
   a_map_steady :
-  assert property ($past(rst_n) && map_valid && $past(
+  assert property ($past(
+      rst_n
+  ) && map_valid && $past(
       map_valid
   ) |-> $stable(
       map_target

@@ -474,8 +474,8 @@ module dl_grad
   logic  [TAP_IDX_W-1:0]                          sing_ref;
 
   // Bank offered to dl_mimo
-  logic load_made;
-  seq_t load_made_tag;
+  logic                                           load_made;
+  seq_t                                           load_made_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

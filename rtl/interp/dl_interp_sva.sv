@@ -158,7 +158,9 @@ module dl_interp_sva
 
   // Requesters hold target and direction until the answer
   a_frame_stable :
-  assert property (($past(rst_n) && frame_req && $past(
+  assert property (($past(
+      rst_n
+  ) && frame_req && $past(
       frame_req
   ) && !$past(
       frame_done || frame_reject
@@ -169,7 +171,9 @@ module dl_interp_sva
   )));
 
   a_eq_stable :
-  assert property (($past(rst_n) && eq_req && $past(
+  assert property (($past(
+      rst_n
+  ) && eq_req && $past(
       eq_req
   ) && !$past(
       eq_done || eq_reject

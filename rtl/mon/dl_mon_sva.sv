@@ -32,7 +32,9 @@ module dl_mon_sva
   // State machine
   // ===========================================================================
   a_qam_entry :
-  assert property (disable iff (!rst_n || !dp_rst_n) $past(rst_n && dp_rst_n) && $changed(
+  assert property (disable iff (!rst_n || !dp_rst_n) $past(
+      rst_n && dp_rst_n
+  ) && $changed(
       state
   ) && (state == ACQ_RDE || state == ACQ_FOE_DA) |-> $past(
       qam
@@ -47,7 +49,9 @@ module dl_mon_sva
 
   // Error mode: CMA with QPSK, DD-LMS only in tracking
   a_err_mode_qpsk :
-  assert property (disable iff (!rst_n || !dp_rst_n) $past(rst_n && dp_rst_n) && $changed(
+  assert property (disable iff (!rst_n || !dp_rst_n) $past(
+      rst_n && dp_rst_n
+  ) && $changed(
       state
   ) && !$past(
       qam
