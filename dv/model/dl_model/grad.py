@@ -201,7 +201,7 @@ class Grad:
         rebuild = self.sing_due is not None and self.sing_due == q % SEQ_MOD
         if rebuild:
             self.sing_due = None
-        if tap.load_pending and tap.load_target == (q + 1) % SEQ_MOD:
+        if tap.load_pending and sb.live and tap.load_target == (q + 1) % SEQ_MOD:
             self.acc = np.asarray(tap.load_taps, dtype=np.int64) << 14
             self.load_done = True
         elif eq_init:
@@ -221,12 +221,15 @@ class Grad:
             else:
                 self.apply(pending[1])
 
-        # coef.load is 1 from step D + 1, counting the first step as 0
-        self.coef = ((q + 1) % SEQ_MOD, self.bank()) if self.steps >= self.delay + 1 else None
+        # coef.load is 1 from step D + 1, counting the first step as 0, and
+        # in the step after a tap load. The guards see only the banks from
+        # step D + 1 on.
+        filled = self.steps >= self.delay + 1
+        self.coef = ((q + 1) % SEQ_MOD, self.bank()) if filled or self.load_done else None
 
         # Centroid decision for the bank tagged q - 7
         self.new_request = None
-        if self.coef is not None:
+        if filled:
             self.evaluations[(q + 1) % SEQ_MOD] = self.coef[1]
         tag = (q - CENTROID_DELAY) % SEQ_MOD
         bank = self.evaluations.pop(tag, None)
@@ -234,7 +237,7 @@ class Grad:
             self._centroid(q, tag, bank)
 
         # Singularity decision for the bank tagged q - 8
-        if self.coef is not None:
+        if filled:
             self.sing_banks[(q + 1) % SEQ_MOD] = self.coef[1]
         tag = (q - SING_DELAY) % SEQ_MOD
         self._singularity(q, tag, self.sing_banks.pop(tag, None))

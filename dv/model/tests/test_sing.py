@@ -117,7 +117,7 @@ def singular_taps():
 
 
 def block(seq, shift=SHIFT_NONE):
-    return SimpleNamespace(seq=seq, shift=shift, shift_taps=int(shift != SHIFT_NONE),
+    return SimpleNamespace(seq=seq, live=1, shift=shift, shift_taps=int(shift != SHIFT_NONE),
                            dropped=np.zeros((2, 2, 2), dtype=np.int64))
 
 
@@ -242,3 +242,42 @@ def test_y_rows_hold_for_the_updates_across_the_rebuild_block():
         assert np.array_equal(out[q][2], y_after_rebuild), q
     assert not np.array_equal(out[REBUILD + D - 1][2], y_after_rebuild)
     assert not np.array_equal(out[REBUILD + D - 2][3], out[REBUILD - 1][3])
+
+
+# -----------------------------------------------------------------------------
+# Tap loads in the first D steps after reset
+# -----------------------------------------------------------------------------
+def no_init(q, tap, sb, eq_init):
+    return sb, 0
+
+
+@pytest.mark.parametrize("target", [1, 2, D // 2, D, D + 1])
+def test_early_load_is_presented_for_its_target(target):
+    out = run(D + 8, target, extra=no_init)
+    presented = [q for q, step in enumerate(out) if step[0] is not None and q < D]
+    assert presented == ([target - 1] if target <= D else [])
+    tag, bank = out[target - 1][0]
+    assert tag == target and np.array_equal(bank, singular_taps())
+    # The bank of the load is kept and presented from step D + 1 on
+    assert out[D][0][0] == D + 1 and np.array_equal(out[D][0][1], singular_taps())
+
+
+def test_no_early_load_on_a_void_block():
+    def void_first(q, tap, sb, eq_init):
+        return (replace_live(sb, 0) if q < 3 else sb), 0
+
+    out = run(D + 8, 3, extra=void_first)
+    assert all(step[0] is None for step in out[:D])
+    assert not np.array_equal(out[D][0][1], singular_taps())
+
+
+def replace_live(sb, live):
+    return SimpleNamespace(**{**vars(sb), "live": live})
+
+
+def test_guard_counts_only_banks_from_step_d_plus_one():
+    # The singular bank loaded at block 1 is first evaluated as tag D + 1
+    # in step D + 9, and the fourth count decides the rebuild
+    out = run(D + 40, 1, extra=no_init)
+    events = [q for q, step in enumerate(out) if step[1]]
+    assert events and events[0] >= D + 1 + 8 + 3
