@@ -135,7 +135,9 @@ with assertions on, and ends with a line ``TEST tb_top <name>: N passed, N
 failed``. BER is counted from the tenth superframe after tracking is reported
 (``+settle``), against the QPSK AWGN curve at Eb/N0 less 1.5 dB (``+penalty``)
 at 7 dB unless stated. A test that stops making progress is ended by a cycle watchdog
-(``+max_cycles``) as a failure. The following table lists the tests.
+(``+max_cycles``) as a failure. The rows of reset_rst, reset_dp and dr7 run
+at step shift 11, and their ``_mu13`` rows run the same tests at step shift
+13. The following table lists the tests.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -852,6 +854,15 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - dr7
      - reduced
      - Passed, model match.
+   * - reset_rst_mu13
+     - reduced
+     - Passed at step shift 13, 8 checks.
+   * - reset_dp_mu13
+     - reduced
+     - Passed at step shift 13, model match.
+   * - dr7_mu13
+     - reduced
+     - Passed at step shift 13, model match.
    * - dr1
      - reduced
      - Passed, model match. No slip over 60 superframes.
