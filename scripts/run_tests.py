@@ -6,6 +6,8 @@
 import argparse
 import concurrent.futures
 import pathlib
+import re
+import shlex
 import subprocess
 import sys
 import time
@@ -20,7 +22,7 @@ def parse_list(path, kind_filter):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
-        fields = line.split()
+        fields = shlex.split(line)
         if len(fields) < 4:
             sys.exit(f"{path}:{line_number}: expected 'name kind arg expect [plusargs]'")
         name, kind, arg, expect = fields[:4]
@@ -28,10 +30,80 @@ def parse_list(path, kind_filter):
             sys.exit(f"{path}:{line_number}: expect must be 'pass' or a KI-<n> reference")
         if kind not in ("unit", "top", "pytest", "formal"):
             sys.exit(f"{path}:{line_number}: unknown kind {kind}")
+        extra = [f for f in fields[4:] if not f.startswith("fails=")]
+        fails = [f[len("fails="):] for f in fields[4:] if f.startswith("fails=")]
+        if fails and not expect.startswith("KI-"):
+            sys.exit(f"{path}:{line_number}: fails= belongs to a known-failure row")
         if kind_filter and kind != kind_filter:
             continue
-        tests.append(dict(name=name, kind=kind, arg=arg, expect=expect, extra=fields[4:]))
+        tests.append(dict(name=name, kind=kind, arg=arg, expect=expect, extra=extra,
+                          fails=fails[0] if fails else ""))
     return tests
+
+
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+# A known-failure row fails as listed only when it built, ran to its end and
+# every failing check in its log is the one named by its fails= pattern. The
+# closing $fatal of a testbench with failed checks, and the $stop that
+# Verilator prints after it, are not failures of their own.
+FAILURE_LINE = re.compile(r"^FAIL|^(\[\d+\] )?%(Error|Fatal)")
+CLOSING_LINE = re.compile(r"^(\[\d+\] )?%Fatal: .*: tb_\w+( \w+)? failed$|^%Error: .*: Verilog \$stop$")
+
+
+def known_failure(test, log):
+    if not test["fails"]:
+        return False, "no fails= pattern recorded for this known failure"
+    try:
+        lines = pathlib.Path(log).read_text(errors="replace").splitlines()
+    except OSError:
+        return False, "no log"
+    pattern = re.compile(test["fails"])
+    expected = [line for line in lines if pattern.search(line)]
+    other = [line for line in lines if FAILURE_LINE.match(line) and not pattern.search(line)
+             and not CLOSING_LINE.match(line)]
+    if not expected:
+        return False, f"log does not show the listed failure /{test['fails']}/"
+    if other:
+        return False, f"failed otherwise: {other[0][:120]}"
+    return True, ""
+
+
+# -----------------------------------------------------------------------------
+# Scheduling
+# -----------------------------------------------------------------------------
+# Longest first, so that no single row forms the tail. A top-level row costs
+# its cycle limit, twice over when the model replays it, and a unit row the
+# size of the sources that it compiles.
+def plusarg(test, name, default):
+    for item in test["extra"]:
+        if item.startswith(f"+{name}="):
+            return int(item.split("=", 1)[1])
+    return default
+
+
+def source_bytes(file_list, seen=None):
+    seen = set() if seen is None else seen
+    total = 0
+    for line in (ROOT / file_list).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            total += source_bytes(line[3:].strip(), seen)
+        elif line and not line.startswith(("+", "-", "//")) and line not in seen:
+            seen.add(line)
+            path = ROOT / line
+            total += path.stat().st_size if path.exists() else 0
+    return total
+
+
+def weight(test):
+    if test["kind"] == "top":
+        cycles = plusarg(test, "max_cycles", 200000)
+        return cycles * (2 if plusarg(test, "model", 1) else 1)
+    if test["kind"] == "unit":
+        return source_bytes(f"dv/unit/{test['arg']}/tb.f")
+    return 0
 
 
 def command_for(test, build):
@@ -129,32 +201,49 @@ def main():
             passed += 1
             label = "PASS" if test["expect"] == "pass" else f"PASS        (listed as {test['expect']})"
             print(f"{label:<11} {test['name']} ({seconds:.0f} s)", flush=True)
-        elif test["expect"] == "pass":
-            failed += 1
-            print(f"FAIL        {test['name']} ({reason}, {seconds:.0f} s, log {log})", flush=True)
-        else:
-            known += 1
-            print(f"KNOWN-FAIL  {test['name']} ({test['expect']}, {reason}, {seconds:.0f} s)", flush=True)
+            return
+        if test["expect"] != "pass" and reason.startswith("exit "):
+            listed, reason = known_failure(test, log)
+            if listed:
+                known += 1
+                print(f"KNOWN-FAIL  {test['name']} ({test['expect']}, {seconds:.0f} s)", flush=True)
+                return
+        failed += 1
+        print(f"FAIL        {test['name']} ({reason}, {seconds:.0f} s, log {log})", flush=True)
 
     def compile_top(build_name):
         step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build} JOBS={args.jobs}",
                               shell=True, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-        return step.returncode == 0
+        return build_name, step.returncode == 0
 
-    def run_top(test, build_future):
-        if not build_future.result():
-            return test, False, "top-level testbench did not compile", 0.0, "-"
-        return run_one(test, args.build, args.timeout, args.tidy)
-
-    # Top-level testbenches compile while the unit tests run
+    # Top-level testbenches compile first and their rows start once the
+    # build is there. Rows then go longest first, top-level rows ahead of the
+    # rest because their build has already held them back.
+    top_builds = sorted({t["arg"] for t in tests if t["kind"] == "top"})
+    pending = sorted(tests, key=lambda t: (t["kind"] == "top", weight(t)), reverse=True)
+    built = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        builds = {b: pool.submit(compile_top, b)
-                  for b in sorted({t["arg"] for t in tests if t["kind"] == "top"})}
-        jobs = [pool.submit(run_one, t, args.build, args.timeout, args.tidy)
-                for t in tests if t["kind"] != "top"]
-        jobs += [pool.submit(run_top, t, builds[t["arg"]]) for t in tests if t["kind"] == "top"]
-        for job in concurrent.futures.as_completed(jobs):
-            report(*job.result())
+        running = {pool.submit(compile_top, b): None for b in top_builds}
+        while pending or running:
+            for test in [t for t in pending if t["kind"] == "top" and built.get(t["arg"]) is False]:
+                pending.remove(test)
+                report(test, False, "top-level testbench did not compile", 0.0, "-")
+            while pending and len(running) < args.jobs:
+                ready = [t for t in pending if t["kind"] != "top" or built.get(t["arg"])]
+                if not ready:
+                    break
+                pending.remove(ready[0])
+                running[pool.submit(run_one, ready[0], args.build, args.timeout, args.tidy)] = ready[0]
+            if not running:
+                continue
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                test = running.pop(job)
+                if test is None:
+                    name, ok = job.result()
+                    built[name] = ok
+                else:
+                    report(*job.result())
 
     print(f"known failures listed in doc/known_issues.rst: {known}")
     print(f"{passed} passed, {failed} failed")
