@@ -25,6 +25,22 @@ VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initia
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# Verilator's generated makefiles prefix every compile with OBJCACHE. The
+# mutant copies differ from each other in one statement, so their objects are
+# looked up with the copy's own path left out of the hash. Without ccache the
+# builds run uncached and give the same results.
+CCACHE     ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE         := $(CCACHE)
+export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR   ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # COVERAGE=1 instruments every simulation build, and each run leaves its
 # coverage.dat beside its log for make coverage-report
 COVERAGE   ?= 0

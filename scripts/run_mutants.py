@@ -36,7 +36,7 @@ def read_table(path):
     return rows
 
 
-def commands(test, build, root):
+def commands(test, build, root, top_jobs=2):
     # unit:<bench> or top:<name in dv/tests.txt>, built once and then started
     kind, name = test.split(":")
     if kind == "unit":
@@ -52,12 +52,19 @@ def commands(test, build, root):
         return build_cmd, run_cmd
     if kind == "top":
         entry = next(t for t in run_tests.parse_list(ROOT / "dv" / "tests.txt", "top") if t["name"] == name)
-        build_cmd = f"make --no-print-directory top-build-{entry['arg']} BUILD={build} JOBS=2"
+        build_cmd = f"make --no-print-directory top-build-{entry['arg']} BUILD={build} JOBS={top_jobs}"
         return build_cmd, run_tests.top_command(entry, build, root)
     raise ValueError(f"unknown test reference {test}")
 
 
-def run_row(row, build_root, timeout):
+def row_weight(row):
+    kind, name = row["test"].split(":")
+    if kind == "top":
+        return (1, 0)
+    return (0, run_tests.source_bytes(f"dv/unit/{name}/tb.f"))
+
+
+def run_row(row, build_root, timeout, top_jobs):
     work = build_root / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -82,7 +89,7 @@ def run_row(row, build_root, timeout):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    build_cmd, run_cmd = commands(row["test"], work / "build", work)
+    build_cmd, run_cmd = commands(row["test"], work / "build", work, top_jobs)
     log = open(work / "mutant.log", "w")
     built = subprocess.run(build_cmd, shell=True, cwd=work, stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
@@ -149,11 +156,24 @@ def main():
     build_root = (ROOT / args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
 
+    # Compiler cache
+    if os.environ.get("OBJCACHE"):
+        os.environ.setdefault("CCACHE_DIR", str(build_root / "ccache"))
+        os.environ["CCACHE_BASEDIR"] = str(build_root)
+        print(f"compiler cache: {os.environ['OBJCACHE']} in {os.environ['CCACHE_DIR']}", flush=True)
+    else:
+        print("compiler cache: none, every mutant compiles from scratch", flush=True)
+
+    # A top-level row builds the whole reduced design, so it starts first and
+    # with every job, and the unit rows follow largest testbench first
+    selected.sort(key=row_weight, reverse=True)
+    top_jobs = max(2, args.jobs)
+
     # Only a survivor can be proved, waived or listed, and a row that cannot
     # run (no build, line gone, wall-clock limit) always fails
     killed = equivalent = not_killed = waived = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, r, build_root, args.timeout) for r in selected]
+        futures = [pool.submit(run_row, r, build_root, args.timeout, top_jobs) for r in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, note = future.result()
             resolution = row.get("resolution", "")
