@@ -653,6 +653,19 @@ of over 100,000 lines. Each test then runs as follows, from the build folder.
 ``+model=0`` skips the bit-true model comparison, and the log says so. Where
 ``dv/model/compare.py`` is missing the test fails.
 
+``scripts/run_tests.py`` runs the rows of ``dv/tests.txt``. The top-level
+builds start first, and each top-level row starts once its build is there.
+The rows then go longest first, the top-level rows by their cycle limit
+(twice that when the model replays them) and the unit rows by the size of
+the sources that they compile. A row whose expected outcome is KI-<n> also
+carries ``fails="<regex>"``, the failed check that its log must show. It is
+counted as a known failure only when its testbench built, the run ended
+inside the wall-clock limit and every ``FAIL`` line, ``%Error`` and
+``%Fatal`` of its log matches the pattern, apart from the closing ``$fatal``
+of the testbench. Any other outcome fails the row. A known-failure row
+without a pattern also fails, which holds for the full-build rows of
+``dv/targets.txt`` until their failing checks are recorded.
+
 Coverage
 --------
 
@@ -816,6 +829,81 @@ Some rows name a stronger test than the one they were drawn with: M28
 from ``unit_grad_sing`` to ``unit_eq`` before they first ran, and M19 now
 runs on ``unit_err``, the dl_err testbench, which did not exist when it was
 drawn.
+
+CI Run Time
+-----------
+
+CI runs ``make lint elab coverage mutants`` through ``.ci/run`` and aims at
+half an hour on an eight-core host, and at most 120 minutes on a two-core
+host. Verilator concatenates its generated C++ into one output group per
+build job, and the wall time of a build is set by its largest group. In the
+reduced top-level build at four jobs one group took 7.5 of the 10 minutes.
+
+Every Verilator build compiles through ccache where it is installed. A
+cached mutant build still recompiles the group that holds the changed
+module, so the CPU time of a unit row drops while its wall time hardly
+changes. The top-level mutant row (M86) builds with every job of
+``make mutants`` and starts first, because at two jobs its build took about
+40 minutes and ended the stage.
+
+The following table gives the parts that were measured on this tree, on the
+shared eight-core host with ``/usr/bin/time``. CPU time is user plus system
+time, and the unit rows ran three at a time.
+
+.. list-table:: Measured CI parts
+   :header-rows: 1
+   :widths: 40 30 10 20
+
+   * - Part
+     - Run
+     - Wall
+     - CPU
+   * - Reduced top-level build, coverage on, 4 jobs
+     - ``make top-build-reduced COVERAGE=1``
+     - 10.0 min
+     - 14.4 min
+   * - ``top_rate_limit_foe``, coverage on
+     - ``scripts/run_tests.py`` on its row
+     - 204 s
+     - about 200 s
+   * - M86, top-level build at 4 jobs and ``top_frame_relock``
+     - ``scripts/run_mutants.py --only M86``
+     - 8.0 min
+     - 12.0 min
+   * - ``unit:frame`` rows M61 to M63, uncached
+     - ``scripts/run_mutants.py --only``
+     - 18 s
+     - 28 s per row
+   * - ``unit:frame`` rows M41, M42 and M64 to M67, cached (72 % hits)
+     - ``scripts/run_mutants.py --only``
+     - 21 s
+     - 12 s per row
+   * - ``unit:cpr`` rows M25, M43 and M45, empty cache
+     - ``scripts/run_mutants.py --only``
+     - 2.5 min
+     - 223 s per row
+   * - ``unit:cpr`` rows M60, M79 and M80, cached (67 % hits)
+     - ``scripts/run_mutants.py --only``
+     - 2.5 min
+     - 137 s per row
+   * - ``unit:eq`` rows M13, M24 and M46, empty cache
+     - ``scripts/run_mutants.py --only``
+     - 19 s
+     - 24 s per row
+   * - ``unit:eq`` rows M50, M57 and M95, cached (67 % hits)
+     - ``scripts/run_mutants.py --only``
+     - 17 s
+     - 17 s per row
+
+With an empty cache the ``unit:frame`` rows took the same CPU time as
+without ccache (29 s per row). The whole ``.ci/run`` was not run with the
+cache and the longest-first order, so its total CPU time and its wall time
+on eight and on two cores are not measured. The instrumented unit builds
+and the ungated builds compile once per run and share only the Verilator
+runtime objects through the cache, and the bit-true model replay keeps its
+CPU time. In
+``top_rate_limit_foe`` the model replay of 150,531 cycles takes about
+150 s, spread over the unit models with no single loop above a fifth of it.
 
 Results
 -------

@@ -147,8 +147,23 @@ functional coverage, so CI runs every test once.
 | `make synth-<unit>`, `make synth-top`, `make pnr UNIT=<unit>` | ASAP7 unit synthesis, bottom-up dl_top timing and layout (`syn/README.md`) |
 
 Tools: Verilator 5.052, slang, Yosys with the slang front end, SymbiYosys,
-Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`).
-`.ci/run` installs the Python packages and runs the test command.
+Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`),
+and ccache where it is available. `.ci/run` installs the Python packages and
+ccache and runs the test command.
+
+Every Verilator build compiles through ccache when it is installed, with the
+cache in `build/ccache`. The mutant copies are hashed relative to the folder
+that holds them, so a mutant build recompiles only the generated files that
+its fault changes. Without ccache the builds run uncached with the same
+results, and `.ci/run` says so in its log.
+
+`scripts/run_tests.py` starts the top-level builds first and then runs the
+rows longest first, and `scripts/run_mutants.py` starts the top-level row
+first with every job. A row listed as a known failure (KI-<n>) names in
+`fails="<regex>"` the failed check that its log must show. It counts as a
+known failure only when it built, ran to its end and failed that check
+alone, so a time-out, a build error, an assertion or any other failed check
+fails the run.
 
 ## Measured results
 
@@ -163,7 +178,7 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 131 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51 twice, KI-60, KI-71). With coverage on and the other rows beside them, `unit_cpr` and `unit_cpr_ungated` took 915 and 865 s and `top_rate_limit_foe` 623 s, within the 1,800 s wall-clock guard of a test | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 131 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51 twice, KI-60, KI-71). With coverage on and the other rows beside them, `unit_cpr` and `unit_cpr_ungated` took 915 and 865 s and `top_rate_limit_foe` 623 s, within the 1,800 s wall-clock guard of a test. `top_reset_rst_mu13`, `top_reset_dp_mu13` and `top_dr7_mu13` were not in that run and passed by hand on the coverage build, where the six failing known-failure rows each showed the check that its `fails=` pattern names | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
@@ -187,9 +202,9 @@ again.
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
 | Coverage | 99.0 % of lines, 92.6 % of branches and 87.2 % of toggles over the RTL, 121 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, in the clean-clone run of this tree | `make coverage` |
-| Mutants | 84 rows, all in CI: 71 killed and 13 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). In `make mutants` of the clean-clone `.ci/run` of this tree every row ran in one pass, 71 killed and 13 proved equivalent, none failed. M86 was the last to finish, because its row builds the reduced top-level testbench at `JOBS=2` for `top_frame_relock`, which kills it by its relock bound with thin margin (4,128 cycles against 4,000 in an earlier run). Deliberate test bugs, each applied to a copy | `make mutants` |
+| Mutants | 84 rows, all in CI: 71 killed and 13 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). In `make mutants` of the clean-clone `.ci/run` of this tree every row ran in one pass, 71 killed and 13 proved equivalent, none failed. M86 builds the reduced top-level testbench for `top_frame_relock` with every job of the stage and starts first. `top_frame_relock` kills it by its relock bound with thin margin (4,128 cycles against 4,000 in an earlier run). Deliberate test bugs, each applied to a copy | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
-| Top-level testbench build, reduced, coverage on | about 5 minutes (was about 40 minutes with every test in one process and the run-once files at -O1), by hand | `make coverage` |
+| Top-level testbench build, reduced, coverage on | about 5 minutes at eight jobs, by hand. 10.0 minutes and 14.4 CPU-minutes at four jobs, of which one output group took 7.5 minutes | `make top-build-reduced COVERAGE=1` |
 
 The full-build rows with `+startup` (acquisition, range-limit and 2.5
 samples per symbol rows, and the QAM rate rows but `top_rate_237_16qam_full`)
@@ -279,8 +294,13 @@ with every output known and matched the RTL on all 1,058 compared cycles of
 `top_regs` (`make gate UNIT=csr`). No other unit has been laid out. These
 misses are listed as KI-21.
 
-CI runs `make lint elab coverage mutants`. In the clean-clone run of this
-tree on an eight-core machine, lint, elaboration and the instrumented
-regression took 50 minutes and the mutant rows 50 minutes at eight jobs, 93 minutes in all, against an aim of
-half an hour for the whole. The mutant rows end on the top-level build of
-M86, which alone takes about 40 minutes.
+CI runs `make lint elab coverage mutants` and aims at half an hour on an
+eight-core host and at most 120 minutes on a two-core host. The Verilator
+builds compile through ccache, the regression and the mutant rows run
+longest first, and the top-level mutant row (M86) builds with every job.
+Measured parts of this tree (Verification chapter, CI Run Time): the
+instrumented reduced top-level build took 10 minutes and 14.4 CPU-minutes
+at four jobs, M86 took 8 minutes at four jobs, and a cached mutant row of
+`unit:cpr` took 137 CPU-seconds against 223 with an empty cache. The whole
+`.ci/run` has not been run with these changes, so its total is not
+measured.
