@@ -60,7 +60,7 @@ def known_failure(test, log):
     except OSError:
         return False, "no log"
     pattern = re.compile(test["fails"])
-    expected = [line for line in lines if pattern.search(line)]
+    expected = [line for line in lines if FAILURE_LINE.match(line) and pattern.search(line)]
     other = [line for line in lines if FAILURE_LINE.match(line) and not pattern.search(line)
              and not CLOSING_LINE.match(line)]
     if not expected:
@@ -75,7 +75,8 @@ def known_failure(test, log):
 # -----------------------------------------------------------------------------
 # Longest first, so that no single row forms the tail. A top-level row costs
 # its cycle limit, twice over when the model replays it, and a unit row the
-# size of the sources that it compiles.
+# size of the sources that it compiles. Proofs and model self-tests have no
+# such measure and start ahead of the unit rows.
 def plusarg(test, name, default):
     for item in test["extra"]:
         if item.startswith(f"+{name}="):
@@ -103,7 +104,7 @@ def weight(test):
         return cycles * (2 if plusarg(test, "model", 1) else 1)
     if test["kind"] == "unit":
         return source_bytes(f"dv/unit/{test['arg']}/tb.f")
-    return 0
+    return float("inf")
 
 
 def command_for(test, build):
