@@ -655,14 +655,15 @@ of over 100,000 lines. Each test then runs as follows, from the build folder.
 
 ``scripts/run_tests.py`` runs the rows of ``dv/tests.txt``. The top-level
 builds start first, and each top-level row starts once its build is there.
-The rows then go longest first, the top-level rows by their cycle limit
-(twice that when the model replays them) and the unit rows by the size of
-the sources that they compile. A row whose expected outcome is KI-<n> also
+The top-level rows then go longest first by their cycle limit (twice that
+when the model replays them). The proofs and the model self-tests start
+next, and the unit rows follow by the size of the sources that they
+compile, largest first. A row whose expected outcome is KI-<n> also
 carries ``fails="<regex>"``, the failed check that its log must show. It is
 counted as a known failure only when its testbench built, the run ended
-inside the wall-clock limit and every ``FAIL`` line, ``%Error`` and
-``%Fatal`` of its log matches the pattern, apart from the closing ``$fatal``
-of the testbench. Any other outcome fails the row. A known-failure row
+inside the wall-clock limit, its log shows a ``FAIL`` line that matches the
+pattern, and every ``FAIL`` line, ``%Error`` and ``%Fatal`` of its log
+matches it, apart from the closing ``$fatal`` of the testbench. Any other outcome fails the row. A known-failure row
 without a pattern also fails, which holds for the full-build rows of
 ``dv/targets.txt`` until their failing checks are recorded.
 
