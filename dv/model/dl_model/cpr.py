@@ -183,19 +183,23 @@ class Cpr:
                 np.zeros((2, symbols), dtype=np.int64), np.zeros((2, symbols), dtype=bool),
                 foe_out.ksb_mark, foe_out.ksb_known, False)
 
+        # Quadrant unwrap, lane by lane in Python integers to avoid the
+        # per-lane array overhead
         steps = np.zeros((2, symbols), dtype=np.int64)
         k = np.zeros((2, symbols), dtype=np.int64)
-        e_prev = self.e_prev.copy()
-        k_prev = self.k_prev.copy()
-        for lane in range(symbols):
-            g = e[:, lane] - e_prev
-            step = np.where(g >= 8192, -1, np.where(g < -8192, 1, 0))
-            k_prev = (k_prev + step) % 4
-            steps[:, lane] = step
-            k[:, lane] = k_prev
-            e_prev = e[:, lane]
-        self.e_prev = e_prev
-        self.k_prev = k_prev
+        estimates = e.tolist()
+        for out in range(2):
+            e_prev = int(self.e_prev[out])
+            k_prev = int(self.k_prev[out])
+            for lane, estimate in enumerate(estimates[out]):
+                g = estimate - e_prev
+                step = -1 if g >= 8192 else (1 if g < -8192 else 0)
+                k_prev = (k_prev + step) % 4
+                steps[out, lane] = step
+                k[out, lane] = k_prev
+                e_prev = estimate
+            self.e_prev[out] = e_prev
+            self.k_prev[out] = k_prev
 
         p = (e + 16384 * k) % 65536
         r = derotate(x, p)
@@ -211,13 +215,13 @@ class Cpr:
         numbers = np.concatenate([np.repeat(segment[:, :1], pad, axis=1), segment], axis=1)
         csum = np.concatenate([np.zeros((2, 1) + stream.shape[2:], dtype=np.int64), np.cumsum(padded, axis=1)],
                               axis=1)
-        sums = []
+        sums = np.empty((2, len(n)) + stream.shape[2:], dtype=np.int64)
         for out in range(2):
             own = numbers[out, n]
             low = np.maximum(n - h, np.searchsorted(numbers[out], own, side="left"))
             high = np.minimum(n + h, np.searchsorted(numbers[out], own, side="right"))
-            sums.append(csum[out, high] - csum[out, low])
-        return np.stack(sums)
+            sums[out] = csum[out, high] - csum[out, low]
+        return sums
 
 
 # =============================================================================

@@ -39,7 +39,9 @@ def rotate_back(u, theta):
     c, s = ERR_COS[k], ERR_SIN[k]
     v_re = u[..., 0] * c - u[..., 1] * s
     v_im = u[..., 0] * s + u[..., 1] * c
-    v = np.stack([v_re, v_im], axis=-1)
+    v = np.empty(v_re.shape + (2,), dtype=np.int64)
+    v[..., 0] = v_re
+    v[..., 1] = v_im
     return sat((v + (1 << 17)) >> 18, 8)
 
 

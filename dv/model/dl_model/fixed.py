@@ -6,6 +6,13 @@ import numpy as np
 
 from .params import SEQ_MOD
 
+# The clip ufunc itself skips the argument handling of np.clip, which
+# dominated the cost of clipping a block of a few symbols
+try:
+    from numpy._core.umath import clip as clip_ufunc
+except ImportError:
+    from numpy.core.umath import clip as clip_ufunc
+
 
 def wrap(value, width):
     """Keep the low width bits as a signed number."""
@@ -21,17 +28,22 @@ def sat(value, width):
     """Clip to the signed range of width bits."""
     low = -(1 << (width - 1))
     high = (1 << (width - 1)) - 1
-    return np.minimum(np.maximum(np.asarray(value, dtype=np.int64), low), high)
+
+    # A scalar is clipped in Python, which is several times faster than the
+    # array path, and still returned as np.int64 like the array path does
+    if type(value) in (int, np.int64):
+        return np.int64(min(max(value, low), high))
+    return clip_ufunc(np.asarray(value, dtype=np.int64), low, high)
 
 
 def sat_u(value, width):
-    return np.clip(np.asarray(value, dtype=np.int64), 0, (1 << width) - 1)
+    return clip_ufunc(np.asarray(value, dtype=np.int64), 0, (1 << width) - 1)
 
 
 def sat_sym(value, width):
     """Symmetric clip, used only where a unit asks for it."""
     high = (1 << (width - 1)) - 1
-    return np.clip(np.asarray(value, dtype=np.int64), -high, high)
+    return clip_ufunc(np.asarray(value, dtype=np.int64), -high, high)
 
 
 def rnd(value, shift):

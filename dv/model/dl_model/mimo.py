@@ -87,7 +87,9 @@ def filter_block(window, bank, num_taps, build):
     hr, hi = h[..., 0], h[..., 1]
     acc_re = np.einsum("ijm,jnm->in", hr, xr) - np.einsum("ijm,jnm->in", hi, xi)
     acc_im = np.einsum("ijm,jnm->in", hr, xi) + np.einsum("ijm,jnm->in", hi, xr)
-    acc = np.stack([acc_re, acc_im], axis=-1)
+    acc = np.empty(acc_re.shape + (2,), dtype=np.int64)
+    acc[..., 0] = acc_re
+    acc[..., 1] = acc_im
     return sat((acc + 128) >> 8, 10)
 
 

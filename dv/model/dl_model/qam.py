@@ -93,10 +93,8 @@ def by_lane_format(fmt, compute):
 def level_index(value, fmt, thresholds=THRESHOLDS):
     """Number of thresholds at or below the value."""
     value = np.asarray(value, dtype=np.int64)
-    index = np.zeros(value.shape, dtype=np.int64)
-    for threshold in thresholds[grid_format(fmt)]:
-        index += value >= threshold
-    return index
+    index = np.searchsorted(thresholds[grid_format(fmt)], value, side="right")
+    return np.asarray(index, dtype=np.int64)
 
 
 def level_value(index, fmt):

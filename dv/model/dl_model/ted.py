@@ -71,14 +71,15 @@ class Ted:
         if count == 0:
             return 0
         ext = np.concatenate([self.tail, data[:, :count]], axis=1)
-        total = 0
-        for m in range(count):
-            if (m % 2 == 0) == bool(on_time):
-                d = ext[:, m] - ext[:, m + 2]
-                mid = ext[:, m + 1]
-                total += int(np.sum(d[:, 0] * mid[:, 0] + d[:, 1] * mid[:, 1]))
         self.tail = ext[:, -2:].copy()
-        return total
+
+        # Interpolants that open a detector term, 0, 2, .. or 1, 3, ..
+        first = 0 if on_time else 1
+        if first >= count:
+            return 0
+        d = ext[:, first:count:2] - ext[:, first + 2:count + 2:2]
+        mid = ext[:, first + 1:count + 1:2]
+        return int(np.sum(d * mid))
 
     # -------------------------------------------------------------------------
     # One sample step
