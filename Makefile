@@ -20,9 +20,13 @@ YOSYS      ?= yosys
 # gcc spent over half an hour at -O1 on one of them in the coverage build.
 # -Wno-fatal would also let an elaboration-time $error through, so the
 # parameter and latency checks are made errors again.
+# OPT_FAST sets the level of the per-cycle code. The reduced-build mutant
+# unit rows build it at -O0, because their compile costs far more than the
+# short run.
+OPT_FAST_LEVEL ?= -O1
 VSIM_FLAGS := --binary -j $(JOBS) --assert --timing --x-assign unique --x-initial unique \
               -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -O2 -CFLAGS -w \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+              -MAKEFLAGS OPT_FAST=$(OPT_FAST_LEVEL) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VRUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # -----------------------------------------------------------------------------

@@ -41,9 +41,14 @@ def commands(test, build, root, top_jobs=2):
     kind, name = test.split(":")
     if kind == "unit":
         folder = f"{build}/unit/{name}"
-        build_cmd = (f"mkdir -p {folder} && verilator $(make -s print-vsim-flags JOBS=2) "
-                     f"-Mdir {folder} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
         lock = run_tests.unit_lock(name)
+
+        # A reduced-build unit row compiles its per-cycle code at -O0. Its
+        # run lasts seconds, so the shorter compile lowers the CPU time of
+        # the row. The full-build benches keep -O1.
+        level = "-O1" if lock else "-O0"
+        build_cmd = (f"mkdir -p {folder} && verilator $(make -s print-vsim-flags JOBS=2 OPT_FAST_LEVEL={level}) "
+                     f"-Mdir {folder} -f dv/unit/{name}/tb.f --top-module tb_{name} -o sim")
         if lock:
             build_cmd = f"{lock}sh -c '{build_cmd}'"
         run_cmd = f"(cd {folder} && ./sim {run_tests.SIM_FLAGS} +outdir=.)"
