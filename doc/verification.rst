@@ -899,12 +899,97 @@ time, and the unit rows ran three at a time.
 With an empty cache the ``unit:frame`` rows took the same CPU time as
 without ccache (29 s per row). The whole ``.ci/run`` was not run with the
 cache and the longest-first order, so its total CPU time and its wall time
-on eight and on two cores are not measured. The instrumented unit builds
-and the ungated builds compile once per run and share only the Verilator
-runtime objects through the cache, and the bit-true model replay keeps its
-CPU time. In
-``top_rate_limit_foe`` the model replay of 150,531 cycles takes about
-150 s, spread over the unit models with no single loop above a fifth of it.
+on eight and on two cores are not measured.
+
+The mutant unit rows of the reduced build compile their per-cycle code at
+``-O0`` (``OPT_FAST_LEVEL``), and the full-build benches and the top-level
+row keep ``-O1``. A unit run lasts seconds, so the shorter compile outweighs
+the slower simulation. The following table compares one build and run of
+each of the three heaviest mutant units, uncached, at two jobs.
+
+.. list-table:: Unit build and run by optimization level
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - CPU at ``-O1``
+     - CPU at ``-O0``
+     - Simulation at ``-O0``
+   * - ``make unit-cpr``
+     - 238 s
+     - 154 s
+     - 18.6 s (1.3 s at ``-O1``)
+   * - ``make unit-eq``
+     - 30.7 s
+     - 25.8 s
+     - 1.7 s (0.1 s at ``-O1``)
+   * - ``make unit-frame``
+     - 28.9 s
+     - 21.8 s
+     - 1.7 s (0.2 s at ``-O1``)
+
+With ``-O0`` the ``unit:cpr`` rows M25, M43 and M45 took 531 s of CPU
+together with an empty cache (668 s at ``-O1`` in the table above), and the
+``unit:eq`` rows M13, M24 and M46 took 90 s against 109 s of user time at
+``-O1`` run just before them. All six were killed. The host was heavily
+loaded during these runs, so their CPU figures vary by some tens of percent
+from run to run.
+
+The coverage stage compiles every unit bench once with instrumentation and
+shares only the Verilator runtime objects through the cache. The following
+table gives the CPU time of the instrumented unit rows that were measured,
+each built and run alone with ``make unit-<bench> COVERAGE=1 JOBS=2``
+without ccache. The wall times are left out because the builds waited for
+a build slot of the shared host.
+
+.. list-table:: Instrumented unit rows
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Row
+     - CPU
+   * - ``unit_cpr``
+     - 317 s
+   * - ``unit_cpr_ungated``
+     - 277 s
+   * - ``unit_grad_sing``
+     - 77 s
+   * - ``unit_foe``
+     - 60 s
+   * - ``unit_eq``
+     - 59 s
+   * - ``unit_frame``
+     - 48 s
+   * - ``unit_err_ungated``
+     - 43 s
+   * - ``unit_err``
+     - 40 s
+   * - ``unit_csr``
+     - 39 s
+   * - ``unit_ingress``
+     - 30 s
+   * - ``unit_interp``
+     - 27 s
+
+The three dl_cpr benches (``unit_cpr``, ``unit_cpr_ungated`` and
+``unit_cpr_lane``, of about the same size) hold most of the unit CPU time of
+the stage. ``unit_cpr_lane``, ``unit_foe_full`` and the other ungated rows
+were not measured.
+
+The ungated rows are built with coverage like the gated rows, and their
+points are counted. An enable written as ``step || CLOCK_GATING`` is
+constant in the gated build, so its ``else`` branch is reached only by the
+ungated rows. ``unit_cpr_ungated`` hits 29 such branches and 217 toggle
+points that ``unit_cpr`` leaves empty, and ``unit_err_ungated`` 6 branches
+and 86 toggle points beyond ``unit_err``. Without instrumentation
+``unit_cpr_ungated`` took 197 s of CPU instead of 277 s.
+
+The model replay of ``top_rate_limit_foe`` (150,531 cycles) took 177 s of
+CPU before and 171 s after the last model changes, with both runs side by
+side on the same input. Most of the remaining time is spent in the models
+of dl_ingress, dl_interp, dl_foe and dl_frame. The model output files of
+that row and of ``top_fmt_agc_l96`` were identical byte for byte before and
+after, and ``make model-pytest`` passes.
 
 Results
 -------

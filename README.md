@@ -301,6 +301,14 @@ longest first, and the top-level mutant row (M86) builds with every job.
 Measured parts of this tree (Verification chapter, CI Run Time): the
 instrumented reduced top-level build took 10 minutes and 14.4 CPU-minutes
 at four jobs, M86 took 8 minutes at four jobs, and a cached mutant row of
-`unit:cpr` took 137 CPU-seconds against 223 with an empty cache. The whole
+`unit:cpr` took 137 CPU-seconds against 223 with an empty cache. The
+mutant unit rows of the reduced build compile their per-cycle code at `-O0`,
+which took one `unit:cpr` build and run from 238 to 154 CPU-seconds, and
+`unit:eq` and `unit:frame` from 31 to 26 and from 29 to 22. Among the
+instrumented unit rows, `unit_cpr` (317 CPU-seconds) and `unit_cpr_ungated`
+(277) cost four to ten times any other unit measured. The ungated rows stay
+instrumented because they alone reach the `else` branches of the
+`step || CLOCK_GATING` enables. The model replay of `top_rate_limit_foe`
+took 171 CPU-seconds against 177 before the last model changes. The whole
 `.ci/run` has not been run with these changes, so its total is not
 measured.
