@@ -39,3 +39,45 @@ synth-cpr-parts:
 
 synth-%:
 	flock /tmp/dl_synth.lock syn/run_unit.sh $* $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT)
+
+# -----------------------------------------------------------------------------
+# Unit outputs without a flop
+# -----------------------------------------------------------------------------
+# The boundary budgets of constraints.sdc hold only for outputs that leave a
+# flop. Each unit is read at RTL with the RAM models and the latch model of the
+# clock gate, and syn/unit_outputs.ys lists every output bit that is driven
+# by logic or straight from an input. The target fails if any unit has one
+# or if a unit could not be read.
+OUTPUT_UNITS    ?= $(SYN_UNITS)
+OUTPUT_WORK      = $(abspath $(BUILD))/syn/outputs/$(SYN_BUILD)
+OUTPUT_MEM_GB   ?= 3
+OUTPUT_DEFINES   = $(if $(filter reduced,$(SYN_BUILD)),-D DL_REDUCED,$(if $(filter slice,$(SYN_BUILD)),-D DL_SLICE))
+
+.PHONY: unit-outputs
+unit-outputs:
+	@mkdir -p $(OUTPUT_WORK)
+	@rm -f $(OUTPUT_WORK)/summary.txt
+	@status=0; \
+	for unit in $(OUTPUT_UNITS); do \
+	  dir=$(OUTPUT_WORK)/dl_$$unit; rm -rf $$dir; mkdir -p $$dir; \
+	  lists="rtl/dl_common.f $$(sed -n 's/^UNIT_LISTS *= *//p' syn/$$unit/config.mk)"; \
+	  files=$$(cat $$lists | sed 's|^|$(CURDIR)/|' | tr '\n' ' '); \
+	  ( cd $$dir && prlimit --as=$$(( $(OUTPUT_MEM_GB) * 1024 * 1024 * 1024 )) \
+	    $(YOSYS) -q -m slang -l yosys.log \
+	    -p "read_slang -D SYNTHESIS $(OUTPUT_DEFINES) --compat=vcs --ignore-assertions \
+	        --allow-toplevel-iface-ports --unroll-limit 1000000 $$files --top dl_$$unit; \
+	        script $(CURDIR)/syn/unit_outputs.ys" > /dev/null 2>&1 ); \
+	  if [ ! -f $$dir/logic_outputs.txt ]; then \
+	    echo "dl_$$unit: not checked, see $$dir/yosys.log" | tee -a $(OUTPUT_WORK)/summary.txt; \
+	    status=1; continue; \
+	  fi; \
+	  ports=$$(sed 's|^[^/]*/||; s/\[[0-9]*\]$$//' $$dir/logic_outputs.txt | sort | uniq -c | awk '{printf " %s (%s)", $$2, $$1}'); \
+	  sources=$$(sed 's|^[^/]*/||; s/\[[0-9]*\]$$//' $$dir/logic_sources.txt | sort -u | tr '\n' ' '); \
+	  if [ -n "$$ports" ]; then \
+	    echo "dl_$$unit: outputs without a flop:$$ports; from inputs: $$sources" | tee -a $(OUTPUT_WORK)/summary.txt; \
+	    status=1; \
+	  else \
+	    echo "dl_$$unit: every output leaves a flop" | tee -a $(OUTPUT_WORK)/summary.txt; \
+	  fi; \
+	done; \
+	exit $$status
