@@ -91,7 +91,11 @@ Constraints
 
 One constraint file serves dl_top and every unit. Each port is taken to face a
 flop on the same clock tree, and the other side keeps a fifth of the period.
-The constraints are given in the following table.
+The port delays are given against the clock pin of one flop on the ungated
+clock net of the design (``-reference_pin``), so after CTS the launch of an
+input and the capture of an output carry the same insertion delay as the
+flops of the unit, at each corner. The constraints are given in the following
+table.
 
 .. list-table:: Layout constraints
    :header-rows: 1
@@ -104,18 +108,22 @@ The constraints are given in the following table.
    * - Corners
      - WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C)
    * - Input delay
-     - 555 ps maximum, 140 ps minimum
+     - 555 ps maximum, 30 ps minimum, after the clock at the reference pin
    * - Output delay
-     - 555 ps maximum, 0 ps minimum
+     - 555 ps maximum, 0 ps minimum, before the clock at the reference pin
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R`` and 2 fF
    * - Exceptions
      - None
 
-The minimum input delay stands for the clock-to-output of the neighbouring
-flop. An input that loads a gated bank also sees the insertion delay of the
-clock gate, so CTS adds hold buffers on such inputs (4,843 in dl_csr), and the
-flow may use up to 40 % of the instance count for them. The resets and the
+The minimum input delay is the clock-to-output of an x1 flop at BC (32 ps
+into one pin). An input that loads a gated bank also sees the delay of the
+clock gate beyond the reference pin, so CTS adds hold buffers on such inputs,
+and the flow may use up to 40 % of the instance count for them. The dl_csr
+runs of section Layout were made with the earlier constraints, which gave
+140 ps minimum input delay against the ideal clock and left the insertion
+delay out of the launch, and the present constraints have not been run in a
+layout. The resets and the
 block steps are timed like any other net because the flow buffers them in
 placement. The synthesis-only flow (``make synth-<unit>``) times before
 placement and excludes them instead.
@@ -234,13 +242,13 @@ The units of the reduced build are given in the following table.
      - ``make synth-grad SYN_BUILD=reduced``, RTL before dl_grad_corr and
        the header averaging
    * - dl_grad
-     - stopped
-     - none
-     - none
-     - 1 h 10 min
-     - 2,941 MB
-     - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=4200``, RTL of this
-       release, stopped at its limit after ABC
+     - 443,490
+     - +785 ps
+     - 0
+     - 25 min 57 s
+     - 2,999 MB
+     - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=5400``, RTL at d1e5963
+       (with dl_grad_corr and the header averaging)
    * - dl_cpr
      - 1,064,206
      - +897 ps
@@ -250,10 +258,10 @@ The units of the reduced build are given in the following table.
      - ``SYN_REUSE_PARTS=1 make synth-cpr-parts SYN_BUILD=reduced``, bottom
        up from its parts (see below)
 
-dl_mimo and dl_grad have figures of an earlier RTL only. Two runs of dl_mimo
+dl_mimo has figures of an earlier RTL only. Two runs of dl_mimo
 on this RTL were stopped in technology mapping, the first at its limit of 50
 minutes on a loaded host and the second after 46 minutes, when the build host
-ran short of memory beside a clean-clone regression run. The dl_mimo and dl_grad netlists were made before the gradient stage of
+ran short of memory beside a clean-clone regression run. The dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of
 dl_grad moved into dl_grad_corr and before the header averaging of the coarse
 frequency estimate added three configuration bits. This was found by
 elaborating the RTL of this release with the same configuration and comparing
@@ -263,10 +271,10 @@ names of generated multiplexers, so its logic is that of this release but its
 netlist does not link with this dl_top. The cell areas of the earlier runs
 are 41,697 µm² for dl_mimo and 53,587 µm² for dl_grad.
 
-The run of dl_grad on this RTL was stopped at its limit of 70 minutes, in the
-steps after ABC had mapped the own logic and the kept submodules, so it left
-no netlist and no timing. The mapping of the own logic took about 40 minutes,
-against 32 of the 47 minutes of the earlier run, so the limit was too short.
+The dl_grad run of RTL d1e5963 holds dl_grad_corr and the three
+configuration bits, and its cell area is 53,409 µm². It took 26 minutes,
+where an earlier run of this unit stopped at its limit of 70 minutes after
+ABC.
 
 dl_foe was last synthesized without kept submodules, on the RTL before the
 clock gates of every unit and before the header averaging added its three
@@ -309,8 +317,8 @@ The worst path of each unit is given in the following table.
        of four products to the group register (earlier RTL)
    * - dl_grad
      - From the read port of a ``fakeregfile_64x64`` macro of the delay line,
-       218 ps from clock to data, to the registered product sum of one
-       gradient tap (earlier RTL)
+       218 ps from clock to data, to a product sum of dl_grad_corr
+       (``u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]``), RTL at d1e5963
    * - dl_cpr
      - From a flop of the glue to a window-sum group, linked bottom up (see
        below)
@@ -319,7 +327,7 @@ The singularity rebuild path of dl_grad is timed through the pins of the kept
 ``u_sing`` by ``syn/grad/sta_paths.tcl``, which ``make synth-grad`` runs after
 the unit timing. Its figures are given in the following table.
 
-.. list-table:: dl_grad singularity rebuild path, reduced build, earlier RTL (``make synth-grad SYN_BUILD=reduced``)
+.. list-table:: dl_grad singularity rebuild path, reduced build, RTL at d1e5963 (``make synth-grad SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 34 12 10 44
 
@@ -329,13 +337,13 @@ the unit timing. Its figures are given in the following table.
      - Start and end
    * - Accumulators through the tap rounding, the mirror select and the
        negation into the accumulators
-     - +1,710 ps
+     - +1,702 ps
      - 20
-     - ``acc[373]`` to ``acc[1430]``
+     - ``acc[38]`` to ``acc[1387]``
    * - Rebuild decision (``u_sing/due``) to the accumulator select
-     - +2,165 ps
+     - +2,194 ps
      - 11
-     - ``u_sing/due`` to ``acc[375]``
+     - ``u_sing/due`` to ``acc[862]``
 
 The reduced build selects over 8 tap positions. The full build selects over
 24, and the path has not been timed at that size.
@@ -432,8 +440,8 @@ every data input, run by hand outside the flow with flops, latches and clock
 gates ending a path, found none either.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
-following tables, those of dl_grad and dl_mimo from the runs of the earlier
-RTL in their rows. The first row of each table is the unit's own logic outside
+following tables, that of dl_mimo from the run of the earlier RTL in its
+row. The first row of each table is the unit's own logic outside
 the kept submodules. dl_foe was run without kept submodules, so it has no
 breakdown. The cells of dl_interp are 546 of its own logic, 156,591 in the
 Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
@@ -502,21 +510,21 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 1,657
      - 3 %
 
-.. list-table:: dl_grad cells by submodule, reduced build, earlier RTL (``make synth-grad SYN_BUILD=reduced``)
+.. list-table:: dl_grad cells by submodule, reduced build, RTL at d1e5963 (``make synth-grad SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
    * - Submodule
      - Cells
      - Share
-   * - own logic of dl_grad
-     - 362,663
+   * - own logic of dl_grad, with dl_grad_corr
+     - 361,216
      - 81 %
    * - ``u_cent`` (dl_grad_cent)
-     - 51,385
+     - 51,399
      - 12 %
    * - ``u_sing`` (dl_grad_sing)
-     - 28,489
+     - 28,155
      - 6 %
    * - ``u_window`` (dl_mimo_window)
      - 2,188
@@ -839,9 +847,106 @@ one RTL in one work folder. Yosys merges the step replica flops of the glue
 into one per replicator, so the glue netlist does not yet keep the
 replication.
 
-``make synth-top`` has not run on one RTL. dl_grad has no netlist of this
-RTL, and the netlists of dl_foe and dl_mimo are of earlier RTL, so there is no worst slack of dl_top and no figure for a path between
-units.
+``make synth-top`` has not run on one RTL. The netlists of dl_foe and
+dl_mimo are of earlier RTL, so there is no worst slack of dl_top and no figure
+for a path between units.
+
+Unit Outputs
+~~~~~~~~~~~~
+
+The budgets of 555 ps at each unit port compose only if every unit output
+leaves a flop. ``make unit-outputs`` checks this on the RTL with
+``syn/unit_outputs.ys``. Each unit is read with the RAM models and the latch
+model of the clock gate, flattened with its arrays turned into flops, and
+every output bit whose driver is not a flop is listed with the unit inputs
+that reach it without a flop. The target fails if any unit has such an output
+or cannot be read. On the RTL at d1e5963 (``make unit-outputs
+SYN_BUILD=reduced``) it fails: nine of the twelve units have 29 such ports
+with 935 bits, and dl_cpr, dl_err, dl_foe and dl_mimo have none. The outputs
+are given in the following table.
+
+.. list-table:: Unit outputs not driven from a flop, reduced build (``make unit-outputs``)
+   :header-rows: 1
+   :widths: 12 34 34 20
+
+   * - Unit
+     - Outputs (bits)
+     - Inputs reaching them without a flop
+     - Read by
+   * - dl_csr
+     - ``regs.status_clear`` (32), ``regs.count_clear``
+     - ``paddr``, ``pwdata``, ``pstrb``, ``psel``, ``penable``, ``pwrite``,
+       ``form.rel_seq``, ``form.rel_valid``, ``pilot.foe_bank``
+     - dl_mon (status register, counter bank gate enable)
+   * - dl_csr
+     - ``regs.commit_done``
+     - ``stat.demap_step``, ``stat.demap_seq``
+     - dl_mon
+   * - dl_csr
+     - ``regs.snap_done``, ``regs.load_done``
+     - ``tap.snap_done``, ``tap.load_done``
+     - dl_mon
+   * - dl_csr
+     - ``regs.snap_cancel``, ``regs.load_cancel``
+     - none
+     - dl_mon
+   * - dl_csr
+     - ``regs.form_step``, ``regs.start_seq`` (16), ``regs.start_cnt`` (2)
+     - ``form.step``, ``form.start_seq``, ``form.start_cnt``, wired through
+     - dl_mon
+   * - dl_csr
+     - ``pready``, ``pslverr``
+     - ``rst_n``, and for ``pslverr`` the APB inputs
+     - dl_top ports
+   * - dl_demap
+     - ``stat.demap_step``, ``stat.demap_seq`` (16)
+     - ``in.step``, ``in.sb``
+     - dl_csr
+   * - dl_demap
+     - ``stat.fifo_drop``, ``m_axis_tvalid``
+     - ``rst_n``, ``dp_rst_n``, ``in.step``
+     - dl_mon, dl_top port
+   * - dl_mon
+     - ``ctl.nv`` (16), ``regs.nv`` (16)
+     - none
+     - dl_demap, dl_csr
+   * - dl_frame
+     - ``out.sb`` (130), ``out.ksb`` (32)
+     - none
+     - dl_demap
+   * - dl_frame
+     - ``stat.frame_cslip`` (2), ``stat.frame_lock``, ``stat.sf_valid``
+     - none
+     - dl_mon, dl_csr
+   * - dl_grad
+     - ``coef.taps`` (640)
+     - none
+     - dl_mimo
+   * - dl_ted
+     - ``nco.lock`` (8), ``stat.ted_lock`` (8), ``stat.ted_clamp``
+     - none
+     - dl_interp, dl_csr, dl_mon
+   * - dl_interp
+     - ``rel_next``
+     - none
+     - step replicator of dl_top
+   * - dl_ingress
+     - ``stat.agc_settled``
+     - none
+     - dl_mon, dl_csr
+
+The worst slack of a unit in section Synthesis does not bound a path that
+leaves the unit through one of these outputs and ends in another unit. The
+sending unit is timed with 555 ps before its input and after its output, and
+the receiving unit with 555 ps before its input, so a path through an output
+with inputs in its cone can hold about 1.4 periods of logic between its two
+flops. The chain from ``in.step`` of dl_demap through ``stat.demap_step`` and
+``regs.commit_done`` into the status register of dl_mon crosses three units
+and can hold up to two periods. An output behind logic after a flop can use up
+to 80 % of the period where its reader assumes 20 %. These paths are timed
+only by ``make synth-top``. The synthesis constraints also cut every path from
+a port matching ``*step``, which takes in ``stat.demap_step`` of dl_csr and
+``regs.form_step`` of dl_mon although neither is a step replica.
 
 Layout
 ------

@@ -672,16 +672,17 @@ are not yet fixed.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
        dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err, dl_interp and
-       dl_ingress meet 360 MHz before placement on the RTL of this release. dl_mimo and dl_grad
-       have figures without a failing endpoint on an earlier RTL only, and the
-       run of dl_grad on this RTL stopped at its limit of 70 minutes after ABC.
-       Both runs of dl_mimo on this RTL were stopped in technology mapping,
-       after 50 and 46 minutes.
-       dl_foe has a figure without a failing endpoint on the RTL before the
-       clock gates only. dl_cpr, built bottom up from its parts,
+       dl_ingress meet 360 MHz before placement on the RTL of this release,
+       and dl_grad does so on the RTL at d1e5963 (+785 ps). dl_mimo has a
+       figure without a failing endpoint on an earlier RTL only, and both of
+       its runs on this RTL were stopped in technology mapping, after 50 and
+       46 minutes. dl_foe has a figure without a failing endpoint on the RTL
+       before the clock gates only. dl_cpr, built bottom up from its parts,
        meets 360 MHz before placement with +897 ps. So ``make synth-top`` has
        not run, the paths between units are not timed, and the whole dl_top
-       netlist has not been simulated. The synthesis netlists of dl_csr,
+       netlist has not been simulated. The unit figures do not bound the
+       paths through the unit outputs that are not driven from a flop
+       (KI-300). The synthesis netlists of dl_csr,
        dl_ted and dl_mon replay ``top_smoke`` exactly from X, and those of dl_frame and dl_demap do so wherever their
        outputs are known (KI-200). No unit has been synthesized in the slice
        build. At full size the slip decisions fail by 209 ps with every input
@@ -699,6 +700,24 @@ are not yet fixed.
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation
        chapter.
+   * - KI-300
+     - ``make unit-outputs SYN_BUILD=reduced`` fails. Nine of the twelve units
+       drive 29 output ports (935 bits) from logic or straight from an input
+       instead of from a flop, so the boundary budgets of 555 ps on each side
+       do not compose. A path from an input of dl_csr (``paddr``,
+       ``pwdata``, ``form.rel_seq``) through ``regs.status_clear`` or
+       ``regs.count_clear`` into the status update and the counter gate of
+       dl_mon can hold about 1.4 periods of logic while both unit runs pass,
+       and the chain from ``in.step`` of dl_demap through dl_csr into dl_mon
+       up to two periods. ``ctl.nv`` of dl_mon is a multiplexer after its
+       flops, and ``stat.demap_step`` of dl_demap is formed from its input
+       step.
+     - The outputs are listed in the Implementation chapter (Unit Outputs).
+       Until they are registered, the per-unit worst slack does not bound
+       the paths between units through them, and only ``make synth-top``
+       times these paths. ``pready`` and ``pslverr`` of dl_csr and
+       ``m_axis_tvalid`` of dl_demap are gated by ``rst_n`` so that the
+       ports stay low from the first cycle of reset.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
@@ -860,10 +879,14 @@ are not yet fixed.
        none (Verification, Reconfiguration in Traffic), and the log lists the
        cycle of each model slip for review against the commit targets.
    * - KI-75
-     - CTS adds 4,843 hold buffers to dl_csr, 16 % of its cells.
-     - Unit inputs that load a gated bank see the gate's insertion delay
-       against the minimum input delay of 140 ps. The flow may use up to 40 %
-       of the instance count for hold buffers.
+     - CTS added 4,843 hold buffers to dl_csr, 16 % of its cells, in the last
+       layout run.
+     - That run gave every input a minimum delay of 140 ps against the ideal
+       clock, while its flops and those behind gated banks were clocked later
+       by their insertion delay. The present constraints launch every input
+       from the clock pin of a flop of the unit's own tree, and no layout has
+       been run with them. The flow may use up to 40 % of the instance count
+       for hold buffers.
    * - KI-82
      - ``top_qam64`` has little margin: the floating-point model at 8 taps on
        the test's link gives 3.885e-3 over 2\ :sup:`20` bits against the

@@ -242,7 +242,7 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo`, RTL before the header averaging                 |
 | dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
-| dl_grad    | stopped   |                  |                   | `make synth-grad`, this RTL, stopped at its 70-minute limit        |
+| dl_grad    | 443,490   | +785             | 0                 | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_cpr     | 1,064,206 | +897             | 0                 | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up from its parts |
 
 The slice build (16 lanes, 24 taps) is given in the following table.
@@ -269,8 +269,18 @@ following table.
 
 The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
-delay the same netlist passes by 234 ps. dl_grad has no netlist of this RTL,
-so `make synth-top` has not run and the paths between units are not timed.
+delay the same netlist passes by 234 ps. The dl_foe and dl_mimo netlists are
+of earlier RTL, so `make synth-top` has not run and the paths between units
+are not timed.
+
+The unit budgets assume that every unit output leaves a flop.
+`make unit-outputs SYN_BUILD=reduced` fails on the RTL at d1e5963, because
+nine units have 29 output ports (935 bits) driven by logic, among them
+`regs.status_clear` and `regs.count_clear` of dl_csr (from the APB decode),
+`ctl.nv` of dl_mon and `stat.demap_step` of dl_demap (from its input step).
+The per-unit slack figures therefore do not bound the paths between units
+through these outputs, which can hold about 1.4 periods of logic. The list is
+in the Implementation chapter (Unit Outputs) and in KI-300.
 
 `make pnr UNIT=csr` took dl_csr of the reduced build, with its pins spaced
 two tracks apart and a die sized by its pins, through CTS (4,843 hold

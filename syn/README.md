@@ -17,7 +17,8 @@ The files are listed in the following table.
 | `run_unit.sh`        | Synthesis with a time limit, timing and a summary line        |
 | `peak_rss.sh`        | Peak resident memory of a run's whole process tree            |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
-| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top`, `synth-cpr-parts` and `synth-summary` targets |
+| `unit_outputs.ys`    | Unit outputs driven by logic or straight from an input        |
+| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top`, `synth-cpr-parts`, `synth-summary` and `unit-outputs` targets |
 | `top/run_top.sh`     | Bottom-up dl_top or dl_cpr: glue synthesis over part stubs, flat timing |
 | `top/parts.sh`, `cpr/parts.sh` | Parts, file lists and constraints of each bottom-up design |
 | `top/synth_top.tcl`  | Yosys script of the glue with the parts as black boxes        |
@@ -44,6 +45,10 @@ The constraints are the same for every unit. They are listed in the following ta
 | False paths          | From `rst_n`, `dp_rst_n` and every `*.step` port              |
 
 Resets and the replicated step fan out to every flop of a unit and are buffered only in placement, so before placement they are excluded and the data pins alone are timed. The step replicas leave the top from a flop and are timed after placement against the full period.
+
+The pattern `*step` also matches `form.step` and `stat.demap_step` of dl_csr and `regs.form_step` of dl_mon. The last two are derived in another unit and are not step replicas, but the unit runs do not time paths from them.
+
+The boundary delays compose only if every unit output leaves a flop, so that its arrival is a clock-to-output and not a share of the period. `make unit-outputs` checks this on the RTL. Each unit is read with the RAM models and the latch model of the clock gate, flattened, its arrays turned into flops, and `unit_outputs.ys` lists every output bit whose driver is not a flop, together with the unit inputs that reach such a bit without a flop. A constant output is not listed. The target writes `logic_outputs.txt`, `logic_sources.txt` and `yosys.log` per unit and a line per unit in `summary.txt` under `$(BUILD)/syn/outputs/<build>/`, and it fails if any unit has such an output or could not be read. Until the listed outputs are registered, the worst slack of a unit does not bound a path that leaves one unit through a listed output and ends in another, because each side is charged only 555 ps for the other. The results are in section 8.
 
 ## 3. Running
 
@@ -108,11 +113,14 @@ The layout constraints differ from the synthesis ones in the following items.
 |----------------------|---------------------------------------------------------------|
 | Corners              | WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)              |
 | Clock uncertainty    | 50 ps setup, 10 ps hold                                       |
-| Input delay          | 20 % of the period maximum, 140 ps minimum                    |
-| Output delay         | 20 % of the period maximum, 0 ps minimum                      |
+| Input delay          | 20 % of the period maximum, 30 ps minimum, from the reference pin |
+| Output delay         | 20 % of the period maximum, 0 ps minimum, to the reference pin    |
+| Reference pin        | Clock pin of one flop on the ungated clock net of the design  |
 | Input drive          | `BUFx2_ASAP7_75t_R`                                           |
 | Output load          | 2 fF                                                          |
 | Exceptions           | None. Resets and steps are buffered in placement and timed    |
+
+The port delays are given with `-reference_pin`, so that after CTS the launch of every input and the capture of every output carry the insertion delay of that flop at each corner, as the flops of the unit do. The maximum input arrival is thus 555 ps after the clock reaches a leaf of the unit's own tree. The minimum input delay is the clock-to-output of an x1 flop at BC (32 ps into one pin). Before CTS the clock is ideal and the reference pin adds nothing. The constraints were checked in OpenSTA on a small ASAP7 netlist with a four-buffer tree, where the input arrival moved from 555 ps to 645 ps and the output requirement by the same 90 ps once the clock was propagated, and `write_sdc` kept the reference pin. The dl_csr runs of section 8 were made with the earlier constraints (140 ps minimum input delay against the ideal clock).
 
 ## 7. Netlist check
 
@@ -143,10 +151,10 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_foe     | 190,707                | +843             | 0                 | not recorded | not recorded      | `make synth-foe`, RTL before the clock gates and the header averaging, flat |
 | dl_mimo    | 361,408                | +1,011           | 0                 | 30 min 26 s  | 1,432 MB          | `make synth-mimo`, RTL before the header averaging                          |
 | dl_grad    | 445,257                | +763             | 0                 | 47 min 19 s  | 2,351 MB          | `make synth-grad`, RTL before dl_grad_corr and the header averaging         |
-| dl_grad    | stopped                |                  |                   | 1 h 10 min   | 2,941 MB          | `make synth-grad SYN_LIMIT=4200`, this RTL, stopped at its limit after ABC  |
+| dl_grad    | 443,490                | +785             | 0                 | 25 min 57 s  | 2,999 MB          | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963 (with dl_grad_corr)        |
 | dl_cpr     | 1,064,206, glue 24,809 | +897             | 0                 | parts 25 min | 4,151 MB (timing) | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up                         |
 
-dl_foe was run on an earlier RTL without clock gates or kept submodules. dl_mimo and dl_foe have not been run to a netlist on this RTL. The dl_mimo and dl_grad netlists were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The run of dl_grad on this RTL stopped at its 70-minute limit after ABC had mapped the own logic (about 40 minutes) and the kept submodules, so it left no netlist.
+dl_foe was run on an earlier RTL without clock gates or kept submodules. dl_mimo and dl_foe have not been run to a netlist on this RTL. The dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`).
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped and ABC did not map the window sums of all 256 channels as one module. The window sums are split into one dl_cpr_slide_group per group of eight test phases and polarization and the distance stages into one dl_cpr_bps_lane per symbol. Its parts are given in the following table, each timed alone with the unit constraints.
 
@@ -184,11 +192,33 @@ The full build is synthesized by cross-lane structure and is given in the follow
 | dl_frame, RTL before the slip decisions were restructured | 414,170                                              | -4,346           | 672               | 34 min     | not recorded | `make synth-frame SYN_BUILD=full`        |
 | every other unit                                          | not run                                              |                  |                   |            |              | `make synth-<unit> SYN_BUILD=full`       |
 
-dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. On the earlier RTL the path from the accumulators through the mirror back into the accumulators has +1,710 ps over 20 cells, and the path from the rebuild decision has +2,165 ps over 11 cells (`sta_paths.txt`, 8 tap positions). A first `make synth-mimo` run was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
+dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity rebuild path through the pins of `u_sing`. On RTL d1e5963 the path from the accumulators through the mirror back into the accumulators has +1,702 ps over 20 cells, and the path from the rebuild decision has +2,194 ps over 11 cells (`sta_paths.txt`, 8 tap positions). A first `make synth-mimo` run was stopped after 28 minutes in technology mapping, at about 1.9 GB, because the build host ran short of memory.
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured. dl_frame_slip has since changed only in a comment and dl_mimo_tree only in the form of its stage constants, so the four timed structures stand for this RTL.
 
-`make synth-top` has not run on one RTL. dl_grad has no netlist of this RTL, and the dl_interp, dl_foe and dl_mimo netlists are of earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_ted and the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+`make synth-top` has not run on one RTL. The dl_foe and dl_mimo netlists are of earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_ted and the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+
+`make unit-outputs SYN_BUILD=reduced` fails on the RTL at d1e5963. Nine of the twelve units have outputs that are not driven from a flop, 29 ports with 935 bits in all, and dl_cpr, dl_err, dl_foe and dl_mimo have none. The outputs are listed in the following table, with the unit inputs that reach them without a flop and the units that read them.
+
+| Unit      | Outputs not driven from a flop (bits)                                    | Inputs reaching them without a flop                                           | Read by                     |
+|-----------|--------------------------------------------------------------------------|-------------------------------------------------------------------------------|-----------------------------|
+| dl_csr    | `regs.status_clear` (32), `regs.count_clear`                             | `paddr`, `pwdata`, `pstrb`, `psel`, `penable`, `pwrite`, `form.rel_seq`, `form.rel_valid`, `pilot.foe_bank` | dl_mon (status, counter gate) |
+| dl_csr    | `regs.commit_done`                                                       | `stat.demap_step`, `stat.demap_seq`                                           | dl_mon                      |
+| dl_csr    | `regs.snap_done`, `regs.load_done`                                       | `tap.snap_done`, `tap.load_done`                                              | dl_mon                      |
+| dl_csr    | `regs.snap_cancel`, `regs.load_cancel`                                   | none                                                                          | dl_mon                      |
+| dl_csr    | `regs.form_step`, `regs.start_seq` (16), `regs.start_cnt` (2)            | `form.step`, `form.start_seq`, `form.start_cnt`, wired through                | dl_mon                      |
+| dl_csr    | `pready`, `pslverr`                                                      | `rst_n`, and for `pslverr` the APB inputs                                     | dl_top ports                |
+| dl_demap  | `stat.demap_step`, `stat.demap_seq` (16)                                 | `in.step`, `in.sb`                                                            | dl_csr                      |
+| dl_demap  | `stat.fifo_drop`, `m_axis_tvalid`                                        | `rst_n`, `dp_rst_n`, `in.step`                                                | dl_mon, dl_top port         |
+| dl_mon    | `ctl.nv` (16), `regs.nv` (16)                                            | none                                                                          | dl_demap, dl_csr            |
+| dl_frame  | `out.sb` (130), `out.ksb` (32)                                           | none                                                                          | dl_demap                    |
+| dl_frame  | `stat.frame_cslip` (2), `stat.frame_lock`, `stat.sf_valid`               | none                                                                          | dl_mon, dl_csr              |
+| dl_grad   | `coef.taps` (640)                                                        | none                                                                          | dl_mimo                     |
+| dl_ted    | `nco.lock` (8), `stat.ted_lock` (8), `stat.ted_clamp`                    | none                                                                          | dl_interp, dl_csr, dl_mon   |
+| dl_interp | `rel_next`                                                               | none                                                                          | step replicator of dl_top   |
+| dl_ingress| `stat.agc_settled`                                                       | none                                                                          | dl_mon, dl_csr              |
+
+The worst slack of a unit in the tables above does not bound a path that leaves it through one of these outputs and ends in another unit. A path through an output with inputs in its cone can hold up to about 1.4 periods of logic between the two flops, because the sending unit is timed with 555 ps before the input and after the output and the receiving unit with 555 ps before its input. The chain from `in.step` of dl_demap through `stat.demap_step` and `regs.commit_done` into the status register of dl_mon crosses three units and can hold up to two periods by the same count. An output behind logic after a flop can take up to 80 % of the period where the reader assumes 20 %. These paths are timed only by `make synth-top`, which has not run on one RTL.
 
 The dl_csr layout (reduced build, `make pnr UNIT=csr`) took three runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB, because the route could not finish in the time left for it. The figures of its global-route database are given in the following table.
 
