@@ -233,6 +233,13 @@ The units of the reduced build are given in the following table.
      - 30 min 26 s
      - 1,432 MB
      - ``make synth-mimo SYN_BUILD=reduced``, RTL before the header averaging
+   * - dl_mimo
+     - 361,408
+     - +1,011 ps
+     - 0
+     - 19 min 30 s
+     - 1,984 MB
+     - ``make synth-mimo SYN_BUILD=reduced SYN_LIMIT=5400``, RTL at d1e5963
    * - dl_grad
      - 445,257
      - +763 ps
@@ -258,18 +265,15 @@ The units of the reduced build are given in the following table.
      - ``SYN_REUSE_PARTS=1 make synth-cpr-parts SYN_BUILD=reduced``, bottom
        up from its parts (see below)
 
-dl_mimo has figures of an earlier RTL only. Two runs of dl_mimo
-on this RTL were stopped in technology mapping, the first at its limit of 50
-minutes on a loaded host and the second after 46 minutes, when the build host
-ran short of memory beside a clean-clone regression run. The dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of
+The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of
 dl_grad moved into dl_grad_corr and before the header averaging of the coarse
 frequency estimate added three configuration bits. This was found by
 elaborating the RTL of this release with the same configuration and comparing
 it with the design that each run had read. The elaborated dl_mimo differs
 only in its configuration port, 531 bits wide instead of 534, and in the
-names of generated multiplexers, so its logic is that of this release but its
-netlist does not link with this dl_top. The cell areas of the earlier runs
-are 41,697 µm² for dl_mimo and 53,587 µm² for dl_grad.
+names of generated multiplexers. The run of RTL d1e5963 confirms this, with
+the same cell count, worst slack and cell area (41,697 µm²) as the earlier
+run. The cell area of the first dl_grad run is 53,587 µm².
 
 The dl_grad run of RTL d1e5963 holds dl_grad_corr and the three
 configuration bits, and its cell area is 53,409 µm². It took 26 minutes,
@@ -313,8 +317,9 @@ The worst path of each unit is given in the following table.
    * - dl_ingress
      - Not recorded
    * - dl_mimo
-     - From a registered sample operand through the multiply-add of one group
-       of four products to the group register (earlier RTL)
+     - From a registered sample operand (``smp_op[735]``) through the
+       multiply-add of one group of four products to the group register
+       (``part_k1[159]``), RTL at d1e5963
    * - dl_grad
      - From the read port of a ``fakeregfile_64x64`` macro of the delay line,
        218 ps from clock to data, to a product sum of dl_grad_corr
@@ -440,8 +445,7 @@ every data input, run by hand outside the flow with flops, latches and clock
 gates ending a path, found none either.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
-following tables, that of dl_mimo from the run of the earlier RTL in its
-row. The first row of each table is the unit's own logic outside
+following tables. The first row of each table is the unit's own logic outside
 the kept submodules. dl_foe was run without kept submodules, so it has no
 breakdown. The cells of dl_interp are 546 of its own logic, 156,591 in the
 Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
@@ -559,7 +563,7 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 1,469
      - 0.6 %
 
-.. list-table:: dl_mimo cells by submodule, reduced build, earlier RTL (``make synth-mimo SYN_BUILD=reduced``)
+.. list-table:: dl_mimo cells by submodule, reduced build, RTL at d1e5963 (``make synth-mimo SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -847,9 +851,9 @@ one RTL in one work folder. Yosys merges the step replica flops of the glue
 into one per replicator, so the glue netlist does not yet keep the
 replication.
 
-``make synth-top`` has not run on one RTL. The netlists of dl_foe and
-dl_mimo are of earlier RTL, so there is no worst slack of dl_top and no figure
-for a path between units.
+``make synth-top`` has not run on one RTL. The dl_foe netlist is of earlier
+RTL, so there is no worst slack of dl_top and no figure for a path between
+units.
 
 Unit Outputs
 ~~~~~~~~~~~~

@@ -673,10 +673,8 @@ are not yet fixed.
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
        dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err, dl_interp and
        dl_ingress meet 360 MHz before placement on the RTL of this release,
-       and dl_grad does so on the RTL at d1e5963 (+785 ps). dl_mimo has a
-       figure without a failing endpoint on an earlier RTL only, and both of
-       its runs on this RTL were stopped in technology mapping, after 50 and
-       46 minutes. dl_foe has a figure without a failing endpoint on the RTL
+       and dl_grad (+785 ps) and dl_mimo (+1,011 ps) do so on the RTL at
+       d1e5963. dl_foe has a figure without a failing endpoint on the RTL
        before the clock gates only. dl_cpr, built bottom up from its parts,
        meets 360 MHz before placement with +897 ps. So ``make synth-top`` has
        not run, the paths between units are not timed, and the whole dl_top

@@ -240,7 +240,7 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_interp  | 183,374   | +546             | 0                 | `make synth-interp SYN_BUILD=reduced`                              |
 | dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                  |
 | dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`                                     |
-| dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo`, RTL before the header averaging                 |
+| dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
 | dl_grad    | 443,490   | +785             | 0                 | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_cpr     | 1,064,206 | +897             | 0                 | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up from its parts |
@@ -269,9 +269,9 @@ following table.
 
 The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
-delay the same netlist passes by 234 ps. The dl_foe and dl_mimo netlists are
-of earlier RTL, so `make synth-top` has not run and the paths between units
-are not timed.
+delay the same netlist passes by 234 ps. The dl_foe netlist is of earlier
+RTL, so `make synth-top` has not run and the paths between units are not
+timed.
 
 The unit budgets assume that every unit output leaves a flop.
 `make unit-outputs SYN_BUILD=reduced` fails on the RTL at d1e5963, because
