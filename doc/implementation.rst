@@ -119,11 +119,10 @@ table.
 The minimum input delay is the clock-to-output of an x1 flop at BC (32 ps
 into one pin). An input that loads a gated bank also sees the delay of the
 clock gate beyond the reference pin, so CTS adds hold buffers on such inputs,
-and the flow may use up to 40 % of the instance count for them. The dl_csr
-runs of section Layout were made with the earlier constraints, which gave
-140 ps minimum input delay against the ideal clock and left the insertion
-delay out of the launch, and the present constraints have not been run in a
-layout. The resets and the
+and the flow may use up to 40 % of the instance count for them. The first
+three dl_csr runs of section Layout were made with the earlier constraints,
+which gave 140 ps minimum input delay against the ideal clock and left the
+insertion delay out of the launch, and the fourth with the present ones. The resets and the
 block steps are timed like any other net because the flow buffers them in
 placement. The synthesis-only flow (``make synth-<unit>``) times before
 placement and excludes them instead.
@@ -980,7 +979,7 @@ and 6,812 pin slots. Before these runs the pins were one track apart on M4
 and M5 at 35 % utilization, and detailed routing stopped in its first
 iteration with 1,707 open violations. The present settings of dl_csr keep
 25 % utilization, widen the die to 136 µm with a core margin of 12 µm and
-spread the cells to a density of 0.45. They have not been run.
+spread the cells to a density of 0.45, and the fourth run used them.
 
 The dl_csr runs of this release are given in the following table. Each run
 was made with ``make pnr UNIT=csr`` at four threads while the build host
@@ -1011,38 +1010,60 @@ carried other jobs at a load of 13 to 17 on eight cores.
        at 8.4 GB, and was stopped there, because the iteration would have
        ended at about 45 minutes and the later iterations could not finish
        in the time left for the run.
+   * - 4
+     - 25 %, die 136 µm, core margin 12 µm, density 0.45, present port
+       constraints
+     - CTS repaired hold with 98 buffers. Global route finished 18 minutes
+       after the start at 1.0 GB. Detailed routing had not finished when
+       the figures below were taken.
 
-The third run's database after global route was timed with
-``make pnr-report UNIT=csr``, on placement parasitics. Its figures are given
-in the following table.
+The databases of the third and fourth runs after global route were timed
+with ``make pnr-report UNIT=csr``, on placement parasitics. Their figures are
+given in the following table.
 
 .. list-table:: dl_csr after global route, reduced build (``make pnr-report UNIT=csr``)
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 36 16 16 16 16
 
    * - Figure
-     - WC
-     - BC
+     - Run 3, WC
+     - Run 3, BC
+     - Run 4, WC
+     - Run 4, BC
    * - Worst setup slack
      - +346 ps
      - +997 ps
+     - +392 ps
+     - +981 ps
    * - Worst hold slack
      - +0.1 ps
      - +0.3 ps
+     - +24.8 ps
+     - +1.7 ps
    * - Maximum slew and capacitance violations
+     - 0
+     - 0
      - 0
      - 0
    * - Total power
      - 2.28 mW
      - 3.67 mW
+     - 2.18 mW
+     - 3.51 mW
    * - Cells (without fill and tap cells)
      - 30,134
+     -
+     - 25,369
      -
    * - Cell area, utilization
      - 3,941 µm², 31 %
      -
+     - 3,587 µm², 29 %
+     -
    * - Peak memory of the run, wall time
      - 8.8 GB (detailed routing), 47 minutes
+     -
+     - not finished
      -
 
 So the detailed route of dl_csr has not finished, and there is no count of
@@ -1051,16 +1072,13 @@ routed nets or of DRC violations.
 Each clock gate of dl_csr drives one clock buffer after CTS, which fans out to
 its bank. The widest gated banks are the two pilot banks of 768 flops each.
 Their x1 gate cells show an output slew of 45 ps at WC and 18 ps at BC on
-placement parasitics, and no maximum slew or capacitance check fails in the
+the placement parasitics of the third run, and no maximum slew or capacitance check fails in the
 unit. This is the check of the gate drive in a layout. The wider gated banks
 of other units, such as the equalizer tap banks, are in units that have not
 been laid out.
 
 No layout has finished in this release. dl_mon, the slices of the larger
-units and the whole dl_top have not been laid out, and the second dl_csr
-layout, with a floorplan and pin placement changed so that detailed routing
-can finish, has not been made. The synthesis runs held the lock that the
-layout shares with them.
+units and the whole dl_top have not been laid out.
 
 Netlist Check
 -------------
@@ -1171,8 +1189,15 @@ reset, and whether every one of its mismatches is an unknown value while
 were recorded in one build and dl_demap and dl_err in a second, made when
 their netlists of this RTL existed. The dl_ingress netlist came after the
 second build, and the linked dl_cpr netlist came later, so neither has been
-replayed. The dl_interp, dl_foe, dl_mimo and dl_grad netlists are of an
-earlier RTL, so none of them has been replayed. The dl_mon row is of its
+replayed. The dl_foe netlist is of an earlier RTL, and the dl_interp netlist
+and the dl_mimo netlist of RTL d1e5963 have not been replayed. The dl_grad
+netlist of RTL d1e5963 was recorded alone in a fourth build
+(``make gate-units GATE_UNITS=grad``), and its replay was stopped at cycle
+1,500 of 5,775 after 29 minutes at 1.7 GB, to leave memory for other jobs
+beside a layout run. Ten of its twelve outputs were known after reset.
+``tap.snap_seq`` and ``tap.snap_taps``, the snapshot registers, which have
+no reset, were unknown after reset, and all 19 mismatches listed (cycles 8 to
+23) are unknown values of these two ports. The dl_mon row is of its
 netlist of this RTL, recorded in a third build with recorders on dl_mon,
 dl_mimo and dl_grad, and its outputs are known from the first cycle of
 reset. The replays

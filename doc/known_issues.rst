@@ -691,9 +691,10 @@ are not yet fixed.
        stopped at its limit and the frame search was stopped, and the window
        sums, the gearbox and the other whole units were not run. No layout has
        finished. dl_csr reached global route with no setup, hold, slew or
-       capacitance violation at WC and BC, and its detailed route was stopped
-       at 30 % of the first iteration with 1,487 open violations. dl_mon and
-       the slices have not been laid out.
+       capacitance violation at WC and BC in two runs. The detailed route of
+       the third run was stopped at 30 % of the first iteration with 1,487
+       open violations, and that of the fourth had not finished when its
+       figures were taken. dl_mon and the slices have not been laid out.
      - Synthesis and layout run one at a time on the build host under one lock,
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation
@@ -877,14 +878,14 @@ are not yet fixed.
        none (Verification, Reconfiguration in Traffic), and the log lists the
        cycle of each model slip for review against the commit targets.
    * - KI-75
-     - CTS added 4,843 hold buffers to dl_csr, 16 % of its cells, in the last
-       layout run.
+     - CTS added 4,843 hold buffers to dl_csr, 16 % of its cells, in its
+       third layout run.
      - That run gave every input a minimum delay of 140 ps against the ideal
        clock, while its flops and those behind gated banks were clocked later
        by their insertion delay. The present constraints launch every input
-       from the clock pin of a flop of the unit's own tree, and no layout has
-       been run with them. The flow may use up to 40 % of the instance count
-       for hold buffers.
+       from the clock pin of a flop of the unit's own tree, and the fourth
+       run with them added 98 hold buffers. The flow may use up to 40 % of
+       the instance count for hold buffers.
    * - KI-82
      - ``top_qam64`` has little margin: the floating-point model at 8 taps on
        the test's link gives 3.885e-3 over 2\ :sup:`20` bits against the

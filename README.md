@@ -282,26 +282,29 @@ The per-unit slack figures therefore do not bound the paths between units
 through these outputs, which can hold about 1.4 periods of logic. The list is
 in the Implementation chapter (Unit Outputs) and in KI-300.
 
-`make pnr UNIT=csr` took dl_csr of the reduced build, with its pins spaced
-two tracks apart and a die sized by its pins, through CTS (4,843 hold
-buffers) and global route. Detailed routing was stopped at 30 % of its first
-iteration with 1,487 violations open, so there is no routed netlist and no
-DRC count. No layout of any unit has finished, and the present dl_csr
-floorplan, with a wider core margin and a lower placement density, has not
-been run. The figures of the global-route database are listed in the
-following table.
+`make pnr UNIT=csr` has taken dl_csr of the reduced build, with its pins
+spaced two tracks apart and a die sized by its pins, through CTS and global
+route in two runs. The earlier run, on a 120 µm die with the port delays
+against the ideal clock, needed 4,843 hold buffers, and its detailed routing
+was stopped at 30 % of the first iteration with 1,487 violations open. The
+later run, on the present 136 µm floorplan with the port delays against the
+clock pin of a flop of the unit's own tree, needed 98 hold buffers, and its
+detailed routing had not finished when the figures below were taken. So
+there is no routed netlist and no DRC count. The figures of the two
+global-route databases are listed in the following table.
 
-| Figure, dl_csr after global route | WC                      | BC      | Target                     |
-|-----------------------------------|-------------------------|---------|----------------------------|
-| Worst setup slack                 | +346 ps                 | +997 ps | `make pnr-report UNIT=csr` |
-| Worst hold slack                  | +0.1 ps                 | +0.3 ps | `make pnr-report UNIT=csr` |
-| Total power                       | 2.28 mW                 | 3.67 mW | `make pnr-report UNIT=csr` |
-| Cells, cell area, utilization     | 30,134, 3,941 µm², 31 % |         | `make pnr-report UNIT=csr` |
-| Peak memory, wall time            | 8.8 GB, 47 minutes      |         | `make pnr UNIT=csr`        |
+| Figure, dl_csr after global route | Earlier run, WC         | Earlier run, BC | Later run, WC           | Later run, BC | Target                     |
+|-----------------------------------|-------------------------|-----------------|-------------------------|---------------|----------------------------|
+| Worst setup slack                 | +346 ps                 | +997 ps         | +392 ps                 | +981 ps       | `make pnr-report UNIT=csr` |
+| Worst hold slack                  | +0.1 ps                 | +0.3 ps         | +24.8 ps                | +1.7 ps       | `make pnr-report UNIT=csr` |
+| Total power                       | 2.28 mW                 | 3.67 mW         | 2.18 mW                 | 3.51 mW       | `make pnr-report UNIT=csr` |
+| Cells, cell area, utilization     | 30,134, 3,941 µm², 31 % |                 | 25,369, 3,587 µm², 29 % |               | `make pnr-report UNIT=csr` |
+| Peak memory, wall time            | 8.8 GB, 47 minutes      |                 | not finished            |               | `make pnr UNIT=csr`        |
 
-The dl_csr netlist after global route, started from X in Icarus, left reset
-with every output known and matched the RTL on all 1,058 compared cycles of
-`top_regs` (`make gate UNIT=csr`). No other unit has been laid out. These
+The dl_csr netlist of the earlier run after global route, started from X in
+Icarus, left reset with every output known and matched the RTL on all 1,058
+compared cycles of `top_regs` (`make gate UNIT=csr`). No other unit has been
+laid out. These
 misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
