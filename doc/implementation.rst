@@ -1063,11 +1063,13 @@ given in the following table.
    * - Peak memory of the run, wall time
      - 8.8 GB (detailed routing), 47 minutes
      -
-     - not finished
+     - 10.2 GB (detailed routing), 29 minutes, ended without a result
      -
 
-So the detailed route of dl_csr has not finished, and there is no count of
-routed nets or of DRC violations.
+The fourth run ended in the first iteration of detailed routing, at 80 % with
+4,016 violations open and 10.2 GB, without an error message in its log, while
+the host was short of memory. So the detailed route of dl_csr has not
+finished, and there is no count of routed nets or of DRC violations.
 
 Each clock gate of dl_csr drives one clock buffer after CTS, which fans out to
 its bank. The widest gated banks are the two pilot banks of 768 flops each.
