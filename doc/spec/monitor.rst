@@ -553,7 +553,9 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
 
 The budget is a calculation from this specification. The target itself is
 measured by the full-build acquisition test, and a reduced-build run shows
-function only.
+function only. With these settings the target applies to every superframe that
+FRAME allows, at 2.0 to 2.5 samples per symbol and every offset up to
+500 MHz. The known issues list the cases measured to miss it.
 
 Counters and Status Bits
 ------------------------
