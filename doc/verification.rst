@@ -218,6 +218,36 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        kept, access in the first cycles after it, tracking again and BER.
      - reset under traffic
      - DR-7
+   * - reset_short
+     - ``rst_n`` low for exactly one cycle in mid-superframe, after IRQ_MASK,
+       an unused ACQ_TIME, the tap targets and the LOAD_TAP words were given
+       values other than their reset values. Every RW, WO and shadowed
+       register of the register map, ACQ_TIME, LOAD_TAP and both pilot banks
+       read their reset values, the counters read 0 and ``irq`` is low.
+       Tracking again after the link is programmed, BER, no slip, model match
+       on both sides of the reset.
+     - one-cycle reset under traffic, checkers across it
+     -
+   * - load_early
+     - A tap load at each target t from 1 to UPD_DELAY after a datapath
+       reset, with the input held off across the reset and the acquisition
+       held in ACQ_AGC. TAP_REQ_SEQ holds t and t - 1, LOAD_DONE is set
+       before REL_SEQ passes t + LEAD_K and with REL_SEQ at t - 1 or later,
+       no LOAD_CANCEL. The snapshot of block t - 1 holds the zero bank of the
+       reset and a snapshot LEAD_K ahead holds the loaded bank. Model match.
+     - tap load in the first D blocks after reset
+     -
+   * - dc_steady
+     - 16QAM or 64QAM without carrier offset or phase noise at Es/N0 31 dB,
+       with the start-up settings and DC_SHIFT 14 committed in tracking.
+       From reset, or from QPSK with the format committed in tracking
+       (``+from``), at L = 96 and 256, and once with a front-end offset of
+       3 LSB per rail (``+dc_lsb``) and the singularity guard on. Errors are
+       counted from ``+settle`` superframes after the last commit and must
+       not lie far above the AWGN curve of the format at Eb/N0 less 1.5 dB.
+       No loss of lock or slip, model match.
+     - steady known-symbol mean, DC estimate restart at the first lock
+     -
    * - dr6
      - New pilot bank, structure and CPR window committed in tracking, a
        snapshot requested, then DP_RESET. Pend flags clear, snapshot cancelled
