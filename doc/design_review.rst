@@ -9,7 +9,7 @@ Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan against the
 requirements added the rows R2-1 to R2-5, and a review of the signal quality
-of the first release added R3-1 to R3-5, and the second release R4-1 to R4-7. The review of the reference-power change and the third-release plan added DR-12 to DR-16. Each row gives the failing case,
+of the first release added R3-1 to R3-5, and the second release R4-1 to R4-7. The review of the reference-power change and the third-release plan added DR-12 to DR-16, and the review of the closure changes DR-17 to DR-21. Each row gives the failing case,
 its severity, the fix taken, and the test or run that covers it. A row whose
 test is not yet in the regression says so.
 
@@ -336,3 +336,52 @@ test is not yet in the regression says so.
        UNIT=mon`` and the slices have not run. Every run records its peak
        memory over its whole process tree (KI-160), and the memory limit
        applies to each process and not to the run (KI-201)
+   * - DR-17
+     - A DC estimate per lane at P = 16, L = 1,056 and a steady carrier phase
+       learns the pilots, because each pilot lands on the same two lanes of
+       every block, and subtracts a mean of 5 to 6 LSB from every sample.
+     - High
+     - One DC estimate per polarization and rail, shared by all lanes
+       (Ingress, section 5).
+     - ``unit_ingress`` (one shared estimate per rail). ``top_dc_l96_64qam``
+       and ``top_dc_l256_64qam`` (P = 16, steady phase, model match, errors
+       within the AWGN bound). The row at L = 1,056 is not yet written
+   * - DR-18
+     - With 2 LSB of front-end DC per rail, holding the estimate in the header
+       zones leaves the estimate learnt before lock fading over about 17,500
+       blocks, and a plain restart relearns the offset as slowly.
+     - High
+     - At the first superframe lattice after reset the estimate restarts as a
+       running mean whose leak shift grows from 8 to DC_SHIFT, held in the
+       header zones, with DC_SHIFT 14 as the reset value (Ingress, section 5).
+     - ``unit_ingress`` (restart and shift growth), the ``top_dc_*`` and
+       ``top_dc_switch_*`` rows (no floor at a steady phase, model match).
+       ``top_dc_offset_l96_64qam`` (3 LSB per rail at L = 96) fails with 38
+       errors in 14,400 bits (KI-301). The penalty runs with a front-end
+       offset have not run
+   * - DR-19
+     - The fine frequency step divided the summed pilot differentials by P,
+       but the gap across the header is P + 64, so at L = 96 the correction
+       was about three times the residual.
+     - High
+     - The sum over whole superframes is divided by the summed gaps, L per
+       superframe, through a constant reciprocal table, and only pairs
+       derotated after the coarse load count (Carrier recovery).
+     - Not in this release (KI-100)
+   * - DR-20
+     - A QPSK-to-64QAM change in ACQ_TRACK made a coarse load in traffic, the
+       anchor rule discarded the running anchor, and output stopped for four
+       to five superframes.
+     - High
+     - In ACQ_TRACK the running frequency and anchor are kept across format
+       changes and re-mappings.
+     - Not in this release (KI-59)
+   * - DR-21
+     - A CI budget of 45 minutes exceeded the requirements' aim of half an
+       hour once every unit runs at the top level.
+     - Medium
+     - CI aims at half an hour on an 8-core host and must stay inside 120
+       minutes on a 2-core host. Verilator builds go through ccache, rows run
+       longest first, and known failures must fail on their listed check.
+     - The clean-clone ``.ci/run`` timed per stage in the README (CI run
+       time). The half-hour aim is not met
