@@ -237,17 +237,6 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        reset and a snapshot LEAD_K ahead holds the loaded bank. Model match.
      - tap load in the first D blocks after reset
      -
-   * - dc_steady
-     - 16QAM or 64QAM without carrier offset or phase noise at Es/N0 31 dB,
-       with the start-up settings and DC_SHIFT 14 committed in tracking.
-       From reset, or from QPSK with the format committed in tracking
-       (``+from``), at L = 96 and 256, and once with a front-end offset of
-       3 LSB per rail (``+dc_lsb``) and the singularity guard on. Errors are
-       counted from ``+settle`` superframes after the last commit and must
-       not lie far above the AWGN curve of the format at Eb/N0 less 1.5 dB.
-       No loss of lock or slip, model match.
-     - steady known-symbol mean, DC estimate restart at the first lock
-     -
    * - dr6
      - New pilot bank, structure and CPR window committed in tracking, a
        snapshot requested, then DP_RESET. Pend flags clear, snapshot cancelled
