@@ -343,22 +343,16 @@ test is not yet in the regression says so.
      - High
      - One DC estimate per polarization and rail, shared by all lanes
        (Ingress, section 5).
-     - ``unit_ingress`` (one shared estimate per rail). ``top_dc_l96_64qam``
-       and ``top_dc_l256_64qam`` (P = 16, steady phase, model match, errors
-       within the AWGN bound). The row at L = 1,056 is not yet written
+     - ``unit_ingress`` (one shared estimate per rail). The 64QAM row at
+       L = 1,056 on a steady phase is not yet written
    * - DR-18
      - With 2 LSB of front-end DC per rail, holding the estimate in the header
        zones leaves the estimate learnt before lock fading over about 17,500
        blocks, and a plain restart relearns the offset as slowly.
      - High
-     - At the first superframe lattice after reset the estimate restarts as a
-       running mean whose leak shift grows from 8 to DC_SHIFT, held in the
-       header zones, with DC_SHIFT 14 as the reset value (Ingress, section 5).
-     - ``unit_ingress`` (restart and shift growth), the ``top_dc_*`` and
-       ``top_dc_switch_*`` rows (no floor at a steady phase, model match).
-       ``top_dc_offset_l96_64qam`` (3 LSB per rail at L = 96) fails with 38
-       errors in 14,400 bits (KI-301). The penalty runs with a front-end
-       offset have not run
+     - At the first lock the estimate restarts as a running mean whose leak
+       shift grows from 8 to DC_SHIFT, held in the header zones.
+     - Not in this release (KI-50, KI-287)
    * - DR-19
      - The fine frequency step divided the summed pilot differentials by P,
        but the gap across the header is P + 64, so at L = 96 the correction
