@@ -916,9 +916,19 @@ time, and the unit rows ran three at a time.
      - 17 s per row
 
 With an empty cache the ``unit:frame`` rows took the same CPU time as
-without ccache (29 s per row). The whole ``.ci/run`` was not run with the
-cache and the longest-first order, so its total CPU time and its wall time
-on eight and on two cores are not measured.
+without ccache (29 s per row).
+
+The whole ``.ci/run`` of this tree ran once on a clean clone with an empty
+HOME and an empty cache, at six jobs on the shared eight-core host beside
+other simulation builds. It passed in 33.5 minutes of wall time and 179
+minutes of CPU time (10,330 s user and 418 s system, ``/usr/bin/time`` of
+the whole run). Lint, elaboration and the instrumented regression took
+about 26 minutes and the mutant stage about 7 minutes, with 41 % of the
+compiles of the run served by the cache. Before these changes a clean-clone
+run took 79 minutes at eight jobs and 365 CPU-minutes. On two cores the
+same CPU time would take at least 90 minutes. Neither the two-core time nor
+a run on eight dedicated cores has been measured, so the half-hour aim is
+not shown to be met.
 
 The mutant unit rows of the reduced build compile their per-cycle code at
 ``-O0`` (``OPT_FAST_LEVEL``), and the full-build benches and the top-level

@@ -178,7 +178,7 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 131 of the 137 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them) and 6 failed as listed (KI-2, KI-50, KI-51 twice, KI-60, KI-71). With coverage on and the other rows beside them, `unit_cpr` and `unit_cpr_ungated` took 915 and 865 s and `top_rate_limit_foe` 623 s, within the 1,800 s wall-clock guard of a test. `top_reset_rst_mu13`, `top_reset_dp_mu13` and `top_dr7_mu13` were not in that run and passed by hand on the coverage build, where the six failing known-failure rows each showed the check that its `fails=` pattern names | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 136 of the 142 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them), among them the three reset rows at step shift 13, `top_reset_short` and `top_load_early`, and 6 failed as listed, each on its recorded check (KI-2, KI-50, KI-51 twice, KI-60, KI-71). `top_rate_limit_foe` took 234 s with coverage on, within the 1,800 s wall-clock guard of a test | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
@@ -308,7 +308,11 @@ laid out. These
 misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
-eight-core host and at most 120 minutes on a two-core host. The Verilator
+eight-core host and at most 120 minutes on a two-core host. The clean-clone
+`.ci/run` of this tree passed in 33.5 minutes at six jobs on a shared
+eight-core host, with 179 CPU-minutes in all (365 before the compiler cache,
+the longest-first order and the `-O0` mutant builds). The two-core time has
+not been measured. The Verilator
 builds compile through ccache, the regression and the mutant rows run
 longest first, and the top-level mutant row (M86) builds with every job.
 Measured parts of this tree (Verification chapter, CI Run Time): the
