@@ -221,7 +221,7 @@ The slip decisions fail at full size only because every input is charged 555 ps.
 
 The worst slack of a unit in the tables above does not bound a path that leaves it through one of these outputs and ends in another unit. A path through an output with inputs in its cone can hold up to about 1.4 periods of logic between the two flops, because the sending unit is timed with 555 ps before the input and after the output and the receiving unit with 555 ps before its input. The chain from `in.step` of dl_demap through `stat.demap_step` and `regs.commit_done` into the status register of dl_mon crosses three units and can hold up to two periods by the same count. An output behind logic after a flop can take up to 80 % of the period where the reader assumes 20 %. These paths are timed only by `make synth-top`, which has not run on one RTL.
 
-The dl_csr layout (reduced build, `make pnr UNIT=csr`) took four runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die and the earlier port constraints, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB. The fourth, with the present floorplan (25 % utilization, 12 µm core margin, density 0.45) and the present port constraints, repaired hold with 98 buffers and reached global route after 18 minutes. Its detailed route had not finished when the figures below were taken. The figures of the global-route databases of the third and fourth runs are given in the following table.
+The dl_csr layout (reduced build, `make pnr UNIT=csr`) took four runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die and the earlier port constraints, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB. The fourth, with the present floorplan (25 % utilization, 12 µm core margin, density 0.45) and the present port constraints, repaired hold with 98 buffers and reached global route after 18 minutes. Its detailed route ended in the first iteration at 80 % with 4,016 violations open and 10.2 GB, without an error message in its log, while the host was short of memory, so there is no routed result. The figures of the global-route databases of the third and fourth runs are given in the following table.
 
 | Figure, dl_csr after global route       | Third run, WC   | Third run, BC | Fourth run, WC  | Fourth run, BC | Target                     |
 |-----------------------------------------|-----------------|---------------|-----------------|----------------|----------------------------|
