@@ -8,8 +8,9 @@ corrects the IQ gain and phase imbalance, both with blind estimates common to
 the lanes of a polarization, aligns the two polarizations in time, and
 scales both polarizations with one common AGC gain. The output is a block of
 10-bit complex samples per lane and polarization. Once dl_frame has locked,
-the DC and IQ estimates leave out the blocks near the superframe header. The
-unit has a fixed latency of LAT_INGRESS = 14 sample steps.
+the DC and IQ estimates leave out the blocks near the superframe header, and
+at the first lock after a reset the DC estimate restarts. The unit has a fixed
+latency of LAT_INGRESS = 14 sample steps.
 
 1 Ports
 =======
@@ -226,32 +227,78 @@ within -1020 to +1020.
 
 Stage 1 adds the rail over groups of eight lanes and stage 2 adds the groups,
 which gives the lane sum X of block n. The sum and ``dc_shift`` of block n wait
-in the delay stages D3 to D24 beside the IQ path until the zone flag z(n) of
-section 6.4 is known. With s = ``dc_shift`` of block n and c = log2(LANES),
-the estimate is updated in step s(n)+24 as
+in the delay stages D3 to D24 beside the IQ path until the zone flag z(n) and
+the restart flag ρ(n) of section 6.4 are known. The estimate is updated in
+step s(n)+24 as
 
 .. code-block:: text
 
-   m_next = m - (m >>> s) + ((65536·X) >>> (s+c))
+   e      = min(g, dc_shift of block n)
+   m_next = m - (m >>> e) + ((65536·X) >>> (e+c))
 
-where m is the estimate before the update. The update is skipped when
-z(n) = 1, and it is made for every other valid block, whatever ``dc_en`` is.
-Before the first lattice starts z(n) = 0, so every block is used. Because the
-update of block n is written in step s(n)+24 and the estimate is read in stage
-2, block n is corrected with the estimate that contains the updates of blocks
-0 to n-24 (those among them with z = 0). The estimate never leaves the range
--2^23 to 127·65536, so no saturation is needed.
+where c = log2(LANES), m is the estimate before the update and g is the
+growth shift of section 5.1. The update is skipped when z(n) = 1, and it is
+made for every other valid block, whatever ``dc_en`` is. Before the first
+lattice starts z(n) = 0, so every block is used. Because the update of block n
+is written in step s(n)+24 and the estimate is read in stage 2, block n is
+corrected with the estimate that contains the updates of blocks 0 to n-24
+(those among them with z = 0). The estimate never leaves the range -2^23 to
+127·65536, so no saturation is needed.
+
+5.1 Restart at the first lock
+-----------------------------
+
+The estimate restarts once after every reset, at the first lattice of
+section 6.4. Two registers control the leak. The growth shift g (4 bits,
+reset 15) limits the leak shift, and the update count u (14 bits, reset 0)
+counts the updates made at the present g. The restart flag of block n is
+ρ(n) = r(s(n)+22), where r(t) is 1 in the step t in which the first lattice
+after reset starts and 0 in every other step (section 6.4).
+
+In step s(n)+24 the unit works in the following order:
+
+1. If ρ(n) = 1, m, g and u take 0, 10 and 0.
+2. If block n is valid and z(n) = 0, m is updated as in section 5 with the
+   values of step 1, and then, if g < 15, u increments. When u reaches 2^g,
+   g increments and u returns to 0.
+
+So after the restart g is 10 for the first 1,024 updates, 11 for the next
+2,048, and so on, and it stops at 15 after 31,744 updates. The shift e follows
+g until it reaches ``dc_shift``. Before the first lattice g = 15, so
+e = ``dc_shift``. A later lock replaces the lattice but does not restart the
+estimate, because the zones have kept the header out of it since the first
+lattice started. A datapath reset clears the lattice, so the next lock
+restarts the estimate again.
+
+The restart drops the mean of the known symbols that the estimate took in
+before the lock. The first growth shift equals the reset value of
+``dc_shift``, so the restarted estimate is never noisier than the estimate
+that the acquisition used, and the growth then lowers its noise step by step
+to that of the set leak. The restart also drops the front-end offset learnt
+before the lock. It is learnt again from the used blocks with a time constant
+of 1,024 updates, which the zones stretch in blocks as given in section 5.2.
+
+5.2 Known symbols and pilots
+----------------------------
 
 The known symbols repeat in every superframe, so with a steady carrier phase
 their mean does not average out, and an estimate that took in the header
 would subtract that mean from every sample. Once dl_frame has locked, the
 blocks of the header zones of section 6.3 are therefore left out of the DC
-estimate exactly as they are left out of the IQ estimates. The pilots are not
+estimate exactly as they are left out of the IQ estimates, and the estimate
+restarts at the first lattice (section 5.1). The pilots are not
 left out, so their mean stays in the estimate at their share among the used
 symbols, of the order of sqrt(M)/(L - 64) of the amplitude for M pilots of
-random QPSK values. The leak time constant of about 2^s blocks counts updated
-blocks, so while the zones hold a fraction f of the blocks it grows by
-1/(1 - f) in blocks.
+random QPSK values. When the zones would cover every block of a superframe
+(section 6.4), no block is left out and the estimate takes in the header mean
+again after the restart. This is the case for L below 224 in the full build.
+
+The leak time constant of about 2^e blocks counts updated blocks, so while
+the zones hold a fraction f of the blocks it grows by 1/(1 - f) in blocks. In
+the reduced build at two samples per symbol the zones leave out 23 of every
+64 blocks at L = 256 and 23 of every 24 blocks at L = 96. The first time
+constant after the restart (1,024 updates) then lasts about 1,600 blocks (25
+superframes) and 24,600 blocks (1,024 superframes).
 
 For 16QAM and 64QAM software sets ``dc_shift`` to 14 once the link tracks
 (Monitor, Start-up Settings). With the header left out, the longer leak no
@@ -455,6 +502,11 @@ superframe, no block is left out. k is 0 in every step before the first lattice
 starts and after a reset. The zone flag of block n is z(n) = k(s(n)+22) or
 k(s(n)+23).
 
+The step in which a lattice starts while no lattice has started since reset
+has r = 1, and every other step has r = 0. A start that replaces a running
+lattice after a later lock leaves r at 0. The DC estimate restarts on r
+(section 5.1).
+
 In the reduced build with a 256-symbol superframe, Lb = 64, k is 1 for 22 of
 the 64 values of d, and at two samples per symbol the zones leave out 23 of
 every 64 blocks.
@@ -641,8 +693,9 @@ following table.
      - Stages 1, 2 and D3 to D24
      - Step, or ``rst_n`` low
    * - dl_ingress_dc
-     - Mean
-     - Step with a valid block in D24 and z = 0, or ``rst_n`` low
+     - Mean, growth shift and update count
+     - Step with a valid block in D24 and z = 0, step with ρ = 1, or
+       ``rst_n`` low
    * - dl_ingress_iq
      - Correction and estimation stages
      - Step, or ``rst_n`` low
