@@ -259,8 +259,8 @@ In step s(n)+24 the unit works in the following order:
 
 1. If ρ(n) = 1, m, g and u take 0, 10 and 0.
 2. If block n is valid and z(n) = 0, m is updated as in section 5 with the
-   values of step 1, and then, if g < 15, u increments. When u reaches 2^g,
-   g increments and u returns to 0.
+   values of step 1. Then, if g < 15, u increments, except that when u is
+   2^g - 1 g increments and u returns to 0 instead. So u never holds 2^g.
 
 So after the restart g is 10 for the first 1,024 updates, 11 for the next
 2,048, and so on, and it stops at 15 after 31,744 updates. The shift e follows
