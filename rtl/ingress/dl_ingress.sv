@@ -29,17 +29,18 @@ module dl_ingress
   logic                     ctl_hit;
   logic                     cfg_hit;
   logic                     zone_skip;
-  raw_t                     raw       [POLS] [LANES][RAILS];
+  logic                     dc_restart;
+  raw_t                     raw        [POLS] [LANES][RAILS];
   blk_set_t                 set_entry;
 
-  corr_t                    dc_out    [POLS] [LANES][RAILS];
-  corr_t                    iq_out    [POLS] [LANES][RAILS];
-  corr_t                    skew_out  [POLS] [LANES][RAILS];
+  corr_t                    dc_out     [POLS] [LANES][RAILS];
+  corr_t                    iq_out     [POLS] [LANES][RAILS];
+  corr_t                    skew_out   [POLS] [LANES][RAILS];
   blk_set_t                 dc_set;
   blk_set_t                 iq_set;
   blk_set_t                 skew_set;
-  iq_est_t                  gain_est  [POLS];
-  iq_est_t                  phase_est [POLS];
+  iq_est_t                  gain_est   [POLS];
+  iq_est_t                  phase_est  [POLS];
 
   assign step = out.step;
 
@@ -127,6 +128,7 @@ module dl_ingress
       .raw      (raw),
       .set_in   (set_entry),
       .zone_skip(zone_skip),
+      .restart  (dc_restart),
       .corr     (dc_out),
       .set_out  (dc_set)
   );
@@ -142,7 +144,8 @@ module dl_ingress
       .period   (cfg_if.cfg.pilot_period),
       .groups   (cfg_if.cfg.pilot_groups),
       .apply    (step && cfg_hit),
-      .skip     (zone_skip)
+      .skip     (zone_skip),
+      .restart  (dc_restart)
   );
 
   dl_ingress_iq u_iq (

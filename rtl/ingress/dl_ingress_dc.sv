@@ -12,6 +12,7 @@ module dl_ingress_dc
     input  raw_t     raw      [POLS][LANES][RAILS],
     input  blk_set_t set_in,
     input  logic     zone_skip,
+    input  logic     restart,
     output corr_t    corr     [POLS][LANES][RAILS],
     output blk_set_t set_out
 );
@@ -24,23 +25,34 @@ module dl_ingress_dc
   typedef logic signed [DC_PART_W-1:0] part_t;
   typedef logic signed [DC_SUM_W-1:0] sum_t;
   typedef logic signed [DC_SUM_W+DC_FRAC-1:0] scaled_t;
+  typedef logic [DC_GROWTH_W-1:0] growth_t;
+  typedef logic [DC_COUNT_W-1:0] count_t;
 
   // The lane sum is two levels of eight-input adds and its mean is a shift
   if (LANES > DC_GROUP * DC_GROUP || (1 << LANE_SHIFT) != LANES) begin : g_lanes_check
     $error("dl_ingress_dc: LANES must be a power of two up to %0d", DC_GROUP * DC_GROUP);
   end
 
-  raw_t           raw_q     [   POLS] [LANES] [    RAILS];
-  part_t          part_q    [   POLS] [RAILS] [DC_GROUPS];
-  sum_t           total_q   [   POLS] [RAILS];
-  dc_acc_t        mean_q    [   POLS] [RAILS];
-  corr_t          corr_q    [   POLS] [LANES] [    RAILS];
+  raw_t           raw_q       [   POLS] [LANES] [    RAILS];
+  part_t          part_q      [   POLS] [RAILS] [DC_GROUPS];
+  sum_t           total_q     [   POLS] [RAILS];
+  dc_acc_t        mean_q      [   POLS] [RAILS];
+  corr_t          corr_q      [   POLS] [LANES] [    RAILS];
   blk_set_t       set_q1;
   blk_set_t       set_q2;
-  sum_t           total_wait[DC_WAIT] [ POLS] [    RAILS];
-  logic           valid_wait[DC_WAIT];
-  logic     [3:0] shift_wait[DC_WAIT];
+  sum_t           total_wait  [DC_WAIT] [ POLS] [    RAILS];
+  logic           valid_wait  [DC_WAIT];
+  logic     [3:0] shift_wait  [DC_WAIT];
   logic           update;
+  logic           restart_now;
+  growth_t        growth_q;
+  count_t         count_q;
+  growth_t        growth_base;
+  count_t         count_base;
+  growth_t        leak_shift;
+  logic           growth_done;
+  growth_t        growth_next;
+  count_t         count_next;
 
   function automatic part_t add8_part(input part_t v[DC_GROUP]);
     return ((v[0] + v[1]) + (v[2] + v[3])) + ((v[4] + v[5]) + (v[6] + v[7]));
@@ -148,30 +160,61 @@ module dl_ingress_dc
   // ===========================================================================
   // A block near the known symbols of the superframe leaves the mean alone
   assign update = step && valid_wait[DC_WAIT-1] && !zone_skip;
+  assign restart_now = step && restart;
 
-  // The mean changes only on an update
+  // Leak shift: the growth shift, limited by dc_shift of the block
+  assign growth_base = restart_now ? growth_t'(DC_GROWTH_START) : growth_q;
+  assign count_base = restart_now ? '0 : count_q;
+  assign leak_shift = (growth_base < shift_wait[DC_WAIT-1]) ? growth_base : shift_wait[DC_WAIT-1];
+  assign growth_done = count_base == count_t'((1 << growth_base) - 1);
+
+  // The mean changes only on an update or a restart
   logic mean_clk;
 
   dl_clkgate u_mean_gate (
       .clk    (clk),
-      .en     (update || !rst_n),
+      .en     (update || restart_now || !rst_n),
       .test_en(1'b0),
       .gclk   (mean_clk)
   );
 
+  // Growth shift and update count
+  always_comb begin
+    growth_next = growth_base;
+    count_next  = count_base;
+    if (update && growth_base < growth_t'(DC_GROWTH_MAX)) begin
+      if (growth_done) begin
+        growth_next = growth_base + growth_t'(1);
+        count_next  = '0;
+      end else begin
+        count_next = count_base + count_t'(1);
+      end
+    end
+  end
+
   // The gated build leaves the enable to the gate
   always_ff @(posedge mean_clk) begin
     if (!rst_n) begin
+      growth_q <= growth_t'(DC_GROWTH_MAX);
+      count_q  <= '0;
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) mean_q[p][r] <= '0;
       end
-    end else if (update || CLOCK_GATING) begin
+    end else if (update || restart_now || CLOCK_GATING) begin
+      growth_q <= growth_next;
+      count_q  <= count_next;
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
-          mean_q[p][r] <= mean_q[p][r] - (mean_q[p][r] >>> shift_wait[DC_WAIT-1]) + dc_acc_t'(
-              scaled_t'({total_wait[DC_WAIT-1][p][r], {DC_FRAC{1'b0}}}) >>>
-              (SHIFT_W'(shift_wait[DC_WAIT-1]) + SHIFT_W'(LANE_SHIFT))
-          );
+          dc_acc_t mean_base;
+          mean_base = restart_now ? '0 : mean_q[p][r];
+          if (update) begin
+            mean_q[p][r] <= mean_base - (mean_base >>> leak_shift) + dc_acc_t'(
+                scaled_t'({total_wait[DC_WAIT-1][p][r], {DC_FRAC{1'b0}}}) >>>
+                (SHIFT_W'(leak_shift) + SHIFT_W'(LANE_SHIFT))
+            );
+          end else begin
+            mean_q[p][r] <= mean_base;
+          end
         end
       end
     end

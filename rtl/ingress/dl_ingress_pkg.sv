@@ -30,6 +30,12 @@ package dl_ingress_pkg;
   // Steps from the lane sum to the update, to see the superframe flags
   localparam int DC_WAIT = 22;
 
+  // Leak growth after the restart at the first lattice
+  localparam int DC_GROWTH_W = 4;
+  localparam int DC_GROWTH_START = 10;
+  localparam int DC_GROWTH_MAX = 15;
+  localparam int DC_COUNT_W = 14;
+
   // ---------------------------------------------------------------------------
   // IQ correction
   // ---------------------------------------------------------------------------

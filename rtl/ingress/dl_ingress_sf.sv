@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_ingress_sf.sv : superframe zones for the blind IQ estimate
+// dl_ingress_sf.sv : superframe zones and the DC restart flag
 // =============================================================================
 
 module dl_ingress_sf
@@ -16,7 +16,8 @@ module dl_ingress_sf
     input  logic [7:0] period,
     input  logic [7:0] groups,
     input  logic       apply,
-    output logic       skip
+    output logic       skip,
+    output logic       restart
 );
 
   logic sf_valid_q;
@@ -43,6 +44,8 @@ module dl_ingress_sf
   logic in_zone;
   logic known_q;
   logic known_prev_q;
+  logic first_q;
+  logic first_prev_q;
 
   function automatic seq_t frame_blocks(input logic [7:0] pilot_period,
                                         input logic [7:0] pilot_groups);
@@ -126,6 +129,8 @@ module dl_ingress_sf
       distance_q   <= '0;
       known_q      <= 1'b0;
       known_prev_q <= 1'b0;
+      first_q      <= 1'b0;
+      first_prev_q <= 1'b0;
     end else if (step) begin
       if (active) begin
         lattice_on <= 1'b1;
@@ -133,10 +138,16 @@ module dl_ingress_sf
       end
       known_q      <= active && in_zone;
       known_prev_q <= known_q;
+      first_q      <= start_hit && !lattice_on;
+      first_prev_q <= first_q;
     end
   end
 
   // A block is written over two steps, its own and the next
   assign skip = known_q || known_prev_q;
+
+  // The first lattice after reset restarts the DC estimate at the update of
+  // the block whose writes began in the step of the lattice start.
+  assign restart = first_prev_q;
 
 endmodule

@@ -6,27 +6,30 @@ module dl_ingress_sva
   import dl_pkg::*;
   import dl_ingress_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          step,
-    input logic                          in_valid,
-    input logic     [IN_DATA_W-1:0]      in_q,
-    input smp_blk_t                      out_data,
-    input logic     [   GAIN_W-1:0]      out_gain,
-    input logic                          out_mark,
-    input logic                          applied,
-    input logic                          mark_pend,
-    input logic     [   GAIN_W-1:0]      gain_now,
-    input logic                          settled,
-    input logic                          iq_hold,
-    input logic     [          1:0][9:0] iq_gain_est,
-    input logic     [          1:0][9:0] iq_phase_est,
-    input logic                          agc_update,
-    input logic                          zone_skip,
-    input logic                          search_on,
-    input seq_t                          search_bound,
-    input seq_t                          start_seq,
-    input logic     [          1:0]      start_cnt
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            step,
+    input logic                            in_valid,
+    input logic     [  IN_DATA_W-1:0]      in_q,
+    input smp_blk_t                        out_data,
+    input logic     [     GAIN_W-1:0]      out_gain,
+    input logic                            out_mark,
+    input logic                            applied,
+    input logic                            mark_pend,
+    input logic     [     GAIN_W-1:0]      gain_now,
+    input logic                            settled,
+    input logic                            iq_hold,
+    input logic     [            1:0][9:0] iq_gain_est,
+    input logic     [            1:0][9:0] iq_phase_est,
+    input logic                            agc_update,
+    input logic                            zone_skip,
+    input logic                            search_on,
+    input seq_t                            search_bound,
+    input seq_t                            start_seq,
+    input logic     [            1:0]      start_cnt,
+    input logic                            dc_restart,
+    input logic     [DC_GROWTH_W-1:0]      dc_growth,
+    input logic     [ DC_COUNT_W-1:0]      dc_count
 );
 
   // ===========================================================================
@@ -92,6 +95,33 @@ module dl_ingress_sva
       start_seq + seq_t'(start_cnt), search_bound
   ));
 
+  // ===========================================================================
+  // DC restart and leak growth
+  // ===========================================================================
+  logic dc_restarted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dc_restarted <= 1'b0;
+    else if (step && dc_restart) dc_restarted <= 1'b1;
+  end
+
+  a_dc_restart_once :
+  assert property (@(posedge clk) disable iff (!rst_n) step && dc_restart |-> !dc_restarted);
+
+  a_dc_growth_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_growth >= DC_GROWTH_W'(DC_GROWTH_START));
+
+  a_dc_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_growth < DC_GROWTH_W'(DC_GROWTH_MAX) |-> 32'(dc_count) < (32'd1 << dc_growth));
+
+  a_dc_growth_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dc_restarted |-> dc_growth == DC_GROWTH_W'(DC_GROWTH_MAX) && dc_count == '0);
+
+  c_dc_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) step && dc_restart);
+
   c_zone_skip :
   cover property (@(posedge clk) disable iff (!rst_n) step && zone_skip);
 
@@ -122,5 +152,8 @@ bind dl_ingress dl_ingress_sva u_ingress_sva (
     .search_on(u_sf.search_on),
     .search_bound(u_sf.search_bound),
     .start_seq(form.start_seq),
-    .start_cnt(form.start_cnt)
+    .start_cnt(form.start_cnt),
+    .dc_restart(dc_restart),
+    .dc_growth(u_dc.growth_q),
+    .dc_count(u_dc.count_q)
 );

@@ -10,6 +10,8 @@ module tb_ingress;
   // ===========================================================================
   localparam int BLOCKS = 2600;
   localparam int DC_DELAY = 24;
+  localparam int DC_GROWTH_START = 10;
+  localparam int DC_GROWTH_MAX = 15;
   localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
   localparam int AGC_DELAY = 9;
@@ -85,6 +87,10 @@ module tb_ingress;
   set_t   set_of             [BLOCKS];
   int     raw                [BLOCKS] [2] [LANES] [2];
   int     dc_mean            [     2] [2];
+  int     dc_growth;
+  int     dc_count;
+  int     dc_growth_seen = 0;
+  int     dc_restarts = 0;
   int     raw_sum            [BLOCKS] [2] [    2];
   int     acc_g              [     2];
   int     acc_p              [     2];
@@ -143,16 +149,33 @@ module tb_ingress;
     s = set_of[n];
 
     // DC: one mean per polarization and rail, the update of block n-24 lands
-    // first unless a write of that block lay in a zone
+    // first unless a write of that block lay in a zone. The first lattice
+    // restarts the mean and its growth shift ahead of that update.
+    if (n >= DC_DELAY && dc_restart(n - DC_DELAY)) begin
+      dc_restarts++;
+      dc_growth = DC_GROWTH_START;
+      dc_count  = 0;
+      for (int p = 0; p < 2; p++) for (int r = 0; r < 2; r++) dc_mean[p][r] = 0;
+    end
     if (n >= DC_DELAY && zone_skip(n - DC_DELAY)) begin
       dc_skipped_blocks++;
     end else if (n >= DC_DELAY) begin
       set_t old;
-      old = set_of[n-DC_DELAY];
+      int   leak;
+      old  = set_of[n-DC_DELAY];
+      leak = (dc_growth < old.dc_shift) ? dc_growth : old.dc_shift;
       for (int p = 0; p < 2; p++)
       for (int r = 0; r < 2; r++)
-      dc_mean[p][r] = dc_mean[p][r] - (dc_mean[p][r] >>> old.dc_shift)
-              + ((65536 * raw_sum[n-DC_DELAY][p][r]) >>> (old.dc_shift + LANE_SHIFT));
+      dc_mean[p][r] = dc_mean[p][r] - (dc_mean[p][r] >>> leak)
+              + ((65536 * raw_sum[n-DC_DELAY][p][r]) >>> (leak + LANE_SHIFT));
+      if (dc_growth < DC_GROWTH_MAX) begin
+        dc_count++;
+        if (dc_count == (1 << dc_growth)) begin
+          dc_growth++;
+          dc_count = 0;
+        end
+      end
+      if (dc_growth > dc_growth_seen && dc_growth < DC_GROWTH_MAX) dc_growth_seen = dc_growth;
     end
     for (int p = 0; p < 2; p++)
       for (int r = 0; r < 2; r++) begin
@@ -349,6 +372,7 @@ module tb_ingress;
   longint pending_start;
   bit     pending;
   bit     zone_of_step          [   STEPS];
+  bit     first_of_step         [   STEPS];
   int     skipped_blocks = 0;
   int     dc_skipped_blocks = 0;
 
@@ -374,7 +398,9 @@ module tb_ingress;
   task automatic zone_step(input int t);
     longint first;
     first = longint'(form_seq[t]);
+    first_of_step[t] = 0;
     if (pending && first <= pending_start && pending_start < first + form_cnt[t]) begin
+      first_of_step[t] = !lattice_on;
       lattice_on    = 1;
       lattice_start = pending_start;
       pending       = 0;
@@ -387,6 +413,12 @@ module tb_ingress;
   // in steps n+23 and n+24
   function automatic bit zone_skip(input int n);
     return zone_of_step[n+23] || zone_of_step[n+24];
+  endfunction
+
+  // The first lattice after reset restarts the DC mean at the update of the
+  // block whose writes are first shown in the step of the lattice start
+  function automatic bit dc_restart(input int n);
+    return first_of_step[n+23];
   endfunction
 
   task automatic make_block(input int n);
@@ -427,6 +459,8 @@ module tb_ingress;
       dc_off[p][l][r] = int'($urandom % 21) - 10;
       dc_mean[p][r]   = 0;
     end
+    dc_growth = DC_GROWTH_MAX;
+    dc_count  = 0;
     for (int p = 0; p < 2; p++) begin
       acc_g[p] = 0;
       acc_p[p] = 0;
@@ -623,6 +657,9 @@ module tb_ingress;
     check("zone skips seen", BLOCKS, longint'(skipped_blocks > 100), 1);
     $display("tb_ingress: %0d DC updates left out near known symbols", dc_skipped_blocks);
     check("DC zone skips seen", BLOCKS, longint'(dc_skipped_blocks > 100), 1);
+    $display("tb_ingress: %0d DC restarts, growth shift reached %0d", dc_restarts, dc_growth_seen);
+    check("one DC restart at the first lattice", BLOCKS, longint'(dc_restarts), 1);
+    check("DC growth shift past 10", BLOCKS, longint'(dc_growth_seen >= 11), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;
