@@ -2086,11 +2086,12 @@ endtask
 `DL_TOP_TEST(fmt_switch)
 `DL_TOP_TEST(frame_loss)
 
-// Tests of the format change, the rate and frequency range, the equalizer and
-// the short resets
+// Tests of the format change, the rate and frequency range, the equalizer,
+// the short resets and the DC estimate
 `include "tb_top_tests_format.svh"
 `include "tb_top_tests_rate.svh"
 `include "tb_top_tests_eq.svh"
 `include "tb_top_tests_mon.svh"
 `include "tb_top_tests_lock.svh"
 `include "tb_top_tests_reset.svh"
+`include "tb_top_tests_dc.svh"
