@@ -12,6 +12,9 @@ from .fixed import sat, seq_ge, seq_in
 from .params import HDR_LEN, LAT_INGRESS, SEQ_MOD
 
 DC_LOOP_DELAY  = 24
+DC_RESTART_AT  = 22
+DC_GROW_FIRST  = 10
+DC_GROW_LAST   = 15
 IQ_LOOP_DELAY  = 23
 ZONE_WRITES    = (22, 23)
 AGC_LOOP_DELAY = 9
@@ -63,6 +66,7 @@ class SuperframeZones:
         self.started = False
         self.distance = 0
         self.step_distance = None
+        self.restart = False
 
     def blocks(self, cfg):
         return (HDR_LEN + cfg.pilot_groups * cfg.pilot_period) >> self.symbol_bits
@@ -83,8 +87,10 @@ class SuperframeZones:
 
     def flag(self, first, count, cfg):
         """k of a sample step, from the blocks its write report names."""
+        self.restart = False
         if self.start is not None and seq_in(first, count, self.start):
             distance = (self.start - first) % SEQ_MOD
+            self.restart = not self.started
             self.started = True
             self.start = None
         elif self.started:
@@ -128,6 +134,9 @@ class Ingress:
         self.zone_flags = {}
         self.dc = np.zeros((2, 2), dtype=np.int64)
         self.dc_updates = deque()
+        self.dc_grow = DC_GROW_LAST
+        self.dc_count = 0
+        self.restart_steps = set()
         self.lane_bits = lanes.bit_length() - 1
         self.acc_gain = np.zeros(2, dtype=np.int64)
         self.acc_phase = np.zeros(2, dtype=np.int64)
@@ -152,13 +161,13 @@ class Ingress:
         step = self.blocks + 1
         self.zone_flags[step] = bool(zone)
         self.zone_flags.pop(step - 2 * IQ_LOOP_DELAY, None)
+        if self.zones is not None and self.zones.restart:
+            self.restart_steps.add(step)
 
         # DC removal with the estimate holding the updates of the blocks up to
         # n-24 that lay in no zone
         while self.dc_updates and self.dc_updates[0][0] <= self.blocks - DC_LOOP_DELAY:
-            block, total, shift = self.dc_updates.popleft()
-            if not self.zoned(block):
-                self.dc = self.dc - (self.dc >> shift) + ((65536 * total) >> (shift + self.lane_bits))
+            self._update_dc(*self.dc_updates.popleft())
         if cfg.dc_en:
             y = (65536 * x - self.dc[:, None, :] + 8192) >> 14
         else:
@@ -234,6 +243,24 @@ class Ingress:
         self.blocks += 1
         self.settle_step()
         return IngressOut(out, cfg_mark, gain)
+
+    def _update_dc(self, block, total, shift):
+        """Step s(n)+24 of block n: restart first, then the update."""
+        restart_step = block + 1 + DC_RESTART_AT
+        if restart_step in self.restart_steps:
+            self.restart_steps.discard(restart_step)
+            self.dc = np.zeros((2, 2), dtype=np.int64)
+            self.dc_grow = DC_GROW_FIRST
+            self.dc_count = 0
+        if self.zoned(block):
+            return
+        leak = min(self.dc_grow, shift)
+        self.dc = self.dc - (self.dc >> leak) + ((65536 * total) >> (leak + self.lane_bits))
+        if self.dc_grow < DC_GROW_LAST:
+            self.dc_count += 1
+            if self.dc_count == 1 << self.dc_grow:
+                self.dc_grow += 1
+                self.dc_count = 0
 
     def zoned(self, block):
         """z of a block, from the write reports of steps s(n)+22 and s(n)+23."""

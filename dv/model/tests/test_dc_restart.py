@@ -1,0 +1,125 @@
+# =============================================================================
+# test_dc_restart.py : DC estimate restart at the first lattice
+# =============================================================================
+
+from dataclasses import replace
+
+import numpy as np
+
+from dl_model.config import reset_config
+from dl_model.ingress import DC_LOOP_DELAY, Ingress, SuperframeZones
+from dl_model.params import build
+
+
+class FixedZones:
+    """Zones that report a lattice start in chosen steps."""
+
+    def __init__(self, starts):
+        self.starts = set(starts)
+        self.restart = False
+        self.step = 0
+
+    def next_step(self):
+        self.step += 1
+        self.restart = self.step in self.starts
+
+
+def run(raw_of_block, blocks, starts, dc_shift=10, zoned=()):
+    unit = Ingress(8)
+    unit.zones = FixedZones(starts)
+    cfg = replace(reset_config(), dc_shift=dc_shift)
+    history = []
+    for block in range(blocks):
+        unit.zones.next_step()
+        unit.process(raw_of_block(block), cfg, 1, zone=unit.zones.step in zoned)
+        history.append((int(unit.dc[0, 0]), unit.dc_grow, unit.dc_count))
+    return unit, history
+
+
+def constant(value):
+    raw = np.zeros((2, 8, 2), dtype=np.int64)
+    raw[0, :, 0] = value
+    return lambda block: raw
+
+
+# Reset state
+def test_no_lattice_keeps_dc_shift():
+    _, history = run(constant(8), DC_LOOP_DELAY + 2, starts=())
+    assert history[DC_LOOP_DELAY][0] == (65536 * 64) >> (10 + 3)
+    assert all(grow == 15 and count == 0 for _, grow, count in history)
+
+
+def test_no_lattice_uses_a_longer_dc_shift():
+    _, history = run(constant(8), DC_LOOP_DELAY + 2, starts=(), dc_shift=14)
+    assert history[DC_LOOP_DELAY][0] == (65536 * 64) >> (14 + 3)
+
+
+# Restart
+def test_restart_clears_the_estimate_and_starts_the_leak_at_ten():
+    # r in step 123 = s(100) + 22, so block 100 restarts in the step of block 124
+    unit, history = run(constant(8), 126, starts=[123], dc_shift=14)
+    assert history[DC_LOOP_DELAY + 99][0] > 0
+    value, grow, count = history[124]
+    assert value == (65536 * 64) >> (10 + 3)
+    assert (grow, count) == (10, 1)
+
+
+def test_restart_comes_before_a_zoned_update():
+    # Block 100 lies in a zone: the estimate clears and no update follows
+    unit, history = run(constant(8), 126, starts=[123], zoned=[123])
+    assert history[123][0] > 0
+    assert history[124] == (0, 10, 0)
+
+
+def test_only_the_step_of_the_restart_clears():
+    _, history = run(constant(8), 160, starts=[123])
+    values = [value for value, _, _ in history[124:]]
+    assert all(later > earlier for earlier, later in zip(values, values[1:]))
+
+
+# Growth of the leak shift
+def test_growth_shift_steps_after_two_to_the_g_updates():
+    blocks = DC_LOOP_DELAY + 1024 + 2048 + 4
+    _, history = run(constant(4), blocks, starts=[23], dc_shift=15)
+    grows = [grow for _, grow, _ in history[DC_LOOP_DELAY:]]
+    assert grows[0] == 10
+    assert grows.index(11) == 1023 and grows.index(12) == 1023 + 2048
+
+
+def test_zoned_blocks_do_not_count():
+    zoned = range(30, 60)
+    _, history = run(constant(4), DC_LOOP_DELAY + 100, starts=[23], dc_shift=15, zoned=zoned)
+    counts = [count for _, _, count in history]
+    # k in steps 30 to 59 zones blocks 6 to 36, which leave u as it is
+    assert counts[-1] == 100 - len(range(6, 37))
+
+
+def test_growth_stops_at_fifteen():
+    unit = Ingress(8)
+    unit.dc_grow, unit.dc_count = 14, (1 << 14) - 1
+    unit._update_dc(0, np.zeros((2, 2), dtype=np.int64), 15)
+    assert (unit.dc_grow, unit.dc_count) == (15, 0)
+    unit._update_dc(1, np.zeros((2, 2), dtype=np.int64), 15)
+    assert (unit.dc_grow, unit.dc_count) == (15, 0)
+
+
+def test_shift_is_the_smaller_of_growth_and_dc_shift():
+    blocks = DC_LOOP_DELAY + 2
+    _, low = run(constant(4), blocks, starts=[23], dc_shift=6)
+    _, high = run(constant(4), blocks, starts=[23], dc_shift=14)
+    assert low[DC_LOOP_DELAY][0] == (65536 * 32) >> (6 + 3)
+    assert high[DC_LOOP_DELAY][0] == (65536 * 32) >> (10 + 3)
+
+
+# Restart flag of the lattice
+def test_only_the_first_lattice_restarts():
+    zones = SuperframeZones(build("reduced"))
+    cfg = replace(reset_config(), pilot_period=16, pilot_groups=12)
+    restarts = []
+    for start in (1000, 1200):
+        zones.start = start
+        for first in range(start - 2, start + 2):
+            zones.flag(first, 1, cfg)
+            restarts.append(zones.restart)
+            zones.end_step(1, cfg)
+    assert restarts == [False, False, True, False] + [False] * 4
