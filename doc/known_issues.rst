@@ -152,84 +152,28 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM BER is 5.3e-4 (77 errors in 144,000 bits in ``make test``)
-       against the AWGN bound of 3e-13. Lock, AGC gain,
+       64QAM part has 2 bit errors in 144,000 bits (1.4e-5) against the
+       AWGN bound of 3e-13 (row of ``make test``, run alone). Lock, AGC gain,
        SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
        bit-true model.
      - The test's carrier phase is steady, so the mean of the known symbols,
        which repeat in every superframe, does not average out. The DC
-       estimate (Ingress, section 5) settles on that mean at any leak and
-       subtracts it from every sample, which leaves a mean error of about
-       10 LSB per rail at the dl_cpr output against a half level step of
-       28 LSB. On a 64QAM link from reset with the same superframe at 24 dB
-       the bit-true model gives 8.65e-3, 8.47e-3 with ``DC_SHIFT`` 14
-       committed in tracking as the start-up settings give, and 6.26e-3 with
-       ``DC_SHIFT`` 14 at a carrier offset of 1/96 of the symbol rate, where
-       the mean is steady as well. With ``DC_EN`` at 0, or with an offset of
-       0.01 of the symbol rate, no bit of about 260,000 is wrong. In a model
-       changed to hold the DC update in the header zones of section 6.3, as
-       the IQ update is held, no bit is wrong in the last 500 of 1,012
-       superframes. The estimate taken before the first lock decays with the
-       longer time constant of the zones, so errors remain for about 500
-       superframes after tracking, most of them in the first 170. Until the
-       testbench noise followed the format on the line, the 64QAM part of the
-       row ran 4.8 dB below the Eb/N0 of the run (9.7e-3), and
-       ``top_fmt_agc_l1024`` failed on that alone. It now passes.
-
-       A leak gear was tried and not kept. It restarted the DC leak at a
-       shift of 8 at the first superframe lattice after a reset and
-       lengthened it by one every 2\ :sup:`G` updates up to 15. With it this
-       row counted 12 errors instead of 77 and ``top_fmt_offset_0`` passed,
-       every beat equal to a model changed to match. But
-       ``top_acq_irq_64qam`` rose from 67 to 69 errors of 17,280, above its
-       bound of 3.92e-3, and the 64QAM penalty target from 0.17 to 0.28 dB,
-       because the short leak leaves the estimate noisier in early tracking.
-
-       Further variants were run in the bit-true model on the inputs that the
-       rows recorded, and on the inputs of the penalty targets. They are
-       listed in the table of DC estimate variants below. A gear that starts
-       at a shift of 10 or more leaves the format-change rows as they are,
-       because those rows keep the reset ``DC_SHIFT`` of 10, so it cannot
-       remove the header mean there. Clearing the estimate to 0 when the
-       first lattice starts removes the header mean at once. With it this row
-       and both KI-51 rows pass in the model, the passing rows that were run
-       still pass, and the penalties fall. It was not kept either, because
-       it also drops the front-end offset
-       learnt during acquisition, which then returns only with the set leak.
-       No row has a front-end offset on a QAM link, so the rows do not show
-       this.
-   * - KI-51
-     - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
-       at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
-       the DC estimate held in the header zones. Lock is held, no slip is
-       counted, and every beat equals the bit-true model.
-       ``top_fmt_offset_m1``, ``top_fmt_offset_p1`` and
-       ``top_fmt_offset_p16`` pass. Before the zone-held DC estimate the
-       rows at -16, +1 and +16 had 4, 1 and 1 errors and the rows at 0 and -1
-       none, so the single errors move with the stimulus.
-     - The carrier phase is steady, so the DC estimate holds the mean of the
-       known symbols (KI-50), which leaves a mean error of about 3 LSB per
-       rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
-       the second and third superframe after the change, at both windows,
-       the rms error at the dl_cpr output rises from 7 to 8 LSB to 10 to
-       11.5 LSB. The error mode changes there from CMA to DD-LMS, but the
-       cause of the rise is not traced further. With the bias and the phase
-       noise of the 8-symbol window this leaves little margin to the half
-       level step of 28 LSB. On the test's inputs the
-       model has no error with ``DC_EN`` at 0 from tracking on, and one
-       (``-16``) with the DC update held in the header zones. Until the
-       testbench noise followed the format on the line, the 64QAM part ran
-       4.8 dB below the Eb/N0 of the run, with 1 to 8 errors in every row.
-       Both rows are among the DC estimate variants run for KI-50, in the
-       table below.
+       estimate restarts at the first lattice and leaves the header zones
+       out from then on (Ingress, sections 5.1 and 5.2), which removes the
+       header mean. At L = 96 the zones leave one block in 24 to the
+       estimate, and the pilots in the used blocks stay in it, of the order
+       of sqrt(M)/(L - 64) of the amplitude. The two errors were not traced
+       further. The variants of the DC estimate that were run in the bit-true model
+       are listed in the table below.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
        equals the bit-true model, but the BER counted from the first beat
-       over eight superframes is 4.69e-3 against the bound of 3.92e-3, with
-       the header averaging and the zone-held DC estimate.
-       ``top_acq_irq_64qam`` (-0.0543) passes with 3.88e-3. Before those
-       changes the two rows gave 5.3e-3 and 6.7e-3. The test applies the
+       over eight superframes is 4.57e-3 (79 errors of 17,280, row of
+       ``make test`` run alone) against the bound of 3.92e-3, with the header averaging and
+       the DC estimate restarted at the first lattice.
+       ``top_acq_irq_64qam`` (-0.0543) passes with 3.88e-3 (67 errors).
+       Before those changes the two rows gave 5.3e-3 and 6.7e-3. The test applies the
        start-up settings in full, ``DC_SHIFT`` 14 committed once TRACK is
        set included.
      - DD-LMS starts with the output in ACQ_TRACK, so the first two
@@ -422,8 +366,7 @@ The following table lists the tests that fail and the targets not met.
        testbench chose, at the same place relative to the transmitted
        stream in all five rows, so the DUT and the model agree with the
        specification. The errors of the 0 row are made by the model too,
-       like the single errors at W = 8 of the reduced rows (KI-51), and were
-       not traced further. The estimate now takes the setup-phase value, the
+       and were not traced further. The estimate now takes the setup-phase value, the
        middle of the block span and the later output, which puts the five
        commits of the -16 and +16 rows at 0 symbols and those of the other
        three rows at -16 or -17 symbols by the figures of their runs. With
@@ -434,12 +377,31 @@ The following table lists the tests that fail and the targets not met.
      - 64QAM penalty with a DC offset at the front end: with +2, -1, -1 and
        +2 LSB added to the XI, XQ, YI and YQ rails of the inputs of ``make
        penalty-target-64qam``, the bit-true model needs 16.64 dB against
-       16.11 dB for the floating-point model (0.53 dB, target 0.5 dB).
-     - The penalty target and every top-level row run without a front-end
-       DC offset, so no test checks this case, and the figure is of the
-       model only (the study is described under DC estimate variants). The
-       DC estimate learns the offset and the mean of the known symbols
-       together, and the leak that rejects the latter slows the former.
+       16.11 dB for the floating-point model (0.53 dB, target 0.5 dB). The
+       figure was taken with a DC estimate that did not restart at the first
+       lattice and has not been measured with the present one.
+     - The penalty target runs without a front-end DC offset, so the figure
+       is of a model study (described under DC estimate variants). The DC
+       estimate learns the offset and the mean of the known symbols
+       together, and the leak that rejects the latter slows the former. The
+       one top-level row with a front-end offset on a QAM link is listed as
+       KI-301.
+   * - KI-301
+     - ``top_dc_offset_l96_64qam``: 64QAM at Es/N0 31 dB on a steady
+       carrier phase with L = 96 and a front-end offset of +3, -3, -3 and
+       +3 LSB on the XI, XQ, YI and YQ rails gives 337 bit errors in 14,400
+       bits counted from 10 superframes after the ``DC_SHIFT`` commit,
+       against at most 6 (row of ``make test``, run alone). Lock is held, no slip
+       is counted, and every beat equals the bit-true model. The same link
+       without the offset (``top_dc_l96_64qam``) gives 4.
+     - The DC estimate restarts at zero at the first lattice (Ingress,
+       section 5.1), so it drops the front-end offset together with the mean
+       of the known symbols and must learn the offset again. The estimate
+       taken before the lock holds both, so a restart cannot keep one and
+       drop the other. At L = 96 the header zones leave out 23 of the 24
+       blocks of every superframe, so the estimate takes one update per
+       superframe, and its first time constant of 1,024 updates spans about
+       1,024 superframes. The offset is uncorrected for most of that time.
 
 DC estimate variants
 --------------------
