@@ -237,6 +237,19 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        reset and a snapshot LEAD_K ahead holds the loaded bank. Model match.
      - tap load in the first D blocks after reset
      -
+   * - dc_steady
+     - 16QAM or 64QAM with no carrier offset or phase noise at Es/N0 31 dB
+       (Eb/N0 25.0 and 23.2 dB), P = 16 and L = 96 or 256 (``+groups``),
+       with the start-up settings and DC_SHIFT 14 committed once TRACK is
+       set. From reset, or from QPSK with the format committed in tracking
+       (``+from``), and once at L = 96 with a front-end offset of 3 LSB per
+       rail (``+dc_lsb``). The singularity guard is on in the 64QAM rows from
+       reset at L = 96 (``+sing``). Errors are counted over ``+frames``
+       superframes from ``+settle`` superframes after the last commit and
+       must not lie far above the AWGN curve of the format at Eb/N0 less
+       1.5 dB (at most 6 errors here). No loss of lock or slip, model match.
+     - steady mean of the known symbols, front-end offset on a QAM link
+     -
    * - dr6
      - New pilot bank, structure and CPR window committed in tracking, a
        snapshot requested, then DP_RESET. Pend flags clear, snapshot cancelled
@@ -1184,6 +1197,13 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, three reset points (``top_dr14``), model match. The ten
        ``top_dr14_*`` rows of ``make targets`` from ``m198`` to ``m73``,
        ``m23``, ``p27``, ``p77`` and ``p102`` also passed, model match.
+   * - dc_steady
+     - reduced
+     - Eight rows passed, model match. ``top_dc_l96_64qam`` had 4 bit
+       errors and ``top_dc_switch_l96_64qam`` 3 in 14,400 bits, and the
+       16QAM rows and the rows at L = 256 had none. Each row ran in 7 to
+       16 s. ``top_dc_offset_l96_64qam`` failed with 337 errors of 14,400,
+       model match (KI-301). Rows of ``make test``, run alone.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
