@@ -350,9 +350,13 @@ test is not yet in the regression says so.
        zones leaves the estimate learnt before lock fading over about 17,500
        blocks, and a plain restart relearns the offset as slowly.
      - High
-     - At the first lock the estimate restarts as a running mean whose leak
-       shift grows from 8 to DC_SHIFT, held in the header zones.
-     - Not in this release (KI-50, KI-287)
+     - At the first lattice after reset the estimate restarts from zero with
+       a leak shift that grows from 10 to DC_SHIFT, held in the header zones
+       (Ingress, section 5.1). A front-end offset is relearnt with a time
+       constant of 1,024 updated blocks, which is about 1,024 superframes at
+       L = 96 in the reduced build.
+     - ``unit_ingress`` and the ``top_dc_*`` rows. The offset at L = 96 is
+       not met (KI-287)
    * - DR-19
      - The fine frequency step divided the summed pilot differentials by P,
        but the gap across the header is P + 64, so at L = 96 the correction

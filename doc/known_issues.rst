@@ -446,10 +446,10 @@ DC estimate variants
 
 The variants of the DC estimate tried for KI-50 and KI-51 are listed in the
 following table. The row figures are bit errors of the bit-true model,
-changed as given, on the input that each row recorded with the present RTL
-(``+frame_log``, scored with ``frame_errors.py`` over the windows of the
-test). The model repeats the testbench figures exactly with the present
-estimate. A changed model reacts to the same input and register writes, so
+changed as given, on the input that each row recorded with the RTL whose
+estimate had no restart (``+frame_log``, scored with ``frame_errors.py`` over
+the windows of the test). The model repeats the testbench figures exactly
+with that estimate. A changed model reacts to the same input and register writes, so
 where it reaches the first beat later the window holds fewer superframes,
 which is noted. The penalty figures are those of ``make
 penalty-target-64qam`` and ``make penalty-target-16qam``, with the bit-true
@@ -471,14 +471,14 @@ of 17,280 bits for ``top_acq_irq_64qam`` and ``top_acq_64qam``, and 50 of
      - ``acq_64qam``, of 17,280
      - ``acq_irq_16qam``, of 11,520, ``acq_16qam``, of 12,960
      - Penalty 64QAM, 16QAM (dB)
-   * - Present estimate, held in the zones
+   * - Estimate held in the zones, no restart
      - 77
      - 1, 1
      - 67
      - 81
      - 35, 35
      - 0.17, 0.09
-   * - Gear from shift 8 at the first lattice (withdrawn)
+   * - Restart at the first lattice, growth from 8
      - 12
      - 1, 0
      - 69
@@ -500,15 +500,15 @@ of 17,280 bits for ``top_acq_irq_64qam`` and ``top_acq_64qam``, and 50 of
      - not run
      - 0.24, not run
    * - Gear from shift 10 at the first lattice
-     - as present
-     - as present
+     - as without restart
+     - as without restart
      - 67
      - 78
      - not run
      - 0.24, not run
    * - Gear from shift 12 at the first lattice
-     - as present
-     - as present
+     - as without restart
+     - as without restart
      - 69
      - 80
      - 35, 35
@@ -520,6 +520,13 @@ of 17,280 bits for ``top_acq_irq_64qam`` and ``top_acq_64qam``, and 50 of
      - not run
      - not run
      - 0.27, not run
+   * - Restart at the first lattice, growth from 10 (Ingress, section 5.1)
+     - 2
+     - 0, 0
+     - 67
+     - 79
+     - 36, 32
+     - not run
    * - Estimate cleared at the first lattice
      - 0
      - 0, 0
@@ -542,16 +549,18 @@ of 17,280 bits for ``top_acq_irq_64qam`` and ``top_acq_64qam``, and 50 of
      - not run
      - 0.36, not run
 
-A gear from a shift of 10 or more gives the format-change rows the same
-estimate as today, because their leak stays at the reset ``DC_SHIFT`` of 10.
+The gear variants without a named restart kept the estimate learnt before
+the lock. A gear from a shift of 10 or more then gives the format-change rows
+the same estimate as without a gear, because their leak stays at the reset
+``DC_SHIFT`` of 10.
 In the acquisition rows such a gear only slows the step to ``DC_SHIFT`` 14
 after tracking, and even the gear from 12 moves ``top_acq_irq_64qam`` from 67
 to 69 errors. That row meets its bound of 67 errors exactly, so any change of
 the estimate in early tracking can move it across the bound by chance. The
 gear from shift 8 started at the first lock keeps that row at 67 errors but
 leaves both KI-51 rows at 1 error and costs the same 0.28 dB.
-With the estimate cleared at the first lattice, the other rows that pass
-today still pass in the model: ``top_fmt_offset_m1``, ``top_fmt_offset_p1``
+With the estimate cleared at the first lattice, the other rows that passed
+without the restart still pass in the model: ``top_fmt_offset_m1``, ``top_fmt_offset_p1``
 and ``top_fmt_offset_p16`` with no error, ``top_freq_250_64qam_neg``,
 ``top_freq_250_64qam_pos`` and ``top_freq_200_64qam_neg`` with 257, 234 and
 254 errors of 71,280 bits (bound 279), ``top_qam64`` with 305 of 92,880,
@@ -562,18 +571,20 @@ The clear also drops the front-end offset that the estimate learnt during
 acquisition. On the inputs of the 64QAM penalty target with a front-end
 offset of +2, -1, -1 and +2 LSB added to the XI, XQ, YI and YQ rails (about
 9 % of the rail RMS of 22.6 LSB), the bit-true model counts at 15.5 dB
-4,868 errors of 2,093,040 bits with the present estimate, 4,417 with the
-gear from shift 8 at the first lattice and 19,509 with the clear (3,998
-with the present estimate and no offset). The penalty on these inputs is
-0.53 dB with the present estimate and 0.32 dB with the gear, and with the
-clear the BER stays above 1e-3 at both points (9.3e-3 and 4.1e-3). After the
-clear the offset returns only with the set leak, which is 2\ :sup:`14`
-updates once the start-up settings commit ``DC_SHIFT`` 14. Note that the
-present estimate misses the penalty limit of 0.5 dB on this link, which the
-penalty target does not cover because it has no front-end offset. The clear has therefore not been taken into the RTL. A
-version of the RTL, model and unit bench with the clear was written and
-``unit_ingress`` passed on it (103,505 checks), but it was not run at the
-top level.
+4,868 errors of 2,093,040 bits with the estimate without restart, 4,417
+with the restart and growth from 8 and 19,509 with the clear (3,998 without
+restart and without offset). The penalty on these inputs is 0.53 dB without
+restart and 0.32 dB with the growth from 8, and with the clear the BER stays
+above 1e-3 at both points (9.3e-3 and 4.1e-3). After the clear the offset
+returns only with the set leak, which is 2\ :sup:`14` updates once the
+start-up settings commit ``DC_SHIFT`` 14.
+
+The RTL restarts the estimate at the first lattice with the growth from 10
+(Ingress, section 5.1). It is the variant that keeps ``top_acq_irq_64qam``
+within its bound while it removes the mean of the known symbols, and its
+growth relearns a front-end offset with a time constant of 1,024 updates
+instead of the set leak. It has not been run on the inputs with a front-end
+offset above, so its penalty there is not known (KI-287).
 
 Features not yet built
 ----------------------

@@ -80,7 +80,9 @@ decisions, phase search distances and LLR scaling use constant tables of that
 grid. A corrected 16QAM or 64QAM symbol carries the decision of its own grid,
 and the estimator that is not selected is operand-isolated. The DC estimate
 leaves out the blocks near the superframe header once the frame is locked, as
-the IQ estimates do, so it does not learn the mean of the repeated header.
+the IQ estimates do, so it does not learn the mean of the repeated header,
+and it restarts at the first lock after reset to drop the mean it took in
+before.
 
 Parts of the third release are built and run at the top level of the reduced
 build:
