@@ -391,9 +391,9 @@ The following table lists the tests that fail and the targets not met.
        carrier phase with L = 96 and a front-end offset of +3, -3, -3 and
        +3 LSB on the XI, XQ, YI and YQ rails gives 337 bit errors in 14,400
        bits counted from 10 superframes after the ``DC_SHIFT`` commit,
-       against at most 6 (row of ``make test``, run alone). Lock is held, no slip
-       is counted, and every beat equals the bit-true model. The same link
-       without the offset (``top_dc_l96_64qam``) gives 4.
+       against at most 6 (row of ``make test``, run alone). Lock is held,
+       no slip is counted, and every beat equals the bit-true model. The
+       same link without the offset (``top_dc_l96_64qam``) gives 4.
      - The DC estimate restarts at zero at the first lattice (Ingress,
        section 5.1), so it drops the front-end offset together with the mean
        of the known symbols and must learn the offset again. The estimate
