@@ -288,10 +288,9 @@ test is not yet in the regression says so.
        of the alignment, and the phase windows restart at the first symbol of
        the new format (Carrier Recovery, section 3.1).
      - ``top_fmt_offset_m16`` to ``top_fmt_offset_p16`` (offsets -16, -1, 0,
-       +1 and +16, W = 8 and 64, both directions, model match): offsets 0
-       and -1 pass, and the others leave 1 to 4 bit errors at W = 8 after the
-       change to 64QAM at 26 dB (KI-51). The full-build rows of ``make
-       targets`` have not been run
+       +1 and +16, W = 8 and 64, both directions, model match): all five
+       pass with no bit error after the change to 64QAM at 26 dB. The
+       full-build rows of ``make targets`` have not been run
    * - DR-14
      - ``DP_RESET`` between COMMIT and the landing of a commit that changes P,
        M and the pilot sequence left the datapath with the new P and M but
@@ -356,7 +355,7 @@ test is not yet in the regression says so.
        constant of 1,024 updated blocks, which is about 1,024 superframes at
        L = 96 in the reduced build.
      - ``unit_ingress`` and the ``top_dc_*`` rows. The offset at L = 96 is
-       not met (KI-287)
+       not met (KI-287, KI-301)
    * - DR-19
      - The fine frequency step divided the summed pilot differentials by P,
        but the gap across the header is P + 64, so at L = 96 the correction

@@ -406,7 +406,8 @@ The following table lists the tests that fail and the targets not met.
 DC estimate variants
 --------------------
 
-The variants of the DC estimate tried for KI-50 and KI-51 are listed in the
+The variants of the DC estimate tried for KI-50 and for the single bit errors
+that ``top_fmt_offset_m16`` and ``top_fmt_offset_0`` then had are listed in the
 following table. The row figures are bit errors of the bit-true model,
 changed as given, on the input that each row recorded with the RTL whose
 estimate had no restart (``+frame_log``, scored with ``frame_errors.py`` over
@@ -520,7 +521,8 @@ after tracking, and even the gear from 12 moves ``top_acq_irq_64qam`` from 67
 to 69 errors. That row meets its bound of 67 errors exactly, so any change of
 the estimate in early tracking can move it across the bound by chance. The
 gear from shift 8 started at the first lock keeps that row at 67 errors but
-leaves both KI-51 rows at 1 error and costs the same 0.28 dB.
+leaves ``top_fmt_offset_m16`` and ``top_fmt_offset_0`` at 1 error each and
+costs the same 0.28 dB.
 With the estimate cleared at the first lattice, the other rows that passed
 without the restart still pass in the model: ``top_fmt_offset_m1``, ``top_fmt_offset_p1``
 and ``top_fmt_offset_p16`` with no error, ``top_freq_250_64qam_neg``,

@@ -180,7 +180,7 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 136 of the 142 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them), among them the three reset rows at step shift 13, `top_reset_short` and `top_load_early`, and 6 failed as listed, each on its recorded check (KI-2, KI-50, KI-51 twice, KI-60, KI-71). `top_rate_limit_foe` took 234 s with coverage on, within the 1,800 s wall-clock guard of a test | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of the tree before the restart of the DC estimate (Ingress, section 5.1), 136 of the 142 rows of `dv/tests.txt` passed (`top_tracking_red`, listed as KI-4, among them), among them the three reset rows at step shift 13, `top_reset_short` and `top_load_early`, and 6 failed as listed, each on its recorded check (KI-2, KI-50, KI-51 twice, KI-60, KI-71). `top_rate_limit_foe` took 234 s with coverage on, within the 1,800 s wall-clock guard of a test | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
