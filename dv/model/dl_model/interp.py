@@ -69,6 +69,7 @@ class Block:
     smp_cfg: int = 0
     agc_gain: int = 0
     ted_lock: int = 0
+    fo_final: int = 0
 
     def samples(self):
         """[pol][LANES][rail] with symbol j at lanes 2j and 2j+1."""

@@ -19,6 +19,7 @@ SB_FIELDS = (
     ("smp_cfg", 1),
     ("agc_gain", GAIN_W),
     ("ted_lock", LOCK_W),
+    ("fo_final", 1),
 )
 SB_W = sum(width for _, width in SB_FIELDS)
 
@@ -87,7 +88,8 @@ def unpack_sb(word):
         shift -= width
         values[name] = (word >> shift) & ((1 << width) - 1)
     block = Block(values["seq"])
-    for name in ("live", "slip", "slip_syms", "shift", "shift_taps", "smp_cfg", "agc_gain", "ted_lock"):
+    for name in ("live", "slip", "slip_syms", "shift", "shift_taps", "smp_cfg", "agc_gain", "ted_lock",
+                 "fo_final"):
         setattr(block, name, values[name])
     block.dropped = unpack_complex(values["dropped"], (2, 2), SMP_W)
     return block
