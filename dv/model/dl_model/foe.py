@@ -3,7 +3,7 @@
 # =============================================================================
 
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 import math
 
 import numpy as np
@@ -223,6 +223,10 @@ class Foe:
         self.map_out_step = None
         self.loaded_start = 0
 
+        # Settled-frequency tag
+        self.final = 0
+        self.final_end = {}
+
     def detector(self, y, live):
         ext = np.concatenate([self.prev, y], axis=1)
         self.prev = y[:, -2:].copy()
@@ -292,6 +296,10 @@ class Foe:
         self.freq = self.word >> LOOP_FRAC
         self.loaded = 1
 
+    def settled(self):
+        """T, kept once set while foe_run stays high."""
+        return self.final
+
     @property
     def perr(self):
         return self.perr_filter >> 3
@@ -322,6 +330,9 @@ class Foe:
         # The loop starts from its reset state in every acquisition attempt
         if not foe_run:
             self.clear_loop()
+        self.final = int(foe_run and self.settled())
+        self.final_end[b] = self.final
+        self.final_end.pop(b - 8, None)
         self.freq_end[b] = self.freq
         self.freq_end.pop(b - 8, None)
 
@@ -346,6 +357,8 @@ class Foe:
         result = FoeOut(sb.seq if sb is not None else None, sb, data, mark, known, phase, live, position)
         self.outputs.append(result)
         out = self.outputs.popleft()
+        if out is not None and out.sb is not None:
+            out.sb = replace(out.sb, fo_final=self.final_end.get(b - LAT_FOE - 2, 0))
         self.data_aided(out, b, foe_run)
         self.loaded_end[b] = self.loaded
         self.loaded_end.pop(b - 8, None)

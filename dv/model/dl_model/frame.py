@@ -138,6 +138,12 @@ def rotate(r, dec, v, mask=1):
     return np.stack([nre, nim], axis=-1), ni | (nq << 3)
 
 
+def settled_block(block):
+    """Live and derotated by dl_foe after its frequency had settled."""
+    sb = block.sb
+    return bool(block.live and sb is not None and sb.live and getattr(sb, "fo_final", 0))
+
+
 class Frame:
     def __init__(self, build, cfg):
         self.build = build
@@ -197,6 +203,8 @@ class Frame:
         self.votes = np.zeros((2, 4), dtype=np.int64)
         self.in_run = np.zeros(2, dtype=bool)
         self.candidate = np.zeros(2, dtype=np.int64)
+        self.settled = np.zeros(2, dtype=bool)
+        self.run_settled = np.zeros(2, dtype=bool)
         self.vote_queue = deque()
         self.rot_queue = deque()
         self.hist = deque(maxlen=self.wait + 1)
@@ -207,7 +215,7 @@ class Frame:
         self.total = np.zeros(2, dtype=np.int64)
         self.written = 0
         self.anchor = np.zeros((2, 2), dtype=np.int64)
-        self.rot_prev_valid = False
+        self.released = False
 
         # Header votes with the final tags, at the alignment stage
         self.step_count = 0
@@ -454,7 +462,9 @@ class Frame:
         if len(self.vote_queue) > 3:
             block = self.vote_queue.popleft()
             if block is not None and block.live:
-                self._vote(block)
+                self._vote(block, settled_block(block))
+            else:
+                self.settled[:] = False
         self.rot_queue.append(SegmentEntry(cpr_out, self.written, None))
         self.written += self.symbols
         return self.outputs.popleft()
@@ -522,28 +532,39 @@ class Frame:
             lanes = entry.position + np.arange(self.symbols) >= start
             entry.tags[out, lanes] = (entry.tags[out, lanes] + delta) % 4
 
-    def _vote(self, cpr_out):
+    def _vote(self, cpr_out, settled):
         s = self.symbols
         for out in range(2):
+            formed = False
             header = cpr_out.ksb_mark[out] == MARK_HEADER
             if header.any():
                 if not self.in_run[out]:
                     self.votes[out] = 0
                     self.in_run[out] = True
+                    self.run_settled[out] = True
+                self.run_settled[out] &= settled
                 code = quadrant_code(cpr_out.r[out, :, 0], cpr_out.r[out, :, 1])
                 v = (quadrant_index(code) - quadrant_index(cpr_out.ksb_known[out])) % 4
                 for vote in v[header]:
                     self.votes[out, vote] = min(self.votes[out, vote] + 1, 127)
                 if not header[s - 1]:
-                    self._end_run(out)
+                    formed = self._end_run(out)
             elif self.in_run[out]:
-                self._end_run(out)
+                formed = self._end_run(out)
+
+            # Settled flag of the candidate
+            if formed:
+                self.settled[out] = self.run_settled[out] and settled
+            elif not settled:
+                self.settled[out] = False
 
     def _end_run(self, out):
         self.in_run[out] = False
         best = int(np.argmax(self.votes[out]))
         if self.votes[out, best] >= 32:
             self.candidate[out] = best
+            return True
+        return False
 
     def _tagged_vote(self, header, turn):
         """Second header votes, counted three steps after the alignment."""
@@ -578,7 +599,7 @@ class Frame:
         cpr_out = entry.block
         if cpr_out is None:
             self.hist.append(None)
-            self.rot_prev_valid = False
+            self.released = False
             return None
         flags = self.flags.get(cpr_out.sb.seq) if cpr_out.sb is not None else None
         if flags is None or not cpr_out.live:
@@ -612,10 +633,15 @@ class Frame:
             known[earlier] = series("ksb_known", (s,))[index]
             tags[earlier] = series("tags", (s,))[index]
 
-        # Anchor at the first superframe start after an invalid block, and
-        # again from a fresh tagged header majority at later starts
+        # Release from a superframe start whose candidates are both settled
+        released = flags.valid and (self.released or (flags.sf_start and bool(self.settled.all())))
+        sf_start = flags.sf_start and released
+        abort = flags.abort and self.released
+
+        # Anchor at every superframe start until a release, and from a fresh
+        # tagged header majority at the starts after it
         now = self.step_count
-        if flags.sf_start and not self.rot_prev_valid:
+        if flags.sf_start and not self.released:
             self.anchor[:, 0] = self.candidate
             self.anchor[:, 1] = tags[:, 0]
             self.tagged_prev = [None, None]
@@ -626,7 +652,7 @@ class Frame:
                 if fresh is not None and fresh <= now:
                     self.anchor[out] = (self.tagged_k[out], 0)
                     self.tagged_fresh_from[out] = None
-        self.rot_prev_valid = flags.valid
+        self.released = released
         if flags.valid:
             code = quadrant_code(r[..., 0], r[..., 1])
             turn = (quadrant_index(code) - quadrant_index(known) - tags) % 4
@@ -642,7 +668,7 @@ class Frame:
             r[out], dec[out] = rotate_lanes(r[out], dec[out], rotation[out], mask)
 
         order = [flags.swap, 1 - flags.swap]
-        return FrmOut(cpr_out.sb, flags.valid, flags.sf_start, flags.abort,
+        return FrmOut(cpr_out.sb, released, sf_start, abort,
                       r[order], dec[order], mark[order], known[order])
 
 

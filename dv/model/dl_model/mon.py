@@ -101,11 +101,11 @@ class Mon:
     def note_cslip(self):
         self.cslip_seen = True
 
-    def step(self, frm, agc_settled, frame_lock, cfg, err=None, foe_loaded=1, foe_perr=0):
+    def step(self, frm, agc_settled, frame_lock, cfg, err=None, foe_loaded=1, foe_perr=0, foe_final=1):
         """One frm.step. Returns the controls for the next step.
 
-        err is the dl_err output (seq, valid, e) of the step, foe_loaded and
-        foe_perr the dl_foe status.
+        err is the dl_err output (seq, valid, e) of the step, foe_loaded,
+        foe_perr and foe_final the dl_foe status.
         """
         self.steps += 1
         self.count = min(self.count + 1, 65535)
@@ -113,6 +113,7 @@ class Mon:
         ctl.eq_init = 0
         seq = frm.sb.seq if frm is not None and frm.sb is not None else 0
         ted_lock = frm.sb.ted_lock if frm is not None and frm.sb is not None else 0
+        qam = is_qam(cfg.fmt)
 
         self._estimate(frm, cfg)
 
@@ -144,11 +145,11 @@ class Mon:
                 ACQ_TIMING: ted_lock < cfg.ted_lock_thresh,
                 ACQ_CMA: True,
                 ACQ_RDE: self.window_closed and self.window_mean <= cfg.rde_thresh,
-                ACQ_FRAME: bool(frame_lock),
+                ACQ_FRAME: bool(frame_lock) and (qam or bool(foe_final)),
                 ACQ_FOE_DA: bool(foe_loaded) and foe_perr <= cfg.da_bound,
             }.get(state, False)
             if self.count >= cfg.dwell[state] and lock:
-                new_state = (NEXT_STATE_QAM if is_qam(cfg.fmt) else NEXT_STATE)[state]
+                new_state = (NEXT_STATE_QAM if qam else NEXT_STATE)[state]
             elif cfg.timeout[state] and self.count >= cfg.timeout[state]:
                 restart = True
         self.loss_seen = False
@@ -159,6 +160,11 @@ class Mon:
         level = 0 if err is None or not err[1] else int(np.abs(err[2]).sum())
         self.levels.append(level)
         entering = self.levels.popleft()
+
+        # Output release, delayed by the ACQ_TRACK dwell for 16QAM and 64QAM
+        dwelt = self.count if state == ACQ_TRACK else 0
+        state_next = ACQ_AGC if restart else new_state
+        track = state_next == ACQ_TRACK and (bool(ctl.track) or not qam or dwelt >= cfg.dwell[ACQ_TRACK])
 
         if restart:
             self._enter(ACQ_AGC, seq)
@@ -172,6 +178,7 @@ class Mon:
                 self.window_mean = self.window_sum >> (cfg.rde_window + self.lane_bits)
                 self.window_closed = True
                 self.window_sum = self.window_count = 0
+        ctl.track = int(track)
         ctl.err_mode = error_mode(self.state, cfg.fmt)
         if not self.nv_valid:
             ctl.nv = cfg.nv_default

@@ -293,7 +293,7 @@ class Top:
             csr.snap.pending = False
 
         # Carrier recovery
-        foe_status = (dp.foe.loaded, dp.foe.perr)
+        foe_status = (dp.foe.loaded, dp.foe.perr, dp.foe.final)
         seq_f = mimo_out[1].seq if mimo_out is not None else None
         foe_out = dp.foe.step(mimo_out, dp.stages["foe"].at(seq_f), ctl.foe_run,
                               dp.frame.map_state, csr.pilot)

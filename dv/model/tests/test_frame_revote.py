@@ -56,7 +56,7 @@ def run(received, codes, mark):
         cpr_out = None
         if index < blocks:
             lanes = slice(index * S, (index + 1) * S)
-            cpr_out = CprOut(Block(index), received[:, lanes], np.zeros((2, S), dtype=np.int64), None,
+            cpr_out = CprOut(Block(index, fo_final=1), received[:, lanes], np.zeros((2, S), dtype=np.int64), None,
                              np.zeros((2, S), dtype=np.int64), mark[:, lanes], codes[:, lanes], True)
             frame.flags[index] = BlockFlags(valid=True, sf_start=index % SF_BLOCKS == 0)
         out = frame.output_step(cpr_out)
