@@ -46,9 +46,11 @@ SHADOW_FIELDS = [
     (0x06C, "sing_en",          0,  1, False, 0),
     (0x06C, "sing_thresh",      8,  8, False, 16),
     (0x070, "foe_kp_shift",     0,  5, False, 10),
+    (0x070, "foe_lock_th",      5,  3, False, 3),
     (0x070, "foe_ki_shift",     8,  5, False, 18),
     (0x070, "foe_freeze",      16,  1, False, 0),
     (0x070, "foe_hdr_avg",     20,  3, False, 0),
+    (0x070, "foe_lock_len",    28,  3, False, 0),
     (0x074, "cpr_window",       0,  7, False, 32),
     (0x074, "cpr_bps",          8,  1, False, 0),
     (0x078, "pilot_period",     0,  8, False, 64),
@@ -126,6 +128,8 @@ class Config:
     foe_ki_shift: int = 18
     foe_freeze: int = 0
     foe_hdr_avg: int = 0
+    foe_lock_len: int = 0
+    foe_lock_th: int = 3
     cpr_window: int = 32
     cpr_bps: int = 0
     pilot_period: int = 64

@@ -223,9 +223,11 @@ class Foe:
         self.map_out_step = None
         self.loaded_start = 0
 
-        # Settled-frequency tag
+        # Settled-frequency tag and frequency-lock window
         self.final = 0
         self.final_end = {}
+        self.lock_count = 0
+        self.lock_start = 0
 
     def detector(self, y, live):
         ext = np.concatenate([self.prev, y], axis=1)
@@ -256,6 +258,7 @@ class Foe:
     def update(self, b, angle, cfg, run):
         f_lag = self.freq_end.get(self.block - F_LAG, 0)
         if run and not cfg.foe_freeze:
+            self.lock_test(cfg)
             e = int(signed16(angle - 8 * f_lag)) >> 3
             gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length() - 1))
             ei = (e << LOOP_FRAC) >> gear
@@ -269,7 +272,21 @@ class Foe:
             self.clamp = int(self.integ != integ or self.word != word)
             self.freq = self.word >> LOOP_FRAC
 
+    def lock_test(self, cfg):
+        """Window of C updates on the frequency before each update."""
+        window = 1 << (cfg.foe_lock_len + 5)
+        if self.lock_count == 0:
+            self.lock_start = self.freq
+            self.lock_count = 1
+        elif self.lock_count + 1 == window:
+            if abs(self.freq - self.lock_start) <= 1 << cfg.foe_lock_th:
+                self.final = 1
+            self.lock_count = 0
+        else:
+            self.lock_count += 1
+
     def pilot_update(self, e, cfg):
+        self.lock_test(cfg)
         ei = (e << LOOP_FRAC) >> cfg.foe_ki_shift
         ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift
         integ_old = self.integ
@@ -287,6 +304,9 @@ class Foe:
         self.updates = 0
         self.freq = 0
         self.clamp = 0
+        self.final = 0
+        self.lock_count = 0
+        self.lock_start = 0
 
     def load(self, c):
         word = self.word + (int(signed16(c)) << LOOP_FRAC)
@@ -295,10 +315,8 @@ class Foe:
         self.clamp = int(clipped != word)
         self.freq = self.word >> LOOP_FRAC
         self.loaded = 1
-
-    def settled(self):
-        """T, kept once set while foe_run stays high."""
-        return self.final
+        self.lock_count = 0
+        self.lock_start = 0
 
     @property
     def perr(self):
@@ -330,7 +348,6 @@ class Foe:
         # The loop starts from its reset state in every acquisition attempt
         if not foe_run:
             self.clear_loop()
-        self.final = int(foe_run and self.settled())
         self.final_end[b] = self.final
         self.final_end.pop(b - 8, None)
         self.freq_end[b] = self.freq
