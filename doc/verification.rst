@@ -511,6 +511,37 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        specification. Four superframes received, no slip. No model compare.
      - new candidate in VERIFY
      -
+   * - relock
+     - QPSK from reset with the start-up settings and a carrier offset,
+       then three restarts in tracking (``+relocks``): ACQ_LIMIT.SNR_FLOOR
+       of 0xFFFF committed until CNT_ACQ.RESTART counts and SNR_LOW is set,
+       then 0 committed. After each relock tracking again, at least five
+       superframes (``+early``) delivered, and every superframe delivered
+       since reset aligned with a sent one, so a superframe turned by a
+       quarter turn fails in the sink. CNT_CSLIP after each release is
+       printed. BER not far above the AWGN curve, no slip, model match.
+     - output release after a restart in tracking
+     -
+   * - release_qam
+     - 16QAM or 64QAM from reset with the start-up settings, DC_SHIFT 14
+       committed once TRACK is set. The bit errors of each of the first ten
+       superframes (``+frames``) from the first beat are printed, and their
+       sum must not lie far above the AWGN curve of the format at Eb/N0
+       less 1.5 dB. Model match.
+     - output release of 16QAM and 64QAM
+     - DR-15
+   * - acq_offset
+     - Acquisition from reset with the start-up settings on a link given by
+       plusargs: DGD (``+dgd``), polarization (``+sop``), Y delay
+       (``+pol_delay``), linewidth (``+linewidth_rel``, times the symbol
+       period), input valid and FEC ready percentages, singularity guard and
+       header average. FOE_STAT is read with every state poll, and its first
+       jump of more than 64 units is the coarse load, which must lie within
+       ``+load_tol`` units of the offset. ACQ_FOE_DA must be left only to
+       ACQ_TRACK, the first beat must come within 131,072 symbols, and
+       FOE_STAT must match the offset after six superframes. Model match.
+     - coarse header estimate on an impaired link
+     - DR-15
 
 Reconfiguration in Traffic
 --------------------------

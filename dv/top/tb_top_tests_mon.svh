@@ -282,6 +282,146 @@ task automatic test_acq_timeout();
   wr("IRQ_MASK", 32'h0);
 endtask
 
+// ===========================================================================
+// relock: output released only after the receiver has settled
+// ===========================================================================
+// A floor of 0xFFFF on ACQ_LIMIT.SNR_FLOOR restarts the acquisition at the
+// next estimate (SNR_LOW), and a floor of 0 lets it acquire again. Every
+// superframe delivered after a relock must align with a transmitted one, so
+// a superframe turned by a quarter turn or released before the frequency has
+// settled fails in the sink.
+task automatic link_from_reset(output bit tracking, ref int path[$]);
+  rate_setup();
+  fiber.freq_offset = freq_offset;
+  write_format(fmt_code);
+  rate_registers();
+  impaired_registers();
+  configure_link();
+  start_link(1);
+  wait_track_path(200000, tracking, path);
+endtask
+
+task automatic commit_snr_floor(longint floor, string label);
+  bit done;
+  set_field("ACQ_LIMIT", "ACQ_LIMIT_SNR_FLOOR", floor);
+  wr("CTRL", put("CTRL_COMMIT", 1));
+  wait_commit(40000, done);
+  check(done, $sformatf("%s: SNR_FLOOR %0h committed", label, floor));
+endtask
+
+task automatic test_relock();
+  bit            tracking;
+  int            path     [$];
+  int            relocks;
+  int            early;
+  string         label;
+  longint        restarts;
+  longint        value;
+  longint        start;
+  longint        errors_before;
+  longint        frames_before;
+  longint        slips_x;
+  longint        slips_y;
+  longint        after_x;
+  longint        after_y;
+  logic   [31:0] word;
+  if (!$value$plusargs("relocks=%d", relocks)) relocks = 3;
+  if (!$value$plusargs("early=%d", early)) early = 5;
+  want_model = 1;
+  link_from_reset(tracking, path);
+  $display("INFO relock: states %s", path_text(path));
+  check(tracking, "first acquisition reaches tracking");
+  if (!tracking) return;
+  wait_frames(3, 100000);
+
+  for (int round = 1; round <= relocks; round++) begin
+    label = $sformatf("relock %0d", round);
+
+    // Floor above the link SNR
+    read_counter("CNT_ACQ", "RESTART", restarts);
+    wr("ERR_STATUS", mask_of("ERR_SNR_LOW") | mask_of("ERR_ACQ_RESTART"));
+    commit_snr_floor(16'hFFFF, label);
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      read_counter("CNT_ACQ", "RESTART", value);
+    end while (value == restarts && cycle - start < 60000);
+    check(value > restarts, $sformatf("%s: acquisition restarted", label));
+    rd("ERR_STATUS", word);
+    check(get(word, "ERR_SNR_LOW") == 1, $sformatf("%s: SNR_LOW set", label));
+
+    // Floor off, acquisition again
+    commit_snr_floor(0, label);
+    errors_before = sink.bit_errors;
+    frames_before = sink.frames_ok;
+    read_counter("CNT_CSLIP", "X", slips_x);
+    read_counter("CNT_CSLIP", "Y", slips_y);
+    wait_track_path(200000, tracking, path);
+    $display("INFO %s: states %s", label, path_text(path));
+    check(tracking, $sformatf("%s: tracking again", label));
+    if (!tracking) return;
+
+    // First superframes after the release
+    wait_good_frames(early, 100000);
+    read_counter("CNT_CSLIP", "X", after_x);
+    read_counter("CNT_CSLIP", "Y", after_y);
+    $display("INFO %s: %0d superframes, %0d bit errors, cycle slips %0d and %0d after the release",
+             label, sink.frames_ok - frames_before, sink.bit_errors - errors_before,
+             after_x - slips_x, after_y - slips_y);
+    check(sink.frames_ok - frames_before >= early, $sformatf(
+          "%s: %0d superframes delivered", label, sink.frames_ok - frames_before));
+    check(sink.errors == 0, $sformatf("%s: every superframe matches a transmitted one", label));
+  end
+
+  check_ber_far("relock", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
+  check_no_slip("relock");
+endtask
+
+// ===========================================================================
+// release_qam: errors counted from the first beat of 16QAM and 64QAM
+// ===========================================================================
+// DD-LMS must settle before the first superframe is released, so the bit
+// errors from the first beat on stay close to the AWGN curve at the SNR of
+// the row. The start-up settings include DC_SHIFT 14 committed once TRACK is
+// set.
+task automatic test_release_qam();
+  bit     tracking;
+  bit     done;
+  int     path     [$];
+  int     frames;
+  longint previous;
+  longint counted;
+  string  errors;
+  if (!$value$plusargs("frames=%d", frames)) frames = 10;
+  want_model = 1;
+  link_from_reset(tracking, path);
+  $display("INFO release_qam: states %s", path_text(path));
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  if ($test$plusargs("startup") && fmt_code != 0) tracking_settings();
+
+  // Errors of every superframe from the first one
+  errors   = "";
+  previous = 0;
+  counted  = 0;
+  while (counted < frames && sink.errors == 0) begin
+    wait_good_frames(1, 100000);
+    if (sink.frames_ok == counted) break;
+    counted = sink.frames_ok;
+    errors  = {errors, $sformatf(" %0d", sink.bit_errors - previous)};
+    previous = sink.bit_errors;
+  end
+  $display("INFO release_qam: bit errors per superframe:%s", errors);
+  check(counted >= frames, $sformatf("%0d superframes delivered", counted));
+  if ($test$plusargs("startup") && fmt_code != 0) begin
+    wait_commit(20000, done);
+    check(done, "INGRESS.DC_SHIFT 14 committed in tracking");
+  end
+  check_ber_far("release_qam", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
+endtask
+
 `DL_TOP_TEST(irq_mask)
 `DL_TOP_TEST(cnt_drop)
 `DL_TOP_TEST(acq_timeout)
+`DL_TOP_TEST(relock)
+`DL_TOP_TEST(release_qam)
