@@ -88,8 +88,15 @@ possibly the same beat. No beat comes between its end and the next start. A
 complete superframe of ``M`` groups of ``P`` symbols carries ``M*(P-1)``
 pairs, in ``ceil(M*(P-1)/SYMBOLS)`` beats. An aborted superframe ends with a
 beat that has ``tlast`` and ``tuser[2]`` set, and its pairs before the abort
-are valid LLRs. Output begins only at a superframe start, after the receiver
-reports tracking.
+are valid LLRs.
+
+Output begins only at a superframe start after the receiver has settled,
+after reset and after every restart or loss of alignment. The receiver must
+be tracking, the quarter turn of both polarizations must be anchored on a
+header that carrier recovery decided after the frequency had settled, and
+for 16QAM and 64QAM the release dwell (ACQ_TIME[6] DWELL) must have passed
+since tracking was entered. The rules are given in the Monitor chapter,
+Controls section, and the Superframe Handling chapter, Release section.
 
 Handshake
 ~~~~~~~~~

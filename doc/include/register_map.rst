@@ -283,7 +283,8 @@ is indexed by the acquisition state encoding of the Monitor section.
 
 The reset values of ACQ_TIME[s] are given in the following table. The
 TIMEOUT of ACQ_FRAME also bounds the time in ACQ_TRACK without superframe
-lock (the lock lapse of the Monitor section), and ACQ_TIME[6] is not used.
+lock (the lock lapse of the Monitor section). ACQ_TIME[6] uses only DWELL,
+which delays the output release of 16QAM and 64QAM in ACQ_TRACK.
 
 .. csv-table:: ACQ_TIME reset values
    :header: "s", "Offset", "State", "DWELL", "TIMEOUT"

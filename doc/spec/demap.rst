@@ -193,7 +193,10 @@ out for the format of its own block, so a beat that spans a format change
 holds slots of both formats.
 
 A block is usable when ``in.sb.live`` and ``in.valid`` are set, ``in.abort``
-is clear and ``ctl.track`` was 1 when it entered. The packer is idle or has an open superframe. The following table
+is clear and ``ctl.track`` was 1 when it entered. dl_frame sets ``in.valid``
+only on released blocks (Superframe Handling, Release), and ``ctl.track`` is
+the output release of dl_mon, which for 16QAM and 64QAM follows the entry
+into ACQ_TRACK by the release dwell (Monitor, Controls). The packer is idle or has an open superframe. The following table
 gives its action for block ``n``. ``next`` is block ``n + 1``, which the packer
 sees one stage ahead, so the last block of a superframe is known when it is
 packed.

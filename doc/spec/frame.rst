@@ -379,7 +379,7 @@ stage ``k`` holding block ``n`` in step ``n + k``.
    * - ``SEG_BLOCKS + 3``
      - X/Y alignment of symbols and tags
    * - ``SEG_BLOCKS + 4``
-     - Quarter-turn rotation and swap
+     - Quarter-turn rotation, swap and release
    * - ``SEG_BLOCKS + 5`` to ``SEG_BLOCKS + 10``
      - Delay, the last stage is ``out``
 
@@ -429,21 +429,22 @@ Block Flags
 ~~~~~~~~~~~
 
 The lock controller computes the flags of each block it evaluates and they
-travel with the block to ``out``. For block ``B`` the following values are
-set, with ``x`` the superframe block index of ``B`` and ``T`` the published
-``map.target``.
+travel with the block to the rotator, where the release rule (Release
+section) forms ``out.valid``, ``out.sf_start`` and ``out.abort`` from them.
+For block ``B`` the following values are set, with ``x`` the superframe block
+index of ``B`` and ``T`` the published ``map.target``.
 
 * ``aligned`` is set in TRACK at the first block with ``x = 0`` and
   ``seq_ge(B, T + WAIT)``, and cleared whenever the state leaves TRACK.
-* ``out.valid`` is 1 when the state after evaluating ``B`` is TRACK and
+* ``valid`` is 1 when the state after evaluating ``B`` is TRACK and
   ``aligned`` is set after it.
-* ``out.sf_start`` is ``out.valid`` and ``x = 0``.
-* ``out.abort`` is 1 when the previous evaluated block was valid and ``B`` is
+* ``sf_start`` is ``valid`` and ``x = 0``.
+* ``abort`` is 1 when the previous evaluated block was valid and ``B`` is
   not.
 
 A block that carries ``sb.slip``, the block at which the miss limit is reached
 and a block evaluated with ``ctl.frame_run`` low are therefore invalid, and the
-first of them after valid blocks carries ``out.abort``. ``out.r``, ``out.dec``
+first of them after valid blocks carries ``abort``. ``out.r``, ``out.dec``
 and ``out.ksb`` have no meaning while ``out.valid`` is low. ``out.sb`` is the
 sideband of the later output's block.
 
@@ -470,10 +471,20 @@ the rotation alone. The reset value of the candidate is 0. The votes of block
 ``m`` are counted in the step in which it is in stage 3 (step ``m + 3``), and a
 candidate formed there is visible from step ``m + 4``.
 
-The rotator takes the candidate as its anchor when a block with
-``out.sf_start`` passes from stage ``SEG_BLOCKS + 3`` to ``SEG_BLOCKS + 4``
-and the block before it was not valid, which is the first superframe start
-after every lock. For block ``n`` this is step ``n + SEG_BLOCKS + 3``. For
+Each candidate carries a settled flag, which tells whether dl_cpr decided its
+header after the frequency of dl_foe had settled. A block is settled when it
+has ``sb.live`` and ``sb.fo_final`` set. In a step in which a run forms a
+candidate, the flag is set when every block of the run and the block in stage
+3 are settled, and cleared otherwise. In every other step it is cleared when
+the block in stage 3 is not settled, and kept otherwise. A run that ends
+without a count of 32 keeps the flag with the candidate. The flag is formed
+in the same step as the candidate and is 0 after reset.
+
+The rotator takes the candidate as its anchor when a block with ``sf_start``
+passes from stage ``SEG_BLOCKS + 3`` to ``SEG_BLOCKS + 4`` and the block
+before it was not released (``out.valid`` low). This is the first superframe
+start after every lock, and every later one until a release. For block ``n``
+this is step ``n + SEG_BLOCKS + 3``. For
 every allowed ``L`` in every build the candidate is the majority of that
 superframe's own header on both outputs: the candidate of the later output is
 ready by step ``n + HB + 4``, and a candidate from the next header of the
@@ -489,23 +500,19 @@ only blocks that are valid, and it forms runs and a majority by the rules
 above. The votes of block ``m`` are counted in step ``m + SEG_BLOCKS + 6``.
 When a run ends there with a count of at least 32, its majority ``K`` is
 held, and when it equals the ``K`` of the previous run that formed one since
-the last lock, it is marked fresh from step ``m + SEG_BLOCKS + 7`` on. At a
-block with ``out.sf_start`` that passes to the rotator and is not the first
-after a lock, a fresh ``K`` becomes the anchor, ``v0 = K`` and ``t0 = 0``, and
-is no longer fresh. The first anchor after a lock clears the mark and the
-previous ``K``. A ``K`` whose run ends in the step of an anchor is marked
+the last anchor of a candidate, it is marked fresh from step
+``m + SEG_BLOCKS + 7`` on. At a block with ``sf_start`` that passes to the
+rotator while the block before it was released, a fresh ``K`` becomes the
+anchor, ``v0 = K`` and ``t0 = 0``, and is no longer fresh. Every anchor of a
+candidate clears the mark and the previous ``K``. A ``K`` whose run ends in the step of an anchor is marked
 fresh after that anchor. A header destroyed by noise leaves the anchor and the
 previous ``K`` alone.
 
 With a fresh ``K`` the rotation of a symbol with tag ``t`` is ``K + t``. Two
 headers must agree because a slip shortly before a header that is taken more
 than 127 symbols after the header leaves that header's tags without the slip,
-so its ``K`` alone would count the slip twice. An anchor taken at the first
-header after lock from symbols that dl_cpr decided before its phase had
-settled (a 16QAM or 64QAM link whose frequency loop loads after the frame
-lock) therefore turns the symbols wrong up to the superframe start after the
-second settled header at most. Without slips every ``K`` equals the first
-candidate and the rotation does not change.
+so its ``K`` alone would count the slip twice. Without slips every ``K``
+equals the anchor of the release and the rotation does not change.
 
 A rotation of ``v`` multiplies the symbol by ``j^-v``. A negated rail mirrors
 its level index on the square grid, ``i`` becoming ``L - 1 - i``, which is
@@ -579,7 +586,32 @@ negated value. The rotated ``dec`` is the mirror of the decision of dl_cpr in
 every case and is never decided again.
 ``ksb`` is not rotated. ``stat.frame_rot[p]`` is the rotation of lane 0 of
 polarization ``p`` (0 for X, after the swap) in the most recent block with
-``out.sf_start``.
+``sf_start`` at the rotator, released or not.
+
+Release
+~~~~~~~
+
+The output path releases the blocks of a lock only from a superframe start
+whose anchor counts, that is at which both outputs take a settled candidate.
+With ``valid``, ``sf_start`` and ``abort`` the controller flags of the block
+that passes to the rotator, ``settled[o]`` the settled flag of the candidate
+of output ``o`` in that step and ``rel`` the ``out.valid`` of the block before
+it (0 after reset), the flags on ``out`` are the following:
+
+* ``out.valid = valid and (rel or (sf_start and settled[0] and settled[1]))``
+* ``out.sf_start = sf_start and out.valid``
+* ``out.abort = abort and rel``
+
+A superframe start that is not released still anchors the rotator, so the
+rotator takes the candidate again at every superframe start until one is
+released, and the released superframe is turned by the candidate of its own
+header. Blocks before the release are invalid on ``out``, so dl_demap and
+the estimator of dl_mon ignore them and no abort is sent for them. The
+release holds until the controller makes a block invalid (a slip, a change of
+``L``, a loss of lock or a restart), and every new lock is released by the
+same rule. dl_foe keeps ``sb.fo_final`` set through tracking, also through a
+format change or a re-mapping, so a relock after a slip is released at its
+first superframe start and a format change does not interrupt the output.
 
 Alignment and Swap
 ~~~~~~~~~~~~~~~~~~
@@ -604,7 +636,8 @@ superframe with the abort flag. The controller then realigns. The header of
 controller goes to SHIFT with the request count and direction of the PAIR
 table for that ``s``. ``map.valid`` falls. After CONFIRM the controller enters
 TRACK again with a new mapping, and output resumes at the first superframe
-start that meets the ``aligned`` rule, which dl_demap marks with its
+start that meets the ``aligned`` rule and the release rule, which dl_demap
+marks with its
 discontinuity flag. When ``slip_syms`` is saturated the realignment is wrong,
 CONFIRM times out and the controller searches again.
 
@@ -650,7 +683,7 @@ block is not valid.
      - Sum of all slips modulo 4 (2 bits, cleared by reset only)
 
 A block is decided only when it is valid, that is when the lock controller
-gave it ``out.valid`` (Block Flags section), because after a slip or a change
+set its ``valid`` flag (Block Flags section), because after a slip or a change
 of ``L`` dl_foe keeps marking pilots with its old mapping until a new one is
 taken. In a step whose stage 1 block is not valid no flag is taken and no
 pilot is decided. The

@@ -118,7 +118,7 @@ the index of ACQ_TIME.
      - ACQ_FRAME
    * - 4
      - ACQ_FRAME
-     - ``stat.frame_lock``
+     - ``stat.frame_lock``, and for QPSK also ``frm.sb.fo_final``
      - ACQ_TRACK
      - ACQ_FOE_DA
    * - 5
@@ -143,8 +143,19 @@ saturating at 65535. In a state other than ACQ_TRACK the machine moves to the
 next state when ``n >= dwell[s]`` and the lock test holds. Otherwise, when
 ``timeout[s]`` is not zero and ``n >= timeout[s]``, it restarts in ACQ_AGC.
 A timeout of zero disables the timeout. Advancing wins over a timeout in the
-same step. ``timeout[ACQ_TRACK]`` and ``dwell[ACQ_TRACK]`` are not used, and
-``timeout[ACQ_FRAME]`` also sets the lock lapse of ACQ_TRACK.
+same step. ``timeout[ACQ_TRACK]`` is not used, ``dwell[ACQ_TRACK]`` holds the
+output release (Controls section), and ``timeout[ACQ_FRAME]`` also sets the
+lock lapse of ACQ_TRACK.
+
+QPSK has no data-aided FOE state, so its lock test of ACQ_FRAME also checks
+the frequency. ``frm.sb.fo_final`` is the tag that dl_foe sets on the blocks
+it derotated after its frequency had settled (Carrier Recovery), read on the
+block of the step. Every restart clears the frequency loop, and ``foe_run``
+rises only in ACQ_FRAME. A relock in which the gearbox kept its alignment can
+therefore have ``stat.frame_lock`` within a few steps, long before the loop
+has pulled in, and the tag holds the machine in ACQ_FRAME until it has. The
+timeout of ACQ_FRAME bounds this wait. For 16QAM and 64QAM the frequency is
+tested in ACQ_FOE_DA.
 
 In ACQ_TRACK the machine restarts in ACQ_AGC in a step where any of the
 following holds:
@@ -179,7 +190,8 @@ timeout also sets ACQ_TIMEOUT, a slip burst SLIP_BURST and a failed SNR test
 SNR_LOW, and every cause present in the step sets its bit. A lock lapse is a
 loss of superframe lock and sets FRAME_LOSS and counts in CNT_LOCK.LOSS. A
 cycle with both a lock lapse and ``stat.frame_loss`` counts one loss. Each
-entry into ACQ_TRACK sets ERR_STATUS.TRACK and counts in CNT_LOCK.LOCK.
+entry into ACQ_TRACK sets ERR_STATUS.TRACK and counts in CNT_LOCK.LOCK, before
+the output release when a release dwell is programmed.
 
 AGC settling is a level from the sample domain, sampled in the step. Its
 block of arrival therefore depends on input gaps. The AGC dwell should be
@@ -301,7 +313,22 @@ the controls of ACQ_CMA, and ACQ_FOE_DA those of ACQ_FRAME.
      - 1
      - 1
      - 1
-     - 1
+     - release rule
+
+``ctl.track`` is the output release for dl_demap. It is registered at the
+end of every step as
+
+``track_next = (state_next = ACQ_TRACK) and (ctl.track or not qam or r >= dwell[ACQ_TRACK])``,
+
+where ``qam`` is true when the format of the step is 16QAM or 64QAM, and
+``r`` is ``n`` when the machine is in ACQ_TRACK in the step and 0 in the
+step that enters ACQ_TRACK. The release therefore follows the entry by
+``dwell[ACQ_TRACK]`` steps for 16QAM and 64QAM and comes with the entry for
+QPSK, and once given it holds until the next restart. A format change in
+ACQ_TRACK does not take it back. The dwell lets DD-LMS, which the equalizer
+uses from ACQ_TRACK on, converge before the first superframe is released.
+Its loop gain per step is the same in both builds (Equalizer, section 7), so
+the same value serves both.
 
 ``ctl.err_mode`` is registered with the other controls, from the next state
 and the format of the step, as listed in the following table. With QPSK the
@@ -345,7 +372,9 @@ Power Estimates
 
 The estimator uses the 64 header symbols of each output in each superframe,
 the symbols of a valid block (``frm.valid``) whose ``frm.ksb`` mark is
-MARK_HEADER. The known symbol is ``p = pI + j*pQ`` with
+MARK_HEADER. dl_frame sets ``frm.valid`` only on released blocks
+(Superframe Handling, Release), so no estimate takes a header that an
+anchor decided before the frequency settled has turned. The known symbol is ``p = pI + j*pQ`` with
 ``pI = 1 - 2*known[0]`` and ``pQ = 1 - 2*known[1]``. For output ``q`` (0 for
 X, 1 for Y) and its header symbols ``r = rI + j*rQ`` of ``frm.r`` the sums are
 the following:
@@ -478,6 +507,10 @@ listed keep their reset values.
      - not used
      - 64, 2048
      - 256, 0
+   * - ACQ_TIME[6] (ACQ_TRACK) DWELL
+     - not used
+     - 256
+     - 0
    * - ACQ_LOCK RDE_WINDOW
      - 8
      - 8
@@ -509,7 +542,10 @@ estimate, so that its residual falls within the pull-in of the pilot loop
 most 4, for which the headers span at most 512 steps
 (``2^HDR_AVG * L / SYMBOLS <= 512``), a quarter of the ACQ_FOE_DA timeout.
 This is 3 for the default frame of the full build and 4 for frames of at
-most 1,024 symbols.
+most 1,024 symbols. The release dwell of 256 steps is the longest that the
+budget below leaves room for, and the DC_SHIFT commit of step 4 normally
+falls within it. Its reset value of 0 releases the output at the entry into
+ACQ_TRACK.
 
 The following table gives the worst-case budget of the sequence in steps of
 the full build with the frame of the register defaults (``L`` = 2,048,
@@ -541,17 +577,23 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
    * - ACQ_FOE_DA, 8 headers, load and pilot error filter
      - 0
      - 628
-   * - First superframe start in ACQ_TRACK and output
+   * - Release dwell in ACQ_TRACK
+     - 0
+     - 256
+   * - First released superframe start and output
      - 90
      - 90
    * - Total, steps
      - 2,914
-     - 3,802
+     - 4,058
    * - Total, symbols (target 131,072)
      - 93,248
-     - 121,664
+     - 129,856
 
-The budget is a calculation from this specification. The target itself is
+The QPSK column assumes that the frequency-lock test of dl_foe has passed
+by the time the frame is locked, and the columns assume that the first
+superframe after frame lock carries a settled anchor. The budget is a
+calculation from this specification. The target itself is
 measured by the full-build acquisition test, and a reduced-build run shows
 function only. With these settings the target applies to every superframe that
 FRAME allows, at 2.0 to 2.5 samples per symbol and every offset up to
