@@ -247,6 +247,7 @@ package dl_pkg;
     logic              smp_cfg;
     logic [GAIN_W-1:0] agc_gain;
     logic [LOCK_W-1:0] ted_lock;
+    logic              fo_final;
   } blk_sb_t;
 
   // Known symbol and mark of one symbol of one output

@@ -23,6 +23,7 @@ interface dl_stat_if;
   logic signed [      15:0]      foe_freq;
   logic                          foe_loaded;
   logic        [      15:0]      foe_perr;
+  logic                          foe_final;
   logic                          frame_lock;
   logic                          frame_hdr_seen;
   logic                          frame_hdr_miss;
@@ -48,7 +49,13 @@ interface dl_stat_if;
   modport ted(output ted_clamp, output ted_lock);
   modport interp(output eb_slip, output eb_slip_syms, output shift_done);
   modport grad(output cent_shift, output sing_event);
-  modport foe(output foe_clamp, output foe_freq, output foe_loaded, output foe_perr);
+  modport foe(
+      output foe_clamp,
+      output foe_freq,
+      output foe_loaded,
+      output foe_perr,
+      output foe_final
+  );
   modport frame(
       output frame_lock,
       output frame_hdr_seen,
@@ -78,6 +85,7 @@ interface dl_stat_if;
       input foe_freq,
       input foe_loaded,
       input foe_perr,
+      input foe_final,
       input frame_lock,
       input frame_hdr_seen,
       input frame_hdr_miss,
