@@ -118,7 +118,7 @@ the index of ACQ_TIME.
      - ACQ_FRAME
    * - 4
      - ACQ_FRAME
-     - ``stat.frame_lock``, and for QPSK also ``frm.sb.fo_final``
+     - ``stat.frame_lock``, and for QPSK also ``stat.foe_final``
      - ACQ_TRACK
      - ACQ_FOE_DA
    * - 5
@@ -148,10 +148,10 @@ output release (Controls section), and ``timeout[ACQ_FRAME]`` also sets the
 lock lapse of ACQ_TRACK.
 
 QPSK has no data-aided FOE state, so its lock test of ACQ_FRAME also checks
-the frequency. ``frm.sb.fo_final`` is the tag that dl_foe sets on the blocks
-it derotated after its frequency had settled (Carrier Recovery), read on the
-block of the step. Every restart clears the frequency loop, and ``foe_run``
-rises only in ACQ_FRAME. A relock in which the gearbox kept its alignment can
+the frequency. ``stat.foe_final`` is the settled-frequency tag of dl_foe
+(Carrier Recovery), taken as it is in the cycle of the step, and dl_foe
+copies the same tag into ``sb.fo_final`` of the blocks it derotates. Every
+restart clears the frequency loop, and ``foe_run`` rises only in ACQ_FRAME. A relock in which the gearbox kept its alignment can
 therefore have ``stat.frame_lock`` within a few steps, long before the loop
 has pulled in, and the tag holds the machine in ACQ_FRAME until it has. The
 timeout of ACQ_FRAME bounds this wait. For 16QAM and 64QAM the frequency is
