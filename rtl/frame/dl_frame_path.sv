@@ -120,22 +120,25 @@ module dl_frame_path
   end
 
   logic [1:0][1:0] rot_new;
+  logic [1:0]      rot_settled;
 
-  // Only the candidate of the first header after a lock is taken from here
+  // Only the candidate and its settled flag are taken from here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] rot_formed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dl_frame_vote u_vote (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .step   (step),
-      .live   (in_sb.live),
-      .r      (in_r),
-      .ksb    (in_ksb),
-      .tag    ('0),
-      .rot_new(rot_new),
-      .formed (rot_formed)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (step),
+      .live         (in_sb.live),
+      .block_settled(in_sb.fo_final),
+      .r            (in_r),
+      .ksb          (in_ksb),
+      .tag          ('0),
+      .rot_new      (rot_new),
+      .formed       (rot_formed),
+      .settled      (rot_settled)
   );
 
   // ===========================================================================
@@ -319,6 +322,11 @@ module dl_frame_path
   logic     [1:0]      tagged_prev_ok;
   logic     [1:0]      tagged_agree;
 
+  // Released blocks are all settled, so the later headers need no flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0]      tagged_settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int o = 0; o < 2; o++) begin
       for (int l = 0; l < S; l++) begin
@@ -329,15 +337,17 @@ module dl_frame_path
   end
 
   dl_frame_vote u_tagged_vote (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .step   (step),
-      .live   (align_sb.live && align_ctl.flag.valid),
-      .r      (align_r),
-      .ksb    (align_ksb),
-      .tag    (align_tag),
-      .rot_new(rot_tagged),
-      .formed (tagged_formed)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (step),
+      .live         (align_sb.live && align_ctl.flag.valid),
+      .block_settled(1'b1),
+      .r            (align_r),
+      .ksb          (align_ksb),
+      .tag          (align_tag),
+      .rot_new      (rot_tagged),
+      .formed       (tagged_formed),
+      .settled      (tagged_settled)
   );
 
   // A vote re-anchors only when it repeats the previous one, because a slip
@@ -357,6 +367,7 @@ module dl_frame_path
   logic      [1:0][  1:0]      tag_use;
   logic      [1:0][S-1:0][1:0] turn;
   logic                        anchor;
+  logic                        released;
   logic      [1:0]             retake;
   rec_blk_t                    turn_rec;
   blk_sb_t                     turn_sb;
@@ -410,9 +421,13 @@ module dl_frame_path
     return result;
   endfunction
 
-  // The header rotation is taken at the first superframe start after an
-  // invalid block, and the pilot tags carry every later change.
+  // The header rotation is taken at every superframe start until one is
+  // released, and the pilot tags carry every later change.
   assign anchor = align_ctl.flag.sf_start && !turn_flag.valid;
+
+  // Release only from an anchor whose headers passed after the frequency settled
+  assign released = align_ctl.flag.valid &&
+      (turn_flag.valid || (align_ctl.flag.sf_start && (&rot_settled)));
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
@@ -452,7 +467,11 @@ module dl_frame_path
           tagged_prev_ok[o] <= 1'b1;
         end
       end
-      turn_flag <= align_ctl.flag;
+      turn_flag <= '{
+          valid: released,
+          sf_start: align_ctl.flag.sf_start && released,
+          aborted: align_ctl.flag.aborted && turn_flag.valid
+      };
       if (align_ctl.flag.sf_start) begin
         frame_rot[0] <= turn[align_ctl.swap][0];
         frame_rot[1] <= turn[!align_ctl.swap][0];

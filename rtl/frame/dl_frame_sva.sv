@@ -34,6 +34,7 @@ module dl_frame_sva
     input logic out_valid,
     input logic out_sf_start,
     input logic out_abort,
+    input logic out_settled,
 
     // Controller internals
     input logic [ 2:0] state,
@@ -135,6 +136,10 @@ module dl_frame_sva
   a_abort_invalid :
   assert property (out_abort |-> !out_valid);
 
+  // Release at a superframe start of a block decided with a settled frequency
+  a_release_start :
+  assert property ($rose(out_valid) |-> out_sf_start && out_settled);
+
   // ===========================================================================
   // Block flags meet their block at the alignment stage
   // ===========================================================================
@@ -203,6 +208,7 @@ bind dl_frame dl_frame_sva u_frame_sva (
     .out_valid    (out.valid),
     .out_sf_start (out.sf_start),
     .out_abort    (out.abort),
+    .out_settled  (out.sb.fo_final),
     .state        (u_ctl.state_q),
     .delay        (u_ctl.delay_q),
     .sf_cnt       (u_ctl.sf_cnt_q),

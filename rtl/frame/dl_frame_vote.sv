@@ -17,11 +17,13 @@ module dl_frame_vote
     input  logic                       rst_n,
     input  logic                       step,
     input  logic                       live,
+    input  logic                       block_settled,
     input  sym_blk_t                   r,
     input  ksb_blk_t                   ksb,
     input  logic     [1:0][S-1:0][1:0] tag,
     output logic     [1:0][  1:0]      rot_new,
-    output logic     [1:0]             formed
+    output logic     [1:0]             formed,
+    output logic     [1:0]             settled
 );
 
   function automatic logic [1:0] quad_idx(input logic [1:0] code);
@@ -33,12 +35,15 @@ module dl_frame_vote
   // ===========================================================================
   logic [1:0][3:0][S-1:0] vote_q;
   logic [1:0]             last1_q;
+  logic                   settled1_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      vote_q  <= '0;
-      last1_q <= '0;
+      vote_q     <= '0;
+      last1_q    <= '0;
+      settled1_q <= 1'b0;
     end else if (step) begin
+      settled1_q <= live && block_settled;
       for (int o = 0; o < 2; o++) begin
         last1_q[o] <= live && ksb[o][S-1].mark == MARK_HEADER;
         for (int l = 0; l < S; l++) begin
@@ -85,14 +90,17 @@ module dl_frame_vote
   logic [1:0][3:0][NGROUP-1:0][GROUP_W-1:0] group_q;
   logic [1:0]                               any2_q;
   logic [1:0]                               last2_q;
+  logic                                     settled2_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_q <= '0;
-      any2_q  <= '0;
-      last2_q <= '0;
+      group_q    <= '0;
+      any2_q     <= '0;
+      last2_q    <= '0;
+      settled2_q <= 1'b0;
     end else if (step) begin
-      last2_q <= last1_q;
+      last2_q    <= last1_q;
+      settled2_q <= settled1_q;
       for (int o = 0; o < 2; o++) begin
         any2_q[o] <= |vote_q[o];
         for (int q = 0; q < 4; q++) begin
@@ -110,15 +118,18 @@ module dl_frame_vote
   logic [1:0][3:0][TOTAL_W-1:0] total_q;
   logic [1:0]                   any3_q;
   logic [1:0]                   last3_q;
+  logic                         settled3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_q <= '0;
-      any3_q  <= '0;
-      last3_q <= '0;
+      total_q    <= '0;
+      any3_q     <= '0;
+      last3_q    <= '0;
+      settled3_q <= 1'b0;
     end else if (step) begin
-      any3_q  <= any2_q;
-      last3_q <= last2_q;
+      any3_q     <= any2_q;
+      last3_q    <= last2_q;
+      settled3_q <= settled2_q;
       for (int o = 0; o < 2; o++) begin
         for (int q = 0; q < 4; q++) begin
           total_q[o][q] <= block_total(group_q[o][q]);
@@ -135,6 +146,9 @@ module dl_frame_vote
   logic [1:0][3:0][COUNT_W-1:0] count_d;
   logic [1:0]                   run_end;
   logic [1:0][1:0]              majority;
+  logic [1:0]                   win;
+  logic [1:0]                   run_settled;
+  logic [1:0]                   run_settled_d;
 
   function automatic logic [COUNT_W-1:0] sat_add(input logic [COUNT_W-1:0] a,
                                                  input logic [TOTAL_W-1:0] b);
@@ -160,23 +174,34 @@ module dl_frame_vote
       low_pick    = (count_d[o][1] > count_d[o][0]) ? 2'd1 : 2'd0;
       high_pick   = (count_d[o][3] > count_d[o][2]) ? 2'd3 : 2'd2;
       majority[o] = (count_d[o][high_pick] > count_d[o][low_pick]) ? high_pick : low_pick;
+      win[o]      = run_end[o] && count_d[o][majority[o]] >= COUNT_W'(VOTE_MIN);
+    end
+  end
+
+  // Settled runs
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      run_settled_d[o] = run_settled[o];
+      if (any3_q[o]) run_settled_d[o] = (!run_open[o] || run_settled[o]) && settled3_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_open <= '0;
-      count_q  <= '0;
-      rot_new  <= '0;
-      formed   <= '0;
+      run_open    <= '0;
+      run_settled <= '0;
+      count_q     <= '0;
+      rot_new     <= '0;
+      formed      <= '0;
+      settled     <= '0;
     end else if (step) begin
-      count_q <= count_d;
+      count_q     <= count_d;
+      run_settled <= run_settled_d;
       for (int o = 0; o < 2; o++) begin
         run_open[o] <= any3_q[o] && last3_q[o];
-        formed[o]   <= run_end[o] && count_d[o][majority[o]] >= COUNT_W'(VOTE_MIN);
-        if (run_end[o] && count_d[o][majority[o]] >= COUNT_W'(VOTE_MIN)) begin
-          rot_new[o] <= majority[o];
-        end
+        formed[o]   <= win[o];
+        settled[o]  <= (win[o] ? run_settled_d[o] : settled[o]) && settled3_q;
+        if (win[o]) rot_new[o] <= majority[o];
       end
     end
   end

@@ -156,6 +156,10 @@ module tb_frame;
   // of the header, in every superframe before garbage_until
   int garbage_until = -1;
 
+  // Blocks before settle_seq carry no settled-frequency tag and are turned
+  // by a quarter turn, as dl_cpr decides them before the loop has pulled in
+  int settle_seq = 0;
+
   function automatic bit garbled(input int t);
     int position;
     position = sf_pos(t);
@@ -324,6 +328,8 @@ module tb_frame;
   int                                  losses;
   int                                  out_errors;
   int                                  last_abort_seq;
+  int                                  first_valid_seq;
+  int                                  first_valid_sf;
 
   // sf_seq at the confirmation and its first update after it
   logic                                sf_valid_q;
@@ -357,6 +363,8 @@ module tb_frame;
     slip_aborts      = 0;
     losses           = 0;
     out_errors       = 0;
+    first_valid_seq  = -1;
+    first_valid_sf   = -1;
     tilts.delete();
     fmt_seen = '{0, 0, 0};
     for (int p = 0; p < 2; p++) begin
@@ -452,6 +460,10 @@ module tb_frame;
         if (frm_if.dec[o][l][5:3] != level_of(frm_if.r[o][l].im, fmt_at(t_full))) ok = 0;
         if (l == 0 && o == 0) begin
           if (frm_if.sf_start != (position == 0)) ok = 0;
+          if (first_valid_sf < 0) begin
+            first_valid_sf  = sf_index(t_full);
+            first_valid_seq = int'(frm_if.sb.seq);
+          end
         end
       end
     end
@@ -493,11 +505,9 @@ module tb_frame;
 
     if (stat_link.frame_loss) losses++;
 
-    // The carrier settles three superframes after the lock, after the first
-    // valid superframe in every case
+    // The carrier settles three superframes after the lock
     if (garbage_until == 32'h3fffffff && stat_link.frame_lock) begin
       garbage_until = sf_index(base) + 3;
-      for (int p = 0; p < 2; p++) resid[p][0].hi = t_of(garbage_until + 2, 0);
     end
     for (int p = 0; p < 2; p++) if (stat_link.frame_cslip[p]) cslip_seen[p]++;
 
@@ -559,8 +569,9 @@ module tb_frame;
       sb.slip = 1'b1;
       sb.slip_syms = SLIP_W'(slip_syms);
     end
-    sb.seq  = seq_t'(seq);
-    sb.live = 1'b1;
+    sb.seq      = seq_t'(seq);
+    sb.live     = 1'b1;
+    sb.fo_final = seq >= settle_seq;
 
     if (pend_valid && pend_target % 65536 == seq % 65536) begin
       pend_valid   = 0;
@@ -589,6 +600,7 @@ module tb_frame;
         end
         // Every quarter turn equally often, so no vote reaches 32
         if (garbled(t)) cpr_blk[o][l] = quarter(cpr_blk[o][l], (sf_pos(t) + pol) % 4);
+        if (seq < settle_seq) cpr_blk[o][l] = quarter(cpr_blk[o][l], 1);
         jump_blk[o][l] = jump_at(t, pol);
         dec_blk[o][l] = {
           level_of(cpr_blk[o][l].im, fmt_at(t)), level_of(cpr_blk[o][l].re, fmt_at(t))
@@ -690,6 +702,7 @@ module tb_frame;
     corrupt_lo       = -1;
     corrupt_hi       = -1;
     garbage_until    = -1;
+    settle_seq       = 0;
     t_change         = 32'h7fffffff;
     fmt_new          = fmt_old;
     cfg_link.cfg.fmt = fmt_e'(fmt_old);
@@ -958,18 +971,17 @@ module tb_frame;
     fmt_old = 0;
   endtask
 
-  // The first header after the lock is decided before the carrier settled,
-  // so its votes name no quarter turn and the candidate keeps its reset
-  // value. The next two headers that vote resolve the turn again, and from
-  // the superframe start after the second the symbols are turned right.
+  // The headers after the lock name no quarter turn, so no candidate is
+  // formed and nothing is released before the first clean header.
   task automatic anchor_case(input string name, input int swap_value, input int d0, input int d1);
     int ok;
     restart(swap_value, d0, d1, 2, 2, 45, 0.3, 0.0, 100);
     garbage_until = 32'h3fffffff;
-    for (int p = 0; p < 2; p++) resid[p].push_back('{lo: 0, hi: 32'h7fffffff, quarters: 2});
     wait_lock(ok);
     check(ok == 1, $sformatf("%s: lock", name));
     if (!ok) return;
+    check(first_valid_sf == garbage_until, $sformatf(
+          "%s: first valid superframe %0d, expected %0d", name, first_valid_sf, garbage_until));
     while (sf_index(base) < garbage_until + 5) @(negedge clk);
     wait_steps(LAT_CPR + LAT_FRAME + 10);
     check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
@@ -981,6 +993,42 @@ module tb_frame;
             ));
     end
     garbage_until = -1;
+  endtask
+
+  // The carrier settles half a superframe after the lock. The headers before
+  // it are turned by a quarter turn and form candidates without the tag, so
+  // the output starts at the first superframe whose headers are all tagged.
+  task automatic settle_case(input string name, input int swap_value, input int d0, input int d1,
+                             input int r0, input int r1);
+    int ok;
+    int back;
+    int start;
+    restart(swap_value, d0, d1, r0, r1, 61, 0.2, 0.0, 90);
+    settle_seq = 32'h3fffffff;
+    start      = seq;
+    while (!stat_link.frame_lock && seq < start + LOCK_LIMIT) @(negedge clk);
+    check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock", name));
+    wait_steps(2 * LB);
+    check(valid_blocks == 0, $sformatf("%s: %0d valid blocks before the tag", name, valid_blocks));
+    settle_seq = seq + LB / 2 + 3;
+    wait_lock(ok);
+    check(ok == 1, $sformatf("%s: release", name));
+    if (!ok) return;
+    back = (((d0 > d1) ? d0 - d1 : d1 - d0) + S - 1) / S;
+    check(first_valid_seq - back >= settle_seq && first_valid_seq <= settle_seq + LB + back,
+          $sformatf("%s: first valid block %0d, tag from %0d", name, first_valid_seq, settle_seq));
+    wait_steps(3 * LB);
+    check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
+    check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
+    for (int p = 0; p < 2; p++) begin
+      check(int'(stat_link.frame_rot[p]) == rot[p^swap_cfg], $sformatf(
+            "%s: rotation of polarization %0d is %0d, expected %0d",
+            name,
+            p,
+            stat_link.frame_rot[p],
+            rot[p^swap_cfg]
+            ));
+    end
   endtask
 
   // ===========================================================================
@@ -1124,10 +1172,13 @@ module tb_frame;
     format_case("fmt_64_to_qpsk_late_x", 1, 0, 1, 2, 0);
     format_case("fmt_qpsk_to_16_aligned", 0, 0, 0, 0, 1);
 
-    // A first anchor taken before the carrier settled is replaced at the
-    // superframe start after the next header
+    // Headers without a quarter turn hold the release
     anchor_case("anchor_unsettled", 0, 0, 3);
     anchor_case("anchor_unsettled_swap", 1, 6, 0);
+
+    // Anchors decided before the frequency settled are not released
+    settle_case("settle_late_y", 0, 0, 3, 1, 2);
+    settle_case("settle_swap_early", 1, 9, 0, 3, 0);
 
     // A rejected request sends the controller back to search, then it locks
     restart(0, 0, 1, 0, 0, 70, 0.0, 0.0, 100);

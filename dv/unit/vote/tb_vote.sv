@@ -21,23 +21,27 @@ module tb_vote;
   logic                rst_n;
   logic                step;
   logic                live;
+  logic                block_settled;
   sym_blk_t            r;
   ksb_blk_t            ksb;
   logic     [1:0][1:0] rot_new;
   logic     [1:0]      formed;
+  logic     [1:0]      settled;
 
   always #5 clk = ~clk;
 
   dl_frame_vote u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .step   (step),
-      .live   (live),
-      .r      (r),
-      .ksb    (ksb),
-      .tag    ('0),
-      .rot_new(rot_new),
-      .formed (formed)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (step),
+      .live         (live),
+      .block_settled(block_settled),
+      .r            (r),
+      .ksb          (ksb),
+      .tag          ('0),
+      .rot_new      (rot_new),
+      .formed       (formed),
+      .settled      (settled)
   );
 
   // ===========================================================================
@@ -76,18 +80,25 @@ module tb_vote;
   int count_m     [2] [4];
   bit run_open_m  [2];
   int candidate_m [2];
-  // Candidates of both outputs, two bits each, one entry per block
+  bit run_settled_m[2];
+  bit settled_m   [2];
+  // Candidates of both outputs, two bits each, and their settled flags above
+  // them, one entry per block
   int history     [$];
   int blocks_done;
   int runs_ended;
   int runs_taken;
+  int settled_taken;
 
   task automatic model_block();
+    bit block_ok;
+    block_ok = live && block_settled;
     for (int o = 0; o < 2; o++) begin
       int votes[4];
       bit any;
       bit last;
       bit run_end;
+      bit taken;
       int best;
       votes = '{0, 0, 0, 0};
       any   = 0;
@@ -100,6 +111,7 @@ module tb_vote;
         end
       end
       last = live && ksb[o][S-1].mark == MARK_HEADER;
+      if (any) run_settled_m[o] = (!run_open_m[o] || run_settled_m[o]) && block_ok;
       if (any) begin
         for (int v = 0; v < 4; v++) begin
           count_m[o][v] = (run_open_m[o] ? count_m[o][v] : 0) + votes[v];
@@ -107,18 +119,22 @@ module tb_vote;
         end
       end
       run_end = any ? !last : run_open_m[o];
+      taken   = 0;
       if (run_end) begin
         runs_ended++;
         best = 0;
         for (int v = 1; v < 4; v++) if (count_m[o][v] > count_m[o][best]) best = v;
         if (count_m[o][best] >= VOTE_MIN) begin
           candidate_m[o] = best;
+          taken          = 1;
           runs_taken++;
         end
       end
+      settled_m[o]  = (taken ? run_settled_m[o] : settled_m[o]) && block_ok;
+      if (taken && settled_m[o]) settled_taken++;
       run_open_m[o] = any && last;
     end
-    history.push_back(candidate_m[0] + 4 * candidate_m[1]);
+    history.push_back(candidate_m[0] + 4 * candidate_m[1] + 16 * settled_m[0] + 32 * settled_m[1]);
   endtask
 
   // ===========================================================================
@@ -129,8 +145,12 @@ module tb_vote;
   int header_pos  [2];
   int favourite   [2];
   int agree       [2];
+  bit settle_phase;
 
+  // Long settled and unsettled phases, with single unsettled blocks between
   task automatic make_block();
+    if ($urandom % 150 == 0) settle_phase = !settle_phase;
+    block_settled = settle_phase && ($urandom % 60 != 0);
     for (int o = 0; o < 2; o++) begin
       for (int l = 0; l < S; l++) begin
         logic [1:0] known;
@@ -170,19 +190,24 @@ module tb_vote;
     void'($urandom(32'd29));
     rst_n = 1'b0;
     step  = 1'b0;
-    live  = 1'b1;
-    r     = '0;
-    ksb   = '0;
+    live          = 1'b1;
+    block_settled = 1'b0;
+    settle_phase  = 1'b1;
+    r             = '0;
+    ksb           = '0;
     for (int o = 0; o < 2; o++) begin
-      until_header[o] = o * 17;
-      header_left[o]  = 0;
-      run_open_m[o]   = 0;
-      candidate_m[o]  = 0;
+      until_header[o]  = o * 17;
+      header_left[o]   = 0;
+      run_open_m[o]    = 0;
+      candidate_m[o]   = 0;
+      run_settled_m[o] = 0;
+      settled_m[o]     = 0;
       for (int v = 0; v < 4; v++) count_m[o][v] = 0;
     end
-    blocks_done = 0;
-    runs_ended  = 0;
-    runs_taken  = 0;
+    blocks_done   = 0;
+    runs_ended    = 0;
+    runs_taken    = 0;
+    settled_taken = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -205,12 +230,17 @@ module tb_vote;
           expected = (packed_expected >> (2 * o)) % 4;
           check(int'(rot_new[o]) == expected, $sformatf(
                 "output %0d rotation %0d, expected %0d", o, rot_new[o], expected));
+          expected = (packed_expected >> (4 + o)) % 2;
+          check(int'(settled[o]) == expected, $sformatf(
+                "output %0d settled %0d, expected %0d", o, settled[o], expected));
         end
       end
     end
 
     check(runs_taken > 20 && runs_taken < runs_ended, $sformatf(
           "%0d of %0d runs set a candidate", runs_taken, runs_ended));
+    check(settled_taken > 10 && settled_taken < runs_taken, $sformatf(
+          "%0d of %0d candidates settled", settled_taken, runs_taken));
     $display("TEST tb_vote: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_vote failed");
     $finish;
