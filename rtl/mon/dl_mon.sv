@@ -179,7 +179,7 @@ module dl_mon
       ACQ_TIMING: lock_ok = frm.sb.ted_lock < cfg.ted_lock_thresh;
       ACQ_CMA:    lock_ok = 1'b1;
       ACQ_RDE:    lock_ok = rde_ready && (rde_mean <= cfg.rde_thresh);
-      ACQ_FRAME:  lock_ok = stat.frame_lock;
+      ACQ_FRAME:  lock_ok = stat.frame_lock && (qam || stat.foe_final);
       ACQ_FOE_DA: lock_ok = stat.foe_loaded && (stat.foe_perr <= cfg.da_bound);
       default:    lock_ok = 1'b0;
     endcase
@@ -377,6 +377,14 @@ module dl_mon
   logic      frame_next;
   err_mode_e err_mode_next;
 
+  // Output release, held for DD-LMS to converge in 16QAM and 64QAM
+  logic [DWELL_W-1:0] track_steps;
+  logic               release_next;
+
+  assign track_steps  = (state == ACQ_TRACK) ? blocks_now : '0;
+  assign release_next = (state_next == ACQ_TRACK) &&
+      (ctl.track || !qam || (track_steps >= cfg.dwell[ACQ_TRACK]));
+
   assign equalize_next = (state_next == ACQ_CMA) || (state_next == ACQ_RDE) || frame_next;
   assign frame_next    = (state_next == ACQ_FRAME) || (state_next == ACQ_FOE_DA) ||
       (state_next == ACQ_TRACK);
@@ -407,7 +415,7 @@ module dl_mon
       ctl.err_mode  <= err_mode_next;
       ctl.foe_run   <= frame_next;
       ctl.frame_run <= frame_next;
-      ctl.track     <= (state_next == ACQ_TRACK);
+      ctl.track     <= release_next;
     end
   end
 

@@ -19,6 +19,8 @@ module dl_mon_sva
     input logic             smp_change,
     input logic             live_step,
     input logic             frame_lock,
+    input logic             foe_final,
+    input logic             track,
     input logic      [15:0] frame_timeout,
     input logic      [31:0] status,
     input logic      [31:0] irq_mask,
@@ -58,6 +60,24 @@ module dl_mon_sva
   ) |-> err_mode == ERR_CMA);
   a_err_mode_dd :
   assert property (disable iff (!rst_n || !dp_rst_n) err_mode == ERR_DD |-> state == ACQ_TRACK);
+
+  // QPSK tracks only with a settled frequency
+  a_qpsk_settled :
+  assert property (disable iff (!rst_n || !dp_rst_n)
+      live_step && (state == ACQ_FRAME) && !qam |=> (state == ACQ_TRACK) |-> $past(foe_final));
+
+  // Output release
+  a_release_state :
+  assert property (disable iff (!rst_n || !dp_rst_n) track |-> state == ACQ_TRACK);
+  a_release_held :
+  assert property (disable iff (!rst_n || !dp_rst_n) track && (state == ACQ_TRACK) |=>
+      (state == ACQ_TRACK) |-> track);
+  a_release_qpsk :
+  assert property (disable iff (!rst_n || !dp_rst_n) live_step && !qam |=>
+      (state == ACQ_TRACK) |-> track);
+
+  c_release_held :
+  cover property (disable iff (!rst_n || !dp_rst_n) (state == ACQ_TRACK) && !track ##1 track);
 
   // A pending sample request keeps its target until replaced
   a_smp_target :
@@ -112,6 +132,8 @@ bind dl_mon dl_mon_sva u_sva (
     .smp_change   (smp_change),
     .live_step    (live_step),
     .frame_lock   (stat.frame_lock),
+    .foe_final    (stat.foe_final),
+    .track        (ctl.track),
     .frame_timeout(cfg.timeout[ACQ_FRAME]),
     .status       (regs.status),
     .irq_mask     (regs.irq_mask),

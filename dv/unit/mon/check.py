@@ -44,7 +44,7 @@ def check_run(run, sizes):
                   nv_default=100, slip_burst=0, snr_floor=0, rde_window=0)
     mon = Mon(sizes, cfg)
     passed = failed = 0
-    for index, (frame_lock, *seen) in enumerate(run["steps"]):
+    for index, (frame_lock, foe_final, *seen) in enumerate(run["steps"]):
         ctl = mon.ctl
         expected = [ctl.state, ctl.err_mode, ctl.eq_run, ctl.foe_run, ctl.frame_run, ctl.track]
         if seen == expected:
@@ -54,7 +54,8 @@ def check_run(run, sizes):
             if failed <= 3:
                 print(f"{run['name']} step {index}: rtl {seen} model {expected}")
         sb = SimpleNamespace(seq=index, ted_lock=0, slip=0, live=1)
-        mon.step(SimpleNamespace(sb=sb, valid=False, sf_start=False), 1, frame_lock, cfg)
+        mon.step(SimpleNamespace(sb=sb, valid=False, sf_start=False), 1, frame_lock, cfg,
+                 foe_final=foe_final)
     return passed, failed
 
 

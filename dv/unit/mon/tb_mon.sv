@@ -98,6 +98,7 @@ module tb_mon;
     stat_if.frame_lock         = 1'b0;
     stat_if.foe_loaded         = 1'b1;
     stat_if.foe_perr           = '0;
+    stat_if.foe_final          = 1'b1;
   endtask
 
   task automatic release_resets();
@@ -107,12 +108,26 @@ module tb_mon;
     dp_rst_n = 1'b1;
   endtask
 
+  // Release of the output at the end of a step
+  function automatic bit release_next(acq_e state, acq_e state_next, bit track, int fmt,
+                                      int in_state, int dwell);
+    bit qam;
+    qam = (fmt == 1 || fmt == 2);
+    if (state_next != ACQ_TRACK) return 0;
+    return track || !qam || ((state == ACQ_TRACK) ? in_state : 0) >= dwell;
+  endfunction
+
   // ===========================================================================
   // One run: dwell per state, frame lock after a number of steps in ACQ_FRAME
   // ===========================================================================
-  task automatic run(int fmt, int frame_after, int frame_timeout, string name);
+  // The frequency of dl_foe settles final_after steps after ACQ_FRAME is
+  // entered, and only QPSK waits for it there.
+  task automatic run(int fmt, int frame_after, int final_after, int frame_timeout, string name);
     acq_e state;
+    acq_e state_next;
     int   in_state;
+    int   in_frame;
+    bit   track;
     int   run_failed;
     int   restarts;
     int   dwell      [NUM_ACQ];
@@ -131,6 +146,8 @@ module tb_mon;
 
     state    = ACQ_AGC;
     in_state = 0;
+    in_frame = 0;
+    track    = 0;
     for (int k = 0; k < STEPS; k++) begin
       @(posedge clk);
       #0.5;
@@ -138,13 +155,13 @@ module tb_mon;
       frm_if.sb.live = 1'b1;
       frm_if.sb.seq  = seq_t'(k);
       stat_if.frame_lock = (state == ACQ_FRAME) && (in_state >= frame_after);
+      stat_if.foe_final  = (state >= ACQ_FRAME) && (in_frame >= final_after);
 
       // Controls seen in this step belong to the state of this step
       if (ctl_if.state != state || ctl_if.err_mode != expected_mode(
               state, fmt
           ) || ctl_if.eq_run != (state >= ACQ_CMA) || ctl_if.foe_run != (state >= ACQ_FRAME) ||
-              ctl_if.frame_run != (state >= ACQ_FRAME) ||
-              ctl_if.track != (state == ACQ_TRACK)) begin
+              ctl_if.frame_run != (state >= ACQ_FRAME) || ctl_if.track != track) begin
         run_failed++;
         if (shown < 8) begin
           $display("%s step %0d: state %s mode %0d, expected %s mode %0d", name, k,
@@ -154,23 +171,29 @@ module tb_mon;
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
-              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock,
+              stat_if.foe_final, ctl_if.state, ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run,
+              ctl_if.frame_run, ctl_if.track);
 
       // Reference transition at the end of the step
       in_state++;
+      if (state >= ACQ_FRAME) in_frame++;
+      state_next = state;
       if (state != ACQ_TRACK) begin
         bit lock;
-        lock = (state != ACQ_FRAME) || stat_if.frame_lock;
+        lock = (state != ACQ_FRAME) ||
+            (stat_if.frame_lock && (fmt == 1 || fmt == 2 || stat_if.foe_final));
         if (in_state >= dwell[state] && lock) begin
-          state    = next_state(state, fmt);
-          in_state = 0;
+          state_next = next_state(state, fmt);
         end else if (state == ACQ_FRAME && frame_timeout != 0 && in_state >= frame_timeout) begin
-          state    = ACQ_AGC;
-          in_state = 0;
+          state_next = ACQ_AGC;
+          in_frame   = 0;
           restarts++;
         end
       end
+      track = release_next(state, state_next, track, fmt, in_state, dwell[ACQ_TRACK]);
+      if (state_next != state) in_state = 0;
+      state = state_next;
     end
     @(posedge clk);
     #0.5 frm_if.step = 1'b0;
@@ -204,7 +227,10 @@ module tb_mon;
     int   run_failed;
     int   restart_step;
     int   expected_step;
+    acq_e state_next;
+    bit   track;
     run_failed    = 0;
+    track         = 0;
     visits        = 0;
     unlocked      = 0;
     restart_step  = -1;
@@ -239,7 +265,7 @@ module tb_mon;
       frm_if.sb.seq      = seq_t'(k);
       stat_if.frame_lock = lock;
 
-      if (ctl_if.state != state || ctl_if.track != (state == ACQ_TRACK)) begin
+      if (ctl_if.state != state || ctl_if.track != track) begin
         run_failed++;
         if (shown < 8) begin
           $display("%s step %0d: state %s, expected %s", name, k, ctl_if.state.name(),
@@ -249,28 +275,31 @@ module tb_mon;
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
-              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock,
+              stat_if.foe_final, ctl_if.state, ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run,
+              ctl_if.frame_run, ctl_if.track);
 
       // Reference transition at the end of the step
       in_state++;
+      state_next = state;
       if (state == ACQ_TRACK) begin
         in_track++;
         unlocked = lock ? 0 : unlocked + 1;
         if (unlocked >= frame_timeout) begin
           expected_step = k;
-          state         = ACQ_AGC;
-          in_state      = 0;
+          state_next    = ACQ_AGC;
         end
       end else if (in_state >= ((state == ACQ_FRAME) ? 1 : 2) && (state != ACQ_FRAME || lock)) begin
-        state    = next_state(state, fmt);
-        in_state = 0;
-        if (state == ACQ_TRACK) begin
+        state_next = next_state(state, fmt);
+        if (state_next == ACQ_TRACK) begin
           visits++;
           in_track = 0;
           unlocked = 0;
         end
       end
+      track = release_next(state, state_next, track, fmt, in_state, 2);
+      if (state_next != state) in_state = 0;
+      state = state_next;
     end
     @(posedge clk);
     #0.5 frm_if.step = 1'b0;
@@ -524,8 +553,10 @@ module tb_mon;
     err_if.seq             = '0;
 
     for (int fmt = 0; fmt < 4; fmt++) begin
-      run(fmt, 3, 0, $sformatf("sequence_fmt%0d", fmt));
-      run(fmt, 1000, 20, $sformatf("frame_timeout_fmt%0d", fmt));
+      run(fmt, 3, 7, 0, $sformatf("sequence_fmt%0d", fmt));
+      run(fmt, 1000, 0, 20, $sformatf("frame_timeout_fmt%0d", fmt));
+      // Only QPSK tests the frequency in ACQ_FRAME
+      if (fmt == 0 || fmt == 3) run(fmt, 2, 1000, 30, $sformatf("frame_unsettled_fmt%0d", fmt));
     end
 
     // Frame lock lost in tracking restarts after the ACQ_FRAME timeout

@@ -266,6 +266,7 @@ module tb_mon_regs;
     stat_if.agc_settled  = 1'b1;
     stat_if.frame_lock   = 1'b1;
     stat_if.foe_loaded   = 1'b1;
+    stat_if.foe_final    = 1'b1;
     stat_if.foe_perr     = '0;
     cfg_if.pend          = 1'b0;
     cfg_if.smp_pend      = 1'b0;
