@@ -255,12 +255,16 @@
 /* FOE_LOOP */
 #define DL_FOE_LOOP_KP_SHIFT_SHIFT           0u
 #define DL_FOE_LOOP_KP_SHIFT_MASK            0x0000001Fu
+#define DL_FOE_LOOP_LOCK_TH_SHIFT            5u
+#define DL_FOE_LOOP_LOCK_TH_MASK             0x000000E0u
 #define DL_FOE_LOOP_KI_SHIFT_SHIFT           8u
 #define DL_FOE_LOOP_KI_SHIFT_MASK            0x00001F00u
 #define DL_FOE_LOOP_FREEZE_SHIFT             16u
 #define DL_FOE_LOOP_FREEZE_MASK              0x00010000u
 #define DL_FOE_LOOP_HDR_AVG_SHIFT            20u
 #define DL_FOE_LOOP_HDR_AVG_MASK             0x00700000u
+#define DL_FOE_LOOP_LOCK_LEN_SHIFT           28u
+#define DL_FOE_LOOP_LOCK_LEN_MASK            0x70000000u
 
 /* EQ_CTRL */
 #define DL_EQ_CTRL_FMT_SHIFT                 0u

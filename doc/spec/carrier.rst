@@ -252,7 +252,8 @@ The unit connects as listed in the following table.
      - ``foe_run`` from dl_mon.
    * - ``stat``
      - ``dl_stat_if.foe``
-     - ``foe_clamp`` and ``foe_freq``.
+     - ``foe_clamp``, ``foe_freq``, ``foe_loaded``, ``foe_perr`` and
+       ``foe_final``.
 
 2.2 Settings
 ------------
@@ -292,6 +293,14 @@ on. The following table lists the fields used.
      - 3
      - Headers summed by the coarse estimate, ``K = 2^min(foe_hdr_avg, 4)``
        (section 2.11).
+   * - ``foe_lock_len``
+     - 3
+     - Window of the frequency-lock test, ``C = 2^(foe_lock_len + 5)``
+       updates (section 2.14).
+   * - ``foe_lock_th``
+     - 3
+     - Bound of the frequency-lock test, ``B = 2^foe_lock_th`` in
+       2\ :sup:`-16` turn per symbol (section 2.14).
 
 2.3 Frequency detector
 ----------------------
@@ -404,7 +413,8 @@ reaches ``F`` directly.
 In every step in which ``ctl.foe_run`` is low, the loop state is cleared at
 the end of the step: ``I``, ``W`` and ``U`` to zero, ``N`` to zero and ``E``
 to 524287 (section 2.12), together with the header collection of
-section 2.11, and ``stat.foe_clamp`` is cleared. dl_mon holds ``foe_run``
+section 2.11 and the tag and lock test of section 2.14, and
+``stat.foe_clamp`` is cleared. dl_mon holds ``foe_run``
 low from the restart of acquisition until ACQ_FRAME, so every acquisition
 attempt starts from the state of reset. ``V``, the NCO phase and the
 position counters are not cleared.
@@ -500,9 +510,10 @@ rail at the equalizer output in every format (section 1.4).
 ------------------------
 
 The latency is exactly ``LAT_FOE = 4`` steps. When block ``b`` is on ``in``
-in step ``t``, its derotated symbols, ``foe_phase``, ``ksb`` and unchanged
-``sb`` are on ``out`` in step ``t + 4``. The output registers hold between
-steps. Stage ``k`` holds the block in step ``t + k``, as listed in the
+in step ``t``, its derotated symbols, ``foe_phase``, ``ksb`` and ``sb`` are
+on ``out`` in step ``t + 4``. Every field of ``sb`` passes unchanged except
+``fo_final``, which dl_foe replaces by the tag of section 2.14. The output
+registers hold between steps. Stage ``k`` holds the block in step ``t + k``, as listed in the
 following table.
 
 .. list-table::
@@ -587,6 +598,9 @@ The status outputs are given in the following table.
      - 16
      - ``E >>> 3``, the mean magnitude of the pilot phase error in
        2\ :sup:`-16` turn (section 2.12).
+   * - ``stat.foe_final``
+     - 1
+     - ``T``, the frequency has settled (section 2.14).
 
 2.10 Data-aided detector
 ------------------------
@@ -749,6 +763,40 @@ For 16QAM and 64QAM the header estimate is unambiguous up to half a turn per
 symbol, and the load clips any offset beyond the range and sets
 ``stat.foe_clamp``. The header search of dl_frame itself must still find
 the header at that offset.
+
+2.14 Settled-frequency tag
+--------------------------
+
+The tag ``T`` is part of the loop state and marks a frequency that the phase
+loops can follow from then on. It is set by the frequency-lock test below
+and cleared by reset and at the end of every step in which ``ctl.foe_run``
+is low. A load, a mapping taken and a format change leave it as it is, so
+once set it holds through tracking until the next restart of acquisition.
+``out.sb.fo_final`` of block ``b`` is ``T`` as it was at the end of the step
+in which block ``b - 2`` was on ``in``, which is the stamp rule of the pilot
+updates (section 2.12), so the tag is set exactly on the blocks derotated
+with a settled frequency. ``stat.foe_final`` is ``T``.
+
+The frequency-lock test runs on the loop updates that are made, the
+detector updates of QPSK blocks (section 2.4) and the pilot updates of
+16QAM and 64QAM blocks (section 2.12). It keeps a count ``Z`` of updates
+(12 bits) and a frequency ``F0`` (16 bits), both cleared by reset, at the
+end of every step in which ``ctl.foe_run`` is low and by a load
+(section 2.11). With ``F`` the frequency before an update and ``C`` and
+``B`` from ``foe_lock_len`` and ``foe_lock_th`` of the block of that update,
+the update acts as follows:
+
+* when ``Z = 0``, ``F0 = F`` and ``Z = 1``,
+* otherwise, when ``Z + 1 = C``, ``T`` is set if ``|F - F0| <= B``, and
+  ``Z = 0``,
+* otherwise ``Z = Z + 1``.
+
+A window of ``C`` updates therefore passes when the frequency has moved by
+at most ``B`` across it. The test measures the loop word and not the
+detector error, because the error at the QPSK target SNR spreads over tens
+of units from block to block while ``F`` is smoothed by the loop gains. For
+16QAM and 64QAM the first window starts at the first pilot update after the
+load, so no header decided before the load is tagged.
 
 3 dl_cpr
 ========

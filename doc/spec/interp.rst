@@ -341,6 +341,9 @@ listed in the following table.
        steps before the write (section 3).
    * - ``ted_lock``
      - ``nco.lock`` presented with that same input block.
+   * - ``fo_final``
+     - 0. The field is the lowest bit of ``blk_sb_t`` and is set by dl_foe
+       (Carrier Recovery, Settled-frequency tag).
 
 5.1 Settings mark
 -----------------
