@@ -329,6 +329,8 @@ package dl_pkg;
     logic [4:0]               foe_ki_shift;
     logic                     foe_freeze;
     logic [2:0]               foe_hdr_avg;
+    logic [2:0]               foe_lock_len;
+    logic [2:0]               foe_lock_th;
     logic [6:0]               cpr_window;
     logic                     cpr_bps;
     // Frame

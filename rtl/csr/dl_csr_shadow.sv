@@ -68,6 +68,8 @@ module dl_csr_shadow
     c.sing_thresh         = 8'd16;
     c.foe_kp_shift        = 5'd10;
     c.foe_ki_shift        = 5'd18;
+    c.foe_lock_len        = 3'd3;
+    c.foe_lock_th         = 3'd5;
     c.cpr_window          = 7'd32;
     c.pilot_period        = 8'd64;
     c.pilot_groups        = 8'd31;
@@ -151,9 +153,11 @@ module dl_csr_shadow
       end
       A_FOE_LOOP: begin
         w[4:0]   = c.foe_kp_shift;
+        w[7:5]   = c.foe_lock_th;
         w[12:8]  = c.foe_ki_shift;
         w[16]    = c.foe_freeze;
         w[22:20] = c.foe_hdr_avg;
+        w[30:28] = c.foe_lock_len;
       end
       A_CPR: begin
         w[6:0] = c.cpr_window;
@@ -247,9 +251,11 @@ module dl_csr_shadow
       end
       A_FOE_LOOP: begin
         n.foe_kp_shift = w[4:0];
+        n.foe_lock_th  = w[7:5];
         n.foe_ki_shift = w[12:8];
         n.foe_freeze   = w[16];
         n.foe_hdr_avg  = w[22:20];
+        n.foe_lock_len = w[30:28];
       end
       A_CPR: begin
         n.cpr_window = w[6:0];

@@ -126,7 +126,10 @@ module dl_foe
   phase_t da_angle;
   logic [4:0] da_kp_shift;
   logic [4:0] da_ki_shift;
+  logic [2:0] da_lock_len;
+  logic [2:0] da_lock_th;
   logic loaded;
+  logic settled;
   logic load_made;
   logic pilot_made;
 
@@ -142,15 +145,20 @@ module dl_foe
       .qam_in     (qam),
       .kp_shift_in(active.foe_kp_shift),
       .ki_shift_in(active.foe_ki_shift),
+      .lock_len_in(active.foe_lock_len),
+      .lock_th_in (active.foe_lock_th),
       .run        (ctl.foe_run),
       .da_load    (da_load),
       .da_update  (da_update),
       .da_angle   (da_angle),
       .da_kp_shift(da_kp_shift),
       .da_ki_shift(da_ki_shift),
+      .da_lock_len(da_lock_len),
+      .da_lock_th (da_lock_th),
       .loaded     (loaded),
       .load_made  (load_made),
       .pilot_made (pilot_made),
+      .settled    (settled),
       .freq       (freq),
       .clamp      (clamp)
   );
@@ -158,6 +166,7 @@ module dl_foe
   assign stat.foe_freq   = freq;
   assign stat.foe_clamp  = clamp;
   assign stat.foe_loaded = loaded;
+  assign stat.foe_final  = settled;
 
   // ===========================================================================
   // Known-symbol sideband
@@ -209,12 +218,15 @@ module dl_foe
   // ===========================================================================
   // Data-aided detector
   // ===========================================================================
-  // Each block is stamped with the load flag as the NCO saw it, so only
-  // blocks derotated with the loaded frequency steer the pilot loop.
-  localparam int DA_CTRL_W = 17;
+  // Each block is stamped with the load flag and the settled tag as the NCO
+  // saw them, so only blocks derotated with the loaded frequency steer the
+  // pilot loop.
+  localparam int DA_CTRL_W = 24;
 
   logic                              nco_loaded_q;
+  logic                              nco_settled_q;
   logic                              stamp_q;
+  logic                              settled_stamp_q;
   logic                              taken_q;
   logic [          1:0][SYMBOLS-1:0] first_out;
   logic [          1:0][SYMBOLS-1:0] last_out;
@@ -222,33 +234,43 @@ module dl_foe
   logic [DA_CTRL_W-1:0]              da_ctrl;
   logic                              da_taken;
   logic                              da_stamp;
+  logic                              da_settled_stamp;
   logic                              da_qam;
   logic                              da_freeze;
   logic [          4:0]              da_kp_in;
   logic [          4:0]              da_ki_in;
   logic [          2:0]              da_hdr_avg;
+  logic [          2:0]              da_lock_len_in;
+  logic [          2:0]              da_lock_th_in;
   logic                              da_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nco_loaded_q <= 1'b0;
-      stamp_q      <= 1'b0;
-      taken_q      <= 1'b0;
+      nco_loaded_q    <= 1'b0;
+      nco_settled_q   <= 1'b0;
+      stamp_q         <= 1'b0;
+      settled_stamp_q <= 1'b0;
+      taken_q         <= 1'b0;
     end else if (step) begin
-      nco_loaded_q <= loaded;
-      stamp_q      <= nco_loaded_q;
-      taken_q      <= taken;
+      nco_loaded_q    <= loaded;
+      nco_settled_q   <= settled;
+      stamp_q         <= nco_loaded_q;
+      settled_stamp_q <= nco_settled_q;
+      taken_q         <= taken;
     end
   end
 
   assign da_ctrl_in = {
     taken_q,
     stamp_q,
+    settled_stamp_q,
     qam,
     active.foe_freeze,
     active.foe_kp_shift,
     active.foe_ki_shift,
-    active.foe_hdr_avg
+    active.foe_hdr_avg,
+    active.foe_lock_len,
+    active.foe_lock_th
   };
 
   dl_step_delay #(
@@ -263,7 +285,8 @@ module dl_foe
       .dout (da_ctrl)
   );
 
-  assign {da_taken, da_stamp, da_qam, da_freeze, da_kp_in, da_ki_in, da_hdr_avg} = da_ctrl;
+  assign {da_taken, da_stamp, da_settled_stamp, da_qam, da_freeze, da_kp_in, da_ki_in,
+          da_hdr_avg, da_lock_len_in, da_lock_th_in} = da_ctrl;
 
   // A step without foe_run restarts the collection as a mapping does, so each
   // acquisition attempt loads from headers seen after it.
@@ -297,6 +320,8 @@ module dl_foe
       .kp_shift_in(da_kp_in),
       .ki_shift_in(da_ki_in),
       .hdr_avg_in (da_hdr_avg),
+      .lock_len_in(da_lock_len_in),
+      .lock_th_in (da_lock_th_in),
       .load_made  (load_made),
       .pilot_made (pilot_made),
       .load       (da_load),
@@ -304,6 +329,8 @@ module dl_foe
       .angle      (da_angle),
       .kp_shift   (da_kp_shift),
       .ki_shift   (da_ki_shift),
+      .lock_len   (da_lock_len),
+      .lock_th    (da_lock_th),
       .loaded     (loaded),
       .perr       (stat.foe_perr)
   );
@@ -358,6 +385,9 @@ module dl_foe
   // ===========================================================================
   // Sideband and phase to the output
   // ===========================================================================
+  blk_sb_t sb_late;
+  logic    fo_final;
+
   dl_step_delay #(
       .WIDTH($bits(blk_sb_t)),
       .DEPTH(TRIG_DEPTH + ROT_DEPTH),
@@ -367,8 +397,15 @@ module dl_foe
       .rst_n(rst_n),
       .step (step),
       .din  (sb_q),
-      .dout (out.sb)
+      .dout (sb_late)
   );
+
+  assign fo_final = da_settled_stamp;
+
+  always_comb begin
+    out.sb          = sb_late;
+    out.sb.fo_final = fo_final;
+  end
 
   dl_step_delay #(
       .WIDTH(SYMBOLS * PHASE_W),

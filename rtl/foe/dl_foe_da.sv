@@ -26,6 +26,8 @@ module dl_foe_da
     input  logic     [        4:0]              kp_shift_in,
     input  logic     [        4:0]              ki_shift_in,
     input  logic     [        2:0]              hdr_avg_in,
+    input  logic     [        2:0]              lock_len_in,
+    input  logic     [        2:0]              lock_th_in,
     input  logic                                load_made,
     input  logic                                pilot_made,
     output logic                                load,
@@ -33,6 +35,8 @@ module dl_foe_da
     output phase_t                              angle,
     output logic     [        4:0]              kp_shift,
     output logic     [        4:0]              ki_shift,
+    output logic     [        2:0]              lock_len,
+    output logic     [        2:0]              lock_th,
     output logic                                loaded,
     output logic     [PHASE_W-1:0]              perr
 );
@@ -41,8 +45,8 @@ module dl_foe_da
   localparam int PV_W = SYM_W + 2;
   localparam int TREE_DEPTH = 3;
   localparam int CORDIC_DEPTH = 9;
-  localparam int CTRL_W = 17;
-  localparam int REQ_W = 12;
+  localparam int CTRL_W = 23;
+  localparam int REQ_W = 18;
   localparam int PERR_SHIFT = 3;
   localparam int HDR_COUNT_W = 4;
   localparam logic [PERR_W-1:0] PERR_START = '1;
@@ -349,6 +353,8 @@ module dl_foe_da
   logic              stamp_late;
   logic [       4:0] kp_late;
   logic [       4:0] ki_late;
+  logic [       2:0] lock_len_late;
+  logic [       2:0] lock_th_late;
 
   always_comb begin
     pilot_any = 1'b0;
@@ -358,7 +364,17 @@ module dl_foe_da
   end
 
   assign ctrl_in = {
-    complete, taken_in, pilot_any, live_in, qam_in, freeze_in, stamp_in, kp_shift_in, ki_shift_in
+    complete,
+    taken_in,
+    pilot_any,
+    live_in,
+    qam_in,
+    freeze_in,
+    stamp_in,
+    kp_shift_in,
+    ki_shift_in,
+    lock_len_in,
+    lock_th_in
   };
 
   dl_step_delay #(
@@ -374,7 +390,7 @@ module dl_foe_da
   );
 
   assign {complete_late, taken_late, pilot_late_any, live_late, qam_late, freeze_late, stamp_late,
-          kp_late, ki_late} = ctrl_late;
+          kp_late, ki_late, lock_len_late, lock_th_late} = ctrl_late;
 
   // ===========================================================================
   // Stage 11: header accumulator and the vector for the angle
@@ -439,11 +455,11 @@ module dl_foe_da
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
-      .din  ({load_req, update_req, kp_late, ki_late}),
+      .din  ({load_req, update_req, kp_late, ki_late, lock_len_late, lock_th_late}),
       .dout (req_late)
   );
 
-  assign {load, update, kp_shift, ki_shift} = req_late;
+  assign {load, update, kp_shift, ki_shift, lock_len, lock_th} = req_late;
 
   // ===========================================================================
   // Load flag and pilot error filter

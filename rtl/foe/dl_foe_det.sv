@@ -18,15 +18,20 @@ module dl_foe_det
     input  logic                      qam_in,
     input  logic        [        4:0] kp_shift_in,
     input  logic        [        4:0] ki_shift_in,
+    input  logic        [        2:0] lock_len_in,
+    input  logic        [        2:0] lock_th_in,
     input  logic                      run,
     input  logic                      da_load,
     input  logic                      da_update,
     input  phase_t                    da_angle,
     input  logic        [        4:0] da_kp_shift,
     input  logic        [        4:0] da_ki_shift,
+    input  logic        [        2:0] da_lock_len,
+    input  logic        [        2:0] da_lock_th,
     input  logic                      loaded,
     output logic                      load_made,
     output logic                      pilot_made,
+    output logic                      settled,
     output logic signed [PHASE_W-1:0] freq,
     output logic                      clamp
 );
@@ -50,7 +55,9 @@ module dl_foe_det
   localparam int SUM_STAGE = 11;
   localparam int CTRL_DEPTH = SUM_STAGE + 1 + CORDIC_DEPTH;
   localparam int SHIFT_W = 5;
-  localparam int CTRL_W = 12;
+  localparam int CTRL_W = 18;
+  localparam int LOCK_COUNT_W = 12;
+  localparam int LOCK_BASE = 5;
   localparam int GEAR_MAX = (1 << SHIFT_W) - 1;
   localparam int GEAR_MIN = 6;
   localparam int COUNT_W = GEAR_MAX;
@@ -73,13 +80,15 @@ module dl_foe_det
   logic                  qam_d;
   logic [           4:0] kp_shift_d;
   logic [           4:0] ki_shift_d;
+  logic [           2:0] lock_len_d;
+  logic [           2:0] lock_th_d;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live_q <= '0;
     else if (step) live_q <= {live_q[CTRL_DEPTH-2:0], live_in};
   end
 
-  assign ctrl_in = {qam_in, freeze_in, kp_shift_in, ki_shift_in};
+  assign ctrl_in = {qam_in, freeze_in, kp_shift_in, ki_shift_in, lock_len_in, lock_th_in};
 
   dl_step_delay #(
       .WIDTH(CTRL_W),
@@ -93,7 +102,7 @@ module dl_foe_det
       .dout (ctrl_out)
   );
 
-  assign {qam_d, freeze_d, kp_shift_d, ki_shift_d} = ctrl_out;
+  assign {qam_d, freeze_d, kp_shift_d, ki_shift_d, lock_len_d, lock_th_d} = ctrl_out;
 
   // ===========================================================================
   // Differential products
@@ -415,6 +424,8 @@ module dl_foe_det
   logic                     update_q;
   logic                     da_q;
   logic                     coarse_q;
+  logic        [       2:0] lock_len_q;
+  logic        [       2:0] lock_th_q;
 
   assign residual   = angle - phase_t'(freq <<< ANGLE_SHIFT);
   assign error      = E_W'($signed(residual) >>> ANGLE_SHIFT);
@@ -424,13 +435,17 @@ module dl_foe_det
   // 16QAM and 64QAM blocks leave the detector update to the data-aided path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      update_q <= 1'b0;
-      da_q     <= 1'b0;
-      coarse_q <= 1'b0;
+      update_q   <= 1'b0;
+      da_q       <= 1'b0;
+      coarse_q   <= 1'b0;
+      lock_len_q <= '0;
+      lock_th_q  <= '0;
     end else if (step) begin
-      update_q <= (live_q[CTRL_DEPTH-1] && !freeze_d && !qam_d) || da_load || da_update;
-      da_q     <= da_load || da_update;
-      coarse_q <= da_load;
+      update_q   <= (live_q[CTRL_DEPTH-1] && !freeze_d && !qam_d) || da_load || da_update;
+      da_q       <= da_load || da_update;
+      coarse_q   <= da_load;
+      lock_len_q <= da_update ? da_lock_len : lock_len_d;
+      lock_th_q  <= da_update ? da_lock_th : lock_th_d;
     end
   end
 
@@ -547,5 +562,47 @@ module dl_foe_det
   end
 
   assign freq = PHASE_W'(word_q >>> FREQ_FRAC);
+
+  // ===========================================================================
+  // Frequency-lock window and settled tag
+  // ===========================================================================
+  logic        [LOCK_COUNT_W-1:0] lock_count_q;
+  logic signed [     PHASE_W-1:0] lock_freq_q;
+  logic                           lock_update;
+  logic        [LOCK_COUNT_W-1:0] lock_end;
+  logic                           lock_last;
+  logic signed [       PHASE_W:0] lock_drift;
+  logic signed [       PHASE_W:0] lock_bound;
+  logic                           lock_pass;
+
+  assign lock_update = loop_load && !coarse_q;
+  assign lock_end = (LOCK_COUNT_W'(1) << (4'(lock_len_q) + 4'(LOCK_BASE))) - LOCK_COUNT_W'(1);
+  assign lock_last = (lock_count_q == lock_end);
+  assign lock_drift = (PHASE_W + 1)'(freq) - (PHASE_W + 1)'(lock_freq_q);
+  assign lock_bound = (PHASE_W + 1)'(1) << lock_th_q;
+  assign lock_pass = lock_update && (lock_count_q != '0) && lock_last &&
+      (lock_drift <= lock_bound) && (lock_drift >= -lock_bound);
+
+  // A load restarts the window, because the frequency before it says nothing
+  always_ff @(posedge clk) begin
+    if (!rst_n || (step && !run) || load_made) begin
+      lock_count_q <= '0;
+      lock_freq_q  <= '0;
+    end else if (lock_update) begin
+      if (lock_count_q == '0) begin
+        lock_freq_q  <= freq;
+        lock_count_q <= LOCK_COUNT_W'(1);
+      end else if (lock_last) begin
+        lock_count_q <= '0;
+      end else begin
+        lock_count_q <= lock_count_q + LOCK_COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (step && !run)) settled <= 1'b0;
+    else if (lock_pass) settled <= 1'b1;
+  end
 
 endmodule
