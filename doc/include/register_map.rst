@@ -253,11 +253,11 @@ The following table lists the equalizer and carrier registers.
    "SING", "0", "EN", "RW", "0", "yes", "sing_en"
    "SING", "15:8", "THRESH", "RW", "16", "yes", "sing_thresh"
    "FOE_LOOP", "4:0", "KP_SHIFT", "RW", "10", "yes", "foe_kp_shift"
-   "FOE_LOOP", "7:5", "LOCK_TH", "RW", "5", "yes", "foe_lock_th (frequency-lock bound 2^LOCK_TH)"
+   "FOE_LOOP", "7:5", "LOCK_TH", "RW", "3", "yes", "foe_lock_th (frequency-lock bound 2^LOCK_TH)"
    "FOE_LOOP", "12:8", "KI_SHIFT", "RW", "18", "yes", "foe_ki_shift"
    "FOE_LOOP", "16", "FREEZE", "RW", "0", "yes", "foe_freeze"
    "FOE_LOOP", "22:20", "HDR_AVG", "RW", "0", "yes", "foe_hdr_avg (headers per coarse estimate 2^min(HDR_AVG, 4))"
-   "FOE_LOOP", "30:28", "LOCK_LEN", "RW", "3", "yes", "foe_lock_len (frequency-lock window 2^(LOCK_LEN + 5))"
+   "FOE_LOOP", "30:28", "LOCK_LEN", "RW", "0", "yes", "foe_lock_len (frequency-lock window 2^(LOCK_LEN + 5))"
    "CPR", "6:0", "WINDOW", "RW", "32", "yes", "cpr_window"
    "CPR", "8", "BPS", "RW", "0", "yes", "cpr_bps (blind phase search for QPSK)"
 

@@ -798,6 +798,14 @@ of units from block to block while ``F`` is smoothed by the loop gains. For
 16QAM and 64QAM the first window starts at the first pilot update after the
 load, so no header decided before the load is tagged.
 
+The reset values (``C`` of 32 updates, ``B`` of 8) pass a window when the
+frequency moves by at most a quarter of a unit per update. A QPSK loop that
+is still pulling in moves faster than that, and the pilot loop of 16QAM and
+64QAM, whose proportional path moves ``F`` by at most ``2^(15-kp)`` per
+update, passes its first window unless it slips. The pilot error filter
+needs about as many updates to fall below the bound of the ACQ_FOE_DA test
+(Monitor), so the window adds no time to a 16QAM or 64QAM acquisition.
+
 3 dl_cpr
 ========
 
