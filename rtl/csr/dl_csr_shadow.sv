@@ -68,8 +68,8 @@ module dl_csr_shadow
     c.sing_thresh         = 8'd16;
     c.foe_kp_shift        = 5'd10;
     c.foe_ki_shift        = 5'd18;
-    c.foe_lock_len        = 3'd3;
-    c.foe_lock_th         = 3'd5;
+    c.foe_lock_len        = 3'd0;
+    c.foe_lock_th         = 3'd3;
     c.cpr_window          = 7'd32;
     c.pilot_period        = 8'd64;
     c.pilot_groups        = 8'd31;

@@ -27,6 +27,7 @@ module dl_foe_sva
     input logic                                 load_made,
     input logic                                 pilot_made,
     input logic                                 loaded,
+    input logic                                 settled,
     input logic                                 mapped,
     input logic                                 map_taken,
     input logic                                 load,
@@ -93,11 +94,20 @@ module dl_foe_sva
   a_pilot_after_load :
   assert property (@(posedge clk) disable iff (!rst_n) pilot_made |-> !load_made);
 
+  a_stop_clears_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !run |=> !settled);
+
+  a_tag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !(step && !run) |=> settled);
+
   c_coarse_loaded :
   cover property (@(posedge clk) disable iff (!rst_n) load_made);
 
   c_pilot_update :
   cover property (@(posedge clk) disable iff (!rst_n) pilot_made);
+
+  c_settled_qam :
+  cover property (@(posedge clk) disable iff (!rst_n) settled && loaded);
 
   logic [4:0] gear_last;
 
@@ -234,6 +244,7 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .load_made   (load_made),
     .pilot_made  (pilot_made),
     .loaded      (loaded),
+    .settled     (settled),
     .map_taken   (da_restart),
     .mapped      (mapped),
     .load        (u_ksb.load),
