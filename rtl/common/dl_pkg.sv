@@ -247,6 +247,7 @@ package dl_pkg;
     logic              smp_cfg;
     logic [GAIN_W-1:0] agc_gain;
     logic [LOCK_W-1:0] ted_lock;
+    logic              fo_final;
   } blk_sb_t;
 
   // Known symbol and mark of one symbol of one output
@@ -328,6 +329,8 @@ package dl_pkg;
     logic [4:0]               foe_ki_shift;
     logic                     foe_freeze;
     logic [2:0]               foe_hdr_avg;
+    logic [2:0]               foe_lock_len;
+    logic [2:0]               foe_lock_th;
     logic [6:0]               cpr_window;
     logic                     cpr_bps;
     // Frame
