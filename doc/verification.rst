@@ -1187,6 +1187,25 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. Lock 518 cycles after the structure change, run by hand on
        the instrumented build. With mutant M86 applied to a copy there is no
        lock within 4,128 cycles and the row fails.
+   * - relock
+     - reduced
+     - Passed in ``top_relock_qpsk`` (+0.02, Eb/N0 15 dB) and
+       ``top_relock_qpsk_fo0`` (no offset, 19 dB), and in the second row on
+       seeds 2 to 7. Every relock passed ACQ_FRAME to ACQ_TRACK, and the
+       first five superframes after each of the three releases had no bit
+       error and no cycle slip. Model match. Run by hand with the plusargs
+       of the rows.
+   * - release_qam
+     - reduced
+     - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
+       16QAM row on seeds 2 to 7. None of the first ten superframes from the
+       first beat had a bit error. Model match. Run by hand with the
+       plusargs of the rows.
+   * - acq_offset
+     - reduced
+     - Passed in ``top_acq_coarse_link``. Coarse load 1,847 for an offset
+       of 1,854.7 (-7.7 against the tolerance of 8), first beat at 14,133
+       symbols, model match. Run by hand with the plusargs of the row.
    * - prune
      - reduced
      - Passed, model match (``top_prune_n4``).
@@ -1887,6 +1906,9 @@ also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
    * - ACQ_TIME[0] to ACQ_TIME[5] TIMEOUT
      - 1024, 2048, 0, 2048, 4096, 2048
      - 1024, 2048, 0, 2048, 4096, 2048
+   * - ACQ_TIME[6] DWELL (release dwell)
+     - reset value (0)
+     - 256
    * - ACQ_LOCK RDE_WINDOW
      - 8
      - 8
@@ -2159,6 +2181,58 @@ settings. Their results are given in the following table.
      - Passed. 16QAM at 0.0651 of the symbol rate, the header load clipped
        with FOE_CLAMP and its interrupt, two restarts within 9,806 cycles,
        tracking never entered, snapshot equal to the model.
+
+Coarse Estimate Figures
+-----------------------
+
+The coarse header estimate of dl_foe is checked by the acq_offset rows, which
+read the load on FOE_STAT and require it within 8 units of 2\ :sup:`-16`
+turn per symbol of the offset, the proportional pull-in of the pilot loop at
+``kp`` 12 (Carrier Recovery, section 2.12). The model study
+``dv/model/foe_header_study.py`` logs every header product of a completion
+and splits its error into terms. On every link studied the neighbour and the
+known symbol of each product were right (mean product magnitude about
+67,000, the square of the reference ring). The error comes from the
+deviation of the equalizer output from its known point in ACQ_FOE_DA, about
+-22 dB of the symbol even at Es/N0 60 dB without DGD, polarization rotation
+or Y delay, of which a fit on the nearest known neighbours explains about
+2 %. With equal weights the phase deviations of the middle header symbols
+cancel in the sum of the differential products, so the estimate is set by
+header symbols 0 and 63 alone, about 19 units per header independent of the
+link SNR. The figures of this tree are given in the following table.
+
+.. list-table:: Error of the coarse load, 64QAM, Eb/N0 23.2 dB, start-up settings
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Link
+     - Source
+     - Error (units)
+   * - Reduced build, ``L`` = 256, 2.25002 samples per symbol (TED_SPS
+       2.25), +0.0283, Y 6 symbols late, DGD 0.3 symbol, polarization
+       rotated by 0.5 rad, linewidth 1.6e-6 of the symbol rate, input valid
+       97 %, FEC ready 87 %, singularity guard 16, HDR_AVG 4
+     - ``top_acq_coarse_link`` (``make test``), RTL and model
+     - -7.7
+   * - The same row on seeds 2 to 6
+     - RTL and model
+     - -3.7 to +4.3
+   * - Full build, ``L`` = 256 and 320 (``P`` = 16), 2.25 samples per
+       symbol at +/-0.0488 and 2.5 at +/-0.0543, clean link
+     - bit-true model on an acquisition input of each link recorded by the
+       testbench
+     - -6.8 to -0.4
+   * - Full build, the link of the first row at ``L`` = 256, Y 6 symbols
+       late, four seeds
+     - ``foe_header_study.py --write`` with the default link, seeds 1 to 4
+     - -3.7 to +8.3
+
+On seed 3 of the reduced row a load of +4.3 was followed by an ACQ_FOE_DA
+timeout and a second attempt that reached tracking. The row forces HDR_AVG 4,
+so the 16 headers of ``L`` = 256 take 1,024 of the 2,048 steps of the
+timeout in the reduced build, twice the span that the start-up settings
+allow, and the pilot error filter had not fallen below DA_BOUND when the
+timeout ended the state.
 
 Loss at Rest
 ------------
