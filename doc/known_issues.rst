@@ -247,7 +247,14 @@ The following table lists the tests that fail and the targets not met.
        counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
        errors in the first two superframes at +0.0543 but did not reach
        tracking at -0.0543 within the run. The full-build acquisition rows of 64QAM
-       meet the bound at both signs of the offset (KI-58).
+       meet the bound at both signs of the offset (KI-58). The release dwell
+       (ACQ_TIME[6] DWELL, Monitor, Controls) holds the output of 16QAM and
+       64QAM while DD-LMS converges. With 256 steps programmed at start-up,
+       ``top_acq_64qam`` counted 62 errors of 19,440 (3.19e-3, within the
+       bound) but ``top_acq_irq_64qam`` 83 of 17,280 (4.80e-3, 8 to 14 per
+       superframe, against 67 and 3.88e-3 without the dwell), so the single
+       row that meets the bound moves with the counted window, and the
+       start-up settings leave the dwell at 0.
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -795,12 +802,14 @@ are not yet fixed.
        stated bound. The full-build rows have not been run.
    * - KI-59
      - First superframes after lock in 16QAM and 64QAM with a carrier offset
-     - The rotator anchor of the first superframe after lock can come from a
-       header that dl_cpr decided before the data-aided frequency load. Later
-       headers re-vote the quarter turn with the final correction tags, and
-       two agreeing votes re-anchor at the following superframe start, so the
-       symbols up to that start can be turned wrong. dl_demap releases 16QAM
-       and 64QAM only in ACQ_TRACK, after the load.
+     - The rotator anchor of the first superframe after lock could come from
+       a header that dl_cpr decided before the data-aided frequency load.
+       dl_frame now releases its output only from a superframe start whose
+       quarter-turn candidates were formed from blocks tagged
+       ``sb.fo_final`` (Superframe Handling, Release), and for 16QAM and
+       64QAM the release follows the ACQ_TRACK dwell (Monitor, Controls).
+       The full-build row below has not been rerun on that RTL, so the item
+       stays open.
        ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
        0.0434 of the symbol rate, -100 ppm, random gaps) fails in a way that
        fits this. The first superframe after tracking has more than 40 % of

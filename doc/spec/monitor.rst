@@ -507,10 +507,6 @@ listed keep their reset values.
      - not used
      - 64, 2048
      - 256, 0
-   * - ACQ_TIME[6] (ACQ_TRACK) DWELL
-     - not used
-     - 256
-     - 0
    * - ACQ_LOCK RDE_WINDOW
      - 8
      - 8
@@ -542,10 +538,9 @@ estimate, so that its residual falls within the pull-in of the pilot loop
 most 4, for which the headers span at most 512 steps
 (``2^HDR_AVG * L / SYMBOLS <= 512``), a quarter of the ACQ_FOE_DA timeout.
 This is 3 for the default frame of the full build and 4 for frames of at
-most 1,024 symbols. The release dwell of 256 steps is the longest that the
-budget below leaves room for, and the DC_SHIFT commit of step 4 normally
-falls within it. Its reset value of 0 releases the output at the entry into
-ACQ_TRACK.
+most 1,024 symbols. The start-up settings leave the release dwell at its
+reset value of 0, which releases the output at the entry into ACQ_TRACK. A
+dwell of 256 steps is the longest that the budget below leaves room for.
 
 The following table gives the worst-case budget of the sequence in steps of
 the full build with the frame of the register defaults (``L`` = 2,048,
@@ -577,18 +572,15 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
    * - ACQ_FOE_DA, 8 headers, load and pilot error filter
      - 0
      - 628
-   * - Release dwell in ACQ_TRACK
-     - 0
-     - 256
    * - First released superframe start and output
      - 90
      - 90
    * - Total, steps
      - 2,914
-     - 4,058
+     - 3,802
    * - Total, symbols (target 131,072)
      - 93,248
-     - 129,856
+     - 121,664
 
 The QPSK column assumes that the frequency-lock test of dl_foe has passed
 by the time the frame is locked, and the columns assume that the first
