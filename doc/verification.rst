@@ -1194,18 +1194,23 @@ tests, on fixed seed 1. A test marked failed has an open case.
        seeds 2 to 7. Every relock passed ACQ_FRAME to ACQ_TRACK, and the
        first five superframes after each of the three releases had no bit
        error and no cycle slip. Model match. Run by hand with the plusargs
-       of the rows.
+       of the rows, on the testbench with the release dwell of 256 steps,
+       which QPSK does not use.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
        16QAM row on seeds 2 to 7. None of the first ten superframes from the
        first beat had a bit error. Model match. Run by hand with the
-       plusargs of the rows.
+       plusargs of the rows, on a testbench whose start-up settings also
+       programmed a release dwell of 256 steps (ACQ_TIME[6] DWELL). The rows
+       have not been run with the dwell at its reset value of 0.
    * - acq_offset
      - reduced
      - Passed in ``top_acq_coarse_link``. Coarse load 1,847 for an offset
        of 1,854.7 (-7.7 against the tolerance of 8), first beat at 14,133
-       symbols, model match. Run by hand with the plusargs of the row.
+       symbols, model match. Run by hand with the plusargs of the row, on
+       the testbench with the release dwell of 256 steps, which comes after
+       the load.
    * - prune
      - reduced
      - Passed, model match (``top_prune_n4``).
@@ -1906,9 +1911,6 @@ also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
    * - ACQ_TIME[0] to ACQ_TIME[5] TIMEOUT
      - 1024, 2048, 0, 2048, 4096, 2048
      - 1024, 2048, 0, 2048, 4096, 2048
-   * - ACQ_TIME[6] DWELL (release dwell)
-     - reset value (0)
-     - 256
    * - ACQ_LOCK RDE_WINDOW
      - 8
      - 8

@@ -42,7 +42,7 @@ endtask
 // Start-up settings of the Monitor section, for the format of the stream:
 // every state but ACQ_CMA ends by a timeout, and the QAM states are short.
 // The QAM coarse estimate sums the most headers, up to 16, that fit in 512
-// steps, and the QAM output is released 256 steps after ACQ_TRACK.
+// steps.
 task automatic startup_settings();
   int          dwell   [6];
   int          timeout [6];
@@ -53,7 +53,6 @@ task automatic startup_settings();
   for (int state = 0; state < 6; state++)
     bus.write(addr_of("ACQ_TIME", state), put("ACQ_TIME_DWELL", dwell[state]) | put(
               "ACQ_TIME_TIMEOUT", timeout[state]));
-  if (fmt_code != 0) bus.write(addr_of("ACQ_TIME", 6), put("ACQ_TIME_DWELL", 256));
   rd("ACQ_LOCK", word);
   wr("ACQ_LOCK", (word & ~mask_of("ACQ_LOCK_RDE_WINDOW")) | put("ACQ_LOCK_RDE_WINDOW", 8));
   rd("TED_LOOP", word);
