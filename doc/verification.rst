@@ -1195,7 +1195,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        first five superframes after each of the three releases had no bit
        error and no cycle slip. Model match. Run by hand with the plusargs
        of the rows, on the testbench with the release dwell of 256 steps,
-       which QPSK does not use.
+       which QPSK does not use. The full-build rows
+       ``top_relock_full_qpsk_pos`` and ``top_relock_full_qpsk_neg`` (``make
+       targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
+       with model match, run by hand on a full build of this RTL with the
+       header weights of the coarse estimate added, which QPSK does not use.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
