@@ -1936,7 +1936,12 @@ stream to the ADC sample of the block on the input in the cycle of the event.
 Its BER is counted from the first beat over the eight superframes after
 tracking. The results are given in the following table. The clock is
 -50 ppm without gaps unless the row runs the mission corner, and every beat
-of every row equals the bit-true model.
+of every row equals the bit-true model. The QPSK rows were run on this RTL,
+on a full build that also holds the header weights of the coarse estimate,
+which QPSK does not use. ACQ_FRAME of QPSK waits for the settled-frequency
+tag, which sets most of the time between frame lock and the first beat. The
+16QAM and 64QAM rows give the figures of the RTL before the output release
+and have not been run on this RTL.
 
 .. list-table:: Acquisition, full build, 2.5 samples per symbol, start-up settings (``make targets``)
    :header-rows: 1
@@ -1960,9 +1965,9 @@ of every row equals the bit-true model.
      - -0.0543
      - -50 ppm
      - 52,580
-     - 56,112
+     - 66,352
      - 0
-     - 1.38e-3 (3.86e-3)
+     - 1.39e-3 (3.86e-3)
    * - ``top_acq_full_16qam``
      - +0.0543
      - -50 ppm
@@ -1995,16 +2000,16 @@ of every row equals the bit-true model.
      - +0.0543
      - +100 ppm, random
      - 50,514
-     - 54,047
+     - 62,189
      - 0
-     - 1.54e-3 (3.86e-3)
+     - 1.65e-3 (3.86e-3)
    * - ``top_acq_corner_full_qpsk_neg``
      - -0.0543
      - -100 ppm, random
      - 54,574
-     - 58,157
+     - 64,301
      - 0
-     - 1.26e-3 (3.86e-3)
+     - 1.18e-3 (3.86e-3)
    * - ``top_acq_corner_full_64qam_pos``
      - +0.0543
      - -100 ppm, random
