@@ -808,11 +808,12 @@ are not yet fixed.
        quarter-turn candidates were formed from blocks tagged
        ``sb.fo_final`` (Superframe Handling, Release), and for 16QAM and
        64QAM the release follows the ACQ_TRACK dwell (Monitor, Controls).
-       The full-build row below has not been rerun on that RTL, so the item
-       stays open.
        ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
-       0.0434 of the symbol rate, -100 ppm, random gaps) fails in a way that
-       fits this. The first superframe after tracking has more than 40 % of
+       0.0434 of the symbol rate, -100 ppm, random gaps) has been rerun on
+       that RTL only together with weighted header products and a release
+       dwell of 256 steps, which are not in this tree, and passed there with
+       2.67e-3, so the item stays open. Before the release rule the row
+       failed in a way that fits this. The first superframe after tracking has more than 40 % of
        its compared bits wrong, so the FEC sink matches it to no transmitted
        superframe. The BER of the counted superframes is 2.63e-3 within
        3.92e-3, and every beat equals the bit-true model. Whether that
