@@ -524,6 +524,37 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        specification. Four superframes received, no slip. No model compare.
      - new candidate in VERIFY
      -
+   * - relock
+     - QPSK from reset with the start-up settings and a carrier offset,
+       then three restarts in tracking (``+relocks``): ACQ_LIMIT.SNR_FLOOR
+       of 0xFFFF committed until CNT_ACQ.RESTART counts and SNR_LOW is set,
+       then 0 committed. After each relock tracking again, at least five
+       superframes (``+early``) delivered, and every superframe delivered
+       since reset aligned with a sent one, so a superframe turned by a
+       quarter turn fails in the sink. CNT_CSLIP after each release is
+       printed. BER not far above the AWGN curve, no slip, model match.
+     - output release after a restart in tracking
+     -
+   * - release_qam
+     - 16QAM or 64QAM from reset with the start-up settings, DC_SHIFT 14
+       committed once TRACK is set. The bit errors of each of the first ten
+       superframes (``+frames``) from the first beat are printed, and their
+       sum must not lie far above the AWGN curve of the format at Eb/N0
+       less 1.5 dB. Model match.
+     - output release of 16QAM and 64QAM
+     - DR-15
+   * - acq_offset
+     - Acquisition from reset with the start-up settings on a link given by
+       plusargs: DGD (``+dgd``), polarization (``+sop``), Y delay
+       (``+pol_delay``), linewidth (``+linewidth_rel``, times the symbol
+       period), input valid and FEC ready percentages, singularity guard and
+       header average. FOE_STAT is read with every state poll, and its first
+       jump of more than 64 units is the coarse load, which must lie within
+       ``+load_tol`` units of the offset. ACQ_FOE_DA must be left only to
+       ACQ_TRACK, the first beat must come within 131,072 symbols, and
+       FOE_STAT must match the offset after six superframes. Model match.
+     - coarse header estimate on an impaired link
+     - DR-15
 
 Reconfiguration in Traffic
 --------------------------
@@ -1169,6 +1200,34 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. Lock 518 cycles after the structure change, run by hand on
        the instrumented build. With mutant M86 applied to a copy there is no
        lock within 4,128 cycles and the row fails.
+   * - relock
+     - reduced
+     - Passed in ``top_relock_qpsk`` (+0.02, Eb/N0 15 dB) and
+       ``top_relock_qpsk_fo0`` (no offset, 19 dB), and in the second row on
+       seeds 2 to 7. Every relock passed ACQ_FRAME to ACQ_TRACK, and the
+       first five superframes after each of the three releases had no bit
+       error and no cycle slip. Model match. Run by hand with the plusargs
+       of the rows, on the testbench with the release dwell of 256 steps,
+       which QPSK does not use. The full-build rows
+       ``top_relock_full_qpsk_pos`` and ``top_relock_full_qpsk_neg`` (``make
+       targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
+       with model match, run by hand on a full build of this RTL with the
+       header weights of the coarse estimate added, which QPSK does not use.
+   * - release_qam
+     - reduced
+     - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
+       16QAM row on seeds 2 to 7. None of the first ten superframes from the
+       first beat had a bit error. Model match. Run by hand with the
+       plusargs of the rows, on a testbench whose start-up settings also
+       programmed a release dwell of 256 steps (ACQ_TIME[6] DWELL). The rows
+       have not been run with the dwell at its reset value of 0.
+   * - acq_offset
+     - reduced
+     - Passed in ``top_acq_coarse_link``. Coarse load 1,847 for an offset
+       of 1,854.7 (-7.7 against the tolerance of 8), first beat at 14,133
+       symbols, model match. Run by hand with the plusargs of the row, on
+       the testbench with the release dwell of 256 steps, which comes after
+       the load.
    * - prune
      - reduced
      - Passed, model match (``top_prune_n4``).
@@ -1897,7 +1956,12 @@ stream to the ADC sample of the block on the input in the cycle of the event.
 Its BER is counted from the first beat over the eight superframes after
 tracking. The results are given in the following table. The clock is
 -50 ppm without gaps unless the row runs the mission corner, and every beat
-of every row equals the bit-true model.
+of every row equals the bit-true model. The QPSK rows were run on this RTL,
+on a full build that also holds the header weights of the coarse estimate,
+which QPSK does not use. ACQ_FRAME of QPSK waits for the settled-frequency
+tag, which sets most of the time between frame lock and the first beat. The
+16QAM and 64QAM rows give the figures of the RTL before the output release
+and have not been run on this RTL.
 
 .. list-table:: Acquisition, full build, 2.5 samples per symbol, start-up settings (``make targets``)
    :header-rows: 1
@@ -1921,9 +1985,9 @@ of every row equals the bit-true model.
      - -0.0543
      - -50 ppm
      - 52,580
-     - 56,112
+     - 66,352
      - 0
-     - 1.38e-3 (3.86e-3)
+     - 1.39e-3 (3.86e-3)
    * - ``top_acq_full_16qam``
      - +0.0543
      - -50 ppm
@@ -1956,16 +2020,16 @@ of every row equals the bit-true model.
      - +0.0543
      - +100 ppm, random
      - 50,514
-     - 54,047
+     - 62,189
      - 0
-     - 1.54e-3 (3.86e-3)
+     - 1.65e-3 (3.86e-3)
    * - ``top_acq_corner_full_qpsk_neg``
      - -0.0543
      - -100 ppm, random
      - 54,574
-     - 58,157
+     - 64,301
      - 0
-     - 1.26e-3 (3.86e-3)
+     - 1.18e-3 (3.86e-3)
    * - ``top_acq_corner_full_64qam_pos``
      - +0.0543
      - -100 ppm, random
@@ -2148,6 +2212,58 @@ settings. Their results are given in the following table.
      - Passed. 16QAM at 0.0651 of the symbol rate, the header load clipped
        with FOE_CLAMP and its interrupt, two restarts within 9,806 cycles,
        tracking never entered, snapshot equal to the model.
+
+Coarse Estimate Figures
+-----------------------
+
+The coarse header estimate of dl_foe is checked by the acq_offset rows, which
+read the load on FOE_STAT and require it within 8 units of 2\ :sup:`-16`
+turn per symbol of the offset, the proportional pull-in of the pilot loop at
+``kp`` 12 (Carrier Recovery, section 2.12). The model study
+``dv/model/foe_header_study.py`` logs every header product of a completion
+and splits its error into terms. On every link studied the neighbour and the
+known symbol of each product were right (mean product magnitude about
+67,000, the square of the reference ring). The error comes from the
+deviation of the equalizer output from its known point in ACQ_FOE_DA, about
+-22 dB of the symbol even at Es/N0 60 dB without DGD, polarization rotation
+or Y delay, of which a fit on the nearest known neighbours explains about
+2 %. With equal weights the phase deviations of the middle header symbols
+cancel in the sum of the differential products, so the estimate is set by
+header symbols 0 and 63 alone, about 19 units per header independent of the
+link SNR. The figures of this tree are given in the following table.
+
+.. list-table:: Error of the coarse load, 64QAM, Eb/N0 23.2 dB, start-up settings
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Link
+     - Source
+     - Error (units)
+   * - Reduced build, ``L`` = 256, 2.25002 samples per symbol (TED_SPS
+       2.25), +0.0283, Y 6 symbols late, DGD 0.3 symbol, polarization
+       rotated by 0.5 rad, linewidth 1.6e-6 of the symbol rate, input valid
+       97 %, FEC ready 87 %, singularity guard 16, HDR_AVG 4
+     - ``top_acq_coarse_link`` (``make test``), RTL and model
+     - -7.7
+   * - The same row on seeds 2 to 6
+     - RTL and model
+     - -3.7 to +4.3
+   * - Full build, ``L`` = 256 and 320 (``P`` = 16), 2.25 samples per
+       symbol at +/-0.0488 and 2.5 at +/-0.0543, clean link
+     - bit-true model on an acquisition input of each link recorded by the
+       testbench
+     - -6.8 to -0.4
+   * - Full build, the link of the first row at ``L`` = 256, Y 6 symbols
+       late, four seeds
+     - ``foe_header_study.py --write`` with the default link, seeds 1 to 4
+     - -3.7 to +8.3
+
+On seed 3 of the reduced row a load of +4.3 was followed by an ACQ_FOE_DA
+timeout and a second attempt that reached tracking. The row forces HDR_AVG 4,
+so the 16 headers of ``L`` = 256 take 1,024 of the 2,048 steps of the
+timeout in the reduced build, twice the span that the start-up settings
+allow, and the pilot error filter had not fallen below DA_BOUND when the
+timeout ended the state.
 
 Loss at Rest
 ------------
