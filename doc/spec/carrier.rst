@@ -545,16 +545,17 @@ following table, and the update is made in stage 21.
    * - Stage
      - Content
    * - 5
-     - Differential products, pilot vectors of output 0.
+     - Differential products, header weights, pilot vectors of output 0.
    * - 6
      - Product sums. Pilot sum, first level.
    * - 7
-     - Header rotation and collection mask. Pilot sum, second level.
+     - Header rotation, weight and collection mask. Pilot sum, second
+       level.
    * - 8 to 10
      - Header sum over both outputs and all lanes. Pilot sum, third level.
    * - 11
-     - ``C``, and the vector for the angle (``C`` at a completion, the
-       pilot vector otherwise).
+     - ``C``, and the vector for the angle (``C >>> 8`` at a completion,
+       the pilot vector otherwise).
    * - 12 to 20
      - Vector angle.
    * - 21
@@ -625,33 +626,48 @@ In this section, block ``b`` is on ``out`` in the step in which block
 
 For symbol ``i`` of output ``o`` that is header symbol ``j >= 1`` of its
 superframe, with ``r'`` the symbol before it on the same output (lane
-``S-1`` of the previous block for lane 0), the product is
+``S-1`` of the previous block for lane 0, which is zero after a void block),
+the product is
 
-``z = (r * conj(r')) * (-j)^Q``, with ``Q = (Q(known) - Q(known')) mod 4``,
+``z = (r * conj(r')) * (-j)^Q * w(j)``, with ``Q = (Q(known) - Q(known')) mod 4``
+and ``w(j) = (j * (64 - j)) >> 4`` (3 to 64),
 
-which removes the known modulation ``h * conj(h')`` exactly (21-bit parts).
+which removes the known modulation ``h * conj(h')`` exactly (28-bit parts).
 The differential product turns by the offset per symbol against the current
 NCO frequency and is unambiguous up to half a turn per symbol.
+
+The weight ``w(j)`` makes the estimate the least-squares slope of the header
+phase. With equal weights the phase deviations of the middle symbols cancel
+in the sum, so the angle is set by header symbols 0 and 63 alone. The
+deviation of the equalizer output from its known point in ACQ_FOE_DA is
+about -22 dB of the symbol even without link noise (tap noise of the blind
+equalizer), which leaves about 19 units of 2\ :sup:`-16` turn per symbol
+per header with equal weights. The weights spread it over the whole header
+and reduce it by a factor of about 3.3 for deviations that are independent
+from symbol to symbol.
 
 Each output collects the products of one whole header. An output that is
 idle starts to collect at its header symbol 0, collects the products of
 header symbols 1 to 63, and is done after header symbol 63. A done output
 collects nothing more. The collected products of both outputs are added to
-``C`` (32-bit parts, exact), and the headers are counted in ``H`` (4 bits),
+``C`` (40-bit parts, exact), and the headers are counted in ``H`` (4 bits),
 both reset to zero. In the block in which the second output becomes done,
 with ``K`` from ``foe_hdr_avg`` of that block,
 
 * when ``H + 1 >= K``, ``C`` including the products of that block is
-  complete. Its vector angle (section 1.3) gives the estimate ``c``, in turns
-  per symbol, and ``C`` and ``H`` return to zero,
+  complete. The vector angle (section 1.3) of ``(C.re >>> 8, C.im >>> 8)``
+  gives the estimate ``c``, in turns per symbol, and ``C`` and ``H`` return
+  to zero,
 * otherwise ``H = H + 1`` and ``C`` keeps its sum for the next header,
 
 and in both cases both outputs return to idle. When ``N`` is set in the step
 in which a block is on ``out``, that block is not collected and both outputs
 return to idle. The sum of ``K`` headers has a spread ``sqrt(K)`` times
 smaller than one header, at the cost of ``K - 1`` more superframes before the
-load. ``C`` stays below 2\ :sup:`30` in magnitude for 126 products of at
-most 2\ :sup:`19` per header and ``K`` up to 16.
+load. The weights of one output add up to 2,696, so ``C`` stays below
+2\ :sup:`37` in magnitude for products of at most 2\ :sup:`20` before the
+weight and ``K`` up to 16, and ``C >>> 8`` fits the 32-bit input of the
+vector angle.
 
 A mapping taken (section 2.6) at block ``m`` sets both outputs idle and
 clears ``C`` and ``H`` before the products of block ``m`` are collected, and
@@ -735,12 +751,14 @@ turns without locking. A residual below ``1/(2*P)`` turn per symbol, which
 keeps the phase step between pilots under half a turn, is not enough,
 because the loop delay spans many pilots. The residual is the error of the
 header estimate, so ``K`` must make its spread small against
-``2^(15-kp)``. For one header the spread is set by the noise on the first
-and last header symbols and by the laser phase noise over the header. At the
-target SNR of 16QAM (Es/N0 16.5 dB) and a linewidth of 200 kHz at 11.52 GBd
-it is about 17 units from the noise and 14 units from the phase noise, 22
-units together, and ``K`` of 16 brings it to about 6 units. This is a
-calculation from the header length and is the same for every pilot period.
+``2^(15-kp)``. For one header the spread is set by the link noise, by the
+deviation of the equalizer output in ACQ_FOE_DA and by the laser phase noise
+over the header. At the target SNR of 16QAM (Es/N0 16.5 dB) and a linewidth
+of 200 kHz at 11.52 GBd the weighted sum of section 2.11 leaves about 5 units
+from the link noise, 6 units from the equalizer and 15 units from the phase
+noise, whose random walk the weights do not reduce, 17 units together, and
+``K`` of 16 brings it to about 4 units. This is a calculation from the
+header length and is the same for every pilot period.
 
 2.13 Offsets beyond the range
 -----------------------------
