@@ -21,6 +21,8 @@ module tb_foe
   localparam int UPDATE_DELAY = 23;
   localparam int STOP_STEPS = 40;
   localparam int NCO_DELAY = 25;
+  localparam int LOCK_LEN = 0;
+  localparam int LOCK_TH = 3;
   localparam int AVG_SHIFT = 4;
   localparam longint FINE_LIMIT[3] = '{5931642, 8388608, 11863283};
   localparam real TURN = 2.0 * 3.14159265358979323846;
@@ -166,7 +168,12 @@ module tb_foe
 
   task automatic check(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int freeze_block,
                        int kp, int ki);
-    int     freq_after[BLOCKS+1];
+    int     freq_after [BLOCKS+1];
+    bit     tag_after  [BLOCKS+1];
+    int     lock_count;
+    int     lock_freq;
+    bit     tag;
+    int     tag_block;
     longint integ;
     longint word;
     longint updates;
@@ -176,14 +183,18 @@ module tb_foe
     int     phi;
     int     bad;
     longint limit;
-    limit   = FREQ_LIMIT;
-    integ   = 0;
-    word    = 0;
-    updates = 0;
-    avg_re  = 0;
-    avg_im  = 0;
-    phi     = 0;
-    bad     = 0;
+    limit      = FREQ_LIMIT;
+    integ      = 0;
+    word       = 0;
+    updates    = 0;
+    avg_re     = 0;
+    avg_im     = 0;
+    phi        = 0;
+    bad        = 0;
+    lock_count = 0;
+    lock_freq  = 0;
+    tag        = 1'b0;
+    tag_block  = 0;
 
     for (int b = 1; b <= BLOCKS; b++) begin
       longint zr;
@@ -248,16 +259,34 @@ module tb_foe
       isum = integ + ei;
       wsum = isum + ep;
       if (b > FILL && b < freeze_block && !stopped(b + UPDATE_DELAY)) begin
+        int drift;
+        drift = int'(word >>> 16) - lock_freq;
+        if (lock_count == 0) begin
+          lock_freq  = int'(word >>> 16);
+          lock_count = 1;
+        end else if (lock_count + 1 == (1 << (LOCK_LEN + 5))) begin
+          if (drift <= (1 << LOCK_TH) && drift >= -(1 << LOCK_TH)) begin
+            if (!tag) tag_block = b;
+            tag = 1'b1;
+          end
+          lock_count = 0;
+        end else begin
+          lock_count++;
+        end
         integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
         word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
         updates++;
       end
       if (stopped(b + UPDATE_DELAY)) begin
-        integ   = 0;
-        word    = 0;
-        updates = 0;
+        integ      = 0;
+        word       = 0;
+        updates    = 0;
+        lock_count = 0;
+        lock_freq  = 0;
+        tag        = 1'b0;
       end
       freq_after[b] = int'(word >>> 16);
+      tag_after[b] = tag;
 
       // NCO and output
       w = (b > NCO_DELAY) ? freq_after[b-NCO_DELAY] : 0;
@@ -305,6 +334,7 @@ module tb_foe
 
       if (got_freq[b] != ((b > NCO_DELAY - 1) ? freq_after[b-NCO_DELAY+1] : 0)) ok = 0;
       if (got_sb[b].seq != seq_t'(b - 1)) ok = 0;
+      if (got_sb[b].fo_final != ((b > NCO_DELAY) ? tag_after[b-NCO_DELAY] : 1'b0)) ok = 0;
 
       if (ok != 0) passed++;
       else begin
@@ -321,6 +351,8 @@ module tb_foe
     for (int b = BLOCKS - 399; b <= BLOCKS; b++) settled += real'(got_freq[b]) / 400.0;
     $display("%s: mean frequency over the last 400 blocks %0.1f, %0d block errors", name, settled,
              bad);
+    $display("%s: settled tag from the update of block %0d, set at the end %0d", name, tag_block,
+             tag);
   endtask
 
   // ===========================================================================
@@ -347,6 +379,8 @@ module tb_foe
     cfg_if.cfg              = '0;
     cfg_if.cfg.foe_kp_shift = 5'(kp);
     cfg_if.cfg.foe_ki_shift = 5'(ki);
+    cfg_if.cfg.foe_lock_len = 3'(LOCK_LEN);
+    cfg_if.cfg.foe_lock_th  = 3'(LOCK_TH);
     cfg_if.cfg.pilot_period = 8'(PERIOD);
     cfg_if.cfg.pilot_groups = 8'(GROUPS);
     cfg_if.cfg.pilot_bank   = bank[0];
@@ -523,13 +557,14 @@ module tb_foe
   // Model of the loop, NCO, derotation and data-aided detector by steps
   task automatic check_da(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int kp, int ki,
                           int hdr_avg);
-    int     f_after   [BLOCKS+DA_REQ_DELAY+OFF];
-    int     n_after   [BLOCKS+DA_REQ_DELAY+OFF];
-    longint e_after   [BLOCKS+DA_REQ_DELAY+OFF];
-    int     c_after   [BLOCKS+DA_REQ_DELAY+OFF];
-    int     req_kind  [               BLOCKS+1];
-    int     req_angle [               BLOCKS+1];
-    int     collect   [                      2];
+    int     f_after    [BLOCKS+DA_REQ_DELAY+OFF];
+    int     n_after    [BLOCKS+DA_REQ_DELAY+OFF];
+    longint e_after    [BLOCKS+DA_REQ_DELAY+OFF];
+    int     c_after    [BLOCKS+DA_REQ_DELAY+OFF];
+    int     t_after    [BLOCKS+DA_REQ_DELAY+OFF];
+    int     req_kind   [               BLOCKS+1];
+    int     req_angle  [               BLOCKS+1];
+    int     collect    [                      2];
     longint integ;
     longint word;
     longint filter;
@@ -542,23 +577,32 @@ module tb_foe
     int     clamp;
     int     headers;
     int     needed;
-    needed    = 1 << ((hdr_avg > 4) ? 4 : hdr_avg);
-    clamp     = 0;
-    headers   = 0;
-    limit     = FREQ_LIMIT;
-    integ     = 0;
-    word      = 0;
-    filter    = PERR_START;
-    coarse_re = 0;
-    coarse_im = 0;
-    phi       = 0;
-    bad       = 0;
-    loads     = 0;
-    collect   = '{0, 0};
+    int     lock_count;
+    int     lock_freq;
+    int     tag;
+    int     tag_step;
+    lock_count = 0;
+    lock_freq  = 0;
+    tag        = 0;
+    tag_step   = 0;
+    needed     = 1 << ((hdr_avg > 4) ? 4 : hdr_avg);
+    clamp      = 0;
+    headers    = 0;
+    limit      = FREQ_LIMIT;
+    integ      = 0;
+    word       = 0;
+    filter     = PERR_START;
+    coarse_re  = 0;
+    coarse_im  = 0;
+    phi        = 0;
+    bad        = 0;
+    loads      = 0;
+    collect    = '{0, 0};
     for (int k = 0; k < BLOCKS + DA_REQ_DELAY + OFF; k++) begin
       f_after[k] = 0;
       n_after[k] = 0;
       c_after[k] = 0;
+      t_after[k] = 0;
       e_after[k] = PERR_START;
     end
     for (int b = 0; b <= BLOCKS; b++) req_kind[b] = 0;
@@ -575,9 +619,12 @@ module tb_foe
       // Loop update made in step k
       b          = k - DA_REQ_DELAY;
       if (stop_now != 0) begin
-        integ = 0;
-        word  = 0;
-        clamp = 0;
+        integ      = 0;
+        word       = 0;
+        clamp      = 0;
+        lock_count = 0;
+        lock_freq  = 0;
+        tag        = 0;
       end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 1 && loaded_now == 0) begin
         longint sum;
         sum = word + (longint'(signed16(req_angle[b])) <<< 16);
@@ -587,20 +634,35 @@ module tb_foe
         word = sum;
         set_now = 1;
         loads++;
+        lock_count = 0;
+        lock_freq  = 0;
       end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 2) begin
         longint e;
         longint ei;
         longint ep;
         longint isum;
         longint wsum;
-        e    = signed16(req_angle[b]);
-        ei   = (e <<< 16) >>> ki;
-        ep   = (e <<< 16) >>> kp;
+        e = signed16(req_angle[b]);
+        if (lock_count == 0) begin
+          lock_freq  = int'(word >>> 16);
+          lock_count = 1;
+        end else if (lock_count + 1 == (1 << (LOCK_LEN + 5))) begin
+          if (int'(word >>> 16) - lock_freq <= (1 << LOCK_TH) &&
+              int'(word >>> 16) - lock_freq >= -(1 << LOCK_TH)) begin
+            if (tag == 0) tag_step = k;
+            tag = 1;
+          end
+          lock_count = 0;
+        end else begin
+          lock_count++;
+        end
+        ei = (e <<< 16) >>> ki;
+        ep = (e <<< 16) >>> kp;
         isum = integ + ei;
         wsum = integ + ei + ep;
         clamp = (isum > limit || isum < -limit || wsum > limit || wsum < -limit) ? 1 : 0;
         integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
-        word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
+        word = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
         filter = filter - (filter >>> 3) + ((e < 0) ? -e : e);
       end
       if ((k - OUT_DELAY == da_target[0]) || (k - OUT_DELAY == da_target[1]) || stop_now != 0) begin
@@ -613,6 +675,7 @@ module tb_foe
       f_after[k+OFF] = int'(word >>> 16);
       e_after[k+OFF] = filter;
       c_after[k+OFF] = clamp;
+      t_after[k+OFF] = tag;
 
       // Block k on the output
       if (k <= BLOCKS) begin
@@ -658,6 +721,7 @@ module tb_foe
         if (got_loaded[k] != n_after[k-1+OFF][0]) ok = 0;
         if (got_perr[k] != int'(e_after[k-1+OFF] >>> 3)) ok = 0;
         if (got_clamp[k] != c_after[k-1+OFF][0]) ok = 0;
+        if (got_sb[k].fo_final != t_after[k-2+OFF][0]) ok = 0;
         if (ok != 0) passed++;
         else begin
           failed++;
@@ -790,6 +854,8 @@ module tb_foe
     $display(
         "%s: %0d loads, mean frequency over the last 400 blocks %0.1f, pilot error %0d, %0d block errors",
         name, loads, settled, got_perr[BLOCKS], bad);
+    $display("%s: settled tag from the update of step %0d, set at the end %0d", name, tag_step,
+             tag);
   endtask
 
   task automatic run_da(real offset, int fmt, real noise, int kp, int ki, int bank, int remap,
@@ -813,6 +879,8 @@ module tb_foe
     cfg_if.cfg.foe_kp_shift = 5'(kp);
     cfg_if.cfg.foe_ki_shift = 5'(ki);
     cfg_if.cfg.foe_hdr_avg  = 3'(hdr_avg);
+    cfg_if.cfg.foe_lock_len = 3'(LOCK_LEN);
+    cfg_if.cfg.foe_lock_th  = 3'(LOCK_TH);
     cfg_if.cfg.pilot_period = 8'(PERIOD);
     cfg_if.cfg.pilot_groups = 8'(GROUPS);
     cfg_if.cfg.pilot_bank   = bank[0];
