@@ -258,6 +258,10 @@ package dl_pkg;
 
   typedef ksb_t [1:0][SYMBOLS-1:0] ksb_blk_t;
 
+  // Weight of a header product in the coarse frequency estimate, 3 to 64
+  localparam int HDR_WEIGHT_W = 7;
+  typedef logic [HDR_WEIGHT_W-1:0] hdr_weight_t;
+
   // ---------------------------------------------------------------------------
   // Superframe start per output ahead of the X/Y alignment
   // ---------------------------------------------------------------------------

@@ -171,12 +171,13 @@ module dl_foe
   // ===========================================================================
   // Known-symbol sideband
   // ===========================================================================
-  ksb_blk_t                    ksb_read;
-  logic     [1:0][SYMBOLS-1:0] first_read;
-  logic     [1:0][SYMBOLS-1:0] last_read;
-  logic                        taken;
-  logic                        mapped;
-  logic                        frame_change;
+  ksb_blk_t                       ksb_read;
+  logic        [1:0][SYMBOLS-1:0] first_read;
+  logic        [1:0][SYMBOLS-1:0] last_read;
+  hdr_weight_t [1:0][SYMBOLS-1:0] weight_read;
+  logic                           taken;
+  logic                           mapped;
+  logic                           frame_change;
 
   // P or M changes at this block
   assign frame_change = live_in && cfg_if.pend && (in.sb.seq == cfg_if.target) &&
@@ -199,6 +200,7 @@ module dl_foe
       .ksb         (ksb_read),
       .hdr_first   (first_read),
       .hdr_last    (last_read),
+      .hdr_weight  (weight_read),
       .taken       (taken),
       .mapped      (mapped)
   );
@@ -223,26 +225,27 @@ module dl_foe
   // pilot loop.
   localparam int DA_CTRL_W = 24;
 
-  logic                              nco_loaded_q;
-  logic                              nco_settled_q;
-  logic                              stamp_q;
-  logic                              settled_stamp_q;
-  logic                              taken_q;
-  logic [          1:0][SYMBOLS-1:0] first_out;
-  logic [          1:0][SYMBOLS-1:0] last_out;
-  logic [DA_CTRL_W-1:0]              da_ctrl_in;
-  logic [DA_CTRL_W-1:0]              da_ctrl;
-  logic                              da_taken;
-  logic                              da_stamp;
-  logic                              da_settled_stamp;
-  logic                              da_qam;
-  logic                              da_freeze;
-  logic [          4:0]              da_kp_in;
-  logic [          4:0]              da_ki_in;
-  logic [          2:0]              da_hdr_avg;
-  logic [          2:0]              da_lock_len_in;
-  logic [          2:0]              da_lock_th_in;
-  logic                              da_restart;
+  logic                                     nco_loaded_q;
+  logic                                     nco_settled_q;
+  logic                                     stamp_q;
+  logic                                     settled_stamp_q;
+  logic                                     taken_q;
+  logic        [          1:0][SYMBOLS-1:0] first_out;
+  logic        [          1:0][SYMBOLS-1:0] last_out;
+  hdr_weight_t [          1:0][SYMBOLS-1:0] weight_out;
+  logic        [DA_CTRL_W-1:0]              da_ctrl_in;
+  logic        [DA_CTRL_W-1:0]              da_ctrl;
+  logic                                     da_taken;
+  logic                                     da_stamp;
+  logic                                     da_settled_stamp;
+  logic                                     da_qam;
+  logic                                     da_freeze;
+  logic        [          4:0]              da_kp_in;
+  logic        [          4:0]              da_ki_in;
+  logic        [          2:0]              da_hdr_avg;
+  logic        [          2:0]              da_lock_len_in;
+  logic        [          2:0]              da_lock_th_in;
+  logic                                     da_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,15 +296,15 @@ module dl_foe
   assign da_restart = da_taken || !ctl.foe_run;
 
   dl_step_delay #(
-      .WIDTH(4 * SYMBOLS),
+      .WIDTH((4 + 2 * HDR_WEIGHT_W) * SYMBOLS),
       .DEPTH(LAT_FOE - KSB_READ),
       .CLEAR(1'b1)
   ) u_edge_delay (
       .clk  (clk),
       .rst_n(rst_n),
       .step (step),
-      .din  ({first_read, last_read}),
-      .dout ({first_out, last_out})
+      .din  ({first_read, last_read, weight_read}),
+      .dout ({first_out, last_out, weight_out})
   );
 
   dl_foe_da u_da (
@@ -312,6 +315,7 @@ module dl_foe
       .ksb_in     (out.ksb),
       .first_in   (first_out),
       .last_in    (last_out),
+      .weight_in  (weight_out),
       .live_in    (out.sb.live),
       .taken_in   (da_restart),
       .stamp_in   (da_stamp),

@@ -8,41 +8,45 @@ module dl_foe_da
     localparam int MUL_W    = 2 * SYM_W,
     localparam int PROD_W   = MUL_W + 1,
     localparam int COARSE_W = 32,
+    localparam int HEAD_W   = 40,
     localparam int PILOT_W  = 17,
     localparam int PERR_W   = 19
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                step,
-    input  sym_blk_t                            sym_in,
-    input  ksb_blk_t                            ksb_in,
-    input  logic     [        1:0][SYMBOLS-1:0] first_in,
-    input  logic     [        1:0][SYMBOLS-1:0] last_in,
-    input  logic                                live_in,
-    input  logic                                taken_in,
-    input  logic                                stamp_in,
-    input  logic                                qam_in,
-    input  logic                                freeze_in,
-    input  logic     [        4:0]              kp_shift_in,
-    input  logic     [        4:0]              ki_shift_in,
-    input  logic     [        2:0]              hdr_avg_in,
-    input  logic     [        2:0]              lock_len_in,
-    input  logic     [        2:0]              lock_th_in,
-    input  logic                                load_made,
-    input  logic                                pilot_made,
-    output logic                                load,
-    output logic                                update,
-    output phase_t                              angle,
-    output logic     [        4:0]              kp_shift,
-    output logic     [        4:0]              ki_shift,
-    output logic     [        2:0]              lock_len,
-    output logic     [        2:0]              lock_th,
-    output logic                                loaded,
-    output logic     [PHASE_W-1:0]              perr
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   step,
+    input  sym_blk_t                               sym_in,
+    input  ksb_blk_t                               ksb_in,
+    input  logic        [        1:0][SYMBOLS-1:0] first_in,
+    input  logic        [        1:0][SYMBOLS-1:0] last_in,
+    input  hdr_weight_t [        1:0][SYMBOLS-1:0] weight_in,
+    input  logic                                   live_in,
+    input  logic                                   taken_in,
+    input  logic                                   stamp_in,
+    input  logic                                   qam_in,
+    input  logic                                   freeze_in,
+    input  logic        [        4:0]              kp_shift_in,
+    input  logic        [        4:0]              ki_shift_in,
+    input  logic        [        2:0]              hdr_avg_in,
+    input  logic        [        2:0]              lock_len_in,
+    input  logic        [        2:0]              lock_th_in,
+    input  logic                                   load_made,
+    input  logic                                   pilot_made,
+    output logic                                   load,
+    output logic                                   update,
+    output phase_t                                 angle,
+    output logic        [        4:0]              kp_shift,
+    output logic        [        4:0]              ki_shift,
+    output logic        [        2:0]              lock_len,
+    output logic        [        2:0]              lock_th,
+    output logic                                   loaded,
+    output logic        [PHASE_W-1:0]              perr
 );
 
   localparam int PAIRS = 2 * SYMBOLS;
   localparam int PV_W = SYM_W + 2;
+  localparam int Z_W = PROD_W + HDR_WEIGHT_W;
+  localparam int VEC_SHIFT = 8;
   localparam int TREE_DEPTH = 3;
   localparam int CORDIC_DEPTH = 9;
   localparam int CTRL_W = 23;
@@ -65,6 +69,8 @@ module dl_foe_da
   } prod_t;
 
   typedef logic signed [PROD_W-1:0] part_t;
+  typedef logic signed [Z_W-1:0] z_t;
+  typedef logic signed [HEAD_W-1:0] head_t;
   typedef logic signed [COARSE_W-1:0] coarse_t;
   typedef logic signed [PILOT_W-1:0] pilot_t;
   typedef logic signed [PV_W-1:0] pv_t;
@@ -147,16 +153,17 @@ module dl_foe_da
   // ===========================================================================
   // Stage 5: differential products and pilot vectors
   // ===========================================================================
-  sym_t  [1:0]                   prev_sym_q;
-  logic  [1:0][        1:0]      prev_known_q;
-  prod_t [1:0][SYMBOLS-1:0]      prod_q;
-  logic  [1:0][SYMBOLS-1:0][1:0] turn_q;
-  logic  [1:0][SYMBOLS-1:0]      counted_q;
-  pv_t                           pv_re_q      [SYMBOLS];
-  pv_t                           pv_im_q      [SYMBOLS];
+  sym_t        [1:0]                   prev_sym_q;
+  logic        [1:0][        1:0]      prev_known_q;
+  prod_t       [1:0][SYMBOLS-1:0]      prod_q;
+  logic        [1:0][SYMBOLS-1:0][1:0] turn_q;
+  logic        [1:0][SYMBOLS-1:0]      counted_q;
+  hdr_weight_t [1:0][SYMBOLS-1:0]      weight_q;
+  pv_t                                 pv_re_q      [SYMBOLS];
+  pv_t                                 pv_im_q      [SYMBOLS];
 
   // The pipeline registers load on the step, so their clock is gated
-  logic                          step_clk;
+  logic                                step_clk;
 
   dl_clkgate u_step_gate (
       .clk    (clk),
@@ -183,6 +190,7 @@ module dl_foe_da
           prod_q[o][i].ir <= now_sym.im * old_sym.re;
           prod_q[o][i].ri <= now_sym.re * old_sym.im;
           turn_q[o][i]    <= quadrant(ksb_in[o][i].known) - quadrant(old_known);
+          weight_q[o][i]  <= weight_in[o][i];
         end
       end
 
@@ -209,10 +217,11 @@ module dl_foe_da
   // ===========================================================================
   // Stage 6: product sums
   // ===========================================================================
-  part_t                         d_re_q  [PAIRS];
-  part_t                         d_im_q  [PAIRS];
-  logic  [1:0][SYMBOLS-1:0]      mask_q;
-  logic  [1:0][SYMBOLS-1:0][1:0] turn2_q;
+  part_t                               d_re_q    [PAIRS];
+  part_t                               d_im_q    [PAIRS];
+  logic        [1:0][SYMBOLS-1:0]      mask_q;
+  logic        [1:0][SYMBOLS-1:0][1:0] turn2_q;
+  hdr_weight_t [1:0][SYMBOLS-1:0]      weight2_q;
 
   always_ff @(posedge step_clk) begin
     if (step || CLOCK_GATING) begin
@@ -222,7 +231,8 @@ module dl_foe_da
           d_im_q[o*SYMBOLS+i] <= PROD_W'(prod_q[o][i].ir) - PROD_W'(prod_q[o][i].ri);
         end
       end
-      turn2_q <= turn_q;
+      turn2_q   <= turn_q;
+      weight2_q <= weight_q;
     end
   end
 
@@ -232,19 +242,24 @@ module dl_foe_da
   end
 
   // ===========================================================================
-  // Stage 7: known modulation removed and collection mask
+  // Stage 7: known modulation removed, weight and collection mask
   // ===========================================================================
-  part_t z_re_q[PAIRS];
-  part_t z_im_q[PAIRS];
+  // The weights make the sum the least-squares phase slope of the header.
+  // With equal weights it telescopes to the step between header symbols 0
+  // and 63, so the equalizer noise on those two symbols would set it.
+  z_t z_re_q[PAIRS];
+  z_t z_im_q[PAIRS];
 
   always_ff @(posedge step_clk) begin
     if (step || CLOCK_GATING) begin
       for (int o = 0; o < 2; o++) begin
         for (int i = 0; i < SYMBOLS; i++) begin
-          part_t re;
-          part_t im;
-          re = d_re_q[o*SYMBOLS+i];
-          im = d_im_q[o*SYMBOLS+i];
+          z_t re;
+          z_t im;
+          z_t weight;
+          weight = Z_W'($signed({1'b0, weight2_q[o][i]}));
+          re = Z_W'(d_re_q[o*SYMBOLS+i]) * weight;
+          im = Z_W'(d_im_q[o*SYMBOLS+i]) * weight;
           if (!mask_q[o][i]) begin
             z_re_q[o*SYMBOLS+i] <= '0;
             z_im_q[o*SYMBOLS+i] <= '0;
@@ -276,15 +291,15 @@ module dl_foe_da
   // ===========================================================================
   // Header sum in stages 8 to 10, pilot sum in stages 6 to 8
   // ===========================================================================
-  coarse_t head_re;
-  coarse_t head_im;
-  pilot_t  pilot_re;
-  pilot_t  pilot_im;
+  head_t  head_re;
+  head_t  head_im;
+  pilot_t pilot_re;
+  pilot_t pilot_im;
 
   dl_foe_tree #(
       .COUNT(PAIRS),
-      .IN_W (PROD_W),
-      .OUT_W(COARSE_W)
+      .IN_W (Z_W),
+      .OUT_W(HEAD_W)
   ) u_head_re (
       .clk  (clk),
       .step (step),
@@ -294,8 +309,8 @@ module dl_foe_da
 
   dl_foe_tree #(
       .COUNT(PAIRS),
-      .IN_W (PROD_W),
-      .OUT_W(COARSE_W)
+      .IN_W (Z_W),
+      .OUT_W(HEAD_W)
   ) u_head_im (
       .clk  (clk),
       .step (step),
@@ -395,12 +410,12 @@ module dl_foe_da
   // ===========================================================================
   // Stage 11: header accumulator and the vector for the angle
   // ===========================================================================
-  coarse_t             coarse_re_q;
-  coarse_t             coarse_im_q;
+  head_t               coarse_re_q;
+  head_t               coarse_im_q;
   coarse_t             vec_re_q;
   coarse_t             vec_im_q;
-  coarse_t             coarse_re_sum;
-  coarse_t             coarse_im_sum;
+  head_t               coarse_re_sum;
+  head_t               coarse_im_sum;
   logic                load_req;
   logic                update_req;
   logic    [REQ_W-1:0] req_late;
@@ -425,8 +440,8 @@ module dl_foe_da
   always_ff @(posedge step_clk) begin
     if (step || CLOCK_GATING) begin
       if (complete_late) begin
-        vec_re_q <= coarse_re_sum;
-        vec_im_q <= coarse_im_sum;
+        vec_re_q <= COARSE_W'(coarse_re_sum >>> VEC_SHIFT);
+        vec_im_q <= COARSE_W'(coarse_im_sum >>> VEC_SHIFT);
       end else begin
         vec_re_q <= COARSE_W'($signed(pilot_late[PILOT_W+:PILOT_W]));
         vec_im_q <= COARSE_W'($signed(pilot_late[0+:PILOT_W]));

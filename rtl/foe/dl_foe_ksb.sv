@@ -25,6 +25,7 @@ module dl_foe_ksb
     output ksb_blk_t                          ksb,
     output logic           [1:0][SYMBOLS-1:0] hdr_first,
     output logic           [1:0][SYMBOLS-1:0] hdr_last,
+    output hdr_weight_t    [1:0][SYMBOLS-1:0] hdr_weight,
     output logic                              taken,
     output logic                              mapped
 );
@@ -273,17 +274,25 @@ module dl_foe_ksb
     end
   end
 
-  // Header edges for the coarse estimate
+  // Header edges and weights for the coarse estimate
+  function automatic hdr_weight_t weight_of(input logic [5:0] index);
+    logic [12:0] product;
+    product = 13'(index) * (13'(HDR_LEN) - 13'(index));
+    return hdr_weight_t'(product >> 4);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hdr_first <= '0;
-      hdr_last  <= '0;
+      hdr_first  <= '0;
+      hdr_last   <= '0;
+      hdr_weight <= '0;
     end else if (step) begin
       for (int o = 0; o < 2; o++) begin
         for (int i = 0; i < SYMBOLS; i++) begin
           hdr_first[o][i] <= (mark_q[o][i] == MARK_HEADER) && (index_q[o][i] == '0);
           hdr_last[o][i]  <= (mark_q[o][i] == MARK_HEADER) &&
               (index_q[o][i] == INDEX_W'(HDR_LEN - 1));
+          hdr_weight[o][i] <= (mark_q[o][i] == MARK_HEADER) ? weight_of(index_q[o][i][5:0]) : '0;
         end
       end
     end

@@ -517,6 +517,10 @@ module tb_foe
     return banks[bank][4*HDR_LEN+2*MAX_PILOTS*sel+2*((j-HDR_LEN)/PERIOD)+:2];
   endfunction
 
+  function automatic longint header_weight(int j);
+    return longint'((j * (HDR_LEN - j)) >>> 4);
+  endfunction
+
   function automatic int quadrant(logic [1:0] q);
     return 2 * q[1] + (q[0] ^ q[1]);
   endfunction
@@ -782,8 +786,8 @@ module tb_foe
               ai = out_im[b][o][n];
               br = (n == 0) ? out_re[b-1][o][SYMBOLS-1] : out_re[b][o][n-1];
               bi = (n == 0) ? out_im[b-1][o][SYMBOLS-1] : out_im[b][o][n-1];
-              dr = ar * br + ai * bi;
-              di = ai * br - ar * bi;
+              dr = (ar * br + ai * bi) * header_weight(exp_index[b][o][n]);
+              di = (ai * br - ar * bi) * header_weight(exp_index[b][o][n]);
               turn = (quadrant(exp_ksb[b][o][n].known) - quadrant(
                       (n == 0) ? exp_ksb[b-1][o][SYMBOLS-1].known : exp_ksb[b][o][n-1].known)) & 3;
               case (turn)
@@ -834,7 +838,7 @@ module tb_foe
         if (complete != 0) begin
           if (b > FILL) begin
             req_kind[b]  = 1;
-            req_angle[b] = vector_angle(coarse_re, coarse_im);
+            req_angle[b] = vector_angle(coarse_re >>> 8, coarse_im >>> 8);
           end
           coarse_re = 0;
           coarse_im = 0;
