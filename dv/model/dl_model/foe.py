@@ -31,6 +31,7 @@ GEAR_START   = 6
 DA_DELAY     = 21
 PERR_RESET   = (1 << 19) - 1
 HDR_AVG_MAX  = 4
+HDR_SHIFT    = 8
 
 
 # =============================================================================
@@ -123,6 +124,11 @@ def vector_angle(x, y):
         x, y = x + sign * (y >> i), y - sign * (x >> i)
         a = a + sign * t
     return a % 65536
+
+
+def header_weight(j):
+    """Least-squares weight of the product of header symbol j."""
+    return (j * (HDR_LEN - j)) >> 4
 
 
 def signed16(value):
@@ -453,7 +459,8 @@ class Foe:
                     turn = (quadrant(known[o, lane + 1]) - quadrant(known[o, lane])) % 4
                     for _ in range(turn):
                         re, im = im, -re
-                    self.collect_sum += (re, im)
+                    weight = header_weight(j)
+                    self.collect_sum += (re * weight, im * weight)
                     if j == HDR_LEN - 1:
                         self.collecting[o] = "done"
                         done_in_block = True
@@ -462,7 +469,7 @@ class Foe:
             if self.headers + 1 < headers:
                 self.headers += 1
                 return None
-            angle = vector_angle_scalar(*self.collect_sum.tolist())
+            angle = vector_angle_scalar(*(int(v) >> HDR_SHIFT for v in self.collect_sum.tolist()))
             self.collect_sum[:] = 0
             self.headers = 0
             return angle

@@ -8,7 +8,7 @@ import numpy as np
 
 from dl_model.config import reset_config
 from dl_model.fixed import sat
-from dl_model.foe import PERR_RESET, Foe, known_points
+from dl_model.foe import PERR_RESET, Foe, known_points, signed16
 from dl_model.interp import Block
 from dl_model.params import build
 from dl_model.qam import FMT_16QAM, FMT_QPSK
@@ -152,7 +152,8 @@ def run_steps(offset, blocks, hdr_avg=0, low=(0, 0), noise=0.0, seed=3, fmt=FMT_
 
 def header_sum(outputs, first_done, count):
     """C of count whole headers of both outputs, the first ending in block
-    first_done, taken from the output stream."""
+    first_done, taken from the output stream, each product weighted by
+    j*(64-j)/16."""
     from dl_model.foe import MARK_HEADER, quadrant
 
     blocks = [out for out in outputs if out is not None and out.position is not None]
@@ -171,7 +172,8 @@ def header_sum(outputs, first_done, count):
             im = int(r[i, 1] * r[i - 1, 0] - r[i, 0] * r[i - 1, 1])
             for _ in range((quadrant(known[i]) - quadrant(known[i - 1])) % 4):
                 re, im = im, -re
-            total += (re, im)
+            weight = (int(position[i]) * (64 - int(position[i]))) >> 4
+            total += (re * weight, im * weight)
     return total
 
 
@@ -191,10 +193,10 @@ def test_header_sum_is_the_exact_sum_of_k_headers():
     count = 4
     foe, loads, outputs = run_steps(0.003, FIRST_DONE + 3 * SUPERFRAME_BLOCKS + 30, hdr_avg=2, noise=40.0)
     total = header_sum(outputs, FIRST_DONE, count)
-    assert len(loads) == 1 and loads[0][1] == vector_angle_scalar(*total.tolist())
+    assert len(loads) == 1 and loads[0][1] == vector_angle_scalar(*(int(v) >> 8 for v in total))
     # One header alone gives another estimate at this noise
     single = header_sum(outputs, FIRST_DONE + 3 * SUPERFRAME_BLOCKS, 1)
-    assert vector_angle_scalar(*single.tolist()) != loads[0][1]
+    assert vector_angle_scalar(*(int(v) >> 8 for v in single)) != loads[0][1]
 
 
 def test_foe_run_low_clears_the_loop_and_the_header_count():
@@ -261,3 +263,35 @@ def test_start_up_header_count_follows_the_frame_length():
 
     assert [header_average(length, 32) for length in (256, 1024, 1040, 2048, 8192)] == [4, 4, 3, 3, 1]
     assert [header_average(length, 4) for length in (96, 256, 1024)] == [4, 3, 1]
+
+
+def header_estimate(deviation, offset=0.02):
+    """Error of the estimate from one header per output whose symbols 0 and
+    63 are turned by +deviation and -deviation radians, in units."""
+    from types import SimpleNamespace
+
+    from dl_model.foe import MARK_HEADER
+
+    foe = Foe(SIZES)
+    rng = np.random.default_rng(3)
+    codes = rng.integers(0, 4, size=(2, 64))
+    j = np.arange(64)
+    points = (1 - 2 * (codes & 1)) + 1j * (1 - 2 * (codes >> 1 & 1))
+    turn = 2 * np.pi * offset * j + deviation * ((j == 0).astype(float) - (j == 63))
+    symbols = 128 * points * np.exp(1j * turn)
+    angle = None
+    for block in range(64 // S):
+        lanes = slice(block * S, (block + 1) * S)
+        data = np.stack([np.round(symbols[:, lanes].real), np.round(symbols[:, lanes].imag)], axis=-1).astype(np.int64)
+        out = SimpleNamespace(data=data, ksb_known=codes[:, lanes], position=np.tile(j[lanes], (2, 1)),
+                              ksb_mark=np.full((2, S), MARK_HEADER))
+        angle = foe.collect(out) if angle is None else angle
+        foe.da_prev = (data[:, -1].copy(), codes[:, lanes][:, -1].copy())
+    return int(signed16(angle)) - offset * 65536
+
+
+def test_header_weights_leave_out_the_end_symbols():
+    # Equal weights would give 2 * 0.05 / 63 rad, 16.5 units, and the weights
+    # 2 * 3 * 0.05 / 2696 rad, 1.2 units, within the resolution of the angle
+    assert abs(header_estimate(0.0)) <= 1.0
+    assert abs(header_estimate(0.05)) <= 5.0
