@@ -226,28 +226,22 @@ The following table lists the tests that fail and the targets not met.
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
        equals the bit-true model, but the BER counted from the first beat
-       over eight superframes is 4.69e-3 against the bound of 3.92e-3, with
-       the header averaging and the zone-held DC estimate.
-       ``top_acq_irq_64qam`` (-0.0543) passes with 3.88e-3. Before those
-       changes the two rows gave 5.3e-3 and 6.7e-3. The test applies the
-       start-up settings in full, ``DC_SHIFT`` 14 committed once TRACK is
-       set included.
-     - DD-LMS starts with the output in ACQ_TRACK, so the first two
-       superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
-       six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
-       ``DC_SHIFT`` step). Settled from the tenth superframe, the same
-       link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
-       3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
-       64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
+       over the nine superframes of the test is 4.42e-3 (86 of 19,440 bits)
+       against the bound of 3.92e-3. ``top_acq_irq_64qam`` (-0.0543) passes
+       with 3.50e-3. The test applies the start-up settings in full, the
+       release dwell of 256 steps and ``DC_SHIFT`` 14 committed once TRACK
+       is set included.
+     - The output is released 256 steps after the entry into ACQ_TRACK, so
+       DD-LMS has converged before the first superframe, and the errors are
+       spread evenly over the counted superframes (12, 8, 5, 8, 7, 11, 7, 13
+       and 15 of 2,160). The excess is the steady BER of 64QAM at 14.8 dB.
+       The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the 64QAM
+       floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
        (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
-       64QAM row at 14.8 dB meets the bound by chance. The carrier offset
-       turns the mean of the known symbols, so the DC estimate is not the
-       cause: at +0.0543 the row counts 91 errors with ``DC_SHIFT`` 14
-       committed in tracking, against 89 without that step, and the model
-       counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
-       errors in the first two superframes at +0.0543 but did not reach
-       tracking at -0.0543 within the run. The full-build acquisition rows of 64QAM
-       meet the bound at both signs of the offset (KI-58).
+       64QAM row at 14.8 dB meets the bound by chance, and a change that
+       moves the counted window can move either row across it. The
+       full-build acquisition rows of 64QAM meet the bound at both signs of
+       the offset (KI-58).
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in

@@ -1187,6 +1187,25 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed. Lock 518 cycles after the structure change, run by hand on
        the instrumented build. With mutant M86 applied to a copy there is no
        lock within 4,128 cycles and the row fails.
+   * - relock
+     - reduced
+     - Passed in ``top_relock_qpsk`` (+0.02, Eb/N0 15 dB) and
+       ``top_relock_qpsk_fo0`` (no offset, 19 dB), and in the second row on
+       seeds 2 to 7. Every relock passed ACQ_FRAME to ACQ_TRACK, and the
+       first five superframes after each of the three releases had no bit
+       error and no cycle slip. Model match. Run by hand with the plusargs
+       of the rows.
+   * - release_qam
+     - reduced
+     - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
+       16QAM row on seeds 2 to 7. None of the first ten superframes from the
+       first beat had a bit error. Model match. Run by hand with the
+       plusargs of the rows.
+   * - acq_offset
+     - reduced
+     - Passed in ``top_acq_coarse_link``. Coarse load 1,853 for an offset
+       of 1,854.7, first beat at 14,900 symbols, model match. Run by hand
+       with the plusargs of the row.
    * - prune
      - reduced
      - Passed, model match (``top_prune_n4``).
@@ -1887,6 +1906,9 @@ also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
    * - ACQ_TIME[0] to ACQ_TIME[5] TIMEOUT
      - 1024, 2048, 0, 2048, 4096, 2048
      - 1024, 2048, 0, 2048, 4096, 2048
+   * - ACQ_TIME[6] DWELL (release dwell)
+     - reset value (0)
+     - 256
    * - ACQ_LOCK RDE_WINDOW
      - 8
      - 8
@@ -2159,6 +2181,41 @@ settings. Their results are given in the following table.
      - Passed. 16QAM at 0.0651 of the symbol rate, the header load clipped
        with FOE_CLAMP and its interrupt, two restarts within 9,806 cycles,
        tracking never entered, snapshot equal to the model.
+
+Coarse Estimate Figures
+-----------------------
+
+The coarse header estimate of dl_foe is checked by the acq_offset rows, which
+read the load on FOE_STAT and require it within 8 units of 2\ :sup:`-16`
+turn per symbol of the offset, the proportional pull-in of the pilot loop at
+``kp`` 12 (Carrier Recovery, section 2.12). The error of the load is set by
+the deviation of the equalizer output from its known point in ACQ_FOE_DA,
+about -22 dB of the symbol even without link noise, and the header weights
+of section 2.11 spread it over the whole header. The model study
+``dv/model/foe_header_study.py`` splits the error of a completion into its
+products. The figures of this tree are given in the following table.
+
+.. list-table:: Error of the coarse load, 64QAM, Eb/N0 23.2 dB, start-up settings
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Link
+     - Source
+     - Error (units)
+   * - Reduced build, ``L`` = 256, 2.25002 samples per symbol (TED_SPS
+       2.25), +0.0283, Y 6 symbols late, DGD 0.3 symbol, elliptical
+       polarization, linewidth 1.6e-6 of the symbol rate, input valid 97 %,
+       FEC ready 87 %, singularity guard 16
+     - ``top_acq_coarse_link`` (``make test``), RTL and model
+     - -1.7
+   * - Full build, ``L`` = 256 and 320 (``P`` = 16), 2.25 samples per
+       symbol at +/-0.0488 and 2.5 at +/-0.0543, clean link
+     - bit-true model on an acquisition input of each link recorded by the
+       testbench
+     - -0.8 to +1.6
+   * - Full build, the link of the first row at ``L`` = 256, four seeds
+     - ``foe_header_study.py --write`` with the default link, seeds 1 to 4
+     - -1.7 to +2.3
 
 Loss at Rest
 ------------
