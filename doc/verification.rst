@@ -1194,13 +1194,17 @@ tests, on fixed seed 1. A test marked failed has an open case.
        seeds 2 to 7. Every relock passed ACQ_FRAME to ACQ_TRACK, and the
        first five superframes after each of the three releases had no bit
        error and no cycle slip. Model match. Run by hand with the plusargs
-       of the rows.
+       of the rows. The full-build rows ``top_relock_full_qpsk_pos`` and
+       ``top_relock_full_qpsk_neg`` (``make targets``, +/-0.02, Eb/N0
+       15 dB, ``L`` = 2,048) passed in the same way.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
        16QAM row on seeds 2 to 7. None of the first ten superframes from the
        first beat had a bit error. Model match. Run by hand with the
-       plusargs of the rows.
+       plusargs of the rows. The full-build rows ``top_release_full_16qam``
+       and ``top_release_full_64qam`` (``make targets``, ``L`` = 2,048)
+       passed in the same way.
    * - acq_offset
      - reduced
      - Passed in ``top_acq_coarse_link``. Coarse load 1,853 for an offset
@@ -2210,9 +2214,14 @@ products. The figures of this tree are given in the following table.
      - -1.7
    * - Full build, ``L`` = 256 and 320 (``P`` = 16), 2.25 samples per
        symbol at +/-0.0488 and 2.5 at +/-0.0543, clean link
-     - bit-true model on an acquisition input of each link recorded by the
-       testbench
+     - ``top_acq_coarse_full_l256_*`` and ``top_acq_coarse_full_l320_*``
+       (``make targets``), RTL and model
      - -0.8 to +1.6
+   * - Full build, ``L`` = 256, the link of the first row, and the same
+       link without the Y delay
+     - ``top_acq_coarse_full_link`` and ``top_acq_coarse_full_link_nodelay``
+       (``make targets``), RTL and model
+     - +2.3 and +2.3
    * - Full build, the link of the first row at ``L`` = 256, four seeds
      - ``foe_header_study.py --write`` with the default link, seeds 1 to 4
      - -1.7 to +2.3
