@@ -199,14 +199,15 @@ The following table lists the tests that fail and the targets not met.
        No row has a front-end offset on a QAM link, so the rows do not show
        this.
    * - KI-51
-     - ``top_fmt_offset_m16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
+     - ``top_fmt_offset_p16`` and ``top_fmt_offset_0``: after QPSK to 64QAM
        at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
        the DC estimate held in the header zones. Lock is held, no slip is
        counted, and every beat equals the bit-true model.
-       ``top_fmt_offset_m1``, ``top_fmt_offset_p1`` and
-       ``top_fmt_offset_p16`` pass. Before the zone-held DC estimate the
-       rows at -16, +1 and +16 had 4, 1 and 1 errors and the rows at 0 and -1
-       none, so the single errors move with the stimulus.
+       ``top_fmt_offset_m16`` (listed here) passes with 0 errors, and
+       ``top_fmt_offset_m1`` and ``top_fmt_offset_p1`` pass. Without the
+       header weights of the coarse estimate the row at -16 fails and the
+       row at +16 passes, so the single errors move with the stimulus and
+       the carrier load.
      - The carrier phase is steady, so the DC estimate holds the mean of the
        known symbols (KI-50), which leaves a mean error of about 3 LSB per
        rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
