@@ -251,6 +251,8 @@ module dl_grad
   acc_bank_t                               acc_update;
   acc_bank_t                               acc_shifted;
   acc_bank_t                               acc_spike;
+  acc_bank_t                               acc_kick;
+  logic                                    kick;
   acc_bank_t                               acc_load;
   acc_bank_t                               acc_mirror;
   acc_bank_t                               acc_next;
@@ -295,8 +297,11 @@ module dl_grad
       upd_seq, ydiscard_target
   );
 
+  assign kick = (ctl.eq_kick != KICK_NONE);
+
   // A rebuild gives way to every action above it and is cancelled by freeze
-  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !landing && !cfg_pipe[ACC_CFG].freeze;
+  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !kick && !landing &&
+      !cfg_pipe[ACC_CFG].freeze;
 
   assign acc_taps = cfg_pipe[ACC_CFG].num_taps;
 
@@ -318,6 +323,18 @@ module dl_grad
     return total[ACC_W-1:0];
   endfunction
 
+  function automatic logic signed [ACC_W-1:0] kick_step(input logic signed [ACC_W-1:0] value,
+                                                        input logic signed [ACC_W-1:0] other,
+                                                        input logic subtract);
+    logic signed [ACC_W:0] part;
+    logic signed [ACC_W:0] total;
+    part  = (ACC_W + 1)'(other >>> 2);
+    total = subtract ? (ACC_W + 1)'(value) - part : (ACC_W + 1)'(value) + part;
+    if (total > (ACC_W + 1)'(ACC_MAX)) return ACC_MAX;
+    if (total < (ACC_W + 1)'(ACC_MIN)) return ACC_MIN;
+    return total[ACC_W-1:0];
+  endfunction
+
   always_comb begin
     acc_spike = '0;
     acc_spike[0][0][CENTRE].re = ACC_W'(256) <<< TAP_LSB;
@@ -328,6 +345,15 @@ module dl_grad
         for (int m = 0; m < MAX_TAPS; m++) begin
           acc_load[i][j][m].re = {tap.load_taps[i][j][m].re, TAP_LSB'(0)};
           acc_load[i][j][m].im = {tap.load_taps[i][j][m].im, TAP_LSB'(0)};
+
+          // Row mix, [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1] from the left
+          if (ctl.eq_kick == KICK_CPLX) begin
+            acc_kick[i][j][m].re = kick_step(acc[i][j][m].re, acc[1-i][j][m].im, 1'b1);
+            acc_kick[i][j][m].im = kick_step(acc[i][j][m].im, acc[1-i][j][m].re, 1'b0);
+          end else begin
+            acc_kick[i][j][m].re = kick_step(acc[i][j][m].re, acc[1-i][j][m].re, i == 0);
+            acc_kick[i][j][m].im = kick_step(acc[i][j][m].im, acc[1-i][j][m].im, i == 0);
+          end
 
           if (i == 0) acc_mirror[i][j][m] = acc[i][j][m];
           else begin
@@ -364,6 +390,7 @@ module dl_grad
   always_comb begin
     if (load_hit) acc_next = acc_load;
     else if (ctl.eq_init) acc_next = acc_spike;
+    else if (kick) acc_next = acc_kick;
     else if (landing) acc_next = acc_shifted;
     else if (rebuild) acc_next = acc_mirror;
     else if (applied && ydiscard) acc_next = {acc[1], acc_update[0]};
@@ -375,7 +402,7 @@ module dl_grad
   logic acc_en;
   logic acc_clk;
 
-  assign acc_en = in.step && (load_hit || ctl.eq_init || landing || rebuild || applied);
+  assign acc_en = in.step && (load_hit || ctl.eq_init || kick || landing || rebuild || applied);
 
   dl_clkgate u_acc_gate (
       .clk    (clk),
