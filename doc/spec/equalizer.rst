@@ -583,10 +583,11 @@ the real rails of h_xx[c] and h_yy[c] and a = 0 elsewhere. A tap load sets a
 The centre spike is a stationary point of the CMA cost whenever the Jones
 matrix splits each input evenly between the two transmitted polarizations,
 whatever the phase of the mix, and only noise then moves the taps. dl_mon
-therefore issues two kicks in ACQ_CMA (Monitor, Controls), each of which
-mixes the two output rows of the accumulators. With a_0 and a_1 the
-accumulators of outputs X and Y (both inputs, every tap) and t(v) = v >>> 2
-per rail, the kicks are::
+therefore requests two kicks in ACQ_CMA (Monitor, Controls), each of which
+mixes the two output rows of the accumulators when a test of the bank shows
+that the equalizer has not left its start. With a_0 and a_1 the accumulators
+of outputs X and Y (both inputs, every tap) and t(v) = v >>> 2 per rail, the
+kicks are::
 
    KICK_REAL   re(a'_0) = sat24(re(a_0) - t(re(a_1)))
                im(a'_0) = sat24(im(a_0) - t(im(a_1)))
@@ -599,13 +600,27 @@ per rail, the kicks are::
 
 that is, the bank is multiplied from the left by [1, -1/4; 1/4, 1] or by
 [1, j/4; j/4, 1]. Each kick moves the polarization that a row selects by
-about 0.24 rad. A state for which the spike is stationary stays stationary
-after the real kick only if it also splits the kicked rows evenly, and no
-state splits the rows evenly after both kicks. Over all such states, the
-larger of the two row imbalances ``||g_0|² - |g_1|²| / (|g_0|² + |g_1|²)``
-of the global response g after the real and after the complex kick is at
-least 0.22. A bank that is already converging is turned by less than
-0.25 rad and converges again in the rest of the dwell.
+about 0.24 rad.
+
+The test reads the centre taps of the bank on ``coef.taps`` in step q - 3
+for a request in step q. With h the 10-bit taps::
+
+   X = |h_01[c]|² + |h_10[c]|²                  (cross energy, exact)
+   Y = |h_00[c]|² + |h_11[c]|²                  (direct energy, exact)
+   still_start  = 256·X < Y
+   still_kicked = 32·X >= Y and 8·X <= Y
+
+A KICK_REAL request is carried out when ``still_start`` holds. A KICK_CPLX
+request is carried out when ``still_kicked`` holds and a KICK_REAL kick has
+been carried out since the last ``ctl.eq_init`` or reset. A request that is
+not carried out has no effect. A bank that has converged from the spike
+towards a mix of more than about 0.06 rad has left ``still_start``, so it is
+not kicked. The bank after a real kick of a stationary spike has
+X/Y = 1/16, inside ``still_kicked``, and a bank that has converged back
+towards the spike after the kick has X/Y below 1/32. No polarization state
+leaves a bank stationary through both kicks, because the stationary states
+of the spike, of the real kick and of both kicks have no common point. The
+test uses squares of 10-bit taps and shifts only.
 
 6.4 Schedule and update delay
 -----------------------------
@@ -619,8 +634,8 @@ The next value in step q is chosen in the following order of priority:
    next cycle, and ``coef.load`` is 1 in step q + 1 with ``coef.tag`` =
    q + 1.
 2. ``ctl.eq_init`` = 1 in step q: centre spike.
-3. ``ctl.eq_kick`` is not KICK_NONE in step q: the kick of section 6.3.
-   The update of this step is dropped.
+3. A kick requested by ``ctl.eq_kick`` in step q and carried out by the
+   test of section 6.3: the kick. The update of this step is dropped.
 4. Block q on ``in`` is a landing block: the accumulators shift by two
    positions as in section 4.3. The update of this step is dropped.
 5. A singularity rebuild is due in step q and ``eq_freeze`` of the update
@@ -763,7 +778,7 @@ following:
 
 * a tap load with target R,
 * ``ctl.eq_init``,
-* a kick (``ctl.eq_kick`` not KICK_NONE),
+* a kick that is carried out (section 6.3),
 * a landing block (block R - 1 is the target of a centroid shift),
 * ``eq_freeze`` = 1 for the update of the step.
 

@@ -328,19 +328,22 @@ through ``err_force``.
 ``ctl.eq_init`` is high for exactly the first step in ACQ_CMA, from the edge
 that enters the state to the edge that ends the next step.
 
-``ctl.eq_kick`` (``kick_e``) turns the equalizer off a centre spike that the
-polarization state makes stationary (Equalizer, section 6.3). With ``n`` the
-step count of the state and ``d = dwell[ACQ_CMA]`` of the step, it is
-registered with the other controls as follows and is KICK_NONE (0)
-otherwise:
+``ctl.eq_kick`` (``kick_e``) requests a kick of the equalizer, which turns
+it off a centre spike that the polarization state makes stationary
+(Equalizer, section 6.3). With ``n`` the step count of the state and
+``d = dwell[ACQ_CMA]`` of the step, it is registered with the other controls
+as follows and is KICK_NONE (0) otherwise:
 
-* KICK_REAL (1) after a step in ACQ_CMA with ``n = floor(d/8)``,
-* KICK_CPLX (2) after a step in ACQ_CMA with ``n = floor(d/4)``,
+* KICK_REAL (1) after a step in ACQ_CMA with ``n = floor(d/4)``,
+* KICK_CPLX (2) after a step in ACQ_CMA with ``n = floor(d/2)``,
 
 in both cases only when the machine stays in ACQ_CMA in that step and the
-value of ``floor`` is not zero. A kick is therefore high for exactly one
-step. With the dwell of the start-up settings the kicks follow steps 128
-and 256 of ACQ_CMA, and the equalizer has 768 steps after the second.
+value of ``floor`` is not zero. A request is therefore high for exactly one
+step. With the dwell of the start-up settings the requests follow steps 256
+and 512 of ACQ_CMA. Most polarization states have converged from the spike
+by step 256 and are left alone. A stationary spike is kicked there and
+again at step 512 if it has not left the kicked start, and then converges
+in the rest of the dwell and in the following states.
 
 ``agc_run`` and ``ted_run`` belong to the sample domain and change at a named
 block. When a transition changes either of them, ``ctl.smp_target`` takes
@@ -510,8 +513,8 @@ listed keep their reset values.
      - 0
 
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
-timeout is needed. The kicks fall inside this dwell and add no step to the
-budget below. Every other state of the sequence has a timeout, so an
+timeout is needed. The kick requests fall inside this dwell and add no step
+to the budget below. Every other state of the sequence has a timeout, so an
 offset or a sample clock outside the range of a loop ends in a restart through
 ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
 of superframe lock in ACQ_TRACK in the same way. The restart stops the timing
