@@ -297,7 +297,64 @@ module dl_grad
       upd_seq, ydiscard_target
   );
 
-  assign kick = (ctl.eq_kick != KICK_NONE);
+  // Kick test on the centre taps, three steps behind the bank
+  localparam int SQUARE_W = 2 * TAP_W - 1;
+  localparam int ENERGY_W = SQUARE_W + 2;
+
+  logic  [         1:0][1:0][1:0][SQUARE_W-1:0] centre_square;
+  logic  [ENERGY_W-1:0]                         cross_energy;
+  logic  [ENERGY_W-1:0]                         direct_energy;
+  logic                                         still_start;
+  logic                                         still_kicked;
+  logic                                         kicked;
+  logic                                         kick_real;
+  logic                                         kick_cplx;
+  taps_t                                        bank;
+
+  function automatic logic [SQUARE_W-1:0] square(input logic signed [TAP_W-1:0] value);
+    logic signed [SQUARE_W:0] wide;
+    logic signed [SQUARE_W:0] product;
+    wide    = (SQUARE_W + 1)'(value);
+    product = wide * wide;
+    return SQUARE_W'(product);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      centre_square <= '0;
+      cross_energy  <= '0;
+      direct_energy <= '0;
+      still_start   <= 1'b0;
+      still_kicked  <= 1'b0;
+    end else if (in.step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          centre_square[i][j][0] <= square(bank[i][j][CENTRE].re);
+          centre_square[i][j][1] <= square(bank[i][j][CENTRE].im);
+        end
+      end
+
+      cross_energy <= ENERGY_W'(centre_square[0][1][0]) + ENERGY_W'(centre_square[0][1][1]) +
+          ENERGY_W'(centre_square[1][0][0]) + ENERGY_W'(centre_square[1][0][1]);
+      direct_energy <= ENERGY_W'(centre_square[0][0][0]) + ENERGY_W'(centre_square[0][0][1]) +
+          ENERGY_W'(centre_square[1][1][0]) + ENERGY_W'(centre_square[1][1][1]);
+
+      still_start <= {cross_energy, 8'd0} < (ENERGY_W + 8)'(direct_energy);
+      still_kicked <= ({cross_energy, 5'd0} >= (ENERGY_W + 5)'(direct_energy)) &&
+          ({cross_energy, 3'd0} <= (ENERGY_W + 3)'(direct_energy));
+    end
+  end
+
+  assign kick_real = (ctl.eq_kick == KICK_REAL) && still_start;
+  assign kick_cplx = (ctl.eq_kick == KICK_CPLX) && still_kicked && kicked;
+  assign kick = kick_real || kick_cplx;
+
+  // A real kick that took effect arms the complex one until the next spike
+  always_ff @(posedge clk) begin
+    if (!rst_n) kicked <= 1'b0;
+    else if (in.step && ctl.eq_init) kicked <= 1'b0;
+    else if (in.step && kick_real && !load_hit) kicked <= 1'b1;
+  end
 
   // A rebuild gives way to every action above it and is cancelled by freeze
   assign rebuild = sing_due && !load_hit && !ctl.eq_init && !kick && !landing &&
@@ -347,7 +404,7 @@ module dl_grad
           acc_load[i][j][m].im = {tap.load_taps[i][j][m].im, TAP_LSB'(0)};
 
           // Row mix, [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1] from the left
-          if (ctl.eq_kick == KICK_CPLX) begin
+          if (kick_cplx) begin
             acc_kick[i][j][m].re = kick_step(acc[i][j][m].re, acc[1-i][j][m].im, 1'b1);
             acc_kick[i][j][m].im = kick_step(acc[i][j][m].im, acc[1-i][j][m].re, 1'b0);
           end else begin
@@ -459,13 +516,12 @@ module dl_grad
     return top[TAP_W-1:0];
   endfunction
 
-  taps_t                 bank;
-  logic                  cent_en;
-  logic  [         15:0] cent_thresh;
-  logic  [          7:0] cent_persist;
-  logic  [TAP_IDX_W-1:0] cent_taps;
-  logic                  sing_en;
-  logic  [          7:0] sing_thresh;
+  logic                 cent_en;
+  logic [         15:0] cent_thresh;
+  logic [          7:0] cent_persist;
+  logic [TAP_IDX_W-1:0] cent_taps;
+  logic                 sing_en;
+  logic [          7:0] sing_thresh;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin

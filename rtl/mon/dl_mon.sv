@@ -383,14 +383,14 @@ module dl_mon
   assign frame_next    = (state_next == ACQ_FRAME) || (state_next == ACQ_FOE_DA) ||
       (state_next == ACQ_TRACK);
 
-  // Row-mixing kicks at an eighth and a quarter of the CMA dwell
+  // Kick requests at a quarter and a half of the CMA dwell
   assign cma_stay = (state == ACQ_CMA) && (state_next == ACQ_CMA) && !restart;
 
   always_comb begin
     kick_next = KICK_NONE;
-    if (cma_stay && (dwell[DWELL_W-1:3] != '0) && (blocks_now == DWELL_W'(dwell[DWELL_W-1:3])))
-      kick_next = KICK_REAL;
     if (cma_stay && (dwell[DWELL_W-1:2] != '0) && (blocks_now == DWELL_W'(dwell[DWELL_W-1:2])))
+      kick_next = KICK_REAL;
+    if (cma_stay && (dwell[DWELL_W-1:1] != '0) && (blocks_now == DWELL_W'(dwell[DWELL_W-1:1])))
       kick_next = KICK_CPLX;
   end
 
