@@ -499,32 +499,76 @@ module tb_grad_sing;
   endtask
 
 
-  // A kick of a loaded bank, with taps at both rails for the saturation
-  task automatic kick_case(input kick_e kind, input int span);
-    taps_t     bank;
-    acc_bank_t held;
-    int        load_at;
-    string     name;
-    name = $sformatf("kick %s of span %0d", kind.name(), span);
-    start(guard_cfg(MAX_TAPS, 0, 0, 0));
+  // Bank near the spike: direct centre taps at the rails, small cross centre
+  // taps, and the other taps anywhere, so a real kick saturates
+  function automatic taps_t still_bank(input int spread);
+    taps_t bank;
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
-        for (int m = 0; m < MAX_TAPS; m++) bank[i][j][m] = random_tap(span);
+        for (int m = 0; m < MAX_TAPS; m++) bank[i][j][m] = random_tap(511);
+        bank[i][j][CENTRE] = random_tap(spread);
       end
     end
-    bank[0][0][CENTRE] = '{re: 10'sd511, im: -10'sd512};
-    bank[1][0][CENTRE] = '{re: 10'sd511, im: -10'sd512};
-    load_at = UPD_DELAY + 8;
-    request_load(bank, load_at);
-    run_to(load_at + 2);
-    tap_link.load_req = 1'b0;
+    bank[0][0][CENTRE] = '{re: 10'sd511, im: 10'sd0};
+    bank[1][1][CENTRE] = '{re: -10'sd512, im: 10'sd3};
+    bank[1][0][CENTRE].re = -10'sd8;
+    return bank;
+  endfunction
+
+  // Requests a kick after the test has seen the bank, and checks whether it
+  // was carried out
+  task automatic request_kick(input kick_e kind, input bit expected, input string name);
+    acc_bank_t held;
+    run_to(step_index + 4);
     held = u_grad.acc;
     ctl_link.eq_kick = kind;
     one_step();
     ctl_link.eq_kick = KICK_NONE;
-    check({name, ": accumulators"}, u_grad.acc == kicked(held, kind));
-    one_step();
-    check({name, ": bank"}, coef_link.taps == bank_of(kicked(held, kind)));
+    if (expected) begin
+      check({name, ": accumulators kicked"}, u_grad.acc == kicked(held, kind));
+      one_step();
+      check({name, ": bank"}, coef_link.taps == bank_of(kicked(held, kind)));
+    end else begin
+      check({name, ": accumulators held"}, u_grad.acc == held);
+    end
+  endtask
+
+  // 0: real then complex, 1: real on a converged mix, 2: complex without a
+  // real kick, 3: real, spike, then complex
+  task automatic kick_case(input int kind);
+    taps_t bank;
+    int    load_at;
+    string name;
+    name = $sformatf("kick case %0d", kind);
+    start(guard_cfg(MAX_TAPS, 0, 0, 0));
+    bank = still_bank(kind == 1 ? 0 : 6);
+    if (kind == 1) begin
+      bank[0][1][CENTRE] = '{re: 10'sd40, im: -10'sd10};
+      bank[1][0][CENTRE] = '{re: -10'sd35, im: 10'sd5};
+    end
+    if (kind == 2) bank = bank_of(kicked(bank_acc(bank), KICK_REAL));
+    load_at = UPD_DELAY + 8;
+    request_load(bank, load_at);
+    run_to(load_at + 1);
+    tap_link.load_req = 1'b0;
+    case (kind)
+      0: begin
+        request_kick(KICK_REAL, 1'b1, {name, " real"});
+        request_kick(KICK_CPLX, 1'b1, {name, " complex"});
+      end
+      1: request_kick(KICK_REAL, 1'b0, {name, " real on a mix"});
+      2: request_kick(KICK_CPLX, 1'b0, {name, " complex alone"});
+      default: begin
+        request_kick(KICK_REAL, 1'b1, {name, " real"});
+        ctl_link.eq_init = 1'b1;
+        one_step();
+        ctl_link.eq_init = 1'b0;
+        request_load(bank_of(kicked(bank_acc(bank), KICK_REAL)), step_index + 2);
+        run_to(step_index + 3);
+        tap_link.load_req = 1'b0;
+        request_kick(KICK_CPLX, 1'b0, {name, " complex after the spike"});
+      end
+    endcase
     check({name, ": no event"}, events == 0);
   endtask
 
@@ -536,8 +580,16 @@ module tb_grad_sing;
     int    rebuild_at;
     string name;
     start(guard_cfg(MAX_TAPS, 16, kind == 2, 0));
-    bank       = singular_bank(MAX_TAPS, CENTRE, 0);
-    other      = singular_bank(MAX_TAPS, CENTRE - 2, 0);
+    bank  = singular_bank(MAX_TAPS, CENTRE, 0);
+    other = singular_bank(MAX_TAPS, CENTRE - 2, 0);
+    // Singular at zero frequency, but the centre taps pass the kick test
+    if (kind == 3) begin
+      bank = '0;
+      bank[0][0][CENTRE].re = 10'sd300;
+      bank[1][1][CENTRE].re = 10'sd300;
+      bank[0][1][CENTRE+2].re = 10'sd300;
+      bank[1][0][CENTRE+2].re = 10'sd300;
+    end
     other[1]   = rebuilt(other, MAX_TAPS, main_tap(other, MAX_TAPS)) [1];
     load_at    = UPD_DELAY + 8;
     rebuild_at = load_at + PERSIST - 1 + LEAD;
@@ -546,7 +598,7 @@ module tb_grad_sing;
     if (kind == 0) request_load(other, rebuild_at);
     run_to(rebuild_at - 1);
     if (kind == 1) ctl_link.eq_init = 1'b1;
-    if (kind == 3) ctl_link.eq_kick = KICK_CPLX;
+    if (kind == 3) ctl_link.eq_kick = KICK_REAL;
     one_step();
     ctl_link.eq_init = 1'b0;
     ctl_link.eq_kick = KICK_NONE;
@@ -563,7 +615,7 @@ module tb_grad_sing;
       end
       3: begin
         name = "meeting a kick";
-        check({name, ": kick wins"}, coef_link.taps == bank_of(kicked(bank_acc(bank), KICK_CPLX)));
+        check({name, ": kick wins"}, coef_link.taps == bank_of(kicked(bank_acc(bank), KICK_REAL)));
       end
       default: begin
         name = "meeting a freeze";
@@ -681,11 +733,8 @@ module tb_grad_sing;
     // Meetings
     for (int kind = 0; kind < 4; kind++) meeting_case(kind);
 
-    // Kicks of the accumulators against the formula
-    for (int k = 0; k < 4; k++) begin
-      kick_case(KICK_REAL, (k < 2) ? 200 : 511);
-      kick_case(KICK_CPLX, (k < 2) ? 200 : 511);
-    end
+    // Kicks of the accumulators against the formula and the test
+    for (int k = 0; k < 8; k++) kick_case(k % 4);
     landing_case(0);
     landing_case(1);
     discard_case();

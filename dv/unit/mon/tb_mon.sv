@@ -54,11 +54,11 @@ module tb_mon;
     return ERR_CMA;
   endfunction
 
-  // Kick after a step in ACQ_CMA that stays there, at n = dwell/8 and dwell/4
+  // Kick request after a step in ACQ_CMA that stays there, at n = dwell/4 and dwell/2
   function automatic kick_e expected_kick(acq_e state, bit stays, int n, int dwell);
     if (state != ACQ_CMA || !stays) return KICK_NONE;
-    if (dwell / 4 != 0 && n == dwell / 4) return KICK_CPLX;
-    if (dwell / 8 != 0 && n == dwell / 8) return KICK_REAL;
+    if (dwell / 2 != 0 && n == dwell / 2) return KICK_CPLX;
+    if (dwell / 4 != 0 && n == dwell / 4) return KICK_REAL;
     return KICK_NONE;
   endfunction
 
@@ -313,7 +313,7 @@ module tb_mon;
   // Kicks against a timeout of ACQ_CMA
   // ===========================================================================
   // A step that restarts is no step that stays in ACQ_CMA, so a timeout at
-  // n = dwell/8 gives no kick and one at n = dwell/4 only the real kick.
+  // n = dwell/4 gives no kick and one at n = dwell/2 only the real kick.
   task automatic run_kick_timeout(int dwell, int timeout, int real_kicks, int cplx_kicks,
                                   string name);
     int seen[4];
@@ -579,9 +579,9 @@ module tb_mon;
     run_lapse(1, 1, 3, "lapse_16qam_one_step");
     run_lapse(2, 40, 20, "lapse_64qam");
 
-    // Kicks and a timeout of ACQ_CMA, 12 and 20 steps from one entry to the next
-    run_kick_timeout(64, 8, 0, 0, "kick_timeout_first");
-    run_kick_timeout(64, 16, STEPS / 20, 0, "kick_timeout_second");
+    // Kick requests and a timeout of ACQ_CMA, 20 and 36 steps from one entry to the next
+    run_kick_timeout(64, 16, 0, 0, "kick_timeout_first");
+    run_kick_timeout(64, 32, (STEPS + 15) / 36, 0, "kick_timeout_second");
 
     // Lock tests: converging error and pilot phase, then a timeout of each
     run_lock(1, 2, 20, 1000, 60, 40, 0, "lock_16qam");
