@@ -612,8 +612,9 @@ for a request in step q. With h the 10-bit taps::
 
 A KICK_REAL request is carried out when ``still_start`` holds. A KICK_CPLX
 request is carried out when ``still_kicked`` holds and a KICK_REAL kick has
-been carried out since the last ``ctl.eq_init`` or reset. A request that is
-not carried out has no effect. A bank that has converged from the spike
+been carried out since the last ``ctl.eq_init`` or reset. A kick that gives
+way to a tap load in its step is not carried out, and a request that is not
+carried out has no effect. A bank that has converged from the spike
 towards a mix of more than about 0.06 rad has left ``still_start``, so it is
 not kicked. The bank after a real kick of a stationary spike has
 X/Y = 1/16, inside ``still_kicked``, and a bank that has converged back
