@@ -61,14 +61,14 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "grad":
         original = dp.grad.step
 
-        def step(seq, data, block, err_in, eq_init, tap, cfg_of_seq):
+        def step(seq, data, block, err_in, eq_init, tap, cfg_of_seq, eq_kick=0):
             if err_in is None:
                 words = (0, 0, 0)
             else:
                 words = (err_in[0], int(err_in[1]), pack_complex(err_in[2], 8))
             lines.append(f"S {pack_sb(block):x} {pack_complex(data, 10):x} {words[0]:x} {words[1]:x} "
-                         f"{words[2]:x} {int(eq_init):x}")
-            out = original(seq, data, block, err_in, eq_init, tap, cfg_of_seq)
+                         f"{words[2]:x} {int(eq_init):x} {int(eq_kick):x}")
+            out = original(seq, data, block, err_in, eq_init, tap, cfg_of_seq, eq_kick)
             expect.append(None if out is None else (out[0], pack_complex(out[1], 10)))
             return out
         dp.grad.step = step
