@@ -39,7 +39,11 @@ process of ``tb_top``. The following table lists them.
        principal axes at 30 degrees, rotation about S3, laser phase noise
        (Wiener) and frequency offset, all at two samples per symbol. A
        phase-noise burst and a forced quarter turn can be placed at chosen
-       channel samples.
+       channel samples. The Jones matrix of the rotation is
+       [c, -s·e\ :sup:`-jp`; s·e\ :sup:`jp`, c] with c and s the cosine and
+       sine of the angle (``+pol_angle``, 0.3 rad unless given) and p the
+       phase (``+pol_phase``, 0 unless given), so an angle of π/4 with a
+       phase of π/2 gives the even mix [1, j; j, 1]/√2.
    * - Front end
      - Sampling clock offset in ppm by 24-tap windowed-sinc interpolation,
        X/Y skew, receiver IQ gain and phase imbalance, DC offset, AWGN at a
@@ -398,7 +402,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        sink accepts, with 0.0543 of the symbol rate at 2.5 samples per
        symbol and the start-up settings, against 131,072 symbols. With
        ``+irq`` the lock interrupt and the counters are checked against the
-       state path seen.
+       state path seen. ``+lock_limit`` bounds the wait for frame lock and
+       for the first beat (200,000 cycles unless given).
      - acquisition paths
      - DR-15
    * - acq_timeout

@@ -27,6 +27,7 @@ class dl_fiber;
   real    dgd_angle;
   real    rotation_rad_s;
   real    rotation_start;
+  real    rotation_phase;
   real    linewidth_hz;
   real    freq_offset;
   real    ebn0_db;
@@ -76,6 +77,7 @@ class dl_fiber;
     dgd_angle          = PI / 6.0;
     rotation_rad_s     = 0.0;
     rotation_start     = 0.3;
+    rotation_phase     = 0.0;
     linewidth_hz       = 0.0;
     freq_offset        = 0.0;
     ebn0_db            = 30.0;
@@ -172,6 +174,8 @@ class dl_fiber;
     real angle;
     real cs;
     real sn;
+    real mix_re;
+    real mix_im;
     tx.next_sample(sample);
 
     // Residual dispersion
@@ -204,13 +208,21 @@ class dl_fiber;
     sample[0] = '{cs * tmp[0].re - sn * tmp[1].re, cs * tmp[0].im - sn * tmp[1].im};
     sample[1] = '{sn * tmp[0].re + cs * tmp[1].re, sn * tmp[0].im + cs * tmp[1].im};
 
-    // Rotation about S3, accumulated so that the speed may change in a run
+    // Rotation about S3, accumulated so that the speed may change in a run.
+    // A rotation_phase p gives the Jones matrix [c, -s*e^-jp; s*e^jp, c],
+    // so p = pi/2 at an angle of pi/4 is the even mix [1, j; j, 1]/sqrt(2).
+    // At p = 0 the products with the zero sine are exact, and the runs
+    // without the phase keep their samples.
     angle     = rotation_angle;
     rotation_angle += rotation_rad_s / (2.0 * symbol_rate);
     cs     = $cos(angle);
     sn     = $sin(angle);
-    tmp[0] = '{cs * sample[0].re - sn * sample[1].re, cs * sample[0].im - sn * sample[1].im};
-    tmp[1] = '{sn * sample[0].re + cs * sample[1].re, sn * sample[0].im + cs * sample[1].im};
+    mix_re = sn * $cos(rotation_phase);
+    mix_im = sn * $sin(rotation_phase);
+    tmp[0] = '{cs * sample[0].re - (mix_re * sample[1].re + mix_im * sample[1].im),
+               cs * sample[0].im - (mix_re * sample[1].im - mix_im * sample[1].re)};
+    tmp[1] = '{(mix_re * sample[0].re - mix_im * sample[0].im) + cs * sample[1].re,
+               (mix_re * sample[0].im + mix_im * sample[0].re) + cs * sample[1].im};
 
     // Laser phase noise and frequency offset
     cs     = $cos(laser_phase);

@@ -397,11 +397,13 @@ task automatic test_acq();
   longint        start;
   longint        value;
   longint        target;
+  longint        limit;
   logic   [31:0] word;
   int            path    [$];
   int            restarts;
   with_irq = $test$plusargs("irq");
   if (!$value$plusargs("target=%d", target)) target = 1 << 17;
+  if (!$value$plusargs("lock_limit=%d", limit)) limit = 200000;
   want_model = 1;
   rate_setup();
   fiber.freq_offset = freq_offset;
@@ -419,7 +421,7 @@ task automatic test_acq();
   // Frame lock, polled every 16 cycles with the state path
   start  = cycle;
   locked = 0;
-  while (!locked && cycle - start < 200000) begin
+  while (!locked && cycle - start < limit) begin
     rd("STATUS", word);
     locked = get(word, "STATUS_FRAME_LOCK") == 1;
     if (path.size() == 0 || path[$] != int'(get(word, "STATUS_ACQ_STATE")))
@@ -429,13 +431,15 @@ task automatic test_acq();
   lock_cycle   = cycle;
   lock_symbols = fiber.adc_time(front.block_count * LANES) / 2.0;
   check(locked, "superframe lock");
-  while (acq_beat_cycle < 0 && cycle - start < 200000) begin
+  while (acq_beat_cycle < 0 && cycle - start < limit) begin
     rd_field("STATUS", "STATUS_ACQ_STATE", value);
     if (path[$] != int'(value)) path.push_back(int'(value));
     wait_cycles(16);
   end
   restarts = 0;
   foreach (path[i]) if (i > 0 && path[i] == 0) restarts++;
+  $display("INFO acq: Jones rotation %0.4f rad, phase %0.4f rad", fiber.rotation_start,
+           fiber.rotation_phase);
   $display("INFO acq: acquisition states %s, %0d restarts seen", path_text(path), restarts);
   check(acq_beat_cycle >= 0, "a beat accepted by the FEC sink");
   $display("INFO acq: %0d bits per symbol at %0.3f sps and %0.4f of the symbol rate: frame lock by %0.0f symbols (cycle %0d), first beat at %0.0f symbols (cycle %0d), target %0d",
