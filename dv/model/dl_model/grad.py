@@ -89,6 +89,15 @@ def kick_rows(acc, kick):
     return sat(out, 24)
 
 
+def kick_test(bank, centre):
+    """Centre-tap energies of a bank: (still at the spike, still at the kicked spike)."""
+    h = bank[:, :, centre, :].astype(np.int64)
+    power = (h * h).sum(axis=2)
+    cross = int(power[0, 1] + power[1, 0])
+    direct = int(power[0, 0] + power[1, 1])
+    return 256 * cross < direct, 32 * cross >= direct and 8 * cross <= direct
+
+
 def sing_mirror(bank, reference, num_taps, max_taps):
     """Y rows rebuilt from the X row: h_yy[m] = h_xx*[k], h_yx[m] = -h_xy*[k]."""
     low, high = tap_window(clamp_taps(num_taps, max_taps), max_taps)
@@ -138,6 +147,9 @@ class Grad:
         self.sing_reference = None
         self.sing_event = False
         self.sing_events = 0
+        self.tested_banks = deque(maxlen=4)
+        self.kicked_real = False
+        self.kick_done = KICK_NONE
 
     # -------------------------------------------------------------------------
     # Gradient of one error block
@@ -213,6 +225,13 @@ class Grad:
                 if not cfg_n.eq_freeze:
                     self.updates[(n + self.delay - 1) % SEQ_MOD] = (n, self.gradient(stored[1], e, cfg_n))
 
+        # Kick test on the bank presented three steps back, which is the
+        # bank of the accumulators after the step before that
+        kick = self._kick_passed(eq_kick)
+        self.kick_done = KICK_NONE
+        if eq_init:
+            self.kicked_real = False
+
         # Next accumulator value, in the priority order of the schedule
         self.load_done = False
         self.sing_event = False
@@ -229,8 +248,10 @@ class Grad:
             centre = self.build.max_taps // 2
             self.acc[0, 0, centre, 0] = 1 << 22
             self.acc[1, 1, centre, 0] = 1 << 22
-        elif eq_kick != KICK_NONE:
-            self.acc = kick_rows(self.acc, eq_kick)
+        elif kick != KICK_NONE:
+            self.acc = kick_rows(self.acc, kick)
+            self.kicked_real |= kick == KICK_REAL
+            self.kick_done = kick
         elif landing:
             self.acc = shift_bank(self.acc, sb.shift)
         elif rebuild and not self._cfg_of_block((q + 1 - self.delay) % SEQ_MOD).eq_freeze:
@@ -242,6 +263,8 @@ class Grad:
                 self.acc[1] = held
             else:
                 self.apply(pending[1])
+
+        self.tested_banks.append(self.bank())
 
         # coef.load is 1 from step D + 1, counting the first step as 0, and
         # in the step after a tap load. The guards see only the banks from
@@ -264,6 +287,19 @@ class Grad:
         tag = (q - SING_DELAY) % SEQ_MOD
         self._singularity(q, tag, self.sing_banks.pop(tag, None))
         return self.coef
+
+    # -------------------------------------------------------------------------
+    # Kick test
+    # -------------------------------------------------------------------------
+    def _kick_passed(self, eq_kick):
+        if eq_kick == KICK_NONE or len(self.tested_banks) < 4:
+            return KICK_NONE
+        still_start, still_kicked = kick_test(self.tested_banks[0], self.build.max_taps // 2)
+        if eq_kick == KICK_REAL and still_start:
+            return KICK_REAL
+        if eq_kick == KICK_CPLX and still_kicked and self.kicked_real:
+            return KICK_CPLX
+        return KICK_NONE
 
     # -------------------------------------------------------------------------
     # Singularity guard

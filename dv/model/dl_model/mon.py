@@ -183,10 +183,10 @@ class Mon:
         return ctl
 
     def _kick(self, dwell):
-        """Kick after the steps dwell/8 and dwell/4 of ACQ_CMA."""
-        if dwell // 8 and self.count == dwell // 8:
-            return KICK_REAL
+        """Kick request after the steps dwell/4 and dwell/2 of ACQ_CMA."""
         if dwell // 4 and self.count == dwell // 4:
+            return KICK_REAL
+        if dwell // 2 and self.count == dwell // 2:
             return KICK_CPLX
         return KICK_NONE
 
