@@ -156,7 +156,7 @@ def hook(top, unit, lines, expect, cycle_state):
             out = original(frm, settled, lock, cfg, err, foe_loaded, foe_perr)
             ctl = dp.ctl
             expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv,
-                           ctl.err_mode))
+                           ctl.err_mode, ctl.eq_kick))
             return out
         dp.mon.step = step
 
