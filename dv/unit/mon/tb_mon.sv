@@ -264,8 +264,9 @@ module tb_mon;
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
-              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
+              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track,
+              ctl_if.eq_kick);
 
       // Reference transition at the end of the step
       in_state++;
