@@ -1064,7 +1064,9 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match.
    * - reset_rst_mu13
      - reduced
-     - Passed at step shift 13, 8 checks.
+     - Failed. A superframe of 180 pairs at cycle 4,556 matches no
+       transmitted one, after both kicks of ACQ_CMA were carried out at the
+       default polarization state. The other 7 checks passed.
    * - reset_dp_mu13
      - reduced
      - Passed at step shift 13, model match.
@@ -1974,6 +1976,65 @@ while 64QAM at both signs on seeds 2 and 3 and QPSK at +0.0543 on seed 2
 and at -0.0543 on seed 3 met it (KI-100).
 The rows with ``irq`` also check the lock interrupt, CNT_LOCK, CNT_ACQ and
 CNT_HDR against the state path, and pass those checks.
+
+The acquisition rows at an even polarization mix run the acq test on the
+reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
+and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
+settings and 2.5 samples per symbol. Their results are given in the
+following table. Each row took 6 to 25 s, and every beat of every row equals
+the bit-true model.
+
+.. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
+   :header-rows: 1
+   :widths: 26 10 10 14 10 14 16
+
+   * - Row
+     - Jones matrix
+     - Offset
+     - First beat (symbols)
+     - Restarts
+     - BER (bound)
+     - Result
+   * - ``top_acq_pol45_16qam``
+     - rotation π/4
+     - +0.0543
+     - 12,582
+     - 0
+     - 2.69e-3 (4.39e-3)
+     - Passed
+   * - ``top_acq_pol45_64qam``
+     - rotation π/4
+     - -0.0543
+     - 12,326
+     - 0
+     - 4.05e-3 (3.92e-3)
+     - Failed, BER (KI-330)
+   * - ``top_acq_polj_16qam``
+     - [1, j; j, 1]/√2
+     - -0.0543
+     - 59,943
+     - 3
+     - 1.91e-3 (4.39e-3)
+     - Passed
+   * - ``top_acq_polj_64qam``
+     - [1, j; j, 1]/√2
+     - +0.0543
+     - 27,429
+     - 1
+     - 5.09e-3 (3.92e-3)
+     - Failed, BER (KI-330)
+
+The restarts of these rows end in the ACQ_FOE_DA timeout, after a superframe
+was found. With the kicks, the reduced rows of ``make test`` whose names hold
+acq, sing, eq, reset or mon ran again with the commands that run_tests.py
+forms, and each of them that compares with the bit-true model matches it.
+Two of them fail where they passed before the kicks. ``top_acq_irq_64qam``
+counts 71 errors of 17,280 (4.11e-3 against 3.92e-3), and
+``top_reset_rst_mu13`` fails the sink framing check. In both the real kick
+of ACQ_CMA step 256 is carried out at the default state, 0.3 rad, because the
+centre taps have not yet left the spike. The full-build rows at the
+polarization of π/4 (``top_acq_pol45_full_*`` of ``make targets``) were not
+run on this RTL.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
