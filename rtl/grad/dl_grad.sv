@@ -312,11 +312,9 @@ module dl_grad
   taps_t                                        bank;
 
   function automatic logic [SQUARE_W-1:0] square(input logic signed [TAP_W-1:0] value);
-    logic signed [SQUARE_W:0] wide;
-    logic signed [SQUARE_W:0] product;
-    wide    = (SQUARE_W + 1)'(value);
-    product = wide * wide;
-    return SQUARE_W'(product);
+    logic [TAP_W-1:0] magnitude;
+    magnitude = value[TAP_W-1] ? TAP_W'(-value) : TAP_W'(value);
+    return SQUARE_W'(magnitude) * SQUARE_W'(magnitude);
   endfunction
 
   always_ff @(posedge clk) begin
