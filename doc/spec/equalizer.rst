@@ -607,16 +607,16 @@ for a request in step q. With h the 10-bit taps::
 
    X = |h_01[c]|² + |h_10[c]|²                  (cross energy, exact)
    Y = |h_00[c]|² + |h_11[c]|²                  (direct energy, exact)
-   still_start  = 256·X < Y
+   still_start  = 4096·X < Y
    still_kicked = 32·X >= Y and 8·X <= Y
 
 A KICK_REAL request is carried out when ``still_start`` holds. A KICK_CPLX
 request is carried out when ``still_kicked`` holds and a KICK_REAL kick has
 been carried out since the last ``ctl.eq_init`` or reset. A kick that gives
 way to a tap load in its step is not carried out, and a request that is not
-carried out has no effect. A bank that has converged from the spike
-towards a mix of more than about 0.06 rad has left ``still_start``, so it is
-not kicked. The bank after a real kick of a stationary spike has
+carried out has no effect. A bank whose cross taps have moved by more than
+about 0.016 rad of the direct taps has left ``still_start``, so it is not
+kicked. The bank after a real kick of a stationary spike has
 X/Y = 1/16, inside ``still_kicked``, and a bank that has converged back
 towards the spike after the kick has X/Y below 1/32. No polarization state
 leaves a bank stationary through both kicks, because the stationary states

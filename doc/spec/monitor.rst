@@ -340,8 +340,9 @@ as follows and is KICK_NONE (0) otherwise:
 in both cases only when the machine stays in ACQ_CMA in that step and the
 value of ``floor`` is not zero. A request is therefore high for exactly one
 step. With the dwell of the start-up settings the requests follow steps 256
-and 512 of ACQ_CMA. Most polarization states have converged from the spike
-by step 256 and are left alone. A stationary spike is kicked there and
+and 512 of ACQ_CMA. The cross taps of a polarization state that does not
+make the spike stationary have left zero by step 256, so the state is left
+alone. A stationary spike is kicked there and
 again at step 512 if it has not left the kicked start, and then converges
 in the rest of the dwell and in the following states.
 

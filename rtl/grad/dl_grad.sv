@@ -337,7 +337,7 @@ module dl_grad
       direct_energy <= ENERGY_W'(centre_square[0][0][0]) + ENERGY_W'(centre_square[0][0][1]) +
           ENERGY_W'(centre_square[1][1][0]) + ENERGY_W'(centre_square[1][1][1]);
 
-      still_start <= {cross_energy, 8'd0} < (ENERGY_W + 8)'(direct_energy);
+      still_start <= {cross_energy, 12'd0} < (ENERGY_W + 12)'(direct_energy);
       still_kicked <= ({cross_energy, 5'd0} >= (ENERGY_W + 5)'(direct_energy)) &&
           ({cross_energy, 3'd0} <= (ENERGY_W + 3)'(direct_energy));
     end

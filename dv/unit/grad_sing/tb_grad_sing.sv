@@ -541,7 +541,7 @@ module tb_grad_sing;
     string name;
     name = $sformatf("kick case %0d", kind);
     start(guard_cfg(MAX_TAPS, 0, 0, 0));
-    bank = still_bank(kind == 1 ? 0 : 6);
+    bank = still_bank(kind == 1 ? 0 : 2);
     if (kind == 1) begin
       bank[0][1][CENTRE] = '{re: 10'sd40, im: -10'sd10};
       bank[1][0][CENTRE] = '{re: -10'sd35, im: 10'sd5};
