@@ -95,7 +95,7 @@ def kick_test(bank, centre):
     power = (h * h).sum(axis=2)
     cross = int(power[0, 1] + power[1, 0])
     direct = int(power[0, 0] + power[1, 1])
-    return 256 * cross < direct, 32 * cross >= direct and 8 * cross <= direct
+    return 4096 * cross < direct, 32 * cross >= direct and 8 * cross <= direct
 
 
 def sing_mirror(bank, reference, num_taps, max_taps):

@@ -96,7 +96,7 @@ def test_kick_test_matches_the_formula():
         h = as_complex(bank[:, :, CENTRE])
         cross = abs(h[0, 1]) ** 2 + abs(h[1, 0]) ** 2
         direct = abs(h[0, 0]) ** 2 + abs(h[1, 1]) ** 2
-        assert kick_test(bank, CENTRE) == (256 * cross < direct, 8 * cross <= direct <= 32 * cross)
+        assert kick_test(bank, CENTRE) == (4096 * cross < direct, 8 * cross <= direct <= 32 * cross)
 
 
 def as_complex(taps):
@@ -108,8 +108,8 @@ def test_kick_test_on_the_spike_and_the_kicked_spike():
     kicked = kick_rows(spike(), KICK_REAL)
     bank = (kicked + (1 << 13)) >> 14
     assert kick_test(bank, CENTRE) == (False, True)
-    assert kick_test(centre_bank((256, 0), (23, 0), (0, 0), (256, 0)), CENTRE) == (False, False)
-    assert kick_test(centre_bank((256, 0), (22, 0), (0, 0), (256, 0)), CENTRE) == (True, False)
+    assert kick_test(centre_bank((256, 0), (6, 0), (0, 0), (256, 0)), CENTRE) == (False, False)
+    assert kick_test(centre_bank((256, 0), (5, 0), (0, 0), (256, 0)), CENTRE) == (True, False)
     assert kick_test(centre_bank((0, 0), (0, 0), (0, 0), (0, 0)), CENTRE) == (False, True)
 
 
