@@ -607,6 +607,18 @@ this release that are not yet built.
        runs equals the bit-true model (Verification, Rate and Acquisition
        Figures). Before the header averaging, the first superframe after
        lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
+   * - KI-330
+     - ``top_acq_pol45_64qam`` and ``top_acq_polj_64qam``: 64QAM acquisition
+       at a real rotation by π/4 and at the mix [1, j; j, 1]/√2 meets the
+       acquisition target, and every beat equals the bit-true model, but the
+       BER counted from the first beat over eight superframes is 4.05e-3 and
+       5.09e-3 against the bound of 3.92e-3.
+     - The kicks of the Equalizer specification (section 6.3) take the
+       equalizer off the centre spike, which is a stationary point of the
+       CMA cost at these states. The first beat comes at 12,326 symbols
+       without a restart and at 27,429 symbols after one ACQ_FOE_DA restart.
+       The BER misses the bound for the reason of KI-60, where the reduced
+       64QAM row at the default state gives 4.69e-3.
 
 Other limitations
 -----------------

@@ -39,7 +39,11 @@ process of ``tb_top``. The following table lists them.
        principal axes at 30 degrees, rotation about S3, laser phase noise
        (Wiener) and frequency offset, all at two samples per symbol. A
        phase-noise burst and a forced quarter turn can be placed at chosen
-       channel samples.
+       channel samples. The Jones matrix of the rotation is
+       [c, -s·e\ :sup:`-jp`; s·e\ :sup:`jp`, c] with c and s the cosine and
+       sine of the angle (``+pol_angle``, 0.3 rad unless given) and p the
+       phase (``+pol_phase``, 0 unless given), so an angle of π/4 with a
+       phase of π/2 gives the even mix [1, j; j, 1]/√2.
    * - Front end
      - Sampling clock offset in ppm by 24-tap windowed-sinc interpolation,
        X/Y skew, receiver IQ gain and phase imbalance, DC offset, AWGN at a
@@ -411,7 +415,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        sink accepts, with 0.0543 of the symbol rate at 2.5 samples per
        symbol and the start-up settings, against 131,072 symbols. With
        ``+irq`` the lock interrupt and the counters are checked against the
-       state path seen.
+       state path seen. ``+lock_limit`` bounds the wait for frame lock and
+       for the first beat (200,000 cycles unless given).
      - acquisition paths
      - DR-15
    * - acq_timeout
@@ -1103,7 +1108,9 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match.
    * - reset_rst_mu13
      - reduced
-     - Passed at step shift 13, 8 checks.
+     - Failed. A superframe of 180 pairs at cycle 4,556 matches no
+       transmitted one, after both kicks of ACQ_CMA were carried out at the
+       default polarization state. The other 7 checks passed.
    * - reset_dp_mu13
      - reduced
      - Passed at step shift 13, model match.
@@ -2053,6 +2060,133 @@ while 64QAM at both signs on seeds 2 and 3 and QPSK at +0.0543 on seed 2
 and at -0.0543 on seed 3 met it (KI-100).
 The rows with ``irq`` also check the lock interrupt, CNT_LOCK, CNT_ACQ and
 CNT_HDR against the state path, and pass those checks.
+
+The acquisition rows at an even polarization mix run the acq test on the
+reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
+and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
+settings and 2.5 samples per symbol. Their results are given in the
+following table. Each row took 6 to 25 s, and every beat of every row equals
+the bit-true model.
+
+.. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
+   :header-rows: 1
+   :widths: 26 10 10 14 10 14 16
+
+   * - Row
+     - Jones matrix
+     - Offset
+     - First beat (symbols)
+     - Restarts
+     - BER (bound)
+     - Result
+   * - ``top_acq_pol45_16qam``
+     - rotation π/4
+     - +0.0543
+     - 12,582
+     - 0
+     - 2.69e-3 (4.39e-3)
+     - Passed
+   * - ``top_acq_pol45_64qam``
+     - rotation π/4
+     - -0.0543
+     - 12,326
+     - 0
+     - 4.05e-3 (3.92e-3)
+     - Failed, BER (KI-330)
+   * - ``top_acq_polj_16qam``
+     - [1, j; j, 1]/√2
+     - -0.0543
+     - 59,943
+     - 3
+     - 1.91e-3 (4.39e-3)
+     - Passed
+   * - ``top_acq_polj_64qam``
+     - [1, j; j, 1]/√2
+     - +0.0543
+     - 27,429
+     - 1
+     - 5.09e-3 (3.92e-3)
+     - Failed, BER (KI-330)
+
+The restarts of these rows end in the ACQ_FOE_DA timeout, after a superframe
+was found. With the kicks, the reduced rows of ``make test`` whose names hold
+acq, sing, eq, reset or mon ran again with the commands that run_tests.py
+forms, and each of them that compares with the bit-true model matches it.
+Two of them fail where they passed before the kicks. ``top_acq_irq_64qam``
+counts 71 errors of 17,280 (4.11e-3 against 3.92e-3), and
+``top_reset_rst_mu13`` fails the sink framing check. In both the real kick
+of ACQ_CMA step 256 is carried out at the default state, 0.3 rad, because the
+centre taps have not yet left the spike.
+
+The full-build rows at the polarization of π/4 run the acq test at the
+mission corner, with the sample clock 100 ppm off and random front-end gaps.
+Their results are given in the following table. Each row took 9 to 16 s,
+and every beat of every row equals the bit-true model.
+
+.. list-table:: Acquisition at a rotation by π/4, full build, mission corner (``make targets``)
+   :header-rows: 1
+   :widths: 30 8 12 12 12 8 18
+
+   * - Row
+     - Offset
+     - Clock
+     - Frame lock (symbols)
+     - First beat (symbols)
+     - Restarts
+     - BER (bound)
+   * - ``top_acq_pol45_full_qpsk_pos``
+     - +0.0543
+     - +100 ppm
+     - 50,514
+     - 54,047
+     - 0
+     - 1.31e-3 (3.86e-3)
+   * - ``top_acq_pol45_full_qpsk_neg``
+     - -0.0543
+     - -100 ppm
+     - 54,574
+     - 58,157
+     - 0
+     - 1.54e-3 (3.86e-3)
+   * - ``top_acq_pol45_full_16qam_pos``
+     - +0.0543
+     - +100 ppm
+     - 58,681
+     - 88,866
+     - 0
+     - 2.68e-3 (4.39e-3)
+   * - ``top_acq_pol45_full_16qam_neg``
+     - -0.0543
+     - -100 ppm
+     - 62,739
+     - 86,827
+     - 0
+     - 1.99e-3 (4.39e-3)
+   * - ``top_acq_pol45_full_64qam_pos``
+     - +0.0543
+     - -100 ppm
+     - 77,099
+     - 109,352
+     - 0
+     - 3.23e-3 (3.92e-3)
+   * - ``top_acq_pol45_full_64qam_neg``
+     - -0.0543
+     - +100 ppm
+     - 58,681
+     - 82,696
+     - 0
+     - 3.90e-3 (3.92e-3)
+
+Every row meets the acquisition target on its first attempt. The other
+acquisition, reset, reset_edges, reconf_eq, reconf_acq and sing rows of the
+full build in ``make targets`` ran on the same build and pass, with every
+beat equal to the bit-true model, except ``top_acq_full_16qam``, whose first
+beat comes at 142,124 symbols (KI-100). ``top_reconf_eq_full`` and
+``top_reconf_acq_full`` (KI-230) pass there. The full-build rate and
+frequency rows were not run.
+The figures of this section with the kicks were measured with the still-start
+test at 256·X < Y. They were not run again with the 4096·X < Y of the
+Equalizer specification (section 6.3).
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
