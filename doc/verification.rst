@@ -78,8 +78,11 @@ A test that commits a setting which breaks the link on purpose tells the sink
 to expect a loss. The commit lands at the superframe start of its target
 block, and the superframes from there until the lock is lost carry wrong data
 by design. The window opens at the transmitted superframe that starts at the
-target, found from COMMIT_SEQ and SEQ as for a pilot change, and closes when
-the test reads the acquisition restart in CNT_ACQ.RESTART. A superframe that
+target, found from COMMIT_SEQ and SEQ as for a pilot change. Once the test
+reads the acquisition restart in CNT_ACQ.RESTART, the window closes at the
+next superframe that starts with the discontinuity flag, because the
+superframes decided before the restart still drain through the output FIFO
+after the read. A superframe that
 follows inside the window at or after that superframe, or that aligns with
 none while the window is open, is counted apart as lost. Its beats, flags
 and LLR ranges are checked, but it is not aligned, adds nothing to the bit
@@ -88,7 +91,7 @@ start is checked as usual, and so is every superframe after the window.
 
 The unit bench ``unit_sink`` feeds the sink built superframes and checks
 these rules, including a random superframe just ahead of a window, inside
-it, and after it.
+it, after it, and one without the discontinuity flag after the restart.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -430,8 +433,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        against 2.0 on the line. Each restarts the acquisition with its
        sticky bits and counters, the matching value is committed back in
        acquisition, tracking again, BER, model match. The superframes from
-       the target of the last two commits to the restart are expected lost
-       at the sink (Environment).
+       the target of the last two commits to the first superframe after the
+       restart are expected lost at the sink (Environment).
      - restart by a commit
      -
    * - reconf_length
