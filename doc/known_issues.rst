@@ -203,10 +203,13 @@ The following table lists the tests that fail and the targets not met.
        at 26 dB, 1 bit of 12,960 is wrong at W = 8 and none at W = 64, with
        the DC estimate held in the header zones. Lock is held, no slip is
        counted, and every beat equals the bit-true model.
-       ``top_fmt_offset_m1``, ``top_fmt_offset_p1`` and
-       ``top_fmt_offset_p16`` pass. Before the zone-held DC estimate the
-       rows at -16, +1 and +16 had 4, 1 and 1 errors and the rows at 0 and -1
-       none, so the single errors move with the stimulus.
+       ``top_fmt_offset_m1`` and ``top_fmt_offset_p1`` pass.
+       ``top_fmt_offset_p16`` has 2 errors of 12,960 at W = 8 with the
+       six-tap kernel of dl_interp and fails its row, which expects a pass.
+       On the input recorded in that run the bit-true model with the cubic
+       kernel differs from it in these two bits only. Before the zone-held DC
+       estimate the rows at -16, +1 and +16 had 4, 1 and 1 errors and the
+       rows at 0 and -1 none, so the single errors move with the stimulus.
      - The carrier phase is steady, so the DC estimate holds the mean of the
        known symbols (KI-50), which leaves a mean error of about 3 LSB per
        rail on X and 6 to 7 LSB on Y at the dl_cpr output with L = 256. In
@@ -325,41 +328,31 @@ The following table lists the tests that fail and the targets not met.
        16.28 dB, floating-point model 16.11 dB), with 762 errors at
        17.5 dB.
    * - KI-210
-     - ``top_freq_200_64qam_pos_full`` and ``top_freq_200_64qam_neg_full``:
-       64QAM at 2.0 samples per symbol with the sample clock 100 ppm off
-       gives a BER of 7.78e-3 and 7.59e-3 against the bound of 3.92e-3.
-       Tracking, the frequency estimate, lock and slips pass, and every beat
-       equals the bit-true model.
-     - Runs of the rate test by hand on the same build show that the BER
-       follows the sample clock offset at exactly 2.0 samples per symbol,
-       and not the carrier offset, the gaps, the frame, the start-up
-       settings or the tap count. Without carrier offset and gaps it is
-       3.52e-3 at 0 ppm, 3.60e-3 at -10 ppm and 1.00e-2 at -50 ppm (9.3e-3
-       with 24 taps), and at -100 ppm it is 7.6e-3 to 7.9e-3 on two stimulus
-       seeds with and without gaps. At 2.01 samples per symbol and 0 ppm it
-       is 3.58e-3, and at 2.25 and 2.5 with -100 ppm 2.63e-3 and 2.91e-3.
-       ``top_qam64_full``, which runs 2.0 samples per symbol with the clock
-       at 0 ppm, gives 3.49e-3, and the reduced-build row
-       ``top_freq_200_64qam_neg`` at -100 ppm gives 3.24e-3 over its count
-       of 5,940 symbols. QPSK and 16QAM at 2.0 samples per symbol
-       and 100 ppm meet their bounds (16QAM 2.70e-3 and 2.60e-3 against
-       4.39e-3). The loss comes from the cubic kernel of dl_interp
-       (Interpolator, section 2.2). ``dv/model/interp_kernel.py`` replays a
-       recorded input through the bit-true model and gives the mean squared
-       distance of the dl_cpr output to the grid in tracking, once with the
-       cubic branch and once with a 32-tap windowed-sinc interpolator at the
-       same base and fraction. On the input of ``top_freq_200_64qam_pos_full`` it is 18.20
-       with the cubic and 14.14 with the sinc interpolator (1.1 dB), and at
-       -50 ppm without carrier offset 22.52 and 19.38. At 0 ppm it is 19.52
-       and 19.69, at 2.01 samples per symbol and 0 ppm 19.86 and 19.66, and
-       at 2.5 samples per symbol and -100 ppm (``top_freq_250_64qam_full``)
-       14.73 and 14.44. The cubic kernel therefore costs about 1 dB of SNR at
-       the output only when the fraction drifts slowly at 2.0 samples per
-       symbol. At a fixed fraction the equalizer absorbs its response, and at
-       2.5 samples per symbol the signal is narrow against the sample rate.
-       The BER was not counted with the replacement, because the run files
-       do not hold the sent bits, and why a fast-turning fraction at 2.01
-       costs nothing was not traced.
+     - 64QAM at 2.0 samples per symbol had a BER floor when the sample clock
+       was off. With the six-tap kernel of dl_interp the rows of
+       ``make targets`` at Es/N0 30 dB have no bit error:
+       ``top_kernel_200_64qam_p65_full``, ``top_kernel_200_64qam_m65_full``
+       and ``top_kernel_200_64qam_0_full`` in 1,242,108 bits each and
+       ``top_kernel_200_64qam_p100_full`` in 1,218,672 bits, at 65 ppm fast
+       and slow, on time and 100 ppm fast. ``top_freq_200_64qam_pos_full``
+       and ``top_freq_200_64qam_neg_full`` (Eb/N0 14.8 dB, 100 ppm off, random
+       gaps) give 2.18e-3 and 2.12e-3 against the bound of 3.92e-3 and pass.
+       Every beat equals the bit-true model.
+     - The cubic kernel that dl_interp had before gave a gain and a delay
+       that depend on the fraction μ within the signal band, and a fixed
+       fraction is absorbed by the equalizer. At 2.0 samples per symbol with
+       the clock off the fraction drifts slowly, the Gardner loop follows
+       the delay error and holds the fraction longer where the response is
+       worst, and the equalizer trails the moving response, so the errors
+       came in bursts once per cycle of the fraction. The six-tap kernel
+       keeps its error at least 41 dB below the signal at every μ
+       (Interpolator, section 2.2), and no other unit needed a change.
+
+       The penalty against the floating-point model has not been measured
+       with the clock off. No penalty target takes a sample clock offset,
+       and the floating-point chain applies the offset and interpolates in
+       its timing loop with a cubic Lagrange kernel, which would carry the
+       same loss.
    * - KI-230
      - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
        ``top_prune_full_n32``, ``top_prune_full_n32_t8``,
@@ -802,12 +795,13 @@ are not yet fixed.
        symbols up to that start can be turned wrong. dl_demap releases 16QAM
        and 64QAM only in ACQ_TRACK, after the load.
        ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
-       0.0434 of the symbol rate, -100 ppm, random gaps) fails in a way that
-       fits this. The first superframe after tracking has more than 40 % of
-       its compared bits wrong, so the FEC sink matches it to no transmitted
-       superframe. The BER of the counted superframes is 2.63e-3 within
-       3.92e-3, and every beat equals the bit-true model. Whether that
-       superframe is turned by a quarter turn was not checked.
+       0.0434 of the symbol rate, -100 ppm, random gaps) failed in a way that
+       fits this, with more than 40 % of the compared bits of the first
+       superframe after tracking wrong, so the FEC sink matched it to no
+       transmitted superframe. With the six-tap kernel of dl_interp it
+       passed in its one run, BER 2.26e-3 within 3.92e-3, every beat equal to
+       the bit-true model. The mechanism is unchanged, so the row stays
+       listed.
    * - KI-62
      - A QPSK carrier offset beyond the range of 1/16 turn per symbol (0.0651
        of the symbol rate, 600 MHz at 2.5 samples per symbol) sets

@@ -1974,9 +1974,12 @@ The rows with ``irq`` also check the lock interrupt, CNT_LOCK, CNT_ACQ and
 CNT_HDR against the state path, and pass those checks.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
-superframes from the tenth after tracking. Their results are given in the
-following table. Every row that reaches tracking matches the bit-true model
-on every beat and both tap snapshots.
+superframes from the tenth after tracking. The ``top_kernel_*`` rows count at
+least 48 superframes of 64QAM at Es/N0 30 dB without gaps (1,124,928 bits),
+and their bound is the AWGN BER 0.5 dB below the line (the penalty target),
+which allows no error at that Es/N0. The results are given in the following
+table. Every row that reaches tracking matches the bit-true model on every
+beat and both tap snapshots.
 
 .. list-table:: Rate and frequency range, full build (``make targets``)
    :header-rows: 1
@@ -1994,7 +1997,7 @@ on every beat and both tap snapshots.
      - 2.25
      - -100 ppm, bursty, 0.01
      - 661 (655.4)
-     - 1.32e-3 (3.86e-3)
+     - 1.34e-3 (3.86e-3)
      - Passed
    * - ``top_rate_237_16qam_full``
      - 16QAM
@@ -2008,84 +2011,112 @@ on every beat and both tap snapshots.
      - 2.37
      - +100 ppm, random, 0.01
      - 655 (655.4)
-     - 1.83e-3 (4.39e-3)
+     - 1.72e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_qpsk_full``
      - QPSK
      - 2.0
      - +100 ppm, random, +0.0434
-     - 2,812 (2,844.3)
-     - 1.23e-3 (3.86e-3)
+     - 2,813 (2,844.3)
+     - 1.21e-3 (3.86e-3)
      - Passed
    * - ``top_freq_200_qpsk_neg_full``
      - QPSK
      - 2.0
      - -100 ppm, random, -0.0434
      - -2,826 (-2,844.3)
-     - 1.55e-3 (3.86e-3)
+     - 1.57e-3 (3.86e-3)
      - Passed
    * - ``top_freq_200_16qam_pos_full``
      - 16QAM
      - 2.0
      - +100 ppm, random, +0.0434
      - 2,844 (2,844.3)
-     - 2.70e-3 (4.39e-3)
+     - 1.65e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_16qam_neg_full``
      - 16QAM
      - 2.0
      - -100 ppm, random, -0.0434
      - -2,844 (-2,844.3)
-     - 2.60e-3 (4.39e-3)
+     - 1.62e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_64qam_pos_full``
      - 64QAM
      - 2.0
      - -100 ppm, random, +0.0434
-     - 2,844 (2,844.3)
-     - 7.78e-3 (3.92e-3)
-     - Failed on BER (KI-210)
+     - 2,845 (2,844.3)
+     - 2.18e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_200_64qam_neg_full``
      - 64QAM
      - 2.0
      - +100 ppm, random, -0.0434
-     - -2,845 (-2,844.3)
-     - 7.59e-3 (3.92e-3)
-     - Failed on BER (KI-210)
+     - -2,844 (-2,844.3)
+     - 2.12e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_225_64qam_full``
      - 64QAM
      - 2.25
      - -100 ppm, random, +0.0434
-     - 2,844 (2,844.3)
-     - 2.63e-3 (3.92e-3)
-     - Failed, first superframe after tracking unmatched in the sink (KI-59)
+     - 2,845 (2,844.3)
+     - 2.26e-3 (3.92e-3)
+     - Passed, listed as KI-59
    * - ``top_freq_250_qpsk_full``
      - QPSK
      - 2.5
      - +100 ppm, random, -0.0543
-     - -3,554 (-3,558.6)
-     - 1.25e-3 (3.86e-3)
+     - -3,556 (-3,558.6)
+     - 1.10e-3 (3.86e-3)
      - Passed
    * - ``top_freq_250_qpsk_pos_full``
      - QPSK
      - 2.5
      - -100 ppm, random, +0.0543
-     - 3,555 (3,558.6)
-     - 1.11e-3 (3.86e-3)
+     - 3,553 (3,558.6)
+     - 1.02e-3 (3.86e-3)
      - Passed
    * - ``top_freq_250_64qam_full``
      - 64QAM
      - 2.5
      - -100 ppm, random, +0.0543
      - 3,558 (3,558.6)
-     - 2.96e-3 (3.92e-3)
+     - 2.66e-3 (3.92e-3)
      - Passed
    * - ``top_freq_250_64qam_neg_full``
      - 64QAM
      - 2.5
      - +100 ppm, random, -0.0543
-     - -3,558 (-3,558.6)
-     - 2.93e-3 (3.92e-3)
+     - -3,559 (-3,558.6)
+     - 2.46e-3 (3.92e-3)
+     - Passed
+   * - ``top_kernel_200_64qam_p65_full``
+     - 64QAM
+     - 2.0
+     - +65 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_m65_full``
+     - 64QAM
+     - 2.0
+     - -65 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_p100_full``
+     - 64QAM
+     - 2.0
+     - +100 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,218,672 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_0_full``
+     - 64QAM
+     - 2.0
+     - 0 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
      - Passed
 
 The latency rows meet the bound of 200 cycles in every mode. Their results
