@@ -46,6 +46,7 @@ module dl_ted_loop
   lock_f_t                    magnitude;
   logic                       magnitude_valid;
   lock_f_t                    lock_filter;
+  lock_f_t                    lock_filter_next;
   step_raw_t                  step_raw;
   logic                       clamp_high;
   logic                       clamp_low;
@@ -86,18 +87,23 @@ module dl_ted_loop
   assign integ_hold = (clamp_high && !integ_inc[INT_W+1] && (integ_inc != '0))
       || (clamp_low && integ_inc[INT_W+1]);
 
+  assign lock_filter_next = lock_f_t'(lock_diff_t'(lock_filter)
+      + ((lock_diff_t'(magnitude) - lock_diff_t'(lock_filter)) >>> LOCK_LEAK));
+
+  // The lock level is registered beside the filter, so the port leaves a flop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       integ       <= '0;
       prop_q9     <= '0;
       lock_filter <= LOCK_TOP;
+      lock        <= lock_level(LOCK_TOP);
     end else if (step) begin
       if (!run) integ <= '0;
       else if (!integ_hold) integ <= sat_integ(integ_sum_t'(integ) + integ_sum_t'(integ_inc));
       prop_q9 <= prop;
       if (magnitude_valid) begin
-        lock_filter <= lock_f_t'(lock_diff_t'(lock_filter)
-            + ((lock_diff_t'(magnitude) - lock_diff_t'(lock_filter)) >>> LOCK_LEAK));
+        lock_filter <= lock_filter_next;
+        lock        <= lock_level(lock_filter_next);
       end
     end
   end
@@ -121,16 +127,16 @@ module dl_ted_loop
       step_size  <= step_t'(1) << NCO_FRAC;
       clamp_high <= 1'b0;
       clamp_low  <= 1'b0;
+      clamp      <= 1'b0;
     end else if (step) begin
       if (step_raw < RAW_MIN) step_size <= step_t'(STEP_MIN);
       else if (step_raw > RAW_MAX) step_size <= step_t'(STEP_MAX);
       else step_size <= step_t'(step_raw);
       clamp_high <= step_raw > RAW_MAX;
       clamp_low  <= step_raw < RAW_MIN;
+      clamp      <= (step_raw > RAW_MAX) || (step_raw < RAW_MIN);
     end
   end
-
-  assign clamp = clamp_high || clamp_low;
 
   // The increment is clipped to two bits above the integrator, which cannot
   // change the saturated sum but keeps the T9 adder short.
@@ -156,7 +162,9 @@ module dl_ted_loop
     return integ_t'(value);
   endfunction
 
-  assign lock = ((lock_filter >> LOCK_OUT_SHR) > lock_f_t'(2 ** LOCK_W - 1)) ? '1
-      : LOCK_W'(lock_filter >> LOCK_OUT_SHR);
+  function automatic logic [LOCK_W-1:0] lock_level(input lock_f_t filter);
+    if ((filter >> LOCK_OUT_SHR) > lock_f_t'(2 ** LOCK_W - 1)) return '1;
+    return LOCK_W'(filter >> LOCK_OUT_SHR);
+  endfunction
 
 endmodule
