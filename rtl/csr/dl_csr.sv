@@ -123,6 +123,7 @@ module dl_csr
   logic  [31:0]                 config_value;
   logic                         dp_reset_d;
   logic                         dp_hold;
+  logic                         dp_hold_next;
   logic  [31:0]                 irq_mask;
   logic                         snap_at_sel;
   logic                         load_at_sel;
@@ -375,6 +376,9 @@ module dl_csr
     end
   end
 
+  // Datapath hold of the next cycle, for the tap cancels
+  assign dp_hold_next = dp_reset || ((write_ok && wr_ctrl) ? dp_reset_next : dp_reset);
+
   // One-cycle actions in the access phase
   logic [31:0] byte_mask;
 
@@ -382,8 +386,33 @@ module dl_csr
     for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{pstrb[b]}};
   end
 
-  assign regs.status_clear = (write_ok && (paddr == A_ERR_STATUS)) ? (pwdata & byte_mask) : '0;
-  assign regs.count_clear  = write_ok && wr_ctrl && pstrb[0] && pwdata[CTRL_CNT_CLEAR];
+  // The clears leave flops, so they are decided in the setup phase and its
+  // wait cycles. APB holds the address, data and strobes into the access
+  // phase, which is the next cycle because dl_csr adds no wait state after
+  // the first cycle out of reset. A CTRL write is refused in its access
+  // phase by the pend flags of that cycle, hence busy_next.
+  logic        write_setup;
+  logic        commit_refused;
+  logic        busy_next;
+  logic [31:0] status_clear;
+  logic        count_clear;
+
+  assign write_setup    = capture && pwrite;
+  assign commit_refused = commit_bit && !dp_reset && !dp_reset_next && busy_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_clear <= '0;
+      count_clear  <= 1'b0;
+    end else begin
+      status_clear <= (write_setup && (paddr == A_ERR_STATUS)) ? (pwdata & byte_mask) : '0;
+      count_clear  <= write_setup && wr_ctrl && pstrb[0] && pwdata[CTRL_CNT_CLEAR] &&
+          !commit_refused;
+    end
+  end
+
+  assign regs.status_clear = status_clear;
+  assign regs.count_clear  = count_clear;
   assign regs.irq_mask     = irq_mask;
 
   // ===========================================================================
@@ -431,7 +460,8 @@ module dl_csr
       .smp_pend   (smp_pend),
       .waiting    (waiting),
       .commit_seq (commit_seq),
-      .commit_done(commit_done)
+      .commit_done(commit_done),
+      .busy_next  (busy_next)
   );
 
   assign cfg_if.cfg      = cfg;
@@ -455,6 +485,7 @@ module dl_csr
       .clk         (clk),
       .rst_n       (rst_n),
       .dp_hold     (dp_hold),
+      .dp_hold_next(dp_hold_next),
       .snap_go     (write_ok && wr_tap_ctrl && snap_bit),
       .snap_at     (snap_at),
       .load_go     (write_ok && wr_tap_ctrl && load_bit),

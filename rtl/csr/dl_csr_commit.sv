@@ -25,7 +25,8 @@ module dl_csr_commit
     output logic       smp_pend,
     output logic       waiting,
     output seq_t       commit_seq,
-    output logic       commit_done
+    output logic       commit_done,
+    output logic       busy_next
 );
 
   localparam int SYM_SHIFT = $clog2(SYMBOLS);
@@ -139,6 +140,32 @@ module dl_csr_commit
     else if (cfg_en || CLOCK_GATING) cfg <= shadow;
   end
 
+  logic pend_next;
+  logic smp_pend_next;
+  logic waiting_next;
+
+  always_comb begin
+    pend_next     = pend;
+    smp_pend_next = smp_pend;
+    waiting_next  = waiting;
+    if (dp_hold) begin
+      pend_next     = 1'b0;
+      smp_pend_next = 1'b0;
+      waiting_next  = 1'b0;
+    end else if (apply) begin
+      pend_next     = 1'b1;
+      smp_pend_next = 1'b1;
+      waiting_next  = 1'b0;
+    end else begin
+      if (commit_req) waiting_next = 1'b1;
+      if (demap_hit) pend_next = 1'b0;
+      if (smp_hit) smp_pend_next = 1'b0;
+    end
+  end
+
+  // The flags of the next cycle let dl_csr decide a CTRL write in its setup phase
+  assign busy_next = pend_next || smp_pend_next || waiting_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       target     <= '0;
@@ -146,21 +173,13 @@ module dl_csr_commit
       smp_pend   <= 1'b0;
       waiting    <= 1'b0;
       commit_seq <= '0;
-    end else if (dp_hold) begin
-      pend     <= 1'b0;
-      smp_pend <= 1'b0;
-      waiting  <= 1'b0;
     end else begin
-      if (commit_req && !apply) waiting <= 1'b1;
+      pend     <= pend_next;
+      smp_pend <= smp_pend_next;
+      waiting  <= waiting_next;
       if (apply) begin
         target     <= apply_target;
         commit_seq <= apply_target;
-        pend       <= 1'b1;
-        smp_pend   <= 1'b1;
-        waiting    <= 1'b0;
-      end else begin
-        if (demap_hit) pend <= 1'b0;
-        if (smp_hit) smp_pend <= 1'b0;
       end
     end
   end

@@ -5,39 +5,47 @@
 module dl_csr_sva
   import dl_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        psel,
-    input logic                        penable,
-    input logic                        pready,
-    input logic                        pslverr,
-    input logic                        dp_hold,
-    input cfg_t                        shadow,
-    input cfg_t                        cfg,
-    input logic                        pend,
-    input seq_t                        commit_target,
-    input seq_t                        rel,
-    input logic                        smp_pend,
-    input logic                        waiting,
-    input logic                        snap_pend,
-    input logic                        load_pend,
-    input seq_t                        snap_req_seq,
-    input seq_t                        load_req_seq,
-    input taps_t                       load_taps,
-    input logic  [1:0][PILOT_BITS-1:0] banks,
-    input logic                        snap_done,
-    input logic                        snap_cancel,
-    input logic                        access,
-    input logic                        pwrite,
-    input logic                        wr_ctrl,
-    input logic                        commit_bit,
-    input logic                        commit_go,
-    input logic                        dp_reset,
-    input logic                        dp_reset_next,
-    input logic                        sf_valid,
-    input logic                        demap_step,
-    input seq_t                        demap_seq,
-    input seq_t                        commit_seq
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                psel,
+    input logic                                penable,
+    input logic                                pwrite,
+    input logic  [PADDR_W-1:0]                 paddr,
+    input logic  [       31:0]                 pwdata,
+    input logic  [        3:0]                 pstrb,
+    input logic                                pready,
+    input logic                                pslverr,
+    input logic                                dp_hold,
+    input cfg_t                                shadow,
+    input cfg_t                                cfg,
+    input logic                                pend,
+    input seq_t                                commit_target,
+    input seq_t                                rel,
+    input logic                                smp_pend,
+    input logic                                waiting,
+    input logic                                snap_pend,
+    input logic                                load_pend,
+    input seq_t                                snap_req_seq,
+    input seq_t                                load_req_seq,
+    input taps_t                               load_taps,
+    input logic  [        1:0][PILOT_BITS-1:0] banks,
+    input logic                                snap_done,
+    input logic                                snap_cancel,
+    input logic                                load_cancel,
+    input logic  [       31:0]                 status_clear,
+    input logic  [       31:0]                 status_clear_access,
+    input logic                                count_clear,
+    input logic                                count_clear_access,
+    input logic                                access,
+    input logic                                wr_ctrl,
+    input logic                                commit_bit,
+    input logic                                commit_go,
+    input logic                                dp_reset,
+    input logic                                dp_reset_next,
+    input logic                                sf_valid,
+    input logic                                demap_step,
+    input seq_t                                demap_seq,
+    input seq_t                                commit_seq
 );
 
   default clocking cb @(posedge clk);
@@ -55,6 +63,14 @@ module dl_csr_sva
   assert property ($rose(rst_n) |-> !pready);
   a_error_in_access :
   assert property (pslverr |-> psel && penable && pready);
+
+  // The clears to dl_mon are decided in the setup phase and rely on this
+  a_setup_held :
+  assert property (psel && !access |=> psel && penable && $stable({pwrite, paddr, pwdata, pstrb}));
+  a_status_clear :
+  assert property (status_clear == status_clear_access);
+  a_count_clear :
+  assert property (count_clear == count_clear_access);
 
   // ===========================================================================
   // Commit
@@ -139,6 +155,10 @@ module dl_csr_sva
   // ===========================================================================
   // Tap requests
   // ===========================================================================
+  a_snap_cancel :
+  assert property (snap_cancel == (snap_pend && dp_hold));
+  a_load_cancel :
+  assert property (load_cancel == (load_pend && dp_hold));
   a_snap_held :
   assert property (snap_pend && !snap_done && !snap_cancel |=> snap_pend && $stable(snap_req_seq));
   a_load_stable :
@@ -162,37 +182,45 @@ module dl_csr_sva
 endmodule
 
 bind dl_csr dl_csr_sva u_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .dp_hold      (dp_hold),
-    .shadow       (shadow),
-    .cfg          (cfg),
-    .pend         (pend),
-    .commit_target(commit_target),
-    .rel          (rel),
-    .smp_pend     (smp_pend),
-    .waiting      (waiting),
-    .snap_pend    (snap_pend),
-    .load_pend    (load_pend),
-    .snap_req_seq (snap_req_seq),
-    .load_req_seq (load_req_seq),
-    .load_taps    (load_taps),
-    .banks        (banks),
-    .snap_done    (snap_done),
-    .snap_cancel  (snap_cancel),
-    .access       (access),
-    .pwrite       (pwrite),
-    .wr_ctrl      (wr_ctrl),
-    .commit_bit   (commit_bit),
-    .commit_go    (commit_go),
-    .dp_reset     (dp_reset),
-    .dp_reset_next(dp_reset_next),
-    .sf_valid     (stat.sf_valid),
-    .demap_step   (stat.demap_step),
-    .demap_seq    (stat.demap_seq),
-    .commit_seq   (commit_seq)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .paddr              (paddr),
+    .pwdata             (pwdata),
+    .pstrb              (pstrb),
+    .pready             (pready),
+    .pslverr            (pslverr),
+    .dp_hold            (dp_hold),
+    .shadow             (shadow),
+    .cfg                (cfg),
+    .pend               (pend),
+    .commit_target      (commit_target),
+    .rel                (rel),
+    .smp_pend           (smp_pend),
+    .waiting            (waiting),
+    .snap_pend          (snap_pend),
+    .load_pend          (load_pend),
+    .snap_req_seq       (snap_req_seq),
+    .load_req_seq       (load_req_seq),
+    .load_taps          (load_taps),
+    .banks              (banks),
+    .snap_done          (snap_done),
+    .snap_cancel        (snap_cancel),
+    .load_cancel        (load_cancel),
+    .status_clear       (status_clear),
+    .status_clear_access((write_ok && (paddr == A_ERR_STATUS)) ? (pwdata & byte_mask) : '0),
+    .count_clear        (count_clear),
+    .count_clear_access (write_ok && wr_ctrl && pstrb[0] && pwdata[CTRL_CNT_CLEAR]),
+    .access             (access),
+    .wr_ctrl            (wr_ctrl),
+    .commit_bit         (commit_bit),
+    .commit_go          (commit_go),
+    .dp_reset           (dp_reset),
+    .dp_reset_next      (dp_reset_next),
+    .sf_valid           (stat.sf_valid),
+    .demap_step         (stat.demap_step),
+    .demap_seq          (stat.demap_seq),
+    .commit_seq         (commit_seq)
 );

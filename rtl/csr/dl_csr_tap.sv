@@ -8,6 +8,7 @@ module dl_csr_tap
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  dp_hold,
+    input  logic                                  dp_hold_next,
     input  logic                                  snap_go,
     input  seq_t                                  snap_at,
     input  logic                                  load_go,
@@ -35,31 +36,31 @@ module dl_csr_tap
   // ===========================================================================
   // Requests
   // ===========================================================================
-  assign snap_done   = snap_pend && tap.snap_done && !dp_hold;
-  assign load_done   = load_pend && tap.load_done && !dp_hold;
-  assign snap_cancel = snap_pend && dp_hold;
-  assign load_cancel = load_pend && dp_hold;
+  logic snap_pend_next;
+  logic load_pend_next;
 
+  assign snap_done      = snap_pend && tap.snap_done && !dp_hold;
+  assign load_done      = load_pend && tap.load_done && !dp_hold;
+  assign snap_pend_next = snap_go || (snap_pend && !snap_cancel && !snap_done);
+  assign load_pend_next = load_go || (load_pend && !load_cancel && !load_done);
+
+  // A cancel is a pending request under the hold, registered from the values
+  // of the next cycle so that it leaves a flop in the same cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_pend    <= 1'b0;
       load_pend    <= 1'b0;
+      snap_cancel  <= 1'b0;
+      load_cancel  <= 1'b0;
       snap_req_seq <= '0;
       load_req_seq <= '0;
     end else begin
-      if (snap_go) begin
-        snap_pend    <= 1'b1;
-        snap_req_seq <= snap_at;
-      end else if (snap_cancel || snap_done) begin
-        snap_pend <= 1'b0;
-      end
-
-      if (load_go) begin
-        load_pend    <= 1'b1;
-        load_req_seq <= load_at;
-      end else if (load_cancel || load_done) begin
-        load_pend <= 1'b0;
-      end
+      snap_pend   <= snap_pend_next;
+      load_pend   <= load_pend_next;
+      snap_cancel <= snap_pend_next && dp_hold_next;
+      load_cancel <= load_pend_next && dp_hold_next;
+      if (snap_go) snap_req_seq <= snap_at;
+      if (load_go) load_req_seq <= load_at;
     end
   end
 
