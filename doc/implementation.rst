@@ -840,8 +840,8 @@ with the part netlists and times the whole design flat at the slow corner at
 steps are cut at the unit pins of dl_top and at the ports of dl_cpr. Every
 path between two parts is timed in this way, and so is every path that enters
 a part at an input and leaves it at an output without a flop. The path of
-dl_csr from ``form.rel_seq`` to ``regs.status_clear`` is such a path, which the
-unit run times only against the budgets of 555 ps at each end (+828 ps).
+dl_csr from ``stat.demap_step`` to ``regs.commit_done`` is such a path, which
+the unit run times only against the budgets of 555 ps at each end.
 
 A part without a netlist is linked as a black box, and the target then fails
 after its reports, so the paths into and out of that part are not timed.
@@ -863,80 +863,107 @@ leaves a flop. ``make unit-outputs`` checks this on the RTL with
 model of the clock gate, flattened with its arrays turned into flops, and
 every output bit whose driver is not a flop is listed with the unit inputs
 that reach it without a flop. The target fails if any unit has such an output
-or cannot be read. On the RTL at d1e5963 (``make unit-outputs
-SYN_BUILD=reduced``) it fails: nine of the twelve units have 29 such ports
-with 935 bits, and dl_cpr, dl_err, dl_foe and dl_mimo have none. The outputs
-are given in the following table.
+or cannot be read. On the RTL of this release (``make unit-outputs
+SYN_BUILD=reduced``) it fails: seven of the twelve units have 24 such ports
+with 900 bits, and dl_cpr, dl_err, dl_foe, dl_mimo and dl_ted have none. The
+outputs are given in the following table.
 
 .. list-table:: Unit outputs not driven from a flop, reduced build (``make unit-outputs``)
    :header-rows: 1
-   :widths: 12 34 34 20
+   :widths: 11 27 30 14 18
 
    * - Unit
      - Outputs (bits)
      - Inputs reaching them without a flop
      - Read by
-   * - dl_csr
-     - ``regs.status_clear`` (32), ``regs.count_clear``
-     - ``paddr``, ``pwdata``, ``pstrb``, ``psel``, ``penable``, ``pwrite``,
-       ``form.rel_seq``, ``form.rel_valid``, ``pilot.foe_bank``
-     - dl_mon (status register, counter bank gate enable)
+     - Reason
    * - dl_csr
      - ``regs.commit_done``
      - ``stat.demap_step``, ``stat.demap_seq``
      - dl_mon
+     - Same cycle as the target block in dl_demap
    * - dl_csr
      - ``regs.snap_done``, ``regs.load_done``
      - ``tap.snap_done``, ``tap.load_done``
      - dl_mon
-   * - dl_csr
-     - ``regs.snap_cancel``, ``regs.load_cancel``
-     - none
-     - dl_mon
+     - Same cycle as the done flags of dl_grad
    * - dl_csr
      - ``regs.form_step``, ``regs.start_seq`` (16), ``regs.start_cnt`` (2)
      - ``form.step``, ``form.start_seq``, ``form.start_cnt``, wired through
      - dl_mon
+     - Wires, the reader's timing is in dl_mon
    * - dl_csr
      - ``pready``, ``pslverr``
-     - ``rst_n``, and for ``pslverr`` the APB inputs
+     - ``rst_n``, and for ``pslverr`` the APB inputs, ``form.rel_seq``,
+       ``form.rel_valid`` and ``pilot.foe_bank``
      - dl_top ports
+     - Low from the first reset cycle, access-cycle error
    * - dl_demap
      - ``stat.demap_step``, ``stat.demap_seq`` (16)
      - ``in.step``, ``in.sb``
      - dl_csr
+     - Same cycle as the input step
    * - dl_demap
      - ``stat.fifo_drop``, ``m_axis_tvalid``
      - ``rst_n``, ``dp_rst_n``, ``in.step``
      - dl_mon, dl_top port
+     - Same cycle as the offered beat, low from the first reset cycle
    * - dl_mon
      - ``ctl.nv`` (16), ``regs.nv`` (16)
      - none
      - dl_demap, dl_csr
+     - Not reworked
    * - dl_frame
      - ``out.sb`` (130), ``out.ksb`` (32)
      - none
      - dl_demap
+     - Not reworked
    * - dl_frame
      - ``stat.frame_cslip`` (2), ``stat.frame_lock``, ``stat.sf_valid``
      - none
      - dl_mon, dl_csr
+     - Not reworked
    * - dl_grad
-     - ``coef.taps`` (640)
+     - ``coef.load``, ``coef.tag`` (16), ``coef.taps`` (640)
      - none
      - dl_mimo
-   * - dl_ted
-     - ``nco.lock`` (8), ``stat.ted_lock`` (8), ``stat.ted_clamp``
-     - none
-     - dl_interp, dl_csr, dl_mon
+     - Not reworked
    * - dl_interp
      - ``rel_next``
      - none
      - step replicator of dl_top
+     - Not reworked
    * - dl_ingress
      - ``stat.agc_settled``
      - none
      - dl_mon, dl_csr
+     - Not reworked
+
+``regs.status_clear`` and ``regs.count_clear`` of dl_csr are decided in the
+APB setup phase and its wait cycles and leave flops in the access phase,
+because APB holds the address, data and strobes into the access phase and
+dl_csr adds no wait state after the first cycle out of reset. A CTRL write is
+refused by the pend flags of its access cycle, which dl_csr_commit gives one
+cycle ahead. The snap and load cancels are registered from the pend flags and
+the datapath hold of the next cycle, and the lock level and the clamp flag of
+dl_ted are registered beside the loop filter. Each of these ports carries the
+same value on every cycle as the logic it replaces, and dl_csr_sva checks the
+setup hold and every registered output of dl_csr against its access-phase
+form.
+
+The outputs of dl_csr and dl_demap left in the table cannot take a flop
+without moving what the block shows by one cycle. A flop on
+``regs.commit_done``, ``regs.snap_done``, ``regs.load_done`` or
+``stat.fifo_drop`` would set its ERR_STATUS bit and raise the interrupt one
+cycle later, and one on ``stat.demap_step`` would also clear STATUS.PEND one
+cycle later. The sample step and start fields cross dl_csr as wires into the
+sample-side commit of dl_mon, which would move by a cycle unless dl_mon took
+them from the block wiring. ``pready`` and ``m_axis_tvalid`` are held low by
+``rst_n`` from the first cycle of reset, and ``pslverr`` depends on
+``pilot.foe_bank`` and the pend flags of the access cycle. The outputs of
+dl_mon, dl_frame, dl_grad, dl_interp and dl_ingress have not been reworked
+in this release, and ``coef.load`` and ``coef.tag`` of dl_grad were not
+listed on the RTL at d1e5963.
 
 The worst slack of a unit in section Synthesis does not bound a path that
 leaves the unit through one of these outputs and ends in another unit. The

@@ -700,17 +700,18 @@ are not yet fixed.
        host. The figures and their make targets are in the Implementation
        chapter.
    * - KI-300
-     - ``make unit-outputs SYN_BUILD=reduced`` fails. Nine of the twelve units
-       drive 29 output ports (935 bits) from logic or straight from an input
+     - ``make unit-outputs SYN_BUILD=reduced`` fails. Seven of the twelve units
+       drive 24 output ports (900 bits) from logic or straight from an input
        instead of from a flop, so the boundary budgets of 555 ps on each side
-       do not compose. A path from an input of dl_csr (``paddr``,
-       ``pwdata``, ``form.rel_seq``) through ``regs.status_clear`` or
-       ``regs.count_clear`` into the status update and the counter gate of
-       dl_mon can hold about 1.4 periods of logic while both unit runs pass,
-       and the chain from ``in.step`` of dl_demap through dl_csr into dl_mon
-       up to two periods. ``ctl.nv`` of dl_mon is a multiplexer after its
-       flops, and ``stat.demap_step`` of dl_demap is formed from its input
-       step.
+       do not compose. The chain from ``in.step`` of dl_demap through
+       ``stat.demap_step`` and ``regs.commit_done`` of dl_csr into the status
+       register of dl_mon can hold up to two periods of logic while every
+       unit run passes. ``ctl.nv`` of dl_mon is a multiplexer after its
+       flops. The outputs of dl_csr and dl_demap that are left follow a unit
+       input in the same cycle or are held low by ``rst_n`` at a block port,
+       so a flop would move a status bit, an interrupt, a register read or the
+       port by one cycle. The outputs of dl_mon, dl_frame, dl_grad, dl_interp
+       and dl_ingress have not been reworked in this release.
      - The outputs are listed in the Implementation chapter (Unit Outputs).
        Until they are registered, the per-unit worst slack does not bound
        the paths between units through them, and only ``make synth-top``

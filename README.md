@@ -274,13 +274,15 @@ RTL, so `make synth-top` has not run and the paths between units are not
 timed.
 
 The unit budgets assume that every unit output leaves a flop.
-`make unit-outputs SYN_BUILD=reduced` fails on the RTL at d1e5963, because
-nine units have 29 output ports (935 bits) driven by logic, among them
-`regs.status_clear` and `regs.count_clear` of dl_csr (from the APB decode),
-`ctl.nv` of dl_mon and `stat.demap_step` of dl_demap (from its input step).
-The per-unit slack figures therefore do not bound the paths between units
-through these outputs, which can hold about 1.4 periods of logic. The list is
-in the Implementation chapter (Unit Outputs) and in KI-300.
+`make unit-outputs SYN_BUILD=reduced` fails on the RTL of this release,
+because seven units have 24 output ports (900 bits) driven by logic, among
+them `stat.demap_step` of dl_demap (from its input step), `regs.commit_done`
+of dl_csr (from `stat.demap_step`) and `ctl.nv` of dl_mon. The per-unit slack figures
+therefore do not bound the paths between units through these outputs, which
+can hold about 1.4 periods of logic. The status and counter clears and the
+tap cancels of dl_csr and the lock and clamp outputs of dl_ted leave flops
+with unchanged cycle timing. The list is in the Implementation chapter (Unit
+Outputs) and in KI-300.
 
 `make pnr UNIT=csr` has taken dl_csr of the reduced build, with its pins
 spaced two tracks apart and a die sized by its pins, through CTS and global

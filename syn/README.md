@@ -199,25 +199,26 @@ The slip decisions fail at full size only because every input is charged 555 ps.
 
 `make synth-top` has not run on one RTL. The dl_foe netlist is of earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_ted and the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The dl_grad netlist of RTL d1e5963 (`make gate-units GATE_UNITS=grad`) left its snapshot outputs `tap.snap_seq` and `tap.snap_taps`, which have no reset, unknown after reset, and every mismatch listed was an unknown value of these two ports. Its replay was stopped at cycle 1,500 of 5,775 after 29 minutes at 1.7 GB, so it has no count of mismatching cycles. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
 
-`make unit-outputs SYN_BUILD=reduced` fails on the RTL at d1e5963. Nine of the twelve units have outputs that are not driven from a flop, 29 ports with 935 bits in all, and dl_cpr, dl_err, dl_foe and dl_mimo have none. The outputs are listed in the following table, with the unit inputs that reach them without a flop and the units that read them.
+`make unit-outputs SYN_BUILD=reduced` fails on the RTL of this release. Seven of the twelve units have outputs that are not driven from a flop, 24 ports with 900 bits in all, and dl_cpr, dl_err, dl_foe, dl_mimo and dl_ted have none. The outputs are listed in the following table, with the unit inputs that reach them without a flop, the units that read them and the reason each output of dl_csr and dl_demap keeps no flop.
 
-| Unit      | Outputs not driven from a flop (bits)                                    | Inputs reaching them without a flop                                           | Read by                     |
-|-----------|--------------------------------------------------------------------------|-------------------------------------------------------------------------------|-----------------------------|
-| dl_csr    | `regs.status_clear` (32), `regs.count_clear`                             | `paddr`, `pwdata`, `pstrb`, `psel`, `penable`, `pwrite`, `form.rel_seq`, `form.rel_valid`, `pilot.foe_bank` | dl_mon (status, counter gate) |
-| dl_csr    | `regs.commit_done`                                                       | `stat.demap_step`, `stat.demap_seq`                                           | dl_mon                      |
-| dl_csr    | `regs.snap_done`, `regs.load_done`                                       | `tap.snap_done`, `tap.load_done`                                              | dl_mon                      |
-| dl_csr    | `regs.snap_cancel`, `regs.load_cancel`                                   | none                                                                          | dl_mon                      |
-| dl_csr    | `regs.form_step`, `regs.start_seq` (16), `regs.start_cnt` (2)            | `form.step`, `form.start_seq`, `form.start_cnt`, wired through                | dl_mon                      |
-| dl_csr    | `pready`, `pslverr`                                                      | `rst_n`, and for `pslverr` the APB inputs                                     | dl_top ports                |
-| dl_demap  | `stat.demap_step`, `stat.demap_seq` (16)                                 | `in.step`, `in.sb`                                                            | dl_csr                      |
-| dl_demap  | `stat.fifo_drop`, `m_axis_tvalid`                                        | `rst_n`, `dp_rst_n`, `in.step`                                                | dl_mon, dl_top port         |
-| dl_mon    | `ctl.nv` (16), `regs.nv` (16)                                            | none                                                                          | dl_demap, dl_csr            |
-| dl_frame  | `out.sb` (130), `out.ksb` (32)                                           | none                                                                          | dl_demap                    |
-| dl_frame  | `stat.frame_cslip` (2), `stat.frame_lock`, `stat.sf_valid`               | none                                                                          | dl_mon, dl_csr              |
-| dl_grad   | `coef.taps` (640)                                                        | none                                                                          | dl_mimo                     |
-| dl_ted    | `nco.lock` (8), `stat.ted_lock` (8), `stat.ted_clamp`                    | none                                                                          | dl_interp, dl_csr, dl_mon   |
-| dl_interp | `rel_next`                                                               | none                                                                          | step replicator of dl_top   |
-| dl_ingress| `stat.agc_settled`                                                       | none                                                                          | dl_mon, dl_csr              |
+| Unit      | Outputs not driven from a flop (bits)                                    | Inputs reaching them without a flop                                           | Read by                     | Reason                                              |
+|-----------|--------------------------------------------------------------------------|-------------------------------------------------------------------------------|-----------------------------|-----------------------------------------------------|
+| dl_csr    | `regs.commit_done`                                                       | `stat.demap_step`, `stat.demap_seq`                                           | dl_mon                      | Same cycle as the target block in dl_demap         |
+| dl_csr    | `regs.snap_done`, `regs.load_done`                                       | `tap.snap_done`, `tap.load_done`                                              | dl_mon                      | Same cycle as the done flags of dl_grad            |
+| dl_csr    | `regs.form_step`, `regs.start_seq` (16), `regs.start_cnt` (2)            | `form.step`, `form.start_seq`, `form.start_cnt`, wired through                | dl_mon                      | Wires, the reader's timing is in dl_mon            |
+| dl_csr    | `pready`, `pslverr`                                                      | `rst_n`, and for `pslverr` the APB inputs, `form.rel_seq`, `form.rel_valid`, `pilot.foe_bank` | dl_top ports | Low from the first reset cycle, access-cycle error |
+| dl_demap  | `stat.demap_step`, `stat.demap_seq` (16)                                 | `in.step`, `in.sb`                                                            | dl_csr                      | Same cycle as the input step                       |
+| dl_demap  | `stat.fifo_drop`, `m_axis_tvalid`                                        | `rst_n`, `dp_rst_n`, `in.step`                                                | dl_mon, dl_top port         | Same cycle as the offered beat, low from the first reset cycle |
+| dl_mon    | `ctl.nv` (16), `regs.nv` (16)                                            | none                                                                          | dl_demap, dl_csr            | Not reworked                                       |
+| dl_frame  | `out.sb` (130), `out.ksb` (32)                                           | none                                                                          | dl_demap                    | Not reworked                                       |
+| dl_frame  | `stat.frame_cslip` (2), `stat.frame_lock`, `stat.sf_valid`               | none                                                                          | dl_mon, dl_csr              | Not reworked                                       |
+| dl_grad   | `coef.load`, `coef.tag` (16), `coef.taps` (640)                          | none                                                                          | dl_mimo                     | Not reworked                                       |
+| dl_interp | `rel_next`                                                               | none                                                                          | step replicator of dl_top   | Not reworked                                       |
+| dl_ingress| `stat.agc_settled`                                                       | none                                                                          | dl_mon, dl_csr              | Not reworked                                       |
+
+`regs.status_clear` and `regs.count_clear` of dl_csr are decided in the APB setup phase and its wait cycles and leave flops in the access phase, because APB holds the address, data and strobes into the access phase and dl_csr adds no wait state after the first cycle out of reset. The snap and load cancels are registered from the pend flags and the datapath hold of the next cycle. The lock level and the clamp flag of dl_ted are registered beside the loop filter. Each of these ports carries the same value on every cycle as the logic it replaces, and `dl_csr_sva` checks the setup hold and every registered output of dl_csr against its access-phase form.
+
+The outputs of dl_csr and dl_demap left in the table cannot take a flop without moving what the block shows by one cycle. A flop on `regs.commit_done`, `regs.snap_done`, `regs.load_done` or `stat.fifo_drop` would set its ERR_STATUS bit and raise the interrupt one cycle later, and one on `stat.demap_step` would also clear STATUS.PEND one cycle later. The sample step and start fields cross dl_csr as wires into the sample-side commit of dl_mon, which would move by a cycle unless dl_mon took them from the block wiring. `pready` and `m_axis_tvalid` are held low by `rst_n` from the first cycle of reset, and `pslverr` depends on `pilot.foe_bank` and the pend flags of the access cycle. The outputs of dl_mon, dl_frame, dl_grad, dl_interp and dl_ingress have not been reworked in this release, and `coef.load` and `coef.tag` of dl_grad were not listed on the RTL at d1e5963.
 
 The worst slack of a unit in the tables above does not bound a path that leaves it through one of these outputs and ends in another unit. A path through an output with inputs in its cone can hold up to about 1.4 periods of logic between the two flops, because the sending unit is timed with 555 ps before the input and after the output and the receiving unit with 555 ps before its input. The chain from `in.step` of dl_demap through `stat.demap_step` and `regs.commit_done` into the status register of dl_mon crosses three units and can hold up to two periods by the same count. An output behind logic after a flop can take up to 80 % of the period where the reader assumes 20 %. These paths are timed only by `make synth-top`, which has not run on one RTL.
 
