@@ -122,7 +122,7 @@ clock gate beyond the reference pin, so CTS adds hold buffers on such inputs,
 and the flow may use up to 40 % of the instance count for them. The first
 three dl_csr runs of section Layout were made with the earlier constraints,
 which gave 140 ps minimum input delay against the ideal clock and left the
-insertion delay out of the launch, and the fourth with the present ones. The resets and the
+insertion delay out of the launch, and the fourth and fifth with the present ones. The resets and the
 block steps are timed like any other net because the flow buffers them in
 placement. The synthesis-only flow (``make synth-<unit>``) times before
 placement and excludes them instead.
@@ -162,12 +162,12 @@ The units of the reduced build are given in the following table.
      - Peak memory
      - Target
    * - dl_csr
-     - 22,080
-     - +828 ps
+     - 22,117
+     - +1,077 ps
      - 0
-     - 44 s
-     - 194 MB
-     - ``make synth SYN_BUILD=reduced``
+     - 30 s
+     - 261 MB
+     - ``make synth-csr SYN_BUILD=reduced``, RTL 335e33a
    * - dl_mon
      - 26,909
      - +627 ps
@@ -176,12 +176,12 @@ The units of the reduced build are given in the following table.
      - 343 MB
      - ``make synth-mon SYN_BUILD=reduced``
    * - dl_ted
-     - 47,569
-     - +1,454 ps
+     - 48,611
+     - +1,444 ps
      - 0
-     - 2 min 51 s
-     - 302 MB
-     - ``make synth SYN_BUILD=reduced``
+     - 2 min 7 s
+     - 417 MB
+     - ``make synth-ted SYN_BUILD=reduced``, RTL 335e33a
    * - dl_frame
      - 60,311
      - +799 ps
@@ -294,14 +294,15 @@ The worst path of each unit is given in the following table.
    * - Unit
      - Path
    * - dl_csr
-     - From the input ``form.rel_seq[1]`` through the unit to the output
-       ``regs.status_clear[11]``, with 555 ps charged at each end
+     - From the input ``paddr[4]`` through the address decode to the output
+       ``pslverr``, 13 cells with 555 ps charged at each end
    * - dl_mon
      - From the input ``err.e[1]`` through the error magnitudes and one group
        sum of the RDE error level to ``group_q[9]``, 34 cells with 555 ps
        charged at the input
    * - dl_ted
-     - Not recorded
+     - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
+       in the timing detector
    * - dl_frame
      - Ends in the slip decisions (``u_path/u_slip/tag_line``)
    * - dl_demap
@@ -1006,11 +1007,14 @@ and 6,812 pin slots. Before these runs the pins were one track apart on M4
 and M5 at 35 % utilization, and detailed routing stopped in its first
 iteration with 1,707 open violations. The present settings of dl_csr keep
 25 % utilization, widen the die to 136 µm with a core margin of 12 µm and
-spread the cells to a density of 0.45, and the fourth run used them.
+spread the cells to a density of 0.45, and the fourth and fifth runs used them.
 
 The dl_csr runs of this release are given in the following table. Each run
 was made with ``make pnr UNIT=csr`` at four threads while the build host
-carried other jobs at a load of 13 to 17 on eight cores.
+carried other jobs at a load of 8 to 17 on eight cores. Run 5 was made in two
+steps, ``make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`` (7 minutes 0
+seconds, 1,055 MB) and ``make pnr UNIT=csr PNR_MEM_GB=13
+'PNR_TARGETS=$(PNR_RESUME_ROUTE)'`` (40 minutes 59 seconds, 11,482 MB).
 
 .. list-table:: dl_csr layout runs, reduced build (``make pnr UNIT=csr``)
    :header-rows: 1
@@ -1041,33 +1045,63 @@ carried other jobs at a load of 13 to 17 on eight cores.
      - 25 %, die 136 µm, core margin 12 µm, density 0.45, present port
        constraints
      - CTS repaired hold with 98 buffers. Global route finished 18 minutes
-       after the start at 1.0 GB. Detailed routing had not finished when
-       the figures below were taken.
+       after the start at 1.0 GB. Detailed routing ended in its first
+       iteration without a result.
+   * - 5
+     - As run 4, RTL 3bee085, 13 GB address-space limit
+     - Finished. The figures of run 4 were repeated up to global route,
+       which was reached after 7 minutes at 1.1 GB. Detailed routing left
+       6,518 violations after its first iteration, 987, 592 and 7 after the
+       next three and none after the fifth, in 39 minutes 27 seconds at
+       11.5 GB.
 
 The databases of the third and fourth runs after global route were timed
-with ``make pnr-report UNIT=csr``, on placement parasitics. Their figures are
+with ``make pnr-report UNIT=csr`` on placement parasitics, and the routed
+database of the fifth run on its extracted parasitics. Their figures are
 given in the following table.
 
-.. list-table:: dl_csr after global route, reduced build (``make pnr-report UNIT=csr``)
+.. list-table:: dl_csr layout figures, reduced build (``make pnr-report UNIT=csr``)
    :header-rows: 1
-   :widths: 36 16 16 16 16
+   :widths: 28 12 12 12 12 12 12
 
    * - Figure
      - Run 3, WC
      - Run 3, BC
      - Run 4, WC
      - Run 4, BC
+     - Run 5, WC
+     - Run 5, BC
+   * - Stage timed
+     - global route
+     -
+     - global route
+     -
+     - finish
+     -
    * - Worst setup slack
      - +346 ps
      - +997 ps
      - +392 ps
      - +981 ps
+     - +344.1 ps
+     - +969.0 ps
+   * - Total negative setup slack
+     -
+     -
+     -
+     -
+     - 0
+     -
    * - Worst hold slack
      - +0.1 ps
      - +0.3 ps
      - +24.8 ps
      - +1.7 ps
+     - +51.3 ps
+     - +14.4 ps
    * - Maximum slew and capacitance violations
+     - 0
+     - 0
      - 0
      - 0
      - 0
@@ -1077,8 +1111,12 @@ given in the following table.
      - 3.67 mW
      - 2.18 mW
      - 3.51 mW
+     - 2.16 mW
+     - 3.37 mW
    * - Cells (without fill and tap cells)
      - 30,134
+     -
+     - 25,369
      -
      - 25,369
      -
@@ -1087,16 +1125,40 @@ given in the following table.
      -
      - 3,587 µm², 29 %
      -
+     - 3,587 µm², 29 %
+     -
+   * - Route DRC violations, nets without wires
+     -
+     -
+     -
+     -
+     - 0, 0
+     -
+   * - Wire length, vias
+     -
+     -
+     -
+     -
+     - 254,077 µm, 262,646
+     -
    * - Peak memory of the run, wall time
      - 8.8 GB (detailed routing), 47 minutes
      -
      - 10.2 GB (detailed routing), 29 minutes, ended without a result
      -
+     - 11.5 GB (detailed routing), 48 minutes
+     -
+
+The total negative slack, the wire length and the via count of run 5 are
+taken from ``6_finish.rpt`` and the detailed routing log of ``make pnr
+UNIT=csr``, and the setup and hold violation counts there are 0.
 
 The fourth run ended in the first iteration of detailed routing, at 80 % with
 4,016 violations open and 10.2 GB, without an error message in its log, while
-the host was short of memory. So the detailed route of dl_csr has not
-finished, and there is no count of routed nets or of DRC violations.
+the host was short of memory. The fifth passed the same point with the same
+count and memory and went on to finish, with a peak of 11.5 GB in detailed
+routing, so 12 GB of address space per process is close to the need of this
+unit.
 
 Each clock gate of dl_csr drives one clock buffer after CTS, which fans out to
 its bank. The widest gated banks are the two pilot banks of 768 flops each.
@@ -1106,8 +1168,9 @@ unit. This is the check of the gate drive in a layout. The wider gated banks
 of other units, such as the equalizer tap banks, are in units that have not
 been laid out.
 
-No layout has finished in this release. dl_mon, the slices of the larger
-units and the whole dl_top have not been laid out.
+dl_csr is the only unit laid out to the end. Its routed netlist has not been
+replayed with ``make gate``. dl_mon, the slices of the larger units and the
+whole dl_top have not been laid out.
 
 Netlist Check
 -------------
@@ -1144,8 +1207,9 @@ would need about 22 GB, and a simulation of every unit at once would also
 need the netlists of all twelve units of one RTL. The netlists are therefore
 checked unit by unit with ``make gate-units``, which records ``top_smoke``
 (``GATE_TEST='smoke +mu=11 +frames=40'``) once on the RTL with a recorder
-bound to each unit and replays each unit netlist from X. Its results on the
-synthesis netlists of this RTL are given in the following table.
+bound to each unit and replays each unit netlist from X. Its results are
+given in the following table. The dl_csr and dl_ted netlists in it are those
+of the RTL before their outputs were registered.
 
 .. list-table:: Unit netlists replaying top_smoke, reduced build (``make gate-units``)
    :header-rows: 1

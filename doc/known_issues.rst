@@ -681,7 +681,7 @@ are not yet fixed.
        netlist has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop
        (KI-300). The synthesis netlists of dl_csr,
-       dl_ted and dl_mon replay ``top_smoke`` exactly from X, and those of dl_frame and dl_demap do so wherever their
+       dl_ted and dl_mon of earlier RTL replay ``top_smoke`` exactly from X, and those of dl_frame and dl_demap do so wherever their
        outputs are known (KI-200). No unit has been synthesized in the slice
        build. At full size the slip decisions fail by 209 ps with every input
        charged 555 ps and pass by 234 ps with the 112 ps of the flops that
@@ -689,12 +689,11 @@ are not yet fixed.
        were restructured. The phase unwrap, the gradient tree and the demap
        packing pass at full size. The minimum search of the blind phase search
        stopped at its limit and the frame search was stopped, and the window
-       sums, the gearbox and the other whole units were not run. No layout has
-       finished. dl_csr reached global route with no setup, hold, slew or
-       capacitance violation at WC and BC in two runs. The detailed route of
-       the third run was stopped at 30 % of the first iteration with 1,487
-       open violations, and that of the fourth had not finished when its
-       figures were taken. dl_mon and the slices have not been laid out.
+       sums, the gearbox and the other whole units were not run. dl_csr of the
+       reduced build (RTL 3bee085) has been laid out to the end with no
+       setup, hold, slew, capacitance or route DRC violation at WC and BC,
+       and its routed netlist has not been replayed. dl_mon, the slices and
+       dl_top have not been laid out.
      - Synthesis and layout run one at a time on the build host under one lock,
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation

@@ -231,9 +231,9 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 
 | Unit       | Cells     | Worst slack (ps) | Failing endpoints | Target                                                             |
 |------------|-----------|------------------|-------------------|--------------------------------------------------------------------|
-| dl_csr     | 22,080    | +828             | 0                 | `make synth SYN_BUILD=reduced`                                     |
+| dl_csr     | 22,117    | +1,077           | 0                 | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                    |
 | dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`                                 |
-| dl_ted     | 47,569    | +1,454           | 0                 | `make synth SYN_BUILD=reduced`                                     |
+| dl_ted     | 48,611    | +1,444           | 0                 | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                    |
 | dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_demap   | 79,372    | +1,608           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_err     | 86,715    | +1,085           | 0                 | `make synth SYN_BUILD=reduced`                                     |
@@ -285,29 +285,38 @@ with unchanged cycle timing. The list is in the Implementation chapter (Unit
 Outputs) and in KI-300.
 
 `make pnr UNIT=csr` has taken dl_csr of the reduced build, with its pins
-spaced two tracks apart and a die sized by its pins, through CTS and global
-route in two runs. The earlier run, on a 120 µm die with the port delays
+spaced two tracks apart and a die sized by its pins, through three runs that
+reached global route. The first, on a 120 µm die with the port delays
 against the ideal clock, needed 4,843 hold buffers, and its detailed routing
 was stopped at 30 % of the first iteration with 1,487 violations open. The
-later run, on the present 136 µm floorplan with the port delays against the
+second, on the present 136 µm floorplan with the port delays against the
 clock pin of a flop of the unit's own tree, needed 98 hold buffers, and its
-detailed routing had not finished when the figures below were taken. So
-there is no routed netlist and no DRC count. The figures of the two
-global-route databases are listed in the following table.
+detailed routing ended in the first iteration without a result while the
+host was short of memory. The third, on RTL 3bee085 with the same floorplan
+and a 13 GB address-space limit per process (`PNR_MEM_GB=13`), finished
+with no route DRC violation. Its figures and those of the two global-route
+databases are listed in the following table.
 
-| Figure, dl_csr after global route | Earlier run, WC         | Earlier run, BC | Later run, WC           | Later run, BC | Target                     |
-|-----------------------------------|-------------------------|-----------------|-------------------------|---------------|----------------------------|
-| Worst setup slack                 | +346 ps                 | +997 ps         | +392 ps                 | +981 ps       | `make pnr-report UNIT=csr` |
-| Worst hold slack                  | +0.1 ps                 | +0.3 ps         | +24.8 ps                | +1.7 ps       | `make pnr-report UNIT=csr` |
-| Total power                       | 2.28 mW                 | 3.67 mW         | 2.18 mW                 | 3.51 mW       | `make pnr-report UNIT=csr` |
-| Cells, cell area, utilization     | 30,134, 3,941 µm², 31 % |                 | 25,369, 3,587 µm², 29 % |               | `make pnr-report UNIT=csr` |
-| Peak memory, wall time            | 8.8 GB, 47 minutes      |                 | not finished            |               | `make pnr UNIT=csr`        |
+| Figure, dl_csr                    | First run, WC (global route) | First run, BC | Second run, WC (global route) | Second run, BC | Third run, WC (routed) | Third run, BC | Target                     |
+|-----------------------------------|------------------------------|---------------|-------------------------------|----------------|------------------------|---------------|----------------------------|
+| Worst setup slack                 | +346 ps                      | +997 ps       | +392 ps                       | +981 ps        | +344.1 ps              | +969.0 ps     | `make pnr-report UNIT=csr` |
+| Total negative setup slack        |                              |               |                               |                | 0                      |               | `make pnr UNIT=csr`        |
+| Worst hold slack                  | +0.1 ps                      | +0.3 ps       | +24.8 ps                      | +1.7 ps        | +51.3 ps               | +14.4 ps      | `make pnr-report UNIT=csr` |
+| Total power                       | 2.28 mW                      | 3.67 mW       | 2.18 mW                       | 3.51 mW        | 2.16 mW                | 3.37 mW       | `make pnr-report UNIT=csr` |
+| Cells, cell area, utilization     | 30,134, 3,941 µm², 31 %      |               | 25,369, 3,587 µm², 29 %       |                | 25,369, 3,587 µm², 29 % |              | `make pnr-report UNIT=csr` |
+| Route DRC violations              | not routed                   |               | not routed                    |                | 0                      |               | `make pnr-report UNIT=csr` |
+| Peak memory, wall time            | 8.8 GB, 47 minutes           |               | 10.2 GB, not finished         |                | 11.5 GB, 48 minutes    |               | `make pnr UNIT=csr`        |
+
+The third run was made as `make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`
+(7 minutes 0 seconds, 1,055 MB) followed by `make pnr UNIT=csr
+PNR_MEM_GB=13 'PNR_TARGETS=$(PNR_RESUME_ROUTE)'` (40 minutes 59 seconds,
+11,482 MB).
 
 The dl_csr netlist of the earlier run after global route, started from X in
 Icarus, left reset with every output known and matched the RTL on all 1,058
-compared cycles of `top_regs` (`make gate UNIT=csr`). No other unit has been
-laid out. These
-misses are listed as KI-21.
+compared cycles of `top_regs` (`make gate UNIT=csr`). The routed netlist
+has not been replayed. No other unit has been laid out. These misses are
+listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
 eight-core host and at most 120 minutes on a two-core host. The clean-clone

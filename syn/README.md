@@ -120,7 +120,7 @@ The layout constraints differ from the synthesis ones in the following items.
 | Output load          | 2 fF                                                          |
 | Exceptions           | None. Resets and steps are buffered in placement and timed    |
 
-The port delays are given with `-reference_pin`, so that after CTS the launch of every input and the capture of every output carry the insertion delay of that flop at each corner, as the flops of the unit do. The maximum input arrival is thus 555 ps after the clock reaches a leaf of the unit's own tree. The minimum input delay is the clock-to-output of an x1 flop at BC (32 ps into one pin). Before CTS the clock is ideal and the reference pin adds nothing. The constraints were checked in OpenSTA on a small ASAP7 netlist with a four-buffer tree, where the input arrival moved from 555 ps to 645 ps and the output requirement by the same 90 ps once the clock was propagated, and `write_sdc` kept the reference pin. The first three dl_csr runs of section 8 were made with the earlier constraints (140 ps minimum input delay against the ideal clock), and the fourth with the present ones.
+The port delays are given with `-reference_pin`, so that after CTS the launch of every input and the capture of every output carry the insertion delay of that flop at each corner, as the flops of the unit do. The maximum input arrival is thus 555 ps after the clock reaches a leaf of the unit's own tree. The minimum input delay is the clock-to-output of an x1 flop at BC (32 ps into one pin). Before CTS the clock is ideal and the reference pin adds nothing. The constraints were checked in OpenSTA on a small ASAP7 netlist with a four-buffer tree, where the input arrival moved from 555 ps to 645 ps and the output requirement by the same 90 ps once the clock was propagated, and `write_sdc` kept the reference pin. The first three dl_csr runs of section 8 were made with the earlier constraints (140 ps minimum input delay against the ideal clock), and the fourth and fifth with the present ones.
 
 ## 7. Netlist check
 
@@ -140,9 +140,9 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 
 | Unit       | Cells                  | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory       | Target                                                                      |
 |------------|------------------------|------------------|-------------------|--------------|-------------------|-----------------------------------------------------------------------------|
-| dl_csr     | 22,080                 | +828             | 0                 | 44 s         | 194 MB            | `make synth SYN_BUILD=reduced`                                              |
+| dl_csr     | 22,117                 | +1,077           | 0                 | 30 s         | 261 MB            | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                             |
 | dl_mon     | 26,909                 | +627             | 0                 | 3 min 19 s   | 343 MB            | `make synth-mon SYN_BUILD=reduced`                                          |
-| dl_ted     | 47,569                 | +1,454           | 0                 | 2 min 51 s   | 302 MB            | `make synth SYN_BUILD=reduced`                                              |
+| dl_ted     | 48,611                 | +1,444           | 0                 | 2 min 7 s    | 417 MB            | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                             |
 | dl_frame   | 60,311                 | +799             | 0                 | 3 min 9 s    | 419 MB            | `make synth SYN_BUILD=reduced`                                              |
 | dl_demap   | 79,372                 | +1,608           | 0                 | 4 min 5 s    | 667 MB            | `make synth SYN_BUILD=reduced`                                              |
 | dl_err     | 86,715                 | +1,085           | 0                 | 5 min 5 s    | 512 MB            | `make synth SYN_BUILD=reduced`                                              |
@@ -197,7 +197,7 @@ dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured. dl_frame_slip has since changed only in a comment and dl_mimo_tree only in the form of its stage constants, so the four timed structures stand for this RTL.
 
-`make synth-top` has not run on one RTL. The dl_foe netlist is of earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+828 ps). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr, dl_ted and the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The dl_grad netlist of RTL d1e5963 (`make gate-units GATE_UNITS=grad`) left its snapshot outputs `tap.snap_seq` and `tap.snap_taps`, which have no reset, unknown after reset, and every mismatch listed was an unknown value of these two ports. Its replay was stopped at cycle 1,500 of 5,775 after 29 minutes at 1.7 GB, so it has no count of mismatching cycles. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+`make synth-top` has not run on one RTL. The dl_foe netlist is of earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+1,077 ps, `paddr` to `pslverr`). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr and dl_ted from before their outputs were registered and of the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The dl_grad netlist of RTL d1e5963 (`make gate-units GATE_UNITS=grad`) left its snapshot outputs `tap.snap_seq` and `tap.snap_taps`, which have no reset, unknown after reset, and every mismatch listed was an unknown value of these two ports. Its replay was stopped at cycle 1,500 of 5,775 after 29 minutes at 1.7 GB, so it has no count of mismatching cycles. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
 
 `make unit-outputs SYN_BUILD=reduced` fails on the RTL of this release. Seven of the twelve units have outputs that are not driven from a flop, 24 ports with 900 bits in all, and dl_cpr, dl_err, dl_foe, dl_mimo and dl_ted have none. The outputs are listed in the following table, with the unit inputs that reach them without a flop, the units that read them and the reason each output of dl_csr and dl_demap keeps no flop.
 
@@ -222,17 +222,29 @@ The outputs of dl_csr and dl_demap left in the table cannot take a flop without 
 
 The worst slack of a unit in the tables above does not bound a path that leaves it through one of these outputs and ends in another unit. A path through an output with inputs in its cone can hold up to about 1.4 periods of logic between the two flops, because the sending unit is timed with 555 ps before the input and after the output and the receiving unit with 555 ps before its input. The chain from `in.step` of dl_demap through `stat.demap_step` and `regs.commit_done` into the status register of dl_mon crosses three units and can hold up to two periods by the same count. An output behind logic after a flop can take up to 80 % of the period where the reader assumes 20 %. These paths are timed only by `make synth-top`, which has not run on one RTL.
 
-The dl_csr layout (reduced build, `make pnr UNIT=csr`) took four runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die and the earlier port constraints, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB. The fourth, with the present floorplan (25 % utilization, 12 µm core margin, density 0.45) and the present port constraints, repaired hold with 98 buffers and reached global route after 18 minutes. Its detailed route ended in the first iteration at 80 % with 4,016 violations open and 10.2 GB, without an error message in its log, while the host was short of memory, so there is no routed result. The figures of the global-route databases of the third and fourth runs are given in the following table.
+The dl_csr layout (reduced build, `make pnr UNIT=csr`) took five runs. The first, at 14 % utilization with a 158 µm die, stopped in CTS when hold repair reached its default buffer limit with -138 ps open. The second stopped in CTS on an error in the hook that raises that limit. The third, at 25 % utilization with a 120 µm die and the earlier port constraints, repaired hold with 4,843 buffers and finished global route, and its detailed route was stopped at 30 % of the first iteration with 1,487 open violations after 13 minutes at 8.4 GB. The fourth, with the present floorplan (25 % utilization, 12 µm core margin, density 0.45) and the present port constraints, repaired hold with 98 buffers and reached global route after 18 minutes. Its detailed route ended in the first iteration at 80 % with 4,016 violations open and 10.2 GB, without an error message in its log, while the host was short of memory. The fifth, on RTL 3bee085 with the floorplan and constraints of the fourth, was made in two steps with the address space of every process capped at 13 GB (`PNR_MEM_GB=13`) and four threads. It repeated the figures of the fourth up to global route and then finished, and detailed routing went from 6,518 violations after the first iteration to none after the fifth. The steps of the fifth run are given in the following table.
 
-| Figure, dl_csr after global route       | Third run, WC   | Third run, BC | Fourth run, WC  | Fourth run, BC | Target                     |
-|-----------------------------------------|-----------------|---------------|-----------------|----------------|----------------------------|
-| Worst setup slack                       | +346 ps         | +997 ps       | +392 ps         | +981 ps        | `make pnr-report UNIT=csr` |
-| Worst hold slack                        | +0.1 ps         | +0.3 ps       | +24.8 ps        | +1.7 ps        | `make pnr-report UNIT=csr` |
-| Maximum slew and capacitance violations | 0               | 0             | 0               | 0              | `make pnr-report UNIT=csr` |
-| Total power                             | 2.28 mW         | 3.67 mW       | 2.18 mW         | 3.51 mW        | `make pnr-report UNIT=csr` |
-| Hold buffers added after CTS            | 4,843           |               | 98              |                | `make pnr UNIT=csr`        |
-| Cells without fill and tap cells        | 30,134          |               | 25,369          |                | `make pnr-report UNIT=csr` |
-| Cell area, utilization                  | 3,941 µm², 31 % |               | 3,587 µm², 29 % |                | `make pnr-report UNIT=csr` |
-| Peak memory, wall time of the run       | 8.8 GB, 47 min  |               | not finished    |                | `make pnr UNIT=csr`        |
+| Step                        | Target                                                 | RTL     | Stage reached | Wall time   | Peak memory | Route DRC violations |
+|-----------------------------|--------------------------------------------------------|---------|---------------|-------------|-------------|----------------------|
+| Synthesis to global route   | `make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`      | 3bee085 | global route  | 7 min 0 s   | 1,055 MB    | not routed           |
+| Detailed routing to finish  | `make pnr UNIT=csr PNR_MEM_GB=13 'PNR_TARGETS=$(PNR_RESUME_ROUTE)'` | 3bee085 | finish | 40 min 59 s | 11,482 MB | 0 |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC in the third run. The dl_csr netlist of the third run after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). The netlist of the fourth run has not been replayed. dl_mon, the slices and dl_top have not been laid out.
+Detailed routing took 39 min 27 s of the second step. The figures of the global-route databases of the third and fourth runs and of the routed fifth run are given in the following table. The fifth run is timed on the extracted parasitics (SPEF), the others on placement parasitics.
+
+| Figure, dl_csr                          | Third run, WC   | Third run, BC | Fourth run, WC  | Fourth run, BC | Fifth run, WC     | Fifth run, BC | Target                     |
+|-----------------------------------------|-----------------|---------------|-----------------|----------------|-------------------|---------------|----------------------------|
+| Stage timed                             | global route    |               | global route    |                | finish            |               | `make pnr-report UNIT=csr` |
+| Worst setup slack                       | +346 ps         | +997 ps       | +392 ps         | +981 ps        | +344.1 ps         | +969.0 ps     | `make pnr-report UNIT=csr` |
+| Total negative setup slack              |                 |               |                 |                | 0                 |               | `make pnr UNIT=csr` (`6_finish.rpt`) |
+| Worst hold slack                        | +0.1 ps         | +0.3 ps       | +24.8 ps        | +1.7 ps        | +51.3 ps          | +14.4 ps      | `make pnr-report UNIT=csr` |
+| Setup and hold violation counts         |                 |               |                 |                | 0, 0              |               | `make pnr UNIT=csr` (`6_finish.rpt`) |
+| Maximum slew and capacitance violations | 0               | 0             | 0               | 0              | 0                 | 0             | `make pnr-report UNIT=csr` |
+| Total power                             | 2.28 mW         | 3.67 mW       | 2.18 mW         | 3.51 mW        | 2.16 mW           | 3.37 mW       | `make pnr-report UNIT=csr` |
+| Hold buffers added after CTS            | 4,843           |               | 98              |                | 98                |               | `make pnr UNIT=csr`        |
+| Cells without fill and tap cells        | 30,134          |               | 25,369          |                | 25,369            |               | `make pnr-report UNIT=csr` |
+| Cell area, utilization                  | 3,941 µm², 31 % |               | 3,587 µm², 29 % |                | 3,587 µm², 29 %   |               | `make pnr-report UNIT=csr` |
+| Route DRC violations, nets without wires |                |               |                 |                | 0, 0              |               | `make pnr-report UNIT=csr` |
+| Wire length, vias                       |                 |               |                 |                | 254,077 µm, 262,646 |             | `make pnr UNIT=csr` (`5_2_route.log`) |
+| Peak memory, wall time of the run       | 8.8 GB, 47 min  |               | not finished    |                | 11.5 GB, 48 min   |               | `make pnr UNIT=csr`        |
+
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC in the third run. The dl_csr netlist of the third run after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). The netlists of the fourth and fifth runs have not been replayed. dl_mon, the slices and dl_top have not been laid out.
