@@ -995,7 +995,7 @@ unit is built around a repeated slice module (one output lane of dl_mimo, one
 tap group of dl_grad, one symbol of the blind phase search, one lane of
 dl_interp and dl_ingress), and the slice is laid out from the same
 configuration and constraints while the whole unit is synthesized and timed.
-By the figures of section Synthesis, dl_csr (22,080 cells) and dl_mon
+By the figures of section Synthesis, dl_csr (22,117 cells) and dl_mon
 (26,909 cells) are laid out whole, and every other unit is above the limit.
 
 The boundary pins set the die of dl_csr, which has 4,214 of them against
@@ -1168,8 +1168,60 @@ unit. This is the check of the gate drive in a layout. The wider gated banks
 of other units, such as the equalizer tap banks, are in units that have not
 been laid out.
 
-dl_csr is the only unit laid out to the end. Its routed netlist has not been
-replayed with ``make gate``. dl_mon, the slices of the larger units and the
+dl_mon was laid out once with ``make pnr UNIT=mon PNR_MEM_GB=13`` on RTL
+335e33a, with the default floorplan (35 % utilization, core margin 4 µm,
+density 0.55) and four threads. CTS repaired hold at 98 endpoints with 106
+buffers. Detailed routing left 4,346 violations after its first iteration,
+332 and 151 after the next two and none after the fourth, in 22 minutes 33
+seconds, and the run finished in 31 minutes 26 seconds with a peak of 9,292
+MB. Its routed figures, on the extracted parasitics, are given in the
+following table.
+
+.. list-table:: dl_mon layout figures, reduced build (``make pnr-report UNIT=mon``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack
+     - +427.5 ps
+     - +1,379.6 ps
+   * - Total negative setup slack
+     - 0
+     -
+   * - Worst hold slack
+     - +29.1 ps
+     - +5.8 ps
+   * - Maximum slew and capacitance violations
+     - 0
+     - 0
+   * - Total power
+     - 3.23 mW
+     - 5.30 mW
+   * - Cells (without fill and tap cells)
+     - 27,436
+     -
+   * - Cell area, utilization
+     - 3,744 µm², 37 %
+     -
+   * - Route DRC violations, nets without wires
+     - 0, 0
+     -
+   * - Wire length, vias
+     - 91,369 µm, 237,114
+     -
+   * - Peak memory of the run, wall time
+     - 9.3 GB (detailed routing), 31 minutes
+     -
+
+The total negative slack, the wire length and the via count are taken from
+``6_finish.rpt`` and the detailed routing log of ``make pnr UNIT=mon``, and
+the setup and hold violation counts there are 0. The widest gated bank of
+dl_mon is the step bank of dl_mon_snr, 688 flops behind one gate.
+
+dl_csr and dl_mon are laid out to the end. Their routed netlists have not
+been replayed with ``make gate``. The slices of the larger units and the
 whole dl_top have not been laid out.
 
 Netlist Check

@@ -689,11 +689,11 @@ are not yet fixed.
        were restructured. The phase unwrap, the gradient tree and the demap
        packing pass at full size. The minimum search of the blind phase search
        stopped at its limit and the frame search was stopped, and the window
-       sums, the gearbox and the other whole units were not run. dl_csr of the
-       reduced build (RTL 3bee085) has been laid out to the end with no
-       setup, hold, slew, capacitance or route DRC violation at WC and BC,
-       and its routed netlist has not been replayed. dl_mon, the slices and
-       dl_top have not been laid out.
+       sums, the gearbox and the other whole units were not run. dl_csr (RTL
+       3bee085) and dl_mon (RTL 335e33a) of the reduced build have been laid
+       out to the end with no setup, hold, slew, capacitance or route DRC
+       violation at WC and BC, and their routed netlists have not been
+       replayed. The slices and dl_top have not been laid out.
      - Synthesis and layout run one at a time on the build host under one lock,
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation

@@ -315,8 +315,25 @@ PNR_MEM_GB=13 'PNR_TARGETS=$(PNR_RESUME_ROUTE)'` (40 minutes 59 seconds,
 The dl_csr netlist of the earlier run after global route, started from X in
 Icarus, left reset with every output known and matched the RTL on all 1,058
 compared cycles of `top_regs` (`make gate UNIT=csr`). The routed netlist
-has not been replayed. No other unit has been laid out. These misses are
-listed as KI-21.
+has not been replayed.
+
+`make pnr UNIT=mon PNR_MEM_GB=13` laid out dl_mon (RTL 335e33a) on the
+default floorplan in one run of 31 minutes at a peak of 9.3 GB, with 106
+hold buffers and no route DRC violation. Its routed figures are listed in
+the following table.
+
+| Figure, dl_mon routed             | WC                      | BC          | Target                     |
+|-----------------------------------|-------------------------|-------------|----------------------------|
+| Worst setup slack                 | +427.5 ps               | +1,379.6 ps | `make pnr-report UNIT=mon` |
+| Total negative setup slack        | 0                       |             | `make pnr UNIT=mon`        |
+| Worst hold slack                  | +29.1 ps                | +5.8 ps     | `make pnr-report UNIT=mon` |
+| Total power                       | 3.23 mW                 | 5.30 mW     | `make pnr-report UNIT=mon` |
+| Cells, cell area, utilization     | 27,436, 3,744 µm², 37 % |             | `make pnr-report UNIT=mon` |
+| Route DRC violations              | 0                       |             | `make pnr-report UNIT=mon` |
+| Peak memory, wall time            | 9.3 GB, 31 minutes      |             | `make pnr UNIT=mon`        |
+
+The routed dl_mon netlist has not been replayed. No other unit has been
+laid out. These misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
 eight-core host and at most 120 minutes on a two-core host. The clean-clone

@@ -247,4 +247,23 @@ Detailed routing took 39 min 27 s of the second step. The figures of the global-
 | Wire length, vias                       |                 |               |                 |                | 254,077 µm, 262,646 |             | `make pnr UNIT=csr` (`5_2_route.log`) |
 | Peak memory, wall time of the run       | 8.8 GB, 47 min  |               | not finished    |                | 11.5 GB, 48 min   |               | `make pnr UNIT=csr`        |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC in the third run. The dl_csr netlist of the third run after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). The netlists of the fourth and fifth runs have not been replayed. dl_mon, the slices and dl_top have not been laid out.
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC in the third run. The dl_csr netlist of the third run after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). The netlists of the fourth and fifth runs have not been replayed.
+
+dl_mon (reduced build) was laid out once with `make pnr UNIT=mon PNR_MEM_GB=13` on RTL 335e33a, with the default floorplan (35 % utilization, 4 µm core margin, density 0.55) and four threads. CTS repaired hold at 98 endpoints with 106 buffers, and detailed routing went from 4,346 violations after the first iteration through 332 and 151 to none after the fourth, in 22 min 33 s. The run finished in 31 min 26 s with a peak of 9,292 MB. Its routed figures, on the extracted parasitics, are given in the following table.
+
+| Figure, dl_mon routed                   | WC              | BC            | Target                               |
+|-----------------------------------------|-----------------|---------------|--------------------------------------|
+| Worst setup slack                       | +427.5 ps       | +1,379.6 ps   | `make pnr-report UNIT=mon`           |
+| Total negative setup slack              | 0               |               | `make pnr UNIT=mon` (`6_finish.rpt`) |
+| Worst hold slack                        | +29.1 ps        | +5.8 ps       | `make pnr-report UNIT=mon`           |
+| Setup and hold violation counts         | 0, 0            |               | `make pnr UNIT=mon` (`6_finish.rpt`) |
+| Maximum slew and capacitance violations | 0               | 0             | `make pnr-report UNIT=mon`           |
+| Total power                             | 3.23 mW         | 5.30 mW       | `make pnr-report UNIT=mon`           |
+| Cells without fill and tap cells        | 27,436          |               | `make pnr-report UNIT=mon`           |
+| Cell area, utilization                  | 3,744 µm², 37 % |               | `make pnr-report UNIT=mon`           |
+| Route DRC violations, nets without wires | 0, 0           |               | `make pnr-report UNIT=mon`           |
+| Wire length, vias                       | 91,369 µm, 237,114 |            | `make pnr UNIT=mon` (`5_2_route.log`) |
+| Widest gated bank                       | 688 flops (`u_snr.u_step_gate`) |  | `make pnr-report UNIT=mon`       |
+| Peak memory, wall time of the run       | 9.3 GB, 31 min  |               | `make pnr UNIT=mon`                  |
+
+The dl_mon netlist has not been replayed. The slices and dl_top have not been laid out.
