@@ -122,7 +122,7 @@ clock gate beyond the reference pin, so CTS adds hold buffers on such inputs,
 and the flow may use up to 40 % of the instance count for them. The first
 three dl_csr runs of section Layout were made with the earlier constraints,
 which gave 140 ps minimum input delay against the ideal clock and left the
-insertion delay out of the launch, and the fourth with the present ones. The resets and the
+insertion delay out of the launch, and the fourth and fifth with the present ones. The resets and the
 block steps are timed like any other net because the flow buffers them in
 placement. The synthesis-only flow (``make synth-<unit>``) times before
 placement and excludes them instead.
@@ -162,12 +162,12 @@ The units of the reduced build are given in the following table.
      - Peak memory
      - Target
    * - dl_csr
-     - 22,080
-     - +828 ps
+     - 22,117
+     - +1,077 ps
      - 0
-     - 44 s
-     - 194 MB
-     - ``make synth SYN_BUILD=reduced``
+     - 30 s
+     - 261 MB
+     - ``make synth-csr SYN_BUILD=reduced``, RTL 335e33a
    * - dl_mon
      - 26,909
      - +627 ps
@@ -176,12 +176,12 @@ The units of the reduced build are given in the following table.
      - 343 MB
      - ``make synth-mon SYN_BUILD=reduced``
    * - dl_ted
-     - 47,569
-     - +1,454 ps
+     - 48,611
+     - +1,444 ps
      - 0
-     - 2 min 51 s
-     - 302 MB
-     - ``make synth SYN_BUILD=reduced``
+     - 2 min 7 s
+     - 417 MB
+     - ``make synth-ted SYN_BUILD=reduced``, RTL 335e33a
    * - dl_frame
      - 60,311
      - +799 ps
@@ -294,14 +294,15 @@ The worst path of each unit is given in the following table.
    * - Unit
      - Path
    * - dl_csr
-     - From the input ``form.rel_seq[1]`` through the unit to the output
-       ``regs.status_clear[11]``, with 555 ps charged at each end
+     - From the input ``paddr[4]`` through the address decode to the output
+       ``pslverr``, 13 cells with 555 ps charged at each end
    * - dl_mon
      - From the input ``err.e[1]`` through the error magnitudes and one group
        sum of the RDE error level to ``group_q[9]``, 34 cells with 555 ps
        charged at the input
    * - dl_ted
-     - Not recorded
+     - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
+       in the timing detector
    * - dl_frame
      - Ends in the slip decisions (``u_path/u_slip/tag_line``)
    * - dl_demap
@@ -842,8 +843,8 @@ with the part netlists and times the whole design flat at the slow corner at
 steps are cut at the unit pins of dl_top and at the ports of dl_cpr. Every
 path between two parts is timed in this way, and so is every path that enters
 a part at an input and leaves it at an output without a flop. The path of
-dl_csr from ``form.rel_seq`` to ``regs.status_clear`` is such a path, which the
-unit run times only against the budgets of 555 ps at each end (+828 ps).
+dl_csr from ``stat.demap_step`` to ``regs.commit_done`` is such a path, which
+the unit run times only against the budgets of 555 ps at each end.
 
 A part without a netlist is linked as a black box, and the target then fails
 after its reports, so the paths into and out of that part are not timed.
@@ -865,80 +866,107 @@ leaves a flop. ``make unit-outputs`` checks this on the RTL with
 model of the clock gate, flattened with its arrays turned into flops, and
 every output bit whose driver is not a flop is listed with the unit inputs
 that reach it without a flop. The target fails if any unit has such an output
-or cannot be read. On the RTL at d1e5963 (``make unit-outputs
-SYN_BUILD=reduced``) it fails: nine of the twelve units have 29 such ports
-with 935 bits, and dl_cpr, dl_err, dl_foe and dl_mimo have none. The outputs
-are given in the following table.
+or cannot be read. On the RTL of this release (``make unit-outputs
+SYN_BUILD=reduced``) it fails: seven of the twelve units have 24 such ports
+with 900 bits, and dl_cpr, dl_err, dl_foe, dl_mimo and dl_ted have none. The
+outputs are given in the following table.
 
 .. list-table:: Unit outputs not driven from a flop, reduced build (``make unit-outputs``)
    :header-rows: 1
-   :widths: 12 34 34 20
+   :widths: 11 27 30 14 18
 
    * - Unit
      - Outputs (bits)
      - Inputs reaching them without a flop
      - Read by
-   * - dl_csr
-     - ``regs.status_clear`` (32), ``regs.count_clear``
-     - ``paddr``, ``pwdata``, ``pstrb``, ``psel``, ``penable``, ``pwrite``,
-       ``form.rel_seq``, ``form.rel_valid``, ``pilot.foe_bank``
-     - dl_mon (status register, counter bank gate enable)
+     - Reason
    * - dl_csr
      - ``regs.commit_done``
      - ``stat.demap_step``, ``stat.demap_seq``
      - dl_mon
+     - Same cycle as the target block in dl_demap
    * - dl_csr
      - ``regs.snap_done``, ``regs.load_done``
      - ``tap.snap_done``, ``tap.load_done``
      - dl_mon
-   * - dl_csr
-     - ``regs.snap_cancel``, ``regs.load_cancel``
-     - none
-     - dl_mon
+     - Same cycle as the done flags of dl_grad
    * - dl_csr
      - ``regs.form_step``, ``regs.start_seq`` (16), ``regs.start_cnt`` (2)
      - ``form.step``, ``form.start_seq``, ``form.start_cnt``, wired through
      - dl_mon
+     - Wires, the reader's timing is in dl_mon
    * - dl_csr
      - ``pready``, ``pslverr``
-     - ``rst_n``, and for ``pslverr`` the APB inputs
+     - ``rst_n``, and for ``pslverr`` the APB inputs, ``form.rel_seq``,
+       ``form.rel_valid`` and ``pilot.foe_bank``
      - dl_top ports
+     - Low from the first reset cycle, access-cycle error
    * - dl_demap
      - ``stat.demap_step``, ``stat.demap_seq`` (16)
      - ``in.step``, ``in.sb``
      - dl_csr
+     - Same cycle as the input step
    * - dl_demap
      - ``stat.fifo_drop``, ``m_axis_tvalid``
      - ``rst_n``, ``dp_rst_n``, ``in.step``
      - dl_mon, dl_top port
+     - Same cycle as the offered beat, low from the first reset cycle
    * - dl_mon
      - ``ctl.nv`` (16), ``regs.nv`` (16)
      - none
      - dl_demap, dl_csr
+     - Not reworked
    * - dl_frame
      - ``out.sb`` (130), ``out.ksb`` (32)
      - none
      - dl_demap
+     - Not reworked
    * - dl_frame
      - ``stat.frame_cslip`` (2), ``stat.frame_lock``, ``stat.sf_valid``
      - none
      - dl_mon, dl_csr
+     - Not reworked
    * - dl_grad
-     - ``coef.taps`` (640)
+     - ``coef.load``, ``coef.tag`` (16), ``coef.taps`` (640)
      - none
      - dl_mimo
-   * - dl_ted
-     - ``nco.lock`` (8), ``stat.ted_lock`` (8), ``stat.ted_clamp``
-     - none
-     - dl_interp, dl_csr, dl_mon
+     - Not reworked
    * - dl_interp
      - ``rel_next``
      - none
      - step replicator of dl_top
+     - Not reworked
    * - dl_ingress
      - ``stat.agc_settled``
      - none
      - dl_mon, dl_csr
+     - Not reworked
+
+``regs.status_clear`` and ``regs.count_clear`` of dl_csr are decided in the
+APB setup phase and its wait cycles and leave flops in the access phase,
+because APB holds the address, data and strobes into the access phase and
+dl_csr adds no wait state after the first cycle out of reset. A CTRL write is
+refused by the pend flags of its access cycle, which dl_csr_commit gives one
+cycle ahead. The snap and load cancels are registered from the pend flags and
+the datapath hold of the next cycle, and the lock level and the clamp flag of
+dl_ted are registered beside the loop filter. Each of these ports carries the
+same value on every cycle as the logic it replaces, and dl_csr_sva checks the
+setup hold and every registered output of dl_csr against its access-phase
+form.
+
+The outputs of dl_csr and dl_demap left in the table cannot take a flop
+without moving what the block shows by one cycle. A flop on
+``regs.commit_done``, ``regs.snap_done``, ``regs.load_done`` or
+``stat.fifo_drop`` would set its ERR_STATUS bit and raise the interrupt one
+cycle later, and one on ``stat.demap_step`` would also clear STATUS.PEND one
+cycle later. The sample step and start fields cross dl_csr as wires into the
+sample-side commit of dl_mon, which would move by a cycle unless dl_mon took
+them from the block wiring. ``pready`` and ``m_axis_tvalid`` are held low by
+``rst_n`` from the first cycle of reset, and ``pslverr`` depends on
+``pilot.foe_bank`` and the pend flags of the access cycle. The outputs of
+dl_mon, dl_frame, dl_grad, dl_interp and dl_ingress have not been reworked
+in this release, and ``coef.load`` and ``coef.tag`` of dl_grad were not
+listed on the RTL at d1e5963.
 
 The worst slack of a unit in section Synthesis does not bound a path that
 leaves the unit through one of these outputs and ends in another unit. The
@@ -969,7 +997,7 @@ unit is built around a repeated slice module (one output lane of dl_mimo, one
 tap group of dl_grad, one symbol of the blind phase search, one lane of
 dl_interp and dl_ingress), and the slice is laid out from the same
 configuration and constraints while the whole unit is synthesized and timed.
-By the figures of section Synthesis, dl_csr (22,080 cells) and dl_mon
+By the figures of section Synthesis, dl_csr (22,117 cells) and dl_mon
 (26,909 cells) are laid out whole, and every other unit is above the limit.
 
 The boundary pins set the die of dl_csr, which has 4,214 of them against
@@ -981,11 +1009,14 @@ and 6,812 pin slots. Before these runs the pins were one track apart on M4
 and M5 at 35 % utilization, and detailed routing stopped in its first
 iteration with 1,707 open violations. The present settings of dl_csr keep
 25 % utilization, widen the die to 136 µm with a core margin of 12 µm and
-spread the cells to a density of 0.45, and the fourth run used them.
+spread the cells to a density of 0.45, and the fourth and fifth runs used them.
 
 The dl_csr runs of this release are given in the following table. Each run
 was made with ``make pnr UNIT=csr`` at four threads while the build host
-carried other jobs at a load of 13 to 17 on eight cores.
+carried other jobs at a load of 8 to 17 on eight cores. Run 5 was made in two
+steps, ``make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`` (7 minutes 0
+seconds, 1,055 MB) and ``make pnr UNIT=csr PNR_MEM_GB=13
+'PNR_TARGETS=$(PNR_RESUME_ROUTE)'`` (40 minutes 59 seconds, 11,482 MB).
 
 .. list-table:: dl_csr layout runs, reduced build (``make pnr UNIT=csr``)
    :header-rows: 1
@@ -1016,33 +1047,63 @@ carried other jobs at a load of 13 to 17 on eight cores.
      - 25 %, die 136 µm, core margin 12 µm, density 0.45, present port
        constraints
      - CTS repaired hold with 98 buffers. Global route finished 18 minutes
-       after the start at 1.0 GB. Detailed routing had not finished when
-       the figures below were taken.
+       after the start at 1.0 GB. Detailed routing ended in its first
+       iteration without a result.
+   * - 5
+     - As run 4, RTL 3bee085, 13 GB address-space limit
+     - Finished. The figures of run 4 were repeated up to global route,
+       which was reached after 7 minutes at 1.1 GB. Detailed routing left
+       6,518 violations after its first iteration, 987, 592 and 7 after the
+       next three and none after the fifth, in 39 minutes 27 seconds at
+       11.5 GB.
 
 The databases of the third and fourth runs after global route were timed
-with ``make pnr-report UNIT=csr``, on placement parasitics. Their figures are
+with ``make pnr-report UNIT=csr`` on placement parasitics, and the routed
+database of the fifth run on its extracted parasitics. Their figures are
 given in the following table.
 
-.. list-table:: dl_csr after global route, reduced build (``make pnr-report UNIT=csr``)
+.. list-table:: dl_csr layout figures, reduced build (``make pnr-report UNIT=csr``)
    :header-rows: 1
-   :widths: 36 16 16 16 16
+   :widths: 28 12 12 12 12 12 12
 
    * - Figure
      - Run 3, WC
      - Run 3, BC
      - Run 4, WC
      - Run 4, BC
+     - Run 5, WC
+     - Run 5, BC
+   * - Stage timed
+     - global route
+     -
+     - global route
+     -
+     - finish
+     -
    * - Worst setup slack
      - +346 ps
      - +997 ps
      - +392 ps
      - +981 ps
+     - +344.1 ps
+     - +969.0 ps
+   * - Total negative setup slack
+     -
+     -
+     -
+     -
+     - 0
+     -
    * - Worst hold slack
      - +0.1 ps
      - +0.3 ps
      - +24.8 ps
      - +1.7 ps
+     - +51.3 ps
+     - +14.4 ps
    * - Maximum slew and capacitance violations
+     - 0
+     - 0
      - 0
      - 0
      - 0
@@ -1052,8 +1113,12 @@ given in the following table.
      - 3.67 mW
      - 2.18 mW
      - 3.51 mW
+     - 2.16 mW
+     - 3.37 mW
    * - Cells (without fill and tap cells)
      - 30,134
+     -
+     - 25,369
      -
      - 25,369
      -
@@ -1062,16 +1127,40 @@ given in the following table.
      -
      - 3,587 µm², 29 %
      -
+     - 3,587 µm², 29 %
+     -
+   * - Route DRC violations, nets without wires
+     -
+     -
+     -
+     -
+     - 0, 0
+     -
+   * - Wire length, vias
+     -
+     -
+     -
+     -
+     - 254,077 µm, 262,646
+     -
    * - Peak memory of the run, wall time
      - 8.8 GB (detailed routing), 47 minutes
      -
      - 10.2 GB (detailed routing), 29 minutes, ended without a result
      -
+     - 11.5 GB (detailed routing), 48 minutes
+     -
+
+The total negative slack, the wire length and the via count of run 5 are
+taken from ``6_finish.rpt`` and the detailed routing log of ``make pnr
+UNIT=csr``, and the setup and hold violation counts there are 0.
 
 The fourth run ended in the first iteration of detailed routing, at 80 % with
 4,016 violations open and 10.2 GB, without an error message in its log, while
-the host was short of memory. So the detailed route of dl_csr has not
-finished, and there is no count of routed nets or of DRC violations.
+the host was short of memory. The fifth passed the same point with the same
+count and memory and went on to finish, with a peak of 11.5 GB in detailed
+routing, so 12 GB of address space per process is close to the need of this
+unit.
 
 Each clock gate of dl_csr drives one clock buffer after CTS, which fans out to
 its bank. The widest gated banks are the two pilot banks of 768 flops each.
@@ -1081,8 +1170,61 @@ unit. This is the check of the gate drive in a layout. The wider gated banks
 of other units, such as the equalizer tap banks, are in units that have not
 been laid out.
 
-No layout has finished in this release. dl_mon, the slices of the larger
-units and the whole dl_top have not been laid out.
+dl_mon was laid out once with ``make pnr UNIT=mon PNR_MEM_GB=13`` on RTL
+335e33a, with the default floorplan (35 % utilization, core margin 4 µm,
+density 0.55) and four threads. CTS repaired hold at 98 endpoints with 106
+buffers. Detailed routing left 4,346 violations after its first iteration,
+332 and 151 after the next two and none after the fourth, in 22 minutes 33
+seconds, and the run finished in 31 minutes 26 seconds with a peak of 9,292
+MB. Its routed figures, on the extracted parasitics, are given in the
+following table.
+
+.. list-table:: dl_mon layout figures, reduced build (``make pnr-report UNIT=mon``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack
+     - +427.5 ps
+     - +1,379.6 ps
+   * - Total negative setup slack
+     - 0
+     -
+   * - Worst hold slack
+     - +29.1 ps
+     - +5.8 ps
+   * - Maximum slew and capacitance violations
+     - 0
+     - 0
+   * - Total power
+     - 3.23 mW
+     - 5.30 mW
+   * - Cells (without fill and tap cells)
+     - 27,436
+     -
+   * - Cell area, utilization
+     - 3,744 µm², 37 %
+     -
+   * - Route DRC violations, nets without wires
+     - 0, 0
+     -
+   * - Wire length, vias
+     - 91,369 µm, 237,114
+     -
+   * - Peak memory of the run, wall time
+     - 9.3 GB (detailed routing), 31 minutes
+     -
+
+The total negative slack, the wire length and the via count are taken from
+``6_finish.rpt`` and the detailed routing log of ``make pnr UNIT=mon``, and
+the setup and hold violation counts there are 0. The widest gated bank of
+dl_mon is the step bank of dl_mon_snr, 688 flops behind one gate.
+
+dl_csr and dl_mon are laid out to the end. Their routed netlists have not
+been replayed with ``make gate``. The slices of the larger units and the
+whole dl_top have not been laid out.
 
 Netlist Check
 -------------
@@ -1119,8 +1261,9 @@ would need about 22 GB, and a simulation of every unit at once would also
 need the netlists of all twelve units of one RTL. The netlists are therefore
 checked unit by unit with ``make gate-units``, which records ``top_smoke``
 (``GATE_TEST='smoke +mu=11 +frames=40'``) once on the RTL with a recorder
-bound to each unit and replays each unit netlist from X. Its results on the
-synthesis netlists of this RTL are given in the following table.
+bound to each unit and replays each unit netlist from X. Its results are
+given in the following table. The dl_csr and dl_ted netlists in it are those
+of the RTL before their outputs were registered.
 
 .. list-table:: Unit netlists replaying top_smoke, reduced build (``make gate-units``)
    :header-rows: 1

@@ -675,7 +675,7 @@ are not yet fixed.
        netlist has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop
        (KI-300). The synthesis netlists of dl_csr,
-       dl_ted and dl_mon replay ``top_smoke`` exactly from X, and those of dl_frame and dl_demap do so wherever their
+       dl_ted and dl_mon of earlier RTL replay ``top_smoke`` exactly from X, and those of dl_frame and dl_demap do so wherever their
        outputs are known (KI-200). No unit has been synthesized in the slice
        build. At full size the slip decisions fail by 209 ps with every input
        charged 555 ps and pass by 234 ps with the 112 ps of the flops that
@@ -683,28 +683,28 @@ are not yet fixed.
        were restructured. The phase unwrap, the gradient tree and the demap
        packing pass at full size. The minimum search of the blind phase search
        stopped at its limit and the frame search was stopped, and the window
-       sums, the gearbox and the other whole units were not run. No layout has
-       finished. dl_csr reached global route with no setup, hold, slew or
-       capacitance violation at WC and BC in two runs. The detailed route of
-       the third run was stopped at 30 % of the first iteration with 1,487
-       open violations, and that of the fourth had not finished when its
-       figures were taken. dl_mon and the slices have not been laid out.
+       sums, the gearbox and the other whole units were not run. dl_csr (RTL
+       3bee085) and dl_mon (RTL 335e33a) of the reduced build have been laid
+       out to the end with no setup, hold, slew, capacitance or route DRC
+       violation at WC and BC, and their routed netlists have not been
+       replayed. The slices and dl_top have not been laid out.
      - Synthesis and layout run one at a time on the build host under one lock,
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation
        chapter.
    * - KI-300
-     - ``make unit-outputs SYN_BUILD=reduced`` fails. Nine of the twelve units
-       drive 29 output ports (935 bits) from logic or straight from an input
+     - ``make unit-outputs SYN_BUILD=reduced`` fails. Seven of the twelve units
+       drive 24 output ports (900 bits) from logic or straight from an input
        instead of from a flop, so the boundary budgets of 555 ps on each side
-       do not compose. A path from an input of dl_csr (``paddr``,
-       ``pwdata``, ``form.rel_seq``) through ``regs.status_clear`` or
-       ``regs.count_clear`` into the status update and the counter gate of
-       dl_mon can hold about 1.4 periods of logic while both unit runs pass,
-       and the chain from ``in.step`` of dl_demap through dl_csr into dl_mon
-       up to two periods. ``ctl.nv`` of dl_mon is a multiplexer after its
-       flops, and ``stat.demap_step`` of dl_demap is formed from its input
-       step.
+       do not compose. The chain from ``in.step`` of dl_demap through
+       ``stat.demap_step`` and ``regs.commit_done`` of dl_csr into the status
+       register of dl_mon can hold up to two periods of logic while every
+       unit run passes. ``ctl.nv`` of dl_mon is a multiplexer after its
+       flops. The outputs of dl_csr and dl_demap that are left follow a unit
+       input in the same cycle or are held low by ``rst_n`` at a block port,
+       so a flop would move a status bit, an interrupt, a register read or the
+       port by one cycle. The outputs of dl_mon, dl_frame, dl_grad, dl_interp
+       and dl_ingress have not been reworked in this release.
      - The outputs are listed in the Implementation chapter (Unit Outputs).
        Until they are registered, the per-unit worst slack does not bound
        the paths between units through them, and only ``make synth-top``
