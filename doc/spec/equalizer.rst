@@ -132,7 +132,7 @@ also has ``clk``, ``rst_n`` (synchronous datapath reset) and
    * - dl_grad
      - ``ctl``
      - ``dl_ctl_if.sym``
-     - ``eq_init`` and ``eq_kick``.
+     - ``eq_init``.
    * - dl_grad
      - ``stat``
      - ``dl_stat_if.grad``
@@ -580,49 +580,6 @@ h = sat10((a + 2^13) >> 14). The centre spike sets a = 2^22 (h = 256) for
 the real rails of h_xx[c] and h_yy[c] and a = 0 elsewhere. A tap load sets a
 = h_load · 2^14.
 
-The centre spike is a stationary point of the CMA cost whenever the Jones
-matrix splits each input evenly between the two transmitted polarizations,
-whatever the phase of the mix, and only noise then moves the taps. dl_mon
-therefore requests two kicks in ACQ_CMA (Monitor, Controls), each of which
-mixes the two output rows of the accumulators when a test of the bank shows
-that the equalizer has not left its start. With a_0 and a_1 the accumulators
-of outputs X and Y (both inputs, every tap) and t(v) = v >>> 2 per rail, the
-kicks are::
-
-   KICK_REAL   re(a'_0) = sat24(re(a_0) - t(re(a_1)))
-               im(a'_0) = sat24(im(a_0) - t(im(a_1)))
-               re(a'_1) = sat24(re(a_1) + t(re(a_0)))
-               im(a'_1) = sat24(im(a_1) + t(im(a_0)))
-   KICK_CPLX   re(a'_0) = sat24(re(a_0) - t(im(a_1)))
-               im(a'_0) = sat24(im(a_0) + t(re(a_1)))
-               re(a'_1) = sat24(re(a_1) - t(im(a_0)))
-               im(a'_1) = sat24(im(a_1) + t(re(a_0)))
-
-that is, the bank is multiplied from the left by [1, -1/4; 1/4, 1] or by
-[1, j/4; j/4, 1]. Each kick moves the polarization that a row selects by
-about 0.24 rad.
-
-The test reads the centre taps of the bank on ``coef.taps`` in step q - 3
-for a request in step q. With h the 10-bit taps::
-
-   X = |h_01[c]|² + |h_10[c]|²                  (cross energy, exact)
-   Y = |h_00[c]|² + |h_11[c]|²                  (direct energy, exact)
-   still_start  = 4096·X < Y
-   still_kicked = 32·X >= Y and 8·X <= Y
-
-A KICK_REAL request is carried out when ``still_start`` holds. A KICK_CPLX
-request is carried out when ``still_kicked`` holds and a KICK_REAL kick has
-been carried out since the last ``ctl.eq_init`` or reset. A kick that gives
-way to a tap load in its step is not carried out, and a request that is not
-carried out has no effect. A bank whose cross taps have moved by more than
-about 0.016 rad of the direct taps has left ``still_start``, so it is not
-kicked. The bank after a real kick of a stationary spike has
-X/Y = 1/16, inside ``still_kicked``, and a bank that has converged back
-towards the spike after the kick has X/Y below 1/32. No polarization state
-leaves a bank stationary through both kicks, because the stationary states
-of the spike, of the real kick and of both kicks have no common point. The
-test uses squares of 10-bit taps and shifts only.
-
 6.4 Schedule and update delay
 -----------------------------
 
@@ -635,17 +592,15 @@ The next value in step q is chosen in the following order of priority:
    next cycle, and ``coef.load`` is 1 in step q + 1 with ``coef.tag`` =
    q + 1.
 2. ``ctl.eq_init`` = 1 in step q: centre spike.
-3. A kick requested by ``ctl.eq_kick`` in step q and carried out by the
-   test of section 6.3: the kick. The update of this step is dropped.
-4. Block q on ``in`` is a landing block: the accumulators shift by two
+3. Block q on ``in`` is a landing block: the accumulators shift by two
    positions as in section 4.3. The update of this step is dropped.
-5. A singularity rebuild is due in step q and ``eq_freeze`` of the update
+4. A singularity rebuild is due in step q and ``eq_freeze`` of the update
    of this step (block q + 1 - D) is 0: the X accumulators hold and the Y
    accumulators take the mirror of section 6.7. The update of this step is
    dropped.
-6. The update of block n = q + 1 - D, if applied. During a singularity
+5. The update of block n = q + 1 - D, if applied. During a singularity
    discard (section 6.7) only the X accumulators take it.
-7. Hold.
+6. Hold.
 
 So the update of block n is used by block n + D, and a loaded bank is used by
 block ``load_target``. This holds in the first D steps after reset as well,
@@ -779,7 +734,6 @@ following:
 
 * a tap load with target R,
 * ``ctl.eq_init``,
-* a kick that is carried out (section 6.3),
 * a landing block (block R - 1 is the target of a centroid shift),
 * ``eq_freeze`` = 1 for the update of the step.
 
@@ -940,8 +894,8 @@ while the clock is low. The gated banks are listed in the following table.
      - Step
    * - dl_grad
      - Accumulators
-     - Step with a tap load, ``eq_init``, a kick, a landing block, a
-       singularity rebuild or an applied update
+     - Step with a tap load, ``eq_init``, a landing block, a singularity
+       rebuild or an applied update
    * - dl_grad
      - Singularity evaluation registers (sums, products, reference tap)
      - Step with ``sing_en`` set for the bank entering the evaluation or for

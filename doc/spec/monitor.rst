@@ -328,24 +328,6 @@ through ``err_force``.
 ``ctl.eq_init`` is high for exactly the first step in ACQ_CMA, from the edge
 that enters the state to the edge that ends the next step.
 
-``ctl.eq_kick`` (``kick_e``) requests a kick of the equalizer, which turns
-it off a centre spike that the polarization state makes stationary
-(Equalizer, section 6.3). With ``n`` the step count of the state and
-``d = dwell[ACQ_CMA]`` of the step, it is registered with the other controls
-as follows and is KICK_NONE (0) otherwise:
-
-* KICK_REAL (1) after a step in ACQ_CMA with ``n = floor(d/4)``,
-* KICK_CPLX (2) after a step in ACQ_CMA with ``n = floor(d/2)``,
-
-in both cases only when the machine stays in ACQ_CMA in that step and the
-value of ``floor`` is not zero. A request is therefore high for exactly one
-step. With the dwell of the start-up settings the requests follow steps 256
-and 512 of ACQ_CMA. The cross taps of a polarization state that does not
-make the spike stationary have left zero by step 256, so the state is left
-alone. A stationary spike is kicked there and
-again at step 512 if it has not left the kicked start, and then converges
-in the rest of the dwell and in the following states.
-
 ``agc_run`` and ``ted_run`` belong to the sample domain and change at a named
 block. When a transition changes either of them, ``ctl.smp_target`` takes
 ``frm.sb.seq + LEAD_K`` of the transition step, ``ctl.smp_pend`` is set, and
@@ -514,8 +496,7 @@ listed keep their reset values.
      - 0
 
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
-timeout is needed. The kick requests fall inside this dwell and add no step
-to the budget below. Every other state of the sequence has a timeout, so an
+timeout is needed. Every other state of the sequence has a timeout, so an
 offset or a sample clock outside the range of a loop ends in a restart through
 ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
 of superframe lock in ACQ_TRACK in the same way. The restart stops the timing

@@ -251,8 +251,6 @@ module dl_grad
   acc_bank_t                               acc_update;
   acc_bank_t                               acc_shifted;
   acc_bank_t                               acc_spike;
-  acc_bank_t                               acc_kick;
-  logic                                    kick;
   acc_bank_t                               acc_load;
   acc_bank_t                               acc_mirror;
   acc_bank_t                               acc_next;
@@ -297,66 +295,8 @@ module dl_grad
       upd_seq, ydiscard_target
   );
 
-  // Kick test on the centre taps, three steps behind the bank
-  localparam int SQUARE_W = 2 * TAP_W - 1;
-  localparam int ENERGY_W = SQUARE_W + 2;
-
-  logic  [         1:0][1:0][1:0][SQUARE_W-1:0] centre_square;
-  logic  [ENERGY_W-1:0]                         cross_energy;
-  logic  [ENERGY_W-1:0]                         direct_energy;
-  logic                                         still_start;
-  logic                                         still_kicked;
-  logic                                         kicked;
-  logic                                         kick_real;
-  logic                                         kick_cplx;
-  taps_t                                        bank;
-
-  function automatic logic [SQUARE_W-1:0] square(input logic signed [TAP_W-1:0] value);
-    logic [TAP_W-1:0] magnitude;
-    magnitude = value[TAP_W-1] ? TAP_W'(-value) : TAP_W'(value);
-    return SQUARE_W'(magnitude) * SQUARE_W'(magnitude);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      centre_square <= '0;
-      cross_energy  <= '0;
-      direct_energy <= '0;
-      still_start   <= 1'b0;
-      still_kicked  <= 1'b0;
-    end else if (in.step) begin
-      for (int i = 0; i < 2; i++) begin
-        for (int j = 0; j < 2; j++) begin
-          centre_square[i][j][0] <= square(bank[i][j][CENTRE].re);
-          centre_square[i][j][1] <= square(bank[i][j][CENTRE].im);
-        end
-      end
-
-      cross_energy <= ENERGY_W'(centre_square[0][1][0]) + ENERGY_W'(centre_square[0][1][1]) +
-          ENERGY_W'(centre_square[1][0][0]) + ENERGY_W'(centre_square[1][0][1]);
-      direct_energy <= ENERGY_W'(centre_square[0][0][0]) + ENERGY_W'(centre_square[0][0][1]) +
-          ENERGY_W'(centre_square[1][1][0]) + ENERGY_W'(centre_square[1][1][1]);
-
-      still_start <= {cross_energy, 12'd0} < (ENERGY_W + 12)'(direct_energy);
-      still_kicked <= ({cross_energy, 5'd0} >= (ENERGY_W + 5)'(direct_energy)) &&
-          ({cross_energy, 3'd0} <= (ENERGY_W + 3)'(direct_energy));
-    end
-  end
-
-  assign kick_real = (ctl.eq_kick == KICK_REAL) && still_start;
-  assign kick_cplx = (ctl.eq_kick == KICK_CPLX) && still_kicked && kicked;
-  assign kick = kick_real || kick_cplx;
-
-  // A real kick that took effect arms the complex one until the next spike
-  always_ff @(posedge clk) begin
-    if (!rst_n) kicked <= 1'b0;
-    else if (in.step && ctl.eq_init) kicked <= 1'b0;
-    else if (in.step && kick_real && !load_hit) kicked <= 1'b1;
-  end
-
   // A rebuild gives way to every action above it and is cancelled by freeze
-  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !kick && !landing &&
-      !cfg_pipe[ACC_CFG].freeze;
+  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !landing && !cfg_pipe[ACC_CFG].freeze;
 
   assign acc_taps = cfg_pipe[ACC_CFG].num_taps;
 
@@ -378,18 +318,6 @@ module dl_grad
     return total[ACC_W-1:0];
   endfunction
 
-  function automatic logic signed [ACC_W-1:0] kick_step(input logic signed [ACC_W-1:0] value,
-                                                        input logic signed [ACC_W-1:0] other,
-                                                        input logic subtract);
-    logic signed [ACC_W:0] part;
-    logic signed [ACC_W:0] total;
-    part  = (ACC_W + 1)'(other >>> 2);
-    total = subtract ? (ACC_W + 1)'(value) - part : (ACC_W + 1)'(value) + part;
-    if (total > (ACC_W + 1)'(ACC_MAX)) return ACC_MAX;
-    if (total < (ACC_W + 1)'(ACC_MIN)) return ACC_MIN;
-    return total[ACC_W-1:0];
-  endfunction
-
   always_comb begin
     acc_spike = '0;
     acc_spike[0][0][CENTRE].re = ACC_W'(256) <<< TAP_LSB;
@@ -400,15 +328,6 @@ module dl_grad
         for (int m = 0; m < MAX_TAPS; m++) begin
           acc_load[i][j][m].re = {tap.load_taps[i][j][m].re, TAP_LSB'(0)};
           acc_load[i][j][m].im = {tap.load_taps[i][j][m].im, TAP_LSB'(0)};
-
-          // Row mix, [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1] from the left
-          if (kick_cplx) begin
-            acc_kick[i][j][m].re = kick_step(acc[i][j][m].re, acc[1-i][j][m].im, 1'b1);
-            acc_kick[i][j][m].im = kick_step(acc[i][j][m].im, acc[1-i][j][m].re, 1'b0);
-          end else begin
-            acc_kick[i][j][m].re = kick_step(acc[i][j][m].re, acc[1-i][j][m].re, i == 0);
-            acc_kick[i][j][m].im = kick_step(acc[i][j][m].im, acc[1-i][j][m].im, i == 0);
-          end
 
           if (i == 0) acc_mirror[i][j][m] = acc[i][j][m];
           else begin
@@ -445,7 +364,6 @@ module dl_grad
   always_comb begin
     if (load_hit) acc_next = acc_load;
     else if (ctl.eq_init) acc_next = acc_spike;
-    else if (kick) acc_next = acc_kick;
     else if (landing) acc_next = acc_shifted;
     else if (rebuild) acc_next = acc_mirror;
     else if (applied && ydiscard) acc_next = {acc[1], acc_update[0]};
@@ -457,7 +375,7 @@ module dl_grad
   logic acc_en;
   logic acc_clk;
 
-  assign acc_en = in.step && (load_hit || ctl.eq_init || kick || landing || rebuild || applied);
+  assign acc_en = in.step && (load_hit || ctl.eq_init || landing || rebuild || applied);
 
   dl_clkgate u_acc_gate (
       .clk    (clk),
@@ -514,12 +432,13 @@ module dl_grad
     return top[TAP_W-1:0];
   endfunction
 
-  logic                 cent_en;
-  logic [         15:0] cent_thresh;
-  logic [          7:0] cent_persist;
-  logic [TAP_IDX_W-1:0] cent_taps;
-  logic                 sing_en;
-  logic [          7:0] sing_thresh;
+  taps_t                 bank;
+  logic                  cent_en;
+  logic  [         15:0] cent_thresh;
+  logic  [          7:0] cent_persist;
+  logic  [TAP_IDX_W-1:0] cent_taps;
+  logic                  sing_en;
+  logic  [          7:0] sing_thresh;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin

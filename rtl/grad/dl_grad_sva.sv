@@ -31,9 +31,6 @@ module dl_grad_sva
     input logic issue,
     input logic acc_en,
     input logic [ACC_BITS-1:0] acc,
-    input logic kick,
-    input logic kick_wins,
-    input logic [ACC_BITS-1:0] acc_kick,
     input logic snap_en,
     input taps_t snap_taps,
     input taps_t coef_taps,
@@ -103,15 +100,6 @@ module dl_grad_sva
   // ===========================================================================
   a_acc_gated :
   assert property (!acc_en |=> $stable(acc));
-
-  // ===========================================================================
-  // Kicks
-  // ===========================================================================
-  a_kick_taken :
-  assert property (step && kick_wins |=> acc == $past(acc_kick));
-
-  a_kick_no_rebuild :
-  assert property (step && kick |-> !rebuild);
 
   a_snap_gated :
   assert property (!snap_en |=> $stable(snap_taps));
@@ -237,9 +225,6 @@ bind dl_grad dl_grad_sva u_sva (
     .issue       (issue),
     .acc_en      (acc_en),
     .acc         (acc),
-    .kick        (kick),
-    .kick_wins   (kick && !load_hit && !ctl.eq_init),
-    .acc_kick    (acc_kick),
     .snap_en     (snap_en),
     .snap_taps   (tap.snap_taps),
     .coef_taps   (coef.taps),

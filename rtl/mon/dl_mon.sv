@@ -376,23 +376,10 @@ module dl_mon
   logic      equalize_next;
   logic      frame_next;
   err_mode_e err_mode_next;
-  kick_e     kick_next;
-  logic      cma_stay;
 
   assign equalize_next = (state_next == ACQ_CMA) || (state_next == ACQ_RDE) || frame_next;
   assign frame_next    = (state_next == ACQ_FRAME) || (state_next == ACQ_FOE_DA) ||
       (state_next == ACQ_TRACK);
-
-  // Kick requests at a quarter and a half of the CMA dwell
-  assign cma_stay = (state == ACQ_CMA) && (state_next == ACQ_CMA) && !restart;
-
-  always_comb begin
-    kick_next = KICK_NONE;
-    if (cma_stay && (dwell[DWELL_W-1:2] != '0) && (blocks_now == DWELL_W'(dwell[DWELL_W-1:2])))
-      kick_next = KICK_REAL;
-    if (cma_stay && (dwell[DWELL_W-1:1] != '0) && (blocks_now == DWELL_W'(dwell[DWELL_W-1:1])))
-      kick_next = KICK_CPLX;
-  end
 
   // QPSK keeps CMA in every state
   always_comb begin
@@ -409,7 +396,6 @@ module dl_mon
       ctl.state     <= ACQ_AGC;
       ctl.eq_run    <= 1'b0;
       ctl.eq_init   <= 1'b0;
-      ctl.eq_kick   <= KICK_NONE;
       ctl.err_mode  <= ERR_CMA;
       ctl.foe_run   <= 1'b0;
       ctl.frame_run <= 1'b0;
@@ -418,7 +404,6 @@ module dl_mon
       ctl.state     <= state_next;
       ctl.eq_run    <= equalize_next;
       ctl.eq_init   <= (state_next == ACQ_CMA) && (state != ACQ_CMA);
-      ctl.eq_kick   <= kick_next;
       ctl.err_mode  <= err_mode_next;
       ctl.foe_run   <= frame_next;
       ctl.frame_run <= frame_next;

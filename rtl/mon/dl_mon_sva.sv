@@ -13,7 +13,6 @@ module dl_mon_sva
     input logic             qam,
     input err_mode_e        err_mode,
     input logic             eq_init,
-    input kick_e            eq_kick,
     input logic             ted_run,
     input logic             smp_pend,
     input seq_t             smp_target,
@@ -44,17 +43,6 @@ module dl_mon_sva
   assert property (disable iff (!rst_n || !dp_rst_n) !step |=> $stable(state));
   a_eq_init_cma :
   assert property (disable iff (!rst_n || !dp_rst_n) eq_init |-> state == ACQ_CMA);
-
-  // Kicks: inside ACQ_CMA, apart from the spike, one step each
-  a_eq_kick_cma :
-  assert property (disable iff (!rst_n || !dp_rst_n) eq_kick != KICK_NONE |-> state == ACQ_CMA);
-  a_eq_kick_init :
-  assert property (disable iff (!rst_n || !dp_rst_n) eq_kick != KICK_NONE |-> !eq_init);
-  a_eq_kick_once :
-  assert property (disable iff (!rst_n || !dp_rst_n)
-                                    eq_kick != KICK_NONE && live_step |=> eq_kick != $past(
-      eq_kick
-  ));
   a_ted_run :
   assert property (disable iff (!rst_n || !dp_rst_n)
                                     !smp_pend && !smp_change |-> ted_run == (state != ACQ_AGC));
@@ -118,7 +106,6 @@ bind dl_mon dl_mon_sva u_sva (
     .qam          (qam),
     .err_mode     (ctl.err_mode),
     .eq_init      (ctl.eq_init),
-    .eq_kick      (ctl.eq_kick),
     .ted_run      (ctl.ted_run),
     .smp_pend     (ctl.smp_pend),
     .smp_target   (ctl.smp_target),

@@ -16,8 +16,6 @@ module tb_grad_sing;
   localparam int LEAD = 10;
   localparam int PERSIST = 4;
   localparam int LOAD_AHEAD = 12;
-  localparam int ACC_MAX_REF = (1 << (ACC_W - 1)) - 1;
-  localparam int ACC_MIN_REF = -(1 << (ACC_W - 1));
 
   // ===========================================================================
   // Clock, reset and links
@@ -274,7 +272,6 @@ module tb_grad_sing;
     cfg_link.target   = '0;
     ctl_link.eq_run   = 1'b0;
     ctl_link.eq_init  = 1'b0;
-    ctl_link.eq_kick  = KICK_NONE;
     ctl_link.err_mode = ERR_CMA;
     tap_link.snap_req = 1'b0;
     tap_link.load_req = 1'b0;
@@ -336,78 +333,6 @@ module tb_grad_sing;
       bank[0][0][main].im = 10'sd511;
     end
     bank[1] = bank[0];
-    return bank;
-  endfunction
-
-  // ===========================================================================
-  // Reference kick of the accumulators
-  // ===========================================================================
-  function automatic int sat_acc(input longint value);
-    if (value > longint'(ACC_MAX_REF)) return ACC_MAX_REF;
-    if (value < longint'(ACC_MIN_REF)) return ACC_MIN_REF;
-    return int'(value);
-  endfunction
-
-  function automatic acc_bank_t kicked(input acc_bank_t acc, input kick_e kind);
-    acc_bank_t result;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        for (int m = 0; m < MAX_TAPS; m++) begin
-          longint re;
-          longint im;
-          longint other_re;
-          longint other_im;
-          re       = longint'(acc[i][j][m].re);
-          im       = longint'(acc[i][j][m].im);
-          other_re = longint'(acc[1-i][j][m].re) >>> 2;
-          other_im = longint'(acc[1-i][j][m].im) >>> 2;
-          if (kind == KICK_CPLX) begin
-            result[i][j][m].re = ACC_W'(sat_acc(re - other_im));
-            result[i][j][m].im = ACC_W'(sat_acc(im + other_re));
-          end else if (i == 0) begin
-            result[i][j][m].re = ACC_W'(sat_acc(re - other_re));
-            result[i][j][m].im = ACC_W'(sat_acc(im - other_im));
-          end else begin
-            result[i][j][m].re = ACC_W'(sat_acc(re + other_re));
-            result[i][j][m].im = ACC_W'(sat_acc(im + other_im));
-          end
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic tap_t tap_of_acc(input tap_acc_t value);
-    tap_t tap;
-    int   re;
-    int   im;
-    re     = (int'(value.re) + 8192) >>> 14;
-    im     = (int'(value.im) + 8192) >>> 14;
-    tap.re = TAP_W'((re > 511) ? 511 : re);
-    tap.im = TAP_W'((im > 511) ? 511 : im);
-    return tap;
-  endfunction
-
-  function automatic acc_bank_t bank_acc(input taps_t bank);
-    acc_bank_t acc;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        for (int m = 0; m < MAX_TAPS; m++) begin
-          acc[i][j][m].re = ACC_W'(int'(bank[i][j][m].re) * 16384);
-          acc[i][j][m].im = ACC_W'(int'(bank[i][j][m].im) * 16384);
-        end
-      end
-    end
-    return acc;
-  endfunction
-
-  function automatic taps_t bank_of(input acc_bank_t acc);
-    taps_t bank;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        for (int m = 0; m < MAX_TAPS; m++) bank[i][j][m] = tap_of_acc(acc[i][j][m]);
-      end
-    end
     return bank;
   endfunction
 
@@ -499,80 +424,7 @@ module tb_grad_sing;
   endtask
 
 
-  // Bank near the spike: direct centre taps at the rails, small cross centre
-  // taps, and the other taps anywhere, so a real kick saturates
-  function automatic taps_t still_bank(input int spread);
-    taps_t bank;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        for (int m = 0; m < MAX_TAPS; m++) bank[i][j][m] = random_tap(511);
-        bank[i][j][CENTRE] = random_tap(spread);
-      end
-    end
-    bank[0][0][CENTRE] = '{re: 10'sd511, im: 10'sd0};
-    bank[1][1][CENTRE] = '{re: -10'sd512, im: 10'sd3};
-    bank[1][0][CENTRE].re = -10'sd8;
-    return bank;
-  endfunction
-
-  // Requests a kick after the test has seen the bank, and checks whether it
-  // was carried out
-  task automatic request_kick(input kick_e kind, input bit expected, input string name);
-    acc_bank_t held;
-    run_to(step_index + 4);
-    held = u_grad.acc;
-    ctl_link.eq_kick = kind;
-    one_step();
-    ctl_link.eq_kick = KICK_NONE;
-    if (expected) begin
-      check({name, ": accumulators kicked"}, u_grad.acc == kicked(held, kind));
-      one_step();
-      check({name, ": bank"}, coef_link.taps == bank_of(kicked(held, kind)));
-    end else begin
-      check({name, ": accumulators held"}, u_grad.acc == held);
-    end
-  endtask
-
-  // 0: real then complex, 1: real on a converged mix, 2: complex without a
-  // real kick, 3: real, spike, then complex
-  task automatic kick_case(input int kind);
-    taps_t bank;
-    int    load_at;
-    string name;
-    name = $sformatf("kick case %0d", kind);
-    start(guard_cfg(MAX_TAPS, 0, 0, 0));
-    bank = still_bank(kind == 1 ? 0 : 2);
-    if (kind == 1) begin
-      bank[0][1][CENTRE] = '{re: 10'sd40, im: -10'sd10};
-      bank[1][0][CENTRE] = '{re: -10'sd35, im: 10'sd5};
-    end
-    if (kind == 2) bank = bank_of(kicked(bank_acc(bank), KICK_REAL));
-    load_at = UPD_DELAY + 8;
-    request_load(bank, load_at);
-    run_to(load_at + 1);
-    tap_link.load_req = 1'b0;
-    case (kind)
-      0: begin
-        request_kick(KICK_REAL, 1'b1, {name, " real"});
-        request_kick(KICK_CPLX, 1'b1, {name, " complex"});
-      end
-      1: request_kick(KICK_REAL, 1'b0, {name, " real on a mix"});
-      2: request_kick(KICK_CPLX, 1'b0, {name, " complex alone"});
-      default: begin
-        request_kick(KICK_REAL, 1'b1, {name, " real"});
-        ctl_link.eq_init = 1'b1;
-        one_step();
-        ctl_link.eq_init = 1'b0;
-        request_load(bank_of(kicked(bank_acc(bank), KICK_REAL)), step_index + 2);
-        run_to(step_index + 3);
-        tap_link.load_req = 1'b0;
-        request_kick(KICK_CPLX, 1'b0, {name, " complex after the spike"});
-      end
-    endcase
-    check({name, ": no event"}, events == 0);
-  endtask
-
-  // A rebuild that meets a tap load, eq_init, a kick or freeze is cancelled
+  // A rebuild that meets a tap load, eq_init or freeze is cancelled
   task automatic meeting_case(input int kind);
     taps_t bank;
     taps_t other;
@@ -580,16 +432,8 @@ module tb_grad_sing;
     int    rebuild_at;
     string name;
     start(guard_cfg(MAX_TAPS, 16, kind == 2, 0));
-    bank  = singular_bank(MAX_TAPS, CENTRE, 0);
-    other = singular_bank(MAX_TAPS, CENTRE - 2, 0);
-    // Singular at zero frequency, but the centre taps pass the kick test
-    if (kind == 3) begin
-      bank = '0;
-      bank[0][0][CENTRE].re = 10'sd300;
-      bank[1][1][CENTRE].re = 10'sd300;
-      bank[0][1][CENTRE+2].re = 10'sd300;
-      bank[1][0][CENTRE+2].re = 10'sd300;
-    end
+    bank       = singular_bank(MAX_TAPS, CENTRE, 0);
+    other      = singular_bank(MAX_TAPS, CENTRE - 2, 0);
     other[1]   = rebuilt(other, MAX_TAPS, main_tap(other, MAX_TAPS)) [1];
     load_at    = UPD_DELAY + 8;
     rebuild_at = load_at + PERSIST - 1 + LEAD;
@@ -598,10 +442,8 @@ module tb_grad_sing;
     if (kind == 0) request_load(other, rebuild_at);
     run_to(rebuild_at - 1);
     if (kind == 1) ctl_link.eq_init = 1'b1;
-    if (kind == 3) ctl_link.eq_kick = KICK_REAL;
     one_step();
     ctl_link.eq_init = 1'b0;
-    ctl_link.eq_kick = KICK_NONE;
     case (kind)
       0: begin
         name = "meeting a tap load";
@@ -613,10 +455,6 @@ module tb_grad_sing;
               coef_link.taps[0][0][CENTRE].re == 10'sd256
               && coef_link.taps[1][1][CENTRE].re == 10'sd256 && coef_link.taps[1][0] == '0);
       end
-      3: begin
-        name = "meeting a kick";
-        check({name, ": kick wins"}, coef_link.taps == bank_of(kicked(bank_acc(bank), KICK_REAL)));
-      end
       default: begin
         name = "meeting a freeze";
         check({name, ": taps hold"}, coef_link.taps == bank);
@@ -627,7 +465,6 @@ module tb_grad_sing;
     run_to(rebuild_at + UPD_DELAY + PERSIST + LEAD + 2);
     if (kind == 2) check({name, ": cancelled again later"}, events == 0 && issues == 2);
     else if (kind == 0) check({name, ": healthy load stays"}, events == 0);
-    else if (kind == 3) check({name, ": singular kicked bank decided again"}, issues == 2);
     else check({name, ": spike stays"}, events == 0);
   endtask
 
@@ -731,10 +568,7 @@ module tb_grad_sing;
     check("both outcomes of the threshold", lows_seen > 4 && lows_seen < 20);
 
     // Meetings
-    for (int kind = 0; kind < 4; kind++) meeting_case(kind);
-
-    // Kicks of the accumulators against the formula and the test
-    for (int k = 0; k < 8; k++) kick_case(k % 4);
+    for (int kind = 0; kind < 3; kind++) meeting_case(kind);
     landing_case(0);
     landing_case(1);
     discard_case();

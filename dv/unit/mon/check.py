@@ -46,8 +46,7 @@ def check_run(run, sizes):
     passed = failed = 0
     for index, (frame_lock, *seen) in enumerate(run["steps"]):
         ctl = mon.ctl
-        expected = [ctl.state, ctl.err_mode, ctl.eq_run, ctl.foe_run, ctl.frame_run, ctl.track,
-                    ctl.eq_kick]
+        expected = [ctl.state, ctl.err_mode, ctl.eq_run, ctl.foe_run, ctl.frame_run, ctl.track]
         if seen == expected:
             passed += 1
         else:

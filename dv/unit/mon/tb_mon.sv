@@ -54,14 +54,6 @@ module tb_mon;
     return ERR_CMA;
   endfunction
 
-  // Kick request after a step in ACQ_CMA that stays there, at n = dwell/4 and dwell/2
-  function automatic kick_e expected_kick(acq_e state, bit stays, int n, int dwell);
-    if (state != ACQ_CMA || !stays) return KICK_NONE;
-    if (dwell / 2 != 0 && n == dwell / 2) return KICK_CPLX;
-    if (dwell / 4 != 0 && n == dwell / 4) return KICK_REAL;
-    return KICK_NONE;
-  endfunction
-
   function automatic acq_e next_state(acq_e state, int fmt);
     bit qam;
     qam = (fmt == 1 || fmt == 2);
@@ -119,17 +111,14 @@ module tb_mon;
   // One run: dwell per state, frame lock after a number of steps in ACQ_FRAME
   // ===========================================================================
   task automatic run(int fmt, int frame_after, int frame_timeout, string name);
-    acq_e  state;
-    int    in_state;
-    int    run_failed;
-    int    restarts;
-    int    dwell      [NUM_ACQ];
-    kick_e kick;
+    acq_e state;
+    int   in_state;
+    int   run_failed;
+    int   restarts;
+    int   dwell      [NUM_ACQ];
     run_failed = 0;
     restarts   = 0;
-    kick       = KICK_NONE;
     for (int s = 0; s < NUM_ACQ; s++) dwell[s] = $urandom_range(6);
-    dwell[ACQ_CMA] = $urandom_range(40);
     // A one-step window of zero error first closes in the first step of ACQ_RDE
     if (dwell[ACQ_RDE] < 2) dwell[ACQ_RDE] = 2;
     $fwrite(log_fd, "X %s %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", name, fmt, frame_timeout,
@@ -154,29 +143,25 @@ module tb_mon;
       if (ctl_if.state != state || ctl_if.err_mode != expected_mode(
               state, fmt
           ) || ctl_if.eq_run != (state >= ACQ_CMA) || ctl_if.foe_run != (state >= ACQ_FRAME) ||
-              ctl_if.frame_run != (state >= ACQ_FRAME) || ctl_if.track != (state == ACQ_TRACK) ||
-              ctl_if.eq_kick != kick) begin
+              ctl_if.frame_run != (state >= ACQ_FRAME) ||
+              ctl_if.track != (state == ACQ_TRACK)) begin
         run_failed++;
         if (shown < 8) begin
-          $display("%s step %0d: state %s mode %0d kick %0d, expected %s mode %0d kick %0d", name,
-                   k, ctl_if.state.name(), ctl_if.err_mode, ctl_if.eq_kick, state.name(),
-                   expected_mode(state, fmt), kick);
+          $display("%s step %0d: state %s mode %0d, expected %s mode %0d", name, k,
+                   ctl_if.state.name(), ctl_if.err_mode, state.name(), expected_mode(state, fmt));
           shown++;
         end
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
-              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track,
-              ctl_if.eq_kick);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
+              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
 
       // Reference transition at the end of the step
       in_state++;
-      kick = KICK_NONE;
       if (state != ACQ_TRACK) begin
         bit lock;
         lock = (state != ACQ_FRAME) || stat_if.frame_lock;
-        kick = expected_kick(state, !(in_state >= dwell[state] && lock), in_state, dwell[state]);
         if (in_state >= dwell[state] && lock) begin
           state    = next_state(state, fmt);
           in_state = 0;
@@ -264,9 +249,8 @@ module tb_mon;
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
-              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track,
-              ctl_if.eq_kick);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, ctl_if.state,
+              ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run, ctl_if.track);
 
       // Reference transition at the end of the step
       in_state++;
@@ -308,37 +292,6 @@ module tb_mon;
         "%s: restart in step %0d, expected %0d, losses %0d, restarts %0d, status %h, %0d errors",
         name, restart_step, expected_step, regs_if.count[CNT_LOSS], regs_if.count[CNT_RESTART],
         regs_if.status, run_failed);
-  endtask
-
-  // ===========================================================================
-  // Kicks against a timeout of ACQ_CMA
-  // ===========================================================================
-  // A step that restarts is no step that stays in ACQ_CMA, so a timeout at
-  // n = dwell/4 gives no kick and one at n = dwell/2 only the real kick.
-  task automatic run_kick_timeout(int dwell, int timeout, int real_kicks, int cplx_kicks,
-                                  string name);
-    int seen[4];
-    seen = '{default: 0};
-    idle_inputs(0);
-    for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
-    cfg_if.cfg.dwell[ACQ_CMA]   = 16'(dwell);
-    cfg_if.cfg.timeout[ACQ_CMA] = 16'(timeout);
-    release_resets();
-    for (int k = 0; k < STEPS; k++) begin
-      @(posedge clk);
-      #0.5;
-      frm_if.step    = 1'b1;
-      frm_if.sb.live = 1'b1;
-      frm_if.sb.seq  = seq_t'(k);
-      if (ctl_if.eq_kick != KICK_NONE) seen[ctl_if.eq_kick]++;
-      @(negedge clk);
-    end
-    @(posedge clk);
-    #0.5 frm_if.step = 1'b0;
-    if (seen[KICK_REAL] == real_kicks && seen[KICK_CPLX] == cplx_kicks && seen[3] == 0) passed++;
-    else failed++;
-    $display("%s: %0d real and %0d complex kicks, expected %0d and %0d", name, seen[KICK_REAL],
-             seen[KICK_CPLX], real_kicks, cplx_kicks);
   endtask
 
   // ===========================================================================
@@ -579,10 +532,6 @@ module tb_mon;
     run_lapse(0, 12, 5, "lapse_qpsk");
     run_lapse(1, 1, 3, "lapse_16qam_one_step");
     run_lapse(2, 40, 20, "lapse_64qam");
-
-    // Kick requests and a timeout of ACQ_CMA, 20 and 36 steps from one entry to the next
-    run_kick_timeout(64, 16, 0, 0, "kick_timeout_first");
-    run_kick_timeout(64, 32, (STEPS + 15) / 36, 0, "kick_timeout_second");
 
     // Lock tests: converging error and pilot phase, then a timeout of each
     run_lock(1, 2, 20, 1000, 60, 40, 0, "lock_16qam");
