@@ -26,8 +26,8 @@ def rtl_records(unit, rows):
     if unit == "itp":
         return [(hex_int(r[1]), hex_int(r[2])) for r in rows if r[0] == "B"]
     if unit == "mon":
-        return [(int(r[2]), int(r[4]), hex_int(r[5]), int(r[6]), int(r[7]), hex_int(r[8]), int(r[9]),
-                 int(r[10])) for r in rows if r[0] == "M"]
+        return [(int(r[2]), int(r[4]), hex_int(r[5]), int(r[6]), int(r[7]), hex_int(r[8]), int(r[9]))
+                for r in rows if r[0] == "M"]
     if unit == "csr":
         return [(int(r[2]), int(r[3]), hex_int(r[4]), int(r[5])) for r in rows if r[0] == "S"]
     out = [r for r in rows if r[0] == "O"]

@@ -61,14 +61,14 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "grad":
         original = dp.grad.step
 
-        def step(seq, data, block, err_in, eq_init, tap, cfg_of_seq, eq_kick=0):
+        def step(seq, data, block, err_in, eq_init, tap, cfg_of_seq):
             if err_in is None:
                 words = (0, 0, 0)
             else:
                 words = (err_in[0], int(err_in[1]), pack_complex(err_in[2], 8))
             lines.append(f"S {pack_sb(block):x} {pack_complex(data, 10):x} {words[0]:x} {words[1]:x} "
-                         f"{words[2]:x} {int(eq_init):x} {int(eq_kick):x}")
-            out = original(seq, data, block, err_in, eq_init, tap, cfg_of_seq, eq_kick)
+                         f"{words[2]:x} {int(eq_init):x}")
+            out = original(seq, data, block, err_in, eq_init, tap, cfg_of_seq)
             expect.append(None if out is None else (out[0], pack_complex(out[1], 10)))
             return out
         dp.grad.step = step
@@ -156,7 +156,7 @@ def hook(top, unit, lines, expect, cycle_state):
             out = original(frm, settled, lock, cfg, err, foe_loaded, foe_perr)
             ctl = dp.ctl
             expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv,
-                           ctl.err_mode, ctl.eq_kick))
+                           ctl.err_mode))
             return out
         dp.mon.step = step
 

@@ -22,10 +22,6 @@ SING_DELAY = 8
 SING_PERSIST = 4
 SING_LEAD = 10
 
-KICK_NONE = 0
-KICK_REAL = 1
-KICK_CPLX = 2
-
 
 # =============================================================================
 # dl_grad
@@ -71,31 +67,6 @@ def sing_reference(bank, num_taps, max_taps):
             best = energy
             best_m = m
     return best_m
-
-
-def kick_rows(acc, kick):
-    """Row mix of the accumulators by [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1]."""
-    x, y = acc[0], acc[1]
-    tx, ty = x >> 2, y >> 2
-    out = np.empty_like(acc)
-    if kick == KICK_REAL:
-        out[0] = x - ty
-        out[1] = y + tx
-    else:
-        out[0, ..., 0] = x[..., 0] - ty[..., 1]
-        out[0, ..., 1] = x[..., 1] + ty[..., 0]
-        out[1, ..., 0] = y[..., 0] - tx[..., 1]
-        out[1, ..., 1] = y[..., 1] + tx[..., 0]
-    return sat(out, 24)
-
-
-def kick_test(bank, centre):
-    """Centre-tap energies of a bank: (still at the spike, still at the kicked spike)."""
-    h = bank[:, :, centre, :].astype(np.int64)
-    power = (h * h).sum(axis=2)
-    cross = int(power[0, 1] + power[1, 0])
-    direct = int(power[0, 0] + power[1, 1])
-    return 4096 * cross < direct, 32 * cross >= direct and 8 * cross <= direct
 
 
 def sing_mirror(bank, reference, num_taps, max_taps):
@@ -147,9 +118,6 @@ class Grad:
         self.sing_reference = None
         self.sing_event = False
         self.sing_events = 0
-        self.tested_banks = deque(maxlen=4)
-        self.kicked_real = False
-        self.kick_done = KICK_NONE
 
     # -------------------------------------------------------------------------
     # Gradient of one error block
@@ -198,7 +166,7 @@ class Grad:
     # -------------------------------------------------------------------------
     # One symbol step q
     # -------------------------------------------------------------------------
-    def step(self, seq, data, sb, err_in, eq_init, tap, cfg_of_seq, eq_kick=KICK_NONE):
+    def step(self, seq, data, sb, err_in, eq_init, tap, cfg_of_seq):
         """err_in: (n, valid, e) on err in this step, or None.
 
         cfg_of_seq maps a block number to the dl_grad settings of the
@@ -225,13 +193,6 @@ class Grad:
                 if not cfg_n.eq_freeze:
                     self.updates[(n + self.delay - 1) % SEQ_MOD] = (n, self.gradient(stored[1], e, cfg_n))
 
-        # Kick test on the bank presented three steps back, which is the
-        # bank of the accumulators after the step before that
-        kick = self._kick_passed(eq_kick)
-        self.kick_done = KICK_NONE
-        if eq_init:
-            self.kicked_real = False
-
         # Next accumulator value, in the priority order of the schedule
         self.load_done = False
         self.sing_event = False
@@ -248,10 +209,6 @@ class Grad:
             centre = self.build.max_taps // 2
             self.acc[0, 0, centre, 0] = 1 << 22
             self.acc[1, 1, centre, 0] = 1 << 22
-        elif kick != KICK_NONE:
-            self.acc = kick_rows(self.acc, kick)
-            self.kicked_real |= kick == KICK_REAL
-            self.kick_done = kick
         elif landing:
             self.acc = shift_bank(self.acc, sb.shift)
         elif rebuild and not self._cfg_of_block((q + 1 - self.delay) % SEQ_MOD).eq_freeze:
@@ -263,8 +220,6 @@ class Grad:
                 self.acc[1] = held
             else:
                 self.apply(pending[1])
-
-        self.tested_banks.append(self.bank())
 
         # coef.load is 1 from step D + 1, counting the first step as 0, and
         # in the step after a tap load. The guards see only the banks from
@@ -287,19 +242,6 @@ class Grad:
         tag = (q - SING_DELAY) % SEQ_MOD
         self._singularity(q, tag, self.sing_banks.pop(tag, None))
         return self.coef
-
-    # -------------------------------------------------------------------------
-    # Kick test
-    # -------------------------------------------------------------------------
-    def _kick_passed(self, eq_kick):
-        if eq_kick == KICK_NONE or len(self.tested_banks) < 4:
-            return KICK_NONE
-        still_start, still_kicked = kick_test(self.tested_banks[0], self.build.max_taps // 2)
-        if eq_kick == KICK_REAL and still_start:
-            return KICK_REAL
-        if eq_kick == KICK_CPLX and still_kicked and self.kicked_real:
-            return KICK_CPLX
-        return KICK_NONE
 
     # -------------------------------------------------------------------------
     # Singularity guard
@@ -421,8 +363,7 @@ class _NoTap:
 def run_eq_loop(steps, build, cfg, carrier_delay=None):
     """dl_mimo, dl_err and dl_grad closed with an ideal carrier path.
 
-    steps: list of dicts with "block" (interp.Block), "eq_run", "eq_init" and
-    optionally "eq_kick".
+    steps: list of dicts with "block" (interp.Block), "eq_run", "eq_init".
     The dl_mimo output reaches dl_err as r unchanged with theta = 0 after
     carrier_delay steps (LAT_FOE + LAT_CPR by default), so updates land
     exactly UPD_DELAY blocks later. Returns per step a dict with "y" (None
@@ -450,8 +391,7 @@ def run_eq_loop(steps, build, cfg, carrier_delay=None):
         if delayed is not None:
             cpr_like = _CprLike(delayed[1], delayed[0], np.zeros(delayed[0].shape[:2], dtype=np.int64))
         e = err.step(cpr_like, step.get("eq_run", 1), cfg)
-        coef = grad.step(block.seq, data, block, e, step.get("eq_init", 0), _NoTap(), stage.at,
-                         step.get("eq_kick", KICK_NONE))
+        coef = grad.step(block.seq, data, block, e, step.get("eq_init", 0), _NoTap(), stage.at)
         out.append({"y": None if y is None else (y[1].seq, y[0]), "err": e, "coef": coef,
                     "request": grad.new_request})
     return out

@@ -10,7 +10,6 @@ import numpy as np
 from .err import ERR_CMA, ERR_DD, ERR_RDE
 from .foe import MARK_HEADER
 from .fixed import seq_add
-from .grad import KICK_CPLX, KICK_NONE, KICK_REAL
 from .qam import is_qam
 
 ACQ_AGC    = 0
@@ -60,7 +59,6 @@ class Controls:
     ted_run: int = 0
     eq_run: int = 0
     eq_init: int = 0
-    eq_kick: int = KICK_NONE
     foe_run: int = 0
     frame_run: int = 0
     track: int = 0
@@ -113,7 +111,6 @@ class Mon:
         self.count = min(self.count + 1, 65535)
         ctl = self.ctl
         ctl.eq_init = 0
-        ctl.eq_kick = KICK_NONE
         seq = frm.sb.seq if frm is not None and frm.sb is not None else 0
         ted_lock = frm.sb.ted_lock if frm is not None and frm.sb is not None else 0
 
@@ -168,8 +165,6 @@ class Mon:
         elif new_state != state:
             self._enter(new_state, seq)
         else:
-            if state == ACQ_CMA:
-                ctl.eq_kick = self._kick(cfg.dwell[ACQ_CMA])
             self.window_sum += entering
             self.window_count += 1
             # A commit that shrinks rde_window below the count closes it now
@@ -181,14 +176,6 @@ class Mon:
         if not self.nv_valid:
             ctl.nv = cfg.nv_default
         return ctl
-
-    def _kick(self, dwell):
-        """Kick request after the steps dwell/4 and dwell/2 of ACQ_CMA."""
-        if dwell // 4 and self.count == dwell // 4:
-            return KICK_REAL
-        if dwell // 2 and self.count == dwell // 2:
-            return KICK_CPLX
-        return KICK_NONE
 
     def _enter(self, state, seq):
         old = CONTROLS[self.state]

@@ -307,7 +307,7 @@ class Top:
         err_out = dp.err.step(cpr_out if cpr_out is not None and cpr_out.live else None,
                               ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode, lanes)
         tap = TapView(csr)
-        dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at, ctl.eq_kick)
+        dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at)
         if dp.grad.load_done:
             csr.load.pending = False
         if dp.grad.new_request is not None:

@@ -199,7 +199,7 @@ module tb_mon_replay;
       if (step)
         $fwrite(
             fo,
-            "M %0d %0d %0d %0d %h %0d %0d %h %0d %0d\n",
+            "M %0d %0d %0d %0d %h %0d %0d %h %0d\n",
             cyc,
             ctl_if.state,
             ctl_if.smp_pend,
@@ -208,8 +208,7 @@ module tb_mon_replay;
             ctl_if.track,
             ctl_if.ted_run,
             ctl_if.nv,
-            ctl_if.err_mode,
-            ctl_if.eq_kick
+            ctl_if.err_mode
         );
       cyc++;
     end
