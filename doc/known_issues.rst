@@ -626,17 +626,21 @@ this release that are not yet built.
        Figures). Before the header averaging, the first superframe after
        lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
    * - KI-330
-     - ``top_acq_pol45_64qam`` and ``top_acq_polj_64qam``: 64QAM acquisition
-       at a real rotation by π/4 and at the mix [1, j; j, 1]/√2 meets the
-       acquisition target, and every beat equals the bit-true model, but the
-       BER counted from the first beat over eight superframes is 4.05e-3 and
-       5.09e-3 against the bound of 3.92e-3.
-     - The kicks of the Equalizer specification (section 6.3) take the
-       equalizer off the centre spike, which is a stationary point of the
-       CMA cost at these states. The first beat comes at 12,326 symbols
-       without a restart and at 27,429 symbols after one ACQ_FOE_DA restart.
-       The BER misses the bound for the reason of KI-60, where the reduced
-       64QAM row at the default state gives 4.69e-3.
+     - Acquisition with the polarization at an even mix
+       (``top_acq_pol45_16qam``, ``top_acq_pol45_64qam``,
+       ``top_acq_polj_16qam``, ``top_acq_polj_64qam``, and the full-build
+       rows ``top_acq_pol45_full_*`` of ``make targets``)
+     - Every attempt starts the equalizer from the centre spike, which is a
+       stationary point of the CMA cost when the Jones matrix splits each
+       input evenly between the transmitted polarizations, and ACQ_CMA ends
+       on its dwell whatever the taps reached. The reduced rows fail the
+       acquisition target. The real rotation by π/4 gives no beat within
+       192,000 symbols in 16QAM (8 restarts) and 64QAM (9 restarts), and
+       the mix [1, j; j, 1]/√2 gives no beat in 16QAM (9 restarts) and the
+       first 64QAM beat at 137,254 symbols after 6 restarts, with a BER of
+       4.06e-2. A run without beats leaves the bit-true model nothing to
+       compare, so the model check fails as well. The full-build rows at π/4
+       have not been run on this RTL.
 
 Other limitations
 -----------------

@@ -1064,9 +1064,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match.
    * - reset_rst_mu13
      - reduced
-     - Failed. A superframe of 180 pairs at cycle 4,556 matches no
-       transmitted one, after both kicks of ACQ_CMA were carried out at the
-       default polarization state. The other 7 checks passed.
+     - Passed at step shift 13, 8 checks.
    * - reset_dp_mu13
      - reduced
      - Passed at step shift 13, model match.
@@ -1981,128 +1979,48 @@ The acquisition rows at an even polarization mix run the acq test on the
 reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
 and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
 settings and 2.5 samples per symbol. Their results are given in the
-following table. Each row took 6 to 25 s, and every beat of every row equals
-the bit-true model.
+following table. Each row took 59 to 76 s. The three rows without a beat
+give the bit-true model nothing to compare, and the beats of
+``top_acq_polj_64qam`` equal it.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
-   :widths: 26 10 10 14 10 14 16
+   :widths: 26 14 10 14 10 26
 
    * - Row
      - Jones matrix
      - Offset
      - First beat (symbols)
      - Restarts
-     - BER (bound)
      - Result
    * - ``top_acq_pol45_16qam``
      - rotation π/4
      - +0.0543
-     - 12,582
-     - 0
-     - 2.69e-3 (4.39e-3)
-     - Passed
+     - none by 192,000
+     - 8
+     - Failed, target (KI-330)
    * - ``top_acq_pol45_64qam``
      - rotation π/4
      - -0.0543
-     - 12,326
-     - 0
-     - 4.05e-3 (3.92e-3)
-     - Failed, BER (KI-330)
+     - none by 192,000
+     - 9
+     - Failed, target (KI-330)
    * - ``top_acq_polj_16qam``
      - [1, j; j, 1]/√2
      - -0.0543
-     - 59,943
-     - 3
-     - 1.91e-3 (4.39e-3)
-     - Passed
+     - none by 192,000
+     - 9
+     - Failed, target (KI-330)
    * - ``top_acq_polj_64qam``
      - [1, j; j, 1]/√2
      - +0.0543
-     - 27,429
-     - 1
-     - 5.09e-3 (3.92e-3)
-     - Failed, BER (KI-330)
+     - 137,254
+     - 6
+     - Failed, target and BER 4.06e-2 (KI-330)
 
-The restarts of these rows end in the ACQ_FOE_DA timeout, after a superframe
-was found. With the kicks, the reduced rows of ``make test`` whose names hold
-acq, sing, eq, reset or mon ran again with the commands that run_tests.py
-forms, and each of them that compares with the bit-true model matches it.
-Two of them fail where they passed before the kicks. ``top_acq_irq_64qam``
-counts 71 errors of 17,280 (4.11e-3 against 3.92e-3), and
-``top_reset_rst_mu13`` fails the sink framing check. In both the real kick
-of ACQ_CMA step 256 is carried out at the default state, 0.3 rad, because the
-centre taps have not yet left the spike.
-
-The full-build rows at the polarization of π/4 run the acq test at the
-mission corner, with the sample clock 100 ppm off and random front-end gaps.
-Their results are given in the following table. Each row took 9 to 16 s,
-and every beat of every row equals the bit-true model.
-
-.. list-table:: Acquisition at a rotation by π/4, full build, mission corner (``make targets``)
-   :header-rows: 1
-   :widths: 30 8 12 12 12 8 18
-
-   * - Row
-     - Offset
-     - Clock
-     - Frame lock (symbols)
-     - First beat (symbols)
-     - Restarts
-     - BER (bound)
-   * - ``top_acq_pol45_full_qpsk_pos``
-     - +0.0543
-     - +100 ppm
-     - 50,514
-     - 54,047
-     - 0
-     - 1.31e-3 (3.86e-3)
-   * - ``top_acq_pol45_full_qpsk_neg``
-     - -0.0543
-     - -100 ppm
-     - 54,574
-     - 58,157
-     - 0
-     - 1.54e-3 (3.86e-3)
-   * - ``top_acq_pol45_full_16qam_pos``
-     - +0.0543
-     - +100 ppm
-     - 58,681
-     - 88,866
-     - 0
-     - 2.68e-3 (4.39e-3)
-   * - ``top_acq_pol45_full_16qam_neg``
-     - -0.0543
-     - -100 ppm
-     - 62,739
-     - 86,827
-     - 0
-     - 1.99e-3 (4.39e-3)
-   * - ``top_acq_pol45_full_64qam_pos``
-     - +0.0543
-     - -100 ppm
-     - 77,099
-     - 109,352
-     - 0
-     - 3.23e-3 (3.92e-3)
-   * - ``top_acq_pol45_full_64qam_neg``
-     - -0.0543
-     - +100 ppm
-     - 58,681
-     - 82,696
-     - 0
-     - 3.90e-3 (3.92e-3)
-
-Every row meets the acquisition target on its first attempt. The other
-acquisition, reset, reset_edges, reconf_eq, reconf_acq and sing rows of the
-full build in ``make targets`` ran on the same build and pass, with every
-beat equal to the bit-true model, except ``top_acq_full_16qam``, whose first
-beat comes at 142,124 symbols (KI-100). ``top_reconf_eq_full`` and
-``top_reconf_acq_full`` (KI-230) pass there. The full-build rate and
-frequency rows were not run.
-The figures of this section with the kicks were measured with the still-start
-test at 256·X < Y. They were not run again with the 4096·X < Y of the
-Equalizer specification (section 6.3).
+The full-build rows at a rotation by π/4 (``top_acq_pol45_full_*``) run the
+acq test at the mission corner, with the sample clock 100 ppm off and random
+front-end gaps. They have not been run on this RTL.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
