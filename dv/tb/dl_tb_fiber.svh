@@ -215,18 +215,22 @@ class dl_fiber;
     // without the phase keep their samples.
     angle     = rotation_angle;
     rotation_angle += rotation_rad_s / (2.0 * symbol_rate);
-    cs     = $cos(angle);
-    sn     = $sin(angle);
+    cs = $cos(angle);
+    sn = $sin(angle);
     mix_re = sn * $cos(rotation_phase);
     mix_im = sn * $sin(rotation_phase);
-    tmp[0] = '{cs * sample[0].re - (mix_re * sample[1].re + mix_im * sample[1].im),
-               cs * sample[0].im - (mix_re * sample[1].im - mix_im * sample[1].re)};
-    tmp[1] = '{(mix_re * sample[0].re - mix_im * sample[0].im) + cs * sample[1].re,
-               (mix_re * sample[0].im + mix_im * sample[0].re) + cs * sample[1].im};
+    tmp[0] = '{
+        cs * sample[0].re - (mix_re * sample[1].re + mix_im * sample[1].im),
+        cs * sample[0].im - (mix_re * sample[1].im - mix_im * sample[1].re)
+    };
+    tmp[1] = '{
+        (mix_re * sample[0].re - mix_im * sample[0].im) + cs * sample[1].re,
+        (mix_re * sample[0].im + mix_im * sample[0].re) + cs * sample[1].im
+    };
 
     // Laser phase noise and frequency offset
-    cs     = $cos(laser_phase);
-    sn     = $sin(laser_phase);
+    cs = $cos(laser_phase);
+    sn = $sin(laser_phase);
     for (int p = 0; p < 2; p++) begin
       sample[p] = '{cs * tmp[p].re - sn * tmp[p].im, sn * tmp[p].re + cs * tmp[p].im};
       chan[p].push_back(sample[p]);
