@@ -1,4 +1,3 @@
-rtl/interp/dl_interp_kernel_pkg.sv
 rtl/interp/dl_interp_farrow.sv
 rtl/interp/dl_interp_pair.sv
 rtl/interp/dl_interp_req.sv
