@@ -354,8 +354,8 @@ test is not yet in the regression says so.
        (Ingress, section 5.1). A front-end offset is relearnt with a time
        constant of 1,024 updated blocks, which is about 1,024 superframes at
        L = 96 in the reduced build.
-     - ``unit_ingress`` and the ``top_dc_*`` rows. The offset at L = 96 is
-       not met (KI-287, KI-301)
+     - ``unit_ingress`` and the ``top_dc_*`` rows. The relearning time at
+       L = 96 is listed as KI-301, and KI-287 is not remeasured
    * - DR-19
      - The fine frequency step divided the summed pilot differentials by P,
        but the gap across the header is P + 64, so at L = 96 the correction

@@ -168,14 +168,14 @@ The following table lists the tests that fail and the targets not met.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
-       equals the bit-true model, but the BER counted from the first beat
-       over eight superframes is 4.57e-3 (79 errors of 17,280, row of
-       ``make test`` run alone) against the bound of 3.92e-3, with the header averaging and
-       the DC estimate restarted at the first lattice.
-       ``top_acq_irq_64qam`` (-0.0543) passes with 3.88e-3 (67 errors).
-       Before those changes the two rows gave 5.3e-3 and 6.7e-3. The test applies the
-       start-up settings in full, ``DC_SHIFT`` 14 committed once TRACK is
-       set included.
+       equals the bit-true model. The BER counted from the first beat over
+       eight superframes is 3.76e-3 (65 errors of 17,280, row of ``make
+       test`` run alone), within the bound of 3.92e-3 by less than the count
+       noise, with the weighted header estimate and the DC estimate restarted
+       at the first lattice. ``top_acq_irq_64qam`` (-0.0543) passes with
+       3.82e-3 (66 errors). With equal header weights the rows gave 4.57e-3
+       and 3.88e-3. The test applies the start-up settings in full,
+       ``DC_SHIFT`` 14 committed once TRACK is set included.
      - DD-LMS starts with the output in ACQ_TRACK, so the first two
        superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
        six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
@@ -391,16 +391,18 @@ The following table lists the tests that fail and the targets not met.
        is of a model study (described under DC estimate variants). The DC
        estimate learns the offset and the mean of the known symbols
        together, and the leak that rejects the latter slows the former. The
-       one top-level row with a front-end offset on a QAM link is listed as
-       KI-301.
+       one top-level row with a front-end offset on a QAM link,
+       ``top_dc_offset_l96_64qam``, is described under KI-301.
    * - KI-301
-     - ``top_dc_offset_l96_64qam``: 64QAM at Es/N0 31 dB on a steady
-       carrier phase with L = 96 and a front-end offset of +3, -3, -3 and
-       +3 LSB on the XI, XQ, YI and YQ rails gives 337 bit errors in 14,400
-       bits counted from 10 superframes after the ``DC_SHIFT`` commit,
-       against at most 6 (row of ``make test``, run alone). Lock is held,
-       no slip is counted, and every beat equals the bit-true model. The
-       same link without the offset (``top_dc_l96_64qam``) gives 4.
+     - A front-end DC offset is relearnt slowly after the restart of the DC
+       estimate at short superframes. ``top_dc_offset_l96_64qam`` (64QAM at
+       Es/N0 31 dB on a steady carrier phase with L = 96 and +3, -3, -3 and
+       +3 LSB on the XI, XQ, YI and YQ rails) passes with no bit error in
+       14,400 bits counted from 10 superframes after the ``DC_SHIFT``
+       commit, every beat equal to the bit-true model (row of ``make test``,
+       run alone). With the equal-weight header estimate it counted 337
+       errors, so the row does not bound the loss that the slow relearning
+       can cause, and it stays listed.
      - The DC estimate restarts at zero at the first lattice (Ingress,
        section 5.1), so it drops the front-end offset together with the mean
        of the known symbols and must learn the offset again. The estimate
@@ -801,8 +803,8 @@ are not yet fixed.
        64QAM the release follows the ACQ_TRACK dwell (Monitor, Controls).
        ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
        0.0434 of the symbol rate, -100 ppm, random gaps) has been rerun on
-       that RTL only together with weighted header products and a release
-       dwell of 256 steps, which are not in this tree, and passed there with
+       that RTL only together with a release dwell of 256 steps, which the
+       start-up settings of this tree do not program, and passed there with
        2.67e-3, so the item stays open. Before the release rule the row
        failed in a way that fits this. The first superframe after tracking has more than 40 % of
        its compared bits wrong, so the FEC sink matches it to no transmitted

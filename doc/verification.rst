@@ -1216,23 +1216,24 @@ tests, on fixed seed 1. A test marked failed has an open case.
        which QPSK does not use. The full-build rows
        ``top_relock_full_qpsk_pos`` and ``top_relock_full_qpsk_neg`` (``make
        targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
-       with model match, run by hand on a full build of this RTL with the
-       header weights of the coarse estimate added, which QPSK does not use.
+       with model match, run by hand on a full build of this RTL.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
        16QAM row on seeds 2 to 7. None of the first ten superframes from the
        first beat had a bit error. Model match. Run by hand with the
        plusargs of the rows, on a testbench whose start-up settings also
-       programmed a release dwell of 256 steps (ACQ_TIME[6] DWELL). The rows
-       have not been run with the dwell at its reset value of 0.
+       programmed a release dwell of 256 steps (ACQ_TIME[6] DWELL). With the
+       dwell at its reset value of 0 both rows of ``make test`` also had no
+       bit error in the first ten superframes. The full-build
+       rows ``top_release_full_16qam`` and ``top_release_full_64qam``
+       (``make targets``, ``L`` = 2,048) passed in the same way, with the
+       same dwell, by hand.
    * - acq_offset
      - reduced
-     - Passed in ``top_acq_coarse_link``. Coarse load 1,847 for an offset
-       of 1,854.7 (-7.7 against the tolerance of 8), first beat at 14,133
-       symbols, model match. Run by hand with the plusargs of the row, on
-       the testbench with the release dwell of 256 steps, which comes after
-       the load.
+     - Passed in ``top_acq_coarse_link``. Coarse load 1,853 for an offset
+       of 1,854.7, first beat at 14,900 symbols, model match. Run by hand
+       with the plusargs of the row.
    * - prune
      - reduced
      - Passed, model match (``top_prune_n4``).
@@ -1263,11 +1264,10 @@ tests, on fixed seed 1. A test marked failed has an open case.
        ``m23``, ``p27``, ``p77`` and ``p102`` also passed, model match.
    * - dc_steady
      - reduced
-     - Eight rows passed, model match. ``top_dc_l96_64qam`` had 4 bit
-       errors and ``top_dc_switch_l96_64qam`` 3 in 14,400 bits, and the
-       16QAM rows and the rows at L = 256 had none. Each row ran in 7 to
-       16 s. ``top_dc_offset_l96_64qam`` failed with 337 errors of 14,400,
-       model match (KI-301). Rows of ``make test``, run alone.
+     - The nine rows passed, model match. ``top_dc_switch_l96_64qam`` had
+       1 bit error in 14,400 bits, and the other rows had none, among them
+       ``top_dc_offset_l96_64qam`` (listed as KI-301). Rows of ``make
+       test``, run in one list.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
@@ -2271,18 +2271,12 @@ Coarse Estimate Figures
 The coarse header estimate of dl_foe is checked by the acq_offset rows, which
 read the load on FOE_STAT and require it within 8 units of 2\ :sup:`-16`
 turn per symbol of the offset, the proportional pull-in of the pilot loop at
-``kp`` 12 (Carrier Recovery, section 2.12). The model study
-``dv/model/foe_header_study.py`` logs every header product of a completion
-and splits its error into terms. On every link studied the neighbour and the
-known symbol of each product were right (mean product magnitude about
-67,000, the square of the reference ring). The error comes from the
-deviation of the equalizer output from its known point in ACQ_FOE_DA, about
--22 dB of the symbol even at Es/N0 60 dB without DGD, polarization rotation
-or Y delay, of which a fit on the nearest known neighbours explains about
-2 %. With equal weights the phase deviations of the middle header symbols
-cancel in the sum of the differential products, so the estimate is set by
-header symbols 0 and 63 alone, about 19 units per header independent of the
-link SNR. The figures of this tree are given in the following table.
+``kp`` 12 (Carrier Recovery, section 2.12). The error of the load is set by
+the deviation of the equalizer output from its known point in ACQ_FOE_DA,
+about -22 dB of the symbol even without link noise, and the header weights
+of section 2.11 spread it over the whole header. The model study
+``dv/model/foe_header_study.py`` splits the error of a completion into its
+products. The figures of this tree are given in the following table.
 
 .. list-table:: Error of the coarse load, 64QAM, Eb/N0 23.2 dB, start-up settings
    :header-rows: 1
@@ -2292,30 +2286,24 @@ link SNR. The figures of this tree are given in the following table.
      - Source
      - Error (units)
    * - Reduced build, ``L`` = 256, 2.25002 samples per symbol (TED_SPS
-       2.25), +0.0283, Y 6 symbols late, DGD 0.3 symbol, polarization
-       rotated by 0.5 rad, linewidth 1.6e-6 of the symbol rate, input valid
-       97 %, FEC ready 87 %, singularity guard 16, HDR_AVG 4
+       2.25), +0.0283, Y 6 symbols late, DGD 0.3 symbol, elliptical
+       polarization, linewidth 1.6e-6 of the symbol rate, input valid 97 %,
+       FEC ready 87 %, singularity guard 16
      - ``top_acq_coarse_link`` (``make test``), RTL and model
-     - -7.7
-   * - The same row on seeds 2 to 6
-     - RTL and model
-     - -3.7 to +4.3
+     - -1.7
    * - Full build, ``L`` = 256 and 320 (``P`` = 16), 2.25 samples per
        symbol at +/-0.0488 and 2.5 at +/-0.0543, clean link
-     - bit-true model on an acquisition input of each link recorded by the
-       testbench
-     - -6.8 to -0.4
-   * - Full build, the link of the first row at ``L`` = 256, Y 6 symbols
-       late, four seeds
+     - ``top_acq_coarse_full_l256_*`` and ``top_acq_coarse_full_l320_*``
+       (``make targets``), RTL and model
+     - -0.8 to +1.6
+   * - Full build, ``L`` = 256, the link of the first row, and the same
+       link without the Y delay
+     - ``top_acq_coarse_full_link`` and ``top_acq_coarse_full_link_nodelay``
+       (``make targets``), RTL and model
+     - +2.3 and +2.3
+   * - Full build, the link of the first row at ``L`` = 256, four seeds
      - ``foe_header_study.py --write`` with the default link, seeds 1 to 4
-     - -3.7 to +8.3
-
-On seed 3 of the reduced row a load of +4.3 was followed by an ACQ_FOE_DA
-timeout and a second attempt that reached tracking. The row forces HDR_AVG 4,
-so the 16 headers of ``L`` = 256 take 1,024 of the 2,048 steps of the
-timeout in the reduced build, twice the span that the start-up settings
-allow, and the pilot error filter had not fallen below DA_BOUND when the
-timeout ended the state.
+     - -1.7 to +2.3
 
 Loss at Rest
 ------------
