@@ -1231,9 +1231,13 @@ tests, on fixed seed 1. A test marked failed has an open case.
        same dwell, by hand.
    * - acq_offset
      - reduced
-     - Passed in ``top_acq_coarse_link``. Coarse load 1,853 for an offset
-       of 1,854.7, first beat at 14,900 symbols, model match. Run by hand
-       with the plusargs of the row.
+     - Passed in ``top_acq_coarse_link`` and ``top_acq_coarse_link_est``.
+       Coarse load 1,853 for an offset of 1,854.7, first beat at 13,877
+       symbols, model match. The second row requires the load within
+       6 units, three times the spread that Carrier Recovery, section 2.12
+       gives for its link (link noise about 1 unit, equalizer 6 units and
+       phase noise 4.5 units per header, over 16 headers). With equal header
+       weights the same link loaded 1,847 (-7.7), which fails it.
    * - prune
      - reduced
      - Passed, model match (``top_prune_n4``).

@@ -64,7 +64,12 @@ The second release is built in the same top level and runs end to end with
 - 16QAM and 64QAM acquisition states in dl_mon, with lock tests for RDE
   (mean error magnitude) and data-aided frequency recovery
 - data-aided frequency estimate for 16QAM and 64QAM, a coarse estimate
-  summed over 1 to 16 headers (`FOE_LOOP.HDR_AVG`) and pilot tracking
+  from header products weighted as a least-squares phase slope and summed
+  over 1 to 16 headers (`FOE_LOOP.HDR_AVG`), and pilot tracking
+- a settled-frequency tag from a lock window on the loop updates
+  (`FOE_LOOP.LOCK_TH`, `LOCK_LEN`): QPSK leaves ACQ_FRAME only once the
+  frequency has settled, and dl_frame releases its output only from a
+  superframe whose quarter-turn anchor was formed from settled headers
 - cycle-slip detection at the pilots (a cone around each quadrant centre)
   and correction through the segment buffer, counted per polarization in
   `CNT_CSLIP`
