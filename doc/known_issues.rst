@@ -411,6 +411,16 @@ The following table lists the tests that fail and the targets not met.
        blocks of every superframe, so the estimate takes one update per
        superframe, and its first time constant of 1,024 updates spans about
        1,024 superframes. The offset is uncorrected for most of that time.
+   * - KI-302
+     - In the full build with L below 224 the header zones would cover every
+       block of a superframe, so no block is left out of the DC estimate
+       and, on a steady carrier phase, it takes in the mean of the known
+       symbols again after the restart (Ingress, section 5.2). No row runs
+       such a link, so the loss has not been measured.
+     - A zone spans the header and the blocks after it that the pipeline
+       needs (section 6.3), and below L = 224 in the full build the zones
+       would span the whole superframe, where section 6.4 leaves no block
+       out. Found by reading the specification, not by a run.
 
 DC estimate variants
 --------------------
