@@ -308,9 +308,15 @@ The following table lists the tests that fail and the targets not met.
        the output only when the fraction drifts slowly at 2.0 samples per
        symbol. At a fixed fraction the equalizer absorbs its response, and at
        2.5 samples per symbol the signal is narrow against the sample rate.
-       The BER was not counted with the replacement, because the run files
-       do not hold the sent bits, and why a fast-turning fraction at 2.01
-       costs nothing was not traced.
+       A six-tap least-squares kernel with a five-sample history was built
+       and run on the full build outside this release. At Es/N0 30 dB it gave
+       no bit error in about 1.2 million bits at 65 ppm fast and slow and
+       100 ppm fast, where the cubic kernel gave 1.45e-3, 1.82e-3 and
+       4.56e-4, and both rows of this item passed (2.18e-3 and 2.12e-3). It
+       is not in this release because, together with the DC restart and the
+       weighted header estimate, it moved two reduced rows that meet their
+       bounds by a margin below the count noise: ``top_acq_irq_64qam`` to 75
+       errors against at most 67 and ``top_fmt_offset_m16`` to one error.
    * - KI-230
      - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
        ``top_prune_full_n32``, ``top_prune_full_n32_t8``,
