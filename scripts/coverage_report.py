@@ -6,9 +6,12 @@
 import argparse
 import collections
 import fnmatch
+import gzip
 import pathlib
+import shutil
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 LINE_KINDS = {"block"}
@@ -29,13 +32,35 @@ def read_exclusions(path):
 
 
 def merge(build, merged):
-    data = sorted(str(p) for p in pathlib.Path(build).rglob("coverage.dat"))
-    if not data:
+    # Finished rows of a tidied run keep their data compressed. The data are
+    # merged sixteen files at a time, so that the disk holds at most one batch
+    # unpacked.
+    plain = sorted(pathlib.Path(build).rglob("coverage.dat"))
+    packed = sorted(pathlib.Path(build).rglob("coverage.dat.gz"))
+    if not plain and not packed:
         sys.exit(f"no coverage.dat under {build}: run the tests with COVERAGE=1 first")
-    subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True)
+    merged.unlink(missing_ok=True)
+    batches = [plain[i:i + 16] for i in range(0, len(plain), 16)]
+    batches += [packed[i:i + 16] for i in range(0, len(packed), 16)]
+    with tempfile.TemporaryDirectory(dir=merged.parent) as scratch:
+        for batch in batches:
+            inputs = []
+            for number, source in enumerate(batch):
+                if source.suffix == ".gz":
+                    target = pathlib.Path(scratch) / f"{number}.dat"
+                    with gzip.open(source, "rb") as stream, open(target, "wb") as sink:
+                        shutil.copyfileobj(stream, sink)
+                    source = target
+                inputs.append(str(source))
+            earlier = [str(merged)] if merged.exists() else []
+            partial = pathlib.Path(scratch) / "merged.dat"
+            subprocess.run(["verilator_coverage", "--write", str(partial)] + earlier + inputs, check=True)
+            partial.replace(merged)
+            for name in pathlib.Path(scratch).glob("*.dat"):
+                name.unlink()
     info = merged.with_suffix(".info")
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
-    return info, len(data)
+    return info, len(plain) + len(packed)
 
 
 # A rule is a file pattern, or <file>:<line> or <file>:<line>:<kind> for the

@@ -149,14 +149,33 @@ def data_folder(test, build):
 
 
 def tidy(folder):
-    # Drop recordings and objects over 1 MB, keeping logs and coverage data,
-    # so that the whole list fits a small disk
+    # Drop recordings and objects over 1 MB and compress the coverage data,
+    # keeping logs, so that the whole list fits a small disk
     if folder is None or not folder.is_dir():
         return
-    for item in folder.rglob("*"):
-        if item.is_file() and item.name != "coverage.dat" and not item.name.endswith(".log") \
-                and item.stat().st_size > 1 << 20:
+    for item in list(folder.rglob("*")):
+        if not item.is_file():
+            continue
+        if item.name == "coverage.dat":
+            subprocess.run(["gzip", "-f", "-1", str(item)], check=False)
+        elif item.suffix in (".o", ".a", ".gch") or \
+                not item.name.endswith((".log", ".gz")) and item.stat().st_size > 1 << 20:
             item.unlink(missing_ok=True)
+
+
+def tidy_build(folder):
+    # A linked testbench needs only its executable
+    for item in pathlib.Path(folder).glob("*"):
+        if item.is_file() and item.suffix in (".o", ".a", ".gch", ".d"):
+            item.unlink(missing_ok=True)
+
+
+def log_tail(log, lines=25):
+    try:
+        text = pathlib.Path(log).read_text(errors="replace").splitlines()
+    except OSError:
+        return ""
+    return "".join(f"    | {line[:160]}\n" for line in text[-lines:])
 
 
 def run_one(test, build, timeout, clean=False):
@@ -211,10 +230,19 @@ def main():
                 return
         failed += 1
         print(f"FAIL        {test['name']} ({reason}, {seconds:.0f} s, log {log})", flush=True)
+        print(log_tail(log), end="", flush=True)
 
     def compile_top(build_name):
-        step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build} JOBS={args.jobs}",
-                              shell=True, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        log = pathlib.Path(args.build) / "logs" / f"top-build-{build_name}.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        with open(log, "w") as handle:
+            step = subprocess.run(f"make --no-print-directory top-build-{build_name} BUILD={args.build} JOBS={args.jobs}",
+                                  shell=True, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if step.returncode != 0:
+            print(f"FAIL        top-build-{build_name} (exit {step.returncode}, log {log})", flush=True)
+            print(log_tail(log), end="", flush=True)
+        elif args.tidy:
+            tidy_build(pathlib.Path(args.build) / f"top_{build_name}")
         return build_name, step.returncode == 0
 
     # Top-level testbenches compile first and their rows start once the

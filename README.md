@@ -164,6 +164,12 @@ that holds them, so a mutant build recompiles only the generated files that
 its fault changes. Without ccache the builds run uncached with the same
 results, and `.ci/run` says so in its log.
 
+`.ci/run` sets the job count to one per 4 GB of available memory, at most
+one per core, and prints the lowest free disk and available memory of the
+run at its end. With `TIDY=1` every finished row keeps its log and its
+coverage data, compressed, and a linked top-level testbench keeps only its
+executable. A failed row or build prints the last lines of its log.
+
 `scripts/run_tests.py` starts the top-level builds first and then runs the
 rows longest first, and `scripts/run_mutants.py` starts the top-level row
 first with every job. A row listed as a known failure (KI-<n>) names in
