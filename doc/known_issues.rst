@@ -427,19 +427,6 @@ The following table lists the tests that fail and the targets not met.
        needs (section 6.3), and below L = 224 in the full build the zones
        would span the whole superframe, where section 6.4 leaves no block
        out. Found by reading the specification, not by a run.
-   * - KI-303
-     - Mutant rows M41 and M71 survive their unit testbenches (``make
-       mutants``). M41 keeps the output valid flag of dl_frame_ctl set on a
-       block that is not evaluated, and M71 lets dl_foe_da collect the
-       product of the first lane of a header.
-     - Both are masked by later changes, and neither has an equivalence
-       proof. The blocks that are not evaluated come only after a reset,
-       before dl_frame has released any output from settled quarter-turn
-       candidates (Superframe Handling, Release), so ``unit_frame`` sees no
-       output from them. The product of header symbol 0 carries the weight
-       w(0) = 0 of the coarse estimate (Carrier Recovery, section 2.11), so it
-       adds nothing to the sum. The rows stay in the table with this entry
-       until a test kills them or eqy proves them.
 
 DC estimate variants
 --------------------

@@ -892,6 +892,20 @@ summarizes them.
        the real-rail sum of dl_cpr_window. The text of M16 follows its line
        after the formatter removed the alignment spaces.
 
+M41 and M71 pass their unit testbenches and are proved by eqy. M41 sets the
+valid flag of dl_frame_ctl on a void block, so the next block that is not
+valid carries ``abort``. The output path passes ``abort`` only after a
+released block (Superframe Handling, Release), and a void block is never
+valid, so ``out.abort`` does not change. ``m41.eqy`` joins dl_frame_ctl and
+dl_frame_path with one step, as dl_top drives ``search.step`` and
+``in.step``, and proves the full build. M71 also collects the product at
+header symbol 0, whose weight ``w(0)`` is zero (Carrier Recovery, section
+2.11), so the header sum does not change. ``m71.eqy`` takes that weight as
+the rule of its input, starts both copies from a zero power-up state and
+proves the reduced build. Neither the valid flag of dl_frame_ctl nor the
+``first_in`` term of the collection mask of dl_foe_da has an effect at the
+ports of its unit.
+
 Some rows name a stronger test than the one they were drawn with: M28
 (``unit_vote``), M29 (``unit_foe_full``), M86 (``top_frame_relock``), M94
 (``unit_eq_full``) and M97 (``unit_ingress_ungated``). M93 to M96 were moved
