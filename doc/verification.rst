@@ -961,6 +961,10 @@ time, and the unit rows ran three at a time.
      - ``scripts/run_mutants.py --only``
      - 21 s
      - 12 s per row
+   * - M41 and M71 with ``m41.eqy`` and ``m71.eqy``, cached
+     - ``scripts/run_mutants.py --only M41 M71`` at two jobs
+     - 2.5 min
+     - 3.1 min
    * - ``unit:cpr`` rows M25, M43 and M45, empty cache
      - ``scripts/run_mutants.py --only``
      - 2.5 min

@@ -11,8 +11,9 @@
 # register, and the harness resets them in its first cycle. X propagation is
 # off, so that scorr in abc can merge the equal weight registers of the two
 # copies and PDR compares each product once. The reduced build of the unit
-# testbench is proved. The full build is not, because the SAT proof of its
-# unchanged product stage takes more than 4 GB.
+# testbench is proved. The full build is not proved, because SAT takes more
+# than 4 GB on its product stage and PDR needs longer than the 600 s that
+# make mutants gives a proof on its weighted products.
 
 [gold]
 read_slang -D DL_NO_CLOCK_GATING -D DL_REDUCED ../../../rtl/common/dl_pkg.sv ../../../rtl/common/dl_clkgate.sv ../../../rtl/foe/dl_step_delay.sv ../../../rtl/foe/dl_foe_tree.sv ../../../rtl/foe/dl_cordic_vec.sv ../../../rtl/foe/dl_foe_da.sv m71_da.sv --top m71_da

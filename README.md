@@ -209,7 +209,7 @@ again.
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
 | Coverage | 99.0 % of lines, 92.8 % of branches and 87.2 % of toggles over the RTL, 121 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, in the clean-clone run of this tree | `make coverage` |
-| Mutants | 84 rows, all in CI: 69 killed and 15 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). In `make mutants` of the clean-clone `.ci/run` of the tree before the two proofs every row ran in one pass: 69 killed, 13 proved equivalent, and M41 and M71 survived their unit testbenches. `m41.eqy` and `m71.eqy` now prove both, and a rerun of the two rows (`scripts/run_mutants.py --only M41 M71` at two jobs) took 3.4 minutes with both proved. The other rows were not run again. M41 is proved in the full build with one step for the lock controller and the output path, as in dl_top, and M71 in the reduced build only, with the zero weight of header symbol 0 as the rule of its input. M86 builds the reduced top-level testbench for `top_frame_relock` with every job of the stage and starts first. `top_frame_relock` kills it by its relock bound with thin margin (4,128 cycles against 4,000 in an earlier run). Deliberate test bugs, each applied to a copy | `make mutants` |
+| Mutants | 84 rows, all in CI: 69 killed and 15 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). In `make mutants` of the clean-clone `.ci/run` of the tree before the two proofs every row ran in one pass: 69 killed, 13 proved equivalent, and M41 and M71 survived their unit testbenches. `m41.eqy` and `m71.eqy` now prove both, and a rerun of the two rows (`scripts/run_mutants.py --only M41 M71` at two jobs) proved both in 2.5 minutes and 3.1 CPU-minutes. The other rows were not run again. M41 is proved in the full build with one step for the lock controller and the output path, as in dl_top, and M71 in the reduced build only, with the zero weight of header symbol 0 as the rule of its input. M86 builds the reduced top-level testbench for `top_frame_relock` with every job of the stage and starts first. `top_frame_relock` kills it by its relock bound with thin margin (4,128 cycles against 4,000 in an earlier run). Deliberate test bugs, each applied to a copy | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes at eight jobs, by hand. 10.0 minutes and 14.4 CPU-minutes at four jobs, of which one output group took 7.5 minutes | `make top-build-reduced COVERAGE=1` |
 
