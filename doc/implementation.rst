@@ -1220,9 +1220,10 @@ The total negative slack, the wire length and the via count are taken from
 the setup and hold violation counts there are 0. The widest gated bank of
 dl_mon is the step bank of dl_mon_snr, 688 flops behind one gate.
 
-dl_csr and dl_mon are laid out to the end. Their routed netlists have not
-been replayed with ``make gate``. The slices of the larger units and the
-whole dl_top have not been laid out.
+dl_csr and dl_mon are laid out to the end, and their routed netlists match
+the RTL they were laid out from on every compared cycle of ``top_regs``
+(section Netlist Check). The slices of the larger units and the whole dl_top
+have not been laid out.
 
 Netlist Check
 -------------
@@ -1233,25 +1234,58 @@ Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
 must be known on the first cycle after ``rst_n`` is released and must equal
 the recording on every later cycle.
 
-The check was run on the dl_csr netlist of the third layout run after global
-route (``GATE_NETLIST`` set to ``5_1_grt.odb.v`` in the results folder), with
-the clock tree and the 4,843 hold buffers in the netlist, and with
-``top_regs`` as the test. The result is given in the following table.
+The check was run with ``top_regs`` as the test on the three layout
+netlists given in the following table. The routed netlists of dl_csr and
+dl_mon were recorded in a worktree of the RTL commit they were laid out
+from, because the RTL of both units has changed since (the registered
+clears and tap cancels of dl_csr, the output release and the
+settled-frequency condition of dl_mon). They therefore check the layout of
+that RTL and not of this release. Each run builds its own reduced top-level
+testbench at two jobs, and the build sets the wall time and the peak memory,
+while the Icarus replay itself takes a few seconds.
 
-.. list-table:: dl_csr netlist check, reduced build (``make gate UNIT=csr``)
+.. list-table:: Layout netlist checks, reduced build (``make gate``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 9 15 11 25 12 9 9 10
 
-   * - Figure
-     - Value
-   * - Netlist
-     - after global route (``5_1_grt``)
-   * - Cycles replayed, compared after reset
+   * - Unit
+     - Netlist
+     - RTL
+     - Target
+     - Cycles replayed, compared
+     - Mismatching cycles
+     - Outputs unknown after reset
+     - Wall time, peak memory
+   * - dl_csr
+     - third layout run after global route (``5_1_grt``), with 4,843 hold
+       buffers
+     - earlier, not recorded
+     - ``make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v``
      - 1,074, 1,058
-   * - Mismatching cycles
      - 0
-   * - Outputs unknown after reset
      - 0
+     - not recorded
+   * - dl_csr
+     - fifth layout run, routed (``6_final.v``), 25,369 cells
+     - 3bee085
+     - ``make gate UNIT=csr GATE_NETLIST=<results>/6_final.v JOBS=2``
+     - 1,074, 1,058
+     - 0
+     - 0
+     - 11 min 8 s, 4,902 MB
+   * - dl_mon
+     - routed (``6_final.v``), 27,436 cells
+     - 335e33a
+     - ``make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2``
+     - 1,074, 1,058
+     - 0
+     - 0
+     - 10 min 44 s, 4,903 MB
+
+In both routed replays ``rst_n`` is released on cycle 7 and every output is
+known from cycle 1. The recorder of dl_csr covers 54 inputs (1,330 bits) and
+25 outputs (2,886 bits), and that of dl_mon 57 inputs (1,323 bits) and 21
+outputs (466 bits). ``top_regs`` passed its 189 checks in both recordings.
 
 The whole reduced dl_top netlist is too large for Icarus on the build host.
 The replays take about 10 kB of memory per cell, so the 2.2 million cells

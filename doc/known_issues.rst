@@ -721,8 +721,10 @@ are not yet fixed.
        sums, the gearbox and the other whole units were not run. dl_csr (RTL
        3bee085) and dl_mon (RTL 335e33a) of the reduced build have been laid
        out to the end with no setup, hold, slew, capacitance or route DRC
-       violation at WC and BC, and their routed netlists have not been
-       replayed. The slices and dl_top have not been laid out.
+       violation at WC and BC, and their routed netlists replay
+       ``top_regs`` exactly from X against the RTL they were laid out from.
+       Both units have changed since, so these layouts are not of this
+       release. The slices and dl_top have not been laid out.
      - Synthesis and layout run one at a time on the build host under one lock,
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation

@@ -319,10 +319,11 @@ The third run was made as `make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`
 PNR_MEM_GB=13 'PNR_TARGETS=$(PNR_RESUME_ROUTE)'` (40 minutes 59 seconds,
 11,482 MB).
 
-The dl_csr netlist of the earlier run after global route, started from X in
-Icarus, left reset with every output known and matched the RTL on all 1,058
-compared cycles of `top_regs` (`make gate UNIT=csr`). The routed netlist
-has not been replayed.
+The dl_csr netlist of the first run after global route and the routed
+netlist of the third, started from X in Icarus, left reset with every output
+known and matched the RTL on all 1,058 compared cycles of `top_regs`
+(`make gate UNIT=csr`). The routed netlist was recorded on RTL 3bee085, from
+which it was laid out.
 
 `make pnr UNIT=mon PNR_MEM_GB=13` laid out dl_mon (RTL 335e33a) on the
 default floorplan in one run of 31 minutes at a peak of 9.3 GB, with 106
@@ -339,8 +340,11 @@ the following table.
 | Route DRC violations              | 0                       |             | `make pnr-report UNIT=mon` |
 | Peak memory, wall time            | 9.3 GB, 31 minutes      |             | `make pnr UNIT=mon`        |
 
-The routed dl_mon netlist has not been replayed. No other unit has been
-laid out. These misses are listed as KI-21.
+The routed dl_mon netlist, recorded on RTL 335e33a, left reset with every
+output known and matched the RTL on all 1,058 compared cycles of `top_regs`
+(`make gate UNIT=mon`). Both units have changed since their layout, so the
+routed netlists are not of this release. No other unit has been laid out.
+These misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
 eight-core host and at most 120 minutes on a two-core host. The clean-clone
