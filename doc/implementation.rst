@@ -174,7 +174,15 @@ The units of the reduced build are given in the following table.
      - 0
      - 3 min 19 s
      - 343 MB
-     - ``make synth-mon SYN_BUILD=reduced``
+     - ``make synth-mon SYN_BUILD=reduced``, RTL before the settled-frequency
+       hold and the output release (0ff099e)
+   * - dl_mon
+     - 26,930
+     - +539 ps
+     - 0
+     - 1 min 14 s
+     - 342 MB
+     - ``make synth-mon SYN_BUILD=reduced``, RTL fd435a1
    * - dl_ted
      - 48,611
      - +1,444 ps
@@ -188,7 +196,15 @@ The units of the reduced build are given in the following table.
      - 0
      - 3 min 9 s
      - 419 MB
-     - ``make synth SYN_BUILD=reduced``
+     - ``make synth SYN_BUILD=reduced``, RTL before the settled-header
+       release (82188a2)
+   * - dl_frame
+     - 60,061
+     - +814 ps
+     - 0
+     - 1 min 59 s
+     - 508 MB
+     - ``make synth-frame SYN_BUILD=reduced``, RTL fd435a1
    * - dl_demap
      - 79,372
      - +1,608 ps
@@ -218,6 +234,13 @@ The units of the reduced build are given in the following table.
      - not recorded
      - ``make synth-foe SYN_BUILD=reduced``, earlier RTL without clock gates
        and header averaging, no kept submodules
+   * - dl_foe
+     - 200,482
+     - +825 ps
+     - 0
+     - 9 min 56 s
+     - 1,129 MB
+     - ``make synth-foe SYN_BUILD=reduced``, RTL fd435a1, kept submodules
    * - dl_ingress
      - 234,089
      - +1,062 ps
@@ -279,11 +302,23 @@ configuration bits, and its cell area is 53,409 µm². It took 26 minutes,
 where an earlier run of this unit stopped at its limit of 70 minutes after
 ABC.
 
-dl_foe was last synthesized without kept submodules, on the RTL before the
-clock gates of every unit and before the header averaging added its three
+The first dl_foe row is of a run without kept submodules, on the RTL before
+the clock gates of every unit and before the header averaging added its three
 configuration bits. That run also predates the dropped known-symbol mapping
-at a change of P or M. dl_foe has not been run again, so it has no figure of
-this release, and ``make synth-top`` cannot link it.
+at a change of P or M. The second row is of this release, with the
+detectors, the sine and cosine tables and the derotators kept. Its cell area
+is 24,204 µm², and no endpoint fails.
+
+Stage 7 of dl_foe_da multiplies each 33-bit header product by its 7-bit
+weight in the same cycle as the known-symbol turn and the mask.
+``syn/foe/sta_paths.tcl`` times the paths into its 448 registers
+(``u_da/z_re_q``, ``u_da/z_im_q``) from the timing step of ``make
+synth-foe``, and that step was run again on the netlist of the row above to
+write ``sta_paths.rpt`` and ``sta_paths.txt``. The worst of these paths has
++1,306 ps (1,464 ps of arrival against 2,770 ps required) over 28 cells,
+from a registered weight (``u_da/weight2_q[45]``) through the Booth
+multiplier and the turn select to ``u_da/z_re_q[55]``. The stage therefore
+meets 360 MHz before placement with about 47 % of the period to spare.
 
 The worst path of each unit is given in the following table.
 
@@ -299,12 +334,19 @@ The worst path of each unit is given in the following table.
    * - dl_mon
      - From the input ``err.e[1]`` through the error magnitudes and one group
        sum of the RDE error level to ``group_q[9]``, 34 cells with 555 ps
-       charged at the input
+       charged at the input, RTL before 0ff099e
+   * - dl_mon
+     - The same path from ``err.e[7]``, 38 cells, +539 ps, RTL fd435a1
    * - dl_ted
      - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
        in the timing detector
    * - dl_frame
-     - Ends in the slip decisions (``u_path/u_slip/tag_line``)
+     - Ends in the slip decisions (``u_path/u_slip/tag_line``), RTL before
+       82188a2
+   * - dl_frame
+     - From a registered input record of dl_frame_path
+       (``u_path/in_rec_q[139]``) through the slip decisions to
+       ``u_path/u_slip/tag_line[25]``, 39 cells, +814 ps, RTL fd435a1
    * - dl_demap
      - Not recorded
    * - dl_err
@@ -313,7 +355,10 @@ The worst path of each unit is given in the following table.
      - From the block count of the gearbox (``u_gbx/next_block[4]``) to the
        reject flag of its request logic (``u_gbx/u_req/eq_reject``)
    * - dl_foe
-     - Not recorded (earlier RTL)
+     - From the input ``ctl.foe_run`` through the step sum of the loop filter
+       of dl_foe_det to ``u_det/word_step_q[29]``, 31 cells with 555 ps
+       charged at the input, +825 ps, RTL fd435a1. The earlier run has no
+       recorded path.
    * - dl_ingress
      - Not recorded
    * - dl_mimo
@@ -446,8 +491,7 @@ gates ending a path, found none either.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside
-the kept submodules. dl_foe was run without kept submodules, so it has no
-breakdown. The cells of dl_interp are 546 of its own logic, 156,591 in the
+the kept submodules. The cells of dl_interp are 546 of its own logic, 156,591 in the
 Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
 its pair select (2,936) and request logic (855), from the run of its row.
 
@@ -485,7 +529,33 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 3,314
      - 4 %
 
-.. list-table:: dl_frame cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+.. list-table:: dl_foe cells by submodule, reduced build, RTL fd435a1 (``make synth-foe SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_foe
+     - 3,580
+     - 2 %
+   * - ``u_det`` (dl_foe_det)
+     - 91,713
+     - 46 %
+   * - ``u_da`` (dl_foe_da)
+     - 54,306
+     - 27 %
+   * - dl_derotate, 8 instances
+     - 30,680
+     - 15 %
+   * - ``u_ksb`` (dl_foe_ksb)
+     - 14,911
+     - 7 %
+   * - dl_sincos, 4 instances
+     - 5,292
+     - 3 %
+
+.. list-table:: dl_frame cells by submodule, reduced build, RTL fd435a1 (``make synth-frame SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -499,19 +569,19 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 26,474
      - 44 %
    * - ``u_path`` (dl_frame_path)
-     - 16,251
+     - 16,031
      - 27 %
    * - ``u_path.u_slip`` (dl_frame_slip)
-     - 8,951
+     - 8,818
      - 15 %
    * - ``u_ctl`` (dl_frame_ctl)
      - 3,554
      - 6 %
    * - dl_frame_delay, 2 instances
-     - 2,622
+     - 2,629
      - 4 %
    * - ``u_path.u_vote`` (dl_frame_vote)
-     - 1,657
+     - 1,753
      - 3 %
 
 .. list-table:: dl_grad cells by submodule, reduced build, RTL at d1e5963 (``make synth-grad SYN_BUILD=reduced``)
@@ -820,10 +890,11 @@ differential products of the frequency detector and of the data-aided detector
 keep four, because with Booth encoding the three-multiplier form needs 11-bit
 pre-added operands and came out larger in a Yosys comparison.
 
-The earlier dl_interp run and the dl_foe row of the reduced build (section
-Synthesis) are of the changed multipliers, with cell areas of 22,400 µm² and
-22,500 µm². No run on the RTL before the changes reached these units, so no
-before figure is given.
+The earlier dl_interp run and the first dl_foe row of the reduced build
+(section Synthesis) are of the changed multipliers, with cell areas of
+22,400 µm² and 22,500 µm². The dl_foe run of RTL fd435a1 has 24,204 µm².
+No run on the RTL before the changes reached these units, so no before
+figure is given.
 
 Whole-Block Timing
 ------------------
@@ -851,9 +922,9 @@ one RTL in one work folder. Yosys merges the step replica flops of the glue
 into one per replicator, so the glue netlist does not yet keep the
 replication.
 
-``make synth-top`` has not run on one RTL. The dl_foe netlist is of earlier
-RTL, so there is no worst slack of dl_top and no figure for a path between
-units.
+``make synth-top`` has not run on one RTL. The unit netlists of the rows
+above are of several RTL commits and lie in several work folders, so there
+is no worst slack of dl_top and no figure for a path between units.
 
 Unit Outputs
 ~~~~~~~~~~~~
@@ -1368,8 +1439,8 @@ reset, and whether every one of its mismatches is an unknown value while
 were recorded in one build and dl_demap and dl_err in a second, made when
 their netlists of this RTL existed. The dl_ingress netlist came after the
 second build, and the linked dl_cpr netlist came later, so neither has been
-replayed. The dl_foe netlist is of an earlier RTL, and the dl_interp netlist
-and the dl_mimo netlist of RTL d1e5963 have not been replayed. The dl_grad
+replayed. The dl_foe netlist of RTL fd435a1, the dl_interp netlist and the
+dl_mimo netlist of RTL d1e5963 have not been replayed. The dl_grad
 netlist of RTL d1e5963 was recorded alone in a fourth build
 (``make gate-units GATE_UNITS=grad``), and its replay was stopped at cycle
 1,500 of 5,775 after 29 minutes at 1.7 GB, to leave memory for other jobs

@@ -703,9 +703,10 @@ are not yet fixed.
        dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err, dl_interp and
        dl_ingress meet 360 MHz before placement on the RTL of this release,
        and dl_grad (+785 ps) and dl_mimo (+1,011 ps) do so on the RTL at
-       d1e5963. dl_foe has a figure without a failing endpoint on the RTL
-       before the clock gates only. dl_cpr, built bottom up from its parts,
-       meets 360 MHz before placement with +897 ps. So ``make synth-top`` has
+       d1e5963. dl_foe meets it on RTL fd435a1 with +825 ps, and its header
+       weighting stage in dl_foe_da with +1,306 ps. dl_cpr, built bottom up
+       from its parts, meets 360 MHz before placement with +897 ps. So
+       ``make synth-top`` has
        not run, the paths between units are not timed, and the whole dl_top
        netlist has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop

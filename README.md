@@ -239,13 +239,16 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | Unit       | Cells     | Worst slack (ps) | Failing endpoints | Target                                                             |
 |------------|-----------|------------------|-------------------|--------------------------------------------------------------------|
 | dl_csr     | 22,117    | +1,077           | 0                 | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                    |
-| dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`                                 |
+| dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e             |
+| dl_mon     | 26,930    | +539             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                    |
 | dl_ted     | 48,611    | +1,444           | 0                 | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                    |
-| dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`                                     |
+| dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`, RTL before 82188a2                 |
+| dl_frame   | 60,061    | +814             | 0                 | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                  |
 | dl_demap   | 79,372    | +1,608           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_err     | 86,715    | +1,085           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_interp  | 183,374   | +546             | 0                 | `make synth-interp SYN_BUILD=reduced`                              |
 | dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                  |
+| dl_foe     | 200,482   | +825             | 0                 | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1                    |
 | dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
@@ -276,9 +279,16 @@ following table.
 
 The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
-delay the same netlist passes by 234 ps. The dl_foe netlist is of earlier
-RTL, so `make synth-top` has not run and the paths between units are not
-timed.
+delay the same netlist passes by 234 ps. The unit netlists are of several
+RTL commits, so `make synth-top` has not run and the paths between units are
+not timed.
+
+On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
+each 33-bit header product by its 7-bit weight in the same cycle as the
+known-symbol turn and the mask) has +1,306 ps on its worst path, from a
+registered weight to `u_da/z_re_q[55]`, while the worst path of the unit
+(+825 ps) runs from the input `ctl.foe_run` into the loop filter of
+dl_foe_det.
 
 The unit budgets assume that every unit output leaves a flop.
 `make unit-outputs SYN_BUILD=reduced` fails on the RTL of this release,

@@ -141,21 +141,24 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | Unit       | Cells                  | Worst slack (ps) | Failing endpoints | Wall time    | Peak memory       | Target                                                                      |
 |------------|------------------------|------------------|-------------------|--------------|-------------------|-----------------------------------------------------------------------------|
 | dl_csr     | 22,117                 | +1,077           | 0                 | 30 s         | 261 MB            | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                             |
-| dl_mon     | 26,909                 | +627             | 0                 | 3 min 19 s   | 343 MB            | `make synth-mon SYN_BUILD=reduced`                                          |
+| dl_mon     | 26,909                 | +627             | 0                 | 3 min 19 s   | 343 MB            | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e                      |
+| dl_mon     | 26,930                 | +539             | 0                 | 1 min 14 s   | 342 MB            | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                             |
 | dl_ted     | 48,611                 | +1,444           | 0                 | 2 min 7 s    | 417 MB            | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                             |
-| dl_frame   | 60,311                 | +799             | 0                 | 3 min 9 s    | 419 MB            | `make synth SYN_BUILD=reduced`                                              |
+| dl_frame   | 60,311                 | +799             | 0                 | 3 min 9 s    | 419 MB            | `make synth SYN_BUILD=reduced`, RTL before 82188a2                          |
+| dl_frame   | 60,061                 | +814             | 0                 | 1 min 59 s   | 508 MB            | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                           |
 | dl_demap   | 79,372                 | +1,608           | 0                 | 4 min 5 s    | 667 MB            | `make synth SYN_BUILD=reduced`                                              |
 | dl_err     | 86,715                 | +1,085           | 0                 | 5 min 5 s    | 512 MB            | `make synth SYN_BUILD=reduced`                                              |
 | dl_ingress | 234,089                | +1,062           | 0                 | 16 min 13 s  | 1,152 MB          | `make synth SYN_BUILD=reduced`                                              |
 | dl_interp  | 183,374                | +546             | 0                 | 17 min 1 s   | 1,272 MB          | `make synth-interp SYN_BUILD=reduced`                                       |
 | dl_foe     | 190,707                | +843             | 0                 | not recorded | not recorded      | `make synth-foe`, RTL before the clock gates and the header averaging, flat |
+| dl_foe     | 200,482                | +825             | 0                 | 9 min 56 s   | 1,129 MB          | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1, kept submodules            |
 | dl_mimo    | 361,408                | +1,011           | 0                 | 30 min 26 s  | 1,432 MB          | `make synth-mimo`, RTL before the header averaging                          |
 | dl_mimo    | 361,408                | +1,011           | 0                 | 19 min 30 s  | 1,984 MB          | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                            |
 | dl_grad    | 445,257                | +763             | 0                 | 47 min 19 s  | 2,351 MB          | `make synth-grad`, RTL before dl_grad_corr and the header averaging         |
 | dl_grad    | 443,490                | +785             | 0                 | 25 min 57 s  | 2,999 MB          | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963 (with dl_grad_corr)        |
 | dl_cpr     | 1,064,206, glue 24,809 | +897             | 0                 | parts 25 min | 4,151 MB (timing) | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up                         |
 
-dl_foe was run on an earlier RTL without clock gates or kept submodules. dl_foe has not been run to a netlist on this RTL. The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`).
+The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 33-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, and the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells. The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`).
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped and ABC did not map the window sums of all 256 channels as one module. The window sums are split into one dl_cpr_slide_group per group of eight test phases and polarization and the distance stages into one dl_cpr_bps_lane per symbol. Its parts are given in the following table, each timed alone with the unit constraints.
 
@@ -197,7 +200,7 @@ dl_grad keeps `u_sing` whole, and `syn/grad/sta_paths.tcl` times its singularity
 
 The slip decisions fail at full size only because every input is charged 555 ps. In dl_frame their inputs come from flops of dl_frame_path with a clock-to-output of 112 ps, and OpenSTA on the same netlist with that input delay gives +234 ps and no failing endpoint. The whole full-size dl_frame has not been synthesized after the slip decisions were restructured. dl_frame_slip has since changed only in a comment and dl_mimo_tree only in the form of its stage constants, so the four timed structures stand for this RTL.
 
-`make synth-top` has not run on one RTL. The dl_foe netlist is of earlier RTL, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+1,077 ps, `paddr` to `pslverr`). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr and dl_ted from before their outputs were registered and of the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The dl_grad netlist of RTL d1e5963 (`make gate-units GATE_UNITS=grad`) left its snapshot outputs `tap.snap_seq` and `tap.snap_taps`, which have no reset, unknown after reset, and every mismatch listed was an unknown value of these two ports. Its replay was stopped at cycle 1,500 of 5,775 after 29 minutes at 1.7 GB, so it has no count of mismatching cycles. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
+`make synth-top` has not run on one RTL. The unit netlists of the table are of several RTL commits and lie in several work folders, so the paths between units are not timed and the input-to-output path of dl_csr is timed only against the unit budgets (+1,077 ps, `paddr` to `pslverr`). `make gate-units` replayed `top_smoke` into the synthesis netlists of dl_csr and dl_ted from before their outputs were registered and of the earlier dl_mon from X with every output known after reset and no mismatching cycle. dl_frame and dl_demap matched on every known bit but left their output data unknown while its valid flag was low (`out.r` and `out.dec` of dl_frame, the stream data, keep, last and user signals of dl_demap, KI-200). dl_err left `err.e` unknown after reset and mismatched on 105 cycles, which have not been analysed in the same way. The dl_grad netlist of RTL d1e5963 (`make gate-units GATE_UNITS=grad`) left its snapshot outputs `tap.snap_seq` and `tap.snap_taps`, which have no reset, unknown after reset, and every mismatch listed was an unknown value of these two ports. Its replay was stopped at cycle 1,500 of 5,775 after 29 minutes at 1.7 GB, so it has no count of mismatching cycles. The whole dl_top netlist has not been simulated. Icarus takes about 10 kB per cell in these replays, so the 2.2 million cells of the reduced dl_top would need about 22 GB.
 
 `make unit-outputs SYN_BUILD=reduced` fails on the RTL of this release. Seven of the twelve units have outputs that are not driven from a flop, 24 ports with 900 bits in all, and dl_cpr, dl_err, dl_foe, dl_mimo and dl_ted have none. The outputs are listed in the following table, with the unit inputs that reach them without a flop, the units that read them and the reason each output of dl_csr and dl_demap keeps no flop.
 
