@@ -247,7 +247,14 @@ The units of the reduced build are given in the following table.
      - 0
      - 16 min 13 s
      - 1,152 MB
-     - ``make synth SYN_BUILD=reduced``
+     - ``make synth SYN_BUILD=reduced``, RTL before the DC restart (b2bfb8a)
+   * - dl_ingress
+     - 235,144
+     - +1,184 ps
+     - 0
+     - 13 min 15 s
+     - 1,370 MB
+     - ``make synth-ingress SYN_BUILD=reduced``, RTL fd435a1
    * - dl_mimo
      - 361,408
      - +1,011 ps
@@ -360,7 +367,10 @@ The worst path of each unit is given in the following table.
        charged at the input, +825 ps, RTL fd435a1. The earlier run has no
        recorded path.
    * - dl_ingress
-     - Not recorded
+     - From the input ``form.start_seq[9]`` to the distance register of the
+       superframe zone logic (``u_sf/distance_q[11]``), 25 cells with 555 ps
+       charged at the input, +1,184 ps, RTL fd435a1. The earlier run has no
+       recorded path.
    * - dl_mimo
      - From a registered sample operand (``smp_op[735]``) through the
        multiply-add of one group of four products to the group register
@@ -607,7 +617,7 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 532
      - 0.1 %
 
-.. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+.. list-table:: dl_ingress cells by submodule, reduced build, RTL fd435a1 (``make synth-ingress SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -618,20 +628,20 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 1,906
      - 0.8 %
    * - ``u_skew`` (dl_ingress_skew)
-     - 99,779
-     - 43 %
+     - 99,925
+     - 42 %
    * - ``u_iq`` (dl_ingress_iq)
-     - 71,228
+     - 71,314
      - 30 %
    * - ``u_agc`` (dl_ingress_agc)
      - 50,373
-     - 22 %
+     - 21 %
    * - ``u_dc`` (dl_ingress_dc)
-     - 9,334
+     - 10,080
      - 4 %
    * - ``u_sf`` (dl_ingress_sf)
-     - 1,469
-     - 0.6 %
+     - 1,546
+     - 0.7 %
 
 .. list-table:: dl_mimo cells by submodule, reduced build, RTL at d1e5963 (``make synth-mimo SYN_BUILD=reduced``)
    :header-rows: 1

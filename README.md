@@ -249,7 +249,8 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_interp  | 183,374   | +546             | 0                 | `make synth-interp SYN_BUILD=reduced`                              |
 | dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                  |
 | dl_foe     | 200,482   | +825             | 0                 | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1                    |
-| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`                                     |
+| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                 |
+| dl_ingress | 235,144   | +1,184           | 0                 | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                |
 | dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
 | dl_grad    | 443,490   | +785             | 0                 | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963                   |
