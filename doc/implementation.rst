@@ -1315,24 +1315,29 @@ Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
 must be known on the first cycle after ``rst_n`` is released and must equal
 the recording on every later cycle.
 
-The check was run with ``top_regs`` as the test on the three layout
-netlists given in the following table. The routed netlists of dl_csr and
-dl_mon were recorded in a worktree of the RTL commit they were laid out
-from, because the RTL of both units has changed since (the registered
+The check was run on the three layout netlists given in the following
+table, with ``top_regs`` as the test and, for the routed netlists, also with
+``top_smoke`` (``GATE_TEST='smoke +mu=11 +frames=40'``). The routed netlists
+of dl_csr and dl_mon were recorded in a worktree of the RTL commit they were
+laid out from, because the RTL of both units has changed since (the registered
 clears and tap cancels of dl_csr, the output release and the
 settled-frequency condition of dl_mon). They therefore check the layout of
 that RTL and not of this release. Each run builds its own reduced top-level
-testbench at two jobs, and the build sets the wall time and the peak memory,
-while the Icarus replay itself takes a few seconds.
+testbench at two jobs, and the build sets the wall time and the peak memory
+of the ``top_regs`` rows. The ``top_smoke`` rows start the testbench built
+for ``top_regs`` with the plusargs of ``top_smoke`` and replay its recording
+in the same way, so their wall time and memory are those of the recording and
+the replay alone.
 
 .. list-table:: Layout netlist checks, reduced build (``make gate``)
    :header-rows: 1
-   :widths: 9 15 11 25 12 9 9 10
+   :widths: 9 14 10 22 9 10 8 8 10
 
    * - Unit
      - Netlist
      - RTL
      - Target
+     - Test
      - Cycles replayed, compared
      - Mismatching cycles
      - Outputs unknown after reset
@@ -1342,6 +1347,7 @@ while the Icarus replay itself takes a few seconds.
        buffers
      - earlier, not recorded
      - ``make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v``
+     - ``top_regs``
      - 1,074, 1,058
      - 0
      - 0
@@ -1350,23 +1356,44 @@ while the Icarus replay itself takes a few seconds.
      - fifth layout run, routed (``6_final.v``), 25,369 cells
      - 3bee085
      - ``make gate UNIT=csr GATE_NETLIST=<results>/6_final.v JOBS=2``
+     - ``top_regs``
      - 1,074, 1,058
      - 0
      - 0
      - 11 min 8 s, 4,902 MB
+   * - dl_csr
+     - fifth layout run, routed (``6_final.v``)
+     - 3bee085
+     - the same, ``GATE_TEST='smoke +mu=11 +frames=40'``
+     - ``top_smoke``
+     - 5,775, 5,768
+     - 0
+     - 0
+     - 15 s, 93 MB
    * - dl_mon
      - routed (``6_final.v``), 27,436 cells
      - 335e33a
      - ``make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2``
+     - ``top_regs``
      - 1,074, 1,058
      - 0
      - 0
      - 10 min 44 s, 4,903 MB
+   * - dl_mon
+     - routed (``6_final.v``)
+     - 335e33a
+     - the same, ``GATE_TEST='smoke +mu=11 +frames=40'``
+     - ``top_smoke``
+     - 5,775, 5,768
+     - 0
+     - 0
+     - 1 min 6 s, 115 MB
 
-In both routed replays ``rst_n`` is released on cycle 7 and every output is
-known from cycle 1. The recorder of dl_csr covers 54 inputs (1,330 bits) and
+In the four replays of the routed netlists ``rst_n`` is released on cycle 7
+and every output is known from cycle 1. The recorder of dl_csr covers 54 inputs (1,330 bits) and
 25 outputs (2,886 bits), and that of dl_mon 57 inputs (1,323 bits) and 21
-outputs (466 bits). ``top_regs`` passed its 189 checks in both recordings.
+outputs (466 bits). ``top_regs`` passed its 189 checks and ``top_smoke``
+its 12 in both recordings.
 
 The whole reduced dl_top netlist is too large for Icarus on the build host.
 The replays take about 10 kB of memory per cell, so the 2.2 million cells

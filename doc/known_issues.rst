@@ -723,7 +723,8 @@ are not yet fixed.
        3bee085) and dl_mon (RTL 335e33a) of the reduced build have been laid
        out to the end with no setup, hold, slew, capacitance or route DRC
        violation at WC and BC, and their routed netlists replay
-       ``top_regs`` exactly from X against the RTL they were laid out from.
+       ``top_regs`` and ``top_smoke`` exactly from X against the RTL they
+       were laid out from.
        Both units have changed since, so these layouts are not of this
        release. The slices and dl_top have not been laid out.
      - Synthesis and layout run one at a time on the build host under one lock,

@@ -334,7 +334,8 @@ The dl_csr netlist of the first run after global route and the routed
 netlist of the third, started from X in Icarus, left reset with every output
 known and matched the RTL on all 1,058 compared cycles of `top_regs`
 (`make gate UNIT=csr`). The routed netlist was recorded on RTL 3bee085, from
-which it was laid out.
+which it was laid out, and also matched all 5,768 compared cycles of
+`top_smoke`.
 
 `make pnr UNIT=mon PNR_MEM_GB=13` laid out dl_mon (RTL 335e33a) on the
 default floorplan in one run of 31 minutes at a peak of 9.3 GB, with 106
@@ -353,7 +354,7 @@ the following table.
 
 The routed dl_mon netlist, recorded on RTL 335e33a, left reset with every
 output known and matched the RTL on all 1,058 compared cycles of `top_regs`
-(`make gate UNIT=mon`). Both units have changed since their layout, so the
+and all 5,768 of `top_smoke` (`make gate UNIT=mon`). Both units have changed since their layout, so the
 routed netlists are not of this release. No other unit has been laid out.
 These misses are listed as KI-21.
 

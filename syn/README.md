@@ -251,7 +251,7 @@ Detailed routing took 39 min 27 s of the second step. The figures of the global-
 | Wire length, vias                       |                 |               |                 |                | 254,077 µm, 262,646 |             | `make pnr UNIT=csr` (`5_2_route.log`) |
 | Peak memory, wall time of the run       | 8.8 GB, 47 min  |               | not finished    |                | 11.5 GB, 48 min   |               | `make pnr UNIT=csr`        |
 
-Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC in the third run. The dl_csr netlist of the third run after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). The routed netlist of the fifth run, recorded in a worktree of RTL 3bee085 because the dl_csr RTL has changed since, did the same on all 1,058 compared cycles (`make gate UNIT=csr GATE_NETLIST=<results>/6_final.v JOBS=2`, 11 min 8 s and 4,902 MB for the top-level build and the replay). The netlist of the fourth run has not been replayed.
+Each clock gate of dl_csr drives one CTS buffer. The x1 gate of each 768-flop pilot bank shows an output slew of 45 ps at WC in the third run. The dl_csr netlist of the third run after global route, started from X in Icarus, left reset with every output known and matched the RTL on all 1,058 cycles of `top_regs` after reset (`make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v`). The routed netlist of the fifth run, recorded in a worktree of RTL 3bee085 because the dl_csr RTL has changed since, did the same on all 1,058 compared cycles (`make gate UNIT=csr GATE_NETLIST=<results>/6_final.v JOBS=2`, 11 min 8 s and 4,902 MB for the top-level build and the replay). The same build recorded `top_smoke` (`+test=smoke +mu=11 +frames=40`), and the routed netlist matched it on all 5,768 compared cycles with every output known after reset. The netlist of the fourth run has not been replayed.
 
 dl_mon (reduced build) was laid out once with `make pnr UNIT=mon PNR_MEM_GB=13` on RTL 335e33a, with the default floorplan (35 % utilization, 4 µm core margin, density 0.55) and four threads. CTS repaired hold at 98 endpoints with 106 buffers, and detailed routing went from 4,346 violations after the first iteration through 332 and 151 to none after the fourth, in 22 min 33 s. The run finished in 31 min 26 s with a peak of 9,292 MB. Its routed figures, on the extracted parasitics, are given in the following table.
 
@@ -270,4 +270,4 @@ dl_mon (reduced build) was laid out once with `make pnr UNIT=mon PNR_MEM_GB=13` 
 | Widest gated bank                       | 688 flops (`u_snr.u_step_gate`) |  | `make pnr-report UNIT=mon`       |
 | Peak memory, wall time of the run       | 9.3 GB, 31 min  |               | `make pnr UNIT=mon`                  |
 
-The routed dl_mon netlist, recorded in a worktree of RTL 335e33a because the dl_mon RTL has changed since, left reset with every output known and matched the RTL on all 1,058 compared cycles of `top_regs` (`make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2`, 10 min 44 s and 4,903 MB). Both routed netlists are therefore checked against the RTL they were laid out from and not against this release. The slices and dl_top have not been laid out.
+The routed dl_mon netlist, recorded in a worktree of RTL 335e33a because the dl_mon RTL has changed since, left reset with every output known and matched the RTL on all 1,058 compared cycles of `top_regs` (`make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2`, 10 min 44 s and 4,903 MB), and all 5,768 compared cycles of `top_smoke` recorded with the same build. Both routed netlists are therefore checked against the RTL they were laid out from and not against this release. The slices and dl_top have not been laid out.
