@@ -316,10 +316,11 @@ at a change of P or M. The second row is of this release, with the
 detectors, the sine and cosine tables and the derotators kept. Its cell area
 is 24,204 µm², and no endpoint fails.
 
-Stage 7 of dl_foe_da multiplies each 33-bit header product by its 7-bit
-weight in the same cycle as the known-symbol turn and the mask.
-``syn/foe/sta_paths.tcl`` times the paths into its 448 registers
-(``u_da/z_re_q``, ``u_da/z_im_q``) from the timing step of ``make
+Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit
+weight in the same cycle as the known-symbol turn and the mask, into a
+28-bit term for each rail of the eight pairs. ``syn/foe/sta_paths.tcl``
+times the paths into its 448 registers (``u_da/z_re_q``, ``u_da/z_im_q``)
+from the timing step of ``make
 synth-foe``, and that step was run again on the netlist of the row above to
 write ``sta_paths.rpt`` and ``sta_paths.txt``. The worst of these paths has
 +1,306 ps (1,464 ps of arrival against 2,770 ps required) over 28 cells,

@@ -285,7 +285,7 @@ RTL commits, so `make synth-top` has not run and the paths between units are
 not timed.
 
 On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
-each 33-bit header product by its 7-bit weight in the same cycle as the
+each 21-bit header product by its 7-bit weight in the same cycle as the
 known-symbol turn and the mask) has +1,306 ps on its worst path, from a
 registered weight to `u_da/z_re_q[55]`, while the worst path of the unit
 (+825 ps) runs from the input `ctl.foe_run` into the loop filter of
