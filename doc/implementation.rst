@@ -1303,8 +1303,8 @@ the setup and hold violation counts there are 0. The widest gated bank of
 dl_mon is the step bank of dl_mon_snr, 688 flops behind one gate.
 
 dl_csr and dl_mon are laid out to the end, and their routed netlists match
-the RTL they were laid out from on every compared cycle of ``top_regs``
-(section Netlist Check). The slices of the larger units and the whole dl_top
+the RTL they were laid out from on every compared cycle of ``top_regs`` and
+``top_smoke`` (section Netlist Check). The slices of the larger units and the whole dl_top
 have not been laid out.
 
 Netlist Check
@@ -1391,10 +1391,10 @@ the replay alone.
      - 1 min 6 s, 115 MB
 
 In the four replays of the routed netlists ``rst_n`` is released on cycle 7
-and every output is known from cycle 1. The recorder of dl_csr covers 54 inputs (1,330 bits) and
-25 outputs (2,886 bits), and that of dl_mon 57 inputs (1,323 bits) and 21
-outputs (466 bits). ``top_regs`` passed its 189 checks and ``top_smoke``
-its 12 in both recordings.
+and every output is known from cycle 1. The recorder of dl_csr covers 54
+inputs (1,330 bits) and 25 outputs (2,886 bits), and that of dl_mon 57 inputs
+(1,323 bits) and 21 outputs (466 bits). ``top_regs`` passed its 189 checks
+and ``top_smoke`` its 12 in both recordings.
 
 The whole reduced dl_top netlist is too large for Icarus on the build host.
 The replays take about 10 kB of memory per cell, so the 2.2 million cells
