@@ -174,7 +174,15 @@ The units of the reduced build are given in the following table.
      - 0
      - 3 min 19 s
      - 343 MB
-     - ``make synth-mon SYN_BUILD=reduced``
+     - ``make synth-mon SYN_BUILD=reduced``, RTL before the settled-frequency
+       hold and the output release (0ff099e)
+   * - dl_mon
+     - 26,930
+     - +539 ps
+     - 0
+     - 1 min 14 s
+     - 342 MB
+     - ``make synth-mon SYN_BUILD=reduced``, RTL fd435a1
    * - dl_ted
      - 48,611
      - +1,444 ps
@@ -188,7 +196,15 @@ The units of the reduced build are given in the following table.
      - 0
      - 3 min 9 s
      - 419 MB
-     - ``make synth SYN_BUILD=reduced``
+     - ``make synth SYN_BUILD=reduced``, RTL before the settled-header
+       release (82188a2)
+   * - dl_frame
+     - 60,061
+     - +814 ps
+     - 0
+     - 1 min 59 s
+     - 508 MB
+     - ``make synth-frame SYN_BUILD=reduced``, RTL fd435a1
    * - dl_demap
      - 79,372
      - +1,608 ps
@@ -218,13 +234,27 @@ The units of the reduced build are given in the following table.
      - not recorded
      - ``make synth-foe SYN_BUILD=reduced``, earlier RTL without clock gates
        and header averaging, no kept submodules
+   * - dl_foe
+     - 200,482
+     - +825 ps
+     - 0
+     - 9 min 56 s
+     - 1,129 MB
+     - ``make synth-foe SYN_BUILD=reduced``, RTL fd435a1, kept submodules
    * - dl_ingress
      - 234,089
      - +1,062 ps
      - 0
      - 16 min 13 s
      - 1,152 MB
-     - ``make synth SYN_BUILD=reduced``
+     - ``make synth SYN_BUILD=reduced``, RTL before the DC restart (b2bfb8a)
+   * - dl_ingress
+     - 235,144
+     - +1,184 ps
+     - 0
+     - 13 min 15 s
+     - 1,370 MB
+     - ``make synth-ingress SYN_BUILD=reduced``, RTL fd435a1
    * - dl_mimo
      - 361,408
      - +1,011 ps
@@ -279,11 +309,24 @@ configuration bits, and its cell area is 53,409 µm². It took 26 minutes,
 where an earlier run of this unit stopped at its limit of 70 minutes after
 ABC.
 
-dl_foe was last synthesized without kept submodules, on the RTL before the
-clock gates of every unit and before the header averaging added its three
+The first dl_foe row is of a run without kept submodules, on the RTL before
+the clock gates of every unit and before the header averaging added its three
 configuration bits. That run also predates the dropped known-symbol mapping
-at a change of P or M. dl_foe has not been run again, so it has no figure of
-this release, and ``make synth-top`` cannot link it.
+at a change of P or M. The second row is of this release, with the
+detectors, the sine and cosine tables and the derotators kept. Its cell area
+is 24,204 µm², and no endpoint fails.
+
+Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit
+weight in the same cycle as the known-symbol turn and the mask, into a
+28-bit term for each rail of the eight pairs. ``syn/foe/sta_paths.tcl``
+times the paths into its 448 registers (``u_da/z_re_q``, ``u_da/z_im_q``)
+from the timing step of ``make
+synth-foe``, and that step was run again on the netlist of the row above to
+write ``sta_paths.rpt`` and ``sta_paths.txt``. The worst of these paths has
++1,306 ps (1,464 ps of arrival against 2,770 ps required) over 28 cells,
+from a registered weight (``u_da/weight2_q[45]``) through the Booth
+multiplier and the turn select to ``u_da/z_re_q[55]``. The stage therefore
+meets 360 MHz before placement with about 47 % of the period to spare.
 
 The worst path of each unit is given in the following table.
 
@@ -299,12 +342,19 @@ The worst path of each unit is given in the following table.
    * - dl_mon
      - From the input ``err.e[1]`` through the error magnitudes and one group
        sum of the RDE error level to ``group_q[9]``, 34 cells with 555 ps
-       charged at the input
+       charged at the input, RTL before 0ff099e
+   * - dl_mon
+     - The same path from ``err.e[7]``, 38 cells, +539 ps, RTL fd435a1
    * - dl_ted
      - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
        in the timing detector
    * - dl_frame
-     - Ends in the slip decisions (``u_path/u_slip/tag_line``)
+     - Ends in the slip decisions (``u_path/u_slip/tag_line``), RTL before
+       82188a2
+   * - dl_frame
+     - From a registered input record of dl_frame_path
+       (``u_path/in_rec_q[139]``) through the slip decisions to
+       ``u_path/u_slip/tag_line[25]``, 39 cells, +814 ps, RTL fd435a1
    * - dl_demap
      - Not recorded
    * - dl_err
@@ -313,9 +363,15 @@ The worst path of each unit is given in the following table.
      - From the block count of the gearbox (``u_gbx/next_block[4]``) to the
        reject flag of its request logic (``u_gbx/u_req/eq_reject``)
    * - dl_foe
-     - Not recorded (earlier RTL)
+     - From the input ``ctl.foe_run`` through the step sum of the loop filter
+       of dl_foe_det to ``u_det/word_step_q[29]``, 31 cells with 555 ps
+       charged at the input, +825 ps, RTL fd435a1. The earlier run has no
+       recorded path.
    * - dl_ingress
-     - Not recorded
+     - From the input ``form.start_seq[9]`` to the distance register of the
+       superframe zone logic (``u_sf/distance_q[11]``), 25 cells with 555 ps
+       charged at the input, +1,184 ps, RTL fd435a1. The earlier run has no
+       recorded path.
    * - dl_mimo
      - From a registered sample operand (``smp_op[735]``) through the
        multiply-add of one group of four products to the group register
@@ -446,8 +502,7 @@ gates ending a path, found none either.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside
-the kept submodules. dl_foe was run without kept submodules, so it has no
-breakdown. The cells of dl_interp are 546 of its own logic, 156,591 in the
+the kept submodules. The cells of dl_interp are 546 of its own logic, 156,591 in the
 Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
 its pair select (2,936) and request logic (855), from the run of its row.
 
@@ -485,7 +540,33 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 3,314
      - 4 %
 
-.. list-table:: dl_frame cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+.. list-table:: dl_foe cells by submodule, reduced build, RTL fd435a1 (``make synth-foe SYN_BUILD=reduced``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Submodule
+     - Cells
+     - Share
+   * - own logic of dl_foe
+     - 3,580
+     - 2 %
+   * - ``u_det`` (dl_foe_det)
+     - 91,713
+     - 46 %
+   * - ``u_da`` (dl_foe_da)
+     - 54,306
+     - 27 %
+   * - dl_derotate, 8 instances
+     - 30,680
+     - 15 %
+   * - ``u_ksb`` (dl_foe_ksb)
+     - 14,911
+     - 7 %
+   * - dl_sincos, 4 instances
+     - 5,292
+     - 3 %
+
+.. list-table:: dl_frame cells by submodule, reduced build, RTL fd435a1 (``make synth-frame SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -499,19 +580,19 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 26,474
      - 44 %
    * - ``u_path`` (dl_frame_path)
-     - 16,251
+     - 16,031
      - 27 %
    * - ``u_path.u_slip`` (dl_frame_slip)
-     - 8,951
+     - 8,818
      - 15 %
    * - ``u_ctl`` (dl_frame_ctl)
      - 3,554
      - 6 %
    * - dl_frame_delay, 2 instances
-     - 2,622
+     - 2,629
      - 4 %
    * - ``u_path.u_vote`` (dl_frame_vote)
-     - 1,657
+     - 1,753
      - 3 %
 
 .. list-table:: dl_grad cells by submodule, reduced build, RTL at d1e5963 (``make synth-grad SYN_BUILD=reduced``)
@@ -537,7 +618,7 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 532
      - 0.1 %
 
-.. list-table:: dl_ingress cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
+.. list-table:: dl_ingress cells by submodule, reduced build, RTL fd435a1 (``make synth-ingress SYN_BUILD=reduced``)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -548,20 +629,20 @@ its pair select (2,936) and request logic (855), from the run of its row.
      - 1,906
      - 0.8 %
    * - ``u_skew`` (dl_ingress_skew)
-     - 99,779
-     - 43 %
+     - 99,925
+     - 42 %
    * - ``u_iq`` (dl_ingress_iq)
-     - 71,228
+     - 71,314
      - 30 %
    * - ``u_agc`` (dl_ingress_agc)
      - 50,373
-     - 22 %
+     - 21 %
    * - ``u_dc`` (dl_ingress_dc)
-     - 9,334
+     - 10,080
      - 4 %
    * - ``u_sf`` (dl_ingress_sf)
-     - 1,469
-     - 0.6 %
+     - 1,546
+     - 0.7 %
 
 .. list-table:: dl_mimo cells by submodule, reduced build, RTL at d1e5963 (``make synth-mimo SYN_BUILD=reduced``)
    :header-rows: 1
@@ -820,10 +901,11 @@ differential products of the frequency detector and of the data-aided detector
 keep four, because with Booth encoding the three-multiplier form needs 11-bit
 pre-added operands and came out larger in a Yosys comparison.
 
-The earlier dl_interp run and the dl_foe row of the reduced build (section
-Synthesis) are of the changed multipliers, with cell areas of 22,400 µm² and
-22,500 µm². No run on the RTL before the changes reached these units, so no
-before figure is given.
+The earlier dl_interp run and the first dl_foe row of the reduced build
+(section Synthesis) are of the changed multipliers, with cell areas of
+22,400 µm² and 22,500 µm². The dl_foe run of RTL fd435a1 has 24,204 µm².
+No run on the RTL before the changes reached these units, so no before
+figure is given.
 
 Whole-Block Timing
 ------------------
@@ -851,9 +933,9 @@ one RTL in one work folder. Yosys merges the step replica flops of the glue
 into one per replicator, so the glue netlist does not yet keep the
 replication.
 
-``make synth-top`` has not run on one RTL. The dl_foe netlist is of earlier
-RTL, so there is no worst slack of dl_top and no figure for a path between
-units.
+``make synth-top`` has not run on one RTL. The unit netlists of the rows
+above are of several RTL commits and lie in several work folders, so there
+is no worst slack of dl_top and no figure for a path between units.
 
 Unit Outputs
 ~~~~~~~~~~~~
@@ -1220,9 +1302,10 @@ The total negative slack, the wire length and the via count are taken from
 the setup and hold violation counts there are 0. The widest gated bank of
 dl_mon is the step bank of dl_mon_snr, 688 flops behind one gate.
 
-dl_csr and dl_mon are laid out to the end. Their routed netlists have not
-been replayed with ``make gate``. The slices of the larger units and the
-whole dl_top have not been laid out.
+dl_csr and dl_mon are laid out to the end, and their routed netlists match
+the RTL they were laid out from on every compared cycle of ``top_regs`` and
+``top_smoke`` (section Netlist Check). The slices of the larger units and the whole dl_top
+have not been laid out.
 
 Netlist Check
 -------------
@@ -1233,25 +1316,85 @@ Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
 must be known on the first cycle after ``rst_n`` is released and must equal
 the recording on every later cycle.
 
-The check was run on the dl_csr netlist of the third layout run after global
-route (``GATE_NETLIST`` set to ``5_1_grt.odb.v`` in the results folder), with
-the clock tree and the 4,843 hold buffers in the netlist, and with
-``top_regs`` as the test. The result is given in the following table.
+The check was run on the three layout netlists given in the following
+table, with ``top_regs`` as the test and, for the routed netlists, also with
+``top_smoke`` (``GATE_TEST='smoke +mu=11 +frames=40'``). The routed netlists
+of dl_csr and dl_mon were recorded in a worktree of the RTL commit they were
+laid out from, because the RTL of both units has changed since (the registered
+clears and tap cancels of dl_csr, the output release and the
+settled-frequency condition of dl_mon). They therefore check the layout of
+that RTL and not of this release. Each run builds its own reduced top-level
+testbench at two jobs, and the build sets the wall time and the peak memory
+of the ``top_regs`` rows. The ``top_smoke`` rows start the testbench built
+for ``top_regs`` with the plusargs of ``top_smoke`` and replay its recording
+in the same way, so their wall time and memory are those of the recording and
+the replay alone.
 
-.. list-table:: dl_csr netlist check, reduced build (``make gate UNIT=csr``)
+.. list-table:: Layout netlist checks, reduced build (``make gate``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 9 14 10 22 9 10 8 8 10
 
-   * - Figure
-     - Value
-   * - Netlist
-     - after global route (``5_1_grt``)
-   * - Cycles replayed, compared after reset
+   * - Unit
+     - Netlist
+     - RTL
+     - Target
+     - Test
+     - Cycles replayed, compared
+     - Mismatching cycles
+     - Outputs unknown after reset
+     - Wall time, peak memory
+   * - dl_csr
+     - third layout run after global route (``5_1_grt``), with 4,843 hold
+       buffers
+     - earlier, not recorded
+     - ``make gate UNIT=csr GATE_NETLIST=<results>/5_1_grt.odb.v``
+     - ``top_regs``
      - 1,074, 1,058
-   * - Mismatching cycles
      - 0
-   * - Outputs unknown after reset
      - 0
+     - not recorded
+   * - dl_csr
+     - fifth layout run, routed (``6_final.v``), 25,369 cells
+     - 3bee085
+     - ``make gate UNIT=csr GATE_NETLIST=<results>/6_final.v JOBS=2``
+     - ``top_regs``
+     - 1,074, 1,058
+     - 0
+     - 0
+     - 11 min 8 s, 4,902 MB
+   * - dl_csr
+     - fifth layout run, routed (``6_final.v``)
+     - 3bee085
+     - the same, ``GATE_TEST='smoke +mu=11 +frames=40'``
+     - ``top_smoke``
+     - 5,775, 5,768
+     - 0
+     - 0
+     - 15 s, 93 MB
+   * - dl_mon
+     - routed (``6_final.v``), 27,436 cells
+     - 335e33a
+     - ``make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2``
+     - ``top_regs``
+     - 1,074, 1,058
+     - 0
+     - 0
+     - 10 min 44 s, 4,903 MB
+   * - dl_mon
+     - routed (``6_final.v``)
+     - 335e33a
+     - the same, ``GATE_TEST='smoke +mu=11 +frames=40'``
+     - ``top_smoke``
+     - 5,775, 5,768
+     - 0
+     - 0
+     - 1 min 6 s, 115 MB
+
+In the four replays of the routed netlists ``rst_n`` is released on cycle 7
+and every output is known from cycle 1. The recorder of dl_csr covers 54
+inputs (1,330 bits) and 25 outputs (2,886 bits), and that of dl_mon 57 inputs
+(1,323 bits) and 21 outputs (466 bits). ``top_regs`` passed its 189 checks
+and ``top_smoke`` its 12 in both recordings.
 
 The whole reduced dl_top netlist is too large for Icarus on the build host.
 The replays take about 10 kB of memory per cell, so the 2.2 million cells
@@ -1334,8 +1477,8 @@ reset, and whether every one of its mismatches is an unknown value while
 were recorded in one build and dl_demap and dl_err in a second, made when
 their netlists of this RTL existed. The dl_ingress netlist came after the
 second build, and the linked dl_cpr netlist came later, so neither has been
-replayed. The dl_foe netlist is of an earlier RTL, and the dl_interp netlist
-and the dl_mimo netlist of RTL d1e5963 have not been replayed. The dl_grad
+replayed. The dl_foe netlist of RTL fd435a1, the dl_interp netlist and the
+dl_mimo netlist of RTL d1e5963 have not been replayed. The dl_grad
 netlist of RTL d1e5963 was recorded alone in a fourth build
 (``make gate-units GATE_UNITS=grad``), and its replay was stopped at cycle
 1,500 of 5,775 after 29 minutes at 1.7 GB, to leave memory for other jobs

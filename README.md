@@ -245,14 +245,18 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | Unit       | Cells     | Worst slack (ps) | Failing endpoints | Target                                                             |
 |------------|-----------|------------------|-------------------|--------------------------------------------------------------------|
 | dl_csr     | 22,117    | +1,077           | 0                 | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                    |
-| dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`                                 |
+| dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e             |
+| dl_mon     | 26,930    | +539             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                    |
 | dl_ted     | 48,611    | +1,444           | 0                 | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                    |
-| dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`                                     |
+| dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`, RTL before 82188a2                 |
+| dl_frame   | 60,061    | +814             | 0                 | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                  |
 | dl_demap   | 79,372    | +1,608           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_err     | 86,715    | +1,085           | 0                 | `make synth SYN_BUILD=reduced`                                     |
 | dl_interp  | 183,374   | +546             | 0                 | `make synth-interp SYN_BUILD=reduced`                              |
 | dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                  |
-| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`                                     |
+| dl_foe     | 200,482   | +825             | 0                 | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1                    |
+| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                 |
+| dl_ingress | 235,144   | +1,184           | 0                 | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                |
 | dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
 | dl_grad    | 443,490   | +785             | 0                 | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963                   |
@@ -282,9 +286,16 @@ following table.
 
 The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
-delay the same netlist passes by 234 ps. The dl_foe netlist is of earlier
-RTL, so `make synth-top` has not run and the paths between units are not
-timed.
+delay the same netlist passes by 234 ps. The unit netlists are of several
+RTL commits, so `make synth-top` has not run and the paths between units are
+not timed.
+
+On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
+each 21-bit header product by its 7-bit weight in the same cycle as the
+known-symbol turn and the mask) has +1,306 ps on its worst path, from a
+registered weight to `u_da/z_re_q[55]`, while the worst path of the unit
+(+825 ps) runs from the input `ctl.foe_run` into the loop filter of
+dl_foe_det.
 
 The unit budgets assume that every unit output leaves a flop.
 `make unit-outputs SYN_BUILD=reduced` fails on the RTL of this release,
@@ -325,10 +336,12 @@ The third run was made as `make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`
 PNR_MEM_GB=13 'PNR_TARGETS=$(PNR_RESUME_ROUTE)'` (40 minutes 59 seconds,
 11,482 MB).
 
-The dl_csr netlist of the earlier run after global route, started from X in
-Icarus, left reset with every output known and matched the RTL on all 1,058
-compared cycles of `top_regs` (`make gate UNIT=csr`). The routed netlist
-has not been replayed.
+The dl_csr netlist of the first run after global route and the routed
+netlist of the third, started from X in Icarus, left reset with every output
+known and matched the RTL on all 1,058 compared cycles of `top_regs`
+(`make gate UNIT=csr`). The routed netlist was recorded on RTL 3bee085, from
+which it was laid out, and also matched all 5,768 compared cycles of
+`top_smoke`.
 
 `make pnr UNIT=mon PNR_MEM_GB=13` laid out dl_mon (RTL 335e33a) on the
 default floorplan in one run of 31 minutes at a peak of 9.3 GB, with 106
@@ -345,8 +358,11 @@ the following table.
 | Route DRC violations              | 0                       |             | `make pnr-report UNIT=mon` |
 | Peak memory, wall time            | 9.3 GB, 31 minutes      |             | `make pnr UNIT=mon`        |
 
-The routed dl_mon netlist has not been replayed. No other unit has been
-laid out. These misses are listed as KI-21.
+The routed dl_mon netlist, recorded on RTL 335e33a, left reset with every
+output known and matched the RTL on all 1,058 compared cycles of `top_regs`
+and all 5,768 of `top_smoke` (`make gate UNIT=mon`). Both units have changed since their layout, so the
+routed netlists are not of this release. No other unit has been laid out.
+These misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
 eight-core host and at most 120 minutes on a two-core host. The clean-clone
