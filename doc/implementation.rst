@@ -1477,9 +1477,51 @@ reset, and whether every one of its mismatches is an unknown value while
 were recorded in one build and dl_demap and dl_err in a second, made when
 their netlists of this RTL existed. The dl_ingress netlist came after the
 second build, and the linked dl_cpr netlist came later, so neither has been
-replayed. The dl_foe netlist of RTL fd435a1, the dl_interp netlist and the
-dl_mimo netlist of RTL d1e5963 have not been replayed. The dl_grad
-netlist of RTL d1e5963 was recorded alone in a fourth build
+replayed. The dl_interp netlist and the dl_mimo netlist of RTL d1e5963 have
+not been replayed.
+
+The synthesis netlists of dl_mon, dl_frame, dl_foe and dl_ingress of RTL
+fd435a1 were recorded in a fifth build (``make gate-units GATE_UNITS='mon
+frame foe ingress' JOBS=2``, build and record from 09:32 to 09:44 at a peak
+of 5,452 MB, replays 35 minutes). Their results are given in the following
+table.
+
+.. list-table:: Unit netlists of RTL fd435a1 replaying top_smoke (``make gate-units``)
+   :header-rows: 1
+   :widths: 14 14 14 16 22 20
+
+   * - Unit
+     - Cycles replayed, compared
+     - Mismatching cycles
+     - First cycle every output is known
+     - Outputs unknown after reset
+     - Result
+   * - dl_mon
+     - 5,775, 5,768
+     - 5,548
+     - 1
+     - 0, ``regs.count`` and ``regs.status`` unknown from cycle 227
+     - fail (KI-331)
+   * - dl_frame
+     - 5,775, 5,755
+     - 141
+     - 161
+     - 2 (``out.r``, ``out.dec``)
+     - fail (KI-200)
+   * - dl_foe
+     - 5,775, 5,755
+     - 4,144
+     - 123
+     - 2 (``out.data``, ``out.foe_phase``)
+     - fail (KI-331)
+   * - dl_ingress
+     - 5,775, 5,755
+     - 0
+     - 1
+     - 0
+     - pass
+
+The dl_grad netlist of RTL d1e5963 was recorded alone in a fourth build
 (``make gate-units GATE_UNITS=grad``), and its replay was stopped at cycle
 1,500 of 5,775 after 29 minutes at 1.7 GB, to leave memory for other jobs
 beside a layout run. Ten of its twelve outputs were known after reset.

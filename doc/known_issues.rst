@@ -750,6 +750,20 @@ are not yet fixed.
        times these paths. ``pready`` and ``pslverr`` of dl_csr and
        ``m_axis_tvalid`` of dl_demap are gated by ``rst_n`` so that the
        ports stay low from the first cycle of reset.
+   * - KI-331
+     - The synthesis netlists of dl_mon and dl_foe of RTL fd435a1 do not
+       replay ``top_smoke`` from X (``make gate-units GATE_UNITS='mon frame
+       foe ingress'``). dl_mon has every output known after reset, but from
+       cycle 227 bits of ``regs.count`` and ``regs.status`` turn unknown, and
+       5,548 of its 5,768 compared cycles mismatch (65,597 port mismatches).
+       dl_foe leaves ``out.data`` and ``out.foe_phase`` unknown after reset,
+       first known on cycle 123, and mismatches on 4,144 of 5,755 cycles.
+     - Every one of the 19 mismatches listed for each unit is an unknown
+       value, and the rest have not been analysed. The earlier dl_mon
+       netlist (RTL before 0ff099e) replayed this test exactly, so the
+       unknown bits of dl_mon enter with a change since, and a register
+       without a reset behind ``regs.count`` is the likely source. dl_frame
+       fails as in KI-200 and dl_ingress replays exactly.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
