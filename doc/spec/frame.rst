@@ -613,6 +613,16 @@ same rule. dl_foe keeps ``sb.fo_final`` set through tracking, also through a
 format change or a re-mapping, so a relock after a slip is released at its
 first superframe start and a format change does not interrupt the output.
 
+dl_demap opens a superframe on the port only with a released block that
+carries ``sf_start`` and entered while ``ctl.track`` of dl_mon was set (Soft
+Demapping and Output, Pilot Removal and Packing). For 16QAM and 64QAM
+``ctl.track`` follows the entry into ACQ_TRACK by the release dwell (Monitor,
+Controls), which the start-up settings set so that DD-LMS has converged by its
+end. The first superframe on the port is then the first superframe start
+released by the rule above at or after the end of the dwell, and its pairs are
+valid LLRs of the settled link. The dwell counts again from every entry into
+ACQ_TRACK, so the same holds after every restart.
+
 Alignment and Swap
 ~~~~~~~~~~~~~~~~~~
 

@@ -470,7 +470,9 @@ with the following sequence:
    and the state machine starts in ACQ_AGC.
 4. For 16QAM and 64QAM, once ERR_STATUS.TRACK is set, commit INGRESS.DC_SHIFT
    of 14 (Ingress, section 5). The shorter reset value lets the DC estimate
-   settle within the acquisition and is kept until then.
+   settle within the acquisition and is kept until then. TRACK is set at the
+   entry into ACQ_TRACK, so the commit takes effect within the release dwell,
+   before the first superframe is released.
 
 The settings of the sequence are given in the following table. Fields not
 listed keep their reset values.
@@ -519,6 +521,10 @@ listed keep their reset values.
      - 10, 18
      - 12, 18
      - 10, 18
+   * - ACQ_TIME[6] (ACQ_TRACK) DWELL
+     - not used
+     - 192
+     - 0
    * - FOE_LOOP HDR_AVG
      - not used
      - 3 (see below)
@@ -538,9 +544,14 @@ estimate, so that its residual falls within the pull-in of the pilot loop
 most 4, for which the headers span at most 512 steps
 (``2^HDR_AVG * L / SYMBOLS <= 512``), a quarter of the ACQ_FOE_DA timeout.
 This is 3 for the default frame of the full build and 4 for frames of at
-most 1,024 symbols. The start-up settings leave the release dwell at its
-reset value of 0, which releases the output at the entry into ACQ_TRACK. A
-dwell of 256 steps is the longest that the budget below leaves room for.
+most 1,024 symbols.
+
+The release dwell of 192 steps holds the output of 16QAM and 64QAM while
+DD-LMS converges after the entry into ACQ_TRACK, so the first superframe on
+the port is demapped with settled taps. The dwell counts from every entry into
+ACQ_TRACK, so it applies after every restart as well. QPSK keeps CMA in
+tracking and is released at the entry. A dwell of 256 steps is the longest
+that the budget below leaves room for.
 
 The following table gives the worst-case budget of the sequence in steps of
 the full build with the frame of the register defaults (``L`` = 2,048,
@@ -572,15 +583,18 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
    * - ACQ_FOE_DA, 8 headers, load and pilot error filter
      - 0
      - 628
+   * - Release dwell
+     - 0
+     - 192
    * - First released superframe start and output
      - 90
      - 90
    * - Total, steps
      - 2,914
-     - 3,802
+     - 3,994
    * - Total, symbols (target 131,072)
      - 93,248
-     - 121,664
+     - 127,808
 
 The QPSK column assumes that the frequency-lock test of dl_foe has passed
 by the time the frame is locked, and the columns assume that the first
