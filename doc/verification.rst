@@ -416,7 +416,9 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        symbol and the start-up settings, against 131,072 symbols. With
        ``+irq`` the lock interrupt and the counters are checked against the
        state path seen. ``+lock_limit`` bounds the wait for frame lock and
-       for the first beat (200,000 cycles unless given).
+       for the first beat (200,000 cycles unless given). DC_SHIFT 14 is
+       committed after the first beat, or with ``+commit_at_track`` as soon
+       as ACQ_TRACK is read.
      - acquisition paths
      - DR-15
    * - acq_timeout
@@ -547,6 +549,17 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        sum must not lie far above the AWGN curve of the format at Eb/N0
        less 1.5 dB. Model match.
      - output release of 16QAM and 64QAM
+     - DR-15
+   * - release_first
+     - 16QAM or 64QAM from reset with the start-up settings, DC_SHIFT 14
+       committed once TRACK is set. The bit errors of every superframe from
+       the first beat are printed. With ``+clean`` none of the first
+       ``+early`` superframes may carry an error. Otherwise the rate of the
+       ``+settled`` superframes that follow a gap of ``+gap`` is taken as the
+       settled rate ``r``, and each of the first ``+early`` superframes of
+       ``n`` bits may carry at most ``m + 4*sqrt(m) + 4`` errors with
+       ``m = r*n``. Model match.
+     - output release of 16QAM and 64QAM after DD-LMS has settled
      - DR-15
    * - acq_offset
      - Acquisition from reset with the start-up settings on a link given by
@@ -1956,6 +1969,9 @@ also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
    * - FOE_LOOP HDR_AVG
      - 0
      - 3 at ``L`` = 2,048, 4 at ``L`` of at most 1,024
+   * - ACQ_TIME[6] DWELL (release dwell)
+     - reset value, or ``+release_dwell``
+     - reset value, or ``+release_dwell``
 
 The acquisition target is frame lock and the first accepted beat within
 131,072 symbols of the end of reset, with 500 MHz of carrier offset at 2.5

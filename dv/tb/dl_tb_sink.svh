@@ -85,6 +85,10 @@ class dl_fec_sink;
   int                                              tracked_last;
   longint                                          frames_of_bits[int];
 
+  // Bits and bit errors of every superframe delivered
+  int                                              frame_wrong[$];
+  int                                              frame_count[$];
+
   // Expected loss: superframes from transmitted superframe loss_from on,
   // until the test ends the window
   bit                                              loss_open;
@@ -378,6 +382,8 @@ class dl_fec_sink;
     end
     bit_errors += wrong;
     bit_count += count;
+    frame_wrong.push_back(wrong);
+    frame_count.push_back(count);
     log_frame("F", frame_slots.size(), bits, wrong, count, base);
     frames_ok++;
     delivered_frame = aligned_frame;

@@ -420,8 +420,82 @@ task automatic test_release_qam();
   check_ber_far("release_qam", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
 endtask
 
+// ===========================================================================
+// release_first: bit errors of each superframe from the first beat
+// ===========================================================================
+// The first +early superframes delivered are held against the link once it
+// has settled. With +clean the link must have no bit error at all, so every
+// early superframe must be free of errors. Otherwise the rate r is taken from
+// the +settled superframes that follow a gap of +gap, and each early
+// superframe of n bits may carry at most m + 4*sqrt(m) + 4 errors, m = r*n.
+// For a Poisson count this limit is passed with a probability of at most
+// 1e-5 per superframe for m up to 12 (8.1 for 64QAM at Eb/N0 14.8 dB), and
+// 1.3e-4 when r comes out 20 % low, three standard deviations of 24 settled
+// superframes at that rate. A settled rate of 0 leaves 4 errors.
+task automatic test_release_first();
+  bit     tracking;
+  bit     done;
+  int     path           [$];
+  int     early;
+  int     gap;
+  int     settled;
+  longint settled_bits;
+  longint settled_errors;
+  real    rate;
+  real    mean;
+  real    limit;
+  string  errors;
+  if (!$value$plusargs("early=%d", early)) early = 4;
+  if (!$value$plusargs("gap=%d", gap)) gap = 4;
+  if (!$value$plusargs("settled=%d", settled)) settled = 24;
+  if ($test$plusargs("clean")) begin
+    gap     = 0;
+    settled = 0;
+  end
+  want_model = 1;
+  link_from_reset(tracking, path);
+  $display("INFO release_first: states %s", path_text(path));
+  check(tracking, "acquisition reaches tracking");
+  if (!tracking) return;
+  if ($test$plusargs("startup") && fmt_code != 0) tracking_settings();
+
+  // Superframes from the first beat
+  wait_good_frames(early + gap + settled, 200000);
+  errors = "";
+  foreach (sink.frame_wrong[k]) errors = {errors, $sformatf(" %0d", sink.frame_wrong[k])};
+  $display("INFO release_first: bit errors per superframe:%s", errors);
+  check(sink.frame_wrong.size() >= early + gap + settled, $sformatf(
+        "%0d superframes delivered", sink.frame_wrong.size()));
+  if (sink.frame_wrong.size() < early + gap + settled) return;
+  if ($test$plusargs("startup") && fmt_code != 0) begin
+    wait_commit(20000, done);
+    check(done, "INGRESS.DC_SHIFT 14 committed in tracking");
+  end
+
+  // Settled rate
+  settled_bits   = 0;
+  settled_errors = 0;
+  for (int k = early + gap; k < early + gap + settled; k++) begin
+    settled_bits += sink.frame_count[k];
+    settled_errors += sink.frame_wrong[k];
+  end
+  rate = settled_bits > 0 ? real'(settled_errors) / real'(settled_bits) : 0.0;
+  $display("INFO release_first: settled rate %e (%0d errors in %0d bits)", rate, settled_errors,
+           settled_bits);
+
+  // Early superframes against it
+  for (int k = 0; k < early; k++) begin
+    mean  = rate * real'(sink.frame_count[k]);
+    limit = $test$plusargs("clean") ? 0.0 : mean + 4.0 * $sqrt(mean) + 4.0;
+    check(real'(sink.frame_wrong[k]) <= limit, $sformatf(
+          "superframe %0d: %0d bit errors within %0d", k, sink.frame_wrong[k],
+          longint'($floor(limit))));
+  end
+endtask
+
 `DL_TOP_TEST(irq_mask)
 `DL_TOP_TEST(cnt_drop)
 `DL_TOP_TEST(acq_timeout)
 `DL_TOP_TEST(relock)
 `DL_TOP_TEST(release_qam)
+`DL_TOP_TEST(release_first)
