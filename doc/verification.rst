@@ -416,9 +416,9 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        symbol and the start-up settings, against 131,072 symbols. With
        ``+irq`` the lock interrupt and the counters are checked against the
        state path seen. ``+lock_limit`` bounds the wait for frame lock and
-       for the first beat (200,000 cycles unless given). DC_SHIFT 14 is
-       committed after the first beat, or with ``+commit_at_track`` as soon
-       as ACQ_TRACK is read.
+       for the first beat (200,000 cycles unless given). For 16QAM and
+       64QAM, DC_SHIFT 14 is committed as soon as ACQ_TRACK is read, within
+       the release dwell.
      - acquisition paths
      - DR-15
    * - acq_timeout
@@ -1969,9 +1969,9 @@ also commit INGRESS.DC_SHIFT 14 once ERR_STATUS.TRACK is set.
    * - FOE_LOOP HDR_AVG
      - 0
      - 3 at ``L`` = 2,048, 4 at ``L`` of at most 1,024
-   * - ACQ_TIME[6] DWELL (release dwell)
-     - reset value, or ``+release_dwell``
-     - reset value, or ``+release_dwell``
+   * - ACQ_TIME[6] DWELL (release dwell), unless ``+release_dwell`` is given
+     - reset value (0)
+     - 192
 
 The acquisition target is frame lock and the first accepted beat within
 131,072 symbols of the end of reset, with 500 MHz of carrier offset at 2.5

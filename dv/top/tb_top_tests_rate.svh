@@ -42,7 +42,8 @@ endtask
 // Start-up settings of the Monitor section, for the format of the stream:
 // every state but ACQ_CMA ends by a timeout, and the QAM states are short.
 // The QAM coarse estimate sums the most headers, up to 16, that fit in 512
-// steps. +release_dwell also programs the ACQ_TRACK dwell.
+// steps. The release dwell holds the QAM output while DD-LMS converges, and
+// +release_dwell replaces it for any format.
 task automatic startup_settings();
   int          dwell         [6];
   int          timeout       [6];
@@ -54,8 +55,9 @@ task automatic startup_settings();
   for (int state = 0; state < 6; state++)
     bus.write(addr_of("ACQ_TIME", state), put("ACQ_TIME_DWELL", dwell[state]) | put(
               "ACQ_TIME_TIMEOUT", timeout[state]));
-  if ($value$plusargs("release_dwell=%d", release_dwell))
-    bus.write(addr_of("ACQ_TIME", 6), put("ACQ_TIME_DWELL", release_dwell));
+  if (!$value$plusargs("release_dwell=%d", release_dwell))
+    release_dwell = fmt_code == 1 || fmt_code == 2 ? 192 : -1;
+  if (release_dwell >= 0) bus.write(addr_of("ACQ_TIME", 6), put("ACQ_TIME_DWELL", release_dwell));
   rd("ACQ_LOCK", word);
   wr("ACQ_LOCK", (word & ~mask_of("ACQ_LOCK_RDE_WINDOW")) | put("ACQ_LOCK_RDE_WINDOW", 8));
   rd("TED_LOOP", word);
@@ -379,9 +381,7 @@ endtask
 // ===========================================================================
 // Symbols are counted at the input: the symbol time at which the ADC sample
 // of the block entering in that cycle was taken, from the first sample after
-// the end of the datapath reset that starts the stream. +commit_at_track
-// commits DC_SHIFT as soon as ACQ_TRACK is read, ahead of a release dwell,
-// instead of after the first beat.
+// the end of the datapath reset that starts the stream.
 bit     acq_armed;
 longint acq_beat_cycle;
 real    acq_beat_symbols;
@@ -409,7 +409,7 @@ task automatic test_acq();
   bit            early_commit;
   bit            committed;
   with_irq = $test$plusargs("irq");
-  early_commit = $test$plusargs("startup") && fmt_code != 0 && $test$plusargs("commit_at_track");
+  early_commit = $test$plusargs("startup") && fmt_code != 0;
   if (!$value$plusargs("target=%d", target)) target = 1 << 17;
   if (!$value$plusargs("lock_limit=%d", limit)) limit = 200000;
   want_model = 1;
@@ -439,6 +439,7 @@ task automatic test_acq();
   lock_cycle   = cycle;
   lock_symbols = fiber.adc_time(front.block_count * LANES) / 2.0;
   check(locked, "superframe lock");
+  // DC_SHIFT 14 as soon as ACQ_TRACK is read, within the release dwell
   committed = 0;
   while (acq_beat_cycle < 0 && cycle - start < limit) begin
     rd_field("STATUS", "STATUS_ACQ_STATE", value);
@@ -467,9 +468,7 @@ task automatic test_acq();
   // Tracking holds and the LLRs are right
   wait_track(2000, tracking);
   check(tracking, "tracking");
-  // The commit lands while the superframes are counted, so the count still
-  // covers the first beat and the eight superframes after tracking
-  if ($test$plusargs("startup") && fmt_code != 0 && !committed) tracking_settings();
+  if (early_commit && !committed) tracking_settings();
   wait_good_frames(8, 200000);
   if ($test$plusargs("startup") && fmt_code != 0) begin
     wait_commit(20000, done);

@@ -7,7 +7,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
-from dl_model.config import Config, reset_config
+from dl_model.config import Config, config_from_words, reset_config
 from dl_model.cpr import CprOut
 from dl_model.frame import BlockFlags, Frame
 from dl_model.interp import Block
@@ -134,3 +134,30 @@ def test_release_kept_across_a_format_change():
     release = next(step for step, (_, track) in enumerate(trace) if track)
     assert release < 40
     assert all(state == ACQ_TRACK and track for state, track in trace[release:])
+
+
+def start_up_config(fmt_name):
+    """Configuration after the start-up writes of the penalty runs."""
+    from penalty import start_up_writes
+
+    from dl_model.csr import Csr
+
+    csr = Csr(build("reduced"))
+    for addr, data in start_up_writes(fmt_name):
+        assert not csr.write(addr, data, 0xF, {"rel": 0})
+    return config_from_words(csr.words)
+
+
+def test_start_up_release_dwell_of_qam():
+    assert start_up_config("16qam").dwell[ACQ_TRACK] == 192
+    assert start_up_config("64qam").dwell[ACQ_TRACK] == 192
+    assert start_up_config("qpsk").dwell[ACQ_TRACK] == 0
+
+
+def test_start_up_release_follows_the_entry_by_the_dwell():
+    cfg = fast(FMT_16QAM, start_up_config("16qam").dwell[ACQ_TRACK])
+    trace = walk(lambda step: cfg, 400)
+    entry = next(step for step, (state, _) in enumerate(trace) if state == ACQ_TRACK)
+    release = next(step for step, (_, track) in enumerate(trace) if track)
+    assert release == entry + 192
+    assert not any(track for _, track in trace[:release])
