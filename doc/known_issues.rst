@@ -166,39 +166,31 @@ The following table lists the tests that fail and the targets not met.
        further. The variants of the DC estimate that were run in the bit-true model
        are listed in the table below.
    * - KI-60
-     - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
-       0.0543 of the symbol rate reaches the first beat, and every beat
-       equals the bit-true model. The BER counted from the first beat over
-       eight superframes is 3.76e-3 (65 errors of 17,280, row of ``make
-       test`` run alone), within the bound of 3.92e-3 by less than the count
-       noise, with the weighted header estimate and the DC estimate restarted
-       at the first lattice. ``top_acq_irq_64qam`` (-0.0543) passes with
-       3.82e-3 (66 errors). With equal header weights the rows gave 4.57e-3
-       and 3.88e-3. The test applies the start-up settings in full,
-       ``DC_SHIFT`` 14 committed once TRACK is set included.
-     - DD-LMS starts with the output in ACQ_TRACK, so the first two
-       superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
-       six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
-       ``DC_SHIFT`` step). Settled from the tenth superframe, the same
-       link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
-       3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
-       64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
-       (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
-       64QAM row at 14.8 dB meets the bound by chance. The carrier offset
-       turns the mean of the known symbols, so the DC estimate is not the
-       cause: at +0.0543 the row counts 91 errors with ``DC_SHIFT`` 14
-       committed in tracking, against 89 without that step, and the model
-       counts 94 on the same input with ``DC_EN`` at 0. A model with DD-LMS from ACQ_FOE_DA on had 10 and 13
-       errors in the first two superframes at +0.0543 but did not reach
-       tracking at -0.0543 within the run. The full-build acquisition rows of 64QAM
-       meet the bound at both signs of the offset (KI-58). The release dwell
-       (ACQ_TIME[6] DWELL, Monitor, Controls) holds the output of 16QAM and
-       64QAM while DD-LMS converges. With 256 steps programmed at start-up,
-       ``top_acq_64qam`` counted 62 errors of 19,440 (3.19e-3, within the
-       bound) but ``top_acq_irq_64qam`` 83 of 17,280 (4.80e-3, 8 to 14 per
-       superframe, against 67 and 3.88e-3 without the dwell), so the single
-       row that meets the bound moves with the counted window, and the
-       start-up settings leave the dwell at 0.
+     - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
+       rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
+       bits) by less than the count noise. With the release dwell of 192
+       steps of the start-up settings they count 66 errors at +0.0543 and 53
+       at -0.0543 from the first beat (rows of ``make test``, run by hand),
+       and every beat equals the bit-true model.
+     - DD-LMS starts at the entry into ACQ_TRACK, and the release dwell holds
+       the output until it has converged. In the bit-true model on the
+       recorded inputs of twelve 64QAM links at 14.8 dB (seeds 1 to 6 at
+       +0.0543 and -0.0543), the DD error power falls from 65 to 98 LSB² in
+       the first 32 steps to its settled 55 to 65 LSB² within 128 steps. The
+       counted window then sees the settled link, which runs at 3.51e-3
+       (+0.0543) and 3.59e-3 (-0.0543) over superframes 5 to 40, and any
+       eight superframes of the +0.0543 link count 64 to 69 errors. The bound
+       is the AWGN curve at Eb/N0 less 1.5 dB, while the 64QAM floating-point
+       chain alone is 1.34 dB (penalty target) to 1.47 dB (KI-82) from that
+       curve and the bit-true model may add 0.5 dB, so a 64QAM row at 14.8 dB
+       meets the bound by chance. The frequency loop (a residual of about 6
+       units of 2\ :sup:`-16` turn per symbol), the DC estimate and the
+       ``DC_SHIFT`` commit move single superframes by a few errors and are
+       not the cause. On seeds 2 to 6 of both rows, with the DC commit after
+       the first beat, 7 of the 10 runs counted more than the bound without
+       the dwell (at most 87 errors) and 1 with 192 steps (seed 5 at -0.0543,
+       78 errors), by hand. A dwell of 256 steps moved the window of
+       ``top_acq_64qam`` to 80 errors of 19,440.
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -832,9 +824,9 @@ are not yet fixed.
        64QAM the release follows the ACQ_TRACK dwell (Monitor, Controls).
        ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
        0.0434 of the symbol rate, -100 ppm, random gaps) has been rerun on
-       that RTL only together with a release dwell of 256 steps, which the
-       start-up settings of this tree do not program, and passed there with
-       2.67e-3, so the item stays open. Before the release rule the row
+       that RTL only with a release dwell of 256 steps, and passed there with
+       2.67e-3. It has not been run with the dwell of 192 steps of the
+       start-up settings, so the item stays open. Before the release rule the row
        failed in a way that fits this. The first superframe after tracking has more than 40 % of
        its compared bits wrong, so the FEC sink matches it to no transmitted
        superframe. The BER of the counted superframes is 2.63e-3 within

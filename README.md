@@ -220,8 +220,9 @@ apply the start-up sequence of the Monitor specification. ACQ_TIME holds the dwe
 2048 steps for ACQ_AGC to ACQ_FOE_DA, with ACQ_LOCK.RDE_WINDOW 8 and the
 TED_LOOP shifts 8 and 14. FOE_LOOP takes the shifts 10 and 18 for QPSK, and
 12 and 18 with HDR_AVG 3 for 16QAM and 64QAM at the default superframe of
-2,048 symbols. For 16QAM and 64QAM, INGRESS.DC_SHIFT 14 is committed once
-ERR_STATUS.TRACK is set.
+2,048 symbols. For 16QAM and 64QAM the release dwell (ACQ_TIME[6] DWELL) is
+192 steps, and INGRESS.DC_SHIFT 14 is committed once ERR_STATUS.TRACK is set,
+which falls within the dwell.
 
 ## Implementation
 
