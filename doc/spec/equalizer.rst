@@ -580,6 +580,30 @@ h = sat10((a + 2^13) >> 14). The centre spike sets a = 2^22 (h = 256) for
 the real rails of h_xx[c] and h_yy[c] and a = 0 elsewhere. A tap load sets a
 = h_load · 2^14.
 
+The centre spike is a stationary point of the CMA cost whenever the Jones
+matrix splits each transmitted polarization evenly between the inputs,
+whatever the phase of the mix, and only noise then moves the taps. dl_mon
+detects such a stay from the output powers and then requests a kick on
+``ctl.eq_kick`` (Monitor, Separation Test of ACQ_CMA). A kick mixes the two
+output rows of the accumulators. With a_0 and a_1 the accumulators of
+outputs X and Y (both inputs, every tap) and t(v) = v >>> 2 per rail, the
+kicks are::
+
+   KICK_REAL   re(a'_0) = sat24(re(a_0) - t(re(a_1)))
+               im(a'_0) = sat24(im(a_0) - t(im(a_1)))
+               re(a'_1) = sat24(re(a_1) + t(re(a_0)))
+               im(a'_1) = sat24(im(a_1) + t(im(a_0)))
+   KICK_CPLX   re(a'_0) = sat24(re(a_0) - t(im(a_1)))
+               im(a'_0) = sat24(im(a_0) + t(re(a_1)))
+               re(a'_1) = sat24(re(a_1) - t(im(a_0)))
+               im(a'_1) = sat24(im(a_1) + t(re(a_0)))
+
+that is, the bank is multiplied from the left by [1, -1/4; 1/4, 1] or by
+[1, j/4; j/4, 1]. Each kick moves the polarization that a row selects by
+about 0.24 rad. The real kick leaves a mix of circular states in place and
+the complex kick a mix of linear states at pi/4, and no even mix is left
+stationary by both.
+
 6.4 Schedule and update delay
 -----------------------------
 
@@ -592,15 +616,17 @@ The next value in step q is chosen in the following order of priority:
    next cycle, and ``coef.load`` is 1 in step q + 1 with ``coef.tag`` =
    q + 1.
 2. ``ctl.eq_init`` = 1 in step q: centre spike.
-3. Block q on ``in`` is a landing block: the accumulators shift by two
+3. ``ctl.eq_kick`` is not KICK_NONE in step q: the kick of section 6.3. The
+   update of this step is dropped.
+4. Block q on ``in`` is a landing block: the accumulators shift by two
    positions as in section 4.3. The update of this step is dropped.
-4. A singularity rebuild is due in step q and ``eq_freeze`` of the update
+5. A singularity rebuild is due in step q and ``eq_freeze`` of the update
    of this step (block q + 1 - D) is 0: the X accumulators hold and the Y
    accumulators take the mirror of section 6.7. The update of this step is
    dropped.
-5. The update of block n = q + 1 - D, if applied. During a singularity
+6. The update of block n = q + 1 - D, if applied. During a singularity
    discard (section 6.7) only the X accumulators take it.
-6. Hold.
+7. Hold.
 
 So the update of block n is used by block n + D, and a loaded bank is used by
 block ``load_target``. This holds in the first D steps after reset as well,
@@ -734,6 +760,7 @@ following:
 
 * a tap load with target R,
 * ``ctl.eq_init``,
+* a kick,
 * a landing block (block R - 1 is the target of a centroid shift),
 * ``eq_freeze`` = 1 for the update of the step.
 
@@ -894,7 +921,7 @@ while the clock is low. The gated banks are listed in the following table.
      - Step
    * - dl_grad
      - Accumulators
-     - Step with a tap load, ``eq_init``, a landing block, a singularity
+     - Step with a tap load, ``eq_init``, a kick, a landing block, a singularity
        rebuild or an applied update
    * - dl_grad
      - Singularity evaluation registers (sums, products, reference tap)

@@ -57,6 +57,10 @@ The following table lists the ports of dl_mon.
      - in
      - ``dl_err_if.dst``
      - Equalizer error from dl_err, for the RDE lock test
+   * - ``cpr``
+     - in
+     - ``dl_cpr_if.dst``
+     - Carrier-corrected symbols from dl_cpr, for the separation test
    * - ``stat``
      - in
      - ``dl_stat_if.mon``
@@ -260,6 +264,75 @@ ACQ_LOCK.
      - 16
      - Largest ``stat.foe_perr`` that passes.
 
+Separation Test of ACQ_CMA
+--------------------------
+
+The centre spike that ``ctl.eq_init`` loads is a stationary point of the CMA
+cost when the Jones matrix splits each transmitted polarization evenly
+between the two inputs, for example a real rotation by pi/4 or the mix
+[1, j; j, 1]/sqrt2. The equalizer then stays at the spike and both outputs
+carry a mix of the two transmitted signals. dl_mon detects this from the
+equalizer outputs and requests a kick of the taps (``ctl.eq_kick``, see
+Controls), which moves the bank off the stationary point.
+
+For two separated outputs the powers ``|y_x|^2`` and ``|y_y|^2`` are
+independent, and their covariance is zero for every format. For an even mix
+of two independent signals with kurtosis ``k = E|s|^4 / (E|s|^2)^2`` the
+covariance is ``(k - 2)/2`` of the product of the mean powers, which is -0.5
+for QPSK, -0.34 for 16QAM and -0.31 for 64QAM. At a rotation by ``theta``
+away from separation it is ``sin(2*theta)^2 * (k - 2)/2`` of that product.
+
+In every step the block on ``cpr`` gives, for each lane ``k`` with
+``x = cpr.r[0][k]`` and ``y = cpr.r[1][k]``,
+
+``p_k = floor((x.re^2 + x.im^2) / 128)`` and ``q_k = floor((y.re^2 + y.im^2) / 128)``,
+
+which are 0 when ``cpr.sb.live`` is low. The step sums are
+``P = sum(p_k)``, ``Q = sum(q_k)`` and ``R = sum(p_k * q_k)`` over all
+lanes, all exact. The sums of step ``n`` enter the window in step ``n + 4``,
+after the squares, the products and two adder stages. The window restarts
+as the RDE window does. Every step in which the machine enters a state,
+including a restart, starts a new window, which holds no sums. Each later
+step adds the sums that enter in it, and the step that adds the 256th closes
+the window. The next window starts empty. With ``s = 8 + log2(SYMBOLS)``
+and ``S_P``, ``S_Q`` and ``S_R`` the window sums, the closing step takes the
+means
+
+``a = floor(S_P / 2^s)``, ``b = floor(S_Q / 2^s)`` and ``c = floor(S_R / 2^s)``,
+
+and the outputs are found mixed when
+
+``4 * |c - a*b| > a*b``.
+
+The test of a window that closes in step ``m`` decides in step ``m + 3``,
+after the product ``a*b`` and the magnitude of the difference. A step in
+``m + 1`` to ``m + 3`` that enters a state or restarts discards it. The
+constants of the test are given in the following table.
+
+.. list-table:: Separation test constants
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Constant
+     - Value
+     - Use
+   * - Power scale
+     - 1/128
+     - ``p_k`` and ``q_k`` in 13 bits, 256 at the reference power
+   * - Window
+     - 256 steps
+     - Sums per decision
+   * - Threshold
+     - 1/4
+     - Largest covariance magnitude, relative to ``a*b``, that passes
+
+Without noise and before the equalizer has moved, the test passes at every
+state within pi/8 (QPSK), 0.51 rad (16QAM) or 0.56 rad (64QAM) of
+separation, so a link that converges normally is not found mixed. The test runs in every state,
+and only its decisions in ACQ_CMA are used. A window closes at steps 257,
+513 and 769 of ACQ_CMA, so the start-up dwell of 1,024 steps holds three
+decisions, at steps 260, 516 and 772.
+
 Controls
 --------
 
@@ -354,6 +427,18 @@ through ``err_force``.
 
 ``ctl.eq_init`` is high for exactly the first step in ACQ_CMA, from the edge
 that enters the state to the edge that ends the next step.
+
+``ctl.eq_kick`` (``kick_e``) requests a kick of the equalizer bank
+(Equalizer, section 6.3). It is registered with the other controls and is
+KICK_NONE (0) except after a step in ACQ_CMA that holds a separation
+decision of mixed outputs and in which the machine stays in ACQ_CMA. The
+first such request of a stay in ACQ_CMA is KICK_REAL (1), and further
+requests alternate between KICK_CPLX (2) and KICK_REAL. A request is high
+for one step. A real kick moves the bank off the spike for a real mix such
+as a rotation by pi/4, and a complex kick for a mix such as
+[1, j; j, 1]/sqrt2, which the real kick leaves in place. A link whose
+outputs are separated at every decision is never kicked, so its taps are
+those of an equalizer without the test.
 
 ``agc_run`` and ``ted_run`` belong to the sample domain and change at a named
 block. When a transition changes either of them, ``ctl.smp_target`` takes
@@ -525,7 +610,8 @@ listed keep their reset values.
      - 0
 
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
-timeout is needed. Every other state of the sequence has a timeout, so an
+timeout is needed. The kick requests fall inside this dwell and add no step
+to the budget below. Every other state of the sequence has a timeout, so an
 offset or a sample clock outside the range of a loop ends in a restart through
 ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
 of superframe lock in ACQ_TRACK in the same way. The restart stops the timing
