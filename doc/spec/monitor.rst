@@ -329,9 +329,9 @@ constants of the test are given in the following table.
 Without noise and before the equalizer has moved, the test passes at every
 state within pi/8 (QPSK), 0.51 rad (16QAM) or 0.56 rad (64QAM) of
 separation, so a link that converges normally is not found mixed. The test runs in every state,
-and only its decisions in ACQ_CMA are used. A window closes at steps 257,
-513 and 769 of ACQ_CMA, so the start-up dwell of 1,024 steps holds three
-decisions, at steps 260, 516 and 772.
+and only its decisions in ACQ_CMA are used. Windows close in steps 256, 512
+and 768 of ACQ_CMA, so the start-up dwell of 1,024 steps holds three
+decisions, in steps 259, 515 and 771.
 
 Controls
 --------
