@@ -247,6 +247,7 @@ module dl_top
       .dp_rst_n(dp_rst_n),
       .frm     (frm_link),
       .err     (err_link),
+      .cpr     (cpr_link),
       .stat    (stat_link),
       .ctl     (ctl_link),
       .cfg_if  (cfg_link),

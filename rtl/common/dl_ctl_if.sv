@@ -12,6 +12,7 @@ interface dl_ctl_if;
   seq_t                 smp_target;
   logic                 eq_run;
   logic                 eq_init;
+  kick_e                eq_kick;
   err_mode_e            err_mode;
   logic                 foe_run;
   logic                 frame_run;
@@ -26,6 +27,7 @@ interface dl_ctl_if;
       output smp_target,
       output eq_run,
       output eq_init,
+      output eq_kick,
       output err_mode,
       output foe_run,
       output frame_run,
@@ -37,6 +39,7 @@ interface dl_ctl_if;
       input state,
       input eq_run,
       input eq_init,
+      input eq_kick,
       input err_mode,
       input foe_run,
       input frame_run,

@@ -291,6 +291,12 @@ package dl_pkg;
 
   localparam int NUM_ACQ = 7;
 
+  typedef enum logic [1:0] {
+    KICK_NONE = 2'd0,
+    KICK_REAL = 2'd1,
+    KICK_CPLX = 2'd2
+  } kick_e;
+
   // ---------------------------------------------------------------------------
   // Configuration fields, committed as one set
   // ---------------------------------------------------------------------------

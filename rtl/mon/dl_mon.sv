@@ -10,6 +10,7 @@ module dl_mon
     input  logic          dp_rst_n,
            dl_frm_if.dst  frm,
            dl_err_if.dst  err,
+           dl_cpr_if.dst  cpr,
            dl_stat_if.mon stat,
            dl_ctl_if.mon  ctl,
            dl_cfg_if.unit cfg_if,
@@ -321,6 +322,23 @@ module dl_mon
   end
 
   // ===========================================================================
+  // Separation test of the equalizer outputs
+  // ===========================================================================
+  logic sep_decided;
+  logic sep_mixed;
+
+  dl_mon_sep u_sep (
+      .clk    (clk),
+      .rst_n  (dp_rst_n),
+      .step   (live_step),
+      .restart(state_next != state || restart),
+      .live   (cpr.sb.live),
+      .r      (cpr.r),
+      .decided(sep_decided),
+      .mixed  (sep_mixed)
+  );
+
+  // ===========================================================================
   // Slip burst window
   // ===========================================================================
   logic [WINDOW_W-1:0] window_pos;
@@ -376,6 +394,9 @@ module dl_mon
   logic      equalize_next;
   logic      frame_next;
   err_mode_e err_mode_next;
+  logic      kick_request;
+  logic      kick_odd;
+  kick_e     kick_next;
 
   // Output release, held for DD-LMS to converge in 16QAM and 64QAM
   logic [DWELL_W-1:0] track_steps;
@@ -388,6 +409,17 @@ module dl_mon
   assign equalize_next = (state_next == ACQ_CMA) || (state_next == ACQ_RDE) || frame_next;
   assign frame_next    = (state_next == ACQ_FRAME) || (state_next == ACQ_FOE_DA) ||
       (state_next == ACQ_TRACK);
+
+  // Kicks of a stay in ACQ_CMA, real first
+  assign kick_request = sep_decided && sep_mixed && (state == ACQ_CMA) &&
+      (state_next == ACQ_CMA) && !restart;
+  assign kick_next = !kick_request ? KICK_NONE : kick_odd ? KICK_CPLX : KICK_REAL;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) kick_odd <= 1'b0;
+    else if (live_step && (state_next != state || restart)) kick_odd <= 1'b0;
+    else if (live_step && kick_request) kick_odd <= !kick_odd;
+  end
 
   // QPSK keeps CMA in every state
   always_comb begin
@@ -404,6 +436,7 @@ module dl_mon
       ctl.state     <= ACQ_AGC;
       ctl.eq_run    <= 1'b0;
       ctl.eq_init   <= 1'b0;
+      ctl.eq_kick   <= KICK_NONE;
       ctl.err_mode  <= ERR_CMA;
       ctl.foe_run   <= 1'b0;
       ctl.frame_run <= 1'b0;
@@ -412,6 +445,7 @@ module dl_mon
       ctl.state     <= state_next;
       ctl.eq_run    <= equalize_next;
       ctl.eq_init   <= (state_next == ACQ_CMA) && (state != ACQ_CMA);
+      ctl.eq_kick   <= kick_next;
       ctl.err_mode  <= err_mode_next;
       ctl.foe_run   <= frame_next;
       ctl.frame_run <= frame_next;

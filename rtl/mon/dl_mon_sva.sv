@@ -13,6 +13,7 @@ module dl_mon_sva
     input logic             qam,
     input err_mode_e        err_mode,
     input logic             eq_init,
+    input kick_e            eq_kick,
     input logic             ted_run,
     input logic             smp_pend,
     input seq_t             smp_target,
@@ -48,6 +49,27 @@ module dl_mon_sva
   a_ted_run :
   assert property (disable iff (!rst_n || !dp_rst_n)
                                     !smp_pend && !smp_change |-> ted_run == (state != ACQ_AGC));
+
+  // Kicks in ACQ_CMA, one step each, real first
+  logic real_seen;
+
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n || eq_init) real_seen <= 1'b0;
+    else if (eq_kick == KICK_REAL) real_seen <= 1'b1;
+  end
+
+  a_kick_cma :
+  assert property (disable iff (!rst_n || !dp_rst_n) eq_kick != KICK_NONE |-> state == ACQ_CMA);
+  a_kick_init :
+  assert property (disable iff (!rst_n || !dp_rst_n) eq_kick != KICK_NONE |-> !eq_init);
+  a_kick_one_step :
+  assert property (disable iff (!rst_n || !dp_rst_n)
+                                    live_step && eq_kick != KICK_NONE |=> eq_kick == KICK_NONE);
+  a_kick_real_first :
+  assert property (disable iff (!rst_n || !dp_rst_n) eq_kick == KICK_CPLX |-> real_seen);
+
+  c_kick_cplx :
+  cover property (disable iff (!rst_n || !dp_rst_n) eq_kick == KICK_CPLX);
 
   // Error mode: CMA with QPSK, DD-LMS only in tracking
   a_err_mode_qpsk :
@@ -126,6 +148,7 @@ bind dl_mon dl_mon_sva u_sva (
     .qam          (qam),
     .err_mode     (ctl.err_mode),
     .eq_init      (ctl.eq_init),
+    .eq_kick      (ctl.eq_kick),
     .ted_run      (ctl.ted_run),
     .smp_pend     (ctl.smp_pend),
     .smp_target   (ctl.smp_target),

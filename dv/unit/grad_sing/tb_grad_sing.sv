@@ -16,6 +16,8 @@ module tb_grad_sing;
   localparam int LEAD = 10;
   localparam int PERSIST = 4;
   localparam int LOAD_AHEAD = 12;
+  localparam int ACC_MAX_REF = (1 << (ACC_W - 1)) - 1;
+  localparam int ACC_MIN_REF = -(1 << (ACC_W - 1));
 
   // ===========================================================================
   // Clock, reset and links
@@ -272,6 +274,7 @@ module tb_grad_sing;
     cfg_link.target   = '0;
     ctl_link.eq_run   = 1'b0;
     ctl_link.eq_init  = 1'b0;
+    ctl_link.eq_kick  = KICK_NONE;
     ctl_link.err_mode = ERR_CMA;
     tap_link.snap_req = 1'b0;
     tap_link.load_req = 1'b0;
@@ -333,6 +336,78 @@ module tb_grad_sing;
       bank[0][0][main].im = 10'sd511;
     end
     bank[1] = bank[0];
+    return bank;
+  endfunction
+
+  // ===========================================================================
+  // Reference kick of the accumulators
+  // ===========================================================================
+  function automatic int sat_acc(input longint value);
+    if (value > longint'(ACC_MAX_REF)) return ACC_MAX_REF;
+    if (value < longint'(ACC_MIN_REF)) return ACC_MIN_REF;
+    return int'(value);
+  endfunction
+
+  function automatic acc_bank_t kicked(input acc_bank_t acc, input kick_e kind);
+    acc_bank_t result;
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          longint re;
+          longint im;
+          longint other_re;
+          longint other_im;
+          re       = longint'(acc[i][j][m].re);
+          im       = longint'(acc[i][j][m].im);
+          other_re = longint'(acc[1-i][j][m].re) >>> 2;
+          other_im = longint'(acc[1-i][j][m].im) >>> 2;
+          if (kind == KICK_CPLX) begin
+            result[i][j][m].re = ACC_W'(sat_acc(re - other_im));
+            result[i][j][m].im = ACC_W'(sat_acc(im + other_re));
+          end else if (i == 0) begin
+            result[i][j][m].re = ACC_W'(sat_acc(re - other_re));
+            result[i][j][m].im = ACC_W'(sat_acc(im - other_im));
+          end else begin
+            result[i][j][m].re = ACC_W'(sat_acc(re + other_re));
+            result[i][j][m].im = ACC_W'(sat_acc(im + other_im));
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic tap_t tap_of_acc(input tap_acc_t value);
+    tap_t tap;
+    int   re;
+    int   im;
+    re     = (int'(value.re) + 8192) >>> 14;
+    im     = (int'(value.im) + 8192) >>> 14;
+    tap.re = TAP_W'((re > 511) ? 511 : re);
+    tap.im = TAP_W'((im > 511) ? 511 : im);
+    return tap;
+  endfunction
+
+  function automatic acc_bank_t bank_acc(input taps_t bank);
+    acc_bank_t acc;
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) begin
+          acc[i][j][m].re = ACC_W'(int'(bank[i][j][m].re) * 16384);
+          acc[i][j][m].im = ACC_W'(int'(bank[i][j][m].im) * 16384);
+        end
+      end
+    end
+    return acc;
+  endfunction
+
+  function automatic taps_t bank_of(input acc_bank_t acc);
+    taps_t bank;
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) bank[i][j][m] = tap_of_acc(acc[i][j][m]);
+      end
+    end
     return bank;
   endfunction
 
@@ -424,7 +499,36 @@ module tb_grad_sing;
   endtask
 
 
-  // A rebuild that meets a tap load, eq_init or freeze is cancelled
+  // A kick of a loaded bank, with taps at both rails for the saturation
+  task automatic kick_case(input kick_e kind, input int span);
+    taps_t     bank;
+    acc_bank_t held;
+    int        load_at;
+    string     name;
+    name = $sformatf("kick %s of span %0d", kind.name(), span);
+    start(guard_cfg(MAX_TAPS, 0, 0, 0));
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int m = 0; m < MAX_TAPS; m++) bank[i][j][m] = random_tap(span);
+      end
+    end
+    bank[0][0][CENTRE] = '{re: 10'sd511, im: -10'sd512};
+    bank[1][0][CENTRE] = '{re: 10'sd511, im: -10'sd512};
+    load_at = UPD_DELAY + 8;
+    request_load(bank, load_at);
+    run_to(load_at + 2);
+    tap_link.load_req = 1'b0;
+    held = u_grad.acc;
+    ctl_link.eq_kick = kind;
+    one_step();
+    ctl_link.eq_kick = KICK_NONE;
+    check({name, ": accumulators"}, u_grad.acc == kicked(held, kind));
+    one_step();
+    check({name, ": bank"}, coef_link.taps == bank_of(kicked(held, kind)));
+    check({name, ": no event"}, events == 0);
+  endtask
+
+  // A rebuild that meets a tap load, eq_init, a kick or freeze is cancelled
   task automatic meeting_case(input int kind);
     taps_t bank;
     taps_t other;
@@ -442,8 +546,10 @@ module tb_grad_sing;
     if (kind == 0) request_load(other, rebuild_at);
     run_to(rebuild_at - 1);
     if (kind == 1) ctl_link.eq_init = 1'b1;
+    if (kind == 3) ctl_link.eq_kick = KICK_CPLX;
     one_step();
     ctl_link.eq_init = 1'b0;
+    ctl_link.eq_kick = KICK_NONE;
     case (kind)
       0: begin
         name = "meeting a tap load";
@@ -455,6 +561,10 @@ module tb_grad_sing;
               coef_link.taps[0][0][CENTRE].re == 10'sd256
               && coef_link.taps[1][1][CENTRE].re == 10'sd256 && coef_link.taps[1][0] == '0);
       end
+      3: begin
+        name = "meeting a kick";
+        check({name, ": kick wins"}, coef_link.taps == bank_of(kicked(bank_acc(bank), KICK_CPLX)));
+      end
       default: begin
         name = "meeting a freeze";
         check({name, ": taps hold"}, coef_link.taps == bank);
@@ -465,6 +575,7 @@ module tb_grad_sing;
     run_to(rebuild_at + UPD_DELAY + PERSIST + LEAD + 2);
     if (kind == 2) check({name, ": cancelled again later"}, events == 0 && issues == 2);
     else if (kind == 0) check({name, ": healthy load stays"}, events == 0);
+    else if (kind == 3) check({name, ": singular kicked bank decided again"}, issues == 2);
     else check({name, ": spike stays"}, events == 0);
   endtask
 
@@ -568,7 +679,13 @@ module tb_grad_sing;
     check("both outcomes of the threshold", lows_seen > 4 && lows_seen < 20);
 
     // Meetings
-    for (int kind = 0; kind < 3; kind++) meeting_case(kind);
+    for (int kind = 0; kind < 4; kind++) meeting_case(kind);
+
+    // Kicks of the accumulators against the formula
+    for (int k = 0; k < 4; k++) begin
+      kick_case(KICK_REAL, (k < 2) ? 200 : 511);
+      kick_case(KICK_CPLX, (k < 2) ? 200 : 511);
+    end
     landing_case(0);
     landing_case(1);
     discard_case();
