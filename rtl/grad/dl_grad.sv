@@ -251,6 +251,8 @@ module dl_grad
   acc_bank_t                               acc_update;
   acc_bank_t                               acc_shifted;
   acc_bank_t                               acc_spike;
+  acc_bank_t                               acc_kick;
+  logic                                    kick;
   acc_bank_t                               acc_load;
   acc_bank_t                               acc_mirror;
   acc_bank_t                               acc_next;
@@ -295,8 +297,11 @@ module dl_grad
       upd_seq, ydiscard_target
   );
 
+  assign kick = (ctl.eq_kick != KICK_NONE);
+
   // A rebuild gives way to every action above it and is cancelled by freeze
-  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !landing && !cfg_pipe[ACC_CFG].freeze;
+  assign rebuild = sing_due && !load_hit && !ctl.eq_init && !kick && !landing &&
+      !cfg_pipe[ACC_CFG].freeze;
 
   assign acc_taps = cfg_pipe[ACC_CFG].num_taps;
 
@@ -359,11 +364,18 @@ module dl_grad
     end
   end
 
+  dl_grad_kick u_kick (
+      .acc        (acc),
+      .complex_mix(ctl.eq_kick == KICK_CPLX),
+      .kicked     (acc_kick)
+  );
+
   // A landing drops the update of its step, which always comes from a block
   // inside the discard window of the request.
   always_comb begin
     if (load_hit) acc_next = acc_load;
     else if (ctl.eq_init) acc_next = acc_spike;
+    else if (kick) acc_next = acc_kick;
     else if (landing) acc_next = acc_shifted;
     else if (rebuild) acc_next = acc_mirror;
     else if (applied && ydiscard) acc_next = {acc[1], acc_update[0]};
@@ -375,7 +387,7 @@ module dl_grad
   logic acc_en;
   logic acc_clk;
 
-  assign acc_en = in.step && (load_hit || ctl.eq_init || landing || rebuild || applied);
+  assign acc_en = in.step && (load_hit || ctl.eq_init || kick || landing || rebuild || applied);
 
   dl_clkgate u_acc_gate (
       .clk    (clk),

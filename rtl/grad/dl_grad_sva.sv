@@ -37,6 +37,7 @@ module dl_grad_sva
     input logic sing_issue,
     input logic sing_due,
     input logic rebuild,
+    input logic kick,
     input logic sing_event,
     input logic [TAP_IDX_W-1:0] sing_ref,
     input logic [MAX_TAPS-1:0] acc_used,
@@ -160,6 +161,12 @@ module dl_grad_sva
   a_sing_event_only :
   assert property (!(step && rebuild) |=> !sing_event);
 
+  // A kick loads the accumulators and cancels a rebuild
+  a_kick_loads :
+  assert property (step && kick |-> acc_en);
+  a_kick_no_rebuild :
+  assert property (kick |-> !rebuild);
+
   // ===========================================================================
   // Pruned lanes and unused taps
   // ===========================================================================
@@ -231,6 +238,7 @@ bind dl_grad dl_grad_sva u_sva (
     .sing_issue  (sing_issue),
     .sing_due    (sing_due),
     .rebuild     (rebuild),
+    .kick        (kick),
     .sing_event  (stat.sing_event),
     .sing_ref    (sing_ref),
     .acc_used    (acc_used),
