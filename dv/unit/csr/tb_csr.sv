@@ -108,6 +108,7 @@ module tb_csr;
 
   dl_frm_if frm ();
   dl_err_if err ();
+  dl_cpr_if cpr ();
   dl_stat_if stat ();
   dl_ctl_if ctl ();
   dl_cfg_if cfg_if ();
@@ -124,6 +125,7 @@ module tb_csr;
       .dp_rst_n(dp_rst_n),
       .frm     (frm),
       .err     (err),
+      .cpr     (cpr),
       .stat    (stat),
       .ctl     (ctl),
       .cfg_if  (cfg_if),
@@ -249,6 +251,8 @@ module tb_csr;
     err.seq             = '0;
     err.valid           = 1'b0;
     err.e               = '0;
+    cpr.sb              = '0;
+    cpr.r               = '0;
     stat.frame_lock     = 1'b0;
     stat.frame_hdr_seen = 1'b0;
     stat.frame_hdr_miss = 1'b0;

@@ -380,6 +380,7 @@ module tb_eq;
     cfg_link.target    = '0;
     ctl_link.eq_run    = 1'b0;
     ctl_link.eq_init   = 1'b0;
+    ctl_link.eq_kick   = KICK_NONE;
     ctl_link.err_mode  = ERR_CMA;
     tap_link.snap_req  = 1'b0;
     tap_link.load_req  = 1'b0;

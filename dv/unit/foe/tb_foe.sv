@@ -1181,6 +1181,7 @@ module tb_foe
     ctl_if.state     = ACQ_TRACK;
     ctl_if.eq_run    = 1'b0;
     ctl_if.eq_init   = 1'b0;
+    ctl_if.eq_kick   = KICK_NONE;
     ctl_if.err_mode  = ERR_CMA;
     ctl_if.foe_run   = 1'b1;
     ctl_if.frame_run = 1'b0;

@@ -21,6 +21,7 @@ module tb_mon;
 
   dl_frm_if frm_if ();
   dl_err_if err_if ();
+  dl_cpr_if cpr_if ();
   dl_stat_if stat_if ();
   dl_ctl_if ctl_if ();
   dl_cfg_if cfg_if ();
@@ -32,6 +33,7 @@ module tb_mon;
       .dp_rst_n(dp_rst_n),
       .frm     (frm_if),
       .err     (err_if),
+      .cpr     (cpr_if),
       .stat    (stat_if),
       .ctl     (ctl_if),
       .cfg_if  (cfg_if),
@@ -94,6 +96,8 @@ module tb_mon;
     frm_if.ksb                 = '0;
     err_if.valid               = 1'b0;
     err_if.e                   = '0;
+    cpr_if.sb                  = '0;
+    cpr_if.r                   = '0;
     stat_if.agc_settled        = 1'b1;
     stat_if.frame_lock         = 1'b0;
     stat_if.foe_loaded         = 1'b1;
@@ -521,6 +525,172 @@ module tb_mon;
   endtask
 
   // ===========================================================================
+  // Separation test and kicks in ACQ_CMA
+  // ===========================================================================
+  // QPSK on the reference ring, separated (mix 0) or mixed by a real rotation
+  // by pi/4 (mix 1), with a little noise. The reference sums every step as the
+  // windows of the test do and expects the kicks of the decisions in ACQ_CMA.
+  localparam int SEP_STEPS = 1100;
+  localparam int SEP_LAST = 255;
+
+  function automatic int power_of(int re, int im);
+    return (re * re + im * im) >> 7;
+  endfunction
+
+  task automatic run_sep(int mix, int cma_dwell, int expected_kicks, string name);
+    acq_e    state;
+    acq_e    state_next;
+    int      in_state;
+    int      run_failed;
+    int      kicks;
+    int      count;
+    int      odd;
+    int      pending;
+    longint  sum_p;
+    longint  sum_q;
+    longint  sum_r;
+    longint  mean_p;
+    longint  mean_q;
+    longint  mean_r;
+    longint  step_p       [SEP_STEPS];
+    longint  step_q       [SEP_STEPS];
+    longint  step_r       [SEP_STEPS];
+    kick_e   expected;
+    run_failed = 0;
+    kicks      = 0;
+    count      = 0;
+    odd        = 0;
+    pending    = -1;
+    sum_p      = 0;
+    sum_q      = 0;
+    sum_r      = 0;
+    expected   = KICK_NONE;
+
+    idle_inputs(FMT_QPSK);
+    for (int s = 0; s < NUM_ACQ; s++) cfg_if.cfg.dwell[s] = 16'd2;
+    cfg_if.cfg.dwell[ACQ_CMA] = 16'(cma_dwell);
+    stat_if.frame_lock = 1'b1;
+    release_resets();
+
+    state    = ACQ_AGC;
+    in_state = 0;
+    for (int k = 0; k < SEP_STEPS; k++) begin
+      @(posedge clk);
+      #0.5;
+      frm_if.step       = 1'b1;
+      frm_if.sb.live    = 1'b1;
+      frm_if.sb.seq     = seq_t'(k);
+      cpr_if.sb.live    = 1'b1;
+      step_p[k]         = 0;
+      step_q[k]         = 0;
+      step_r[k]         = 0;
+      for (int n = 0; n < SYMBOLS; n++) begin
+        int s1_re;
+        int s1_im;
+        int s2_re;
+        int s2_im;
+        int x_re;
+        int x_im;
+        int y_re;
+        int y_im;
+        s1_re = $urandom_range(1) ? 128 : -128;
+        s1_im = $urandom_range(1) ? 128 : -128;
+        s2_re = $urandom_range(1) ? 128 : -128;
+        s2_im = $urandom_range(1) ? 128 : -128;
+        if (mix == 0) begin
+          x_re = s1_re;
+          x_im = s1_im;
+          y_re = s2_re;
+          y_im = s2_im;
+        end else begin
+          x_re = (s1_re + s2_re) * 181 / 256;
+          x_im = (s1_im + s2_im) * 181 / 256;
+          y_re = (s1_re - s2_re) * 181 / 256;
+          y_im = (s1_im - s2_im) * 181 / 256;
+        end
+        x_re += $urandom_range(16) - 8;
+        x_im += $urandom_range(16) - 8;
+        y_re += $urandom_range(16) - 8;
+        y_im += $urandom_range(16) - 8;
+        cpr_if.r[0][n].re = SYM_W'(x_re);
+        cpr_if.r[0][n].im = SYM_W'(x_im);
+        cpr_if.r[1][n].re = SYM_W'(y_re);
+        cpr_if.r[1][n].im = SYM_W'(y_im);
+        step_p[k] += power_of(x_re, x_im);
+        step_q[k] += power_of(y_re, y_im);
+        step_r[k] += longint'(power_of(x_re, x_im)) * longint'(power_of(y_re, y_im));
+      end
+
+      if (ctl_if.state != state || ctl_if.eq_kick != expected) begin
+        run_failed++;
+        if (shown < 8) begin
+          $display("%s step %0d: state %s kick %s, expected %s %s", name, k, ctl_if.state.name(),
+                   ctl_if.eq_kick.name(), state.name(), expected.name());
+          shown++;
+        end
+      end
+      if (ctl_if.eq_kick != KICK_NONE) kicks++;
+      @(negedge clk);
+
+      // Reference transition, window and decision at the end of the step
+      in_state++;
+      state_next = state;
+      if (state != ACQ_TRACK && in_state >= cfg_if.cfg.dwell[state]) begin
+        state_next = next_state(state, FMT_QPSK);
+      end
+      expected = KICK_NONE;
+      if (state_next != state) begin
+        count   = 0;
+        sum_p   = 0;
+        sum_q   = 0;
+        sum_r   = 0;
+        pending = -1;
+        odd     = 0;
+      end else begin
+        if (pending >= 0 && k == pending + 3) begin
+          longint product;
+          longint spread;
+          product = mean_p * mean_q;
+          spread  = (mean_r > product) ? mean_r - product : product - mean_r;
+          if (state == ACQ_CMA && 4 * spread > product) begin
+            expected = (odd != 0) ? KICK_CPLX : KICK_REAL;
+            odd      = 1 - odd;
+          end
+          pending = -1;
+        end
+        sum_p += (k >= 4) ? step_p[k-4] : 0;
+        sum_q += (k >= 4) ? step_q[k-4] : 0;
+        sum_r += (k >= 4) ? step_r[k-4] : 0;
+        if (count == SEP_LAST) begin
+          mean_p  = sum_p >> (8 + $clog2(SYMBOLS));
+          mean_q  = sum_q >> (8 + $clog2(SYMBOLS));
+          mean_r  = sum_r >> (8 + $clog2(SYMBOLS));
+          pending = k;
+          count   = 0;
+          sum_p   = 0;
+          sum_q   = 0;
+          sum_r   = 0;
+        end else begin
+          count++;
+        end
+      end
+      if (state_next != state) in_state = 0;
+      state = state_next;
+    end
+    @(posedge clk);
+    #0.5;
+    frm_if.step    = 1'b0;
+    cpr_if.sb.live = 1'b0;
+    stat_if.frame_lock = 1'b0;
+
+    if (kicks != expected_kicks) run_failed++;
+    if (run_failed == 0) passed++;
+    else failed++;
+    $display("%s: %0d kicks, expected %0d, %0d step errors", name, kicks, expected_kicks,
+             run_failed);
+  endtask
+
+  // ===========================================================================
   // Test list
   // ===========================================================================
   initial begin
@@ -569,6 +739,13 @@ module tb_mon;
     run_lock(2, 4, 30, 500, 120, 80, 0, "lock_64qam");
     run_lock(1, 3, 0, 1000, 1000, 40, 50, "rde_timeout");
     run_lock(2, 1, 200, 50, 10, 1000, 60, "foe_da_timeout");
+
+    // Kicks at steps 260, 516 and 772 of a mixed stay, none when separated or
+    // when the stay ends before the first decision
+    run_sep(1, 1000, 3, "sep_mixed");
+    run_sep(0, 1000, 0, "sep_separated");
+    run_sep(1, 259, 0, "sep_mixed_short_dwell");
+    run_sep(1, 520, 2, "sep_mixed_two_decisions");
 
     // A floor committed after an estimate closed waits for the next estimate
     for (int offset = 0; offset < SNR_LAT; offset++) begin

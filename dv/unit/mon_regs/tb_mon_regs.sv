@@ -131,6 +131,7 @@ module tb_mon_regs;
 
   dl_frm_if frm_if ();
   dl_err_if err_if ();
+  dl_cpr_if cpr_if ();
   dl_stat_if stat_if ();
   dl_ctl_if ctl_if ();
   dl_cfg_if cfg_if ();
@@ -142,6 +143,7 @@ module tb_mon_regs;
       .dp_rst_n(dp_rst_n),
       .frm     (frm_if),
       .err     (err_if),
+      .cpr     (cpr_if),
       .stat    (stat_if),
       .ctl     (ctl_if),
       .cfg_if  (cfg_if),
@@ -283,6 +285,8 @@ module tb_mon_regs;
     err_if.seq           = '0;
     err_if.valid         = 1'b0;
     err_if.e             = '0;
+    cpr_if.sb            = '0;
+    cpr_if.r             = '0;
   endtask
 
   // Every state passes in one step, no timeout, no floor
