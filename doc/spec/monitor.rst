@@ -302,10 +302,13 @@ means
 
 and the outputs are found mixed when
 
-``4 * |c - a*b| > a*b``.
+``32 * (a*b - c) > 7 * a*b``,
 
-The test of a window that closes in step ``m`` decides in step ``m + 3``,
-after the product ``a*b`` and the magnitude of the difference. A step in
+that is, when the covariance is negative and larger than 7/32 of ``a*b`` in
+magnitude. A change of the output power common to both outputs, as while the
+equalizer builds up after ``ctl.eq_init``, gives a positive covariance and is
+not taken for a mix. The test of a window that closes in step ``m`` decides
+in step ``m + 3``, after the product ``a*b`` and the difference. A step in
 ``m + 1`` to ``m + 3`` that enters a state or restarts discards it. The
 constants of the test are given in the following table.
 
@@ -323,11 +326,11 @@ constants of the test are given in the following table.
      - 256 steps
      - Sums per decision
    * - Threshold
-     - 1/4
-     - Largest covariance magnitude, relative to ``a*b``, that passes
+     - -7/32
+     - Covariance relative to ``a*b`` below which the outputs are mixed
 
 Without noise and before the equalizer has moved, the test passes at every
-state within pi/8 (QPSK), 0.51 rad (16QAM) or 0.56 rad (64QAM) of
+state within 0.36 rad (QPSK), 0.46 rad (16QAM) or 0.50 rad (64QAM) of
 separation, so a link that converges normally is not found mixed. The test runs in every state,
 and only its decisions in ACQ_CMA are used. Windows close in steps 256, 512
 and 768 of ACQ_CMA, so the start-up dwell of 1,024 steps holds three
