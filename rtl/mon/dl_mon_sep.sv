@@ -26,7 +26,8 @@ module dl_mon_sep
   localparam int LANE_SHIFT = $clog2(SYMBOLS);
   localparam int WINDOW_SHIFT = 8;
   localparam int MEAN_SHIFT = WINDOW_SHIFT + LANE_SHIFT;
-  localparam int THRESH_SHIFT = 2;
+  localparam int DEFICIT_SHIFT = 5;
+  localparam int BOUND_FACTOR = 7;
   localparam int GROUP_POWER_W = POWER_W + $clog2(GROUP);
   localparam int GROUP_PRODUCT_W = PRODUCT_W + $clog2(GROUP);
   localparam int STEP_POWER_W = POWER_W + LANE_SHIFT;
@@ -35,6 +36,8 @@ module dl_mon_sep
   localparam int SUM_PRODUCT_W = STEP_PRODUCT_W + WINDOW_SHIFT;
   localparam int COUNT_W = WINDOW_SHIFT;
   localparam int DIFF_W = PRODUCT_W + 1;
+  localparam int BOUND_W = PRODUCT_W + 3;
+  localparam int COMPARE_W = DIFF_W + DEFICIT_SHIFT;
 
   typedef logic [POWER_W-1:0] power_t;
 
@@ -159,14 +162,14 @@ module dl_mon_sep
   // ===========================================================================
   // Decision
   // ===========================================================================
-  logic [  POWER_W-1:0] mean_x;
-  logic [  POWER_W-1:0] mean_y;
-  logic [PRODUCT_W-1:0] mean_product;
-  logic [PRODUCT_W-1:0] power_product;
-  logic [PRODUCT_W-1:0] held_product;
-  logic [PRODUCT_W-1:0] spread;
-  logic [PRODUCT_W-1:0] reference;
-  logic [          2:0] stage_valid;
+  logic        [  POWER_W-1:0] mean_x;
+  logic        [  POWER_W-1:0] mean_y;
+  logic        [PRODUCT_W-1:0] mean_product;
+  logic        [PRODUCT_W-1:0] power_product;
+  logic        [PRODUCT_W-1:0] held_product;
+  logic signed [   DIFF_W-1:0] deficit;
+  logic        [  BOUND_W-1:0] bound;
+  logic        [          2:0] stage_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,8 +178,8 @@ module dl_mon_sep
       mean_product  <= '0;
       power_product <= '0;
       held_product  <= '0;
-      spread        <= '0;
-      reference     <= '0;
+      deficit       <= '0;
+      bound         <= '0;
       stage_valid   <= '0;
     end else if (step) begin
       mean_x        <= POWER_W'(next_x >> MEAN_SHIFT);
@@ -184,17 +187,15 @@ module dl_mon_sep
       mean_product  <= PRODUCT_W'(next_product >> MEAN_SHIFT);
       power_product <= PRODUCT_W'(mean_x) * PRODUCT_W'(mean_y);
       held_product  <= mean_product;
-      begin
-        logic signed [DIFF_W-1:0] diff;
-        diff = signed'(DIFF_W'(held_product)) - signed'(DIFF_W'(power_product));
-        spread <= diff[DIFF_W-1] ? PRODUCT_W'(-diff) : PRODUCT_W'(diff);
-      end
-      reference   <= power_product;
-      stage_valid <= restart ? '0 : {stage_valid[1:0], close};
+      deficit       <= signed'(DIFF_W'(power_product)) - signed'(DIFF_W'(held_product));
+      bound         <= BOUND_W'(power_product) * BOUND_W'(BOUND_FACTOR);
+      stage_valid   <= restart ? '0 : {stage_valid[1:0], close};
     end
   end
 
+  // Only a negative covariance counts, because a power ramp common to both
+  // outputs after eq_init gives a positive one.
   assign decided = stage_valid[2] && !restart;
-  assign mixed   = {spread, THRESH_SHIFT'(0)} > (PRODUCT_W + THRESH_SHIFT)'(reference);
+  assign mixed   = (COMPARE_W'(deficit) <<< DEFICIT_SHIFT) > signed'(COMPARE_W'(bound));
 
 endmodule

@@ -527,8 +527,8 @@ module tb_mon;
   // ===========================================================================
   // Separation test and kicks in ACQ_CMA
   // ===========================================================================
-  // QPSK on the reference ring, separated (mix 0) or mixed by a real rotation
-  // by pi/4 (mix 1), with a little noise. The reference sums every step as the
+  // QPSK on the reference ring, separated (mix 0), mixed by a real rotation
+  // by pi/4 (mix 1) or with a common power ramp (mix 2), with a little noise. The reference sums every step as the
   // windows of the test do and expects the kicks of the decisions in ACQ_CMA.
   localparam int SEP_STEPS = 1100;
   localparam int SEP_LAST = 255;
@@ -597,7 +597,12 @@ module tb_mon;
         s1_im = $urandom_range(1) ? 128 : -128;
         s2_re = $urandom_range(1) ? 128 : -128;
         s2_im = $urandom_range(1) ? 128 : -128;
-        if (mix == 0) begin
+        if (mix == 2) begin
+          x_re = s1_re * (k % 256 + 64) / 320;
+          x_im = s1_im * (k % 256 + 64) / 320;
+          y_re = s2_re * (k % 256 + 64) / 320;
+          y_im = s2_im * (k % 256 + 64) / 320;
+        end else if (mix == 0) begin
           x_re = s1_re;
           x_im = s1_im;
           y_re = s2_re;
@@ -649,10 +654,8 @@ module tb_mon;
       end else begin
         if (pending >= 0 && k == pending + 3) begin
           longint product;
-          longint spread;
           product = mean_p * mean_q;
-          spread  = (mean_r > product) ? mean_r - product : product - mean_r;
-          if (state == ACQ_CMA && 4 * spread > product) begin
+          if (state == ACQ_CMA && 32 * (product - mean_r) > 7 * product) begin
             expected = (odd != 0) ? KICK_CPLX : KICK_REAL;
             odd      = 1 - odd;
           end
@@ -744,6 +747,7 @@ module tb_mon;
     // when the stay ends before the first decision
     run_sep(1, 1000, 3, "sep_mixed");
     run_sep(0, 1000, 0, "sep_separated");
+    run_sep(2, 1000, 0, "sep_power_ramp");
     run_sep(1, 259, 0, "sep_mixed_short_dwell");
     run_sep(1, 520, 2, "sep_mixed_two_decisions");
 
