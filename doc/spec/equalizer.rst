@@ -586,23 +586,24 @@ whatever the phase of the mix, and only noise then moves the taps. dl_mon
 detects such a stay from the output powers and then requests a kick on
 ``ctl.eq_kick`` (Monitor, Separation Test of ACQ_CMA). A kick mixes the two
 output rows of the accumulators. With a_0 and a_1 the accumulators of
-outputs X and Y (both inputs, every tap) and t(v) = v >>> 2 per rail, the
-kicks are::
+outputs X and Y (both inputs, every tap) and t(v) = v - (v >>> 2) per rail,
+on the exact sum, the kicks are::
 
-   KICK_REAL   re(a'_0) = sat24(re(a_0) - t(re(a_1)))
-               im(a'_0) = sat24(im(a_0) - t(im(a_1)))
-               re(a'_1) = sat24(re(a_1) + t(re(a_0)))
-               im(a'_1) = sat24(im(a_1) + t(im(a_0)))
-   KICK_CPLX   re(a'_0) = sat24(re(a_0) - t(im(a_1)))
-               im(a'_0) = sat24(im(a_0) + t(re(a_1)))
-               re(a'_1) = sat24(re(a_1) - t(im(a_0)))
-               im(a'_1) = sat24(im(a_1) + t(re(a_0)))
+   KICK_REAL   re(a'_0) = sat24(t(re(a_0) - re(a_1)))
+               im(a'_0) = sat24(t(im(a_0) - im(a_1)))
+               re(a'_1) = sat24(t(re(a_1) + re(a_0)))
+               im(a'_1) = sat24(t(im(a_1) + im(a_0)))
+   KICK_CPLX   re(a'_0) = sat24(t(re(a_0) - im(a_1)))
+               im(a'_0) = sat24(t(im(a_0) + re(a_1)))
+               re(a'_1) = sat24(t(re(a_1) - im(a_0)))
+               im(a'_1) = sat24(t(im(a_1) + re(a_0)))
 
-that is, the bank is multiplied from the left by [1, -1/4; 1/4, 1] or by
-[1, j/4; j/4, 1]. Each kick moves the polarization that a row selects by
-about 0.24 rad. The real kick leaves a mix of circular states in place and
-the complex kick a mix of linear states at pi/4, and no even mix is left
-stationary by both.
+that is, the bank is multiplied from the left by 3/4 · [1, -1; 1, 1] or by
+3/4 · [1, j; j, 1], a rotation by pi/4 with a gain of 1.06. A real kick
+separates the outputs of a real rotation by pi/4 at once, and a complex kick
+those of the mix [1, j; j, 1]/sqrt2, which the real kick leaves in place.
+Every even mix is at least half separated (a residual rotation of at most
+pi/8) after one of the two kicks, and the CMA converges from there.
 
 6.4 Schedule and update delay
 -----------------------------
