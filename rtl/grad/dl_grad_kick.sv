@@ -10,23 +10,25 @@ module dl_grad_kick
     output acc_bank_t kicked
 );
 
-  localparam int MIX_SHIFT = 2;
+  localparam int GAIN_SHIFT = 2;
   localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
   localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
 
+  // Three quarters of the exact sum or difference, saturated
   function automatic logic signed [ACC_W-1:0] mix(input logic signed [ACC_W-1:0] value,
                                                   input logic signed [ACC_W-1:0] other,
                                                   input logic subtract);
-    logic signed [ACC_W:0] part;
     logic signed [ACC_W:0] total;
-    part  = (ACC_W + 1)'(other >>> MIX_SHIFT);
-    total = subtract ? (ACC_W + 1)'(value) - part : (ACC_W + 1)'(value) + part;
-    if (total > (ACC_W + 1)'(ACC_MAX)) return ACC_MAX;
-    if (total < (ACC_W + 1)'(ACC_MIN)) return ACC_MIN;
-    return total[ACC_W-1:0];
+    logic signed [ACC_W:0] scaled;
+    total  = subtract ? (ACC_W + 1)'(value) - (ACC_W + 1)'(other) :
+        (ACC_W + 1)'(value) + (ACC_W + 1)'(other);
+    scaled = total - (total >>> GAIN_SHIFT);
+    if (scaled > (ACC_W + 1)'(ACC_MAX)) return ACC_MAX;
+    if (scaled < (ACC_W + 1)'(ACC_MIN)) return ACC_MIN;
+    return scaled[ACC_W-1:0];
   endfunction
 
-  // Rows times [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1]
+  // Rows times 3/4 [1, -1; 1, 1] or 3/4 [1, j; j, 1]
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin

@@ -348,6 +348,10 @@ module tb_grad_sing;
     return int'(value);
   endfunction
 
+  function automatic int three_quarters(input longint value);
+    return sat_acc(value - (value >>> 2));
+  endfunction
+
   function automatic acc_bank_t kicked(input acc_bank_t acc, input kick_e kind);
     acc_bank_t result;
     for (int i = 0; i < 2; i++) begin
@@ -359,17 +363,17 @@ module tb_grad_sing;
           longint other_im;
           re       = longint'(acc[i][j][m].re);
           im       = longint'(acc[i][j][m].im);
-          other_re = longint'(acc[1-i][j][m].re) >>> 2;
-          other_im = longint'(acc[1-i][j][m].im) >>> 2;
+          other_re = longint'(acc[1-i][j][m].re);
+          other_im = longint'(acc[1-i][j][m].im);
           if (kind == KICK_CPLX) begin
-            result[i][j][m].re = ACC_W'(sat_acc(re - other_im));
-            result[i][j][m].im = ACC_W'(sat_acc(im + other_re));
+            result[i][j][m].re = ACC_W'(three_quarters(re - other_im));
+            result[i][j][m].im = ACC_W'(three_quarters(im + other_re));
           end else if (i == 0) begin
-            result[i][j][m].re = ACC_W'(sat_acc(re - other_re));
-            result[i][j][m].im = ACC_W'(sat_acc(im - other_im));
+            result[i][j][m].re = ACC_W'(three_quarters(re - other_re));
+            result[i][j][m].im = ACC_W'(three_quarters(im - other_im));
           end else begin
-            result[i][j][m].re = ACC_W'(sat_acc(re + other_re));
-            result[i][j][m].im = ACC_W'(sat_acc(im + other_im));
+            result[i][j][m].re = ACC_W'(three_quarters(re + other_re));
+            result[i][j][m].im = ACC_W'(three_quarters(im + other_im));
           end
         end
       end
