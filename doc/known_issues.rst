@@ -642,7 +642,8 @@ this release that are not yet built.
      - Acquisition with the polarization at an even mix
        (``top_acq_pol45_16qam``, ``top_acq_pol45_64qam``,
        ``top_acq_polj_16qam``, ``top_acq_polj_64qam``, and the full-build
-       rows ``top_acq_pol45_full_*`` of ``make targets``)
+       rows ``top_acq_pol45_full_*`` and ``top_acq_pol45_esn0_full_*`` of
+       ``make targets``)
      - Every attempt starts the equalizer from the centre spike, which is a
        stationary point of the CMA cost when the Jones matrix splits each
        input evenly between the transmitted polarizations, and ACQ_CMA ends

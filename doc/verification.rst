@@ -2106,9 +2106,17 @@ give the bit-true model nothing to compare, and the beats of
      - 6
      - Failed, target and BER 4.06e-2 (KI-330)
 
+``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543 with a real
+rotation 0.05 rad short of π/4, a state that the CMA leaves without help.
+Run alone on the reduced build, its first beat arrives at 13,606 symbols
+with no restart, the BER is 2.86e-3 (bound 4.39e-3), and every beat equals
+the bit-true model.
+
 The full-build rows at a rotation by π/4 (``top_acq_pol45_full_*``) run the
 acq test at the mission corner, with the sample clock 100 ppm off and random
-front-end gaps. They have not been run on this RTL.
+front-end gaps. The rows ``top_acq_pol45_esn0_full_*`` repeat them at Es/N0
+14 dB (QPSK), 20 dB (16QAM) and 26 dB (64QAM). None of them has been run on
+this RTL.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
