@@ -14,6 +14,7 @@ from .fixed import sat, seq_ge
 from .interp import SHIFT_DROP, SHIFT_NONE, SHIFT_REPEAT
 from .mimo import WindowBuilder, clamp_taps, shift_bank, tap_window
 from .err import Err
+from .mon import KICK_CPLX, KICK_NONE, KICK_REAL
 from .params import LAT_FOE, SEQ_MOD
 
 DL_DEPTH = 64
@@ -69,6 +70,24 @@ def sing_reference(bank, num_taps, max_taps):
     return best_m
 
 
+def kick_rows(acc, kick):
+    """Mix the X and Y accumulator rows by [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1]."""
+    x, y = acc[0], acc[1]
+    tx, ty = x >> 2, y >> 2
+    out = np.empty_like(acc)
+    if kick == KICK_REAL:
+        out[0] = x - ty
+        out[1] = y + tx
+    elif kick == KICK_CPLX:
+        out[0, ..., 0] = x[..., 0] - ty[..., 1]
+        out[0, ..., 1] = x[..., 1] + ty[..., 0]
+        out[1, ..., 0] = y[..., 0] - tx[..., 1]
+        out[1, ..., 1] = y[..., 1] + tx[..., 0]
+    else:
+        return acc
+    return sat(out, 24)
+
+
 def sing_mirror(bank, reference, num_taps, max_taps):
     """Y rows rebuilt from the X row: h_yy[m] = h_xx*[k], h_yx[m] = -h_xy*[k]."""
     low, high = tap_window(clamp_taps(num_taps, max_taps), max_taps)
@@ -118,6 +137,7 @@ class Grad:
         self.sing_reference = None
         self.sing_event = False
         self.sing_events = 0
+        self.kicks = []
 
     # -------------------------------------------------------------------------
     # Gradient of one error block
@@ -166,7 +186,7 @@ class Grad:
     # -------------------------------------------------------------------------
     # One symbol step q
     # -------------------------------------------------------------------------
-    def step(self, seq, data, sb, err_in, eq_init, tap, cfg_of_seq):
+    def step(self, seq, data, sb, err_in, eq_init, tap, cfg_of_seq, eq_kick=KICK_NONE):
         """err_in: (n, valid, e) on err in this step, or None.
 
         cfg_of_seq maps a block number to the dl_grad settings of the
@@ -209,6 +229,9 @@ class Grad:
             centre = self.build.max_taps // 2
             self.acc[0, 0, centre, 0] = 1 << 22
             self.acc[1, 1, centre, 0] = 1 << 22
+        elif eq_kick != KICK_NONE:
+            self.acc = kick_rows(self.acc, eq_kick)
+            self.kicks.append((q, eq_kick))
         elif landing:
             self.acc = shift_bank(self.acc, sb.shift)
         elif rebuild and not self._cfg_of_block((q + 1 - self.delay) % SEQ_MOD).eq_freeze:
@@ -363,7 +386,8 @@ class _NoTap:
 def run_eq_loop(steps, build, cfg, carrier_delay=None):
     """dl_mimo, dl_err and dl_grad closed with an ideal carrier path.
 
-    steps: list of dicts with "block" (interp.Block), "eq_run", "eq_init".
+    steps: list of dicts with "block" (interp.Block), "eq_run", "eq_init" and
+    optionally "eq_kick".
     The dl_mimo output reaches dl_err as r unchanged with theta = 0 after
     carrier_delay steps (LAT_FOE + LAT_CPR by default), so updates land
     exactly UPD_DELAY blocks later. Returns per step a dict with "y" (None
@@ -391,7 +415,8 @@ def run_eq_loop(steps, build, cfg, carrier_delay=None):
         if delayed is not None:
             cpr_like = _CprLike(delayed[1], delayed[0], np.zeros(delayed[0].shape[:2], dtype=np.int64))
         e = err.step(cpr_like, step.get("eq_run", 1), cfg)
-        coef = grad.step(block.seq, data, block, e, step.get("eq_init", 0), _NoTap(), stage.at)
+        coef = grad.step(block.seq, data, block, e, step.get("eq_init", 0), _NoTap(), stage.at,
+                         step.get("eq_kick", KICK_NONE))
         out.append({"y": None if y is None else (y[1].seq, y[0]), "err": e, "coef": coef,
                     "request": grad.new_request})
     return out
@@ -431,7 +456,8 @@ def main(argv=None):
             block.symbols = []
             for j in range(sizes.symbols):
                 block.symbols.append(Symbol(samples[:, 2 * j:2 * j + 2], 0))
-            steps.append({"block": block, "eq_run": int(tokens[3]), "eq_init": int(tokens[4])})
+            kick = int(tokens[5]) if len(tokens) > 5 else KICK_NONE
+            steps.append({"block": block, "eq_run": int(tokens[3]), "eq_init": int(tokens[4]), "eq_kick": kick})
 
     with open(args.vectors_out, "w") as handle:
         for index, result in enumerate(run_eq_loop(steps, sizes, cfg)):

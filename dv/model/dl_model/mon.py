@@ -44,12 +44,30 @@ CONTROLS = {
 SLIP_WINDOW = 1024
 LEVEL_DELAY = 2
 
+# Separation test of ACQ_CMA
+KICK_NONE    = 0
+KICK_REAL    = 1
+KICK_CPLX    = 2
+POWER_SHIFT  = 7
+POWER_DELAY  = 4
+SEP_WINDOW   = 256
+SEP_DECISION = 3
+
 
 def error_mode(state, fmt):
     """QPSK keeps CMA in every state."""
     if not is_qam(fmt) or state in (ACQ_AGC, ACQ_TIMING, ACQ_CMA):
         return ERR_CMA
     return ERR_DD if state == ACQ_TRACK else ERR_RDE
+
+
+def output_powers(cpr):
+    """P, Q and R of one block on cpr, zero for a void block."""
+    if cpr is None or not cpr.live or cpr.sb is None or not cpr.sb.live:
+        return 0, 0, 0
+    r = np.asarray(cpr.r, dtype=np.int64)
+    power = (r[..., 0] * r[..., 0] + r[..., 1] * r[..., 1]) >> POWER_SHIFT
+    return int(power[0].sum()), int(power[1].sum()), int((power[0] * power[1]).sum())
 
 
 @dataclass
@@ -59,6 +77,7 @@ class Controls:
     ted_run: int = 0
     eq_run: int = 0
     eq_init: int = 0
+    eq_kick: int = KICK_NONE
     foe_run: int = 0
     frame_run: int = 0
     track: int = 0
@@ -94,6 +113,13 @@ class Mon:
         self.window_count = 0
         self.window_closed = False
         self.window_mean = 0
+        self.sep_shift = 8 + build.symbols.bit_length() - 1
+        self.powers = deque([(0, 0, 0)] * POWER_DELAY)
+        self.sep_sums = [0, 0, 0]
+        self.sep_count = 0
+        self.sep_decisions = deque()
+        self.kicks = 0
+        self.sep_windows = []
 
     def note_loss(self):
         self.loss_seen = True
@@ -101,16 +127,18 @@ class Mon:
     def note_cslip(self):
         self.cslip_seen = True
 
-    def step(self, frm, agc_settled, frame_lock, cfg, err=None, foe_loaded=1, foe_perr=0, foe_final=1):
+    def step(self, frm, agc_settled, frame_lock, cfg, err=None, foe_loaded=1, foe_perr=0, foe_final=1, cpr=None):
         """One frm.step. Returns the controls for the next step.
 
         err is the dl_err output (seq, valid, e) of the step, foe_loaded,
-        foe_perr and foe_final the dl_foe status.
+        foe_perr and foe_final the dl_foe status, cpr the block on the cpr
+        port in the step.
         """
         self.steps += 1
         self.count = min(self.count + 1, 65535)
         ctl = self.ctl
         ctl.eq_init = 0
+        ctl.eq_kick = KICK_NONE
         seq = frm.sb.seq if frm is not None and frm.sb is not None else 0
         ted_lock = frm.sb.ted_lock if frm is not None and frm.sb is not None else 0
         qam = is_qam(cfg.fmt)
@@ -160,6 +188,11 @@ class Mon:
         level = 0 if err is None or not err[1] else int(np.abs(err[2]).sum())
         self.levels.append(level)
         entering = self.levels.popleft()
+        self.powers.append(output_powers(cpr))
+        powers = self.powers.popleft()
+        decision = None
+        if self.sep_decisions and self.sep_decisions[0][0] == self.steps:
+            decision = self.sep_decisions.popleft()[1]
 
         # Output release, delayed by the ACQ_TRACK dwell for 16QAM and 64QAM
         dwelt = self.count if state == ACQ_TRACK else 0
@@ -178,6 +211,10 @@ class Mon:
                 self.window_mean = self.window_sum >> (cfg.rde_window + self.lane_bits)
                 self.window_closed = True
                 self.window_sum = self.window_count = 0
+            self._separation(powers)
+            if decision and state == ACQ_CMA:
+                ctl.eq_kick = KICK_REAL if self.kicks % 2 == 0 else KICK_CPLX
+                self.kicks += 1
         ctl.track = int(track)
         ctl.err_mode = error_mode(self.state, cfg.fmt)
         if not self.nv_valid:
@@ -195,6 +232,10 @@ class Mon:
         self.window_left = 0
         self.window_sum = self.window_count = 0
         self.window_closed = False
+        self.sep_sums = [0, 0, 0]
+        self.sep_count = 0
+        self.sep_decisions.clear()
+        self.kicks = 0
         ctl = self.ctl
         ctl.state = state
         ctl.agc_run, _, ctl.eq_run, ctl.foe_run, ctl.frame_run, ctl.track = new
@@ -203,6 +244,22 @@ class Mon:
             ctl.smp_pend = 1
             ctl.smp_target = seq_add(seq, self.build.lead_k)
             ctl.agc_run, ctl.ted_run = new[0], new[1]
+
+    # -------------------------------------------------------------------------
+    # Separation test
+    # -------------------------------------------------------------------------
+    def _separation(self, powers):
+        for k in range(3):
+            self.sep_sums[k] += powers[k]
+        self.sep_count += 1
+        if self.sep_count < SEP_WINDOW:
+            return
+        a, b, c = (total >> self.sep_shift for total in self.sep_sums)
+        mixed = 4 * abs(c - a * b) > a * b
+        self.sep_windows.append((self.steps, self.state, a, b, c, mixed))
+        self.sep_decisions.append((self.steps + SEP_DECISION, mixed))
+        self.sep_sums = [0, 0, 0]
+        self.sep_count = 0
 
     # -------------------------------------------------------------------------
     # Header power estimates and noise variance

@@ -307,7 +307,7 @@ class Top:
         err_out = dp.err.step(cpr_out if cpr_out is not None and cpr_out.live else None,
                               ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode, lanes)
         tap = TapView(csr)
-        dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at)
+        dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at, ctl.eq_kick)
         if dp.grad.load_done:
             csr.load.pending = False
         if dp.grad.new_request is not None:
@@ -331,7 +331,7 @@ class Top:
         dp.demap_seq = seq_d
         if live_d:
             dp.mon.step(frm, self.agc_settled, frame_lock, dp.stages["mon"].before(seq_d), err_out,
-                        *foe_status)
+                        *foe_status, cpr=cpr_out)
 
         # The loss and slip pulses of dl_frame follow the step that found
         # them, so dl_mon sees them from its next step on

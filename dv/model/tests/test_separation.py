@@ -1,0 +1,243 @@
+# =============================================================================
+# test_separation.py : separation test of ACQ_CMA and the equalizer kicks
+# =============================================================================
+
+from dataclasses import replace
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+from dl_model.config import Config
+from dl_model.grad import Grad, kick_rows
+from dl_model.interp import SHIFT_DROP
+from dl_model.mon import (ACQ_CMA, ACQ_FRAME, KICK_CPLX, KICK_NONE, KICK_REAL, SEP_WINDOW, Mon,
+                          output_powers)
+from dl_model.params import build
+from dl_model.qam import FMT_QPSK
+
+from test_sing import CENTRE, LOAD, REBUILD, SIZES, Tap, block, singular_taps
+
+S = SIZES.symbols
+REFERENCE = 32768
+KURTOSIS_LEVELS = {"qpsk": 2, "16qam": 4, "64qam": 8}
+
+
+# -----------------------------------------------------------------------------
+# Output blocks
+# -----------------------------------------------------------------------------
+def symbols(rng, fmt, count):
+    """Complex symbols of a square format at the reference power."""
+    levels = KURTOSIS_LEVELS[fmt]
+    grid = 2 * np.arange(levels) - (levels - 1)
+    scale = np.sqrt(REFERENCE / (2 * np.mean(grid ** 2)))
+    return scale * (rng.choice(grid, count) + 1j * rng.choice(grid, count))
+
+
+def jones(angle, phase=0.0):
+    c, s = np.cos(angle), np.sin(angle)
+    return np.array([[c, -s * np.exp(-1j * phase)], [s * np.exp(1j * phase), c]])
+
+
+def cpr_blocks(rng, fmt, steps, matrix):
+    """Blocks on cpr for transmitted symbols seen through matrix."""
+    sent = np.stack([symbols(rng, fmt, steps * S), symbols(rng, fmt, steps * S)])
+    seen = np.rint(matrix @ sent)
+    blocks = []
+    for step in range(steps):
+        lanes = seen[:, step * S:(step + 1) * S]
+        r = np.stack([lanes.real, lanes.imag], axis=-1).astype(np.int64)
+        blocks.append(SimpleNamespace(sb=SimpleNamespace(live=1), r=r, live=True))
+    return blocks
+
+
+def test_powers_of_one_block():
+    r = np.zeros((2, S, 2), dtype=np.int64)
+    r[0, 0] = (181, 0)
+    r[0, 1] = (-100, 50)
+    r[1, 0] = (0, -181)
+    r[1, 1] = (11, 0)
+    cpr = SimpleNamespace(sb=SimpleNamespace(live=1), r=r, live=True)
+    p = [32761 >> 7, 12500 >> 7]
+    q = [32761 >> 7, 121 >> 7]
+    assert output_powers(cpr) == (sum(p), sum(q), p[0] * q[0] + p[1] * q[1])
+    assert output_powers(replace_live(cpr)) == (0, 0, 0)
+    assert output_powers(None) == (0, 0, 0)
+
+
+def replace_live(cpr):
+    return SimpleNamespace(sb=SimpleNamespace(live=0), r=cpr.r, live=False)
+
+
+# -----------------------------------------------------------------------------
+# Decisions of the monitor
+# -----------------------------------------------------------------------------
+def cma_config(cma_dwell=4000, cma_timeout=0):
+    dwell = (2, 2, cma_dwell, 2, 2, 2, 0)
+    timeout = (0, 0, cma_timeout, 0, 0, 0, 0)
+    return replace(Config(), fmt=FMT_QPSK, dwell=dwell, timeout=timeout, ted_lock_thresh=255)
+
+
+def walk(cfg, blocks, frame_lock=0):
+    """Step the monitor with the blocks on cpr. Returns per step (state, eq_kick)."""
+    mon = Mon(build("reduced"), cfg)
+    trace = []
+    for step, cpr in enumerate(blocks):
+        ctl = mon.step(SimpleNamespace(sb=SimpleNamespace(seq=step, ted_lock=0), valid=False), 1, frame_lock,
+                       cfg, cpr=cpr)
+        trace.append((ctl.state, ctl.eq_kick))
+    return trace
+
+
+def entry_of(trace, state):
+    return next(step for step, (now, _) in enumerate(trace) if now == state)
+
+
+def kicks_of(trace):
+    return [(step, kick) for step, (_, kick) in enumerate(trace) if kick != KICK_NONE]
+
+
+def test_even_mix_is_kicked_real_then_complex():
+    blocks = cpr_blocks(np.random.default_rng(1), "qpsk", 800, jones(np.pi / 4))
+    trace = walk(cma_config(), blocks)
+    entry = entry_of(trace, ACQ_CMA)
+    kicks = kicks_of(trace)
+    closes = [entry + SEP_WINDOW * k + 3 for k in (1, 2, 3)]
+    assert kicks == list(zip(closes, (KICK_REAL, KICK_CPLX, KICK_REAL)))
+
+
+def test_separated_outputs_are_never_kicked():
+    blocks = cpr_blocks(np.random.default_rng(2), "16qam", 1100, jones(0.3))
+    assert kicks_of(walk(cma_config(), blocks)) == []
+
+
+def test_void_blocks_add_nothing():
+    blocks = cpr_blocks(np.random.default_rng(3), "qpsk", 1100, jones(np.pi / 4))
+    void = [replace_live(cpr) for cpr in blocks]
+    assert kicks_of(walk(cma_config(), void)) == []
+
+
+@pytest.mark.parametrize("timeout, kicked", [(SEP_WINDOW + 1, False), (SEP_WINDOW + 3, False),
+                                             (SEP_WINDOW + 4, True)])
+def test_restart_after_the_close_discards_the_decision(timeout, kicked):
+    blocks = cpr_blocks(np.random.default_rng(4), "qpsk", 300, jones(np.pi / 4))
+    trace = walk(cma_config(cma_timeout=timeout), blocks)
+    entry = entry_of(trace, ACQ_CMA)
+    assert bool(kicks_of(trace)) == kicked
+    if kicked:
+        assert kicks_of(trace) == [(entry + SEP_WINDOW + 3, KICK_REAL)]
+
+
+def test_no_kick_outside_acq_cma():
+    blocks = cpr_blocks(np.random.default_rng(5), "qpsk", 1200, jones(np.pi / 4))
+    trace = walk(cma_config(cma_dwell=10), blocks)
+    assert entry_of(trace, ACQ_FRAME) < 20
+    assert kicks_of(trace) == []
+
+
+def test_advance_in_the_decision_step_gives_no_kick():
+    blocks = cpr_blocks(np.random.default_rng(6), "qpsk", 600, jones(np.pi / 4))
+    trace = walk(cma_config(cma_dwell=SEP_WINDOW + 3), blocks)
+    entry = entry_of(trace, ACQ_CMA)
+    assert trace[entry + SEP_WINDOW + 3][0] == ACQ_FRAME
+    assert kicks_of(trace) == []
+
+
+# -----------------------------------------------------------------------------
+# Reach of the test, without noise and with the spike in place
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("fmt, inside", [("qpsk", 0.3), ("16qam", 0.4), ("64qam", 0.45)])
+def test_states_near_separation_pass(fmt, inside):
+    rng = np.random.default_rng(7)
+    for angle in (0.0, inside, np.pi / 2 - inside):
+        for phase in (0.0, np.pi / 2):
+            blocks = cpr_blocks(rng, fmt, 300, jones(angle, phase))
+            assert kicks_of(walk(cma_config(), blocks)) == [], (angle, phase)
+
+
+@pytest.mark.parametrize("fmt", ["qpsk", "16qam", "64qam"])
+@pytest.mark.parametrize("phase", [0.0, np.pi / 2, 1.0])
+def test_every_even_mix_is_found_mixed(fmt, phase):
+    blocks = cpr_blocks(np.random.default_rng(8), fmt, 300, jones(np.pi / 4, phase))
+    trace = walk(cma_config(), blocks)
+    assert kicks_of(trace) == [(entry_of(trace, ACQ_CMA) + SEP_WINDOW + 3, KICK_REAL)]
+
+
+# -----------------------------------------------------------------------------
+# Kicks of the accumulators
+# -----------------------------------------------------------------------------
+def random_acc(rng):
+    return rng.integers(-(1 << 23), 1 << 23, size=(2, 2, SIZES.max_taps, 2), dtype=np.int64)
+
+
+def as_complex(acc):
+    return acc[..., 0] + 1j * acc[..., 1]
+
+
+def test_kicks_match_the_row_formulas():
+    rng = np.random.default_rng(9)
+    acc = random_acc(rng) >> 2
+    a = as_complex(acc)
+    t = as_complex(acc >> 2)
+    real = as_complex(kick_rows(acc, KICK_REAL))
+    assert np.array_equal(real[0], a[0] - t[1]) and np.array_equal(real[1], a[1] + t[0])
+    cplx = as_complex(kick_rows(acc, KICK_CPLX))
+    assert np.array_equal(cplx[0], a[0] + 1j * t[1]) and np.array_equal(cplx[1], a[1] + 1j * t[0])
+    assert np.array_equal(kick_rows(acc, KICK_NONE), acc)
+
+
+def test_kicks_saturate_per_rail_and_round_down():
+    acc = np.zeros((2, 2, SIZES.max_taps, 2), dtype=np.int64)
+    acc[0, 0, 0] = ((1 << 23) - 1, -(1 << 23))
+    acc[1, 0, 0] = (-(1 << 23), -5)
+    top, bottom = (1 << 23) - 1, -(1 << 23)
+    real = kick_rows(acc, KICK_REAL)
+    assert tuple(real[0, 0, 0]) == (top, bottom + 2)
+    assert tuple(real[1, 0, 0]) == (bottom + (1 << 21) - 1, -5 - (1 << 21))
+    cplx = kick_rows(acc, KICK_CPLX)
+    assert tuple(cplx[0, 0, 0]) == (top, bottom)
+    assert tuple(cplx[1, 0, 0]) == (bottom + (1 << 21), -5 + (1 << 21) - 1)
+
+
+# -----------------------------------------------------------------------------
+# Kick in the schedule of dl_grad
+# -----------------------------------------------------------------------------
+def run_grad(steps, kicks, meetings=None):
+    """A loaded bank, kicks {step: kind}, meetings {step: eq_init or landing}."""
+    meetings = meetings or {}
+    cfg = replace(Config(), sing_en=1, sing_thresh=16, mu_shift=16)
+    grad = Grad(SIZES, SIZES.upd_delay)
+    grad.default_cfg = cfg
+    tap = Tap()
+    tap.load_pending = True
+    tap.load_target = LOAD
+    tap.load_taps = singular_taps()
+    out = []
+    for q in range(steps):
+        sb = block(q, SHIFT_DROP) if meetings.get(q) == "landing" else block(q)
+        eq_init = int(q == 0 or meetings.get(q) == "eq_init")
+        grad.step(q, np.zeros((2, SIZES.lanes, 2), dtype=np.int64), sb, None, eq_init, tap, lambda b: cfg,
+                  kicks.get(q, KICK_NONE))
+        if grad.load_done:
+            tap.load_pending = False
+        out.append((grad.acc.copy(), grad.sing_event))
+    return out
+
+
+def test_kick_cancels_the_rebuild_of_its_step():
+    out = run_grad(REBUILD + 20, {REBUILD - 1: KICK_REAL})
+    assert not any(event for _, event in out)
+    assert np.array_equal(out[REBUILD - 1][0], kick_rows(out[REBUILD - 2][0], KICK_REAL))
+
+
+def test_eq_init_wins_over_a_kick_and_a_kick_over_a_landing():
+    step = LOAD + 5
+    out = run_grad(step + 2, {step: KICK_CPLX}, {step: "eq_init"})
+    assert out[step][0][0, 0, CENTRE, 0] == 1 << 22 and out[step][0][0, 1].sum() == 0
+    out = run_grad(step + 2, {step: KICK_CPLX}, {step: "landing"})
+    assert np.array_equal(out[step][0], kick_rows(out[step - 1][0], KICK_CPLX))
+
+
+def test_tap_load_wins_over_a_kick():
+    out = run_grad(LOAD + 2, {LOAD - 1: KICK_REAL})
+    assert np.array_equal(out[LOAD - 1][0], singular_taps() << 14)
