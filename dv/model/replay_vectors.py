@@ -61,14 +61,14 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "grad":
         original = dp.grad.step
 
-        def step(seq, data, block, err_in, eq_init, tap, cfg_of_seq):
+        def step(seq, data, block, err_in, eq_init, tap, cfg_of_seq, eq_kick=0):
             if err_in is None:
                 words = (0, 0, 0)
             else:
                 words = (err_in[0], int(err_in[1]), pack_complex(err_in[2], 8))
             lines.append(f"S {pack_sb(block):x} {pack_complex(data, 10):x} {words[0]:x} {words[1]:x} "
-                         f"{words[2]:x} {int(eq_init):x}")
-            out = original(seq, data, block, err_in, eq_init, tap, cfg_of_seq)
+                         f"{words[2]:x} {int(eq_init):x} {int(eq_kick):x}")
+            out = original(seq, data, block, err_in, eq_init, tap, cfg_of_seq, eq_kick)
             expect.append(None if out is None else (out[0], pack_complex(out[1], 10)))
             return out
         dp.grad.step = step
@@ -147,13 +147,13 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "mon":
         original = dp.mon.step
 
-        def step(frm, settled, lock, cfg, err=None, foe_loaded=1, foe_perr=0):
+        def step(frm, settled, lock, cfg, err=None, foe_loaded=1, foe_perr=0, foe_final=1, cpr=None):
             err_valid = int(err is not None and bool(err[1]))
             err_word = pack_complex(err[2], 8) if err is not None else 0
             cycle_state["mon"] = (int(settled), int(lock), pack_sb(frm.sb), int(frm.valid), int(frm.sf_start),
                                   pack_complex(frm.r, 10), pack_ksb(frm.ksb_mark, frm.ksb_known),
                                   err_valid, err_word, int(foe_loaded), int(foe_perr))
-            out = original(frm, settled, lock, cfg, err, foe_loaded, foe_perr)
+            out = original(frm, settled, lock, cfg, err, foe_loaded, foe_perr, foe_final, cpr=cpr)
             ctl = dp.ctl
             expect.append((ctl.state, ctl.eq_init, ctl.smp_target, ctl.track, ctl.ted_run, ctl.nv,
                            ctl.err_mode))

@@ -70,6 +70,7 @@ module tb_cpr_replay;
     ctl_if.state = ACQ_TRACK;
     ctl_if.eq_run = 1;
     ctl_if.eq_init = 0;
+    ctl_if.eq_kick = KICK_NONE;
     ctl_if.err_mode = ERR_CMA;
     ctl_if.foe_run = 1;
     ctl_if.frame_run = 1;

@@ -73,6 +73,7 @@ module tb_err_replay;
     ctl_if.state = ACQ_CMA;
     ctl_if.eq_run = 1;
     ctl_if.eq_init = 0;
+    ctl_if.eq_kick = KICK_NONE;
     ctl_if.err_mode = ERR_CMA;
     ctl_if.foe_run = 0;
     ctl_if.frame_run = 0;

@@ -40,6 +40,7 @@ module tb_grad_replay;
     logic [$bits(smp_blk_t)-1:0] data;
     logic [15:0] eseq;
     logic evalid, einit;
+    logic [1:0] ekick;
     logic [$bits(err_t)*2*SYMBOLS-1:0] e;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/grad_in.txt"}, "r");
@@ -58,6 +59,7 @@ module tb_grad_replay;
     ctl_if.state = ACQ_CMA;
     ctl_if.eq_run = 1;
     ctl_if.eq_init = 0;
+    ctl_if.eq_kick = KICK_NONE;
     ctl_if.err_mode = ERR_CMA;
     ctl_if.foe_run = 0;
     ctl_if.frame_run = 0;
@@ -89,8 +91,9 @@ module tb_grad_replay;
     while ($fgets(
         line, fd
     )) begin
-      code = $sscanf(line, "S %h %h %h %h %h %h", sb, data, eseq, evalid, e, einit);
-      if (code != 6) continue;
+      code = $sscanf(line, "S %h %h %h %h %h %h %h", sb, data, eseq, evalid, e, einit, ekick);
+      if (code < 6) continue;
+      if (code == 6) ekick = 2'd0;
       in_if.step = 1;
       err_if.step = 1;
       in_if.sb = sb;
@@ -99,6 +102,7 @@ module tb_grad_replay;
       err_if.valid = evalid;
       err_if.e = e;
       ctl_if.eq_init = einit;
+      ctl_if.eq_kick = kick_e'(ekick);
       @(posedge clk);
       #0.1;
       $fwrite(fo, "O %0d %h %h %h\n", step, coef_if.load, coef_if.tag, coef_if.taps);

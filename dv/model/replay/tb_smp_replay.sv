@@ -107,6 +107,7 @@ module tb_smp_replay;
     ctl_if.smp_target = '0;
     ctl_if.eq_run = 0;
     ctl_if.eq_init = 0;
+    ctl_if.eq_kick = KICK_NONE;
     ctl_if.err_mode = ERR_CMA;
     ctl_if.foe_run = 0;
     ctl_if.frame_run = 0;
