@@ -647,14 +647,14 @@ this release that are not yet built.
      - Every attempt starts the equalizer from the centre spike, which is a
        stationary point of the CMA cost when the Jones matrix splits each
        input evenly between the transmitted polarizations, and ACQ_CMA ends
-       on its dwell whatever the taps reached. The reduced rows fail the
-       acquisition target. The real rotation by π/4 gives no beat within
-       192,000 symbols in 16QAM (8 restarts) and 64QAM (9 restarts), and
-       the mix [1, j; j, 1]/√2 gives no beat in 16QAM (9 restarts) and the
-       first 64QAM beat at 137,254 symbols after 6 restarts, with a BER of
-       4.06e-2. A run without beats leaves the bit-true model nothing to
-       compare, so the model check fails as well. The full-build rows at π/4
-       have not been run on this RTL.
+       on its dwell whatever the taps reached. The reduced rows fail. The
+       real rotation by π/4 gives no beat within 192,000 symbols in 16QAM
+       and 64QAM (8 restarts each). The mix [1, j; j, 1]/√2 gives the first
+       16QAM beat at 171,559 symbols after 7 restarts, and the first 64QAM
+       beat at 38,696 symbols after one restart with a BER of 5.84e-3
+       against the bound of 3.92e-3. A run without beats leaves the bit-true
+       model nothing to compare, so the model check fails as well. The
+       full-build rows at π/4 have not been run on this RTL.
 
 Other limitations
 -----------------

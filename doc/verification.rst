@@ -2066,10 +2066,10 @@ CNT_HDR against the state path, and pass those checks.
 The acquisition rows at an even polarization mix run the acq test on the
 reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
 and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
-settings and 2.5 samples per symbol. Their results are given in the
-following table. Each row took 59 to 76 s. The three rows without a beat
-give the bit-true model nothing to compare, and the beats of
-``top_acq_polj_64qam`` equal it.
+settings and 2.5 samples per symbol. Their results, each row run alone, are
+given in the following table. Each row took 17 to 77 s. The two rows
+without a beat give the bit-true model nothing to compare, and the beats of
+the two others equal it.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
@@ -2091,20 +2091,20 @@ give the bit-true model nothing to compare, and the beats of
      - rotation π/4
      - -0.0543
      - none by 192,000
-     - 9
+     - 8
      - Failed, target (KI-330)
    * - ``top_acq_polj_16qam``
      - [1, j; j, 1]/√2
      - -0.0543
-     - none by 192,000
-     - 9
+     - 171,559
+     - 7
      - Failed, target (KI-330)
    * - ``top_acq_polj_64qam``
      - [1, j; j, 1]/√2
      - +0.0543
-     - 137,254
-     - 6
-     - Failed, target and BER 4.06e-2 (KI-330)
+     - 38,696
+     - 1
+     - Failed, BER 5.84e-3 (bound 3.92e-3, KI-330)
 
 ``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543 with a real
 rotation 0.05 rad short of π/4, a state that the CMA leaves without help.
