@@ -255,7 +255,7 @@ class Mon:
         if self.sep_count < SEP_WINDOW:
             return
         a, b, c = (total >> self.sep_shift for total in self.sep_sums)
-        mixed = 4 * abs(c - a * b) > a * b
+        mixed = 32 * (a * b - c) > 7 * a * b
         self.sep_windows.append((self.steps, self.state, a, b, c, mixed))
         self.sep_decisions.append((self.steps + SEP_DECISION, mixed))
         self.sep_sums = [0, 0, 0]

@@ -111,6 +111,14 @@ def test_separated_outputs_are_never_kicked():
     assert kicks_of(walk(cma_config(), blocks)) == []
 
 
+def test_common_power_ramp_is_no_mix():
+    blocks = cpr_blocks(np.random.default_rng(10), "qpsk", 800, jones(0.1))
+    for step, cpr in enumerate(blocks):
+        gain = min(1.0, 0.1 + step / 300)
+        cpr.r = np.rint(cpr.r * gain).astype(np.int64)
+    assert kicks_of(walk(cma_config(), blocks)) == []
+
+
 def test_void_blocks_add_nothing():
     blocks = cpr_blocks(np.random.default_rng(3), "qpsk", 1100, jones(np.pi / 4))
     void = [replace_live(cpr) for cpr in blocks]
@@ -146,7 +154,7 @@ def test_advance_in_the_decision_step_gives_no_kick():
 # -----------------------------------------------------------------------------
 # Reach of the test, without noise and with the spike in place
 # -----------------------------------------------------------------------------
-@pytest.mark.parametrize("fmt, inside", [("qpsk", 0.3), ("16qam", 0.4), ("64qam", 0.45)])
+@pytest.mark.parametrize("fmt, inside", [("qpsk", 0.3), ("16qam", 0.35), ("64qam", 0.4)])
 def test_states_near_separation_pass(fmt, inside):
     rng = np.random.default_rng(7)
     for angle in (0.0, inside, np.pi / 2 - inside):
