@@ -71,21 +71,20 @@ def sing_reference(bank, num_taps, max_taps):
 
 
 def kick_rows(acc, kick):
-    """Mix the X and Y accumulator rows by [1, -1/4; 1/4, 1] or [1, j/4; j/4, 1]."""
+    """Turn the X and Y accumulator rows by 3/4 [1, -1; 1, 1] or 3/4 [1, j; j, 1]."""
     x, y = acc[0], acc[1]
-    tx, ty = x >> 2, y >> 2
     out = np.empty_like(acc)
     if kick == KICK_REAL:
-        out[0] = x - ty
-        out[1] = y + tx
+        out[0] = x - y
+        out[1] = y + x
     elif kick == KICK_CPLX:
-        out[0, ..., 0] = x[..., 0] - ty[..., 1]
-        out[0, ..., 1] = x[..., 1] + ty[..., 0]
-        out[1, ..., 0] = y[..., 0] - tx[..., 1]
-        out[1, ..., 1] = y[..., 1] + tx[..., 0]
+        out[0, ..., 0] = x[..., 0] - y[..., 1]
+        out[0, ..., 1] = x[..., 1] + y[..., 0]
+        out[1, ..., 0] = y[..., 0] - x[..., 1]
+        out[1, ..., 1] = y[..., 1] + x[..., 0]
     else:
         return acc
-    return sat(out, 24)
+    return sat(out - (out >> 2), 24)
 
 
 def sing_mirror(bank, reference, num_taps, max_taps):

@@ -182,29 +182,49 @@ def as_complex(acc):
     return acc[..., 0] + 1j * acc[..., 1]
 
 
+def three_quarters(v):
+    return v - np.floor(v / 4)
+
+
 def test_kicks_match_the_row_formulas():
     rng = np.random.default_rng(9)
     acc = random_acc(rng) >> 2
-    a = as_complex(acc)
-    t = as_complex(acc >> 2)
-    real = as_complex(kick_rows(acc, KICK_REAL))
-    assert np.array_equal(real[0], a[0] - t[1]) and np.array_equal(real[1], a[1] + t[0])
+    x, y = acc[0].astype(float), acc[1].astype(float)
+    real = kick_rows(acc, KICK_REAL)
+    assert np.array_equal(real[0], three_quarters(x - y)) and np.array_equal(real[1], three_quarters(y + x))
     cplx = as_complex(kick_rows(acc, KICK_CPLX))
-    assert np.array_equal(cplx[0], a[0] + 1j * t[1]) and np.array_equal(cplx[1], a[1] + 1j * t[0])
+    a = as_complex(acc)
+    turned = [a[0] + 1j * a[1], a[1] + 1j * a[0]]
+    for row in range(2):
+        expected = three_quarters(turned[row].real) + 1j * three_quarters(turned[row].imag)
+        assert np.array_equal(cplx[row], expected)
     assert np.array_equal(kick_rows(acc, KICK_NONE), acc)
 
 
 def test_kicks_saturate_per_rail_and_round_down():
-    acc = np.zeros((2, 2, SIZES.max_taps, 2), dtype=np.int64)
-    acc[0, 0, 0] = ((1 << 23) - 1, -(1 << 23))
-    acc[1, 0, 0] = (-(1 << 23), -5)
     top, bottom = (1 << 23) - 1, -(1 << 23)
+    acc = np.zeros((2, 2, SIZES.max_taps, 2), dtype=np.int64)
+    acc[0, 0, 0] = (top, bottom)
+    acc[1, 0, 0] = (bottom, top)
+    acc[0, 1, 0] = (5, -7)
+    acc[1, 1, 0] = (-2, 3)
     real = kick_rows(acc, KICK_REAL)
-    assert tuple(real[0, 0, 0]) == (top, bottom + 2)
-    assert tuple(real[1, 0, 0]) == (bottom + (1 << 21) - 1, -5 - (1 << 21))
+    assert tuple(real[0, 0, 0]) == (top, bottom) and tuple(real[1, 0, 0]) == (0, 0)
+    assert tuple(real[0, 1, 0]) == (7 - 1, -10 + 3) and tuple(real[1, 1, 0]) == (3, -4 + 1)
     cplx = kick_rows(acc, KICK_CPLX)
-    assert tuple(cplx[0, 0, 0]) == (top, bottom)
-    assert tuple(cplx[1, 0, 0]) == (bottom + (1 << 21), -5 + (1 << 21) - 1)
+    assert tuple(cplx[0, 0, 0]) == (0, bottom) and tuple(cplx[1, 0, 0]) == (0, top)
+    assert tuple(cplx[0, 1, 0]) == (2, -9 + 3) and tuple(cplx[1, 1, 0]) == (5 - 1, 8 - 2)
+
+
+def test_kick_separates_an_even_mix():
+    spike = np.zeros((2, 2, SIZES.max_taps, 2), dtype=np.int64)
+    spike[0, 0, CENTRE, 0] = spike[1, 1, CENTRE, 0] = 1 << 22
+    for kick, mix in ((KICK_REAL, jones(np.pi / 4)), (KICK_CPLX, jones(np.pi / 4, np.pi / 2))):
+        bank = as_complex(kick_rows(spike, kick))[:, :, CENTRE] / (1 << 22)
+        overall = bank @ mix
+        # The turn adds to the one of the fiber, so the outputs come out swapped
+        assert abs(overall[0, 0]) < 1e-6 and abs(overall[1, 1]) < 1e-6
+        assert np.allclose(abs(overall[0, 1]), 0.75 * np.sqrt(2))
 
 
 # -----------------------------------------------------------------------------
