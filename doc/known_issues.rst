@@ -639,22 +639,22 @@ this release that are not yet built.
        Figures). Before the header averaging, the first superframe after
        lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
    * - KI-330
-     - Acquisition with the polarization at an even mix
-       (``top_acq_pol45_16qam``, ``top_acq_pol45_64qam``,
-       ``top_acq_polj_16qam``, ``top_acq_polj_64qam``, and the full-build
+     - Acquisition with the polarization at an even mix in 64QAM
+       (``top_acq_pol45_64qam``, ``top_acq_polj_64qam``), and the full-build
        rows ``top_acq_pol45_full_*`` and ``top_acq_pol45_esn0_full_*`` of
-       ``make targets``)
-     - Every attempt starts the equalizer from the centre spike, which is a
-       stationary point of the CMA cost when the Jones matrix splits each
-       input evenly between the transmitted polarizations, and ACQ_CMA ends
-       on its dwell whatever the taps reached. The reduced rows fail. The
-       real rotation by π/4 gives no beat within 192,000 symbols in 16QAM
-       and 64QAM (8 restarts each). The mix [1, j; j, 1]/√2 gives the first
-       16QAM beat at 171,559 symbols after 7 restarts, and the first 64QAM
-       beat at 38,696 symbols after one restart with a BER of 5.84e-3
-       against the bound of 3.92e-3. A run without beats leaves the bit-true
-       model nothing to compare, so the model check fails as well. The
-       full-build rows at π/4 have not been run on this RTL.
+       ``make targets``
+     - The separation test of ACQ_CMA kicks the equalizer off the centre
+       spike, and both reduced 64QAM rows meet the acquisition target with
+       no restart (first beat at 11,814 and 12,582 symbols). The BER counted
+       from the first beat over eight superframes then misses the bound of
+       3.92e-3, with 4.37e-3 at the rotation by π/4 and 5.15e-3 for the mix
+       [1, j; j, 1]/√2. The first window of ACQ_CMA spans the build-up after
+       ``ctl.eq_init`` and never decides, so the kicks come in steps 515
+       (real) and 771 (complex, for the mix only), and the CMA has about 500
+       or 250 steps left before ACQ_RDE. The windows after the kick find the
+       outputs separated. Whether this late start of the CMA causes the
+       excess errors has not been established. Every beat equals the
+       bit-true model. The full-build rows have not been run on this RTL.
 
 Other limitations
 -----------------

@@ -2066,14 +2066,15 @@ CNT_HDR against the state path, and pass those checks.
 The acquisition rows at an even polarization mix run the acq test on the
 reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
 and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
-settings and 2.5 samples per symbol. Their results, each row run alone, are
-given in the following table. Each row took 17 to 77 s. The two rows
-without a beat give the bit-true model nothing to compare, and the beats of
-the two others equal it.
+settings and 2.5 samples per symbol. In each of them the separation test of
+ACQ_CMA finds the outputs mixed and requests at least one kick. Their
+results, each row run alone, are given in the following table, with the
+figures of the RTL without the separation test in the last column. Each row
+took 9 to 23 s, and every beat equals the bit-true model.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
-   :widths: 26 14 10 14 10 26
+   :widths: 22 14 9 12 9 18 16
 
    * - Row
      - Jones matrix
@@ -2081,42 +2082,52 @@ the two others equal it.
      - First beat (symbols)
      - Restarts
      - Result
+     - Without the test
    * - ``top_acq_pol45_16qam``
      - rotation π/4
      - +0.0543
-     - none by 192,000
-     - 8
-     - Failed, target (KI-330)
+     - 12,838
+     - 0
+     - Passed, BER 2.52e-3
+     - no beat by 192,000
    * - ``top_acq_pol45_64qam``
      - rotation π/4
      - -0.0543
-     - none by 192,000
-     - 8
-     - Failed, target (KI-330)
+     - 11,814
+     - 0
+     - Failed, BER 4.37e-3 (KI-330)
+     - no beat by 192,000
    * - ``top_acq_polj_16qam``
      - [1, j; j, 1]/√2
      - -0.0543
+     - 46,375
+     - 2
+     - Passed, BER 2.24e-3
      - 171,559
-     - 7
-     - Failed, target (KI-330)
    * - ``top_acq_polj_64qam``
      - [1, j; j, 1]/√2
      - +0.0543
+     - 12,582
+     - 0
+     - Failed, BER 5.15e-3 (KI-330)
      - 38,696
-     - 1
-     - Failed, BER 5.84e-3 (bound 3.92e-3, KI-330)
 
-``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543 with a real
-rotation 0.05 rad short of π/4, a state that the CMA leaves without help.
-Run alone on the reduced build, its first beat arrives at 13,606 symbols
-with no restart, the BER is 2.86e-3 (bound 4.39e-3), and every beat equals
-the bit-true model.
+The BER bound of the 16QAM rows is 4.39e-3 and that of the 64QAM rows
+3.92e-3. ``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543
+with a real rotation 0.05 rad short of π/4, which is inside the range that
+the separation test takes for a mix. It passes with the first beat at 12,582
+symbols, no restart and a BER of 2.34e-3, against 13,606 symbols without the
+test. The 33 other acquisition, singularity, equalizer, frequency, reset and
+monitor rows of the reduced build see no kick, and their beats and tap
+snapshots are identical to those of the RTL without the test.
 
 The full-build rows at a rotation by π/4 (``top_acq_pol45_full_*``) run the
 acq test at the mission corner, with the sample clock 100 ppm off and random
 front-end gaps. The rows ``top_acq_pol45_esn0_full_*`` repeat them at Es/N0
-14 dB (QPSK), 20 dB (16QAM) and 26 dB (64QAM). None of them has been run on
-this RTL.
+14 dB (QPSK), 20 dB (16QAM) and 26 dB (64QAM). At these SNRs the BER bound
+of the acq test allows less than one error in 16QAM and about one in 64QAM,
+so a row can fail on the BER with the target met. None of the full-build
+rows has been run on this RTL.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
