@@ -761,8 +761,8 @@ are not yet fixed.
      - Every one of the 19 mismatches listed for each unit is an unknown
        value, and the rest have not been analysed. The earlier dl_mon
        netlist (RTL before 0ff099e) replayed this test exactly, so the
-       unknown bits of dl_mon enter with a change since, and a register
-       without a reset behind ``regs.count`` is the likely source. dl_frame
+       unknown bits of dl_mon enter with a change since. Their source has
+       not been found. dl_frame
        fails as in KI-200 and dl_ingress replays exactly.
    * - KI-22
      - Registers with a reset that share a block with control state, the
