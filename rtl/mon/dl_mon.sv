@@ -152,6 +152,7 @@ module dl_mon
   logic               burst_now;
   logic               lapse;
   logic               restart;
+  logic               stay_end;
   logic               enter_track;
   logic               qam;
 
@@ -224,6 +225,7 @@ module dl_mon
   end
 
   assign enter_track = (state_next == ACQ_TRACK) && (state != ACQ_TRACK);
+  assign stay_end    = (state_next != state) || restart;
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) begin
@@ -232,7 +234,7 @@ module dl_mon
       unlocked <= '0;
     end else if (live_step) begin
       state    <= state_next;
-      blocks   <= (state_next != state || restart) ? '0 : blocks_now;
+      blocks   <= stay_end ? '0 : blocks_now;
       unlocked <= (state == ACQ_TRACK && !restart) ? unlocked_now : '0;
     end
   end
@@ -305,7 +307,7 @@ module dl_mon
       rde_ready <= 1'b0;
       rde_mean  <= '0;
     end else if (live_step) begin
-      if (state_next != state || restart) begin
+      if (stay_end) begin
         rde_count <= '0;
         rde_sum   <= '0;
         rde_ready <= 1'b0;
@@ -331,7 +333,7 @@ module dl_mon
       .clk    (clk),
       .rst_n  (dp_rst_n),
       .step   (live_step),
-      .restart(state_next != state || restart),
+      .restart(stay_end),
       .live   (cpr.sb.live),
       .r      (cpr.r),
       .decided(sep_decided),
@@ -391,18 +393,18 @@ module dl_mon
   assign smp_change   = live_step && (ted_run_next != ctl.ted_run);
   assign smp_hit      = regs.form_step && seq_in(regs.start_seq, regs.start_cnt, ctl.smp_target);
 
-  logic      equalize_next;
-  logic      frame_next;
-  err_mode_e err_mode_next;
-  logic      kick_request;
-  logic      kick_odd;
-  kick_e     kick_next;
+  logic                    equalize_next;
+  logic                    frame_next;
+  err_mode_e               err_mode_next;
+  logic                    kick_request;
+  logic                    kick_odd;
+  kick_e                   kick_next;
 
   // Output release, held for DD-LMS to converge in 16QAM and 64QAM
-  logic [DWELL_W-1:0] track_steps;
-  logic               release_next;
+  logic      [DWELL_W-1:0] track_steps;
+  logic                    release_next;
 
-  assign track_steps  = (state == ACQ_TRACK) ? blocks_now : '0;
+  assign track_steps = (state == ACQ_TRACK) ? blocks_now : '0;
   assign release_next = (state_next == ACQ_TRACK) &&
       (ctl.track || !qam || (track_steps >= cfg.dwell[ACQ_TRACK]));
 
@@ -417,7 +419,7 @@ module dl_mon
 
   always_ff @(posedge clk) begin
     if (!dp_rst_n) kick_odd <= 1'b0;
-    else if (live_step && (state_next != state || restart)) kick_odd <= 1'b0;
+    else if (live_step && stay_end) kick_odd <= 1'b0;
     else if (live_step && kick_request) kick_odd <= !kick_odd;
   end
 
