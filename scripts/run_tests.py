@@ -14,6 +14,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SIM_FLAGS = "+verilator+rand+reset+2 +verilator+seed+1"
+OBJECT_SUFFIXES = (".o", ".a", ".gch", ".d")
 
 
 def parse_list(path, kind_filter):
@@ -158,7 +159,7 @@ def tidy(folder):
             continue
         if item.name == "coverage.dat":
             subprocess.run(["gzip", "-f", "-1", str(item)], check=False)
-        elif item.suffix in (".o", ".a", ".gch") or \
+        elif item.suffix in OBJECT_SUFFIXES or \
                 not item.name.endswith((".log", ".gz")) and item.stat().st_size > 1 << 20:
             item.unlink(missing_ok=True)
 
@@ -166,7 +167,7 @@ def tidy(folder):
 def tidy_build(folder):
     # A linked testbench needs only its executable
     for item in pathlib.Path(folder).glob("*"):
-        if item.is_file() and item.suffix in (".o", ".a", ".gch", ".d"):
+        if item.is_file() and item.suffix in OBJECT_SUFFIXES:
             item.unlink(missing_ok=True)
 
 
