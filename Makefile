@@ -54,7 +54,8 @@ VSIM_FLAGS += --coverage-line --coverage-toggle --coverage-user
 endif
 
 .PHONY: all lint elab test formal mutants targets coverage coverage-report clean penalty penalty-target \
-        penalty-16qam penalty-64qam penalty-target-16qam penalty-target-64qam rest-loss track-study model-bps
+        penalty-16qam penalty-64qam penalty-target-16qam penalty-target-64qam penalty-64qam-200-ppm \
+        rest-loss track-study model-bps
 all: lint elab test mutants
 
 # -----------------------------------------------------------------------------
@@ -138,6 +139,13 @@ penalty-target-16qam:
 
 penalty-target-64qam:
 	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --fmt 64qam --mu 11 --ebn0 15.5 17.5
+
+# 64QAM at 2.0 samples per symbol with the sample clock 100 ppm fast. The
+# floating-point timing loop interpolates with a windowed sinc, so the cubic
+# kernel is not part of the reference.
+penalty-64qam-200-ppm:
+	$(PYTHON) dv/model/penalty.py --dir $(BUILD)/penalty --impaired --target --fmt 64qam --mu 11 \
+	  --ppm 100 --kernel sinc --ebn0 15.5 17.5
 
 # Full-build BER at rest by cause: step shift, update delay, CPR window, DD-LMS
 rest-loss:

@@ -233,7 +233,7 @@ def channel(tx, fiber, fmt, rng, sps=2):
     # Sample clock offset
     if fiber.clock_ppm:
         position = np.arange(int(count / (1 + fiber.clock_ppm * 1e-6)) - 4) * (1 + fiber.clock_ppm * 1e-6)
-        x = np.stack([lagrange_cubic(x[p], position) for p in range(2)])
+        x = np.stack([windowed_sinc(x[p], position) for p in range(2)])
 
     # 8-bit quantization
     scale = fiber.rms_lsb / math.sqrt(np.mean(np.abs(x) ** 2))
@@ -263,6 +263,49 @@ def lagrange_cubic(x, position):
     return np.sum(taps * weights, axis=-1)
 
 
+# Kaiser-windowed sinc of SINC_HALF taps either side, the interpolator of the
+# channel and of the reference timing loop
+SINC_HALF = 16
+SINC_BETA = 9.0
+
+
+def sinc_weights(mu, half=SINC_HALF, beta=SINC_BETA):
+    """Windowed-sinc weights for x[b-half+1] .. x[b+half] at position b + mu."""
+    offset = np.asarray(mu, dtype=float)[..., None] - np.arange(-half + 1, half + 1)
+    window = np.i0(beta * np.sqrt(np.clip(1.0 - (offset / half) ** 2, 0.0, None))) / np.i0(beta)
+    return np.sinc(offset) * window
+
+
+def sinc_padded(x, half=SINC_HALF):
+    return np.concatenate([np.zeros(half, dtype=complex), x, np.zeros(half + 1, dtype=complex)])
+
+
+def sinc_gather(padded, position, half=SINC_HALF, beta=SINC_BETA, chunk=1 << 14):
+    """Interpolants of a sinc_padded sequence at non-negative positions."""
+    position = np.asarray(position, dtype=float)
+    taps = np.arange(1, 2 * half + 1)
+    out = np.empty(position.shape, dtype=complex)
+    for start in range(0, position.size, chunk):
+        part = position[start:start + chunk]
+        base = np.floor(part).astype(np.int64)
+        weights = sinc_weights(part - base, half, beta)
+        out[start:start + chunk] = np.sum(padded[base[:, None] + taps[None, :]] * weights, axis=-1)
+    return out
+
+
+def windowed_sinc(x, position, half=SINC_HALF, beta=SINC_BETA):
+    """x at the given fractional sample positions, zero outside x."""
+    return sinc_gather(sinc_padded(x, half), position, half, beta)
+
+
+def interpolator(x, kind):
+    """Interpolant of both polarizations at given positions, by kernel."""
+    if kind == "cubic":
+        return lambda position: np.stack([lagrange_cubic(x[p], position) for p in range(2)])
+    padded = [sinc_padded(x[p]) for p in range(2)]
+    return lambda position: np.stack([sinc_gather(padded[p], position) for p in range(2)])
+
+
 @dataclass
 class RxConfig:
     """Receiver settings in the register units of the block."""
@@ -285,6 +328,7 @@ class RxConfig:
     dwell: tuple = (64, 256, 1024)
     cma_radius: int = 0x200
     err_saturate: bool = True
+    interpolator: str = "cubic"
 
     # Blocks at which the timing loop, the equalizer and the frequency loop
     # start, from the dwell of each acquisition state
@@ -349,10 +393,11 @@ def normalize(x):
 
 
 def timing_recovery(x, cfg):
-    """Block-parallel Gardner loop driving a cubic Farrow interpolator.
+    """Block-parallel Gardner loop driving the interpolator of cfg.
 
     Returns interpolants in pairs (on-time, midpoint), two per symbol.
     """
+    interpolate = interpolator(x, cfg.interpolator)
     lanes = cfg.lanes
     kp, ki = cfg.ted_gains
     step_nominal = cfg.sps / 2.0
@@ -370,7 +415,7 @@ def timing_recovery(x, cfg):
         instants = t_next + m * step
         instants = instants[instants < end]
         if instants.size:
-            values = np.stack([lagrange_cubic(x[p], instants) for p in range(2)])
+            values = interpolate(instants)
             t_next = instants[-1] + step
             pending.extend(values.T)
 

@@ -130,11 +130,13 @@ def cma_radius(fmt, frame):
     return fm.Constellation(fmt).radius_register(frame)
 
 
-def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qpsk"):
+def make_link(run_dir, ebn0_db, bits, seed, impaired, mu_shift, writes, fmt="qpsk", clock_ppm=0.0):
     frame = frame_format()
     data_bits = int(np.sum(frame.marks() == 0)) * 2 * BITS_PER_SYMBOL[fmt]
     frames = bits // data_bits + (EXTRA_FRAMES if fmt == "qpsk" else QAM_EXTRA_FRAMES)
-    fiber_kw = IMPAIRED if impaired else {}
+    fiber_kw = dict(IMPAIRED) if impaired else {}
+    if clock_ppm:
+        fiber_kw["clock_ppm"] = clock_ppm
     fm.write_input(run_dir, lanes=64, frames=frames, ebn0_db=ebn0_db, seed=seed,
                    pilot_period=PILOT_PERIOD, pilot_groups=PILOT_GROUPS, num_taps=NUM_TAPS,
                    num_samp=NUM_SAMP, mu_shift=mu_shift, rms_lsb=32.0,
@@ -242,10 +244,10 @@ def run_bit_true(run_dir, sizes, fmt="qpsk"):
 # =============================================================================
 # Attribution
 # =============================================================================
-def receiver_config(sizes, mu_shift, fmt="qpsk"):
+def receiver_config(sizes, mu_shift, fmt="qpsk", kernel="cubic"):
     return fm.RxConfig(fmt=fmt, lanes=sizes.lanes, num_taps=NUM_TAPS, num_samp=NUM_SAMP, mu_shift=mu_shift,
                        update_delay=sizes.upd_delay, foe_delay=foe.NCO_DELAY, frame=frame_format(),
-                       cma_radius=cma_radius(fmt, frame_format()))
+                       cma_radius=cma_radius(fmt, frame_format()), interpolator=kernel)
 
 
 def run_float(args):
@@ -521,7 +523,7 @@ def penalty_db(ebn0_db, errors, bits, fmt="qpsk"):
     return ebn0_db - ebn0_for_ber(fmt, errors / bits)
 
 
-def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift, fmt="qpsk"):
+def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift, fmt="qpsk", kernel="cubic"):
     """Errors and bits of every chain over the same transmitted superframes.
 
     Counting starts at superframe FIRST_FRAME, about six superframes after
@@ -529,7 +531,7 @@ def measure(run_dir, ebn0_db, stages, causes, jobs, mu_shift, fmt="qpsk"):
     """
     sizes = build("full")
     symbols = np.load(os.path.join(run_dir, "tx_symbols.npy"))
-    cfg = receiver_config(sizes, mu_shift, fmt)
+    cfg = receiver_config(sizes, mu_shift, fmt, kernel)
     scorer = fm.Scorer(symbols, fmt, cfg.frame)
     counts = {}
     if any(stage != "input" for stage in stages):
@@ -605,6 +607,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--fmt", default="qpsk", choices=sorted(BITS_PER_SYMBOL),
                         help="format; 16QAM and 64QAM run without frequency offset")
+    parser.add_argument("--ppm", type=float, default=0.0,
+                        help="sample clock offset of the link in ppm, positive for a fast clock")
+    parser.add_argument("--kernel", default="cubic", choices=["cubic", "sinc"],
+                        help="interpolator of the floating-point timing loop")
     args = parser.parse_args()
     writes = [tuple(int(v, 16) for v in item.split("=")) for item in args.write]
 
@@ -615,10 +621,11 @@ def main():
     points = {"input": [], "beats": []}
     for ebn0_db in args.ebn0:
         prefix = "" if args.fmt == "qpsk" else f"{args.fmt}_"
-        run_dir = os.path.join(args.dir, f"{prefix}ebn0_{ebn0_db:g}" + ("_impaired" if args.impaired else ""))
+        suffix = ("_impaired" if args.impaired else "") + (f"_{args.ppm:g}ppm" if args.ppm else "")
+        run_dir = os.path.join(args.dir, f"{prefix}ebn0_{ebn0_db:g}{suffix}")
         if not args.float_only:
-            make_link(run_dir, ebn0_db, args.bits, args.seed, args.impaired, args.mu, writes, args.fmt)
-        result = measure(run_dir, ebn0_db, stages, causes, args.jobs, args.mu, args.fmt)
+            make_link(run_dir, ebn0_db, args.bits, args.seed, args.impaired, args.mu, writes, args.fmt, args.ppm)
+        result = measure(run_dir, ebn0_db, stages, causes, args.jobs, args.mu, args.fmt, args.kernel)
         report(result, ebn0_db, args.fmt)
         for stage in points:
             if stage not in result:
@@ -635,7 +642,9 @@ def main():
     design = required_ebn0(points["beats"])
     bound = ebn0_for_ber(args.fmt, 1e-3)
     if reference is None or design is None:
-        print("FAIL BER 1e-3 is not bracketed by the Eb/N0 points")
+        found = ", ".join(f"{name} {value:.2f} dB" for name, value in
+                          (("floating-point", reference), ("bit-true", design)) if value is not None)
+        print("FAIL BER 1e-3 is not bracketed by the Eb/N0 points" + (f" ({found})" if found else ""))
         return 1
     gap = design - reference
     print(f"{args.fmt} Eb/N0 for BER 1e-3: AWGN {bound:.2f} dB, floating-point {reference:.2f} dB, "

@@ -7,7 +7,8 @@ import pytest
 
 from dl_model.demap import rail_labels, symbol_llrs
 from dl_model.qam import FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, level_value
-from float_model import Constellation, gray_levels
+from float_model import (SINC_HALF, Constellation, FrameFormat, farrow_weights, fractional_delay, gray_levels,
+                         sinc_weights, transmit, windowed_sinc)
 
 FORMATS = {"qpsk": FMT_QPSK, "16qam": FMT_16QAM, "64qam": FMT_64QAM}
 
@@ -127,3 +128,41 @@ def test_cycle_slip_correction_keeps_pilots_outside_the_cone():
     assert slips == [0, 1]
     assert np.allclose(np.delete(r[0], 160), np.delete(sent[0], 160))
     assert np.allclose(np.delete(r[1], 160), np.delete(sent[1], 160))
+
+
+# -----------------------------------------------------------------------------
+# Reference interpolator
+# -----------------------------------------------------------------------------
+# Raised-cosine spectrum of RRC 0.25 at two samples per symbol, per sample rate
+def signal_spectrum(freq):
+    edge = np.abs(freq) * 2
+    low, high = 0.375, 0.625
+    middle = 0.5 * (1 + np.cos(np.pi / 0.25 * (edge - low)))
+    return np.where(edge <= low, 1.0, np.where(edge >= high, 0.0, middle))
+
+
+def in_band_error_db(weights, offsets, mu):
+    freq = np.linspace(-0.5, 0.5, 2001)
+    response = np.exp(2j * np.pi * freq[:, None] * (offsets[None, :] - mu)) @ weights
+    spectrum = signal_spectrum(freq)
+    return 10 * np.log10(np.sum(np.abs(response - 1) ** 2 * spectrum) / np.sum(spectrum))
+
+
+def test_windowed_sinc_error_is_negligible_in_band():
+    offsets = np.arange(-SINC_HALF + 1, SINC_HALF + 1)
+    fractions = np.linspace(0, 1, 33)
+    sinc = max(in_band_error_db(sinc_weights(mu), offsets, mu) for mu in fractions)
+    cubic = max(in_band_error_db(farrow_weights(mu), np.arange(-1, 3), mu) for mu in fractions)
+    assert sinc < -90
+    assert cubic > -30
+
+
+def test_windowed_sinc_resamples_the_sent_waveform():
+    tx = transmit(24, "64qam", FrameFormat(16, 12), np.random.default_rng(5))
+    samples = tx.samples[0]
+    count = samples.size
+    position = np.arange(256, count - 256) + 0.37
+    expected = fractional_delay(samples, -0.37)[256:count - 256]
+    error = windowed_sinc(samples, position) - expected
+    assert 10 * np.log10(np.mean(np.abs(error) ** 2) / np.mean(np.abs(expected) ** 2)) < -70
+
