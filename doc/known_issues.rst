@@ -130,8 +130,8 @@ The following table lists the tests that fail and the targets not met.
      - It failed with 4.24e-3 before the DC estimate left out the header
        zones. The bound leaves 64QAM little implementation margin (KI-60).
        The 64QAM penalty target passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.28 dB, floating-point model
-       16.11 dB, 0.17 dB against the limit of 0.5 dB) with the zone-held DC
+       2\ :sup:`21` bits: bit-true model 16.30 dB, floating-point model
+       16.11 dB, 0.20 dB against the limit of 0.5 dB) with the zone-held DC
        estimate and the start-up settings of the Monitor specification.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
@@ -264,8 +264,8 @@ The following table lists the tests that fail and the targets not met.
        2,093,040. A run of the bit-true model by hand with ``DC_EN`` 0 on
        the same input had 722 errors, and the floating-point chain 634. The
        DC estimate now leaves out the blocks of the header zones (Ingress,
-       section 5), and the target passes at 0.17 dB (bit-true model
-       16.28 dB, floating-point model 16.11 dB), with 762 errors at
+       section 5), and the target passes at 0.20 dB (bit-true model
+       16.30 dB, floating-point model 16.11 dB), with 752 errors at
        17.5 dB.
    * - KI-210
      - ``top_freq_200_64qam_pos_full`` and ``top_freq_200_64qam_neg_full``:

@@ -2621,13 +2621,13 @@ results.
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.28
+     - 16.30
 
 For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
 chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
-For 64QAM it is 0.17 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
-17.5 dB 3.00e-4 and 3.64e-4. The DC estimate of dl_ingress leaves out the
+For 64QAM it is 0.20 dB. At 15.5 dB the BER is 1.69e-3 and 1.99e-3, and at
+17.5 dB 3.00e-4 and 3.59e-4. The DC estimate of dl_ingress leaves out the
 header zones in these runs. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).

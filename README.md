@@ -112,7 +112,7 @@ build:
 The rate, frequency, latency, range-limit and acquisition rows also run on
 the full build, in `make targets`.
 
-The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
+The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.20 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
 (KI-50). The third release's acquisition target is met in every format at
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
@@ -210,7 +210,7 @@ again.
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.02 dB from the floating-point model (7.15 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
 | Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.09 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
-| Penalty, 64QAM, same link | bit-true model 16.28 dB, floating-point model 16.11 dB (0.17 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
+| Penalty, 64QAM, same link | bit-true model 16.30 dB, floating-point model 16.11 dB (0.20 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
