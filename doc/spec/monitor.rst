@@ -617,6 +617,10 @@ listed keep their reset values.
      - not used
      - 3 (see below)
      - 0
+   * - SING EN
+     - 0
+     - 0
+     - 0
 
 ACQ_CMA passes its lock test in every step, so its dwell ends it and no
 timeout is needed. The kick requests fall inside this dwell and add no step
@@ -692,7 +696,11 @@ calculation from this specification. The target itself is
 measured by the full-build acquisition test, and a reduced-build run shows
 function only. With these settings the target applies to every superframe that
 FRAME allows, at 2.0 to 2.5 samples per symbol and every offset up to
-500 MHz. The known issues list the cases measured to miss it.
+500 MHz. The singularity guard is off in the sequence (SING.EN at its reset
+value 0), and with it the full-build acquisition rows at a real rotation of
+the polarization by pi/4 (``make targets``) meet the target for QPSK, 16QAM
+and 64QAM at both signs of the offset. The known issues list the cases
+measured to miss it.
 
 Counters and Status Bits
 ------------------------
