@@ -618,10 +618,11 @@ this release that are not yet built.
        Figures). Before the header averaging, the first superframe after
        lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
    * - KI-330
-     - Acquisition with the polarization at an even mix in 64QAM
-       (``top_acq_pol45_64qam``, ``top_acq_polj_64qam``), and the full-build
-       rows ``top_acq_pol45_full_*`` and ``top_acq_pol45_esn0_full_*`` of
-       ``make targets``
+     - Acquisition BER in 64QAM at an even polarization mix on the reduced
+       build (``top_acq_pol45_64qam``, ``top_acq_polj_64qam``), and in 64QAM
+       at Es/N0 26 dB with a rotation by π/4 on the full build
+       (``top_acq_pol45_esn0_full_64qam_pos`` and ``_neg`` of ``make
+       targets``)
      - The separation test of ACQ_CMA kicks the equalizer off the centre
        spike, and both reduced 64QAM rows meet the acquisition target with
        no restart (first beat at 11,814 and 12,582 symbols). The BER counted
@@ -632,8 +633,16 @@ this release that are not yet built.
        (real) and 771 (complex, for the mix only), and the CMA has about 500
        or 250 steps left before ACQ_RDE. The windows after the kick find the
        outputs separated. Whether this late start of the CMA causes the
-       excess errors has not been established. Every beat equals the
-       bit-true model. The full-build rows have not been run on this RTL.
+       excess errors has not been established. On the full build all twelve
+       rows at a rotation by π/4 meet the acquisition target with one real
+       kick and no restart, and the 64QAM rows at the Eb/N0 of the other
+       acquisition rows pass. The two 64QAM rows at Es/N0 26 dB miss the BER
+       bound of 7.24e-5 with 1.39e-4 and 1.60e-4 (first beat at 103,209 and
+       86,818 symbols). Their errors are spread over all eight superframes,
+       and by hand at the default rotation of 0.3 rad, without the model
+       compare, the same rows give 9.07e-5 and 1.28e-4, so they miss the
+       bound without the even mix as well. Every beat of these rows equals the bit-true
+       model.
 
 Other limitations
 -----------------

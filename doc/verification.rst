@@ -2157,11 +2157,120 @@ snapshots are identical to those of the RTL without the test.
 
 The full-build rows at a rotation by π/4 (``top_acq_pol45_full_*``) run the
 acq test at the mission corner, with the sample clock 100 ppm off and random
-front-end gaps. The rows ``top_acq_pol45_esn0_full_*`` repeat them at Es/N0
-14 dB (QPSK), 20 dB (16QAM) and 26 dB (64QAM). At these SNRs the BER bound
-of the acq test allows less than one error in 16QAM and about one in 64QAM,
-so a row can fail on the BER with the target met. None of the full-build
-rows has been run on this RTL.
+front-end gaps, at the Eb/N0 of the other acquisition rows. The rows
+``top_acq_pol45_esn0_full_*`` repeat them at Es/N0 14 dB (QPSK), 20 dB
+(16QAM) and 26 dB (64QAM), given to the testbench as Eb/N0 per
+polarization. The singularity guard stays at its reset setting (SING.EN 0).
+The rows ran on the full build of this RTL with the command of their row, up
+to three at a time, and each took 20 to 46 s. Their results are given in the
+following table. Every beat of every row equals the bit-true model, and no
+row restarts.
+
+.. list-table:: Acquisition at a rotation by π/4, full build (``make targets``)
+   :header-rows: 1
+   :widths: 30 14 9 11 11 15 10
+
+   * - Row
+     - Format, Eb/N0
+     - Offset
+     - Frame lock (symbols)
+     - First beat (symbols)
+     - BER (bound)
+     - Result
+   * - ``top_acq_pol45_full_qpsk_pos``
+     - QPSK, 7 dB
+     - +0.0543
+     - 50,514
+     - 62,189
+     - 1.46e-3 (3.86e-3)
+     - Passed
+   * - ``top_acq_pol45_full_qpsk_neg``
+     - QPSK, 7 dB
+     - -0.0543
+     - 54,574
+     - 62,202
+     - 1.38e-3 (3.86e-3)
+     - Passed
+   * - ``top_acq_pol45_full_16qam_pos``
+     - 16QAM, 10.5 dB
+     - +0.0543
+     - 58,681
+     - 88,866
+     - 2.70e-3 (4.39e-3)
+     - Passed
+   * - ``top_acq_pol45_full_16qam_neg``
+     - 16QAM, 10.5 dB
+     - -0.0543
+     - 62,739
+     - 103,209
+     - 2.18e-3 (4.39e-3)
+     - Passed
+   * - ``top_acq_pol45_full_64qam_pos``
+     - 64QAM, 14.8 dB
+     - +0.0543
+     - 77,099
+     - 103,209
+     - 3.35e-3 (3.92e-3)
+     - Passed
+   * - ``top_acq_pol45_full_64qam_neg``
+     - 64QAM, 14.8 dB
+     - -0.0543
+     - 58,681
+     - 86,818
+     - 3.52e-3 (3.92e-3)
+     - Passed
+   * - ``top_acq_pol45_esn0_full_qpsk_pos``
+     - QPSK, 10.99 dB
+     - +0.0543
+     - 50,514
+     - 64,288
+     - 0 (1.24e-5)
+     - Passed
+   * - ``top_acq_pol45_esn0_full_qpsk_neg``
+     - QPSK, 10.99 dB
+     - -0.0543
+     - 54,574
+     - 64,301
+     - 0 (1.24e-5)
+     - Passed
+   * - ``top_acq_pol45_esn0_full_16qam_pos``
+     - 16QAM, 13.98 dB
+     - +0.0543
+     - 58,681
+     - 90,915
+     - 1.60e-5 (6.29e-5)
+     - Passed
+   * - ``top_acq_pol45_esn0_full_16qam_neg``
+     - 16QAM, 13.98 dB
+     - -0.0543
+     - 62,739
+     - 92,970
+     - 2.84e-5 (6.29e-5)
+     - Passed
+   * - ``top_acq_pol45_esn0_full_64qam_pos``
+     - 64QAM, 18.22 dB
+     - +0.0543
+     - 77,099
+     - 103,209
+     - 1.39e-4 (7.24e-5)
+     - Failed on the BER (KI-330)
+   * - ``top_acq_pol45_esn0_full_64qam_neg``
+     - 64QAM, 18.22 dB
+     - -0.0543
+     - 58,681
+     - 86,818
+     - 1.60e-4 (7.24e-5)
+     - Failed on the BER (KI-330)
+
+Every row meets the acquisition target of 131,072 symbols. In each of them
+the window of the separation test that closes at step 512 of ACQ_CMA finds
+the outputs mixed, a real kick follows in step 515, and the window closing at
+step 768 finds them separated. The kicks were read by hand from the bit-true
+model replayed on the recorded input of each row. The two 64QAM rows at 26 dB miss
+the BER bound with 26 and 30 errors in 187,488 bits, spread over all eight
+superframes. Run by hand at the default rotation of 0.3 rad, without the
+model compare, the same two rows give 17 and 24 errors, so they miss the
+bound without the even mix as well (KI-330).
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
