@@ -2272,6 +2272,12 @@ superframes. Run by hand at the default rotation of 0.3 rad, without the
 model compare, the same two rows give 17 and 24 errors, so they miss the
 bound without the even mix as well (KI-330).
 
+By hand on stimulus seeds 2 and 3 (``+seed``), with the model compare, all
+twelve rows met the target again with no restart and every beat equal to the
+model. The first beat came at 62,214 to 66,349 symbols in QPSK, 90,889 to
+113,448 in 16QAM and 86,793 to 115,496 in 64QAM. Only the 64QAM runs at
+26 dB missed the BER bound, with 17 to 27 errors.
+
 The rate and frequency rows run the rate test, whose BER is counted over 30
 superframes from the tenth after tracking. Their results are given in the
 following table. Every row that reaches tracking matches the bit-true model
