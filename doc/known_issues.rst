@@ -624,16 +624,30 @@ this release that are not yet built.
        (``top_acq_pol45_esn0_full_64qam_pos`` and ``_neg`` of ``make
        targets``)
      - The separation test of ACQ_CMA kicks the equalizer off the centre
-       spike, and both reduced 64QAM rows meet the acquisition target with
-       no restart (first beat at 11,814 and 12,582 symbols). The BER counted
+       spike, and both reduced 64QAM rows meet the acquisition target with no
+       restart (first beat at 12,326 and 13,350 symbols). The BER counted
        from the first beat over eight superframes then misses the bound of
-       3.92e-3, with 4.37e-3 at the rotation by π/4 and 5.15e-3 for the mix
-       [1, j; j, 1]/√2. The first window of ACQ_CMA spans the build-up after
-       ``ctl.eq_init`` and never decides, so the kicks come in steps 515
-       (real) and 771 (complex, for the mix only), and the CMA has about 500
-       or 250 steps left before ACQ_RDE. The windows after the kick find the
-       outputs separated. Whether this late start of the CMA causes the
-       excess errors has not been established. On the full build all twelve
+       3.92e-3 (67 errors of 17,280 bits) with 69 errors at the rotation by
+       π/4 and 84 for the mix [1, j; j, 1]/√2. The first window of ACQ_CMA
+       spans the build-up after ``ctl.eq_init``, which lasts about 350 steps,
+       so the kicks come in steps 515 (real) and 771 (complex, for the mix
+       only). On seeds 1 to 16 at both offsets, run by hand, the first eight
+       superframes count 69.6 errors on average at the rotation, 76.1 for the
+       mix and 63.9 at the default rotation of 0.3 rad, which is never
+       kicked. Over superframes 9 to 48 the same links settle at 3.62e-3,
+       3.86e-3 and 3.48e-3. At the rotation the real kick leaves the CMA
+       short of convergence. In the bit-true model on the recorded inputs,
+       1,024 steps of CMA after the kick bring the first eight superframes to
+       the level of the default rotation (73.9 to 62.4 errors on 8 seeds at
+       +0.0543), but the stay in ACQ_CMA then exceeds the acquisition budget
+       of the Monitor specification. Separation windows of 128 steps from
+       step 128 of ACQ_CMA fit the budget and kick in step 259, and they save
+       0.7 to 3.2 errors on average, which leaves the averages above the
+       bound. The mix gains nothing from more CMA after the complex kick. Its
+       DD error power in tracking is about 3 % above that of the default
+       rotation on both outputs while its bank is healthy, and the cause of
+       this settled excess has not been established. Every beat of both
+       reduced rows equals the bit-true model. On the full build all twelve
        rows at a rotation by π/4 meet the acquisition target with one real
        kick and no restart, and the 64QAM rows at the Eb/N0 of the other
        acquisition rows pass. The two 64QAM rows at Es/N0 26 dB miss the BER
@@ -641,8 +655,8 @@ this release that are not yet built.
        86,818 symbols). Their errors are spread over all eight superframes,
        and by hand at the default rotation of 0.3 rad, without the model
        compare, the same rows give 9.07e-5 and 1.28e-4, so they miss the
-       bound without the even mix as well. Every beat of these rows equals the bit-true
-       model.
+       bound without the even mix as well. Every beat of these rows equals
+       the bit-true model.
 
 Other limitations
 -----------------
