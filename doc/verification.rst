@@ -2104,7 +2104,7 @@ settings and 2.5 samples per symbol. In each of them the separation test of
 ACQ_CMA finds the outputs mixed and requests at least one kick. Their
 results, each row run alone, are given in the following table, with the
 figures of the RTL without the separation test in the last column. Each row
-took 9 to 23 s, and every beat equals the bit-true model.
+took 10 to 39 s, and every beat equals the bit-true model.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
@@ -2120,40 +2120,45 @@ took 9 to 23 s, and every beat equals the bit-true model.
    * - ``top_acq_pol45_16qam``
      - rotation π/4
      - +0.0543
-     - 12,838
+     - 13,606
      - 0
-     - Passed, BER 2.52e-3
+     - Passed, BER 2.95e-3
      - no beat by 192,000
    * - ``top_acq_pol45_64qam``
      - rotation π/4
      - -0.0543
-     - 11,814
+     - 12,326
      - 0
-     - Failed, BER 4.37e-3 (KI-330)
+     - Failed, BER 3.99e-3 (KI-330)
      - no beat by 192,000
    * - ``top_acq_polj_16qam``
      - [1, j; j, 1]/√2
      - -0.0543
-     - 46,375
+     - 47,143
      - 2
-     - Passed, BER 2.24e-3
+     - Passed, BER 2.52e-3
      - 171,559
    * - ``top_acq_polj_64qam``
      - [1, j; j, 1]/√2
      - +0.0543
-     - 12,582
+     - 13,350
      - 0
-     - Failed, BER 5.15e-3 (KI-330)
+     - Failed, BER 4.86e-3 (KI-330)
      - 38,696
 
 The BER bound of the 16QAM rows is 4.39e-3 and that of the 64QAM rows
 3.92e-3. ``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543
 with a real rotation 0.05 rad short of π/4, which is inside the range that
-the separation test takes for a mix. It passes with the first beat at 12,582
-symbols, no restart and a BER of 2.34e-3, against 13,606 symbols without the
-test. The 33 other acquisition, singularity, equalizer, frequency, reset and
-monitor rows of the reduced build see no kick, and their beats and tap
-snapshots are identical to those of the RTL without the test.
+the separation test takes for a mix. It passes with the first beat at 13,350
+symbols, no restart and a BER of 2.43e-3, against 13,606 symbols without the
+test. The fourteen other acquisition and singularity rows of the reduced
+build (the acq, irq, timeout and coarse-link rows, ``top_sing`` and
+``top_sing_meet``) pass on this RTL, every
+beat of those that run the model equals it, and none of them sees a window
+found mixed. In ``top_acq_polj_16qam`` each of the three ACQ_CMA stays
+requests a real and then a complex kick, and ``top_acq_polj_64qam`` does so
+in its single stay. The three rows at a real rotation get one real kick
+each.
 
 The full-build rows at a rotation by π/4 (``top_acq_pol45_full_*``) run the
 acq test at the mission corner, with the sample clock 100 ppm off and random
