@@ -2102,9 +2102,10 @@ reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
 and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
 settings and 2.5 samples per symbol. In each of them the separation test of
 ACQ_CMA finds the outputs mixed and requests at least one kick. Their
-results, each row run alone, are given in the following table, with the
-figures of the RTL without the separation test in the last column. Each row
-took 10 to 39 s, and every beat equals the bit-true model.
+results, each row started with its own command and up to three at a time,
+are given in the following table, with the figures of the RTL without the
+separation test in the last column. Each row took 10 to 39 s, and every beat
+equals the bit-true model.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
