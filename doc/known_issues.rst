@@ -309,29 +309,6 @@ The following table lists the tests that fail and the targets not met.
        weighted header estimate, it moved two reduced rows that meet their
        bounds by a margin below the count noise: ``top_acq_irq_64qam`` to 75
        errors against at most 67 and ``top_fmt_offset_m16`` to one error.
-   * - KI-230
-     - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
-       ``top_prune_full_n32``, ``top_prune_full_n32_t8``,
-       ``top_reconf_eq_full`` and ``top_reconf_acq_full`` failed the former
-       check "no cycle slip" after a commit, with CNT_ACQ.CYCLE_SLIP 2 up in
-       tracking. Tracking, lock, header and restart counters were kept, the
-       BER was within its bound and every beat and snapshot equalled the
-       bit-true model. The check now compares the counter with the slips of
-       the model over the same span, and these rows have not been run on a
-       full build since.
-     - The model shows two slips of opposite sign on one polarization one
-       to three cycles apart, so the carrier phase left its quadrant for
-       about two pilots and came back. In ``top_prune_full_n28``,
-       ``top_prune_full_n32_t8``, ``top_reconf_eq_full`` and
-       ``top_reconf_acq_full`` the pair is on X at cycles 2378 and 2379,
-       between two commits, in
-       ``top_prune_full_n4_t24`` on Y at cycles 6869 and 6872, 36 cycles
-       after a commit. The rows run at 7 dB on stimulus seed 1, and
-       the same six rows pass on stimulus seed 2 (``_s2`` rows), so the
-       pair points at a noise event of that stimulus rather than at a
-       commit. This is the excursion of KI-73. The model takes the same
-       pair, so the rows are expected to pass the new check, and they stay
-       listed until a full build has run them.
    * - KI-200
      - ``make gate-units`` fails on the synthesis netlists of dl_frame and
        dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame

@@ -1328,24 +1328,23 @@ tests, on fixed seed 1. A test marked failed has an open case.
        from 8 to 24. Every row matched the model (4470 beats and nine
        snapshots each), every window and main tap check passed, BER 1.1e-3
        to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
-       ``n32`` and ``n32_t8`` failed only the former cycle-slip check, which
-       expected no slip (KI-230), and their ``_s2`` rows on stimulus seed 2
-       passed. These rows have not been run with the comparison against the
-       model.
+       ``n32`` and ``n32_t8`` ran again on the full build of this tree and
+       passed, with no cycle slip counted or in the model and a BER of
+       1.25e-3 to 1.39e-3. Their ``_s2`` rows on stimulus seed 2 passed.
    * - reconf_eq_full
      - full
-     - Failed (KI-230) on the former cycle-slip check only. 34 commits in
-       tracking, model match (9147 beats, nine snapshots). Passed on
-       stimulus seed 2 (``top_reconf_eq_full_s2``). Not run with the
-       comparison against the model.
+     - Passed. 34 commits in tracking, model match (9147 beats, nine
+       snapshots), BER 5.6e-4. CNT_ACQ counts the two slips that the model
+       makes at cycles 10,824 and 10,825, after the commit that turns the
+       guard off. Passed on stimulus seed 2 (``top_reconf_eq_full_s2``).
    * - reconf_ingress_full
      - full
      - Passed. 27 commits in tracking, model match (5418 beats).
    * - reconf_acq_full
      - full
-     - Failed (KI-230) on the cycle-slip check only, model match (2390
-       beats), restart by the SNR floor 66 cycles after its commit. Passed
-       on stimulus seed 2 (``top_reconf_acq_full_s2``).
+     - Passed. Ten commits in tracking, model match (2397 beats), restart
+       by the SNR floor 66 cycles after its commit, no cycle slip, BER
+       9.5e-4. Passed on stimulus seed 2 (``top_reconf_acq_full_s2``).
    * - reconf_frame_full
      - full
      - Passed. Three structure changes, model match (1352 beats).
@@ -1375,7 +1374,11 @@ commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
 run 102 s and each tracking point 90 to 210 s on the shared host. The
 pruning, reconfiguration and reset_edges rows of the full build ran the same
-way, in 49 to 339 s each including the model replay.
+way, in 49 to 339 s each including the model replay. The prune rows
+``n4_t24``, ``n28``, ``n32`` and ``n32_t8`` and the rows
+``top_reconf_eq_full`` and ``top_reconf_acq_full`` then ran on the full
+build of this tree, with the commands of their rows and two at a time, in
+18 to 49 s each including the model replay.
 
 ``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
 73788 comparisons with the bit-true model. The testbench drives

@@ -195,7 +195,7 @@ again.
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
-| Reconfiguration, reset and format offset, full build | every beat equal to the model in the seven reconfiguration, three reset and five format-offset rows. With the testbench's superframe-start estimate and mid-superframe wait corrected, the format-offset rows at -16, -1, +1 and +16 and the three reset rows pass, and the row at 0 fails on 2 bit errors (KI-285). reconf_acq failed only the former cycle-slip check, as the rows of KI-230, and was not run again with the check against the model. By hand on this RTL | `make targets` (`top_reconf_*_full`, `top_reset_*_full*`, `top_fmt_offset_*_full`) |
+| Reconfiguration, reset and format offset, full build | every beat equal to the model in the seven reconfiguration, three reset and five format-offset rows. With the testbench's superframe-start estimate and mid-superframe wait corrected, the format-offset rows at -16, -1, +1 and +16 and the three reset rows pass, and the row at 0 fails on 2 bit errors (KI-285). reconf_eq and reconf_acq pass, with the slips counted in tracking equal to those of the model (two and none). By hand on this RTL | `make targets` (`top_reconf_*_full`, `top_reset_*_full*`, `top_fmt_offset_*_full`) |
 | Equalizer loop, full build | 73,788 values of errors, taps and banks equal to the model, earlier RTL | `make targets` (`unit_eq_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in every mode of the test (target 200), by hand | `make targets` (`top_latency_full`) |
