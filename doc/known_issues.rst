@@ -593,7 +593,7 @@ this release that are not yet built.
        357,153, after two ACQ_FOE_DA timeouts (KI-100). Every beat of these
        runs equals the bit-true model (Verification, Rate and Acquisition
        Figures). Before the header averaging, the first superframe after
-       lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
+       lock held the BER of 16QAM at -0.0543 at 3.33e-2.
    * - KI-330
      - Acquisition with the polarization at an even mix in 64QAM
        (``top_acq_pol45_64qam``, ``top_acq_polj_64qam``), and the full-build
@@ -797,24 +797,6 @@ are not yet fixed.
        In the reduced build ``top_rate_latency_250_16qam`` measured 124 to
        126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol, within the
        stated bound. The full-build rows have not been run.
-   * - KI-59
-     - First superframes after lock in 16QAM and 64QAM with a carrier offset
-     - The rotator anchor of the first superframe after lock could come from
-       a header that dl_cpr decided before the data-aided frequency load.
-       dl_frame now releases its output only from a superframe start whose
-       quarter-turn candidates were formed from blocks tagged
-       ``sb.fo_final`` (Superframe Handling, Release), and for 16QAM and
-       64QAM the release follows the ACQ_TRACK dwell (Monitor, Controls).
-       ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
-       0.0434 of the symbol rate, -100 ppm, random gaps) has been rerun on
-       that RTL only with a release dwell of 256 steps, and passed there with
-       2.67e-3. It has not been run with the dwell of 192 steps of the
-       start-up settings, so the item stays open. Before the release rule the row
-       failed in a way that fits this. The first superframe after tracking has more than 40 % of
-       its compared bits wrong, so the FEC sink matches it to no transmitted
-       superframe. The BER of the counted superframes is 2.63e-3 within
-       3.92e-3, and every beat equals the bit-true model. Whether that
-       superframe is turned by a quarter turn was not checked.
    * - KI-62
      - A QPSK carrier offset beyond the range of 1/16 turn per symbol (0.0651
        of the symbol rate, 600 MHz at 2.5 samples per symbol) sets

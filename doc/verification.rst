@@ -2250,8 +2250,8 @@ on every beat and both tap snapshots.
      - 2.25
      - -100 ppm, random, +0.0434
      - 2,844 (2,844.3)
-     - 2.63e-3 (3.92e-3)
-     - Failed, first superframe after tracking unmatched in the sink (KI-59)
+     - 2.64e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_250_qpsk_full``
      - QPSK
      - 2.5
@@ -2280,6 +2280,12 @@ on every beat and both tap snapshots.
      - -3,558 (-3,558.6)
      - 2.93e-3 (3.92e-3)
      - Passed
+
+``top_freq_225_64qam_full`` ran again on the full build of this tree, with
+the release dwell of 192 steps of the start-up settings. It reaches tracking
+at cycle 4,137 and the FEC sink finds no protocol or framing error. Every
+beat and both tap snapshots equal the bit-true model, and every LLR sign
+equals the hard decision on its symbol.
 
 The latency rows meet the bound of 200 cycles in every mode. Their results
 are given in the following table.

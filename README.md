@@ -202,7 +202,7 @@ again.
 | Latency above 2.0 samples per symbol, full build | 91 to 93 cycles at 2.0 and 107 to 109 at 2.5 samples per symbol in every mode, QPSK and 16QAM, within the bound of the Interpolator specification, section 9.1, no restart, by hand | `make targets` (`top_rate_latency_250_full`, `top_rate_latency_250_16qam_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
-| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 7.78e-3 and 7.59e-3 against 3.92e-3 (KI-210), 64QAM at 2.25 leaves its first superframe unmatched (KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`) |
+| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.25 and 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 7.78e-3 and 7.59e-3 against 3.92e-3 (KI-210), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
