@@ -111,7 +111,7 @@ test is not yet in the regression says so.
      - High
      - The step shift is the total shift from gradient to tap LSB, and the
        gradient sum is normalized for ``N_samp``.
-     - ``unit_eq`` (step shift and normalization), tracking runs of ``make targets`` (KI-5)
+     - ``unit_eq`` (step shift and normalization), tracking runs of ``make targets``
    * - R2-2
      - After an elastic-buffer slip, misaligned LLRs left as good data until
        the header was missed.

@@ -56,56 +56,6 @@ The following table lists the tests that fail and the targets not met.
        10 the test passed on seeds 1 and 2 (BER change -4 % and +5 %), and at
        11 it failed (+14 % and +25 %). It stays listed until it has passed on
        more seeds.
-   * - KI-5
-     - Tracking target on the full build (``make targets``): on the current
-       RTL the BER rise from rest to 100 krad/s exceeds 10 % at N_samp 12
-       and 13 on seed 2 (+10.8 % and +13.0 %), and these two rows are listed
-       here. The seed-1 rows now pass and are listed as pass. Here the
-       current RTL is the RTL before the carried SNR floor of dl_mon, which
-       does not act in these rows, and the rows have not been run on it. On the RTL before the latest ingress and frequency-estimate
-       changes it exceeded 10 % on seed 1 at N_samp 8, 13, 19, 21, 22, 23,
-       27, 30 and 31.
-     - At step shift 10 on the RTL before the latest ingress and
-       frequency-estimate changes (D = 52), all 75 points ran
-       (Verification, Tracking Figures). On seed 1 the rise is +7.8 % to
-       +11.2 % over 25 points, 9 of them above 10 %. On seed 2 the rise is
-       +4.3 % to +9.1 % over 25 points, none of them above 10 %. On seed 3
-       the rise is -2.4 % to +4.4 % over 25 points, none of them above 10 %.
-       The points of one seed share their data and noise, so the rise depends
-       mostly on the seed, and on seed 1 it lies close to the target at every
-       N_samp. The BER at rest is 1.09e-3 to 1.38e-3, within the test's bound
-       of 3.86e-3.
-
-       The bit-true equalizer loop puts the rise on the lag of the
-       first-order loop behind the rotation (Verification, Sources of the
-       Tracking Rise, ``make track-study``). At step shift 10 and D = 52 it
-       rises by +4.3 % from the MSE and +4.6 % by bit count over five seeds.
-       The step shift carries all of it (about +20 % at step shift 11). The
-       update delay has no share at a given step shift (+4.2 % to +4.7 % at
-       D = 8), and neither has the gradient normalization, because the NORM
-       table gives the figures of an exact division by N_samp. Step shift 9
-       would lower the rise to about +1 % but is unstable at D = 52, and at
-       D = 26 its gradient noise leaves the BER under rotation above that
-       of step shift 10 at D = 52. No RTL change was made.
-
-       On the current RTL (Verification, Tracking Runs by Hand) the rows
-       ``top_tracking_long_n<N>_s1`` repeat the nine points with
-       2\ :sup:`23` bits per speed and rise by -1.1 % to +1.8 %, all within
-       the target. They measure the same target more precisely. Without
-       rotation the second 2\ :sup:`21`-bit window of seed 1 counts 6.7 %
-       (N_samp 13) and 8.8 % (N_samp 8) more errors than the first, as many as
-       the seed-1 rows add with rotation.
-
-       All 75 rows ran again on the current RTL (Verification, Tracking
-       Figures). The rise is -6.7 % to +13.0 % with a mean of +2.9 %, and
-       +6.0 %, +7.6 % and -5.0 % on average on seeds 1, 2 and 3. The nine
-       rows of seed 1 now pass (+5.3 % to +7.9 %), and the two rows of
-       seed 2 above fail. The RTL changes altered the stream of every seed,
-       so the seed whose rows lie near the target moved from 1 to 2.
-       ``top_tracking_long_n12_s2`` and ``top_tracking_long_n13_s2`` repeat
-       them with 2\ :sup:`23` bits and rise by +4.0 % and +2.3 %, within
-       the target.
-
    * - KI-27
      - ``top_reset_edges_full_p64`` closed no superframe with abort by
        ``DP_RESET`` on the testbench before this release's change, so the

@@ -1699,6 +1699,15 @@ of the seeds is +6.0 %, +7.6 % and -5.0 % on seeds 1, 2 and 3. The ingress
 and frequency-estimate changes altered the stream of every seed, and with it
 the seed whose rows lie close to the target.
 
+The two rows above the target, ``top_tracking_n12_s2`` and
+``top_tracking_n13_s2``, ran again on the full build of this tree, which
+adds the carried SNR floor of dl_mon, with the commands of their rows (48 and
+55 s). Their rise is +9.7 % (1.12e-3 at rest, 1.23e-3 at 100 krad/s) and
++8.9 % (1.13e-3 and 1.24e-3), and both pass. With 2,380 and 2,611 errors
+the ratio of N_samp 12 carries a count noise of about 3 %, so that point
+still lies within the noise of the target. The other 73 rows have not been
+run on this tree.
+
 Sources of the Tracking Rise
 ----------------------------
 

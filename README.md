@@ -206,7 +206,7 @@ again.
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
-| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2, which rise by +9.7 % and +8.9 % on this RTL; the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.02 dB from the floating-point model (7.15 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
 | Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.09 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
