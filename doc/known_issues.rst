@@ -521,9 +521,16 @@ this release that are not yet built.
        in ACQ_FOE_DA when the test gives up after 200,000 cycles. That state
        has no timeout at reset (KI-56), and FOE_LOOP.KP_SHIFT keeps its reset
        value of 10 where the start-up settings give 12. Why the lock test of
-       the state never passes was not traced. The same link with the
-       start-up settings (``top_rate_237_16qam_startup_full``) tracks at
-       cycle 3,595 with a BER of 1.83e-3.
+       the state never passes was not traced. On the full build of this tree
+       the link steps from ACQ_AGC to ACQ_FOE_DA and is still there at
+       cycle 200,111. The port carries no beat and no tap snapshot by then,
+       and the model over the same cycles gives none either, so the two model
+       checks fail with nothing to compare. The row is listed with these
+       three failures, "acquisition reaches tracking", "beats and snapshots
+       equal to the bit-true model" and "every LLR sign equal to the hard
+       decision on its symbol". The same link with the start-up settings
+       (``top_rate_237_16qam_startup_full``) tracks at cycle 3,595 with a BER
+       of 1.83e-3.
    * - KI-56
      - Reset values of the acquisition timeouts
      - The reset values of ACQ_TIME give ACQ_RDE and ACQ_FOE_DA a timeout of

@@ -1964,7 +1964,8 @@ targets`` ran on the full build of the current RTL, each with the command of
 its row and up to three at a time. A row took 20 s to 5 minutes, except
 ``top_rate_limit_foe_full`` and ``top_rate_237_16qam_full``, which run
 150,000 cycles or more without tracking and took 20 and 37 minutes for the
-model replay of their input.
+model replay of their input. On the full build of this tree
+``top_rate_237_16qam_full`` took 9 minutes including the model replay.
 
 The rows with ``+startup`` apply the start-up sequence of the Monitor
 specification (Start-up Settings), and all of them but
@@ -2204,7 +2205,8 @@ on every beat and both tap snapshots.
      - +100 ppm, random, 0.01
      - none
      - none
-     - Failed, no tracking with the register reset values (KI-14)
+     - Failed, still in ACQ_FOE_DA at cycle 200,111 with the register reset
+       values, so the model checks have no beat to compare (KI-14)
    * - ``top_rate_237_16qam_startup_full``
      - 16QAM
      - 2.37
