@@ -56,56 +56,6 @@ The following table lists the tests that fail and the targets not met.
        10 the test passed on seeds 1 and 2 (BER change -4 % and +5 %), and at
        11 it failed (+14 % and +25 %). It stays listed until it has passed on
        more seeds.
-   * - KI-5
-     - Tracking target on the full build (``make targets``): on the current
-       RTL the BER rise from rest to 100 krad/s exceeds 10 % at N_samp 12
-       and 13 on seed 2 (+10.8 % and +13.0 %), and these two rows are listed
-       here. The seed-1 rows now pass and are listed as pass. Here the
-       current RTL is the RTL before the carried SNR floor of dl_mon, which
-       does not act in these rows, and the rows have not been run on it. On the RTL before the latest ingress and frequency-estimate
-       changes it exceeded 10 % on seed 1 at N_samp 8, 13, 19, 21, 22, 23,
-       27, 30 and 31.
-     - At step shift 10 on the RTL before the latest ingress and
-       frequency-estimate changes (D = 52), all 75 points ran
-       (Verification, Tracking Figures). On seed 1 the rise is +7.8 % to
-       +11.2 % over 25 points, 9 of them above 10 %. On seed 2 the rise is
-       +4.3 % to +9.1 % over 25 points, none of them above 10 %. On seed 3
-       the rise is -2.4 % to +4.4 % over 25 points, none of them above 10 %.
-       The points of one seed share their data and noise, so the rise depends
-       mostly on the seed, and on seed 1 it lies close to the target at every
-       N_samp. The BER at rest is 1.09e-3 to 1.38e-3, within the test's bound
-       of 3.86e-3.
-
-       The bit-true equalizer loop puts the rise on the lag of the
-       first-order loop behind the rotation (Verification, Sources of the
-       Tracking Rise, ``make track-study``). At step shift 10 and D = 52 it
-       rises by +4.3 % from the MSE and +4.6 % by bit count over five seeds.
-       The step shift carries all of it (about +20 % at step shift 11). The
-       update delay has no share at a given step shift (+4.2 % to +4.7 % at
-       D = 8), and neither has the gradient normalization, because the NORM
-       table gives the figures of an exact division by N_samp. Step shift 9
-       would lower the rise to about +1 % but is unstable at D = 52, and at
-       D = 26 its gradient noise leaves the BER under rotation above that
-       of step shift 10 at D = 52. No RTL change was made.
-
-       On the current RTL (Verification, Tracking Runs by Hand) the rows
-       ``top_tracking_long_n<N>_s1`` repeat the nine points with
-       2\ :sup:`23` bits per speed and rise by -1.1 % to +1.8 %, all within
-       the target. They measure the same target more precisely. Without
-       rotation the second 2\ :sup:`21`-bit window of seed 1 counts 6.7 %
-       (N_samp 13) and 8.8 % (N_samp 8) more errors than the first, as many as
-       the seed-1 rows add with rotation.
-
-       All 75 rows ran again on the current RTL (Verification, Tracking
-       Figures). The rise is -6.7 % to +13.0 % with a mean of +2.9 %, and
-       +6.0 %, +7.6 % and -5.0 % on average on seeds 1, 2 and 3. The nine
-       rows of seed 1 now pass (+5.3 % to +7.9 %), and the two rows of
-       seed 2 above fail. The RTL changes altered the stream of every seed,
-       so the seed whose rows lie near the target moved from 1 to 2.
-       ``top_tracking_long_n12_s2`` and ``top_tracking_long_n13_s2`` repeat
-       them with 2\ :sup:`23` bits and rise by +4.0 % and +2.3 %, within
-       the target.
-
    * - KI-27
      - ``top_reset_edges_full_p64`` closed no superframe with abort by
        ``DP_RESET`` on the testbench before this release's change, so the
@@ -309,29 +259,6 @@ The following table lists the tests that fail and the targets not met.
        weighted header estimate, it moved two reduced rows that meet their
        bounds by a margin below the count noise: ``top_acq_irq_64qam`` to 75
        errors against at most 67 and ``top_fmt_offset_m16`` to one error.
-   * - KI-230
-     - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
-       ``top_prune_full_n32``, ``top_prune_full_n32_t8``,
-       ``top_reconf_eq_full`` and ``top_reconf_acq_full`` failed the former
-       check "no cycle slip" after a commit, with CNT_ACQ.CYCLE_SLIP 2 up in
-       tracking. Tracking, lock, header and restart counters were kept, the
-       BER was within its bound and every beat and snapshot equalled the
-       bit-true model. The check now compares the counter with the slips of
-       the model over the same span, and these rows have not been run on a
-       full build since.
-     - The model shows two slips of opposite sign on one polarization one
-       to three cycles apart, so the carrier phase left its quadrant for
-       about two pilots and came back. In ``top_prune_full_n28``,
-       ``top_prune_full_n32_t8``, ``top_reconf_eq_full`` and
-       ``top_reconf_acq_full`` the pair is on X at cycles 2378 and 2379,
-       between two commits, in
-       ``top_prune_full_n4_t24`` on Y at cycles 6869 and 6872, 36 cycles
-       after a commit. The rows run at 7 dB on stimulus seed 1, and
-       the same six rows pass on stimulus seed 2 (``_s2`` rows), so the
-       pair points at a noise event of that stimulus rather than at a
-       commit. This is the excursion of KI-73. The model takes the same
-       pair, so the rows are expected to pass the new check, and they stay
-       listed until a full build has run them.
    * - KI-200
      - ``make gate-units`` fails on the synthesis netlists of dl_frame and
        dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame
@@ -594,9 +521,16 @@ this release that are not yet built.
        in ACQ_FOE_DA when the test gives up after 200,000 cycles. That state
        has no timeout at reset (KI-56), and FOE_LOOP.KP_SHIFT keeps its reset
        value of 10 where the start-up settings give 12. Why the lock test of
-       the state never passes was not traced. The same link with the
-       start-up settings (``top_rate_237_16qam_startup_full``) tracks at
-       cycle 3,595 with a BER of 1.83e-3.
+       the state never passes was not traced. On the full build of this tree
+       the link steps from ACQ_AGC to ACQ_FOE_DA and is still there at
+       cycle 200,111. The port carries no beat and no tap snapshot by then,
+       and the model over the same cycles gives none either, so the two model
+       checks fail with nothing to compare. The row is listed with these
+       three failures, "acquisition reaches tracking", "beats and snapshots
+       equal to the bit-true model" and "every LLR sign equal to the hard
+       decision on its symbol". The same link with the start-up settings
+       (``top_rate_237_16qam_startup_full``) tracks at cycle 3,595 with a BER
+       of 1.83e-3.
    * - KI-56
      - Reset values of the acquisition timeouts
      - The reset values of ACQ_TIME give ACQ_RDE and ACQ_FOE_DA a timeout of
@@ -616,7 +550,7 @@ this release that are not yet built.
        357,153, after two ACQ_FOE_DA timeouts (KI-100). Every beat of these
        runs equals the bit-true model (Verification, Rate and Acquisition
        Figures). Before the header averaging, the first superframe after
-       lock held the BER of 16QAM at -0.0543 at 3.33e-2 (KI-59).
+       lock held the BER of 16QAM at -0.0543 at 3.33e-2.
    * - KI-330
      - Acquisition BER in 64QAM at an even polarization mix on the reduced
        build (``top_acq_pol45_64qam``, ``top_acq_polj_64qam``), and in 64QAM
@@ -843,24 +777,6 @@ are not yet fixed.
        In the reduced build ``top_rate_latency_250_16qam`` measured 124 to
        126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol, within the
        stated bound. The full-build rows have not been run.
-   * - KI-59
-     - First superframes after lock in 16QAM and 64QAM with a carrier offset
-     - The rotator anchor of the first superframe after lock could come from
-       a header that dl_cpr decided before the data-aided frequency load.
-       dl_frame now releases its output only from a superframe start whose
-       quarter-turn candidates were formed from blocks tagged
-       ``sb.fo_final`` (Superframe Handling, Release), and for 16QAM and
-       64QAM the release follows the ACQ_TRACK dwell (Monitor, Controls).
-       ``top_freq_225_64qam_full`` (64QAM at 2.25 samples per symbol,
-       0.0434 of the symbol rate, -100 ppm, random gaps) has been rerun on
-       that RTL only with a release dwell of 256 steps, and passed there with
-       2.67e-3. It has not been run with the dwell of 192 steps of the
-       start-up settings, so the item stays open. Before the release rule the row
-       failed in a way that fits this. The first superframe after tracking has more than 40 % of
-       its compared bits wrong, so the FEC sink matches it to no transmitted
-       superframe. The BER of the counted superframes is 2.63e-3 within
-       3.92e-3, and every beat equals the bit-true model. Whether that
-       superframe is turned by a quarter turn was not checked.
    * - KI-62
      - A QPSK carrier offset beyond the range of 1/16 turn per symbol (0.0651
        of the symbol rate, 600 MHz at 2.5 samples per symbol) sets

@@ -1328,24 +1328,23 @@ tests, on fixed seed 1. A test marked failed has an open case.
        from 8 to 24. Every row matched the model (4470 beats and nine
        snapshots each), every window and main tap check passed, BER 1.1e-3
        to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
-       ``n32`` and ``n32_t8`` failed only the former cycle-slip check, which
-       expected no slip (KI-230), and their ``_s2`` rows on stimulus seed 2
-       passed. These rows have not been run with the comparison against the
-       model.
+       ``n32`` and ``n32_t8`` ran again on the full build of this tree and
+       passed, with no cycle slip counted or in the model and a BER of
+       1.25e-3 to 1.39e-3. Their ``_s2`` rows on stimulus seed 2 passed.
    * - reconf_eq_full
      - full
-     - Failed (KI-230) on the former cycle-slip check only. 34 commits in
-       tracking, model match (9147 beats, nine snapshots). Passed on
-       stimulus seed 2 (``top_reconf_eq_full_s2``). Not run with the
-       comparison against the model.
+     - Passed. 34 commits in tracking, model match (9147 beats, nine
+       snapshots), BER 5.6e-4. CNT_ACQ counts the two slips that the model
+       makes at cycles 10,824 and 10,825, after the commit that turns the
+       guard off. Passed on stimulus seed 2 (``top_reconf_eq_full_s2``).
    * - reconf_ingress_full
      - full
      - Passed. 27 commits in tracking, model match (5418 beats).
    * - reconf_acq_full
      - full
-     - Failed (KI-230) on the cycle-slip check only, model match (2390
-       beats), restart by the SNR floor 66 cycles after its commit. Passed
-       on stimulus seed 2 (``top_reconf_acq_full_s2``).
+     - Passed. Ten commits in tracking, model match (2397 beats), restart
+       by the SNR floor 66 cycles after its commit, no cycle slip, BER
+       9.5e-4. Passed on stimulus seed 2 (``top_reconf_acq_full_s2``).
    * - reconf_frame_full
      - full
      - Passed. Three structure changes, model match (1352 beats).
@@ -1375,7 +1374,11 @@ commands of their ``make targets`` rows and up to three at a time. Each
 model-match run took 23 to 60 s including the model replay, the throughput
 run 102 s and each tracking point 90 to 210 s on the shared host. The
 pruning, reconfiguration and reset_edges rows of the full build ran the same
-way, in 49 to 339 s each including the model replay.
+way, in 49 to 339 s each including the model replay. The prune rows
+``n4_t24``, ``n28``, ``n32`` and ``n32_t8`` and the rows
+``top_reconf_eq_full`` and ``top_reconf_acq_full`` then ran on the full
+build of this tree, with the commands of their rows and two at a time, in
+18 to 49 s each including the model replay.
 
 ``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
 73788 comparisons with the bit-true model. The testbench drives
@@ -1696,6 +1699,15 @@ of the seeds is +6.0 %, +7.6 % and -5.0 % on seeds 1, 2 and 3. The ingress
 and frequency-estimate changes altered the stream of every seed, and with it
 the seed whose rows lie close to the target.
 
+The two rows above the target, ``top_tracking_n12_s2`` and
+``top_tracking_n13_s2``, ran again on the full build of this tree, which
+adds the carried SNR floor of dl_mon, with the commands of their rows (48 and
+55 s). Their rise is +9.7 % (1.12e-3 at rest, 1.23e-3 at 100 krad/s) and
++8.9 % (1.13e-3 and 1.24e-3), and both pass. With 2,380 and 2,611 errors
+the ratio of N_samp 12 carries a count noise of about 3 %, so that point
+still lies within the noise of the target. The other 73 rows have not been
+run on this tree.
+
 Sources of the Tracking Rise
 ----------------------------
 
@@ -1952,7 +1964,8 @@ targets`` ran on the full build of the current RTL, each with the command of
 its row and up to three at a time. A row took 20 s to 5 minutes, except
 ``top_rate_limit_foe_full`` and ``top_rate_237_16qam_full``, which run
 150,000 cycles or more without tracking and took 20 and 37 minutes for the
-model replay of their input.
+model replay of their input. On the full build of this tree
+``top_rate_237_16qam_full`` took 9 minutes including the model replay.
 
 The rows with ``+startup`` apply the start-up sequence of the Monitor
 specification (Start-up Settings), and all of them but
@@ -2313,7 +2326,8 @@ on every beat and both tap snapshots.
      - +100 ppm, random, 0.01
      - none
      - none
-     - Failed, no tracking with the register reset values (KI-14)
+     - Failed, still in ACQ_FOE_DA at cycle 200,111 with the register reset
+       values, so the model checks have no beat to compare (KI-14)
    * - ``top_rate_237_16qam_startup_full``
      - 16QAM
      - 2.37
@@ -2368,8 +2382,8 @@ on every beat and both tap snapshots.
      - 2.25
      - -100 ppm, random, +0.0434
      - 2,844 (2,844.3)
-     - 2.63e-3 (3.92e-3)
-     - Failed, first superframe after tracking unmatched in the sink (KI-59)
+     - 2.64e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_250_qpsk_full``
      - QPSK
      - 2.5
@@ -2398,6 +2412,12 @@ on every beat and both tap snapshots.
      - -3,558 (-3,558.6)
      - 2.93e-3 (3.92e-3)
      - Passed
+
+``top_freq_225_64qam_full`` ran again on the full build of this tree, with
+the release dwell of 192 steps of the start-up settings. It reaches tracking
+at cycle 4,137 and the FEC sink finds no protocol or framing error. Every
+beat and both tap snapshots equal the bit-true model, and every LLR sign
+equals the hard decision on its symbol.
 
 The latency rows meet the bound of 200 cycles in every mode. Their results
 are given in the following table.

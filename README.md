@@ -195,7 +195,7 @@ again.
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
-| Reconfiguration, reset and format offset, full build | every beat equal to the model in the seven reconfiguration, three reset and five format-offset rows. With the testbench's superframe-start estimate and mid-superframe wait corrected, the format-offset rows at -16, -1, +1 and +16 and the three reset rows pass, and the row at 0 fails on 2 bit errors (KI-285). reconf_acq failed only the former cycle-slip check, as the rows of KI-230, and was not run again with the check against the model. By hand on this RTL | `make targets` (`top_reconf_*_full`, `top_reset_*_full*`, `top_fmt_offset_*_full`) |
+| Reconfiguration, reset and format offset, full build | every beat equal to the model in the seven reconfiguration, three reset and five format-offset rows. With the testbench's superframe-start estimate and mid-superframe wait corrected, the format-offset rows at -16, -1, +1 and +16 and the three reset rows pass, and the row at 0 fails on 2 bit errors (KI-285). reconf_eq and reconf_acq pass, with the slips counted in tracking equal to those of the model (two and none). By hand on this RTL | `make targets` (`top_reconf_*_full`, `top_reset_*_full*`, `top_fmt_offset_*_full`) |
 | Equalizer loop, full build | 73,788 values of errors, taps and banks equal to the model, earlier RTL | `make targets` (`unit_eq_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in every mode of the test (target 200), by hand | `make targets` (`top_latency_full`) |
@@ -203,11 +203,11 @@ again.
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
 | Acquisition at a rotation by π/4, full build, mission corner, start-up settings | first beat within 131,072 symbols in all twelve rows, QPSK 62,189 to 64,301, 16QAM 88,866 to 103,209, 64QAM 86,818 to 103,209, with one real kick and no restart, every beat equal to the model. BER within its bound at Eb/N0 7, 10.5 and 14.8 dB and at Es/N0 14 and 20 dB; 64QAM at Es/N0 26 dB misses it with 1.39e-4 and 1.60e-4 (KI-330) | `make targets` (`top_acq_pol45_full_*`, `top_acq_pol45_esn0_full_*`) |
-| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 7.78e-3 and 7.59e-3 against 3.92e-3 (KI-210), 64QAM at 2.25 leaves its first superframe unmatched (KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`) |
+| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.25 and 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 7.78e-3 and 7.59e-3 against 3.92e-3 (KI-210), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
-| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
+| Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2, which rise by +9.7 % and +8.9 % on this RTL; the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.02 dB from the floating-point model (7.15 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
 | Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.09 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
