@@ -186,11 +186,16 @@ The following table lists the tests that fail and the targets not met.
        meets the bound by chance. The frequency loop (a residual of about 6
        units of 2\ :sup:`-16` turn per symbol), the DC estimate and the
        ``DC_SHIFT`` commit move single superframes by a few errors and are
-       not the cause. On seeds 2 to 6 of both rows, with the DC commit after
-       the first beat, 7 of the 10 runs counted more than the bound without
-       the dwell (at most 87 errors) and 1 with 192 steps (seed 5 at -0.0543,
-       78 errors), by hand. A dwell of 256 steps moved the window of
-       ``top_acq_64qam`` to 80 errors of 19,440.
+       not the cause. On seeds 1 to 12 of ``top_acq_64qam``, run by hand,
+       6 runs counted more than the bound with ``+release_dwell=0`` (65 to
+       87 errors, 71.4 on average) and 4 with the dwell of 192 steps (54 to
+       80 errors, 63.7 on average). The dwell leaves out the two or three
+       superframes after the entry into ACQ_TRACK, which carry somewhat more
+       than the settled count, so the row passes or fails by count noise
+       with and without the dwell and tests the dwell on no seed.
+       ``top_acq_16qam`` counted 17 to 34 errors without and 19 to 31 with
+       the dwell on the same seeds, within its bound of 50. A dwell of 256
+       steps moved the window of ``top_acq_64qam`` to 80 errors of 19,440.
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in

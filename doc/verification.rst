@@ -1243,23 +1243,48 @@ tests, on fixed seed 1. A test marked failed has an open case.
        seeds 2 to 7. Every relock passed ACQ_FRAME to ACQ_TRACK, and the
        first five superframes after each of the three releases had no bit
        error and no cycle slip. Model match. Run by hand with the plusargs
-       of the rows, on the testbench with the release dwell of 256 steps,
-       which QPSK does not use. The full-build rows
+       of the rows. QPSK does not use the release dwell. The full-build rows
        ``top_relock_full_qpsk_pos`` and ``top_relock_full_qpsk_neg`` (``make
        targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
-       with model match, run by hand on a full build of this RTL.
+       with model match over 1,820 beats, run by hand on a full build of this
+       tree.
    * - release_qam
      - reduced
-     - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
-       16QAM row on seeds 2 to 7. None of the first ten superframes from the
-       first beat had a bit error. Model match. Run by hand with the
-       plusargs of the rows, on a testbench whose start-up settings also
-       programmed a release dwell of 256 steps (ACQ_TIME[6] DWELL). With the
-       dwell at its reset value of 0 both rows of ``make test`` also had no
-       bit error in the first ten superframes. The full-build
-       rows ``top_release_full_16qam`` and ``top_release_full_64qam``
-       (``make targets``, ``L`` = 2,048) passed in the same way, with the
-       same dwell, by hand.
+     - Passed in ``top_release_16qam`` and ``top_release_64qam`` with the
+       release dwell of 192 steps of the start-up settings. None of the
+       first ten superframes from the first beat had a bit error. Model
+       match. With ``+release_dwell=0`` both rows also had no bit error in
+       the first ten superframes. The full-build rows
+       ``top_release_full_16qam`` and ``top_release_full_64qam`` (``make
+       targets``, ``L`` = 2,048) passed in the same way with the dwell of 192
+       steps and model match (156,240 and 234,360 bits without an error), run
+       by hand on a full build of this tree.
+   * - release_first
+     - reduced
+     - Passed in the four rows, model match. ``top_release_first_16qam`` and
+       ``top_release_first_64qam`` had no bit error in the first twelve
+       superframes. ``top_release_early_16qam`` counted 7, 1, 2 and 1 errors
+       in its first four superframes of 1,440 bits (limit 13, settled rate
+       1.9e-3), and ``top_release_early_64qam`` 11, 11, 6 and 2 of 2,160 bits
+       (limit 22, settled rate 3.4e-3).
+   * - release_first, seeds
+     - reduced
+     - The four rows were run by hand on seeds 1 to 12, once with the
+       release dwell of 192 steps and once with ``+release_dwell=0``, which
+       leaves ACQ_TIME[6] DWELL at its reset value as the start-up settings
+       did before the dwell was added. All 96 runs matched the model. Without
+       the dwell the output starts two or three superframes earlier. At the
+       links of the ``+clean`` rows these superframes had no bit error on any
+       seed. In ``top_release_early_64qam`` the first superframe carried 10.3
+       errors on average (at most 18, limits 20 to 24), against 9.2 (at most
+       15) with the dwell, and the settled link carries about 7.5. The
+       16QAM row gave 4.0 and 3.75 (at most 7, limits 12 to 15). No run
+       failed without the dwell. With the dwell only
+       ``top_release_first_64qam`` on seed 6 failed, by one bit error in
+       superframe 10, because the 64QAM link at Es/N0 30 dB is not free of
+       errors (4 single errors in 720 superframes on seeds 1 to 12, 2.6e-6).
+       No row of these links fails without the dwell and passes with it, so
+       none of them tests the dwell.
    * - acq_offset
      - reduced
      - Passed in ``top_acq_coarse_link`` and ``top_acq_coarse_link_est``.
