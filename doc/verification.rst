@@ -1284,7 +1284,15 @@ tests, on fixed seed 1. A test marked failed has an open case.
        superframe 10, because the 64QAM link at Es/N0 30 dB is not free of
        errors (4 single errors in 720 superframes on seeds 1 to 12, 2.6e-6).
        No row of these links fails without the dwell and passes with it, so
-       none of them tests the dwell.
+       none of them tests the dwell. The six release rows, ``top_relock_qpsk``
+       and the two acq rows were also run on seed 1 on this testbench with
+       two earlier RTL trees, RTL d075ea8 (before the settled-frequency
+       release and the release dwell) and this RTL with dl_ingress before the
+       DC restart (b2bfb8a). On both, the ``+clean``, release_qam and relock
+       rows had no bit error and the early rows stayed within their limits.
+       ``top_acq_64qam`` counted 81 errors on RTL d075ea8 and 61 without the
+       DC restart. Model mismatches are expected on these trees, because the
+       model follows the present specification.
    * - acq_offset
      - reduced
      - Passed in ``top_acq_coarse_link`` and ``top_acq_coarse_link_est``.
