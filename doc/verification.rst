@@ -82,8 +82,11 @@ A test that commits a setting which breaks the link on purpose tells the sink
 to expect a loss. The commit lands at the superframe start of its target
 block, and the superframes from there until the lock is lost carry wrong data
 by design. The window opens at the transmitted superframe that starts at the
-target, found from COMMIT_SEQ and SEQ as for a pilot change, and closes when
-the test reads the acquisition restart in CNT_ACQ.RESTART. A superframe that
+target, found from COMMIT_SEQ and SEQ as for a pilot change. Once the test
+reads the acquisition restart in CNT_ACQ.RESTART, the window closes at the
+next superframe that starts with the discontinuity flag, because the
+superframes decided before the restart still drain through the output FIFO
+after the read. A superframe that
 follows inside the window at or after that superframe, or that aligns with
 none while the window is open, is counted apart as lost. Its beats, flags
 and LLR ranges are checked, but it is not aligned, adds nothing to the bit
@@ -92,7 +95,7 @@ start is checked as usual, and so is every superframe after the window.
 
 The unit bench ``unit_sink`` feeds the sink built superframes and checks
 these rules, including a random superframe just ahead of a window, inside
-it, and after it.
+it, after it, and one without the discontinuity flag after the restart.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -448,8 +451,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        against 2.0 on the line. Each restarts the acquisition with its
        sticky bits and counters, the matching value is committed back in
        acquisition, tracking again, BER, model match. The superframes from
-       the target of the last two commits to the restart are expected lost
-       at the sink (Environment).
+       the target of the last two commits to the first superframe after the
+       restart are expected lost at the sink (Environment).
      - restart by a commit
      -
    * - reconf_length
@@ -2111,9 +2114,12 @@ acq test at the mission corner, with the sample clock 100 ppm off and random
 front-end gaps. They have not been run on this RTL.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
-superframes from the tenth after tracking. Their results are given in the
-following table. Every row that reaches tracking matches the bit-true model
-on every beat and both tap snapshots.
+superframes from the tenth after tracking. The ``top_kernel_*`` rows count at
+least 48 superframes of 64QAM at Es/N0 30 dB without gaps (1,124,928 bits),
+and their bound is the AWGN BER 0.5 dB below the line (the penalty target),
+which allows no error at that Es/N0. The results are given in the following
+table. Every row that reaches tracking matches the bit-true model on every
+beat and both tap snapshots.
 
 .. list-table:: Rate and frequency range, full build (``make targets``)
    :header-rows: 1
@@ -2131,7 +2137,7 @@ on every beat and both tap snapshots.
      - 2.25
      - -100 ppm, bursty, 0.01
      - 661 (655.4)
-     - 1.32e-3 (3.86e-3)
+     - 1.34e-3 (3.86e-3)
      - Passed
    * - ``top_rate_237_16qam_full``
      - 16QAM
@@ -2145,84 +2151,112 @@ on every beat and both tap snapshots.
      - 2.37
      - +100 ppm, random, 0.01
      - 655 (655.4)
-     - 1.83e-3 (4.39e-3)
+     - 1.72e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_qpsk_full``
      - QPSK
      - 2.0
      - +100 ppm, random, +0.0434
-     - 2,812 (2,844.3)
-     - 1.23e-3 (3.86e-3)
+     - 2,813 (2,844.3)
+     - 1.21e-3 (3.86e-3)
      - Passed
    * - ``top_freq_200_qpsk_neg_full``
      - QPSK
      - 2.0
      - -100 ppm, random, -0.0434
      - -2,826 (-2,844.3)
-     - 1.55e-3 (3.86e-3)
+     - 1.57e-3 (3.86e-3)
      - Passed
    * - ``top_freq_200_16qam_pos_full``
      - 16QAM
      - 2.0
      - +100 ppm, random, +0.0434
      - 2,844 (2,844.3)
-     - 2.70e-3 (4.39e-3)
+     - 1.65e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_16qam_neg_full``
      - 16QAM
      - 2.0
      - -100 ppm, random, -0.0434
      - -2,844 (-2,844.3)
-     - 2.60e-3 (4.39e-3)
+     - 1.62e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_64qam_pos_full``
      - 64QAM
      - 2.0
      - -100 ppm, random, +0.0434
-     - 2,844 (2,844.3)
-     - 7.78e-3 (3.92e-3)
-     - Failed on BER (KI-210)
+     - 2,845 (2,844.3)
+     - 2.18e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_200_64qam_neg_full``
      - 64QAM
      - 2.0
      - +100 ppm, random, -0.0434
-     - -2,845 (-2,844.3)
-     - 7.59e-3 (3.92e-3)
-     - Failed on BER (KI-210)
+     - -2,844 (-2,844.3)
+     - 2.12e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_225_64qam_full``
      - 64QAM
      - 2.25
      - -100 ppm, random, +0.0434
-     - 2,844 (2,844.3)
-     - 2.63e-3 (3.92e-3)
-     - Failed, first superframe after tracking unmatched in the sink (KI-59)
+     - 2,845 (2,844.3)
+     - 2.26e-3 (3.92e-3)
+     - Passed, listed as KI-59
    * - ``top_freq_250_qpsk_full``
      - QPSK
      - 2.5
      - +100 ppm, random, -0.0543
-     - -3,554 (-3,558.6)
-     - 1.25e-3 (3.86e-3)
+     - -3,556 (-3,558.6)
+     - 1.10e-3 (3.86e-3)
      - Passed
    * - ``top_freq_250_qpsk_pos_full``
      - QPSK
      - 2.5
      - -100 ppm, random, +0.0543
-     - 3,555 (3,558.6)
-     - 1.11e-3 (3.86e-3)
+     - 3,553 (3,558.6)
+     - 1.02e-3 (3.86e-3)
      - Passed
    * - ``top_freq_250_64qam_full``
      - 64QAM
      - 2.5
      - -100 ppm, random, +0.0543
      - 3,558 (3,558.6)
-     - 2.96e-3 (3.92e-3)
+     - 2.66e-3 (3.92e-3)
      - Passed
    * - ``top_freq_250_64qam_neg_full``
      - 64QAM
      - 2.5
      - +100 ppm, random, -0.0543
-     - -3,558 (-3,558.6)
-     - 2.93e-3 (3.92e-3)
+     - -3,559 (-3,558.6)
+     - 2.46e-3 (3.92e-3)
+     - Passed
+   * - ``top_kernel_200_64qam_p65_full``
+     - 64QAM
+     - 2.0
+     - +65 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_m65_full``
+     - 64QAM
+     - 2.0
+     - -65 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_p100_full``
+     - 64QAM
+     - 2.0
+     - +100 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,218,672 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_0_full``
+     - 64QAM
+     - 2.0
+     - 0 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
      - Passed
 
 The latency rows meet the bound of 200 cycles in every mode. Their results
@@ -2522,10 +2556,10 @@ gives the result.
      - 7.13
      - 0.34
    * - Bit-true model
-     - 7.15
-     - 0.36
+     - 7.14
+     - 0.35
 
-The bit-true model is 0.02 dB from the floating-point model, within the
+The bit-true model is 0.01 dB from the floating-point model, within the
 limit of 0.5 dB.
 
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
@@ -2568,13 +2602,13 @@ results.
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.28
+     - 16.29
 
-For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
+For 16QAM the bit-true model is 0.08 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
-chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
-For 64QAM it is 0.17 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
-17.5 dB 3.00e-4 and 3.64e-4. The DC estimate of dl_ingress leaves out the
+chain and 1.80e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.37e-4.
+For 64QAM it is 0.18 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
+17.5 dB 3.00e-4 and 3.72e-4. The DC estimate of dl_ingress leaves out the
 header zones in these runs. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).

@@ -3,7 +3,7 @@ Interpolator, gearbox, elastic buffer
 =====================================
 
 dl_interp takes the corrected sample blocks of dl_ingress and the strobes of the
-timing NCO in dl_ted, and computes the interpolants with a cubic Farrow
+timing NCO in dl_ted, and computes the interpolants with a six-tap Farrow
 structure. The interpolants go back to dl_ted for its timing error detector and
 on to the gearbox. The gearbox pairs them into symbols (one on-time and one
 midpoint sample per polarization), executes symbol-shift requests, and writes
@@ -74,48 +74,108 @@ The unit connects to its neighbours as listed in the following table.
 2.1 Window
 ----------
 
-For input block k the unit forms the window w[i] = x[k·L - 3 + i] for i = 0 to
-L+2, separately for each polarization and rail. The first three entries are the
-last three samples of the previous input block, held in a history register that
+For input block k the unit forms the window w[i] = x[k·L - 5 + i] for i = 0 to
+L+4, separately for each polarization and rail. The first five entries are the
+last five samples of the previous input block, held in a history register that
 is cleared by reset. The remaining L entries are ``in.data[pol][lane]``.
 
-2.2 Branches
-------------
+The interpolant for base p and fraction μ lies between w[p+2] and w[p+3], at
+stream position k·L - 3 + p + μ. The NCO describes the instant k·L - 2 + p + μ
+(Timing recovery, section 3.1), so every interpolant is the signal one input
+sample earlier than the NCO instant. The constant delay closes inside the
+timing loop and only adds one input sample to the latency.
 
-The interpolator is a cubic convolution (Catmull-Rom, Keys with a = -1/2)
-written in Farrow form. Its coefficients are multiples of one half, so the
-branches are computed exactly at twice their value. For every base position
-p = 0 to L-1, with a = w[p], b = w[p+1], c = w[p+2] and d = w[p+3]
-(a = x[n-1], b = x[n], c = x[n+1], d = x[n+2] for the interpolant between x[n]
-and x[n+1]), the branches are given in the following table.
+2.2 Kernel
+----------
+
+The interpolator is a six-tap Farrow structure whose four branches are
+constant-coefficient FIRs over w[p] to w[p+5]. The coefficients are fitted by
+least squares over the band \|f\| ≤ 0.3125 of the sample rate (the signal band
+of RRC 0.25 at 2.0 samples per symbol) and a uniform μ, and rounded to
+integers C_j[t] with the scale 2^6. For every base position p = 0 to L-1 the
+branches are
+
+.. code-block:: text
+
+   Bj = sum over t = 0..5 of C_j[t]·w[p+t]        j = 0, 1, 2, 3
+
+and the interpolant is y = (B0 + μ·(B1 + μ·(B2 + μ·B3)))/64. The coefficients
+are given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 45 20 20
+   :widths: 16 14 14 14 14 14 14
 
    * - Branch
-     - Value
-     - Width
-     - Range
-   * - B0
-     - b
-     - 10 bits
-     - -512 to 511
-   * - B1
-     - c - a
-     - 11 bits
-     - ±1023
-   * - B2
-     - 2a - 5b + 4c - d
-     - 14 bits
-     - ±6138
-   * - B3
-     - -a + 3b - 3c + d
-     - 13 bits
-     - ±4092
+     - t = 0
+     - t = 1
+     - t = 2
+     - t = 3
+     - t = 4
+     - t = 5
+   * - C_0
+     - 0
+     - 0
+     - 64
+     - 0
+     - 0
+     - 0
+   * - C_1
+     - 11
+     - -48
+     - -8
+     - 65
+     - -25
+     - 8
+   * - C_2
+     - -14
+     - 71
+     - -110
+     - 53
+     - 2
+     - -5
+   * - C_3
+     - 3
+     - -23
+     - 54
+     - -54
+     - 23
+     - -3
 
-The interpolant at the fraction μ of the interval is
-y = b + μ·(B1 + μ·(B2 + μ·B3))/2. All branch values are exact.
+B0 is therefore 64·w[p+2], and the unit carries it as the sample w[p+2]. The
+other branches are exact signed integers, with the widths in the following
+table for samples from -512 to 511.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 20 40
+
+   * - Branch
+     - Largest magnitude
+     - Width
+     - Carried as
+   * - B0
+     - 32,768
+     - 10 bits
+     - w[p+2]
+   * - B1
+     - 84,399
+     - 18 bits
+     - B1
+   * - B2
+     - 130,434
+     - 18 bits
+     - B2
+   * - B3
+     - 81,840
+     - 18 bits
+     - B3
+
+The interpolation error of this table, as a power ratio to a flat signal over
+the band, is 43.3 dB below the signal on average over μ and 41.0 dB below at
+the worst μ. The unquantized fit gives 44.4 dB and 41.5 dB. The table and
+these figures come from ``dv/model/interp_kernel.py fit``, which also writes
+the constant package ``dl_interp_kernel_pkg`` of the RTL.
 
 2.3 Lane select
 ---------------
@@ -132,7 +192,8 @@ lanes below ``nco.count``.
 Let M be ``nco.mu[m]`` as an unsigned integer (MU_W = 10 bits, μ = M/1024).
 Every product is a signed multiply by M, and each step adds its rounding
 constant before one arithmetic right shift, so each step rounds once. The
-evaluation uses four fractional guard bits and is given in the following table.
+evaluation keeps the six fractional bits of the coefficient scale until the
+last step and is given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -143,15 +204,15 @@ evaluation uses four fractional guard bits and is given in the following table.
      - Width
      - Stage
    * - A2
-     - (B2·2^14 + B3·M·2^4 + 2^9) >>> 10
-     - 18 bits
+     - (B2·2^10 + B3·M + 2^9) >>> 10
+     - 19 bits
      - 3
    * - A1
-     - (B1·2^14 + A2·M + 2^9) >>> 10
-     - 17 bits
+     - (B1·2^10 + A2·M + 2^9) >>> 10
+     - 18 bits
      - 4
    * - Y
-     - (B0·2^15 + A1·M + 2^14) >>> 15
+     - (w[p+2]·2^16 + A1·M + 2^15) >>> 16
      - 11 bits
      - 5
    * - y
@@ -161,12 +222,20 @@ evaluation uses four fractional guard bits and is given in the following table.
 
 The real and imaginary rails of both polarizations are interpolated
 independently with the same M. No intermediate value can overflow its width.
-For samples from -512 to 511 the magnitudes stay below about 98,305 for A2,
-38,231 for A1 and 641 for Y (the sums of the absolute weights of the samples
-times 512, plus the rounding), so each width holds its value with at least one
-bit to spare.
+For samples from -512 to 511 the magnitudes stay below 130,436 for A2, 90,370
+for A1 and 811 for Y (the sums of the absolute weights of the samples at the
+worst M times 512, plus the rounding).
 
-2.5 Interpolant output
+2.5 Pipeline
+------------
+
+Stage 1 registers the products of the coefficients with the window in pairs of
+taps (t = 0 and 1, 2 and 3, 4 and 5), which leaves three partial sums per
+branch and input position. Stage 2 adds the partial sums and selects the
+branches of each output lane. Stages 3 to 5 evaluate the Horner steps and
+stage 6 saturates. Every stage loads on the sample step.
+
+2.6 Interpolant output
 ----------------------
 
 The interpolants of the nco fields of sample step k appear on ``itp`` in sample
@@ -350,7 +419,7 @@ listed in the following table.
 
 ``in.cfg_mark`` flags the first input block processed with new sample-domain
 settings. The interpolants computed in the step of a flagged block still use
-three samples of the block before it. A symbol is called new when its on-time
+five samples of the block before it. A symbol is called new when its on-time
 interpolant was computed in a step after the latest flagged step. For a
 repeated symbol this is the step of its original. A held sample or a
 ``last`` symbol loses its newness when a flagged step passes while it waits.
@@ -585,7 +654,7 @@ gated. The gated banks are listed in the following table.
      - Bank
      - Gate enable
    * - dl_interp_farrow
-     - Branch, lane select and Horner stages
+     - Partial sums, branches with lane select and Horner stages
      - Step
    * - dl_interp_pair
      - Pair registers

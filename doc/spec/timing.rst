@@ -84,11 +84,12 @@ are active in step i. The following table lists the fields used.
 -------------------
 
 In the sample step in which dl_interp takes input block k, it holds the window
-w[i] = x[k·LANES - 3 + i], i = 0..LANES+2, where x is the stream of ingress
+w[i] = x[k·LANES - 5 + i], i = 0..LANES+4, where x is the stream of ingress
 output samples and x[j] = 0 for j < 0. The NCO describes, for the same block k,
 every interpolant instant t (in input samples) with floor(t) in
-[k·LANES - 2, k·LANES + LANES - 3]. The interpolant at t uses
-x[floor(t)-1 .. floor(t)+2]. The NCO fields are registers that load in the same
+[k·LANES - 2, k·LANES + LANES - 3]. The interpolant for t uses
+x[floor(t)-3 .. floor(t)+2] and is the signal one input sample before t
+(Interpolator, section 2.1). The NCO fields are registers that load in the same
 sample step as the ingress output register, so the fields presented in a cycle
 belong to the block presented on ``dl_smp_if`` in that cycle.
 

@@ -88,6 +88,7 @@ class dl_fec_sink;
   // Expected loss: superframes from transmitted superframe loss_from on,
   // until the test ends the window
   bit                                              loss_open;
+  bit                                              loss_ending;
   longint                                          loss_from;
   longint                                          frames_lost;
   longint                                          lost_pairs;
@@ -110,6 +111,7 @@ class dl_fec_sink;
     tracked_last    = -1;
     delivered_frame = -1;
     loss_open       = 0;
+    loss_ending     = 0;
     loss_from       = -1;
     frames_lost     = 0;
     lost_pairs      = 0;
@@ -229,6 +231,10 @@ class dl_fec_sink;
     if (!in_frame && expect_discont && !user[USER_DISCONT])
       fail($sformatf("cycle %0d: superframe after an abort lacks discontinuity", cycle));
     if (!in_frame) frame_discont = user[USER_DISCONT];
+    if (!in_frame && loss_ending && user[USER_DISCONT]) begin
+      loss_open   = 0;
+      loss_ending = 0;
+    end
     if (user[USER_ABORT] && !last) fail($sformatf("cycle %0d: abort flag without tlast", cycle));
     if (!last && keep !== '1) fail($sformatf("cycle %0d: tkeep %h before tlast", cycle, keep));
     seen_zero = 0;
@@ -414,12 +420,20 @@ class dl_fec_sink;
   // counts leave them out. A superframe that follows a discontinuity inside
   // the window and aligns before loss_from is checked as usual.
   function void expect_loss(longint first_frame);
-    loss_open = 1;
-    loss_from = first_frame;
+    loss_open   = 1;
+    loss_ending = 0;
+    loss_from   = first_frame;
   endfunction
 
   function void end_loss();
     loss_open = 0;
+  endfunction
+
+  // Closes the window at the next superframe that starts with the
+  // discontinuity flag. Superframes decided before a restart still drain
+  // through the output FIFO after the test has seen the restart.
+  function void end_loss_at_discont();
+    loss_ending = 1;
   endfunction
 
   function void take_lost(longint cycle);

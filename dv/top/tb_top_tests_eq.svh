@@ -675,7 +675,7 @@ task automatic restart_after_loss(string label);
   longint lost;
   lost = sink.frames_lost;
   wait_restart(label, base_restarts, 40000);
-  sink.end_loss();
+  sink.end_loss_at_discont();
   $display("INFO %s: %0d superframes delivered inside the expected loss", label,
            sink.frames_lost - lost);
 endtask

@@ -24,7 +24,7 @@ package dl_pkg;
 `endif
   localparam int SYMBOLS = LANES / 2;
   localparam int ITP_LANES = LANES + 2;
-  localparam int WIN_LEN = LANES + 3;
+  localparam int WIN_LEN = LANES + 5;
 
   // ---------------------------------------------------------------------------
   // Clock gating of the rarely loaded banks, off with DL_NO_CLOCK_GATING
@@ -60,7 +60,8 @@ package dl_pkg;
   localparam int PADDR_W = 12;
   localparam int IN_LANE_W = 4 * IN_W;
   localparam int IN_DATA_W = LANES * IN_LANE_W;
-  localparam int BASE_W = $clog2(WIN_LEN);
+  // Bases reach LANES-1, and the NCO field keeps its width of the build
+  localparam int BASE_W = $clog2(LANES + 3);
   localparam int CNT_W = $clog2(ITP_LANES + 1);
 
   // ---------------------------------------------------------------------------

@@ -1,3 +1,4 @@
+rtl/interp/dl_interp_kernel_pkg.sv
 rtl/interp/dl_interp_farrow.sv
 rtl/interp/dl_interp_pair.sv
 rtl/interp/dl_interp_req.sv

@@ -13,6 +13,16 @@ from .fixed import sat, seq_ge
 from .params import SEQ_MOD, build as make_build
 
 ITP_DELAY  = 6
+HISTORY    = 5
+
+# Farrow branches C_j[t] over w[p] to w[p+5], scale 2^6
+KERNEL_TAPS = 6
+KERNEL = (
+    (  0,   0,   64,   0,   0,  0),
+    ( 11, -48,   -8,  65, -25,  8),
+    (-14,  71, -110,  53,   2, -5),
+    (  3, -23,   54, -54,  23, -3),
+)
 SHIFT_NONE = 0
 SHIFT_DROP = 1
 SHIFT_REPEAT = 2
@@ -24,7 +34,7 @@ SHIFT_REPEAT = 2
 def farrow(window, base, mu, count, lanes):
     """Interpolants of one step.
 
-    window: [pol][LANES+3][rail], base and mu per output lane.
+    window: [pol][LANES+5][rail], base and mu per output lane.
     Returns [pol][ITP_LANES][rail] with lanes from count upwards zero.
     """
     itp_lanes = lanes + 2
@@ -37,14 +47,13 @@ def farrow(window, base, mu, count, lanes):
     high = np.minimum(lanes - 1, m + m // 4 + 2)
     ok = (p >= low) & (p <= high)
     p = np.where(ok, p, 0)
-    a, b, c, d = (window[:, p + k] for k in range(4))
-    b1 = c - a
-    b2 = 2 * a - 5 * b + 4 * c - d
-    b3 = -a + 3 * b - 3 * c + d
+    taps = [window[:, p + t] for t in range(KERNEL_TAPS)]
+    b1, b2, b3 = (sum(int(c) * w for c, w in zip(row, taps)) for row in KERNEL[1:])
+    centre = taps[2]
     big_m = np.asarray(mu[:count], dtype=np.int64)[None, :, None]
-    a2 = (b2 * (1 << 14) + b3 * big_m * (1 << 4) + (1 << 9)) >> 10
-    a1 = (b1 * (1 << 14) + a2 * big_m + (1 << 9)) >> 10
-    y = (b * (1 << 15) + a1 * big_m + (1 << 14)) >> 15
+    a2 = (b2 * (1 << 10) + b3 * big_m + (1 << 9)) >> 10
+    a1 = (b1 * (1 << 10) + a2 * big_m + (1 << 9)) >> 10
+    y = (centre * (1 << 16) + a1 * big_m + (1 << 15)) >> 16
     out[:, :count] = np.where(ok[None, :, None], sat(y, 10), 0)
     return out
 
@@ -90,7 +99,7 @@ class ShiftRequest:
 class InterpFront:
     def __init__(self, build):
         self.lanes = build.lanes
-        self.history = np.zeros((2, 3, 2), dtype=np.int64)
+        self.history = np.zeros((2, HISTORY, 2), dtype=np.int64)
         self.itp = {}
         self.held = None
         self.step_index = 0
@@ -104,7 +113,7 @@ class InterpFront:
         self.step_index += 1
         t = self.step_index
         window = np.concatenate([self.history, data], axis=1)
-        self.history = data[:, -3:].copy()
+        self.history = data[:, -HISTORY:].copy()
         values = farrow(window, fields.base, fields.mu, fields.count, self.lanes)
         self.itp[t + ITP_DELAY] = (fields.count, fields.on_time, values, t, agc_gain, fields.lock)
 

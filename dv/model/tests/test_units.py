@@ -13,28 +13,59 @@ from dl_model.mimo import filter_block, shift_bank
 from dl_model.params import build
 
 
-def test_farrow_exact_on_quadratics():
+def test_farrow_follows_the_branch_table():
+    from dl_model.interp import HISTORY, KERNEL
+
     lanes = 8
-    n = np.arange(lanes + 3) - 3
-    for coeffs in ((3, -2, 1), (0, 5, 0), (-10, 0, 2)):
-        values = coeffs[0] + coeffs[1] * n + coeffs[2] * n * n
-        window = np.zeros((2, lanes + 3, 2), dtype=np.int64)
-        window[:, :, 0] = values
-        window[:, :, 1] = -values
-        base = np.arange(lanes + 2)
-        mu = np.array([0, 512, 256, 768, 100] * 2)
-        out = farrow(window, base, mu, lanes, lanes)
-        for m in range(lanes):
-            t = base[m] - 2 + mu[m] / 1024
-            expect = coeffs[0] + coeffs[1] * t + coeffs[2] * t * t
-            assert abs(out[0, m, 0] - expect) <= 1
-            assert abs(out[0, m, 1] + expect) <= 1
+    rng = np.random.default_rng(7)
+    window = rng.integers(-512, 512, size=(2, lanes + HISTORY, 2))
+    base = np.minimum(np.arange(lanes + 2), lanes - 1)
+    mu = rng.integers(0, 1024, size=lanes + 2)
+    out = farrow(window, base, mu, lanes, lanes)
+    for m in range(lanes):
+        w = window[:, base[m]:base[m] + 6].astype(float)
+        b = [np.einsum("t,ptr->pr", np.array(row, dtype=float), w) for row in KERNEL]
+        u = mu[m] / 1024
+        expect = np.clip((b[0] + u * (b[1] + u * (b[2] + u * b[3]))) / 64, -512, 511)
+        assert np.all(np.abs(out[:, m] - expect) <= 1)
+
+
+def test_farrow_interpolates_between_the_third_and_fourth_sample():
+    from dl_model.interp import HISTORY
+
+    lanes = 8
+    # w[i] is the sample at position i - 5, and lane m lies at base - 3 + mu
+    n = np.arange(lanes + HISTORY) - HISTORY
+    tone = np.round(400 * np.cos(2 * np.pi * 0.2 * n + 0.3))
+    window = np.zeros((2, lanes + HISTORY, 2), dtype=np.int64)
+    window[:, :, 0] = tone
+    window[:, :, 1] = -tone
+    base = np.minimum(np.arange(lanes + 2), lanes - 1)
+    mu = np.array([0, 512, 256, 768, 100, 900, 1023, 1, 0, 0])
+    out = farrow(window, base, mu, lanes, lanes)
+    for m in range(lanes):
+        t = base[m] - 3 + mu[m] / 1024
+        expect = 400 * np.cos(2 * np.pi * 0.2 * t + 0.3)
+        assert abs(out[0, m, 0] - expect) <= 8
+        assert abs(out[0, m, 1] + expect) <= 8
 
 
 def test_farrow_select_range_zero():
-    window = np.ones((2, 11, 2), dtype=np.int64) * 100
+    window = np.ones((2, 13, 2), dtype=np.int64) * 100
     out = farrow(window, np.array([7] + [0] * 9), np.zeros(10), 1, 8)
     assert np.all(out == 0)
+
+
+def test_interp_front_keeps_five_samples_of_history():
+    from dl_model.interp import HISTORY, InterpFront
+    from dl_model.ted import Ted
+
+    sizes = build("reduced")
+    front = InterpFront(sizes)
+    fields = Ted(sizes)._nco(1 << 24)
+    data = np.arange(2 * sizes.lanes * 2).reshape(2, sizes.lanes, 2)
+    front.step(data, fields)
+    assert HISTORY == 5 and np.array_equal(front.history, data[:, -5:])
 
 
 def symbols(start, count):

@@ -11,7 +11,7 @@ module tb_interp;
   localparam int L = LANES;
   localparam int S = SYMBOLS;
   localparam int DEPTH = 4 * S;
-  localparam int HIST = 3;
+  localparam int HIST = 5;
   localparam int ITP_DELAY = 6;
   localparam int WRITE_DELAY = ITP_DELAY + 1;
   localparam int LATENCY = 9;
@@ -390,14 +390,25 @@ module tb_interp;
     return int'(value);
   endfunction
 
-  function automatic int farrow(input int a, input int b, input int c, input int d, input int mu);
-    longint b1, b2, b3, a2, a1, y;
-    b1 = c - a;
-    b2 = 2 * a - 5 * b + 4 * c - d;
-    b3 = -a + 3 * b - 3 * c + d;
-    a2 = (b2 * 16384 + b3 * mu * 16 + 512) >>> 10;
-    a1 = (b1 * 16384 + a2 * mu + 512) >>> 10;
-    y  = (longint'(b) * 32768 + a1 * mu + 16384) >>> 15;
+  // Kernel taps of the Interpolator specification, scale 2^6
+  localparam int TAPS = 6;
+  localparam int KERNEL[4][TAPS] = '{
+      '{0, 0, 64, 0, 0, 0},
+      '{11, -48, -8, 65, -25, 8},
+      '{-14, 71, -110, 53, 2, -5},
+      '{3, -23, 54, -54, 23, -3}
+  };
+
+  function automatic int farrow(input int x[TAPS], input int mu);
+    longint branch[4];
+    longint a2, a1, y;
+    for (int j = 0; j < 4; j++) begin
+      branch[j] = 0;
+      for (int t = 0; t < TAPS; t++) branch[j] += longint'(KERNEL[j][t]) * x[t];
+    end
+    a2 = (branch[2] * 1024 + branch[3] * mu + 512) >>> 10;
+    a1 = (branch[1] * 1024 + a2 * mu + 512) >>> 10;
+    y  = (longint'(x[2]) * 65536 + a1 * mu + 32768) >>> 16;
     return sat10(y);
   endfunction
 
@@ -423,20 +434,14 @@ module tb_interp;
         if (p < low || p > high) begin
           rec.data[pol][m] = '0;
         end else begin
-          rec.data[pol][m].re = SMP_W'(farrow(
-              int'(window[pol][p].re),
-              int'(window[pol][p+1].re),
-              int'(window[pol][p+2].re),
-              int'(window[pol][p+3].re),
-              int'(nco.mu[m])
-          ));
-          rec.data[pol][m].im = SMP_W'(farrow(
-              int'(window[pol][p].im),
-              int'(window[pol][p+1].im),
-              int'(window[pol][p+2].im),
-              int'(window[pol][p+3].im),
-              int'(nco.mu[m])
-          ));
+          int taps_re[TAPS];
+          int taps_im[TAPS];
+          for (int t = 0; t < TAPS; t++) begin
+            taps_re[t] = int'(window[pol][p+t].re);
+            taps_im[t] = int'(window[pol][p+t].im);
+          end
+          rec.data[pol][m].re = SMP_W'(farrow(taps_re, int'(nco.mu[m])));
+          rec.data[pol][m].im = SMP_W'(farrow(taps_im, int'(nco.mu[m])));
         end
       end
     end

@@ -204,6 +204,21 @@ module tb_sink;
     send_frame(30, FRAME_SENT, 1);
     check(sink.errors == errors && sink.delivered_frame == 30, "superframe 30 aligned");
 
+    // Closed at the next discontinuity: a superframe still draining is lost
+    sink.expect_loss(32);
+    errors = sink.errors;
+    lost   = sink.frames_lost;
+    send_frame(31, FRAME_SENT, 0);
+    sink.end_loss_at_discont();
+    send_frame(32, FRAME_RANDOM, 0);
+    check(sink.errors == errors && sink.frames_lost == lost + 1,
+          "random superframe 32 without discontinuity after the restart not failed");
+    send_frame(34, FRAME_RANDOM, 1);
+    check(sink.errors == errors + 1, "random superframe after the discontinuity matches none");
+    errors = sink.errors;
+    send_frame(36, FRAME_SENT, 1);
+    check(sink.errors == errors && sink.delivered_frame == 36, "superframe 36 aligned");
+
     $display("TEST tb_sink: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sink failed");
     $finish;

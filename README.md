@@ -39,7 +39,7 @@ exactly two samples per symbol:
 - DC removal and IQ estimation per polarization over all lanes (leaving out
   the blocks near the superframe header after frame lock), per-lane IQ
   correction, X/Y skew and AGC
-- Gardner timing loop, cubic Farrow interpolator, gearbox and elastic buffer
+- Gardner timing loop, six-tap Farrow interpolator, gearbox and elastic buffer
   with slip reporting
 - 2x2 T/2-spaced butterfly of 8 to 24 taps with three-multiplier complex
   products, pruned gradient over 4 to 32 positions, centroid control, tap
@@ -112,14 +112,15 @@ build:
 The rate, frequency, latency, range-limit and acquisition rows also run on
 the full build, in `make targets`.
 
-The penalty targets are met at 0.02 dB (QPSK), 0.09 dB (16QAM) and 0.17 dB
+The penalty targets are met at 0.01 dB (QPSK), 0.08 dB (16QAM) and 0.18 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
 (KI-50). The third release's acquisition target is met in every format at
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
 two attempts end in the ACQ_FOE_DA timeout (KI-58, KI-100). 64QAM at 2.0
-samples per symbol has about twice its BER at 0 ppm when the sample clock
-is 50 ppm or more off, a loss of the cubic interpolator kernel (KI-210). These and every other known limitation are listed in
-`doc/known_issues.rst`.
+samples per symbol and Es/N0 30 dB has no bit error in 1,218,672 to
+1,242,108 bits with the sample clock 65 ppm fast or slow, 100 ppm fast or on
+time (KI-210, `make targets`, `top_kernel_*_full`). These and every other
+known limitation are listed in `doc/known_issues.rst`.
 
 ## Builds
 
@@ -196,15 +197,15 @@ again.
 | Latency above 2.0 samples per symbol, full build | 91 to 93 cycles at 2.0 and 107 to 109 at 2.5 samples per symbol in every mode, QPSK and 16QAM, within the bound of the Interpolator specification, section 9.1, no restart, by hand | `make targets` (`top_rate_latency_250_full`, `top_rate_latency_250_16qam_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
-| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 7.78e-3 and 7.59e-3 against 3.92e-3 (KI-210), 64QAM at 2.25 leaves its first superframe unmatched (KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`) |
+| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.18e-3 and 2.12e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time (KI-210). 64QAM at 2.25 passed in its one run on this RTL (listed as KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 7,974 and 7,718 symbols, 16QAM 30,245 (one restart) and 14,886, 64QAM 15,398 and 13,350, model match; 64QAM at +0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
-| Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.02 dB from the floating-point model (7.15 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
-| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.09 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
-| Penalty, 64QAM, same link | bit-true model 16.28 dB, floating-point model 16.11 dB (0.17 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
+| Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.01 dB from the floating-point model (7.14 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
+| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.08 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
+| Penalty, 64QAM, same link | bit-true model 16.29 dB, floating-point model 16.11 dB (0.18 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
