@@ -152,28 +152,54 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM part has 2 bit errors in 144,000 bits (1.4e-5) against the
-       AWGN bound of 3e-13 (row of ``make test``, run alone). Lock, AGC gain,
-       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
-       bit-true model.
+       64QAM part has 1 bit error in 144,000 bits (6.9e-6) against the
+       AWGN bound of 3e-13 (row of ``make test``), in its eighth 64QAM
+       superframe. Lock, AGC gain, SIG_X, QPSK and 16QAM meet their checks,
+       and every beat equals the bit-true model. ``top_fmt_offset_m16``
+       (QPSK to 64QAM at Eb/N0 26 dB, Y 16 symbols ahead of X) has 1 bit
+       error in the 12,960 bits after the first change to 64QAM and fails
+       its check of no error. With the cubic kernel of dl_interp the rows
+       had 2 errors and none.
      - The test's carrier phase is steady, so the mean of the known symbols,
        which repeat in every superframe, does not average out. The DC
        estimate restarts at the first lattice and leaves the header zones
        out from then on (Ingress, sections 5.1 and 5.2), which removes the
        header mean. At L = 96 the zones leave one block in 24 to the
        estimate, and the pilots in the used blocks stay in it, of the order
-       of sqrt(M)/(L - 64) of the amplitude. The two errors were not traced
-       further. The variants of the DC estimate that were run in the bit-true model
-       are listed in the table below.
+       of sqrt(M)/(L - 64) of the amplitude. The error of
+       ``top_fmt_agc_l96`` was not traced further. The variants of the DC
+       estimate that were run in the bit-true model are listed in the table
+       below.
+
+       The error of ``top_fmt_offset_m16`` is bit 1 of X in data pair 124 of
+       the second 64QAM superframe (superframe 46 of ``+frame_log``), about
+       450 symbols after the change, with an LLR of +12 against a sent 1.
+       The row's input was replayed through the bit-true model by hand,
+       with a copy of the model driver that is not kept. With the cubic
+       kernel the replay has no error but the same transient. In the second
+       and third 64QAM superframes after each change the RMS distance of the
+       dl_cpr output to the 64QAM grid rises from about 5.6 to between 7 and
+       8.7 units, where half the grid step is 28.5, and LLRs below the
+       saturation of 15 appear (smallest magnitude 7 with the cubic kernel),
+       while every later superframe saturates. With the equalizer taps held
+       from just before the change no 64QAM superframe of the replay has an
+       LLR below saturation. Holding the DC estimate, or the frequency of
+       the pilot loop, which takes a step of about 15 units of
+       2\ :sup:`-16` turn per symbol when the pilots take over from the
+       fourth-power detector, leaves the transient as it is. The transient
+       is the adaptation of the equalizer in its first superframes of 64QAM,
+       and the kernel only decides which symbol of it crosses a decision
+       boundary. The cause within the equalizer has not been traced.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
        equals the bit-true model. The BER counted from the first beat over
-       eight superframes is 3.76e-3 (65 errors of 17,280, row of ``make
-       test`` run alone), within the bound of 3.92e-3 by less than the count
-       noise, with the weighted header estimate and the DC estimate restarted
-       at the first lattice. ``top_acq_irq_64qam`` (-0.0543) passes with
-       3.82e-3 (66 errors). With equal header weights the rows gave 4.57e-3
+       eight superframes is 3.24e-3 (56 errors of 17,280, row of ``make
+       test``), within the bound of 3.92e-3, with the six-tap kernel of
+       dl_interp, the weighted header estimate and the DC estimate restarted
+       at the first lattice. ``top_acq_irq_64qam`` (-0.0543) counts 75 errors
+       (4.34e-3) and fails its bound of 67 errors. With the cubic kernel the
+       two rows gave 65 and 66 errors, and with equal header weights 4.57e-3
        and 3.88e-3. The test applies the start-up settings in full,
        ``DC_SHIFT`` 14 committed once TRACK is set included.
      - DD-LMS starts with the output in ACQ_TRACK, so the first two
@@ -199,6 +225,18 @@ The following table lists the tests that fail and the targets not met.
        superframe, against 67 and 3.88e-3 without the dwell), so the single
        row that meets the bound moves with the counted window, and the
        start-up settings leave the dwell at 0.
+
+       Over the stimulus seeds 1 to 24 (``+seed``) of ``top_acq_irq_64qam``
+       on the reduced build, run by hand, the row counts 67.2 errors on
+       average (standard deviation 8.3, 49 to 79, 9 seeds within the bound)
+       with the six-tap kernel and 70.5 (6.8, 56 to 81, 7 seeds within the
+       bound) with the cubic kernel. Seed 1, the seed of the row, gives 75
+       and 66. The row meets its bound on fewer than half of the stimuli
+       with either kernel, and seed 1 crossed it by chance. In the band of
+       RRC 0.25 at 2.5 samples per symbol the error of the six-tap kernel
+       against an ideal delay is 45.7 dB below the signal on average over
+       μ and that of the cubic kernel 35.6 dB, both far below the noise of
+       the row at Es/N0 22.6 dB.
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -276,47 +314,36 @@ The following table lists the tests that fail and the targets not met.
        16.28 dB, floating-point model 16.11 dB), with 762 errors at
        17.5 dB.
    * - KI-210
-     - ``top_freq_200_64qam_pos_full`` and ``top_freq_200_64qam_neg_full``:
-       64QAM at 2.0 samples per symbol with the sample clock 100 ppm off
-       gives a BER of 7.78e-3 and 7.59e-3 against the bound of 3.92e-3.
-       Tracking, the frequency estimate, lock and slips pass, and every beat
-       equals the bit-true model.
-     - Runs of the rate test by hand on the same build show that the BER
-       follows the sample clock offset at exactly 2.0 samples per symbol,
-       and not the carrier offset, the gaps, the frame, the start-up
-       settings or the tap count. Without carrier offset and gaps it is
-       3.52e-3 at 0 ppm, 3.60e-3 at -10 ppm and 1.00e-2 at -50 ppm (9.3e-3
-       with 24 taps), and at -100 ppm it is 7.6e-3 to 7.9e-3 on two stimulus
-       seeds with and without gaps. At 2.01 samples per symbol and 0 ppm it
-       is 3.58e-3, and at 2.25 and 2.5 with -100 ppm 2.63e-3 and 2.91e-3.
-       ``top_qam64_full``, which runs 2.0 samples per symbol with the clock
-       at 0 ppm, gives 3.49e-3, and the reduced-build row
-       ``top_freq_200_64qam_neg`` at -100 ppm gives 3.24e-3 over its count
-       of 5,940 symbols. QPSK and 16QAM at 2.0 samples per symbol
-       and 100 ppm meet their bounds (16QAM 2.70e-3 and 2.60e-3 against
-       4.39e-3). The loss comes from the cubic kernel of dl_interp
-       (Interpolator, section 2.2). ``dv/model/interp_kernel.py`` replays a
-       recorded input through the bit-true model and gives the mean squared
-       distance of the dl_cpr output to the grid in tracking, once with the
-       cubic branch and once with a 32-tap windowed-sinc interpolator at the
-       same base and fraction. On the input of ``top_freq_200_64qam_pos_full`` it is 18.20
-       with the cubic and 14.14 with the sinc interpolator (1.1 dB), and at
-       -50 ppm without carrier offset 22.52 and 19.38. At 0 ppm it is 19.52
-       and 19.69, at 2.01 samples per symbol and 0 ppm 19.86 and 19.66, and
-       at 2.5 samples per symbol and -100 ppm (``top_freq_250_64qam_full``)
-       14.73 and 14.44. The cubic kernel therefore costs about 1 dB of SNR at
-       the output only when the fraction drifts slowly at 2.0 samples per
-       symbol. At a fixed fraction the equalizer absorbs its response, and at
-       2.5 samples per symbol the signal is narrow against the sample rate.
-       A six-tap least-squares kernel with a five-sample history was built
-       and run on the full build outside this release. At Es/N0 30 dB it gave
-       no bit error in about 1.2 million bits at 65 ppm fast and slow and
-       100 ppm fast, where the cubic kernel gave 1.45e-3, 1.82e-3 and
-       4.56e-4, and both rows of this item passed (2.18e-3 and 2.12e-3). It
-       is not in this release because, together with the DC restart and the
-       weighted header estimate, it moved two reduced rows that meet their
-       bounds by a margin below the count noise: ``top_acq_irq_64qam`` to 75
-       errors against at most 67 and ``top_fmt_offset_m16`` to one error.
+     - 64QAM at 2.0 samples per symbol had a BER floor when the sample clock
+       was off. With the six-tap kernel of dl_interp the rows of
+       ``make targets`` at Es/N0 30 dB have no bit error:
+       ``top_kernel_200_64qam_p65_full``, ``top_kernel_200_64qam_m65_full``
+       and ``top_kernel_200_64qam_0_full`` in 1,242,108 bits each and
+       ``top_kernel_200_64qam_p100_full`` in 1,218,672 bits, at 65 ppm fast
+       and slow, on time and 100 ppm fast. ``top_freq_200_64qam_pos_full``
+       and ``top_freq_200_64qam_neg_full`` (Eb/N0 14.8 dB, 100 ppm off, random
+       gaps) give 2.18e-3 and 2.12e-3 against the bound of 3.92e-3 and pass.
+       Every beat equals the bit-true model. These full-build rows were run
+       with the kernel on the RTL before the DC restart, the weighted header
+       estimate and the settled-frequency release, and not since. On the
+       reduced build ``top_freq_200_64qam_neg`` (100 ppm off) counts 224
+       errors of 71,280 bits, against 244 with the cubic kernel and the bound
+       of 279.
+     - The cubic kernel that dl_interp had before gave a gain and a delay
+       that depend on the fraction μ within the signal band, and a fixed
+       fraction is absorbed by the equalizer. At 2.0 samples per symbol with
+       the clock off the fraction drifts slowly, the Gardner loop follows
+       the delay error and holds the fraction longer where the response is
+       worst, and the equalizer trails the moving response, so the errors
+       came in bursts once per cycle of the fraction. The six-tap kernel
+       keeps its error at least 41 dB below the signal at every μ
+       (Interpolator, section 2.2), and no other unit needed a change.
+
+       The penalty against the floating-point model has not been measured
+       with the clock off. No penalty target takes a sample clock offset,
+       and the floating-point chain applies the offset and interpolates in
+       its timing loop with a cubic Lagrange kernel, which would carry the
+       same loss.
    * - KI-230
      - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
        ``top_prune_full_n32``, ``top_prune_full_n32_t8``,

@@ -2118,8 +2118,10 @@ superframes from the tenth after tracking. The ``top_kernel_*`` rows count at
 least 48 superframes of 64QAM at Es/N0 30 dB without gaps (1,124,928 bits),
 and their bound is the AWGN BER 0.5 dB below the line (the penalty target),
 which allows no error at that Es/N0. The results are given in the following
-table. Every row that reaches tracking matches the bit-true model on every
-beat and both tap snapshots.
+table. They were measured with the six-tap kernel on the RTL before the DC
+restart, the weighted header estimate and the settled-frequency release.
+Every row that reaches tracking matches the bit-true model on every beat and
+both tap snapshots.
 
 .. list-table:: Rate and frequency range, full build (``make targets``)
    :header-rows: 1
