@@ -189,7 +189,11 @@ The following table lists the tests that fail and the targets not met.
        fourth-power detector, leaves the transient as it is. The transient
        is the adaptation of the equalizer in its first superframes of 64QAM,
        and the kernel only decides which symbol of it crosses a decision
-       boundary. The cause within the equalizer has not been traced.
+       boundary. In the replay with either kernel the summed taps of the two
+       direct filters turn by about 1.4 and 1.0 degrees within one
+       superframe of the change and back over the next three, and their
+       largest magnitude rises by 1.5 % and returns. The cause within the
+       equalizer and the carrier recovery has not been traced.
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
