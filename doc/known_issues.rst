@@ -193,7 +193,11 @@ The following table lists the tests that fail and the targets not met.
        direct filters turn by about 1.4 and 1.0 degrees within one
        superframe of the change and back over the next three, and their
        largest magnitude rises by 1.5 % and returns. The cause within the
-       equalizer and the carrier recovery has not been traced.
+       equalizer and the carrier recovery has not been traced. Over the
+       stimulus seeds 1 to 12 of the row, run by hand on the reduced build,
+       three seeds have bit errors with either kernel: seeds 4, 10 and 12
+       with the cubic kernel (5 errors in all) and seeds 1, 9 and 10 with the
+       six-tap kernel (9 errors, 7 of them on seed 10).
    * - KI-60
      - ``top_acq_64qam``: 64QAM acquisition at 2.5 samples per symbol with
        0.0543 of the symbol rate reaches the first beat, and every beat
