@@ -130,9 +130,10 @@ The following table lists the tests that fail and the targets not met.
      - It failed with 4.24e-3 before the DC estimate left out the header
        zones. The bound leaves 64QAM little implementation margin (KI-60).
        The 64QAM penalty target passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.28 dB, floating-point model
-       16.11 dB, 0.17 dB against the limit of 0.5 dB) with the zone-held DC
-       estimate and the start-up settings of the Monitor specification.
+       2\ :sup:`21` bits: bit-true model 16.31 dB, floating-point model
+       16.11 dB, 0.21 dB against the limit of 0.5 dB) with the DC estimate
+       that leaves out the header zones and the start-up settings of the
+       Monitor specification.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -147,8 +148,8 @@ The following table lists the tests that fail and the targets not met.
        2\ :sup:`HDR_AVG` headers, with HDR_AVG 4 of the start-up settings on
        this 256-symbol superframe, and the restart clears the loop. The
        first load is 3 units, the link tracks at block 2,489 on its first
-       attempt, and the target passes: bit-true model 11.03 dB,
-       floating-point model 10.94 dB (0.09 dB, with the DC estimate that
+       attempt, and the target passes: bit-true model 11.01 dB,
+       floating-point model 10.94 dB (0.06 dB, with the DC estimate that
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
@@ -318,8 +319,8 @@ The following table lists the tests that fail and the targets not met.
        2,093,040. A run of the bit-true model by hand with ``DC_EN`` 0 on
        the same input had 722 errors, and the floating-point chain 634. The
        DC estimate now leaves out the blocks of the header zones (Ingress,
-       section 5), and the target passes at 0.17 dB (bit-true model
-       16.28 dB, floating-point model 16.11 dB), with 762 errors at
+       section 5), and the target passes at 0.21 dB (bit-true model
+       16.31 dB, floating-point model 16.11 dB), with 813 errors at
        17.5 dB.
    * - KI-210
      - 64QAM at 2.0 samples per symbol had a BER floor when the sample clock

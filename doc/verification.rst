@@ -2600,17 +2600,17 @@ results.
    * - 16QAM
      - 10.52
      - 10.94
-     - 11.03
+     - 11.01
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.29
+     - 16.31
 
-For 16QAM the bit-true model is 0.08 dB from the floating-point model, within
+For 16QAM the bit-true model is 0.06 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
-chain and 1.80e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.37e-4.
-For 64QAM it is 0.18 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
-17.5 dB 3.00e-4 and 3.72e-4. The DC estimate of dl_ingress leaves out the
+chain and 1.77e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.25e-4.
+For 64QAM it is 0.21 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
+17.5 dB 3.00e-4 and 3.88e-4. The DC estimate of dl_ingress leaves out the
 header zones in these runs. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).

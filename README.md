@@ -112,7 +112,7 @@ build:
 The rate, frequency, latency, range-limit and acquisition rows also run on
 the full build, in `make targets`.
 
-The penalty targets are met at 0.01 dB (QPSK), 0.08 dB (16QAM) and 0.18 dB
+The penalty targets are met at 0.01 dB (QPSK), 0.06 dB (16QAM) and 0.21 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
 (KI-50). The third release's acquisition target is met in every format at
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
@@ -205,8 +205,8 @@ again.
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
 | Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.01 dB from the floating-point model (7.14 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
-| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.03 dB, floating-point model 10.94 dB (0.08 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
-| Penalty, 64QAM, same link | bit-true model 16.29 dB, floating-point model 16.11 dB (0.18 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
+| Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.01 dB, floating-point model 10.94 dB (0.06 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
+| Penalty, 64QAM, same link | bit-true model 16.31 dB, floating-point model 16.11 dB (0.21 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
