@@ -215,8 +215,8 @@ The following table lists the tests that fail and the targets not met.
        superframes at +0.0543 carry 22 and 15 errors of 2,160 and the next
        six 52 to 54 of 12,960 (4.0e-3 to 4.2e-3, without and with the
        ``DC_SHIFT`` step). Settled from the tenth superframe, the same
-       link gives 3.49e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
-       3.919e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
+       link gives 3.32e-3 (``top_freq_250_64qam_pos``) and ``top_qam64``
+       3.11e-3. The bound is the AWGN curve at Eb/N0 less 1.5 dB, while the
        64QAM floating-point chain alone is 1.34 dB (penalty target) to 1.47 dB
        (KI-82) from that curve and the bit-true model may add 0.5 dB, so a
        64QAM row at 14.8 dB meets the bound by chance. The carrier offset
