@@ -506,7 +506,7 @@ the kept submodules. The cells of dl_interp are 546 of its own logic, 156,591 in
 Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
 its pair select (2,936) and request logic (855), from the run of its row.
 Every dl_interp figure of this chapter is of the RTL with the cubic Farrow
-kernel, and the six-tap kernel has not been synthesized.
+kernel.
 
 .. list-table:: dl_demap cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1

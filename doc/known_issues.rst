@@ -310,13 +310,11 @@ The following table lists the tests that fail and the targets not met.
        ``top_kernel_200_64qam_p100_full`` in 1,218,672 bits, at 65 ppm fast
        and slow, on time and 100 ppm fast. ``top_freq_200_64qam_pos_full``
        and ``top_freq_200_64qam_neg_full`` (Eb/N0 14.8 dB, 100 ppm off, random
-       gaps) give 2.18e-3 and 2.12e-3 against the bound of 3.92e-3 and pass.
-       Every beat equals the bit-true model. These full-build rows were run
-       with the kernel on the RTL before the DC restart, the weighted header
-       estimate and the settled-frequency release, and not since. On the
-       reduced build ``top_freq_200_64qam_neg`` (100 ppm off) counts 224
-       errors of 71,280 bits, against 244 with the cubic kernel and the bound
-       of 279.
+       gaps) give 2.17e-3 and 2.09e-3 against the bound of 3.92e-3. Every
+       beat equals the bit-true model. With the clock 100 ppm fast the
+       bit-true model needs 16.21 dB for a BER of 1e-3 and a floating-point
+       chain with a windowed-sinc interpolator 16.11 dB, a penalty of
+       0.10 dB (``make penalty-64qam-200-ppm``).
      - The cubic kernel that dl_interp had before gave a gain and a delay
        that depend on the fraction μ within the signal band, and a fixed
        fraction is absorbed by the equalizer. At 2.0 samples per symbol with
@@ -326,12 +324,6 @@ The following table lists the tests that fail and the targets not met.
        came in bursts once per cycle of the fraction. The six-tap kernel
        keeps its error at least 41 dB below the signal at every μ
        (Interpolator, section 2.2), and no other unit needed a change.
-
-       The penalty against the floating-point model has not been measured
-       with the clock off. No penalty target takes a sample clock offset,
-       and the floating-point chain applies the offset and interpolates in
-       its timing loop with a cubic Lagrange kernel, which would carry the
-       same loss.
    * - KI-230
      - ``top_prune_full_n4_t24``, ``top_prune_full_n28``,
        ``top_prune_full_n32``, ``top_prune_full_n32_t8``,

@@ -2171,7 +2171,8 @@ superframes from the tenth after tracking. The ``top_kernel_*`` rows count at
 least 48 superframes of 64QAM at Es/N0 30 dB without gaps (1,124,928 bits),
 and their bound is the AWGN BER 0.5 dB below the line (the penalty target),
 which allows no error at that Es/N0. The results are given in the following
-table. They were measured with the six-tap kernel on the RTL before the DC
+table. The six 64QAM rows at 2.0 samples per symbol were measured on this
+RTL, and the other rows with the six-tap kernel on the RTL before the DC
 restart, the weighted header estimate and the settled-frequency release.
 Every row that reaches tracking matches the bit-true model on every beat and
 both tap snapshots.
@@ -2240,15 +2241,15 @@ both tap snapshots.
      - 64QAM
      - 2.0
      - -100 ppm, random, +0.0434
-     - 2,845 (2,844.3)
-     - 2.18e-3 (3.92e-3)
+     - 2,844 (2,844.3)
+     - 2.17e-3 (3.92e-3)
      - Passed
    * - ``top_freq_200_64qam_neg_full``
      - 64QAM
      - 2.0
      - +100 ppm, random, -0.0434
      - -2,844 (-2,844.3)
-     - 2.12e-3 (3.92e-3)
+     - 2.09e-3 (3.92e-3)
      - Passed
    * - ``top_freq_225_64qam_full``
      - 64QAM
@@ -2667,3 +2668,13 @@ For 64QAM it is 0.21 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
 header zones in these runs. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).
+
+``make penalty-64qam-200-ppm``, the row ``penalty_64qam_200_ppm``, runs the
+64QAM target at 2.0 samples per symbol with the sample clock 100 ppm fast.
+The link is resampled before the quantizer by a Kaiser-windowed sinc of 32
+taps, so both chains take the same samples, and the timing loop of the
+floating-point chain interpolates with the same sinc, whose error is far
+below that of the kernel of dl_interp. The floating-point chain needs
+16.11 dB for BER 1e-3 and the bit-true model 16.21 dB, 0.10 dB apart and
+within the limit of 0.5 dB. At 15.5 dB the BER is 1.70e-3 and 1.83e-3, and
+at 17.5 dB 3.01e-4 and 3.33e-4.

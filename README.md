@@ -117,11 +117,11 @@ The penalty targets are met at 0.01 dB (QPSK), 0.06 dB (16QAM) and 0.21 dB
 (KI-50). The third release's acquisition target is met in every format at
 both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
 two attempts end in the ACQ_FOE_DA timeout (KI-58, KI-100). 64QAM at 2.0
-samples per symbol and Es/N0 30 dB had no bit error in 1,218,672 to
+samples per symbol and Es/N0 30 dB has no bit error in 1,218,672 to
 1,242,108 bits with the sample clock 65 ppm fast or slow, 100 ppm fast or on
-time, on the RTL before the DC restart (KI-210, `make targets`,
-`top_kernel_*_full`). These and every other known limitation are listed in
-`doc/known_issues.rst`.
+time (KI-210, `make targets`, `top_kernel_*_full`), and its penalty with the
+clock 100 ppm fast is 0.10 dB (`make penalty-64qam-200-ppm`). These and
+every other known limitation are listed in `doc/known_issues.rst`.
 
 ## Builds
 
@@ -204,7 +204,7 @@ again.
 | Latency above 2.0 samples per symbol, full build | 91 to 93 cycles at 2.0 and 107 to 109 at 2.5 samples per symbol in every mode, QPSK and 16QAM, within the bound of the Interpolator specification, section 9.1, no restart, by hand | `make targets` (`top_rate_latency_250_full`, `top_rate_latency_250_16qam_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
-| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.18e-3 and 2.12e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time (KI-210). 64QAM at 2.25 passed in its one run with the six-tap kernel (listed as KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
+| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.17e-3 and 2.09e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time, on this RTL (KI-210). 64QAM at 2.25 passed in its one run with the six-tap kernel (listed as KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 8,486 and 7,974 symbols, 16QAM 15,398 and 14,886, 64QAM 13,094 and 14,886, model match; 64QAM at -0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
@@ -213,6 +213,7 @@ again.
 | Penalty, QPSK, BER 1e-3, impaired link, start-up settings | bit-true model 0.01 dB from the floating-point model (7.14 against 7.13 dB, target 0.5 dB) | `make penalty-target` |
 | Penalty, 16QAM, BER 1e-3, impaired link, no frequency offset, start-up settings | bit-true model 11.01 dB, floating-point model 10.94 dB (0.06 dB, target 0.5 dB), AWGN curve 10.52 dB | `make penalty-target-16qam` |
 | Penalty, 64QAM, same link | bit-true model 16.31 dB, floating-point model 16.11 dB (0.21 dB, target 0.5 dB), AWGN curve 14.77 dB | `make penalty-target-64qam` |
+| Penalty, 64QAM, same link at 2.0 samples per symbol, sample clock 100 ppm fast | bit-true model 16.21 dB, floating-point model with a windowed-sinc interpolator 16.11 dB (0.10 dB, target 0.5 dB) | `make penalty-64qam-200-ppm` |
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
