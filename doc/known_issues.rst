@@ -121,11 +121,13 @@ The following table lists the tests that fail and the targets not met.
        of the 64-beat superframe, whose rest has then left dl_demap. The
        wait now lets such a superframe close first, and with it the row
        passes and is listed as pass, as do ``top_reset_dp_full`` and
-       ``top_reset_edges_full`` (by hand on this RTL).
+       ``top_reset_edges_full`` (by hand on the RTL before the six-tap
+       kernel).
    * - KI-40
      - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
        in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
-       build of this RTL (by hand, ``make targets``). Tracking is reached,
+       build of the RTL before the six-tap kernel (by hand, ``make
+       targets``). Tracking is reached,
        and every beat and every LLR sign equals the bit-true model.
      - It failed with 4.24e-3 before the DC estimate left out the header
        zones. The bound leaves 64QAM little implementation margin (KI-60).
@@ -154,13 +156,12 @@ The following table lists the tests that fail and the targets not met.
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
        64QAM part has 1 bit error in 144,000 bits (6.9e-6) against the
-       AWGN bound of 3e-13 (row of ``make test``), in its eighth 64QAM
-       superframe. Lock, AGC gain, SIG_X, QPSK and 16QAM meet their checks,
-       and every beat equals the bit-true model. ``top_fmt_offset_m16``
-       (QPSK to 64QAM at Eb/N0 26 dB, Y 16 symbols ahead of X) has 1 bit
-       error in the 12,960 bits after the first change to 64QAM and fails
-       its check of no error. With the cubic kernel of dl_interp the rows
-       had 2 errors and none.
+       AWGN bound of 3e-13 (row of ``make test``). Lock, AGC gain, SIG_X,
+       QPSK and 16QAM meet their checks, and every beat equals the bit-true
+       model. ``top_fmt_offset_m16`` (QPSK to 64QAM at Eb/N0 26 dB, Y 16
+       symbols ahead of X) has 1 bit error in the 12,960 bits after the
+       first change to 64QAM and fails its check of no error. With the cubic
+       kernel of dl_interp the rows have 2 errors and none (RTL 04e9b6d).
      - The test's carrier phase is steady, so the mean of the known symbols,
        which repeat in every superframe, does not average out. The DC
        estimate restarts at the first lattice and leaves the header zones
@@ -203,28 +204,36 @@ The following table lists the tests that fail and the targets not met.
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
        bits) by less than the count noise. With the release dwell of 192
-       steps of the start-up settings they count 66 errors at +0.0543 and 53
-       at -0.0543 from the first beat (rows of ``make test``, run by hand),
-       and every beat equals the bit-true model.
+       steps of the start-up settings and the six-tap kernel of dl_interp
+       they count 67 errors at +0.0543 and 62 at -0.0543 from the first beat
+       (rows of ``make test``), and every beat equals the bit-true model.
+       Over the stimulus seeds 1 to 24 (``+seed``), run by hand on the
+       reduced build, the two rows count 58.0 and 60.7 errors on average
+       (standard deviation 8.6 and 9.2, at most 80 and 75), and 21 and 20 of
+       the 24 seeds meet the bound. With the cubic kernel (RTL 04e9b6d) the
+       rows count 66 and 53 errors, and over the same seeds 63.9 and 64.2 on
+       average with 15 and 16 seeds within the bound.
      - DD-LMS starts at the entry into ACQ_TRACK, and the release dwell holds
-       the output until it has converged. In the bit-true model on the
-       recorded inputs of twelve 64QAM links at 14.8 dB (seeds 1 to 6 at
-       +0.0543 and -0.0543), the DD error power falls from 65 to 98 LSB² in
-       the first 32 steps to its settled 55 to 65 LSB² within 128 steps. The
-       counted window then sees the settled link, which runs at 3.51e-3
-       (+0.0543) and 3.59e-3 (-0.0543) over superframes 5 to 40, and any
-       eight superframes of the +0.0543 link count 64 to 69 errors. The bound
+       the output until it has converged. In the bit-true model on the recorded
+       inputs of twelve 64QAM links at 14.8 dB (seeds 1 to 6 at +0.0543 and
+       -0.0543), the DD error power falls from 65 to 98 LSB² in the first 32
+       steps to its settled 55 to 65 LSB² within 128 steps. The counted window
+       then sees the settled link, which runs at 3.51e-3 (+0.0543) and 3.59e-3
+       (-0.0543) over superframes 5 to 40 with the cubic kernel, and any eight
+       superframes of the +0.0543 link count 64 to 69 errors. Settled from the
+       tenth superframe, the +0.0543 link gives 3.30e-3 with the six-tap kernel
+       and 3.43e-3 with the cubic one (``top_freq_250_64qam_pos``). The bound
        is the AWGN curve at Eb/N0 less 1.5 dB, while the 64QAM floating-point
        chain alone is 1.34 dB (penalty target) to 1.47 dB (KI-82) from that
        curve and the bit-true model may add 0.5 dB, so a 64QAM row at 14.8 dB
        meets the bound by chance. The frequency loop (a residual of about 6
        units of 2\ :sup:`-16` turn per symbol), the DC estimate and the
-       ``DC_SHIFT`` commit move single superframes by a few errors and are
-       not the cause. On seeds 2 to 6 of both rows, with the DC commit after
-       the first beat, 7 of the 10 runs counted more than the bound without
-       the dwell (at most 87 errors) and 1 with 192 steps (seed 5 at -0.0543,
-       78 errors), by hand. A dwell of 256 steps moved the window of
-       ``top_acq_64qam`` to 80 errors of 19,440.
+       ``DC_SHIFT`` commit move single superframes by a few errors and are not
+       the cause. With the cubic kernel, on seeds 2 to 6 of both rows and the
+       DC commit after the first beat, 7 of the 10 runs counted more than the
+       bound without the dwell (at most 87 errors) and 1 with 192 steps (seed 5
+       at -0.0543, 78 errors), by hand. A dwell of 256 steps moved the window
+       of ``top_acq_64qam`` to 80 errors of 19,440.
    * - KI-63
      - ``top_rate_latency_250``: the first mode meets the latency bound at
        2.0 and 2.5 samples per symbol, but after the second change of rate in
@@ -637,17 +646,20 @@ this release that are not yet built.
        (``top_acq_pol45_64qam``, ``top_acq_polj_64qam``), and the full-build
        rows ``top_acq_pol45_full_*`` and ``top_acq_pol45_esn0_full_*`` of
        ``make targets``
-     - The separation test of ACQ_CMA kicks the equalizer off the centre
-       spike, and both reduced 64QAM rows meet the acquisition target with
-       no restart (first beat at 11,814 and 12,582 symbols). The BER counted
-       from the first beat over eight superframes then misses the bound of
-       3.92e-3, with 4.37e-3 at the rotation by π/4 and 5.15e-3 for the mix
-       [1, j; j, 1]/√2. The first window of ACQ_CMA spans the build-up after
-       ``ctl.eq_init`` and never decides, so the kicks come in steps 515
-       (real) and 771 (complex, for the mix only), and the CMA has about 500
-       or 250 steps left before ACQ_RDE. The windows after the kick find the
-       outputs separated. Whether this late start of the CMA causes the
-       excess errors has not been established. Every beat equals the
+     - The separation test of ACQ_CMA kicks the equalizer off the centre spike,
+       and both reduced 64QAM rows meet the acquisition target with no restart
+       (first beat at 13,094 and 13,350 symbols). The BER counted from the
+       first beat over eight superframes meets the bound of 3.92e-3 with the
+       six-tap kernel of dl_interp, with 3.01e-3 (52 errors of 17,280) at the
+       rotation by π/4 and 3.76e-3 (65 errors) for the mix [1, j; j, 1]/√2.
+       Like the other 64QAM rows at 14.8 dB they meet it by chance (KI-60).
+       With the cubic kernel (RTL 04e9b6d) the rows count 69 and 84 errors and
+       miss the bound. The first window of ACQ_CMA spans the build-up after
+       ``ctl.eq_init`` and never decides, so the kicks come in steps 515 (real)
+       and 771 (complex, for the mix only), and the CMA has about 500 or 250
+       steps left before ACQ_RDE. The windows after the kick find the outputs
+       separated. Whether this late start of the CMA causes the excess errors
+       of the cubic kernel has not been established. Every beat equals the
        bit-true model. The full-build rows have not been run on this RTL.
 
 Other limitations

@@ -1250,7 +1250,8 @@ tests, on fixed seed 1. A test marked failed has an open case.
        which QPSK does not use. The full-build rows
        ``top_relock_full_qpsk_pos`` and ``top_relock_full_qpsk_neg`` (``make
        targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
-       with model match, run by hand on a full build of this RTL.
+       with model match, run by hand on a full build of the RTL before the
+       six-tap kernel.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam``, and in the
@@ -2002,12 +2003,12 @@ stream to the ADC sample of the block on the input in the cycle of the event.
 Its BER is counted from the first beat over the eight superframes after
 tracking. The results are given in the following table. The clock is
 -50 ppm without gaps unless the row runs the mission corner, and every beat
-of every row equals the bit-true model. The QPSK rows were run on this RTL,
-on a full build that also holds the header weights of the coarse estimate,
-which QPSK does not use. ACQ_FRAME of QPSK waits for the settled-frequency
-tag, which sets most of the time between frame lock and the first beat. The
-16QAM and 64QAM rows give the figures of the RTL before the output release
-and have not been run on this RTL.
+of every row equals the bit-true model. The QPSK rows were run on the RTL
+before the six-tap kernel, on a full build that also holds the header
+weights of the coarse estimate, which QPSK does not use. ACQ_FRAME of QPSK
+waits for the settled-frequency tag, which sets most of the time between
+frame lock and the first beat. The 16QAM and 64QAM rows give the figures of
+the RTL before the output release and have not been run since.
 
 .. list-table:: Acquisition, full build, 2.5 samples per symbol, start-up settings (``make targets``)
    :header-rows: 1
@@ -2105,9 +2106,10 @@ reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
 and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
 settings and 2.5 samples per symbol. In each of them the separation test of
 ACQ_CMA finds the outputs mixed and requests at least one kick. Their
-results, each row run alone, are given in the following table, with the
-figures of the RTL without the separation test in the last column. Each row
-took 9 to 23 s, and every beat equals the bit-true model.
+results on this RTL, from a run of the top-level rows of ``dv/tests.txt``
+three at a time, are given in the following table, with the first beat of
+the RTL without the separation test in the last column. Every beat equals
+the bit-true model.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
@@ -2123,37 +2125,37 @@ took 9 to 23 s, and every beat equals the bit-true model.
    * - ``top_acq_pol45_16qam``
      - rotation π/4
      - +0.0543
-     - 12,838
+     - 13,350
      - 0
-     - Passed, BER 2.52e-3
+     - Passed, BER 2.26e-3
      - no beat by 192,000
    * - ``top_acq_pol45_64qam``
      - rotation π/4
      - -0.0543
-     - 11,814
+     - 13,094
      - 0
-     - Failed, BER 4.37e-3 (KI-330)
+     - Passed, BER 3.01e-3 (KI-330)
      - no beat by 192,000
    * - ``top_acq_polj_16qam``
      - [1, j; j, 1]/√2
      - -0.0543
-     - 46,375
-     - 2
-     - Passed, BER 2.24e-3
+     - 29,480
+     - 1
+     - Passed, BER 2.69e-3
      - 171,559
    * - ``top_acq_polj_64qam``
      - [1, j; j, 1]/√2
      - +0.0543
-     - 12,582
+     - 13,350
      - 0
-     - Failed, BER 5.15e-3 (KI-330)
+     - Passed, BER 3.76e-3 (KI-330)
      - 38,696
 
 The BER bound of the 16QAM rows is 4.39e-3 and that of the 64QAM rows
 3.92e-3. ``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543
 with a real rotation 0.05 rad short of π/4, which is inside the range that
-the separation test takes for a mix. It passes with the first beat at 12,582
-symbols, no restart and a BER of 2.34e-3, against 13,606 symbols without the
+the separation test takes for a mix. It passes with the first beat at 13,350
+symbols, no restart and a BER of 1.91e-3, against 13,606 symbols without the
 test. The 33 other acquisition, singularity, equalizer, frequency, reset and
 monitor rows of the reduced build see no kick, and their beats and tap
 snapshots are identical to those of the RTL without the test.

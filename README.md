@@ -193,11 +193,11 @@ again.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 162 of the 166 rows of `dv/tests.txt` passed (`top_tracking_red`, `top_acq_64qam`, `top_dc_offset_l96_64qam` and `top_ingress_link`, listed as KI-4, KI-60, KI-301 and KI-71, among them), and 4 failed as listed, each on its recorded check (KI-2, KI-50, KI-330 twice). `top_rate_limit_foe` took 200 s with coverage on, within the 1,800 s wall-clock guard of a test | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of the tree before the six-tap kernel, 162 of the 166 rows of `dv/tests.txt` passed (`top_tracking_red`, `top_acq_64qam`, `top_dc_offset_l96_64qam` and `top_ingress_link`, listed as KI-4, KI-60, KI-301 and KI-71, among them), and 4 failed as listed, each on its recorded check (KI-2, KI-50, KI-330 twice). `top_rate_limit_foe` took 200 s with coverage on, within the 1,800 s wall-clock guard of a test. On this tree the 121 top-level rows were run without coverage by `scripts/run_tests.py`: 118 passed (the two rows of KI-330 among them), `top_ingress` and `top_fmt_agc_l96` failed as listed (KI-2, KI-50), and `top_fmt_offset_m16` fails its check of no bit error (KI-50) | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
-| Reconfiguration, reset and format offset, full build | every beat equal to the model in the seven reconfiguration, three reset and five format-offset rows. With the testbench's superframe-start estimate and mid-superframe wait corrected, the format-offset rows at -16, -1, +1 and +16 and the three reset rows pass, and the row at 0 fails on 2 bit errors (KI-285). reconf_acq failed only the former cycle-slip check, as the rows of KI-230, and was not run again with the check against the model. By hand on this RTL | `make targets` (`top_reconf_*_full`, `top_reset_*_full*`, `top_fmt_offset_*_full`) |
+| Reconfiguration, reset and format offset, full build | every beat equal to the model in the seven reconfiguration, three reset and five format-offset rows. With the testbench's superframe-start estimate and mid-superframe wait corrected, the format-offset rows at -16, -1, +1 and +16 and the three reset rows pass, and the row at 0 fails on 2 bit errors (KI-285). reconf_acq failed only the former cycle-slip check, as the rows of KI-230, and was not run again with the check against the model. By hand on the RTL before the six-tap kernel | `make targets` (`top_reconf_*_full`, `top_reset_*_full*`, `top_fmt_offset_*_full`) |
 | Equalizer loop, full build | 73,788 values of errors, taps and banks equal to the model, earlier RTL | `make targets` (`unit_eq_full`) |
 | Latency, input sample to LLR, reduced build | 125 to 126 cycles at every tap count, window and N_samp of the build (target 200) | `make test` (`top_latency`) |
 | Latency, full build | 91 to 92 cycles in every mode of the test (target 200), by hand | `make targets` (`top_latency_full`) |
@@ -206,7 +206,7 @@ again.
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
 | Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.17e-3 and 2.09e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time, on this RTL (KI-210). 64QAM at 2.25 passed in its one run with the six-tap kernel (listed as KI-59), 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
-| Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 8,486 and 7,974 symbols, 16QAM 15,398 and 14,886, 64QAM 13,094 and 14,886, model match; 64QAM at -0.0543 above its BER bound (KI-60) | `make test` (`top_acq_*`) |
+| Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 8,486 and 7,974 symbols, 16QAM 16,166 and 15,654, 64QAM 13,862 and 15,654, model match; 64QAM within its BER bound by less than the count noise (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
 | Tracking, full build, QPSK at 7 dB, 2^21 bits, 100 krad/s, step shift 10 | BER rise from -6.7 % to +13.0 % over all 75 points (target 10 %), above 10 % at 2 points, N_samp 12 and 13 on stimulus seed 2 (KI-5); the same two points and the nine seed-1 points that missed on the RTL before the header averaging rise by -1.1 % to +4.0 % over 2^23 bits (`top_tracking_long_*`); BER at rest 1.07e-3 to 1.32e-3, within the test's bound, by hand, RTL before the carried SNR floor of dl_mon | `make targets` (`top_tracking_n*_s*`, `top_tracking_long_*`) |
 | Tracking, reduced build, same rotation per symbol, step shift 10 | BER 1.73e-3 at rest and 1.70e-3 at 12,500 rad/s | `make test` (`top_tracking_red_sym`) |
