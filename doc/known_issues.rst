@@ -71,18 +71,21 @@ The following table lists the tests that fail and the targets not met.
        of the 64-beat superframe, whose rest has then left dl_demap. The
        wait now lets such a superframe close first, and with it the row
        passes and is listed as pass, as do ``top_reset_dp_full`` and
-       ``top_reset_edges_full`` (by hand on this RTL).
+       ``top_reset_edges_full`` (by hand on the RTL before the six-tap
+       kernel).
    * - KI-40
      - ``top_qam64_full`` now passes and is listed as pass, with 580 errors
        in 166,320 bits (3.49e-3) against its bound of 3.92e-3 on a full
-       build of this RTL (by hand, ``make targets``). Tracking is reached,
+       build of the RTL before the six-tap kernel (by hand, ``make
+       targets``). Tracking is reached,
        and every beat and every LLR sign equals the bit-true model.
      - It failed with 4.24e-3 before the DC estimate left out the header
        zones. The bound leaves 64QAM little implementation margin (KI-60).
        The 64QAM penalty target passes (``make penalty-target-64qam``,
-       2\ :sup:`21` bits: bit-true model 16.30 dB, floating-point model
-       16.11 dB, 0.20 dB against the limit of 0.5 dB) with the zone-held DC
-       estimate and the start-up settings of the Monitor specification.
+       2\ :sup:`21` bits: bit-true model 16.31 dB, floating-point model
+       16.11 dB, 0.21 dB against the limit of 0.5 dB) with the DC estimate
+       that leaves out the header zones and the start-up settings of the
+       Monitor specification.
    * - KI-45
      - Penalty target for 16QAM (``penalty_16qam``, ``make
        penalty-target-16qam``): after the reference-power change the link
@@ -97,46 +100,86 @@ The following table lists the tests that fail and the targets not met.
        2\ :sup:`HDR_AVG` headers, with HDR_AVG 4 of the start-up settings on
        this 256-symbol superframe, and the restart clears the loop. The
        first load is 3 units, the link tracks at block 2,489 on its first
-       attempt, and the target passes: bit-true model 11.03 dB,
-       floating-point model 10.94 dB (0.09 dB, with the DC estimate that
+       attempt, and the target passes: bit-true model 11.01 dB,
+       floating-point model 10.94 dB (0.06 dB, with the DC estimate that
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM part has 2 bit errors in 144,000 bits (1.4e-5) against the
-       AWGN bound of 3e-13 (row of ``make test``, run alone). Lock, AGC gain,
-       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
-       bit-true model.
+       64QAM part has 1 bit error in 144,000 bits (6.9e-6) against the
+       AWGN bound of 3e-13 (row of ``make test``). Lock, AGC gain, SIG_X,
+       QPSK and 16QAM meet their checks, and every beat equals the bit-true
+       model. ``top_fmt_offset_m16`` (QPSK to 64QAM at Eb/N0 26 dB, Y 16
+       symbols ahead of X) has 1 bit error in the 12,960 bits after the
+       first change to 64QAM and fails its check of no error. With the cubic
+       kernel of dl_interp the rows have 2 errors and none (RTL 04e9b6d).
      - The test's carrier phase is steady, so the mean of the known symbols,
        which repeat in every superframe, does not average out. The DC
        estimate restarts at the first lattice and leaves the header zones
        out from then on (Ingress, sections 5.1 and 5.2), which removes the
        header mean. At L = 96 the zones leave one block in 24 to the
        estimate, and the pilots in the used blocks stay in it, of the order
-       of sqrt(M)/(L - 64) of the amplitude. The two errors were not traced
-       further. The variants of the DC estimate that were run in the bit-true model
-       are listed in the table below.
+       of sqrt(M)/(L - 64) of the amplitude. The error of
+       ``top_fmt_agc_l96`` was not traced further. The variants of the DC
+       estimate that were run in the bit-true model are listed in the table
+       below.
+
+       The error of ``top_fmt_offset_m16`` is bit 1 of X in data pair 124 of
+       the second 64QAM superframe (superframe 46 of ``+frame_log``), about
+       450 symbols after the change, with an LLR of +12 against a sent 1.
+       The row's input was replayed through the bit-true model by hand,
+       with a copy of the model driver that is not kept. With the cubic
+       kernel the replay has no error but the same transient. In the second
+       and third 64QAM superframes after each change the RMS distance of the
+       dl_cpr output to the 64QAM grid rises from about 5.6 to between 7 and
+       8.7 units, where half the grid step is 28.5, and LLRs below the
+       saturation of 15 appear (smallest magnitude 7 with the cubic kernel),
+       while every later superframe saturates. With the equalizer taps held
+       from just before the change no 64QAM superframe of the replay has an
+       LLR below saturation. Holding the DC estimate, or the frequency of
+       the pilot loop, which takes a step of about 15 units of
+       2\ :sup:`-16` turn per symbol when the pilots take over from the
+       fourth-power detector, leaves the transient as it is. The transient
+       is the adaptation of the equalizer in its first superframes of 64QAM,
+       and the kernel only decides which symbol of it crosses a decision
+       boundary. In the replay with either kernel the summed taps of the two
+       direct filters turn by about 1.4 and 1.0 degrees within one
+       superframe of the change and back over the next three, and their
+       largest magnitude rises by 1.5 % and returns. The cause within the
+       equalizer and the carrier recovery has not been traced. Over the
+       stimulus seeds 1 to 12 of the row, run by hand on the reduced build,
+       three seeds have bit errors with either kernel: seeds 4, 10 and 12
+       with the cubic kernel (5 errors in all) and seeds 1, 9 and 10 with the
+       six-tap kernel (9 errors, 7 of them on seed 10).
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
        bits) by less than the count noise. With the release dwell of 192
-       steps of the start-up settings they count 66 errors at +0.0543 and 53
-       at -0.0543 from the first beat (rows of ``make test``, run by hand),
-       and every beat equals the bit-true model.
+       steps of the start-up settings and the six-tap kernel of dl_interp
+       they count 67 errors at +0.0543 and 62 at -0.0543 from the first beat
+       (rows of ``make test``), and every beat equals the bit-true model.
+       Over the stimulus seeds 1 to 24 (``+seed``), run by hand on the
+       reduced build, the two rows count 58.0 and 60.7 errors on average
+       (standard deviation 8.6 and 9.2, at most 80 and 75), and 21 and 20 of
+       the 24 seeds meet the bound. With the cubic kernel (RTL 04e9b6d) the
+       rows count 66 and 53 errors, and over the same seeds 63.9 and 64.2 on
+       average with 15 and 16 seeds within the bound.
      - DD-LMS starts at the entry into ACQ_TRACK, and the release dwell holds
-       the output until it has converged. In the bit-true model on the
-       recorded inputs of twelve 64QAM links at 14.8 dB (seeds 1 to 6 at
-       +0.0543 and -0.0543), the DD error power falls from 65 to 98 LSB² in
-       the first 32 steps to its settled 55 to 65 LSB² within 128 steps. The
-       counted window then sees the settled link, which runs at 3.51e-3
-       (+0.0543) and 3.59e-3 (-0.0543) over superframes 5 to 40, and any
-       eight superframes of the +0.0543 link count 64 to 69 errors. The bound
+       the output until it has converged. In the bit-true model on the recorded
+       inputs of twelve 64QAM links at 14.8 dB (seeds 1 to 6 at +0.0543 and
+       -0.0543), the DD error power falls from 65 to 98 LSB² in the first 32
+       steps to its settled 55 to 65 LSB² within 128 steps. The counted window
+       then sees the settled link, which runs at 3.51e-3 (+0.0543) and 3.59e-3
+       (-0.0543) over superframes 5 to 40 with the cubic kernel, and any eight
+       superframes of the +0.0543 link count 64 to 69 errors. Settled from the
+       tenth superframe, the +0.0543 link gives 3.30e-3 with the six-tap kernel
+       and 3.43e-3 with the cubic one (``top_freq_250_64qam_pos``). The bound
        is the AWGN curve at Eb/N0 less 1.5 dB, while the 64QAM floating-point
        chain alone is 1.34 dB (penalty target) to 1.47 dB (KI-82) from that
        curve and the bit-true model may add 0.5 dB, so a 64QAM row at 14.8 dB
        meets the bound by chance. The frequency loop (a residual of about 6
        units of 2\ :sup:`-16` turn per symbol), the DC estimate and the
        ``DC_SHIFT`` commit move single superframes by a few errors and are
-       not the cause. On seeds 1 to 12 of ``top_acq_64qam``, run by hand,
+       not the cause. On the RTL before the six-tap kernel (04e9b6d), on seeds 1 to 12 of ``top_acq_64qam``, run by hand,
        6 runs counted more than the bound with ``+release_dwell=0`` (65 to
        87 errors, 71.4 on average) and 4 with the dwell of 192 steps (54 to
        80 errors, 63.7 on average). The dwell leaves out the two or three
@@ -219,51 +262,32 @@ The following table lists the tests that fail and the targets not met.
        2,093,040. A run of the bit-true model by hand with ``DC_EN`` 0 on
        the same input had 722 errors, and the floating-point chain 634. The
        DC estimate now leaves out the blocks of the header zones (Ingress,
-       section 5), and the target passes at 0.20 dB (bit-true model
-       16.30 dB, floating-point model 16.11 dB), with 752 errors at
+       section 5), and the target passes at 0.21 dB (bit-true model
+       16.31 dB, floating-point model 16.11 dB), with 813 errors at
        17.5 dB.
    * - KI-210
-     - ``top_freq_200_64qam_pos_full`` and ``top_freq_200_64qam_neg_full``:
-       64QAM at 2.0 samples per symbol with the sample clock 100 ppm off
-       gives a BER of 7.78e-3 and 7.59e-3 against the bound of 3.92e-3.
-       Tracking, the frequency estimate, lock and slips pass, and every beat
-       equals the bit-true model.
-     - Runs of the rate test by hand on the same build show that the BER
-       follows the sample clock offset at exactly 2.0 samples per symbol,
-       and not the carrier offset, the gaps, the frame, the start-up
-       settings or the tap count. Without carrier offset and gaps it is
-       3.52e-3 at 0 ppm, 3.60e-3 at -10 ppm and 1.00e-2 at -50 ppm (9.3e-3
-       with 24 taps), and at -100 ppm it is 7.6e-3 to 7.9e-3 on two stimulus
-       seeds with and without gaps. At 2.01 samples per symbol and 0 ppm it
-       is 3.58e-3, and at 2.25 and 2.5 with -100 ppm 2.63e-3 and 2.91e-3.
-       ``top_qam64_full``, which runs 2.0 samples per symbol with the clock
-       at 0 ppm, gives 3.49e-3, and the reduced-build row
-       ``top_freq_200_64qam_neg`` at -100 ppm gives 3.24e-3 over its count
-       of 5,940 symbols. QPSK and 16QAM at 2.0 samples per symbol
-       and 100 ppm meet their bounds (16QAM 2.70e-3 and 2.60e-3 against
-       4.39e-3). The loss comes from the cubic kernel of dl_interp
-       (Interpolator, section 2.2). ``dv/model/interp_kernel.py`` replays a
-       recorded input through the bit-true model and gives the mean squared
-       distance of the dl_cpr output to the grid in tracking, once with the
-       cubic branch and once with a 32-tap windowed-sinc interpolator at the
-       same base and fraction. On the input of ``top_freq_200_64qam_pos_full`` it is 18.20
-       with the cubic and 14.14 with the sinc interpolator (1.1 dB), and at
-       -50 ppm without carrier offset 22.52 and 19.38. At 0 ppm it is 19.52
-       and 19.69, at 2.01 samples per symbol and 0 ppm 19.86 and 19.66, and
-       at 2.5 samples per symbol and -100 ppm (``top_freq_250_64qam_full``)
-       14.73 and 14.44. The cubic kernel therefore costs about 1 dB of SNR at
-       the output only when the fraction drifts slowly at 2.0 samples per
-       symbol. At a fixed fraction the equalizer absorbs its response, and at
-       2.5 samples per symbol the signal is narrow against the sample rate.
-       A six-tap least-squares kernel with a five-sample history was built
-       and run on the full build outside this release. At Es/N0 30 dB it gave
-       no bit error in about 1.2 million bits at 65 ppm fast and slow and
-       100 ppm fast, where the cubic kernel gave 1.45e-3, 1.82e-3 and
-       4.56e-4, and both rows of this item passed (2.18e-3 and 2.12e-3). It
-       is not in this release because, together with the DC restart and the
-       weighted header estimate, it moved two reduced rows that meet their
-       bounds by a margin below the count noise: ``top_acq_irq_64qam`` to 75
-       errors against at most 67 and ``top_fmt_offset_m16`` to one error.
+     - 64QAM at 2.0 samples per symbol had a BER floor when the sample clock
+       was off. With the six-tap kernel of dl_interp the rows of
+       ``make targets`` at Es/N0 30 dB have no bit error:
+       ``top_kernel_200_64qam_p65_full``, ``top_kernel_200_64qam_m65_full``
+       and ``top_kernel_200_64qam_0_full`` in 1,242,108 bits each and
+       ``top_kernel_200_64qam_p100_full`` in 1,218,672 bits, at 65 ppm fast
+       and slow, on time and 100 ppm fast. ``top_freq_200_64qam_pos_full``
+       and ``top_freq_200_64qam_neg_full`` (Eb/N0 14.8 dB, 100 ppm off, random
+       gaps) give 2.17e-3 and 2.09e-3 against the bound of 3.92e-3. Every
+       beat equals the bit-true model. With the clock 100 ppm fast the
+       bit-true model needs 16.21 dB for a BER of 1e-3 and a floating-point
+       chain with a windowed-sinc interpolator 16.11 dB, a penalty of
+       0.10 dB (``make penalty-64qam-200-ppm``).
+     - The cubic kernel that dl_interp had before gave a gain and a delay
+       that depend on the fraction μ within the signal band, and a fixed
+       fraction is absorbed by the equalizer. At 2.0 samples per symbol with
+       the clock off the fraction drifts slowly, the Gardner loop follows
+       the delay error and holds the fraction longer where the response is
+       worst, and the equalizer trails the moving response, so the errors
+       came in bursts once per cycle of the fraction. The six-tap kernel
+       keeps its error at least 41 dB below the signal at every μ
+       (Interpolator, section 2.2), and no other unit needed a change.
    * - KI-200
      - ``make gate-units`` fails on the synthesis netlists of dl_frame and
        dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame
@@ -526,7 +550,7 @@ this release that are not yet built.
        in ACQ_FOE_DA when the test gives up after 200,000 cycles. That state
        has no timeout at reset (KI-56), and FOE_LOOP.KP_SHIFT keeps its reset
        value of 10 where the start-up settings give 12. Why the lock test of
-       the state never passes was not traced. On the full build of this tree
+       the state never passes was not traced. On the full build of RTL 04e9b6d, before the six-tap kernel
        the link steps from ACQ_AGC to ACQ_FOE_DA and is still there at
        cycle 200,111. The port carries no beat and no tap snapshot by then,
        and the model over the same cycles gives none either, so the two model
@@ -564,38 +588,45 @@ this release that are not yet built.
        targets``)
      - The separation test of ACQ_CMA kicks the equalizer off the centre
        spike, and both reduced 64QAM rows meet the acquisition target with no
-       restart (first beat at 12,326 and 13,350 symbols). The BER counted
-       from the first beat over eight superframes then misses the bound of
-       3.92e-3 (67 errors of 17,280 bits) with 69 errors at the rotation by
-       π/4 and 84 for the mix [1, j; j, 1]/√2. The first window of ACQ_CMA
-       spans the build-up after ``ctl.eq_init``, which lasts about 350 steps,
-       so the kicks come in steps 515 (real) and 771 (complex, for the mix
-       only). On seeds 1 to 16 at both offsets, run by hand, the first eight
-       superframes count 69.6 errors on average at the rotation, 76.1 for the
-       mix and 63.9 at the default rotation of 0.3 rad, which is never
-       kicked. Over superframes 9 to 48 the same links settle at 3.62e-3,
-       3.86e-3 and 3.48e-3. At the rotation the real kick leaves the CMA
-       short of convergence. In the bit-true model on the recorded inputs,
-       1,024 steps of CMA after the kick bring the first eight superframes to
-       the level of the default rotation (73.9 to 62.4 errors on 8 seeds at
-       +0.0543), but the stay in ACQ_CMA then exceeds the acquisition budget
-       of the Monitor specification. Separation windows of 128 steps from
-       step 128 of ACQ_CMA fit the budget and kick in step 259, and they save
-       0.7 to 3.2 errors on average, which leaves the averages above the
-       bound. The mix gains nothing from more CMA after the complex kick. Its
-       DD error power in tracking is about 3 % above that of the default
-       rotation on both outputs while its bank is healthy, and the cause of
-       this settled excess has not been established. Every beat of both
-       reduced rows equals the bit-true model. On the full build all twelve
-       rows at a rotation by π/4 meet the acquisition target with one real
-       kick and no restart, and the 64QAM rows at the Eb/N0 of the other
-       acquisition rows pass. The two 64QAM rows at Es/N0 26 dB miss the BER
-       bound of 7.24e-5 with 1.39e-4 and 1.60e-4 (first beat at 103,209 and
-       86,818 symbols). Their errors are spread over all eight superframes,
-       and by hand at the default rotation of 0.3 rad, without the model
-       compare, the same rows give 9.07e-5 and 1.28e-4, so they miss the
-       bound without the even mix as well. Every beat of these rows equals
-       the bit-true model.
+       restart (first beat at 13,094 and 13,350 symbols). The BER counted
+       from the first beat over eight superframes meets the bound of 3.92e-3
+       (67 errors of 17,280 bits) with 52 errors at the rotation by π/4 and
+       65 for the mix [1, j; j, 1]/√2, by less than the count noise, as the
+       other 64QAM rows at 14.8 dB do (KI-60). On the RTL before the six-tap
+       kernel of dl_interp the same rows counted 69 and 84 errors. The first
+       window of ACQ_CMA spans the build-up after ``ctl.eq_init``, which
+       lasts about 350 steps, so the kicks come in steps 515 (real) and 771
+       (complex, for the mix only). On the RTL before the six-tap kernel, on
+       seeds 1 to 16 at both offsets, run by hand, the first eight
+       superframes counted 69.6 errors on average at the rotation, 76.1 for
+       the mix and 63.9 at the default rotation of 0.3 rad, which is never
+       kicked, and over superframes 9 to 48 the same links settled at
+       3.62e-3, 3.86e-3 and 3.48e-3. At the rotation the real kick leaves the
+       CMA short of convergence. In the bit-true model on the recorded
+       inputs, 1,024 steps of CMA after the kick bring the first eight
+       superframes to the level of the default rotation (73.9 to 62.4 errors
+       on 8 seeds at +0.0543), but the stay in ACQ_CMA then exceeds the
+       acquisition budget of the Monitor specification. Separation windows
+       of 128 steps from step 128 of ACQ_CMA fit the budget and kick in step
+       259, and they save 0.7 to 3.2 errors on average. The mix gains nothing
+       from more CMA after the complex kick. Its DD error power in tracking
+       is about 3 % above that of the default rotation on both outputs while
+       its bank is healthy, and the cause of this settled excess has not been
+       established.
+
+       On the full build of the RTL before the six-tap kernel all twelve rows
+       at a rotation by π/4 meet the acquisition target with one real kick
+       and no restart, on stimulus seeds 1 to 3, and the 64QAM rows at the
+       Eb/N0 of the other acquisition rows pass. The two 64QAM rows at Es/N0
+       26 dB miss the BER bound of 7.24e-5 with 1.39e-4 and 1.60e-4 (first
+       beat at 103,209 and 86,818 symbols), with their errors spread over all
+       eight superframes. By hand at the default rotation of 0.3 rad, without
+       the model compare, the same links give 9.07e-5 and 1.28e-4. With the
+       six-tap kernel, on a full build of its branch by hand, they count 23
+       and 17 errors at the rotation and 17 and 14 at 0.3 rad, against about
+       13.6 allowed. The excess is therefore the settled BER of 64QAM at this
+       SNR at every rotation, not the acquisition, and its cause has not been
+       traced. Every beat of these rows equals the bit-true model.
 
 Other limitations
 -----------------

@@ -82,8 +82,11 @@ A test that commits a setting which breaks the link on purpose tells the sink
 to expect a loss. The commit lands at the superframe start of its target
 block, and the superframes from there until the lock is lost carry wrong data
 by design. The window opens at the transmitted superframe that starts at the
-target, found from COMMIT_SEQ and SEQ as for a pilot change, and closes when
-the test reads the acquisition restart in CNT_ACQ.RESTART. A superframe that
+target, found from COMMIT_SEQ and SEQ as for a pilot change. Once the test
+reads the acquisition restart in CNT_ACQ.RESTART, the window closes at the
+next superframe that starts with the discontinuity flag, because the
+superframes decided before the restart still drain through the output FIFO
+after the read. A superframe that
 follows inside the window at or after that superframe, or that aligns with
 none while the window is open, is counted apart as lost. Its beats, flags
 and LLR ranges are checked, but it is not aligned, adds nothing to the bit
@@ -92,7 +95,7 @@ start is checked as usual, and so is every superframe after the window.
 
 The unit bench ``unit_sink`` feeds the sink built superframes and checks
 these rules, including a random superframe just ahead of a window, inside
-it, and after it.
+it, after it, and one without the discontinuity flag after the restart.
 
 The fiber settings are given per build at the symbol rate of that build,
 ``SYMBOLS`` symbols per 360 MHz clock (11.52 GBd full, 1.44 GBd reduced).
@@ -450,8 +453,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        against 2.0 on the line. Each restarts the acquisition with its
        sticky bits and counters, the matching value is committed back in
        acquisition, tracking again, BER, model match. The superframes from
-       the target of the last two commits to the restart are expected lost
-       at the sink (Environment).
+       the target of the last two commits to the first superframe after the
+       restart are expected lost at the sink (Environment).
      - restart by a commit
      -
    * - reconf_length
@@ -1246,8 +1249,8 @@ tests, on fixed seed 1. A test marked failed has an open case.
        of the rows. QPSK does not use the release dwell. The full-build rows
        ``top_relock_full_qpsk_pos`` and ``top_relock_full_qpsk_neg`` (``make
        targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
-       with model match over 1,820 beats, run by hand on a full build of this
-       tree.
+       with model match over 1,820 beats, run by hand on a full build of
+       the RTL before the six-tap kernel.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam`` with the
@@ -1258,7 +1261,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
        ``top_release_full_16qam`` and ``top_release_full_64qam`` (``make
        targets``, ``L`` = 2,048) passed in the same way with the dwell of 192
        steps and model match (156,240 and 234,360 bits without an error), run
-       by hand on a full build of this tree.
+       by hand on a full build of RTL 04e9b6d, before the six-tap kernel.
    * - release_first
      - reduced
      - Passed in the four rows, model match. ``top_release_first_16qam`` and
@@ -1361,7 +1364,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
        from 8 to 24. Every row matched the model (4470 beats and nine
        snapshots each), every window and main tap check passed, BER 1.1e-3
        to 1.7e-3 over 7200 bits. 27 rows passed. ``n4_t24``, ``n28``,
-       ``n32`` and ``n32_t8`` ran again on the full build of this tree and
+       ``n32`` and ``n32_t8`` ran again on the full build of RTL 04e9b6d, before the six-tap kernel, and
        passed, with no cycle slip counted or in the model and a BER of
        1.25e-3 to 1.39e-3. Their ``_s2`` rows on stimulus seed 2 passed.
    * - reconf_eq_full
@@ -1410,7 +1413,7 @@ pruning, reconfiguration and reset_edges rows of the full build ran the same
 way, in 49 to 339 s each including the model replay. The prune rows
 ``n4_t24``, ``n28``, ``n32`` and ``n32_t8`` and the rows
 ``top_reconf_eq_full`` and ``top_reconf_acq_full`` then ran on the full
-build of this tree, with the commands of their rows and two at a time, in
+build of RTL 04e9b6d, before the six-tap kernel, with the commands of their rows and two at a time, in
 18 to 49 s each including the model replay.
 
 ``unit_eq_full`` (``make unit-eq_full``) passes its own 8 checks and all
@@ -1733,13 +1736,13 @@ and frequency-estimate changes altered the stream of every seed, and with it
 the seed whose rows lie close to the target.
 
 The two rows above the target, ``top_tracking_n12_s2`` and
-``top_tracking_n13_s2``, ran again on the full build of this tree, which
-adds the carried SNR floor of dl_mon, with the commands of their rows (48 and
+``top_tracking_n13_s2``, ran again on the full build of RTL 04e9b6d, before the six-tap kernel,
+which adds the carried SNR floor of dl_mon, with the commands of their rows (48 and
 55 s). Their rise is +9.7 % (1.12e-3 at rest, 1.23e-3 at 100 krad/s) and
 +8.9 % (1.13e-3 and 1.24e-3), and both pass. With 2,380 and 2,611 errors
 the ratio of N_samp 12 carries a count noise of about 3 %, so that point
 still lies within the noise of the target. The other 73 rows have not been
-run on this tree.
+run on that RTL or on this one.
 
 Sources of the Tracking Rise
 ----------------------------
@@ -1997,7 +2000,7 @@ targets`` ran on the full build of the current RTL, each with the command of
 its row and up to three at a time. A row took 20 s to 5 minutes, except
 ``top_rate_limit_foe_full`` and ``top_rate_237_16qam_full``, which run
 150,000 cycles or more without tracking and took 20 and 37 minutes for the
-model replay of their input. On the full build of this tree
+model replay of their input. On the full build of RTL 04e9b6d, before the six-tap kernel,
 ``top_rate_237_16qam_full`` took 9 minutes including the model replay.
 
 The rows with ``+startup`` apply the start-up sequence of the Monitor
@@ -2045,12 +2048,12 @@ stream to the ADC sample of the block on the input in the cycle of the event.
 Its BER is counted from the first beat over the eight superframes after
 tracking. The results are given in the following table. The clock is
 -50 ppm without gaps unless the row runs the mission corner, and every beat
-of every row equals the bit-true model. The QPSK rows were run on this RTL,
-on a full build that also holds the header weights of the coarse estimate,
-which QPSK does not use. ACQ_FRAME of QPSK waits for the settled-frequency
-tag, which sets most of the time between frame lock and the first beat. The
-16QAM and 64QAM rows give the figures of the RTL before the output release
-and have not been run on this RTL.
+of every row equals the bit-true model. The QPSK rows were run on the RTL
+before the six-tap kernel, on a full build that also holds the header
+weights of the coarse estimate, which QPSK does not use. ACQ_FRAME of QPSK
+waits for the settled-frequency tag, which sets most of the time between
+frame lock and the first beat. The 16QAM and 64QAM rows give the figures of
+the RTL before the output release and have not been run since.
 
 .. list-table:: Acquisition, full build, 2.5 samples per symbol, start-up settings (``make targets``)
    :header-rows: 1
@@ -2148,10 +2151,10 @@ reduced build (``make test``) with the real rotation by π/4 (``+pol_angle``)
 and with the mix [1, j; j, 1]/√2 (``+pol_phase`` of π/2), the start-up
 settings and 2.5 samples per symbol. In each of them the separation test of
 ACQ_CMA finds the outputs mixed and requests at least one kick. Their
-results, each row started with its own command and up to three at a time,
-are given in the following table, with the figures of the RTL without the
-separation test in the last column. Each row took 10 to 39 s, and every beat
-equals the bit-true model.
+results on this RTL, from a run of the top-level rows of ``dv/tests.txt``
+three at a time, are given in the following table, with the first beat of
+the RTL without the separation test in the last column. Every beat equals
+the bit-true model.
 
 .. list-table:: Acquisition at an even polarization mix, reduced build (``make test``)
    :header-rows: 1
@@ -2167,45 +2170,40 @@ equals the bit-true model.
    * - ``top_acq_pol45_16qam``
      - rotation π/4
      - +0.0543
-     - 13,606
+     - 13,350
      - 0
-     - Passed, BER 2.95e-3
+     - Passed, BER 2.26e-3
      - no beat by 192,000
    * - ``top_acq_pol45_64qam``
      - rotation π/4
      - -0.0543
-     - 12,326
+     - 13,094
      - 0
-     - Failed, BER 3.99e-3 (KI-330)
+     - Passed, BER 3.01e-3 (KI-330)
      - no beat by 192,000
    * - ``top_acq_polj_16qam``
      - [1, j; j, 1]/√2
      - -0.0543
-     - 47,143
-     - 2
-     - Passed, BER 2.52e-3
+     - 29,480
+     - 1
+     - Passed, BER 2.69e-3
      - 171,559
    * - ``top_acq_polj_64qam``
      - [1, j; j, 1]/√2
      - +0.0543
      - 13,350
      - 0
-     - Failed, BER 4.86e-3 (KI-330)
+     - Passed, BER 3.76e-3 (KI-330)
      - 38,696
 
 The BER bound of the 16QAM rows is 4.39e-3 and that of the 64QAM rows
 3.92e-3. ``top_acq_pol42_16qam`` runs the same test in 16QAM at +0.0543
 with a real rotation 0.05 rad short of π/4, which is inside the range that
 the separation test takes for a mix. It passes with the first beat at 13,350
-symbols, no restart and a BER of 2.43e-3, against 13,606 symbols without the
-test. The fourteen other acquisition and singularity rows of the reduced
-build (the acq, irq, timeout and coarse-link rows, ``top_sing`` and
-``top_sing_meet``) pass on this RTL, every
-beat of those that run the model equals it, and none of them sees a window
-found mixed. In ``top_acq_polj_16qam`` each of the three ACQ_CMA stays
-requests a real and then a complex kick, and ``top_acq_polj_64qam`` does so
-in its single stay. The three rows at a real rotation get one real kick
-each.
+symbols, no restart and a BER of 1.91e-3, against 13,606 symbols without the
+test. The 33 other acquisition, singularity, equalizer, frequency, reset and
+monitor rows of the reduced build see no kick, and their beats and tap
+snapshots are identical to those of the RTL without the test.
 
 The full-build rows at a rotation by π/4 (``top_acq_pol45_full_*``) run the
 acq test at the mission corner, with the sample clock 100 ppm off and random
@@ -2331,9 +2329,15 @@ model. The first beat came at 62,214 to 66,349 symbols in QPSK, 90,889 to
 26 dB missed the BER bound, with 17 to 27 errors.
 
 The rate and frequency rows run the rate test, whose BER is counted over 30
-superframes from the tenth after tracking. Their results are given in the
-following table. Every row that reaches tracking matches the bit-true model
-on every beat and both tap snapshots.
+superframes from the tenth after tracking. The ``top_kernel_*`` rows count at
+least 48 superframes of 64QAM at Es/N0 30 dB without gaps (1,124,928 bits),
+and their bound is the AWGN BER 0.5 dB below the line (the penalty target),
+which allows no error at that Es/N0. The results are given in the following
+table. The six 64QAM rows at 2.0 samples per symbol were measured on this
+RTL, and the other rows with the six-tap kernel on the RTL before the DC
+restart, the weighted header estimate and the settled-frequency release.
+Every row that reaches tracking matches the bit-true model on every beat and
+both tap snapshots.
 
 .. list-table:: Rate and frequency range, full build (``make targets``)
    :header-rows: 1
@@ -2351,7 +2355,7 @@ on every beat and both tap snapshots.
      - 2.25
      - -100 ppm, bursty, 0.01
      - 661 (655.4)
-     - 1.32e-3 (3.86e-3)
+     - 1.34e-3 (3.86e-3)
      - Passed
    * - ``top_rate_237_16qam_full``
      - 16QAM
@@ -2366,87 +2370,115 @@ on every beat and both tap snapshots.
      - 2.37
      - +100 ppm, random, 0.01
      - 655 (655.4)
-     - 1.83e-3 (4.39e-3)
+     - 1.72e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_qpsk_full``
      - QPSK
      - 2.0
      - +100 ppm, random, +0.0434
-     - 2,812 (2,844.3)
-     - 1.23e-3 (3.86e-3)
+     - 2,813 (2,844.3)
+     - 1.21e-3 (3.86e-3)
      - Passed
    * - ``top_freq_200_qpsk_neg_full``
      - QPSK
      - 2.0
      - -100 ppm, random, -0.0434
      - -2,826 (-2,844.3)
-     - 1.55e-3 (3.86e-3)
+     - 1.57e-3 (3.86e-3)
      - Passed
    * - ``top_freq_200_16qam_pos_full``
      - 16QAM
      - 2.0
      - +100 ppm, random, +0.0434
      - 2,844 (2,844.3)
-     - 2.70e-3 (4.39e-3)
+     - 1.65e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_16qam_neg_full``
      - 16QAM
      - 2.0
      - -100 ppm, random, -0.0434
      - -2,844 (-2,844.3)
-     - 2.60e-3 (4.39e-3)
+     - 1.62e-3 (4.39e-3)
      - Passed
    * - ``top_freq_200_64qam_pos_full``
      - 64QAM
      - 2.0
      - -100 ppm, random, +0.0434
      - 2,844 (2,844.3)
-     - 7.78e-3 (3.92e-3)
-     - Failed on BER (KI-210)
+     - 2.17e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_200_64qam_neg_full``
      - 64QAM
      - 2.0
      - +100 ppm, random, -0.0434
-     - -2,845 (-2,844.3)
-     - 7.59e-3 (3.92e-3)
-     - Failed on BER (KI-210)
+     - -2,844 (-2,844.3)
+     - 2.09e-3 (3.92e-3)
+     - Passed
    * - ``top_freq_225_64qam_full``
      - 64QAM
      - 2.25
      - -100 ppm, random, +0.0434
-     - 2,844 (2,844.3)
-     - 2.64e-3 (3.92e-3)
+     - 2,845 (2,844.3)
+     - 2.26e-3 (3.92e-3)
      - Passed
    * - ``top_freq_250_qpsk_full``
      - QPSK
      - 2.5
      - +100 ppm, random, -0.0543
-     - -3,554 (-3,558.6)
-     - 1.25e-3 (3.86e-3)
+     - -3,556 (-3,558.6)
+     - 1.10e-3 (3.86e-3)
      - Passed
    * - ``top_freq_250_qpsk_pos_full``
      - QPSK
      - 2.5
      - -100 ppm, random, +0.0543
-     - 3,555 (3,558.6)
-     - 1.11e-3 (3.86e-3)
+     - 3,553 (3,558.6)
+     - 1.02e-3 (3.86e-3)
      - Passed
    * - ``top_freq_250_64qam_full``
      - 64QAM
      - 2.5
      - -100 ppm, random, +0.0543
      - 3,558 (3,558.6)
-     - 2.96e-3 (3.92e-3)
+     - 2.66e-3 (3.92e-3)
      - Passed
    * - ``top_freq_250_64qam_neg_full``
      - 64QAM
      - 2.5
      - +100 ppm, random, -0.0543
-     - -3,558 (-3,558.6)
-     - 2.93e-3 (3.92e-3)
+     - -3,559 (-3,558.6)
+     - 2.46e-3 (3.92e-3)
+     - Passed
+   * - ``top_kernel_200_64qam_p65_full``
+     - 64QAM
+     - 2.0
+     - +65 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_m65_full``
+     - 64QAM
+     - 2.0
+     - -65 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_p100_full``
+     - 64QAM
+     - 2.0
+     - +100 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,218,672 bits (2.33e-11)
+     - Passed
+   * - ``top_kernel_200_64qam_0_full``
+     - 64QAM
+     - 2.0
+     - 0 ppm, none, -0.0233
+     - -1,527 (-1,527.0)
+     - 0 in 1,242,108 bits (2.33e-11)
      - Passed
 
-``top_freq_225_64qam_full`` ran again on the full build of this tree, with
+``top_freq_225_64qam_full`` ran again on the full build of RTL 04e9b6d, before the six-tap kernel, with
 the release dwell of 192 steps of the start-up settings. It reaches tracking
 at cycle 4,137 and the FEC sink finds no protocol or framing error. Every
 beat and both tap snapshots equal the bit-true model, and every LLR sign
@@ -2749,10 +2781,10 @@ gives the result.
      - 7.13
      - 0.34
    * - Bit-true model
-     - 7.15
-     - 0.36
+     - 7.14
+     - 0.35
 
-The bit-true model is 0.02 dB from the floating-point model, within the
+The bit-true model is 0.01 dB from the floating-point model, within the
 limit of 0.5 dB.
 
 The 16QAM and 64QAM targets are measured by ``make penalty-target-16qam``
@@ -2791,17 +2823,27 @@ results.
    * - 16QAM
      - 10.52
      - 10.94
-     - 11.03
+     - 11.01
    * - 64QAM
      - 14.77
      - 16.11
-     - 16.30
+     - 16.31
 
-For 16QAM the bit-true model is 0.09 dB from the floating-point model, within
+For 16QAM the bit-true model is 0.06 dB from the floating-point model, within
 the limit of 0.5 dB. At 10.5 dB the BER is 1.68e-3 for the floating-point
-chain and 1.82e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.35e-4.
-For 64QAM it is 0.20 dB. At 15.5 dB the BER is 1.69e-3 and 1.99e-3, and at
-17.5 dB 3.00e-4 and 3.59e-4. The DC estimate of dl_ingress leaves out the
+chain and 1.77e-3 for the bit-true model, and at 12 dB 2.92e-4 and 3.25e-4.
+For 64QAM it is 0.21 dB. At 15.5 dB the BER is 1.69e-3 and 1.91e-3, and at
+17.5 dB 3.00e-4 and 3.88e-4. The DC estimate of dl_ingress leaves out the
 header zones in these runs. While it took in the header, the 64QAM figure
 depended on the estimate at the entry into ACQ_TRACK, which ``DC_SHIFT`` 14
 then held, and reached 0.49 dB (KI-110).
+
+``make penalty-64qam-200-ppm``, the row ``penalty_64qam_200_ppm``, runs the
+64QAM target at 2.0 samples per symbol with the sample clock 100 ppm fast.
+The link is resampled before the quantizer by a Kaiser-windowed sinc of 32
+taps, so both chains take the same samples, and the timing loop of the
+floating-point chain interpolates with the same sinc, whose error is far
+below that of the kernel of dl_interp. The floating-point chain needs
+16.11 dB for BER 1e-3 and the bit-true model 16.21 dB, 0.10 dB apart and
+within the limit of 0.5 dB. At 15.5 dB the BER is 1.70e-3 and 1.83e-3, and
+at 17.5 dB 3.01e-4 and 3.33e-4.
