@@ -1251,6 +1251,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        targets``, +/-0.02, Eb/N0 15 dB, ``L`` = 2,048) passed in the same way
        with model match over 1,820 beats, run by hand on a full build of
        the RTL before the six-tap kernel.
+       On a full build of this testbench with RTL d075ea8, before the
+       settled-frequency release, both rows also delivered five superframes
+       after each of the three relocks, each matching a transmitted one,
+       with no bit error and no cycle slip. Only their model compare
+       failed, because the model follows the present specification.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam`` with the
