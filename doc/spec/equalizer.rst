@@ -388,13 +388,40 @@ step. There are no delay registers.
 5.1 Error mode
 --------------
 
-The error mode of each block is chosen when the block is on ``cpr``. It is
-``err_mode`` of the active configuration when ``err_force`` is set, and
-``ctl.err_mode`` from dl_mon otherwise. The value 3 acts as CMA. Because the
-mode belongs to the block, a change always lands at a block boundary, and
-every mode has the same latency, so the update delay D does not depend on the
-mode. The format and ``cma_radius`` are selected per lane and polarization
-at a superframe start (Superframe Handling, Format Changes at the Superframe
+The error mode of each symbol is chosen when its block is on ``cpr``, from
+the format of its lane and polarization, as listed in the following table.
+``err_force`` and ``err_mode`` are those of the active configuration. The
+value 3 of ``err_mode`` and of ``ctl.err_mode`` acts as CMA, and the format
+code 3 acts as QPSK.
+
+.. list-table:: Error mode of a symbol
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Condition
+     - QPSK symbol
+     - 16QAM or 64QAM symbol
+   * - ``err_force`` set
+     - ``err_mode``
+     - ``err_mode``
+   * - ``ctl.state`` is ACQ_TRACK
+     - CMA
+     - DD-LMS
+   * - Any other state
+     - CMA
+     - ``ctl.err_mode``
+
+The format of the lane is used here, not the format that dl_mon applied to
+``ctl.err_mode``, because dl_mon sees a block about ``LAT_FRAME`` steps after
+dl_err does. A format change in ACQ_TRACK therefore switches the error
+together with the grid of dl_cpr at the superframe start. CMA on the first
+16QAM or 64QAM symbols after QPSK would pull the converged taps off for the
+next superframes.
+
+``ctl.state`` and ``ctl.err_mode`` change at block boundaries, and every mode
+has the same latency, so the update delay D does not depend on the mode. The
+format and ``cma_radius`` are selected per lane and polarization at a
+superframe start (Superframe Handling, Format Changes at the Superframe
 Start). Every other field applies to whole blocks.
 
 5.2 Error
@@ -482,9 +509,10 @@ until the first block has passed. The stages are given in the following table.
    * - Stage
      - Content
    * - 1
-     - Squares, table, decided levels, known-symbol flags, mode.
+     - Squares, table, decided levels, known-symbol flags, ``ctl.err_mode``
+       and ``ctl.state``.
    * - 2
-     - ``q``, the ring comparisons and ``r - d``.
+     - Mode of each symbol, ``q``, the ring comparisons and ``r - d``.
    * - 3
      - Radius and ``dev``.
    * - 4

@@ -409,7 +409,9 @@ the same value serves both.
 ``ctl.err_mode`` is registered with the other controls, from the next state
 and the format of the step, as listed in the following table. With QPSK the
 error stays CMA in every state, and software selects RDE or DD-LMS for QPSK
-through ``err_force``.
+through ``err_force``. dl_err applies ``ctl.err_mode`` to the 16QAM and
+64QAM symbols outside ACQ_TRACK only, and takes the mode of each symbol from
+the format of its own lane (Equalizer, section 5.1).
 
 .. list-table:: Error mode per state
    :header-rows: 1
