@@ -132,6 +132,7 @@ module dl_err
   trig_t     [1:0][SYMBOLS-1:0]              sin_table;
   logic      [1:0][SYMBOLS-1:0][        7:0] index;
   err_mode_e                                 ctl_mode1;
+  logic                                      track1;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -182,9 +183,11 @@ module dl_err
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl_mode1 <= ERR_CMA;
+      track1    <= 1'b0;
       known1    <= '0;
     end else if (cpr.step) begin
       ctl_mode1 <= ctl.err_mode;
+      track1    <= (ctl.state == ACQ_TRACK);
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           known1[i][n] <= (cpr.ksb[i][n].mark == MARK_HEADER) ||
@@ -199,17 +202,21 @@ module dl_err
   // ===========================================================================
   // The block's own configuration is active from here on, the format and the
   // radius per lane.
-  err_mode_e                    mode_now;
+  err_mode_e [1:0][SYMBOLS-1:0] mode_now;
   fmt_e      [1:0][SYMBOLS-1:0] fmt_now;
   radius_t   [1:0][SYMBOLS-1:0] radius_now;
 
-  assign mode_now = cfg_active.err_force ? cfg_active.err_mode : ctl_mode1;
-
+  // Take the mode from the lane format. dl_mon sees a format change about
+  // LAT_FRAME steps after this stage.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int n = 0; n < SYMBOLS; n++) begin
         fmt_now[i][n]    = lane_set[i][n].fmt;
         radius_now[i][n] = lane_set[i][n].radius;
+        if (cfg_active.err_force) mode_now[i][n] = cfg_active.err_mode;
+        else if (fmt_now[i][n] != FMT_16QAM && fmt_now[i][n] != FMT_64QAM) mode_now[i][n] = ERR_CMA;
+        else if (track1) mode_now[i][n] = ERR_DD;
+        else mode_now[i][n] = ctl_mode1;
       end
     end
   end
@@ -232,7 +239,7 @@ module dl_err
   logic      [1:0][SYMBOLS-1:0][RINGS-1:0] above2;
   diff_t     [1:0][SYMBOLS-1:0]            diff_re2;
   diff_t     [1:0][SYMBOLS-1:0]            diff_im2;
-  err_mode_e                               mode2;
+  err_mode_e [1:0][SYMBOLS-1:0]            mode2;
   fmt_e      [1:0][SYMBOLS-1:0]            fmt2;
   logic      [1:0][SYMBOLS-1:0]            known2;
   radius_t   [1:0][SYMBOLS-1:0]            radius2;
@@ -275,12 +282,19 @@ module dl_err
   // Mode 3 acts as CMA
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode2   <= ERR_CMA;
       fmt2    <= '0;
       known2  <= '0;
       radius2 <= '0;
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) mode2[i][n] <= ERR_CMA;
+      end
     end else if (cpr.step) begin
-      mode2   <= (mode_now == ERR_RDE || mode_now == ERR_DD) ? mode_now : ERR_CMA;
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) begin
+          mode2[i][n] <= (mode_now[i][n] == ERR_RDE || mode_now[i][n] == ERR_DD) ?
+              mode_now[i][n] : ERR_CMA;
+        end
+      end
       fmt2    <= fmt_now;
       known2  <= known1;
       radius2 <= radius_now;
@@ -295,7 +309,7 @@ module dl_err
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int n = 0; n < SYMBOLS; n++) begin
-        if (mode2 != ERR_RDE) begin
+        if (mode2[i][n] != ERR_RDE) begin
           radius[i][n] = Q_W'(radius2[i][n]);
         end else if (known2[i][n]) begin
           radius[i][n] = Q_W'(RADIUS_REF);
@@ -322,7 +336,7 @@ module dl_err
   logic signed [1:0][SYMBOLS-1:0][DEV_W-1:0] dev3;
   diff_t       [1:0][SYMBOLS-1:0]            diff_re3;
   diff_t       [1:0][SYMBOLS-1:0]            diff_im3;
-  logic                                      dd3;
+  logic        [1:0][SYMBOLS-1:0]            dd3;
 
   always_ff @(posedge step_clk) begin
     if (cpr.step || CLOCK_GATING) begin
@@ -340,8 +354,13 @@ module dl_err
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) dd3 <= 1'b0;
-    else if (cpr.step) dd3 <= (mode2 == ERR_DD);
+    if (!rst_n) begin
+      dd3 <= '0;
+    end else if (cpr.step) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int n = 0; n < SYMBOLS; n++) dd3[i][n] <= (mode2[i][n] == ERR_DD);
+      end
+    end
   end
 
   // ===========================================================================
@@ -358,7 +377,7 @@ module dl_err
       sin4 <= sin3;
       for (int i = 0; i < 2; i++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
-          if (dd3) begin
+          if (dd3[i][n]) begin
             u_re4[i][n] <= U_W'(diff_re3[i][n]) <<< DD_SHIFT;
             u_im4[i][n] <= U_W'(diff_im3[i][n]) <<< DD_SHIFT;
           end else begin

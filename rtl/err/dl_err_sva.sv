@@ -12,7 +12,10 @@ module dl_err_sva
     input seq_t err_seq,
     input logic err_valid,
     input logic eq_run,
-    input logic [1:0] mode,
+    input err_mode_e [1:0][SYMBOLS-1:0] mode,
+    input fmt_e [1:0][SYMBOLS-1:0] fmt_now,
+    input logic forced,
+    input logic track,
     input sym_blk_t r1,
     input logic [1:0][SYMBOLS-1:0] known1,
     input logic [1:0][SYMBOLS-1:0][SYM_W:0] diff_re2,
@@ -67,7 +70,7 @@ module dl_err_sva
 
   always_ff @(posedge clk) begin
     if (step) begin
-      mode_seen[0] <= mode;
+      mode_seen[0] <= mode[0][0];
       for (int k = 1; k < LAT_ERR; k++) mode_seen[k] <= mode_seen[k-1];
     end
   end
@@ -101,6 +104,24 @@ module dl_err_sva
   c_mode_change :
   cover property (step && count == LAT_ERR && mode_seen[MODE_AT] != mode_seen[MODE_AT+1]);
 
+  // ===========================================================================
+  // Mode of a symbol follows the format of its lane
+  // ===========================================================================
+  for (genvar i = 0; i < 2; i++) begin : g_mode_out
+    for (genvar n = 0; n < SYMBOLS; n++) begin : g_mode_lane
+      a_mode_qpsk :
+      assert property (step && !forced && fmt_now[i][n] != FMT_16QAM &&
+          fmt_now[i][n] != FMT_64QAM |=> mode[i][n] == ERR_CMA);
+
+      a_mode_qam_track :
+      assert property (step && !forced && track &&
+          (fmt_now[i][n] == FMT_16QAM || fmt_now[i][n] == FMT_64QAM) |=> mode[i][n] == ERR_DD);
+    end
+  end
+
+  c_mode_mixed :
+  cover property (step && count == LAT_ERR && mode[0][0] != mode[1][SYMBOLS-1]);
+
 endmodule
 
 bind dl_err dl_err_sva u_sva (
@@ -112,6 +133,9 @@ bind dl_err dl_err_sva u_sva (
     .err_valid(err.valid),
     .eq_run   (ctl.eq_run),
     .mode     (mode2),
+    .fmt_now  (fmt_now),
+    .forced   (cfg_active.err_force),
+    .track    (track1),
     .r1       (r1),
     .known1   (known1),
     .diff_re2 (diff_re2),

@@ -47,6 +47,7 @@ module tb_err
   ksb_blk_t                               ksb_in     [BLOCKS+1];
   phase_t   [1:0][SYMBOLS-1:0]            theta_in   [BLOCKS+1];
   int                                     ctl_mode   [BLOCKS+1];
+  bit                                     track_in   [BLOCKS+1];
   bit                                     run_in     [BLOCKS+1];
   err_t     [1:0][SYMBOLS-1:0]            got_e      [BLOCKS+1];
   bit                                     got_valid  [BLOCKS+1];
@@ -276,6 +277,7 @@ module tb_err
         end
       end
       ctl_mode[b] = $urandom_range(3);
+      track_in[b] = ($urandom_range(1) != 0);
       run_in[b]   = ($urandom_range(7) != 0);
     end
 
@@ -317,9 +319,10 @@ module tb_err
         cpr_if.theta    = theta_in[sent];
         cpr_if.ksb      = ksb_in[sent];
         ctl_if.err_mode = err_mode_e'(ctl_mode[sent]);
+        ctl_if.state    = track_in[sent] ? ACQ_TRACK : ACQ_FOE_DA;
         ctl_if.eq_run   = run_in[sent];
-        $fwrite(log_fd, "S %h %h %h %h %0d %0d %h\n", cpr_if.sb, cpr_if.r, cpr_if.dec,
-                cpr_if.theta, ctl_mode[sent], run_in[sent], cpr_if.ksb);
+        $fwrite(log_fd, "S %h %h %h %h %0d %0d %0d %h\n", cpr_if.sb, cpr_if.r, cpr_if.dec,
+                cpr_if.theta, ctl_mode[sent], run_in[sent], track_in[sent], cpr_if.ksb);
       end
       @(negedge clk);
       if (cpr_if.step) begin
@@ -343,16 +346,21 @@ module tb_err
       int radius;
       int ok;
       force_mode = (b >= switch_block) ? force_second : force_first;
-      mode = (force_mode != 0) ? ((b >= switch_block) ? mode_second : mode_first) : ctl_mode[b];
       ok = (got_seq[b] == seq_t'(b - 1)) && (got_valid[b] == run_in[b]);
       $fwrite(log_fd, "O %h %0d %h\n", got_seq[b], got_valid[b], got_e[b]);
-      mode_count[(mode==3)?0 : mode]++;
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           longint er;
           longint ei;
           fmt    = lane_new(p, b, n, switch_block) ? fmt_second : fmt_first;
           radius = lane_new(p, b, n, switch_block) ? radius_second : radius_first;
+
+          // Mode of the symbol from the format of its lane
+          if (force_mode != 0) mode = (b >= switch_block) ? mode_second : mode_first;
+          else if (fmt != 1 && fmt != 2) mode = 0;
+          else if (track_in[b]) mode = 2;
+          else mode = ctl_mode[b];
+          mode_count[(mode==3)?0 : mode]++;
           reference(r_in[b][p][n].re, r_in[b][p][n].im, int'(dec_in[b][p][n]),
                     int'(theta_in[b][p][n]), mode, fmt, radius,
                     ksb_in[b][p][n].mark == MARK_HEADER || ksb_in[b][p][n].mark == MARK_PILOT, er,
@@ -396,7 +404,7 @@ module tb_err
     if (LANE_RUNS) lane_runs();
     else block_runs();
 
-    $display("blocks per mode: CMA %0d RDE %0d DD %0d", mode_count[0], mode_count[1],
+    $display("symbols per mode: CMA %0d RDE %0d DD %0d", mode_count[0], mode_count[1],
              mode_count[2]);
     $fclose(log_fd);
     $display("TEST tb_err: %0d passed, %0d failed", passed, failed);
