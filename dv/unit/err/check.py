@@ -14,6 +14,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from dl_model.config import Config  # noqa: E402
 from dl_model.cpr import CprOut  # noqa: E402
 from dl_model.err import Err  # noqa: E402
+from dl_model.mon import ACQ_FOE_DA, ACQ_TRACK  # noqa: E402
 from dl_model.params import DEC_W, ERR_W, SYM_W, build  # noqa: E402
 from dl_model.top import lanes_taking_commit  # noqa: E402
 from dl_model.unitio import (pack_complex, unpack_complex, unpack_fields, unpack_ksb,  # noqa: E402
@@ -33,8 +34,8 @@ def read_runs(path):
             runs.append({"name": fields[1], "setting": [int(v) for v in fields[2:]],
                          "steps": [], "blocks": {}})
         elif fields[0] == "S":
-            runs[-1]["steps"].append([int(v, 16) for v in fields[1:5]] + [int(v) for v in fields[5:7]]
-                                     + [int(v, 16) for v in fields[7:]])
+            runs[-1]["steps"].append([int(v, 16) for v in fields[1:5]] + [int(v) for v in fields[5:8]]
+                                     + [int(v, 16) for v in fields[8:]])
         elif fields[0] == "O":
             runs[-1]["blocks"][int(fields[1], 16)] = (int(fields[2]), int(fields[3], 16))
         else:
@@ -61,7 +62,7 @@ def model_run(run, symbols):
     unit = Err(None)
     expected = {}
     zeros = np.zeros((2, symbols), dtype=np.int64)
-    for index, (sb_word, r_word, dec_word, theta_word, ctl_mode, eq_run, ksb_word) in enumerate(
+    for index, (sb_word, r_word, dec_word, theta_word, ctl_mode, eq_run, track, ksb_word) in enumerate(
             run["steps"]):
         sb = unpack_sb(sb_word)
         r = unpack_complex(r_word, (2, symbols), SYM_W)
@@ -74,7 +75,7 @@ def model_run(run, symbols):
             take = lanes_taking_commit(sb.seq, *select, symbols)
             lanes = (np.where(take, second.fmt, cfg.fmt), np.where(take, second.cma_radius, cfg.cma_radius))
         out = unit.step(CprOut(sb, r, dec, theta, zeros.astype(bool), mark, known, True), eq_run, cfg,
-                        ctl_mode, lanes)
+                        ctl_mode, lanes, state=ACQ_TRACK if track else ACQ_FOE_DA)
         if out is not None:
             seq, valid, e = out
             expected[seq] = (int(valid), pack_complex(e, ERR_W))
