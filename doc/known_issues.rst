@@ -152,7 +152,7 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM part has 2 bit errors in 144,000 bits (1.4e-5) against the
+       64QAM part has 1 bit error in 144,000 bits (6.9e-6) against the
        AWGN bound of 3e-13 (row of ``make test``, run alone). Lock, AGC gain,
        SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
        bit-true model.
@@ -162,7 +162,7 @@ The following table lists the tests that fail and the targets not met.
        out from then on (Ingress, sections 5.1 and 5.2), which removes the
        header mean. At L = 96 the zones leave one block in 24 to the
        estimate, and the pilots in the used blocks stay in it, of the order
-       of sqrt(M)/(L - 64) of the amplitude. The two errors were not traced
+       of sqrt(M)/(L - 64) of the amplitude. The error was not traced
        further. The variants of the DC estimate that were run in the bit-true model
        are listed in the table below.
    * - KI-60
