@@ -106,50 +106,18 @@ The following table lists the tests that fail and the targets not met.
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
        64QAM part has 1 bit error in 144,000 bits (6.9e-6) against the
-       AWGN bound of 3e-13 (row of ``make test``). Lock, AGC gain, SIG_X,
-       QPSK and 16QAM meet their checks, and every beat equals the bit-true
-       model. ``top_fmt_offset_m16`` (QPSK to 64QAM at Eb/N0 26 dB, Y 16
-       symbols ahead of X) has 1 bit error in the 12,960 bits after the
-       first change to 64QAM and fails its check of no error. With the cubic
-       kernel of dl_interp the rows have 2 errors and none (RTL 04e9b6d).
+       AWGN bound of 3e-13 (row of ``make test``, run alone). Lock, AGC gain,
+       SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
+       bit-true model.
      - The test's carrier phase is steady, so the mean of the known symbols,
        which repeat in every superframe, does not average out. The DC
        estimate restarts at the first lattice and leaves the header zones
        out from then on (Ingress, sections 5.1 and 5.2), which removes the
        header mean. At L = 96 the zones leave one block in 24 to the
        estimate, and the pilots in the used blocks stay in it, of the order
-       of sqrt(M)/(L - 64) of the amplitude. The error of
-       ``top_fmt_agc_l96`` was not traced further. The variants of the DC
-       estimate that were run in the bit-true model are listed in the table
-       below.
-
-       The error of ``top_fmt_offset_m16`` is bit 1 of X in data pair 124 of
-       the second 64QAM superframe (superframe 46 of ``+frame_log``), about
-       450 symbols after the change, with an LLR of +12 against a sent 1.
-       The row's input was replayed through the bit-true model by hand,
-       with a copy of the model driver that is not kept. With the cubic
-       kernel the replay has no error but the same transient. In the second
-       and third 64QAM superframes after each change the RMS distance of the
-       dl_cpr output to the 64QAM grid rises from about 5.6 to between 7 and
-       8.7 units, where half the grid step is 28.5, and LLRs below the
-       saturation of 15 appear (smallest magnitude 7 with the cubic kernel),
-       while every later superframe saturates. With the equalizer taps held
-       from just before the change no 64QAM superframe of the replay has an
-       LLR below saturation. Holding the DC estimate, or the frequency of
-       the pilot loop, which takes a step of about 15 units of
-       2\ :sup:`-16` turn per symbol when the pilots take over from the
-       fourth-power detector, leaves the transient as it is. The transient
-       is the adaptation of the equalizer in its first superframes of 64QAM,
-       and the kernel only decides which symbol of it crosses a decision
-       boundary. In the replay with either kernel the summed taps of the two
-       direct filters turn by about 1.4 and 1.0 degrees within one
-       superframe of the change and back over the next three, and their
-       largest magnitude rises by 1.5 % and returns. The cause within the
-       equalizer and the carrier recovery has not been traced. Over the
-       stimulus seeds 1 to 12 of the row, run by hand on the reduced build,
-       three seeds have bit errors with either kernel: seeds 4, 10 and 12
-       with the cubic kernel (5 errors in all) and seeds 1, 9 and 10 with the
-       six-tap kernel (9 errors, 7 of them on seed 10).
+       of sqrt(M)/(L - 64) of the amplitude. The error was not traced
+       further. The variants of the DC estimate that were run in the bit-true model
+       are listed in the table below.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
