@@ -165,6 +165,37 @@ The following table lists the tests that fail and the targets not met.
        of sqrt(M)/(L - 64) of the amplitude. The two errors were not traced
        further. The variants of the DC estimate that were run in the bit-true model
        are listed in the table below.
+   * - KI-51
+     - ``top_fmt_offset_m16_s4``, ``top_fmt_offset_m16_s10``,
+       ``top_fmt_offset_m16_s12`` and ``top_fmt_offset_m16_16qam_s2``:
+       ``top_fmt_offset_m16`` with ``+seed`` 4, 10 and 12, and its QPSK to
+       16QAM counterpart with ``+seed=2``, have bit errors after the first
+       change, at W = 8 (rows run by hand on the reduced build of this tree).
+       The change is at superframe 45 of the sink log (``+frame_log``), and
+       the bits of a superframe are counted in port order, X before Y in
+       every pair. With seed 4 there is 1 error, bit 1,038 of 2,160 in
+       superframe 54 (Y), and with seed 10 there are 3 errors in one X
+       symbol, bit 2,149 of 2,160 in superframe 54, the last data symbol
+       before the change back. Both lie outside the six superframes that the
+       test counts after the change. With seed 12 there is 1 error, bit
+       1,150 of 2,160 in superframe 46 (Y), and with the 16QAM row 1 error,
+       bit 776 of 1,440 in superframe 47 (X). Lock is held, no slip is
+       counted and every beat equals the bit-true model. The QPSK to 16QAM
+       row has no error with seeds 1 and 3 to 12, and the 16QAM to 64QAM
+       variant (``+fmt=16qam +to=64qam``) none with seeds 1 to 12.
+     - The error mode of dl_err belongs to the block and follows
+       ``ctl.err_mode`` (Equalizer, section 5.1), which dl_mon forms from the
+       format of its own block (Monitor, Controls), while the format and
+       ``cma_radius`` of dl_err switch at the target block and, on the
+       earlier output, at its own superframe start. In the bit-true model on
+       the inputs of the 64QAM rows, the first 44 blocks of 64QAM in dl_err
+       (``LAT_FRAME`` + 2) and the four Y blocks ahead of the target are
+       therefore adapted by CMA at the 64QAM radius, and at the change back
+       the first 44 QPSK blocks by DD-LMS. A copy of the model in which each
+       lane takes the mode of its own format in the state of dl_mon, and one
+       in which the block takes the mode of the format of dl_err, both give
+       no error with seeds 4, 10 and 12 on the same inputs. The 16QAM error
+       of seed 2 stays with both, and its cause was not traced.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
