@@ -16,7 +16,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from dl_model.config import Config  # noqa: E402
 from dl_model.cpr import Cpr  # noqa: E402
-from dl_model.err import Err  # noqa: E402
+from dl_model.err import STATE_TRACK, Err  # noqa: E402
 from dl_model.fixed import sat  # noqa: E402
 from dl_model.foe import MARK_DATA, MARK_PILOT, FoeOut  # noqa: E402
 from dl_model.interp import Block  # noqa: E402
@@ -131,19 +131,19 @@ def write_cpr(out_dir, steps, sizes, cfg_at, header):
     return outputs
 
 
-def write_err(out_dir, outputs, sizes, cfg_at, modes, header):
+def write_err(out_dir, outputs, sizes, cfg_at, modes, header, state=STATE_TRACK):
     err = Err(sizes)
     lines = list(header)
     expect, text = [], []
     for index, out in enumerate(outputs):
         mode = modes(None if out is None else out.sb.seq)
         if out is None:
-            lines.append(f"S 0 0 0 0 1 {mode} 0")
-            result = err.step(None, 1, cfg_at(None), mode)
+            lines.append(f"S 0 0 0 0 1 {mode} {state} 0")
+            result = err.step(None, 1, cfg_at(None), mode, state=state)
         else:
             lines.append(f"S {pack_sb(out.sb):x} {pack_complex(out.r, SYM_W):x} {pack_phase(out.theta):x} "
-                         f"{pack_dec(out.dec):x} 1 {mode} {pack_ksb(out.ksb_mark, out.ksb_known):x}")
-            result = err.step(out, 1, cfg_at(out.sb.seq), mode)
+                         f"{pack_dec(out.dec):x} 1 {mode} {state} {pack_ksb(out.ksb_mark, out.ksb_known):x}")
+            result = err.step(out, 1, cfg_at(out.sb.seq), mode, state=state)
         if result is None:
             expect.append(None)
             text.append(f"E {index} -")
@@ -182,6 +182,7 @@ def main():
     parser.add_argument("--mode", default="dd", choices=sorted(MODES), help="ctl.err_mode of dl_err")
     parser.add_argument("--mode-change", nargs=2, metavar=("TARGET", "MODE"),
                         help="ctl.err_mode from block TARGET on")
+    parser.add_argument("--state", type=int, default=STATE_TRACK, help="ctl.state of dl_err (ACQ_TRACK = 6)")
     parser.add_argument("--cma-radius", type=int, default=512)
     parser.add_argument("--force", choices=sorted(MODES), help="err_force with this err_mode")
     args = parser.parse_args()
@@ -216,7 +217,7 @@ def main():
 
     # dl_err takes what dl_cpr presents, one record per step
     outputs = write_cpr(args.out_dir, stimulus.steps, sizes, cfg_at, header)
-    write_err(args.out_dir, outputs, sizes, cfg_at, modes, header)
+    write_err(args.out_dir, outputs, sizes, cfg_at, modes, header, args.state)
     return 0
 
 

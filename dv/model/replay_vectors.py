@@ -76,13 +76,14 @@ def hook(top, unit, lines, expect, cycle_state):
     elif unit == "err":
         original = dp.err.step
 
-        def step(cpr_out, eq_run, cfg, ctl_mode=0, lanes=None):
+        def step(cpr_out, eq_run, cfg, ctl_mode=0, lanes=None, state=None):
+            code = 0 if state is None else state
             if cpr_out is None:
-                lines.append(f"S 0 0 0 0 {int(eq_run)} {ctl_mode}")
+                lines.append(f"S 0 0 0 0 {int(eq_run)} {ctl_mode} {code}")
             else:
                 lines.append(f"S {pack_sb(cpr_out.sb):x} {pack_complex(cpr_out.r, 10):x} "
-                             f"{pack_phase(cpr_out.theta):x} {pack_dec(cpr_out.dec):x} {int(eq_run)} {ctl_mode}")
-            out = original(cpr_out, eq_run, cfg, ctl_mode, lanes)
+                             f"{pack_phase(cpr_out.theta):x} {pack_dec(cpr_out.dec):x} {int(eq_run)} {ctl_mode} {code}")
+            out = original(cpr_out, eq_run, cfg, ctl_mode, lanes, state=state)
             expect.append(None if out is None or not out[1] else (out[0], pack_complex(out[2], 8)))
             return out
         dp.err.step = step

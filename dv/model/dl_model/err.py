@@ -10,13 +10,16 @@ import numpy as np
 from .fixed import sat
 from .params import LAT_ERR
 from .foe import MARK_HEADER, MARK_PILOT
-from .qam import KNOWN_RING, by_lane_format, decision_value, known_point, ring_radius
+from .qam import KNOWN_RING, by_lane_format, decision_value, is_qam, known_point, ring_radius
 
 ERR_CMA = 0
 ERR_RDE = 1
 ERR_DD  = 2
 
 DD_GAIN = 512
+
+# Acquisition state code of ACQ_TRACK, as dl_mon numbers its states
+STATE_TRACK = 6
 
 
 def err_table():
@@ -32,6 +35,21 @@ ERR_COS, ERR_SIN = err_table()
 def block_mode(cfg, ctl_mode):
     mode = cfg.err_mode if cfg.err_force else ctl_mode
     return mode if mode in (ERR_RDE, ERR_DD) else ERR_CMA
+
+
+def symbol_mode(cfg, ctl_mode, state, fmt):
+    """Mode of a symbol of format fmt: err_mode when forced, CMA for QPSK,
+    and for 16QAM and 64QAM DD-LMS in ACQ_TRACK and ctl.err_mode otherwise."""
+    if cfg.err_force:
+        return block_mode(cfg, ctl_mode)
+    if not is_qam(fmt):
+        return ERR_CMA
+    return ERR_DD if state == STATE_TRACK else block_mode(cfg, ctl_mode)
+
+
+def lane_modes(cfg, ctl_mode, state, fmt):
+    """symbol_mode of every output and lane of a block."""
+    return by_lane_format(fmt, lambda f: np.int64(symbol_mode(cfg, ctl_mode, state, f)))
 
 
 def rotate_back(u, theta):
@@ -83,12 +101,19 @@ class Err:
     def __init__(self, build):
         self.outputs = deque([None] * LAT_ERR)
 
-    def step(self, cpr_out, eq_run, cfg, ctl_mode=ERR_CMA, lanes=None):
+    def step(self, cpr_out, eq_run, cfg, ctl_mode=ERR_CMA, lanes=None, state=None):
+        """state is ctl.state of the step, the mode of each symbol following
+        the format of its lane (lanes, or cfg.fmt for the whole block)."""
         result = None
         if cpr_out is not None:
-            mode = block_mode(cfg, ctl_mode)
-            e = rotate_back(mode_vector(mode, cpr_out.r, cpr_out.dec, cfg, lanes, getattr(cpr_out, "ksb_mark", None)),
-                          cpr_out.theta)
+            mark = getattr(cpr_out, "ksb_mark", None)
+            fmt = lanes[0] if lanes is not None else np.full(cpr_out.r.shape[:-1], cfg.fmt, dtype=np.int64)
+            modes = np.broadcast_to(lane_modes(cfg, ctl_mode, state, fmt), cpr_out.r.shape[:-1])
+            u = np.zeros_like(cpr_out.r)
+            for mode in np.unique(modes):
+                vector = mode_vector(int(mode), cpr_out.r, cpr_out.dec, cfg, lanes, mark)
+                u = np.where((modes == mode)[..., None], vector, u)
+            e = rotate_back(u, cpr_out.theta)
             result = (cpr_out.sb.seq, bool(eq_run), e)
         self.outputs.append(result)
         return self.outputs.popleft()

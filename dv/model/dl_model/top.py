@@ -305,7 +305,7 @@ class Top:
         seq_e = cpr_out.sb.seq if cpr_out is not None and cpr_out.sb is not None else None
         lanes = dp.stages["err"].lanes(seq_e, self.lane_select, build.symbols)
         err_out = dp.err.step(cpr_out if cpr_out is not None and cpr_out.live else None,
-                              ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode, lanes)
+                              ctl.eq_run, dp.stages["err"].at(seq_e), ctl.err_mode, lanes, state=ctl.state)
         tap = TapView(csr)
         dp.coef = dp.grad.step(q, data, block, err_out, ctl.eq_init, tap, dp.stages["grad"].at, ctl.eq_kick)
         if dp.grad.load_done:

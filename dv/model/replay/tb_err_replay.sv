@@ -34,7 +34,7 @@ module tb_err_replay;
     string dir, line;
     string steps[$];
     int fd, fo, code, step;
-    int fmt, window, bps, radius, has_change, eq_run, mode, forced, forced_mode;
+    int fmt, window, bps, radius, has_change, eq_run, mode, state, forced, forced_mode;
     logic [15:0] target;
     int fmt_c, window_c, bps_c;
     logic [  $bits(blk_sb_t)-1:0] sb;
@@ -101,12 +101,13 @@ module tb_err_replay;
     end
     step = 0;
     foreach (steps[k]) begin
-      // Older files carry only sb, r and theta
+      // Older files carry only sb, r and theta, or no state
       dec = '0;
       eq_run = 1;
       mode = 0;
-      code = $sscanf(steps[k], "S %h %h %h %h %d %d", sb, r, theta, dec, eq_run, mode);
-      if (code != 3 && code != 6) continue;
+      state = ACQ_CMA;
+      code = $sscanf(steps[k], "S %h %h %h %h %d %d %d", sb, r, theta, dec, eq_run, mode, state);
+      if (code != 3 && code != 6 && code != 7) continue;
       cpr_if.step = 1;
       err_if.step = 1;
       cpr_if.sb = sb;
@@ -115,6 +116,7 @@ module tb_err_replay;
       cpr_if.dec = dec;
       ctl_if.eq_run = 1'(eq_run);
       ctl_if.err_mode = err_mode_e'(mode);
+      ctl_if.state = acq_e'(state);
       @(posedge clk);
       #0.1;
       $fwrite(fo, "O %0d %h %h %h\n", step, err_if.seq, err_if.valid, err_if.e);
