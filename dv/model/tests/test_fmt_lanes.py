@@ -11,8 +11,8 @@ import pytest
 from cpr_vectors import cpr_stimulus
 from dl_model.config import Config
 from dl_model.cpr import Cpr
-from dl_model.err import ERR_CMA, ERR_DD, ERR_RDE, mode_vector
-from dl_model.params import build
+from dl_model.err import ERR_CMA, ERR_DD, ERR_RDE, STATE_TRACK, Err, mode_vector, rotate_back
+from dl_model.params import LAT_ERR, build
 from dl_model.qam import FMT_16QAM, FMT_64QAM, FMT_QPSK, decision_code
 from dl_model.top import CfgStage, superframe_starts
 
@@ -109,3 +109,82 @@ def test_blocks_after_the_target_keep_the_active_set():
     stage.csr = SimpleNamespace(cfg=new, pend=True, target=9)
     fmt, _ = stage.lanes(10, (9, superframe_starts(0, 5, 4)), 4)
     assert (fmt == FMT_QPSK).all()
+
+
+# =============================================================================
+# Error mode of each symbol
+# =============================================================================
+LANE_FORMATS = np.array([[FMT_QPSK, FMT_QPSK, FMT_64QAM, FMT_64QAM], [FMT_16QAM, FMT_16QAM, FMT_QPSK, 3]])
+
+
+def lane_block(sizes, seed):
+    rng = np.random.default_rng(seed)
+    r = rng.integers(-200, 200, size=(2, sizes.symbols, 2))
+    dec = np.zeros((2, sizes.symbols), dtype=np.int64)
+    for fmt in (FMT_QPSK, FMT_16QAM, FMT_64QAM):
+        mask = LANE_FORMATS == fmt
+        dec[mask] = decision_code(r, fmt)[mask]
+    theta = rng.integers(0, 65536, size=(2, sizes.symbols))
+    return SimpleNamespace(sb=SimpleNamespace(seq=5), r=r, dec=dec, theta=theta)
+
+
+def lane_errors(block, cfg, ctl_mode, state):
+    err = Err(None)
+    radius = np.full(LANE_FORMATS.shape, 0x200)
+    out = [err.step(block, 1, cfg, ctl_mode, (LANE_FORMATS, radius), state=state)]
+    out += [err.step(None, 1, cfg) for _ in range(LAT_ERR)]
+    return next(o for o in out if o is not None)[2]
+
+
+def single_mode_errors(block, cfg, mode):
+    radius = np.full(LANE_FORMATS.shape, 0x200)
+    return rotate_back(mode_vector(mode, block.r, block.dec, cfg, (LANE_FORMATS, radius)), block.theta)
+
+
+@pytest.mark.parametrize("state, ctl_mode", ((STATE_TRACK, ERR_CMA), (STATE_TRACK, ERR_RDE), (5, ERR_RDE),
+                                             (2, ERR_CMA), (5, 3)))
+def test_mode_of_each_symbol_follows_its_lane_format(state, ctl_mode):
+    """QPSK lanes take CMA, 16QAM and 64QAM lanes DD-LMS in ACQ_TRACK and
+    ctl.err_mode in any other state, whatever format dl_mon applied."""
+    sizes = build("reduced")
+    block = lane_block(sizes, 4)
+    got = lane_errors(block, Config(), ctl_mode, state)
+    qam_mode = ERR_DD if state == STATE_TRACK else (ctl_mode if ctl_mode in (ERR_RDE, ERR_DD) else ERR_CMA)
+    qpsk = (LANE_FORMATS == FMT_QPSK) | (LANE_FORMATS == 3)
+    assert np.array_equal(got[qpsk], single_mode_errors(block, Config(), ERR_CMA)[qpsk])
+    assert np.array_equal(got[~qpsk], single_mode_errors(block, Config(), qam_mode)[~qpsk])
+
+
+@pytest.mark.parametrize("forced", (ERR_CMA, ERR_RDE, ERR_DD, 3))
+def test_forced_mode_applies_to_every_symbol(forced):
+    sizes = build("reduced")
+    block = lane_block(sizes, 6)
+    cfg = replace(Config(), err_force=1, err_mode=forced)
+    want = single_mode_errors(block, cfg, forced if forced != 3 else ERR_CMA)
+    for state in (2, STATE_TRACK):
+        assert np.array_equal(lane_errors(block, cfg, ERR_DD, state), want)
+
+
+def test_new_format_lanes_switch_mode_at_the_superframe_start():
+    """Around a QPSK to 64QAM commit in ACQ_TRACK, with dl_mon still giving
+    CMA, the mode switches exactly where the grid does, lane by lane."""
+    sizes = build("reduced")
+    symbols = sizes.symbols
+    old, new = Config(), replace(Config(), fmt=FMT_64QAM, cma_radius=649)
+    target, starts = 20, superframe_starts(0, 6, symbols)
+    stage = CfgStage(SimpleNamespace(cfg=old, pend=False, target=0))
+    stage.csr = SimpleNamespace(cfg=new, pend=True, target=target)
+    block = lane_block(sizes, 8)
+    for seq in range(target - 3, target + 2):
+        block.sb.seq = seq
+        lanes = stage.lanes(seq, (target, starts), symbols)
+        err = Err(None)
+        out = [err.step(block, 1, stage.at(seq), ERR_CMA, lanes, state=STATE_TRACK)]
+        out += [err.step(None, 1, old) for _ in range(LAT_ERR)]
+        got = next(o for o in out if o is not None)[2]
+        cma = rotate_back(mode_vector(ERR_CMA, block.r, block.dec, old, lanes), block.theta)
+        dd = rotate_back(mode_vector(ERR_DD, block.r, block.dec, old, lanes), block.theta)
+        switched = lanes[0] == FMT_64QAM
+        assert np.array_equal(switched[0], np.full(symbols, seq >= target)), seq
+        assert np.array_equal(got[switched], dd[switched]), seq
+        assert np.array_equal(got[~switched], cma[~switched]), seq
