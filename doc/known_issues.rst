@@ -152,8 +152,8 @@ The following table lists the tests that fail and the targets not met.
        leaves out the header zones).
    * - KI-50
      - ``top_fmt_agc_l96``: after QPSK to 64QAM at 24 dB with L = 96 the
-       64QAM part has 2 bit errors in 144,000 bits (1.4e-5) against the
-       AWGN bound of 3e-13 (row of ``make test``, run alone). Lock, AGC gain,
+       64QAM part has 1 bit error in 144,000 bits (6.9e-6) against the
+       AWGN bound of 3e-13 (row run by hand on the reduced build). Lock, AGC gain,
        SIG_X, QPSK and 16QAM meet their checks, and every beat equals the
        bit-true model.
      - The test's carrier phase is steady, so the mean of the known symbols,
@@ -166,36 +166,25 @@ The following table lists the tests that fail and the targets not met.
        further. The variants of the DC estimate that were run in the bit-true model
        are listed in the table below.
    * - KI-51
-     - ``top_fmt_offset_m16_s4``, ``top_fmt_offset_m16_s10``,
-       ``top_fmt_offset_m16_s12`` and ``top_fmt_offset_m16_16qam_s2``:
-       ``top_fmt_offset_m16`` with ``+seed`` 4, 10 and 12, and its QPSK to
-       16QAM counterpart with ``+seed=2``, have bit errors after the first
-       change, at W = 8 (rows run by hand on the reduced build of this tree).
-       The change is at superframe 45 of the sink log (``+frame_log``), and
-       the bits of a superframe are counted in port order, X before Y in
-       every pair. With seed 4 there is 1 error, bit 1,038 of 2,160 in
-       superframe 54 (Y), and with seed 10 there are 3 errors in one X
-       symbol, bit 2,149 of 2,160 in superframe 54, the last data symbol
-       before the change back. Both lie outside the six superframes that the
-       test counts after the change. With seed 12 there is 1 error, bit
-       1,150 of 2,160 in superframe 46 (Y), and with the 16QAM row 1 error,
-       bit 776 of 1,440 in superframe 47 (X). Lock is held, no slip is
-       counted and every beat equals the bit-true model. The QPSK to 16QAM
-       row has no error with seeds 1 and 3 to 12, and the 16QAM to 64QAM
-       variant (``+fmt=16qam +to=64qam``) none with seeds 1 to 12.
-     - The error mode of dl_err belongs to the block and follows
-       ``ctl.err_mode`` (Equalizer, section 5.1), which dl_mon forms from the
-       format of its own block (Monitor, Controls), while the format and
-       ``cma_radius`` of dl_err switch at the target block and, on the
-       earlier output, at its own superframe start. In the bit-true model on
-       the inputs of the 64QAM rows, the first 44 blocks of 64QAM in dl_err
-       (``LAT_FRAME`` + 2) and the four Y blocks ahead of the target are
-       therefore adapted by CMA at the 64QAM radius, and at the change back
-       the first 44 QPSK blocks by DD-LMS. A copy of the model in which each
-       lane takes the mode of its own format in the state of dl_mon, and one
-       in which the block takes the mode of the format of dl_err, both give
-       no error with seeds 4, 10 and 12 on the same inputs. The 16QAM error
-       of seed 2 stays with both, and its cause was not traced.
+     - ``top_fmt_offset_m16_16qam_s2``: ``top_fmt_offset_m16`` changed to
+       16QAM instead of 64QAM, with ``+seed=2``, has 1 bit error after the
+       first change, at W = 8 (row run by hand on the reduced build). The
+       change is at superframe 45 of the sink log (``+frame_log``), and the
+       wrong bit is bit 776 of the 1,440 of superframe 47, counted in port
+       order with X before Y in every pair. It is the sign of the real rail
+       of an X symbol sent as (-57, 171) and received as (39, 168). Lock is
+       held, no slip is counted and every beat equals the bit-true model.
+       With seeds 1 and 3 to 12 the row has no error.
+     - The carrier phase of dl_cpr for that X symbol (block 3053, lane 0) is
+       76.3 degrees, while the symbols before and after it have 39.6 to 40.1
+       degrees. The quadrant count steps at lane 0 and back at lane 1
+       (``jump`` set on both), so the blind phase search gave one estimate
+       about 53 degrees off and the unwrapping took it as a quarter turn.
+       The bit-true model makes the same error with the error mode of each
+       symbol taken from its lane (Equalizer, section 5.1) and with the
+       former mode, which followed dl_mon and gave CMA to the first 44
+       blocks of 16QAM, so it does not come from the error mode. Why one
+       window of eight symbols gives that estimate was not traced.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
