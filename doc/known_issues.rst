@@ -118,6 +118,26 @@ The following table lists the tests that fail and the targets not met.
        of sqrt(M)/(L - 64) of the amplitude. The error was not traced
        further. The variants of the DC estimate that were run in the bit-true model
        are listed in the table below.
+   * - KI-51
+     - ``top_fmt_offset_m16_16qam_s2``: ``top_fmt_offset_m16`` changed to
+       16QAM instead of 64QAM, with ``+seed=2``, has 1 bit error after the
+       first change, at W = 8 (row run by hand on the reduced build). The
+       change is at superframe 45 of the sink log (``+frame_log``), and the
+       wrong bit is bit 776 of the 1,440 of superframe 47, counted in port
+       order with X before Y in every pair. It is the sign of the real rail
+       of an X symbol sent as (-57, 171) and received as (39, 168). Lock is
+       held, no slip is counted and every beat equals the bit-true model.
+       With seeds 1 and 3 to 12 the row has no error.
+     - The carrier phase of dl_cpr for that X symbol (block 3053, lane 0) is
+       76.3 degrees, while the symbols before and after it have 39.6 to 40.1
+       degrees. The quadrant count steps at lane 0 and back at lane 1
+       (``jump`` set on both), so the blind phase search gave one estimate
+       about 53 degrees off and the unwrapping took it as a quarter turn.
+       The bit-true model makes the same error with the error mode of each
+       symbol taken from its lane (Equalizer, section 5.1) and with the
+       former mode, which followed dl_mon and gave CMA to the first 44
+       blocks of 16QAM, so it does not come from the error mode. Why one
+       window of eight symbols gives that estimate was not traced.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
