@@ -119,7 +119,8 @@ The following table lists the tests that fail and the targets not met.
        further. The variants of the DC estimate that were run in the bit-true model
        are listed in the table below.
    * - KI-51
-     - ``top_fmt_offset_m16_16qam_s2``: ``top_fmt_offset_m16`` changed to
+     - ``top_fmt_offset_m16_16qam_s2`` and ``top_fmt_offset_m16_s10``.
+       ``top_fmt_offset_m16_16qam_s2``, ``top_fmt_offset_m16`` changed to
        16QAM instead of 64QAM, with ``+seed=2``, has 1 bit error after the
        first change, at W = 8 (row run by hand on the reduced build). The
        change is at superframe 45 of the sink log (``+frame_log``), and the
@@ -138,6 +139,19 @@ The following table lists the tests that fail and the targets not met.
        former mode, which followed dl_mon and gave CMA to the first 44
        blocks of 16QAM, so it does not come from the error mode. Why one
        window of eight symbols gives that estimate was not traced.
+
+       ``top_fmt_offset_m16_s10`` (QPSK to 64QAM and back, ``+seed=10``)
+       counts 6 bit errors, all in superframe 54, the last 64QAM superframe
+       before the change back to QPSK, while the Y lanes already run QPSK.
+       The windows after both changes have none, and every beat equals the
+       bit-true model. On the RTL before the six-tap kernel of dl_interp the
+       same seed gave an error in the same superframe from a single X symbol
+       turned by 38 degrees, the last X data symbol before the change back,
+       where the blind phase search of X ends its window at the segment
+       start. With the error mode of each symbol taken from its lane and the
+       cubic kernel the row had no error. Both errors are single-window
+       outliers of the blind phase search at a change, and neither has been
+       traced further.
    * - KI-60
      - ``top_acq_64qam`` and ``top_acq_irq_64qam``: the 64QAM acquisition
        rows at Eb/N0 14.8 dB meet the bound of 3.92e-3 (67 errors of 17,280
