@@ -372,7 +372,16 @@ test is not yet in the regression says so.
      - High
      - In ACQ_TRACK the running frequency and anchor are kept across format
        changes and re-mappings.
-     - Not in this release (KI-59)
+     - ``top_fmt_switch``, ``top_fmt_switch_back`` and the
+       ``top_fmt_offset_*`` rows change QPSK to 64QAM and back in ACQ_TRACK
+       at the testbench's carrier offset of 0.01 of the symbol rate. They
+       check that no superframe is aborted and every beat equals the
+       bit-true model, and the ``top_fmt_offset_*`` rows also check that
+       lock is kept and no bit error occurs at Eb/N0 26 dB (KI-51 lists the
+       two seed rows that fail). No row counts coarse loads. A change of
+       superframe length in traffic ends in a frame loss and a restart
+       (``top_reconf_length``), so the length-change part of the test is not
+       run as written.
    * - DR-21
      - A CI budget of 45 minutes exceeded the requirements' aim of half an
        hour once every unit runs at the top level.
