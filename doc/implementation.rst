@@ -183,6 +183,14 @@ The units of the reduced build are given in the following table.
      - 1 min 14 s
      - 342 MB
      - ``make synth-mon SYN_BUILD=reduced``, RTL fd435a1
+   * - dl_mon
+     - 44,964
+     - +476 ps
+     - 0
+     - 2 min 5 s
+     - 446 MB
+     - ``make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8``, RTL 04e9b6d (with
+       dl_mon_sep)
    * - dl_ted
      - 48,611
      - +1,444 ps
@@ -285,6 +293,14 @@ The units of the reduced build are given in the following table.
      - 2,999 MB
      - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=5400``, RTL at d1e5963
        (with dl_grad_corr and the header averaging)
+   * - dl_grad
+     - 479,053
+     - +767 ps
+     - 0
+     - 37 min 16 s
+     - 3,532 MB
+     - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=5400 SYN_MEM_GB=8``,
+       RTL 04e9b6d (with dl_grad_kick)
    * - dl_cpr
      - 1,064,206
      - +897 ps
@@ -345,6 +361,9 @@ The worst path of each unit is given in the following table.
        charged at the input, RTL before 0ff099e
    * - dl_mon
      - The same path from ``err.e[7]``, 38 cells, +539 ps, RTL fd435a1
+   * - dl_mon
+     - The same path from ``err.e[9]`` to ``group_q[10]``, +476 ps, RTL
+       04e9b6d
    * - dl_ted
      - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
        in the timing detector
@@ -380,6 +399,11 @@ The worst path of each unit is given in the following table.
      - From the read port of a ``fakeregfile_64x64`` macro of the delay line,
        218 ps from clock to data, to a product sum of dl_grad_corr
        (``u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]``), RTL at d1e5963
+   * - dl_grad
+     - The same kind of path, from the read port of a ``fakeregfile_64x64``
+       macro (``u_line.g_macro.g_column[6].g_64x64.u_macro``) to
+       ``u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]``, 2,001 ps of arrival,
+       +767 ps, RTL 04e9b6d
    * - dl_cpr
      - From a flop of the glue to a window-sum group, linked bottom up (see
        below)
@@ -405,6 +429,12 @@ the unit timing. Its figures are given in the following table.
      - +2,194 ps
      - 11
      - ``u_sing/due`` to ``acc[862]``
+
+On RTL 04e9b6d, with dl_grad_kick, the path from the accumulators back into
+the accumulators has +1,540 ps over 24 levels (``acc[277]`` to
+``acc[1340]``), and the path from ``u_sing/due`` has +2,124 ps over 12 levels
+(``u_sing/due`` to ``acc[325]``). The cell area of that run is 57,408 µm²,
+and dl_mon with dl_mon_sep has 5,717 µm².
 
 The reduced build selects over 8 tap positions. The full build selects over
 24, and the path has not been timed at that size.

@@ -248,6 +248,7 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_csr     | 22,117    | +1,077           | 0                 | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                    |
 | dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e             |
 | dl_mon     | 26,930    | +539             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                    |
+| dl_mon     | 44,964    | +476             | 0                 | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8`, RTL 04e9b6d       |
 | dl_ted     | 48,611    | +1,444           | 0                 | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                    |
 | dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`, RTL before 82188a2                 |
 | dl_frame   | 60,061    | +814             | 0                 | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                  |
@@ -261,6 +262,7 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                   |
 | dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
 | dl_grad    | 443,490   | +785             | 0                 | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963                   |
+| dl_grad    | 479,053   | +767             | 0                 | `make synth-grad SYN_LIMIT=5400 SYN_MEM_GB=8`, RTL 04e9b6d         |
 | dl_cpr     | 1,064,206 | +897             | 0                 | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up from its parts |
 
 The slice build (16 lanes, 24 taps) is given in the following table.

@@ -143,6 +143,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_csr     | 22,117                 | +1,077           | 0                 | 30 s         | 261 MB            | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                             |
 | dl_mon     | 26,909                 | +627             | 0                 | 3 min 19 s   | 343 MB            | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e                      |
 | dl_mon     | 26,930                 | +539             | 0                 | 1 min 14 s   | 342 MB            | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                             |
+| dl_mon     | 44,964                 | +476             | 0                 | 2 min 5 s    | 446 MB            | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8`, RTL 04e9b6d (with dl_mon_sep) |
 | dl_ted     | 48,611                 | +1,444           | 0                 | 2 min 7 s    | 417 MB            | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                             |
 | dl_frame   | 60,311                 | +799             | 0                 | 3 min 9 s    | 419 MB            | `make synth SYN_BUILD=reduced`, RTL before 82188a2                          |
 | dl_frame   | 60,061                 | +814             | 0                 | 1 min 59 s   | 508 MB            | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                           |
@@ -157,9 +158,10 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_mimo    | 361,408                | +1,011           | 0                 | 19 min 30 s  | 1,984 MB          | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                            |
 | dl_grad    | 445,257                | +763             | 0                 | 47 min 19 s  | 2,351 MB          | `make synth-grad`, RTL before dl_grad_corr and the header averaging         |
 | dl_grad    | 443,490                | +785             | 0                 | 25 min 57 s  | 2,999 MB          | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963 (with dl_grad_corr)        |
+| dl_grad    | 479,053                | +767             | 0                 | 37 min 16 s  | 3,532 MB          | `make synth-grad SYN_LIMIT=5400 SYN_MEM_GB=8`, RTL 04e9b6d (with dl_grad_kick) |
 | dl_cpr     | 1,064,206, glue 24,809 | +897             | 0                 | parts 25 min | 4,151 MB (timing) | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up                         |
 
-The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells, and the dl_ingress run from the input `form.start_seq[9]` to `u_sf/distance_q[11]` over 25 cells (30,294 µm²). The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`).
+The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells, and the dl_ingress run from the input `form.start_seq[9]` to `u_sf/distance_q[11]` over 25 cells (30,294 µm²). The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`). The dl_grad run of RTL 04e9b6d, with dl_grad_kick, has 57,408 µm² of cells and the same kind of worst path, into `u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]` (+767.1 ps), and its singularity rebuild paths have +1,539.8 ps and +2,123.6 ps. The dl_mon run of RTL 04e9b6d, with dl_mon_sep, has 5,717 µm² of cells, and its worst path runs from the input `err.e[9]` to `group_q[10]` (+476.4 ps).
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped and ABC did not map the window sums of all 256 channels as one module. The window sums are split into one dl_cpr_slide_group per group of eight test phases and polarization and the distance stages into one dl_cpr_bps_lane per symbol. Its parts are given in the following table, each timed alone with the unit constraints.
 
