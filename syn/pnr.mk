@@ -58,12 +58,19 @@ pnr-report:
 # Netlist check
 # -----------------------------------------------------------------------------
 # The top-level test runs on the RTL with a recorder bound to the unit, and
-# Icarus replays the recorded inputs into the unit netlist, which starts
-# from X. Every output must be known on the first cycle out of reset and
-# match the recording on every cycle after it. make gate checks the layout
-# netlist of UNIT. make gate-units checks the synthesis netlists of every
-# unit in GATE_UNITS against one recording, in four steps that can also be
-# run alone, so that only gate-units-build takes a build slot.
+# Icarus replays the recorded inputs into the unit netlist. Every output must
+# be known on the first cycle out of reset and match the recording on every
+# cycle after it. make gate checks the layout netlist of UNIT. make
+# gate-units checks the synthesis netlists of every unit in GATE_UNITS
+# against one recording, in four steps that can also be run alone, so that
+# only gate-units-build takes a build slot.
+#
+# The netlist starts from X, and every flop and latch output is held at 0
+# through reset in one replay and at 1 in a second. Synthesis folds a
+# synchronous reset into the next-state logic, sometimes over the flop's own
+# output, and that form clears the flop in silicon but keeps an X in
+# simulation. A flop that the reset does not clear keeps the held value, so
+# one of the two replays shows it.
 GATE_TEST     ?= regs
 GATE_NETLIST  ?= $(PNR_WORK)/results/$(PNR_DIRS)/6_final.v
 GATE_WORK      = $(abspath $(BUILD))/gate/$(UNIT)
@@ -73,8 +80,9 @@ GATE_CELLS     = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
                  $(wildcard rtl/common/asap7/*.sv)
 GATE_REPLAY    = iverilog -g2012 -s tb_gate -o $(1)/replay $(1)/tb_gate.v $(2) $(GATE_CELLS) && \
-                 cd $(1) && vvp -n replay > replay.log 2>&1; grep -E '^(MISMATCH|UNKNOWN|FAIL|PASS|gate replay)' $(1)/replay.log; \
-                 grep -q '^PASS tb_gate' $(1)/replay.log
+                 cd $(1) && vvp -n replay +hold=0 > replay_hold0.log 2>&1; vvp -n replay +hold=1 > replay_hold1.log 2>&1; \
+                 grep -E '^(MISMATCH|UNKNOWN|FAIL|PASS|gate replay)' $(1)/replay_hold0.log $(1)/replay_hold1.log; \
+                 grep -q '^PASS tb_gate' $(1)/replay_hold0.log && grep -q '^PASS tb_gate' $(1)/replay_hold1.log
 
 .PHONY: gate gate-units gate-units-bench gate-units-build gate-units-record gate-units-replay
 gate:

@@ -30,6 +30,37 @@ def read_ports(netlist, design):
     return ports
 
 
+# -----------------------------------------------------------------------------
+# Flops and latches
+# -----------------------------------------------------------------------------
+MODULE_RE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(", re.M)
+CELL_RE = re.compile(r"^\s*(\\\S+|\w+)\s+(\\\S+|\w+)\s*\(([^;]*)\);", re.M)
+STATE_CELLS = ("DFF", "SDF", "ASYNC", "DHL", "DLL")
+
+
+def read_state(netlist, design):
+    # Path and output pin of every flop and latch below the design, through
+    # the kept submodules
+    text = netlist.read_text()
+    modules = {}
+    for found in MODULE_RE.finditer(text):
+        modules[found.group(1)] = text[found.end():text.find("endmodule", found.end())]
+    state = []
+
+    def walk(module, prefix):
+        for cell, instance, body in CELL_RE.findall(modules[module]):
+            if cell in modules:
+                walk(cell, f"{prefix}{instance} .")
+            elif cell.startswith(STATE_CELLS):
+                pins = re.findall(r"\.(QN|Q)\(", body)
+                if pins:
+                    separator = " ." if instance.startswith("\\") else "."
+                    state.append(f"{prefix}{instance}{separator}{pins[0]}")
+
+    walk(design, "")
+    return state
+
+
 def rtl_name(name):
     return name.lstrip("\\")
 
@@ -82,16 +113,41 @@ bind {design} {design}_gate_trace #(
 """)
 
 
-def write_bench(path, design, inputs, in_w, outputs, out_w, trace, reset_bit):
+# -----------------------------------------------------------------------------
+# Qualified data outputs
+# -----------------------------------------------------------------------------
+# Block data that leaves datapath registers without reset is compared only
+# on the cycles on which the recording flags the block live, and is exempt
+# from the known-after-reset check on the other cycles. The flag is the most
+# significant bit of the sideband port, and the flag port itself is compared
+# on every cycle.
+QUALIFIED = {
+    "dl_foe": {"out.data": "out.sb", "out.foe_phase": "out.sb"},
+}
+
+
+def write_bench(path, design, inputs, in_w, outputs, out_w, trace, reset_bit, state):
+    hold = "\n".join(f"    force u_netlist.{output} = hold_value;" for output in state)
+    free = "\n".join(f"    release u_netlist.{output};" for output in state)
     connections = ["    .clk(clk)"]
     connections += [f"    .{name} (in_vec[{lo + w - 1}:{lo}])" for name, lo, w in inputs]
     connections += [f"    .{name} (out_vec[{lo + w - 1}:{lo}])" for name, lo, w in outputs]
+    flags = {rtl_name(name): lo + w - 1 for name, lo, w in outputs}
+    qualified = QUALIFIED.get(design, {})
+    for port, flag in qualified.items():
+        if port not in flags or flag not in flags:
+            sys.exit(f"qualified port {port} or its flag {flag} not found in {design}")
+
+    def when(name):
+        flag = qualified.get(rtl_name(name))
+        return f"if (expect_vec[{flags[flag]}] === 1'b1) " if flag else ""
+
     unknown = "\n".join(
-        f"      if (^out_vec[{lo + w - 1}:{lo}] === 1'bx) begin unknown = unknown + 1; "
+        f"      {when(name)}if (^out_vec[{lo + w - 1}:{lo}] === 1'bx) begin unknown = unknown + 1; "
         f"$display(\"UNKNOWN after reset: {rtl_name(name)}\"); end"
         for name, lo, w in outputs)
     compare = "\n".join(
-        f"      if (out_vec[{lo + w - 1}:{lo}] !== expect_vec[{lo + w - 1}:{lo}]) begin "
+        f"      {when(name)}if (out_vec[{lo + w - 1}:{lo}] !== expect_vec[{lo + w - 1}:{lo}]) begin "
         f"mismatches = mismatches + 1; if (mismatches < 20) "
         f"$display(\"MISMATCH cycle %0d: {rtl_name(name)} expected %h seen %h\", cycle, "
         f"expect_vec[{lo + w - 1}:{lo}], out_vec[{lo + w - 1}:{lo}]); end"
@@ -114,7 +170,28 @@ module tb_gate;
   integer release_cycle, known_cycle, mismatch_cycles, previous;
   reg in_reset, seen_reset;
 
+  // Flop and latch outputs held through reset
+  reg hold_value;
+  reg held;
+
+  task hold_state;
+    begin
+{hold}
+      held = 1'b1;
+    end
+  endtask
+
+  task free_state;
+    begin
+{free}
+      held = 1'b0;
+    end
+  endtask
+
   initial begin
+    if (!$value$plusargs("hold=%d", hold_value)) hold_value = 1'b0;
+    $display("gate replay: flop and latch outputs held at %0d through reset", hold_value);
+    hold_state;
     fd = $fopen("{trace}", "r");
     if (fd == 0) begin
       $display("FAIL no trace {trace}");
@@ -135,6 +212,7 @@ module tb_gate;
         $finish(1);
       end
       in_reset = in_vec[{reset_bit}] === 1'b0;
+      if (held && seen_reset && !in_reset) free_state;
       #1;
 
       // Known outputs on the first cycle out of reset
@@ -192,8 +270,11 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     trace = (args.out / "trace.txt").resolve()
     write_trace(args.out / "gate_trace.sv", args.design, inputs, in_w, outputs, out_w, trace)
-    write_bench(args.out / "tb_gate.v", args.design, inputs, in_w, outputs, out_w, trace, reset[0])
-    print(f"{args.design}: {len(inputs)} inputs ({in_w} bits), {len(outputs)} outputs ({out_w} bits)")
+    state = read_state(args.netlist, args.design)
+    write_bench(args.out / "tb_gate.v", args.design, inputs, in_w, outputs, out_w, trace, reset[0],
+                state)
+    print(f"{args.design}: {len(inputs)} inputs ({in_w} bits), {len(outputs)} outputs ({out_w} bits), "
+          f"{len(state)} flops and latches")
 
 
 if __name__ == "__main__":

@@ -124,9 +124,13 @@ The port delays are given with `-reference_pin`, so that after CTS the launch of
 
 ## 7. Netlist check
 
-`make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
+`make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
 
-`replay.log` in the work folder of the unit gives the cycle on which `rst_n` is released, the first cycle on which every output is known, the number of mismatching cycles, and the port, expected value and seen value of the first 19 mismatches. A progress line every 500 cycles shows how far a long replay has got.
+The netlist starts from X and is replayed twice, with the output of every flop and latch forced to 0 through reset in the first replay and to 1 in the second. The forces are released on the first cycle after reset, and both replays must pass. Synthesis maps a synchronous reset into the next-state logic of a flop without a reset pin, and ABC can fold it into a form such as `(a | q) & (~q | b)`, which is 0 in reset for either value of the flop's own output `q` but stays X in simulation when `q` starts X. A flop that its reset does not set keeps the forced value or takes one computed from the forced outputs, so a missing reset shows in at least one of the two replays. A flop on a gated clock that is not clocked in reset stays X, as it would without the forces.
+
+Block data that leaves datapath registers without reset is compared only on the cycles on which the recording flags the block live (`QUALIFIED` in `gen_gate_bench.py`, the most significant bit of the sideband port). The flag itself is compared on every cycle. This applies to `out.data` and `out.foe_phase` of dl_foe, which hold X from reset until the first block has passed the derotation stages. The outputs of dl_frame, dl_demap and dl_err that are listed under KI-200 are not qualified, because their replays have not been repeated.
+
+`replay_hold0.log` and `replay_hold1.log` in the work folder of the unit give the cycle on which `rst_n` is released, the first cycle on which every output is known, the number of mismatching cycles, and the port, expected value and seen value of the first 19 mismatches. A progress line every 500 cycles shows how far a long replay has got.
 
 A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
 
