@@ -1342,9 +1342,31 @@ Netlist Check
 
 ``make gate UNIT=<unit>`` runs a top-level test on the RTL with a recorder
 bound to the unit, then replays the recorded inputs into the unit netlist in
-Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
-must be known on the first cycle after ``rst_n`` is released and must equal
-the recording on every later cycle.
+Icarus with the ASAP7 RVT cell models. Every output must be known on the first
+cycle after ``rst_n`` is released and must equal the recording on every later
+cycle.
+
+The netlist starts from X and is replayed twice, with the output of every flop
+and latch forced to 0 through reset in the first replay and to 1 in the
+second, and both replays must pass. The ASAP7 flops have no reset pin, so
+synthesis builds each synchronous reset into the next-state logic, and ABC can
+fold it with the flop's own output into a form such as ``(a | q) & (~q | b)``.
+That form is 0 in reset for either value of ``q``, but it stays X in
+simulation while ``q`` is X, so a replay from X alone can fail on a correct
+netlist. A flop that its reset does not set keeps the forced value or one
+computed from the forced outputs, so a missing reset still shows in at least
+one of the two replays. A flop on a gated clock that is not clocked in reset
+keeps its X. The bench is written by ``syn/gate/gen_gate_bench.py``.
+
+``out.data`` and ``out.foe_phase`` of dl_foe leave datapath registers without
+reset (the input register, the derotators and the phase delay line), which
+hold X from reset until the first block has passed through them. The bench
+therefore compares these two ports, and checks them for unknown bits after
+reset, only on the cycles on which the recording has the live flag of
+``out.sb`` set. The flag is compared on every
+cycle. The data outputs of dl_frame, dl_demap and dl_err listed under KI-200
+are compared on every cycle as before, because their replays have not been
+repeated.
 
 The check was run on the three layout netlists given in the following
 table, with ``top_regs`` as the test and, for the routed netlists, also with
@@ -1510,7 +1532,9 @@ second build, and the linked dl_cpr netlist came later, so neither has been
 replayed. The dl_interp netlist and the dl_mimo netlist of RTL d1e5963 have
 not been replayed.
 
-The synthesis netlists of dl_mon, dl_frame, dl_foe and dl_ingress of RTL
+The tables above and the next one were made with the earlier bench, which
+replayed once from X without the forced outputs and compared every output on
+every cycle. The synthesis netlists of dl_mon, dl_frame, dl_foe and dl_ingress of RTL
 fd435a1 were recorded in a fifth build (``make gate-units GATE_UNITS='mon
 frame foe ingress' JOBS=2``, build and record from 09:32 to 09:44 at a peak
 of 5,452 MB, replays 35 minutes). Their results are given in the following
@@ -1550,6 +1574,69 @@ table.
      - 1
      - 0
      - pass
+
+The unknown bits of dl_mon come from a flop whose reset synthesis folded over
+its own output. Traced in a waveform of the replay, ``blocks[1]``, the second
+bit of the step count of the acquisition state, stays X through reset because
+its next state in the netlist is ``(a | q) & (~q | b)`` with ``a`` and ``b``
+low in reset, which is 0 for either value of ``q``. The X reaches the timeout
+compare and from cycle 227 reaches bits 8 to 11 of ``regs.status`` (the
+restart and timeout group) and the restart counter (``regs.count`` bits 112
+to 127). dl_foe shows the same kind
+of X in ``stat.foe_freq`` from cycle 1,734, after which every output of the
+unit turns unknown, so most of its 4,144 mismatching cycles come from it. Its other
+mismatches are ``out.data`` and ``out.foe_phase`` on the cycles before the
+first live block reaches the output (cycle 128 of the recording), when both
+ports hold X or the power-up values of the RTL. The same netlists and
+recordings, replayed with the present bench (run by hand with the commands of
+``make gate``), gave the results of the following table, which also holds the
+dl_mon netlist of this release.
+
+.. list-table:: Unit netlists replaying top_smoke with forced outputs in reset (present bench)
+   :header-rows: 1
+   :widths: 10 12 30 12 14 10 12
+
+   * - Unit
+     - RTL
+     - Target
+     - Cycles replayed, compared
+     - Mismatching cycles, forced to 0 and to 1
+     - Result
+     - Wall time, peak memory
+   * - dl_mon
+     - 04e9b6d
+     - ``make gate UNIT=mon GATE_NETLIST=<synthesis results>/1_2_yosys.v
+       GATE_TEST='smoke +mu=11 +frames=40' JOBS=2``
+     - 5,775, 5,768
+     - 0, 0
+     - pass
+     - 15 min 24 s, 4,917 MB
+   * - dl_mon
+     - fd435a1
+     - replay of the recording of the fifth build
+     - 5,775, 5,768
+     - 0, 0
+     - pass
+     - about 1 min each, 113 MB
+   * - dl_foe
+     - fd435a1
+     - replay of the recording of the fifth build, ``out.data`` and
+       ``out.foe_phase`` compared on live blocks
+     - 5,775, 5,755
+     - 0, 0
+     - pass
+     - 25 min 52 s each, 774 MB
+
+The dl_mon row of this release includes the top-level build with the
+recorder, the recording (``top_smoke`` passed its 12 checks) and both
+replays. In every replay of the table every output that the bench checks
+is known on the first cycle after reset. The same dl_mon netlist replayed once from X without the
+forced outputs, outside the flow, mismatches on one cycle (1,095), where
+``ctl.eq_kick`` is unknown. Its X was traced to the ``u_sep.deficit``
+registers of dl_mon_sep, which are reset in the RTL. The dl_foe replays
+without the live qualification, forced to 0 and to 1, mismatched on 103
+cycles each, all between cycles 8 and 122, every one of them in ``out.data`` or
+``out.foe_phase`` with the live flag low, and ``stat.foe_freq`` stayed known.
 
 The dl_grad netlist of RTL d1e5963 was recorded alone in a fourth build
 (``make gate-units GATE_UNITS=grad``), and its replay was stopped at cycle

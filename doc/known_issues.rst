@@ -343,8 +343,9 @@ The following table lists the tests that fail and the targets not met.
        every known bit matches the RTL on every compared cycle. The output
        data registers are datapath registers without reset, which hold
        unknown values until the first live data reaches them. The check
-       requires every output to be known after reset and cannot tell a data
-       output qualified by a valid flag from a control output. dl_err also
+       compares these outputs on every cycle, because the qualification by
+       a valid flag that the bench applies to dl_foe has not been set up and
+       replayed for these units. dl_err also
        fails, with ``err.e`` unknown after reset, and its mismatches have not
        been checked in this way.
    * - KI-285
@@ -691,8 +692,11 @@ are not yet fixed.
        netlist has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop
        (KI-300). The synthesis netlists of dl_csr,
-       dl_ted and dl_mon of earlier RTL replay ``top_smoke`` exactly from X, and those of dl_frame and dl_demap do so wherever their
-       outputs are known (KI-200). No unit has been synthesized in the slice
+       dl_ted and dl_mon of earlier RTL replay ``top_smoke`` exactly from X,
+       and those of dl_frame and dl_demap do so wherever their outputs are
+       known (KI-200). The dl_mon netlist of RTL 04e9b6d replays it exactly
+       with the present bench, which forces the flop outputs in reset
+       (KI-331). No unit has been synthesized in the slice
        build. At full size the slip decisions fail by 209 ps with every input
        charged 555 ps and pass by 234 ps with the 112 ps of the flops that
        drive them, and the whole dl_frame has not been synthesized since they
@@ -731,19 +735,31 @@ are not yet fixed.
        ``m_axis_tvalid`` of dl_demap are gated by ``rst_n`` so that the
        ports stay low from the first cycle of reset.
    * - KI-331
-     - The synthesis netlists of dl_mon and dl_foe of RTL fd435a1 do not
-       replay ``top_smoke`` from X (``make gate-units GATE_UNITS='mon frame
-       foe ingress'``). dl_mon has every output known after reset, but from
-       cycle 227 bits of ``regs.count`` and ``regs.status`` turn unknown, and
-       5,548 of its 5,768 compared cycles mismatch (65,597 port mismatches).
-       dl_foe leaves ``out.data`` and ``out.foe_phase`` unknown after reset,
-       first known on cycle 123, and mismatches on 4,144 of 5,755 cycles.
-     - Every one of the 19 mismatches listed for each unit is an unknown
-       value, and the rest have not been analysed. The earlier dl_mon
-       netlist (RTL before 0ff099e) replayed this test exactly, so the
-       unknown bits of dl_mon enter with a change since. Their source has
-       not been found. dl_frame
-       fails as in KI-200 and dl_ingress replays exactly.
+     - The synthesis netlists of dl_mon and dl_foe of RTL fd435a1 did not
+       replay ``top_smoke`` from X with the earlier bench (``make gate-units
+       GATE_UNITS='mon frame foe ingress'``). dl_mon had ``regs.count`` and
+       ``regs.status`` bits unknown from cycle 227 and 5,548 of 5,768
+       compared cycles mismatching. dl_foe had ``stat.foe_freq`` unknown from
+       cycle 1,734 and then every output, and ``out.data`` and
+       ``out.foe_phase`` unknown or at the power-up values of the RTL until
+       the first live block (cycle 128), with 4,144 of 5,755 compared cycles
+       mismatching.
+     - Neither is a missing reset in the RTL. The X of dl_mon comes from the
+       reset flop ``blocks[1]``, whose synchronous reset synthesis folded
+       over the flop's own output into ``(a | q) & (~q | b)``, which is 0 in
+       reset but stays X in simulation. The bench now forces every flop and
+       latch output to 0 and then to 1 through reset, and with it both
+       netlists of RTL fd435a1 keep every control output known. The dl_mon
+       netlist of RTL 04e9b6d replays ``top_smoke`` exactly in both runs
+       (``make gate UNIT=mon``), and so does the dl_mon netlist of RTL
+       fd435a1. ``out.data`` and ``out.foe_phase`` of dl_foe leave datapath
+       registers without reset and are now compared only on live blocks.
+       With both changes the dl_foe netlist of RTL fd435a1 replays the
+       recording exactly in both runs. These fd435a1 replays were run by hand
+       with the commands of ``make gate`` on the recording of the earlier
+       build. The dl_foe netlist of RTL 04e9b6d and the other unit netlists
+       have not been replayed with the present bench, so the entry stays
+       open until they are.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
