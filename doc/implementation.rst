@@ -1363,8 +1363,7 @@ reset (the input register, the derotators and the phase delay line), which
 hold X from reset until the first block has passed through them. The bench
 therefore compares these two ports, and checks them for unknown bits after
 reset, only on the cycles on which the recording has the live flag of
-``out.sb`` set. The flag is compared on every
-cycle. The data outputs of dl_frame, dl_demap and dl_err listed under KI-200
+``out.sb`` set. The flag is compared on every cycle. The data outputs of dl_frame, dl_demap and dl_err listed under KI-200
 are compared on every cycle as before, because their replays have not been
 repeated.
 
@@ -1582,9 +1581,10 @@ its next state in the netlist is ``(a | q) & (~q | b)`` with ``a`` and ``b``
 low in reset, which is 0 for either value of ``q``. The X reaches the timeout
 compare and from cycle 227 reaches bits 8 to 11 of ``regs.status`` (the
 restart and timeout group) and the restart counter (``regs.count`` bits 112
-to 127). dl_foe shows the same kind
-of X in ``stat.foe_freq`` from cycle 1,734, after which every output of the
-unit turns unknown, so most of its 4,144 mismatching cycles come from it. Its other
+to 127). In dl_foe ``stat.foe_freq`` turns unknown on cycle 1,734 and every
+output of the unit after it, so most of its 4,144 mismatching cycles come
+from it. This X does not appear in the replays with forced outputs, so it is
+of the same kind, but its flop has not been traced. Its other
 mismatches are ``out.data`` and ``out.foe_phase`` on the cycles before the
 first live block reaches the output (cycle 128 of the recording), when both
 ports hold X or the power-up values of the RTL. The same netlists and
@@ -1617,7 +1617,7 @@ dl_mon netlist of this release.
      - 5,775, 5,768
      - 0, 0
      - pass
-     - about 1 min each, 113 MB
+     - about 1 min each, not recorded
    * - dl_foe
      - fd435a1
      - replay of the recording of the fifth build, ``out.data`` and
