@@ -233,7 +233,16 @@ The units of the reduced build are given in the following table.
      - 0
      - 17 min 1 s
      - 1,272 MB
-     - ``make synth-interp SYN_BUILD=reduced``
+     - ``make synth-interp SYN_BUILD=reduced``, RTL of the cubic Farrow
+       kernel
+   * - dl_interp
+     - 274,996
+     - +478 ps
+     - 0
+     - 27 min 46 s
+     - 2,328 MB
+     - ``make synth-interp SYN_BUILD=reduced SYN_LIMIT=5400``, RTL of the
+       six-tap kernel, 323084c
    * - dl_foe
      - 190,707
      - +843 ps
@@ -380,7 +389,14 @@ The worst path of each unit is given in the following table.
      - Not recorded
    * - dl_interp
      - From the block count of the gearbox (``u_gbx/next_block[4]``) to the
-       reject flag of its request logic (``u_gbx/u_req/eq_reject``)
+       reject flag of its request logic (``u_gbx/u_req/eq_reject``), RTL of
+       the cubic Farrow kernel
+   * - dl_interp
+     - From the block register of the request logic
+       (``u_gbx/u_req/eq_block[2]``) through the gearbox block decode to the
+       shift register of the request logic (``u_gbx/u_req/eq_shift[1]``),
+       47 cells after the launching flop, 2,292 ps of arrival against 2,770 ps required, +478 ps,
+       RTL of the six-tap kernel, 323084c
    * - dl_foe
      - From the input ``ctl.foe_run`` through the step sum of the loop filter
        of dl_foe_det to ``u_det/word_step_q[29]``, 31 cells with 555 ps
@@ -532,9 +548,12 @@ gates ending a path, found none either.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside
-the kept submodules. The cells of dl_interp are 546 of its own logic, 156,591 in the
-Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
-its pair select (2,936) and request logic (855), from the run of its row.
+the kept submodules. The cells of dl_interp with the cubic Farrow kernel are
+546 of its own logic, 156,591 in the Farrow interpolator (``u_farrow``),
+22,446 in the gearbox (``u_gbx``) outside its pair select (2,936) and request
+logic (855). With the six-tap kernel (RTL 323084c) they are 546, 248,282 in
+``u_farrow``, 22,405 in ``u_gbx``, 2,936 and 827, and the cell area is
+34,206 µm², of which 30,862 µm² is in ``u_farrow``.
 
 .. list-table:: dl_demap cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1

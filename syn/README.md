@@ -155,7 +155,8 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_err     | 86,715                 | +1,085           | 0                 | 5 min 5 s    | 512 MB            | `make synth SYN_BUILD=reduced`                                              |
 | dl_ingress | 234,089                | +1,062           | 0                 | 16 min 13 s  | 1,152 MB          | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                          |
 | dl_ingress | 235,144                | +1,184           | 0                 | 13 min 15 s  | 1,370 MB          | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                         |
-| dl_interp  | 183,374                | +546             | 0                 | 17 min 1 s   | 1,272 MB          | `make synth-interp SYN_BUILD=reduced`                                       |
+| dl_interp  | 183,374                | +546             | 0                 | 17 min 1 s   | 1,272 MB          | `make synth-interp SYN_BUILD=reduced`, RTL of the cubic Farrow kernel      |
+| dl_interp  | 274,996                | +478             | 0                 | 27 min 46 s  | 2,328 MB          | `make synth-interp SYN_BUILD=reduced SYN_LIMIT=5400`, RTL of the six-tap kernel, 323084c |
 | dl_foe     | 190,707                | +843             | 0                 | not recorded | not recorded      | `make synth-foe`, RTL before the clock gates and the header averaging, flat |
 | dl_foe     | 200,482                | +825             | 0                 | 9 min 56 s   | 1,129 MB          | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1, kept submodules            |
 | dl_mimo    | 361,408                | +1,011           | 0                 | 30 min 26 s  | 1,432 MB          | `make synth-mimo`, RTL before the header averaging                          |
@@ -165,7 +166,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_grad    | 479,053                | +767             | 0                 | 37 min 16 s  | 3,532 MB          | `make synth-grad SYN_LIMIT=5400 SYN_MEM_GB=8`, RTL 04e9b6d (with dl_grad_kick) |
 | dl_cpr     | 1,064,206, glue 24,809 | +897             | 0                 | parts 25 min | 4,151 MB (timing) | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up                         |
 
-The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells, and the dl_ingress run from the input `form.start_seq[9]` to `u_sf/distance_q[11]` over 25 cells (30,294 µm²). The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`). The dl_grad run of RTL 04e9b6d, with dl_grad_kick, has 57,408 µm² of cells and the same kind of worst path, into `u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]` (+767.1 ps), and its singularity rebuild paths have +1,539.8 ps and +2,123.6 ps. The dl_mon run of RTL 04e9b6d, with dl_mon_sep, has 5,717 µm² of cells, and its worst path runs from the input `err.e[9]` to `group_q[10]` (+476.4 ps).
+The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells, and the dl_ingress run from the input `form.start_seq[9]` to `u_sf/distance_q[11]` over 25 cells (30,294 µm²). The dl_interp run of the six-tap kernel (RTL 323084c) has 34,206 µm² of cells, 30,862 µm² of them in `u_farrow`, and its worst path runs from `u_gbx/u_req/eq_block[2]` through the gearbox block decode to `u_gbx/u_req/eq_shift[1]` over 47 cells after the launching flop (+477.8 ps, no negative slack). The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`). The dl_grad run of RTL 04e9b6d, with dl_grad_kick, has 57,408 µm² of cells and the same kind of worst path, into `u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]` (+767.1 ps), and its singularity rebuild paths have +1,539.8 ps and +2,123.6 ps. The dl_mon run of RTL 04e9b6d, with dl_mon_sep, has 5,717 µm² of cells, and its worst path runs from the input `err.e[9]` to `group_q[10]` (+476.4 ps).
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped and ABC did not map the window sums of all 256 channels as one module. The window sums are split into one dl_cpr_slide_group per group of eight test phases and polarization and the distance stages into one dl_cpr_bps_lane per symbol. Its parts are given in the following table, each timed alone with the unit constraints.
 
