@@ -183,6 +183,14 @@ The units of the reduced build are given in the following table.
      - 1 min 14 s
      - 342 MB
      - ``make synth-mon SYN_BUILD=reduced``, RTL fd435a1
+   * - dl_mon
+     - 44,964
+     - +476 ps
+     - 0
+     - 2 min 5 s
+     - 446 MB
+     - ``make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8``, RTL 04e9b6d (with
+       dl_mon_sep)
    * - dl_ted
      - 48,611
      - +1,444 ps
@@ -225,7 +233,16 @@ The units of the reduced build are given in the following table.
      - 0
      - 17 min 1 s
      - 1,272 MB
-     - ``make synth-interp SYN_BUILD=reduced``
+     - ``make synth-interp SYN_BUILD=reduced``, RTL of the cubic Farrow
+       kernel
+   * - dl_interp
+     - 274,996
+     - +478 ps
+     - 0
+     - 27 min 46 s
+     - 2,328 MB
+     - ``make synth-interp SYN_BUILD=reduced SYN_LIMIT=5400``, RTL of the
+       six-tap kernel, 323084c
    * - dl_foe
      - 190,707
      - +843 ps
@@ -285,6 +302,14 @@ The units of the reduced build are given in the following table.
      - 2,999 MB
      - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=5400``, RTL at d1e5963
        (with dl_grad_corr and the header averaging)
+   * - dl_grad
+     - 479,053
+     - +767 ps
+     - 0
+     - 37 min 16 s
+     - 3,532 MB
+     - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=5400 SYN_MEM_GB=8``,
+       RTL 04e9b6d (with dl_grad_kick)
    * - dl_cpr
      - 1,064,206
      - +897 ps
@@ -345,6 +370,9 @@ The worst path of each unit is given in the following table.
        charged at the input, RTL before 0ff099e
    * - dl_mon
      - The same path from ``err.e[7]``, 38 cells, +539 ps, RTL fd435a1
+   * - dl_mon
+     - The same path from ``err.e[9]`` to ``group_q[10]``, +476 ps, RTL
+       04e9b6d
    * - dl_ted
      - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
        in the timing detector
@@ -361,7 +389,14 @@ The worst path of each unit is given in the following table.
      - Not recorded
    * - dl_interp
      - From the block count of the gearbox (``u_gbx/next_block[4]``) to the
-       reject flag of its request logic (``u_gbx/u_req/eq_reject``)
+       reject flag of its request logic (``u_gbx/u_req/eq_reject``), RTL of
+       the cubic Farrow kernel
+   * - dl_interp
+     - From the block register of the request logic
+       (``u_gbx/u_req/eq_block[2]``) through the gearbox block decode to the
+       shift register of the request logic (``u_gbx/u_req/eq_shift[1]``),
+       47 cells after the launching flop, 2,292 ps of arrival against 2,770 ps required, +478 ps,
+       RTL of the six-tap kernel, 323084c
    * - dl_foe
      - From the input ``ctl.foe_run`` through the step sum of the loop filter
        of dl_foe_det to ``u_det/word_step_q[29]``, 31 cells with 555 ps
@@ -380,6 +415,11 @@ The worst path of each unit is given in the following table.
      - From the read port of a ``fakeregfile_64x64`` macro of the delay line,
        218 ps from clock to data, to a product sum of dl_grad_corr
        (``u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]``), RTL at d1e5963
+   * - dl_grad
+     - The same kind of path, from the read port of a ``fakeregfile_64x64``
+       macro (``u_line.g_macro.g_column[6].g_64x64.u_macro``) to
+       ``u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]``, 2,001 ps of arrival,
+       +767 ps, RTL 04e9b6d
    * - dl_cpr
      - From a flop of the glue to a window-sum group, linked bottom up (see
        below)
@@ -405,6 +445,12 @@ the unit timing. Its figures are given in the following table.
      - +2,194 ps
      - 11
      - ``u_sing/due`` to ``acc[862]``
+
+On RTL 04e9b6d, with dl_grad_kick, the path from the accumulators back into
+the accumulators has +1,540 ps over 24 levels (``acc[277]`` to
+``acc[1340]``), and the path from ``u_sing/due`` has +2,124 ps over 12 levels
+(``u_sing/due`` to ``acc[325]``). The cell area of that run is 57,408 µm²,
+and dl_mon with dl_mon_sep has 5,717 µm².
 
 The reduced build selects over 8 tap positions. The full build selects over
 24, and the path has not been timed at that size.
@@ -502,11 +548,12 @@ gates ending a path, found none either.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside
-the kept submodules. The cells of dl_interp are 546 of its own logic, 156,591 in the
-Farrow interpolator (``u_farrow``), 22,446 in the gearbox (``u_gbx``) outside
-its pair select (2,936) and request logic (855), from the run of its row.
-Every dl_interp figure of this chapter is of the RTL with the cubic Farrow
-kernel.
+the kept submodules. The cells of dl_interp with the cubic Farrow kernel are
+546 of its own logic, 156,591 in the Farrow interpolator (``u_farrow``),
+22,446 in the gearbox (``u_gbx``) outside its pair select (2,936) and request
+logic (855). With the six-tap kernel (RTL 323084c) they are 546, 248,282 in
+``u_farrow``, 22,405 in ``u_gbx``, 2,936 and 827, and the cell area is
+34,206 µm², of which 30,862 µm² is in ``u_farrow``.
 
 .. list-table:: dl_demap cells by submodule, reduced build (``make synth SYN_BUILD=reduced``)
    :header-rows: 1
@@ -1314,9 +1361,30 @@ Netlist Check
 
 ``make gate UNIT=<unit>`` runs a top-level test on the RTL with a recorder
 bound to the unit, then replays the recorded inputs into the unit netlist in
-Icarus with the ASAP7 RVT cell models. The netlist starts from X. Every output
-must be known on the first cycle after ``rst_n`` is released and must equal
-the recording on every later cycle.
+Icarus with the ASAP7 RVT cell models. Every output must be known on the first
+cycle after ``rst_n`` is released and must equal the recording on every later
+cycle.
+
+The netlist starts from X and is replayed twice, with the output of every flop
+and latch forced to 0 through reset in the first replay and to 1 in the
+second, and both replays must pass. The ASAP7 flops have no reset pin, so
+synthesis builds each synchronous reset into the next-state logic, and ABC can
+fold it with the flop's own output into a form such as ``(a | q) & (~q | b)``.
+That form is 0 in reset for either value of ``q``, but it stays X in
+simulation while ``q`` is X, so a replay from X alone can fail on a correct
+netlist. A flop that its reset does not set keeps the forced value or one
+computed from the forced outputs, so a missing reset still shows in at least
+one of the two replays. A flop on a gated clock that is not clocked in reset
+keeps its X. The bench is written by ``syn/gate/gen_gate_bench.py``.
+
+``out.data`` and ``out.foe_phase`` of dl_foe leave datapath registers without
+reset (the input register, the derotators and the phase delay line), which
+hold X from reset until the first block has passed through them. The bench
+therefore compares these two ports, and checks them for unknown bits after
+reset, only on the cycles on which the recording has the live flag of
+``out.sb`` set. The flag is compared on every cycle. The data outputs of dl_frame, dl_demap and dl_err listed under KI-200
+are compared on every cycle as before, because their replays have not been
+repeated.
 
 The check was run on the three layout netlists given in the following
 table, with ``top_regs`` as the test and, for the routed netlists, also with
@@ -1482,7 +1550,9 @@ second build, and the linked dl_cpr netlist came later, so neither has been
 replayed. The dl_interp netlist and the dl_mimo netlist of RTL d1e5963 have
 not been replayed.
 
-The synthesis netlists of dl_mon, dl_frame, dl_foe and dl_ingress of RTL
+The tables above and the next one were made with the earlier bench, which
+replayed once from X without the forced outputs and compared every output on
+every cycle. The synthesis netlists of dl_mon, dl_frame, dl_foe and dl_ingress of RTL
 fd435a1 were recorded in a fifth build (``make gate-units GATE_UNITS='mon
 frame foe ingress' JOBS=2``, build and record from 09:32 to 09:44 at a peak
 of 5,452 MB, replays 35 minutes). Their results are given in the following
@@ -1522,6 +1592,70 @@ table.
      - 1
      - 0
      - pass
+
+The unknown bits of dl_mon come from a flop whose reset synthesis folded over
+its own output. Traced in a waveform of the replay, ``blocks[1]``, the second
+bit of the step count of the acquisition state, stays X through reset because
+its next state in the netlist is ``(a | q) & (~q | b)`` with ``a`` and ``b``
+low in reset, which is 0 for either value of ``q``. The X reaches the timeout
+compare and from cycle 227 reaches bits 8 to 11 of ``regs.status`` (the
+restart and timeout group) and the restart counter (``regs.count`` bits 112
+to 127). In dl_foe ``stat.foe_freq`` turns unknown on cycle 1,734 and every
+output of the unit after it, so most of its 4,144 mismatching cycles come
+from it. This X does not appear in the replays with forced outputs, so it is
+of the same kind, but its flop has not been traced. Its other
+mismatches are ``out.data`` and ``out.foe_phase`` on the cycles before the
+first live block reaches the output (cycle 128 of the recording), when both
+ports hold X or the power-up values of the RTL. The same netlists and
+recordings, replayed with the present bench (run by hand with the commands of
+``make gate``), gave the results of the following table, which also holds the
+dl_mon netlist of this release.
+
+.. list-table:: Unit netlists replaying top_smoke with forced outputs in reset (present bench)
+   :header-rows: 1
+   :widths: 10 12 30 12 14 10 12
+
+   * - Unit
+     - RTL
+     - Target
+     - Cycles replayed, compared
+     - Mismatching cycles, forced to 0 and to 1
+     - Result
+     - Wall time, peak memory
+   * - dl_mon
+     - 04e9b6d
+     - ``make gate UNIT=mon GATE_NETLIST=<synthesis results>/1_2_yosys.v
+       GATE_TEST='smoke +mu=11 +frames=40' JOBS=2``
+     - 5,775, 5,768
+     - 0, 0
+     - pass
+     - 15 min 24 s, 4,917 MB
+   * - dl_mon
+     - fd435a1
+     - replay of the recording of the fifth build
+     - 5,775, 5,768
+     - 0, 0
+     - pass
+     - about 1 min each, not recorded
+   * - dl_foe
+     - fd435a1
+     - replay of the recording of the fifth build, ``out.data`` and
+       ``out.foe_phase`` compared on live blocks
+     - 5,775, 5,755
+     - 0, 0
+     - pass
+     - 25 min 52 s each, 774 MB
+
+The dl_mon row of this release includes the top-level build with the
+recorder, the recording (``top_smoke`` passed its 12 checks) and both
+replays. In every replay of the table every output that the bench checks
+is known on the first cycle after reset. The same dl_mon netlist replayed once from X without the
+forced outputs, outside the flow, mismatches on one cycle (1,095), where
+``ctl.eq_kick`` is unknown. Its X was traced to the ``u_sep.deficit``
+registers of dl_mon_sep, which are reset in the RTL. The dl_foe replays
+without the live qualification, forced to 0 and to 1, mismatched on 103
+cycles each, all between cycles 8 and 122, every one of them in ``out.data`` or
+``out.foe_phase`` with the live flag low, and ``stat.foe_freq`` stayed known.
 
 The dl_grad netlist of RTL d1e5963 was recorded alone in a fourth build
 (``make gate-units GATE_UNITS=grad``), and its replay was stopped at cycle

@@ -124,9 +124,13 @@ The port delays are given with `-reference_pin`, so that after CTS the launch of
 
 ## 7. Netlist check
 
-`make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. The netlist starts from X. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
+`make gate UNIT=<unit>` checks a unit netlist (`GATE_NETLIST`, the routed one by default). The top-level test `GATE_TEST` (`regs` by default) runs on the RTL with a recorder bound to the unit, and Icarus replays the recorded inputs into the netlist with the ASAP7 RVT cell models. Every output must be known on the first cycle after `rst_n` is released and must equal the recording on every cycle from then on.
 
-`replay.log` in the work folder of the unit gives the cycle on which `rst_n` is released, the first cycle on which every output is known, the number of mismatching cycles, and the port, expected value and seen value of the first 19 mismatches. A progress line every 500 cycles shows how far a long replay has got.
+The netlist starts from X and is replayed twice, with the output of every flop and latch forced to 0 through reset in the first replay and to 1 in the second. The forces are released on the first cycle after reset, and both replays must pass. Synthesis maps a synchronous reset into the next-state logic of a flop without a reset pin, and ABC can fold it into a form such as `(a | q) & (~q | b)`, which is 0 in reset for either value of the flop's own output `q` but stays X in simulation when `q` starts X. A flop that its reset does not set keeps the forced value or takes one computed from the forced outputs, so a missing reset shows in at least one of the two replays. A flop on a gated clock that is not clocked in reset stays X, as it would without the forces.
+
+Block data that leaves datapath registers without reset is compared only on the cycles on which the recording flags the block live (`QUALIFIED` in `gen_gate_bench.py`, the most significant bit of the sideband port). The flag itself is compared on every cycle. This applies to `out.data` and `out.foe_phase` of dl_foe, which hold X from reset until the first block has passed the derotation stages. The outputs of dl_frame, dl_demap and dl_err that are listed under KI-200 are not qualified, because their replays have not been repeated.
+
+`replay_hold0.log` and `replay_hold1.log` in the work folder of the unit give the cycle on which `rst_n` is released, the first cycle on which every output is known, the number of mismatching cycles, and the port, expected value and seen value of the first 19 mismatches. A progress line every 500 cycles shows how far a long replay has got.
 
 A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
 
@@ -143,6 +147,7 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_csr     | 22,117                 | +1,077           | 0                 | 30 s         | 261 MB            | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                             |
 | dl_mon     | 26,909                 | +627             | 0                 | 3 min 19 s   | 343 MB            | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e                      |
 | dl_mon     | 26,930                 | +539             | 0                 | 1 min 14 s   | 342 MB            | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                             |
+| dl_mon     | 44,964                 | +476             | 0                 | 2 min 5 s    | 446 MB            | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8`, RTL 04e9b6d (with dl_mon_sep) |
 | dl_ted     | 48,611                 | +1,444           | 0                 | 2 min 7 s    | 417 MB            | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                             |
 | dl_frame   | 60,311                 | +799             | 0                 | 3 min 9 s    | 419 MB            | `make synth SYN_BUILD=reduced`, RTL before 82188a2                          |
 | dl_frame   | 60,061                 | +814             | 0                 | 1 min 59 s   | 508 MB            | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                           |
@@ -150,16 +155,18 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_err     | 86,715                 | +1,085           | 0                 | 5 min 5 s    | 512 MB            | `make synth SYN_BUILD=reduced`                                              |
 | dl_ingress | 234,089                | +1,062           | 0                 | 16 min 13 s  | 1,152 MB          | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                          |
 | dl_ingress | 235,144                | +1,184           | 0                 | 13 min 15 s  | 1,370 MB          | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                         |
-| dl_interp  | 183,374                | +546             | 0                 | 17 min 1 s   | 1,272 MB          | `make synth-interp SYN_BUILD=reduced`                                       |
+| dl_interp  | 183,374                | +546             | 0                 | 17 min 1 s   | 1,272 MB          | `make synth-interp SYN_BUILD=reduced`, RTL of the cubic Farrow kernel      |
+| dl_interp  | 274,996                | +478             | 0                 | 27 min 46 s  | 2,328 MB          | `make synth-interp SYN_BUILD=reduced SYN_LIMIT=5400`, RTL of the six-tap kernel, 323084c |
 | dl_foe     | 190,707                | +843             | 0                 | not recorded | not recorded      | `make synth-foe`, RTL before the clock gates and the header averaging, flat |
 | dl_foe     | 200,482                | +825             | 0                 | 9 min 56 s   | 1,129 MB          | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1, kept submodules            |
 | dl_mimo    | 361,408                | +1,011           | 0                 | 30 min 26 s  | 1,432 MB          | `make synth-mimo`, RTL before the header averaging                          |
 | dl_mimo    | 361,408                | +1,011           | 0                 | 19 min 30 s  | 1,984 MB          | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                            |
 | dl_grad    | 445,257                | +763             | 0                 | 47 min 19 s  | 2,351 MB          | `make synth-grad`, RTL before dl_grad_corr and the header averaging         |
 | dl_grad    | 443,490                | +785             | 0                 | 25 min 57 s  | 2,999 MB          | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963 (with dl_grad_corr)        |
+| dl_grad    | 479,053                | +767             | 0                 | 37 min 16 s  | 3,532 MB          | `make synth-grad SYN_LIMIT=5400 SYN_MEM_GB=8`, RTL 04e9b6d (with dl_grad_kick) |
 | dl_cpr     | 1,064,206, glue 24,809 | +897             | 0                 | parts 25 min | 4,151 MB (timing) | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up                         |
 
-The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells, and the dl_ingress run from the input `form.start_seq[9]` to `u_sf/distance_q[11]` over 25 cells (30,294 µm²). The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`).
+The first dl_foe row is of an earlier RTL without clock gates or kept submodules. On RTL fd435a1 dl_foe has 24,204 µm² of cells and its worst path runs from the input `ctl.foe_run`, charged 555 ps, through the step sum of the loop filter of dl_foe_det to `u_det/word_step_q[29]` over 31 cells (+824.6 ps, no negative slack). Stage 7 of dl_foe_da multiplies each 21-bit header product by its 7-bit weight in the same cycle as the known-symbol turn and the mask. `foe/sta_paths.tcl` times the paths into its 448 registers (`u_da/z_re_q`, `u_da/z_im_q`) in the timing step of `make synth-foe`, which was run again on the netlist of that row. The worst of them has +1,305.9 ps over 28 cells, from `u_da/weight2_q[45]` through the Booth multiplier and the turn select to `u_da/z_re_q[55]`, so the stage meets 360 MHz before placement. The dl_frame run of RTL fd435a1 has its worst path from `u_path/in_rec_q[139]` through the slip decisions to `u_path/u_slip/tag_line[25]` over 39 cells, the dl_mon run from the input `err.e[7]` to `group_q[9]` over 38 cells, and the dl_ingress run from the input `form.start_seq[9]` to `u_sf/distance_q[11]` over 25 cells (30,294 µm²). The dl_interp run of the six-tap kernel (RTL 323084c) has 34,206 µm² of cells, 30,862 µm² of them in `u_farrow`, and its worst path runs from `u_gbx/u_req/eq_block[2]` through the gearbox block decode to `u_gbx/u_req/eq_shift[1]` over 47 cells after the launching flop (+477.8 ps, no negative slack). The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of dl_grad moved into dl_grad_corr and before the header averaging of the coarse frequency estimate added three configuration bits. This was found by elaborating the RTL of this release with the same configuration and comparing it with the design each run had read. dl_grad then had no dl_grad_corr, and dl_mimo differed only in its configuration port (531 bits instead of 534) and in the names of generated multiplexers, so neither netlist links with this dl_top. The dl_mimo run of RTL d1e5963 gives the same cell count, worst slack and cell area (41,697 µm²) as the earlier run, and its worst path runs from a registered sample operand (`smp_op[735]`) to a group register (`part_k1[159]`). The dl_grad run of RTL d1e5963 has dl_grad_corr and the three configuration bits. It finished in 26 minutes, where an earlier run of this unit stopped at its 70-minute limit after ABC, and its cell area is 53,409 µm². Its worst path runs from the read port of a `fakeregfile_64x64` macro of the delay line (218 ps from clock to data) into a product sum of dl_grad_corr (`u_corr.g_out[0].g_in[0].g_tap[3].sum_k1[18]`). The dl_grad run of RTL 04e9b6d, with dl_grad_kick, has 57,408 µm² of cells and the same kind of worst path, into `u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]` (+767.1 ps), and its singularity rebuild paths have +1,539.8 ps and +2,123.6 ps. The dl_mon run of RTL 04e9b6d, with dl_mon_sep, has 5,717 µm² of cells, and its worst path runs from the input `err.e[9]` to `group_q[10]` (+476.4 ps).
 
 dl_cpr is built bottom up with `make synth-cpr-parts` (section 4), after three whole-unit runs stopped and ABC did not map the window sums of all 256 channels as one module. The window sums are split into one dl_cpr_slide_group per group of eight test phases and polarization and the distance stages into one dl_cpr_bps_lane per symbol. Its parts are given in the following table, each timed alone with the unit constraints.
 
