@@ -226,7 +226,15 @@ The units of the reduced build are given in the following table.
      - 0
      - 5 min 5 s
      - 512 MB
-     - ``make synth SYN_BUILD=reduced``
+     - ``make synth SYN_BUILD=reduced``, RTL before the error mode of each
+       symbol
+   * - dl_err
+     - 87,246
+     - +1,147 ps
+     - 0
+     - 4 min 25 s
+     - 720 MB
+     - ``make synth-err SYN_BUILD=reduced SYN_MEM_GB=8``
    * - dl_interp
      - 183,374
      - +546 ps

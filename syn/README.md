@@ -152,7 +152,8 @@ The reduced build, synthesized and timed at WC before placement, is given in the
 | dl_frame   | 60,311                 | +799             | 0                 | 3 min 9 s    | 419 MB            | `make synth SYN_BUILD=reduced`, RTL before 82188a2                          |
 | dl_frame   | 60,061                 | +814             | 0                 | 1 min 59 s   | 508 MB            | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                           |
 | dl_demap   | 79,372                 | +1,608           | 0                 | 4 min 5 s    | 667 MB            | `make synth SYN_BUILD=reduced`                                              |
-| dl_err     | 86,715                 | +1,085           | 0                 | 5 min 5 s    | 512 MB            | `make synth SYN_BUILD=reduced`                                              |
+| dl_err     | 86,715                 | +1,085           | 0                 | 5 min 5 s    | 512 MB            | `make synth SYN_BUILD=reduced`, RTL before the error mode of each symbol     |
+| dl_err     | 87,246                 | +1,147           | 0                 | 4 min 25 s   | 720 MB            | `make synth-err SYN_BUILD=reduced SYN_MEM_GB=8`                             |
 | dl_ingress | 234,089                | +1,062           | 0                 | 16 min 13 s  | 1,152 MB          | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                          |
 | dl_ingress | 235,144                | +1,184           | 0                 | 13 min 15 s  | 1,370 MB          | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                         |
 | dl_interp  | 183,374                | +546             | 0                 | 17 min 1 s   | 1,272 MB          | `make synth-interp SYN_BUILD=reduced`, RTL of the cubic Farrow kernel      |
