@@ -984,7 +984,8 @@ from the target block.
      - Decision grid, grid of the phase search distances, estimator
    * - dl_err
      - ``fmt``, ``cma_radius``
-     - Decision grid of DD-LMS, rings of RDE, radius of CMA
+     - Error mode (Equalizer, section 5.1), decision grid of DD-LMS, rings
+       of RDE, radius of CMA
 
 The selection is a register per lane and output that takes one of two values
 in the step in which the block enters the unit. It travels with the symbol
