@@ -1001,7 +1001,7 @@ time, and the unit rows ran three at a time.
 With an empty cache the ``unit:frame`` rows took the same CPU time as
 without ccache (29 s per row).
 
-The whole ``.ci/run`` of this tree ran once on a clean clone with an empty
+The whole ``.ci/run`` of an earlier tree ran once on a clean clone with an empty
 HOME and an empty cache, at six jobs on the shared eight-core host beside
 other simulation builds. It passed in 33.5 minutes of wall time and 179
 minutes of CPU time (10,330 s user and 418 s system, ``/usr/bin/time`` of
