@@ -378,4 +378,9 @@ package dl_pkg;
     return diff < seq_t'(count);
   endfunction
 
+  // 16QAM and 64QAM, the formats with a decision grid beyond the quadrant
+  function automatic logic fmt_is_qam(input fmt_e fmt);
+    return fmt == FMT_16QAM || fmt == FMT_64QAM;
+  endfunction
+
 endpackage

@@ -139,9 +139,9 @@ module dl_cpr
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int n = 0; n < SYMBOLS; n++) begin
-        bps_sel[p][n] = (fmt_lane[p][n] == FMT_16QAM) || (fmt_lane[p][n] == FMT_64QAM) ||
+        bps_sel[p][n] = fmt_is_qam(fmt_lane[p][n]) ||
             active.cpr_bps;
-        grid[p][n] = (fmt_lane[p][n] == FMT_16QAM || fmt_lane[p][n] == FMT_64QAM) ?
+        grid[p][n] = fmt_is_qam(fmt_lane[p][n]) ?
             fmt_lane[p][n] : FMT_QPSK;
         known[p][n] = (ksb_q[p][n].mark == MARK_HEADER) || (ksb_q[p][n].mark == MARK_PILOT);
         sym_vv[p][n] = bps_sel[p][n] ? '0 : sym_q[p][n];

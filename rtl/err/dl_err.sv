@@ -214,7 +214,7 @@ module dl_err
         fmt_now[i][n]    = lane_set[i][n].fmt;
         radius_now[i][n] = lane_set[i][n].radius;
         if (cfg_active.err_force) mode_now[i][n] = cfg_active.err_mode;
-        else if (fmt_now[i][n] != FMT_16QAM && fmt_now[i][n] != FMT_64QAM) mode_now[i][n] = ERR_CMA;
+        else if (!fmt_is_qam(fmt_now[i][n])) mode_now[i][n] = ERR_CMA;
         else if (track1) mode_now[i][n] = ERR_DD;
         else mode_now[i][n] = ctl_mode1;
       end

@@ -110,12 +110,12 @@ module dl_err_sva
   for (genvar i = 0; i < 2; i++) begin : g_mode_out
     for (genvar n = 0; n < SYMBOLS; n++) begin : g_mode_lane
       a_mode_qpsk :
-      assert property (step && !forced && fmt_now[i][n] != FMT_16QAM &&
-          fmt_now[i][n] != FMT_64QAM |=> mode[i][n] == ERR_CMA);
+      assert property (step && !forced && !fmt_is_qam(fmt_now[i][n]) |=>
+          mode[i][n] == ERR_CMA);
 
       a_mode_qam_track :
       assert property (step && !forced && track &&
-          (fmt_now[i][n] == FMT_16QAM || fmt_now[i][n] == FMT_64QAM) |=> mode[i][n] == ERR_DD);
+          fmt_is_qam(fmt_now[i][n]) |=> mode[i][n] == ERR_DD);
     end
   end
 

@@ -133,7 +133,7 @@ module dl_foe
   logic load_made;
   logic pilot_made;
 
-  assign qam = (active.fmt == FMT_16QAM) || (active.fmt == FMT_64QAM);
+  assign qam = fmt_is_qam(active.fmt);
 
   dl_foe_det u_det (
       .clk        (clk),

@@ -156,7 +156,7 @@ module dl_mon
   logic               enter_track;
   logic               qam;
 
-  assign qam = (cfg.fmt == FMT_16QAM) || (cfg.fmt == FMT_64QAM);
+  assign qam = fmt_is_qam(cfg.fmt);
 
   // Steps in the state, counting this one
   assign blocks_now = (blocks == '1) ? blocks : blocks + 1'b1;
