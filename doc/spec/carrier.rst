@@ -795,34 +795,87 @@ in which block ``b - 2`` was on ``in``, which is the stamp rule of the pilot
 updates (section 2.12), so the tag is set exactly on the blocks derotated
 with a settled frequency. ``stat.foe_final`` is ``T``.
 
-The frequency-lock test runs on the loop updates that are made, the
-detector updates of QPSK blocks (section 2.4) and the pilot updates of
-16QAM and 64QAM blocks (section 2.12). It keeps a count ``Z`` of updates
-(12 bits) and a frequency ``F0`` (16 bits), both cleared by reset, at the
-end of every step in which ``ctl.foe_run`` is low and by a load
-(section 2.11). With ``F`` the frequency before an update and ``C`` and
-``B`` from ``foe_lock_len`` and ``foe_lock_th`` of the block of that update,
-the update acts as follows:
+The test divides the loop updates that are made into windows of ``C``
+updates and compares each window with the one before it. It counts the
+detector updates of QPSK blocks (section 2.4) and the pilot updates of 16QAM
+and 64QAM blocks (section 2.12), but not a load. The state of the test is
+given in the following table. All of it is cleared by reset, at the end of
+every step in which ``ctl.foe_run`` is low and by a load (section 2.11), so
+a window never spans a restart or a load.
 
-* when ``Z = 0``, ``F0 = F`` and ``Z = 1``,
-* otherwise, when ``Z + 1 = C``, ``T`` is set if ``|F - F0| <= B``, and
-  ``Z = 0``,
-* otherwise ``Z = Z + 1``.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
 
-A window of ``C`` updates therefore passes when the frequency has moved by
-at most ``B`` across it. The test measures the loop word and not the
-detector error, because the error at the QPSK target SNR spreads over tens
-of units from block to block while ``F`` is smoothed by the loop gains. For
-16QAM and 64QAM the first window starts at the first pilot update after the
-load, so no header decided before the load is tagged.
+   * - Register
+     - Format
+     - Meaning
+   * - ``Z``
+     - U12
+     - Updates in the current window.
+   * - ``SF``
+     - S25
+     - Sum of ``F`` over the current window.
+   * - ``SE``
+     - S26
+     - Sum of the detector error over the current window.
+   * - ``Mp``
+     - S13
+     - Mean of ``F`` over the last window that closed.
+   * - ``Mv``
+     - 1
+     - ``Mp`` holds the mean of a closed window.
+   * - ``Jp``
+     - 1
+     - The last window that closed passed.
 
-The reset values (``C`` of 32 updates, ``B`` of 8) pass a window when the
-frequency moves by at most a quarter of a unit per update. A QPSK loop that
-is still pulling in moves faster than that, and the pilot loop of 16QAM and
-64QAM, whose proportional path moves ``F`` by at most ``2^(15-kp)`` per
-update, passes its first window unless it slips. The pilot error filter
-needs about as many updates to fall below the bound of the ACQ_FOE_DA test
-(Monitor), so the window adds no time to a 16QAM or 64QAM acquisition.
+An update acts on the test with ``F`` the frequency before the update,
+``e`` the error ``e`` of section 2.4 for a detector update and 0 for a pilot
+update, and ``n = foe_lock_len + 5``, ``C = 2^n`` and ``B = 2^foe_lock_th``
+from the active configuration of the block of the update. With
+``SF' = SF + F`` and ``SE' = SE + e``,
+
+* when ``Z + 1 < C``, ``Z = Z + 1``, ``SF = SF'`` and ``SE = SE'``,
+* otherwise the window closes. With the mean ``M = SF' >>> n``, it passes
+  when ``Mv = 1``, ``|M - Mp| <= B`` and ``|SE'| <= 2^(foe_lock_th + n + 1)``.
+  ``T`` is set when it passes and ``Jp = 1``. Then ``Jp`` takes the result
+  of the window, ``Mp = M``, ``Mv = 1``, and ``Z``, ``SF`` and ``SE`` return
+  to zero.
+
+A window therefore passes when the mean frequency has moved by at most
+``B`` since the window before it and the mean detector error over the window
+is at most ``2*B``, and ``T`` is set by the second of two windows in a row
+that pass, no earlier than ``3*C`` updates after the start of the loop or
+the load. A window that fails clears the run. ``Z + 1 >= C`` closes the
+window also when a committed change has made ``C`` smaller than the updates
+already counted. ``|F| <= 4095`` and ``|e| <= 4096`` keep ``SF`` and ``SE``
+exact for every ``C``.
+
+Both sums are needed. The loop word alone cannot tell a loop near its
+offset from one whose integral gain has fallen as ``1/U`` while it pulls in
+(section 2.4): from 500 MHz the word moves by less than ``B`` per window
+while it is still 50 units short of the offset. The mean detector error of
+a QPSK window measures that residual directly, and at Es/N0 10 dB in the
+full build its spread is about 20 units for ``C`` of 32. The mean of the
+word in turn rejects a loop that swings through a turning point, whose
+mean error over the window is near zero while its mean frequency moves.
+Means are taken over the window, not at its ends, so that the proportional
+path of a settled pilot loop, which moves ``F`` by up to ``2^(15-kp)`` at
+every update, averages out. A pilot update adds no error to ``SE``, because
+its error is a phase and not a frequency, and the pilot error filter is
+tested in ACQ_FOE_DA (Monitor).
+
+At the reset values (``C`` of 32 updates, ``B`` of 8) a QPSK loop sets the
+tag when its residual is within about 16 units plus the spread of the mean
+error. For 16QAM and 64QAM the first window starts at the first pilot
+update after the load, so no header decided before the load is tagged.
+Output 0 carries a pilot in about one block of ``max(1, P/S)``, so the tag
+comes ``3*C*max(1, P/S)`` steps after the load at the earliest. In the full
+build at the frame of the register defaults (``P`` of 64) this is 192 steps,
+less than the pilot error filter of ACQ_FOE_DA and the release dwell of the
+start-up settings take together, so the window adds no time to a 16QAM or
+64QAM acquisition there. In the reduced build at ``P`` of 16 it is 384
+steps, which can hold the release beyond the release dwell.
 
 3 dl_cpr
 ========

@@ -612,6 +612,11 @@ release holds until the controller makes a block invalid (a slip, a change of
 same rule. dl_foe keeps ``sb.fo_final`` set through tracking, also through a
 format change or a re-mapping, so a relock after a slip is released at its
 first superframe start and a format change does not interrupt the output.
+A restart of acquisition, including one after a lock lapse, and a datapath
+reset clear the tag, which is set again only by two lock windows in a row
+that find the frequency settled (Carrier Recovery, section 2.14). The
+output of the new acquisition is therefore released only from a header
+decided after that.
 
 dl_demap opens a superframe on the port only with a released block that
 carries ``sf_start`` and entered while ``ctl.track`` of dl_mon was set (Soft

@@ -112,7 +112,7 @@ the index of ACQ_TIME.
      - ACQ_CMA
    * - 2
      - ACQ_CMA
-     - always true (dwell only)
+     - the last separation decision found the outputs separated
      - ACQ_FRAME
      - ACQ_RDE
    * - 3
@@ -155,11 +155,14 @@ QPSK has no data-aided FOE state, so its lock test of ACQ_FRAME also checks
 the frequency. ``stat.foe_final`` is the settled-frequency tag of dl_foe
 (Carrier Recovery), taken as it is in the cycle of the step, and dl_foe
 copies the same tag into ``sb.fo_final`` of the blocks it derotates. Every
-restart clears the frequency loop, and ``foe_run`` rises only in ACQ_FRAME. A relock in which the gearbox kept its alignment can
+restart clears the frequency loop and its lock test, and ``foe_run`` rises
+only in ACQ_FRAME. A relock in which the gearbox kept its alignment can
 therefore have ``stat.frame_lock`` within a few steps, long before the loop
 has pulled in, and the tag holds the machine in ACQ_FRAME until it has. The
-timeout of ACQ_FRAME bounds this wait. For 16QAM and 64QAM the frequency is
-tested in ACQ_FOE_DA.
+tag needs at least three lock windows after ``foe_run`` rises, 96 updates
+at the reset values, so a QPSK stay in ACQ_FRAME lasts at least that long.
+The timeout of ACQ_FRAME bounds this wait. For 16QAM and 64QAM the
+frequency is tested in ACQ_FOE_DA.
 
 In ACQ_TRACK the machine restarts in ACQ_AGC in a step where any of the
 following holds:
@@ -334,7 +337,19 @@ state within 0.36 rad (QPSK), 0.46 rad (16QAM) or 0.50 rad (64QAM) of
 separation, so a link that converges normally is not found mixed. The test runs in every state,
 and only its decisions in ACQ_CMA are used. Windows close in steps 256, 512
 and 768 of ACQ_CMA, so the start-up dwell of 1,024 steps holds three
-decisions, in steps 259, 515 and 771.
+decisions, in steps 259, 515 and 771, and later windows close every 256
+steps.
+
+The decisions in ACQ_CMA also form its lock test. A flag ``sep_ok`` is
+cleared at the end of every step that enters a state or restarts, and in
+any other step it is set at the end of a step that holds a decision of
+separated outputs and cleared at the end of a step that holds a decision of
+mixed outputs. The lock test of ACQ_CMA in a step is ``sep_ok`` as it was
+before the step. ACQ_CMA therefore ends at or after its
+dwell only once the last decision of the stay found the outputs separated,
+and a stay without a decision does not end. After a kick the state lasts
+until a later window finds the outputs separated, so the equalizer runs
+CMA for about 256 steps after the kick at least.
 
 Controls
 --------
@@ -584,8 +599,8 @@ listed keep their reset values.
      - 256, 2048
      - 256, 8192
    * - ACQ_TIME[2] (ACQ_CMA) DWELL, TIMEOUT
-     - 1024, 0
-     - 1024, 0
+     - 1024, 2048
+     - 1024, 2048
      - 1024, 0
    * - ACQ_TIME[3] (ACQ_RDE) DWELL, TIMEOUT
      - not used
@@ -624,11 +639,13 @@ listed keep their reset values.
      - 0
      - 0
 
-ACQ_CMA passes its lock test in every step, so its dwell ends it and no
-timeout is needed. The kick requests fall inside this dwell and add no step
-to the budget below. Every other state of the sequence has a timeout, so an
-offset or a sample clock outside the range of a loop ends in a restart through
-ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
+A link whose outputs are separated at the third decision of ACQ_CMA
+(step 771) leaves the state at its dwell, so kicks in steps 259 and 515 add
+no step to the budget below. A kick in step 771 extends the state to 1,027
+steps or more. The timeout of 2,048 steps ends a stay that is still found
+mixed after the decision in step 1,795 with a restart. Every state of the
+sequence has a timeout, so an offset or a sample clock outside the range of a
+loop ends in a restart through ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
 of superframe lock in ACQ_TRACK in the same way. The restart stops the timing
 loop, which clears its integrator (Timing recovery, section 5.1), and enters ACQ_CMA
 again with ``ctl.eq_init``. FOE_LOOP.KP_SHIFT of 12 is the stable pilot gain
@@ -672,8 +689,9 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
    * - ACQ_RDE, one window of 256 steps
      - 0
      - 260
-   * - ACQ_FRAME, search, verify, 16 requests, confirm
-     - 1,380
+   * - ACQ_FRAME, search, verify, 16 requests, confirm, and for QPSK the
+       settled-frequency tag
+     - 1,700
      - 1,380
    * - ACQ_FOE_DA, 8 headers, load and pilot error filter
      - 0
@@ -685,15 +703,21 @@ Lock Controller), then up to one superframe to confirm. The timing loop starts
      - 90
      - 90
    * - Total, steps
-     - 2,914
+     - 3,234
      - 3,994
    * - Total, symbols (target 131,072)
-     - 93,248
+     - 103,488
      - 127,808
 
-The QPSK column assumes that the frequency-lock test of dl_foe has passed
-by the time the frame is locked, and the columns assume that the first
-superframe after frame lock carries a settled anchor. The budget is a
+For QPSK the tag of dl_foe, not the frame lock, sets the end of ACQ_FRAME
+from 500 MHz at low SNR. The loop pulls in with an integral gain that falls
+as ``1/U`` (Carrier Recovery, section 2.4), and the tag waits for a mean
+detector error within ``2*B`` (section 2.14), so the QPSK column allows 1,700
+steps from the entry into ACQ_FRAME for a pull-in from 500 MHz at Es/N0
+10 dB. The 16QAM and 64QAM column assumes that the tag is set within the
+release dwell (Carrier Recovery, section 2.14), and both columns assume that
+the first superframe start at or after the entry into ACQ_TRACK, or after
+the release dwell, carries a settled anchor. The budget is a
 calculation from this specification. The target itself is
 measured by the full-build acquisition test, and a reduced-build run shows
 function only. With these settings the target applies to every superframe that
