@@ -420,6 +420,7 @@ module dl_foe_det
   logic signed [LOOP_W-1:0] integ_step;
   logic signed [  LOOP_W:0] word_step_q;
   logic signed [LOOP_W-1:0] integ_step_q;
+  logic signed [   E_W-1:0] error_q;
   logic signed [LOOP_W-1:0] da_wide;
   logic                     update_q;
   logic                     da_q;
@@ -507,13 +508,16 @@ module dl_foe_det
       if (da_load) begin
         integ_step_q <= da_wide;
         word_step_q  <= '0;
+        error_q      <= '0;
       end else if (da_update) begin
         integ_step_q <= da_wide >>> da_ki_shift;
         word_step_q <= (LOOP_W + 1)'(da_wide >>> da_ki_shift) +
             (LOOP_W + 1)'(da_wide >>> da_kp_shift);
+        error_q <= '0;
       end else begin
         integ_step_q <= integ_step;
         word_step_q  <= (LOOP_W + 1)'(integ_step) + (LOOP_W + 1)'(error_wide >>> kp_shift_d);
+        error_q      <= error;
       end
     end
   end
@@ -564,45 +568,78 @@ module dl_foe_det
   assign freq = PHASE_W'(word_q >>> FREQ_FRAC);
 
   // ===========================================================================
-  // Frequency-lock window and settled tag
+  // Frequency-lock windows and settled tag
   // ===========================================================================
+  // Each window sums F and the detector error over C updates. It passes when
+  // its mean F is within B of the mean of the window before and its mean
+  // error within 2B, and the second pass in a row sets the tag.
+  localparam int FSUM_W = PHASE_W + LOCK_COUNT_W - 3;
+  localparam int ESUM_W = E_W + LOCK_COUNT_W + 1;
+  localparam int MEAN_W = PHASE_W - 3;
+  localparam int EBOUND_SHIFT = LOCK_BASE + 1;
+
   logic        [LOCK_COUNT_W-1:0] lock_count_q;
-  logic signed [     PHASE_W-1:0] lock_freq_q;
+  logic signed [      FSUM_W-1:0] freq_sum_q;
+  logic signed [      ESUM_W-1:0] error_sum_q;
+  logic signed [      MEAN_W-1:0] mean_prev_q;
+  logic                           mean_valid_q;
+  logic                           pass_prev_q;
   logic                           lock_update;
   logic        [LOCK_COUNT_W-1:0] lock_end;
   logic                           lock_last;
-  logic signed [       PHASE_W:0] lock_drift;
-  logic signed [       PHASE_W:0] lock_bound;
+  logic signed [      FSUM_W-1:0] freq_sum;
+  logic signed [      ESUM_W-1:0] error_sum;
+  logic signed [      MEAN_W-1:0] mean;
+  logic signed [        MEAN_W:0] mean_drift;
+  logic signed [        MEAN_W:0] mean_bound;
+  logic signed [      ESUM_W-1:0] error_bound;
+  logic                           mean_ok;
+  logic                           error_ok;
   logic                           lock_pass;
 
   assign lock_update = loop_load && !coarse_q;
   assign lock_end = (LOCK_COUNT_W'(1) << (4'(lock_len_q) + 4'(LOCK_BASE))) - LOCK_COUNT_W'(1);
-  assign lock_last = (lock_count_q == lock_end);
-  assign lock_drift = (PHASE_W + 1)'(freq) - (PHASE_W + 1)'(lock_freq_q);
-  assign lock_bound = (PHASE_W + 1)'(1) << lock_th_q;
-  assign lock_pass = lock_update && (lock_count_q != '0) && lock_last &&
-      (lock_drift <= lock_bound) && (lock_drift >= -lock_bound);
+  assign lock_last = (lock_count_q >= lock_end);
 
-  // A load restarts the window, because the frequency before it says nothing
+  // |F| <= 4095 and |e| <= 4096 keep both sums exact up to 2^12 updates
+  assign freq_sum = freq_sum_q + FSUM_W'(freq);
+  assign error_sum = error_sum_q + ESUM_W'(error_q);
+  assign mean = MEAN_W'(freq_sum >>> (4'(lock_len_q) + 4'(LOCK_BASE)));
+  assign mean_drift = (MEAN_W + 1)'(mean) - (MEAN_W + 1)'(mean_prev_q);
+  assign mean_bound = (MEAN_W + 1)'(1) << lock_th_q;
+  assign error_bound = ESUM_W'(1) << (5'(lock_th_q) + 5'(lock_len_q) + 5'(EBOUND_SHIFT));
+  assign mean_ok = mean_valid_q && (mean_drift <= mean_bound) && (mean_drift >= -mean_bound);
+  assign error_ok = (error_sum <= error_bound) && (error_sum >= -error_bound);
+  assign lock_pass = lock_update && lock_last && mean_ok && error_ok;
+
+  // A load restarts the test, because the frequency before it says nothing
   always_ff @(posedge clk) begin
     if (!rst_n || (step && !run) || load_made) begin
       lock_count_q <= '0;
-      lock_freq_q  <= '0;
+      freq_sum_q   <= '0;
+      error_sum_q  <= '0;
+      mean_prev_q  <= '0;
+      mean_valid_q <= 1'b0;
+      pass_prev_q  <= 1'b0;
     end else if (lock_update) begin
-      if (lock_count_q == '0) begin
-        lock_freq_q  <= freq;
-        lock_count_q <= LOCK_COUNT_W'(1);
-      end else if (lock_last) begin
+      if (lock_last) begin
         lock_count_q <= '0;
+        freq_sum_q   <= '0;
+        error_sum_q  <= '0;
+        mean_prev_q  <= mean;
+        mean_valid_q <= 1'b1;
+        pass_prev_q  <= lock_pass;
       end else begin
         lock_count_q <= lock_count_q + LOCK_COUNT_W'(1);
+        freq_sum_q   <= freq_sum;
+        error_sum_q  <= error_sum;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || (step && !run)) settled <= 1'b0;
-    else if (lock_pass) settled <= 1'b1;
+    else if (lock_pass && pass_prev_q) settled <= 1'b1;
   end
 
 endmodule

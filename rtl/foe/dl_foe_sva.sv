@@ -28,6 +28,9 @@ module dl_foe_sva
     input logic                                 pilot_made,
     input logic                                 loaded,
     input logic                                 settled,
+    input logic                                 lock_set,
+    input logic                                 lock_restart,
+    input logic                                 lock_valid,
     input logic                                 mapped,
     input logic                                 map_taken,
     input logic                                 load,
@@ -99,6 +102,16 @@ module dl_foe_sva
 
   a_tag_kept :
   assert property (@(posedge clk) disable iff (!rst_n) settled && !(step && !run) |=> settled);
+
+  // Only the second passing window in a row sets the tag
+  a_tag_on_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) !settled ##1 settled |-> $past(lock_set));
+
+  a_window_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_restart |=> !lock_valid);
+
+  c_tag_set :
+  cover property (@(posedge clk) disable iff (!rst_n) !settled ##1 settled);
 
   c_coarse_loaded :
   cover property (@(posedge clk) disable iff (!rst_n) load_made);
@@ -245,6 +258,9 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .pilot_made  (pilot_made),
     .loaded      (loaded),
     .settled     (settled),
+    .lock_set    (u_det.lock_pass && u_det.pass_prev_q),
+    .lock_restart((in.step && !ctl.foe_run) || load_made),
+    .lock_valid  (u_det.mean_valid_q),
     .map_taken   (da_restart),
     .mapped      (mapped),
     .load        (u_ksb.load),
