@@ -174,12 +174,13 @@ module dl_mon
 
   logic rde_ready;
   logic [RDE_MEAN_W-1:0] rde_mean;
+  logic sep_ok;
 
   always_comb begin
     unique case (state)
       ACQ_AGC:    lock_ok = stat.agc_settled;
       ACQ_TIMING: lock_ok = frm.sb.ted_lock < cfg.ted_lock_thresh;
-      ACQ_CMA:    lock_ok = 1'b1;
+      ACQ_CMA:    lock_ok = sep_ok;
       ACQ_RDE:    lock_ok = rde_ready && (rde_mean <= cfg.rde_thresh);
       ACQ_FRAME:  lock_ok = stat.frame_lock && (qam || stat.foe_final);
       ACQ_FOE_DA: lock_ok = stat.foe_loaded && (stat.foe_perr <= cfg.da_bound);
@@ -339,6 +340,13 @@ module dl_mon
       .decided(sep_decided),
       .mixed  (sep_mixed)
   );
+
+  // ACQ_CMA ends only after a decision of separated outputs in its stay
+  always_ff @(posedge clk) begin
+    if (!dp_rst_n) sep_ok <= 1'b0;
+    else if (live_step && stay_end) sep_ok <= 1'b0;
+    else if (live_step && sep_decided) sep_ok <= !sep_mixed;
+  end
 
   // ===========================================================================
   // Slip burst window

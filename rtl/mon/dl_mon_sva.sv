@@ -21,6 +21,7 @@ module dl_mon_sva
     input logic             live_step,
     input logic             frame_lock,
     input logic             foe_final,
+    input logic             sep_ok,
     input logic             track,
     input logic      [15:0] frame_timeout,
     input logic      [31:0] status,
@@ -87,6 +88,11 @@ module dl_mon_sva
   a_qpsk_settled :
   assert property (disable iff (!rst_n || !dp_rst_n)
       live_step && (state == ACQ_FRAME) && !qam |=> (state == ACQ_TRACK) |-> $past(foe_final));
+
+  // ACQ_CMA ends at a separated decision, never on its dwell alone
+  a_cma_separated :
+  assert property (disable iff (!rst_n || !dp_rst_n)
+      live_step && (state == ACQ_CMA) |=> (state inside {ACQ_FRAME, ACQ_RDE}) |-> $past(sep_ok));
 
   // Output release
   a_release_state :
@@ -156,6 +162,7 @@ bind dl_mon dl_mon_sva u_sva (
     .live_step    (live_step),
     .frame_lock   (stat.frame_lock),
     .foe_final    (stat.foe_final),
+    .sep_ok       (sep_ok),
     .track        (ctl.track),
     .frame_timeout(cfg.timeout[ACQ_FRAME]),
     .status       (regs.status),

@@ -7,7 +7,7 @@
 module tb_mon;
   import dl_pkg::*;
 
-  localparam int STEPS = 400;
+  localparam int STEPS = 800;
 
   // ===========================================================================
   // Clock, resets and unit
@@ -112,6 +112,11 @@ module tb_mon;
     dp_rst_n = 1'b1;
   endtask
 
+  // With the cpr inputs idle every separation window finds the outputs
+  // separated. The first decision of a stay in ACQ_CMA comes in its step 259,
+  // so the lock test of ACQ_CMA holds from step 260 on.
+  localparam int CMA_FIRST_OK = 260;
+
   // Release of the output at the end of a step
   function automatic bit release_next(acq_e state, acq_e state_next, bit track, int fmt,
                                       int in_state, int dwell);
@@ -187,6 +192,7 @@ module tb_mon;
         bit lock;
         lock = (state != ACQ_FRAME) ||
             (stat_if.frame_lock && (fmt == 1 || fmt == 2 || stat_if.foe_final));
+        if (state == ACQ_CMA) lock = (in_state >= CMA_FIRST_OK);
         if (in_state >= dwell[state] && lock) begin
           state_next = next_state(state, fmt);
         end else if (state == ACQ_FRAME && frame_timeout != 0 && in_state >= frame_timeout) begin
@@ -293,7 +299,8 @@ module tb_mon;
           expected_step = k;
           state_next    = ACQ_AGC;
         end
-      end else if (in_state >= ((state == ACQ_FRAME) ? 1 : 2) && (state != ACQ_FRAME || lock)) begin
+      end else if (in_state >= ((state == ACQ_FRAME) ? 1 : 2) && (state != ACQ_FRAME || lock) &&
+                   (state != ACQ_CMA || in_state >= CMA_FIRST_OK)) begin
         state_next = next_state(state, fmt);
         if (state_next == ACQ_TRACK) begin
           visits++;
@@ -421,6 +428,7 @@ module tb_mon;
         ACQ_RDE:    lock = (ready != 0) && (mean <= thresh);
         ACQ_FOE_DA: lock = stat_if.foe_loaded && (int'(stat_if.foe_perr) <= bound);
         ACQ_TRACK:  lock = 0;
+        ACQ_CMA:    lock = (in_state >= CMA_FIRST_OK);
         default:    lock = 1;
       endcase
       if (state != ACQ_TRACK) begin
@@ -468,13 +476,15 @@ module tb_mon;
   localparam int HDR_BLOCKS = 64 / SYMBOLS;
   localparam int SF_BLOCKS = HDR_BLOCKS + 8;
   localparam int SNR_LAT = 7 + ($clog2(SYMBOLS) + 1) / 2;
+  // First tested superframe, after the stay in ACQ_CMA
+  localparam int SNR_FIRST_SF = (CMA_FIRST_OK + 8 + SF_BLOCKS - 1) / SF_BLOCKS;
 
   task automatic run_snr_commit(int target_offset, string name);
     int first_close;
     int tested_close;
     int restart_step;
     int tracking;
-    first_close  = SF_BLOCKS + HDR_BLOCKS - 1;
+    first_close  = SNR_FIRST_SF * SF_BLOCKS + HDR_BLOCKS - 1;
     tested_close = first_close + SF_BLOCKS;
     restart_step = -1;
     tracking     = 0;
@@ -528,8 +538,11 @@ module tb_mon;
   // Separation test and kicks in ACQ_CMA
   // ===========================================================================
   // QPSK on the reference ring, separated (mix 0), mixed by a real rotation
-  // by pi/4 (mix 1) or with a common power ramp (mix 2), with a little noise. The reference sums every step as the
-  // windows of the test do and expects the kicks of the decisions in ACQ_CMA.
+  // by pi/4 (mix 1) or with a common power ramp (mix 2), with a little noise.
+  // From step separate_at on, when it is not negative, the outputs are
+  // separated. The reference sums every step as the windows of the test do,
+  // expects the kicks of the decisions in ACQ_CMA, and leaves ACQ_CMA only
+  // after a decision of separated outputs.
   localparam int SEP_STEPS = 1100;
   localparam int SEP_LAST = 255;
 
@@ -537,7 +550,8 @@ module tb_mon;
     return (re * re + im * im) >> 7;
   endfunction
 
-  task automatic run_sep(int mix, int cma_dwell, int expected_kicks, string name);
+  task automatic run_sep(int mix, int cma_dwell, int separate_at, int expected_kicks,
+                         string name);
     acq_e    state;
     acq_e    state_next;
     int      in_state;
@@ -546,6 +560,7 @@ module tb_mon;
     int      count;
     int      odd;
     int      pending;
+    bit      sep_ok;
     longint  sum_p;
     longint  sum_q;
     longint  sum_r;
@@ -561,6 +576,7 @@ module tb_mon;
     count      = 0;
     odd        = 0;
     pending    = -1;
+    sep_ok     = 0;
     sum_p      = 0;
     sum_q      = 0;
     sum_r      = 0;
@@ -602,7 +618,7 @@ module tb_mon;
           x_im = s1_im * (k % 256 + 64) / 320;
           y_re = s2_re * (k % 256 + 64) / 320;
           y_im = s2_im * (k % 256 + 64) / 320;
-        end else if (mix == 0) begin
+        end else if (mix == 0 || (separate_at >= 0 && k >= separate_at)) begin
           x_re = s1_re;
           x_im = s1_im;
           y_re = s2_re;
@@ -640,7 +656,8 @@ module tb_mon;
       // Reference transition, window and decision at the end of the step
       in_state++;
       state_next = state;
-      if (state != ACQ_TRACK && in_state >= cfg_if.cfg.dwell[state]) begin
+      if (state != ACQ_TRACK && in_state >= cfg_if.cfg.dwell[state] &&
+          (state != ACQ_CMA || sep_ok)) begin
         state_next = next_state(state, FMT_QPSK);
       end
       expected = KICK_NONE;
@@ -651,14 +668,18 @@ module tb_mon;
         sum_r   = 0;
         pending = -1;
         odd     = 0;
+        sep_ok  = 0;
       end else begin
         if (pending >= 0 && k == pending + 3) begin
           longint product;
+          bit     mixed;
           product = mean_p * mean_q;
-          if (state == ACQ_CMA && 32 * (product - mean_r) > 7 * product) begin
+          mixed   = 32 * (product - mean_r) > 7 * product;
+          if (state == ACQ_CMA && mixed) begin
             expected = (odd != 0) ? KICK_CPLX : KICK_REAL;
             odd      = 1 - odd;
           end
+          sep_ok  = !mixed;
           pending = -1;
         end
         sum_p += (k >= 4) ? step_p[k-4] : 0;
@@ -743,13 +764,16 @@ module tb_mon;
     run_lock(1, 3, 0, 1000, 1000, 40, 50, "rde_timeout");
     run_lock(2, 1, 200, 50, 10, 1000, 60, "foe_da_timeout");
 
-    // Kicks at steps 260, 516 and 772 of a mixed stay, none when separated or
-    // when the stay ends before the first decision
-    run_sep(1, 1000, 3, "sep_mixed");
-    run_sep(0, 1000, 0, "sep_separated");
-    run_sep(2, 1000, 0, "sep_power_ramp");
-    run_sep(1, 259, 0, "sep_mixed_short_dwell");
-    run_sep(1, 520, 2, "sep_mixed_two_decisions");
+    // Kicks at steps 260, 516, 772 and 1028 of a stay that stays mixed past
+    // its dwell, none when separated. A link separated after the kick of step
+    // 772 leaves ACQ_CMA at the next decision, after its dwell.
+    run_sep(1, 1000, -1, 4, "sep_mixed");
+    run_sep(0, 1000, -1, 0, "sep_separated");
+    run_sep(2, 1000, -1, 0, "sep_power_ramp");
+    run_sep(1, 259, -1, 4, "sep_mixed_short_dwell");
+    run_sep(1, 520, -1, 4, "sep_mixed_dwell_520");
+    run_sep(1, 1000, 780, 3, "sep_kick_late");
+    run_sep(0, 100, -1, 0, "sep_separated_short_dwell");
 
     // A floor committed after an estimate closed waits for the next estimate
     for (int offset = 0; offset < SNR_LAT; offset++) begin
