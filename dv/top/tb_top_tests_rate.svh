@@ -40,7 +40,7 @@ task automatic rate_registers();
 endtask
 
 // Start-up settings of the Monitor section, for the format of the stream:
-// every state but ACQ_CMA ends by a timeout, and the QAM states are short.
+// every state ends by a timeout, and the QAM states are short.
 // The QAM coarse estimate sums the most headers, up to 16, that fit in 512
 // steps. The release dwell holds the QAM output while DD-LMS converges, and
 // +release_dwell replaces it for any format.
@@ -51,7 +51,7 @@ task automatic startup_settings();
   int          release_dwell;
   logic [31:0] word;
   dwell   = '{64, 256, 1024, 256, 0, 64};
-  timeout = '{1024, 2048, 0, 2048, 4096, 2048};
+  timeout = '{1024, 2048, 2048, 2048, 4096, 2048};
   for (int state = 0; state < 6; state++)
     bus.write(addr_of("ACQ_TIME", state), put("ACQ_TIME_DWELL", dwell[state]) | put(
               "ACQ_TIME_TIMEOUT", timeout[state]));

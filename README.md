@@ -66,10 +66,13 @@ The second release is built in the same top level and runs end to end with
 - data-aided frequency estimate for 16QAM and 64QAM, a coarse estimate
   from header products weighted as a least-squares phase slope and summed
   over 1 to 16 headers (`FOE_LOOP.HDR_AVG`), and pilot tracking
-- a settled-frequency tag from a lock window on the loop updates
-  (`FOE_LOOP.LOCK_TH`, `LOCK_LEN`): QPSK leaves ACQ_FRAME only once the
+- a settled-frequency tag set by two lock windows in a row whose mean
+  frequency moved by at most `B` and whose mean detector error is within
+  `2B` (`FOE_LOOP.LOCK_TH`, `LOCK_LEN`): QPSK leaves ACQ_FRAME only once the
   frequency has settled, and dl_frame releases its output only from a
   superframe whose quarter-turn anchor was formed from settled headers
+- ACQ_CMA ends only after a separation decision that found the equalizer
+  outputs separated
 - cycle-slip detection at the pilots (a cone around each quadrant centre)
   and correction through the segment buffer, counted per polarization in
   `CNT_CSLIP`
