@@ -1032,3 +1032,18 @@ are not yet fixed.
      - The area-script run of dl_cpr_bps held 16.2 GB summed over its
        process tree, Yosys about 4 GB and ABC 12 GB, on a host of 24 GB,
        before ABC failed at its own limit.
+   * - KI-332
+     - The QPSK part of the acquisition budget allows 1,700 steps of
+       ACQ_FRAME for the settled-frequency tag from 500 MHz at Es/N0 10 dB
+       (Monitor, Start-up Settings). The full-build acquisition rows of
+       ``make targets`` have not been run on the RTL with the two-window tag
+       and the ACQ_CMA exit on a separated decision, so the first beat of
+       this RTL against 131,072 symbols is not measured.
+     - The allowance rests on pull-ins of the bit-true dl_foe model alone,
+       on QPSK blocks of the full build with a constant offset and no other
+       impairment, from ±0.054 of the symbol rate at Es/N0 10 dB on ten
+       stimulus seeds, run by hand: the tag came 736 to 1,536 updates after
+       ``foe_run`` rose, with the loop word 15 to 36 units short of the
+       offset. The mean detector error of a window of 32 updates spreads by
+       about 20 units there, so a lower SNR or a larger ``C`` lengthens the
+       wait.
