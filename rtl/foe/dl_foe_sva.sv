@@ -259,7 +259,7 @@ bind dl_foe dl_foe_sva u_foe_sva (
     .loaded      (loaded),
     .settled     (settled),
     .lock_set    (u_det.lock_pass && u_det.pass_prev_q),
-    .lock_restart((in.step && !ctl.foe_run) || load_made),
+    .lock_restart((u_det.step && !u_det.run) || load_made),
     .lock_valid  (u_det.mean_valid_q),
     .map_taken   (da_restart),
     .mapped      (mapped),
