@@ -1047,3 +1047,16 @@ are not yet fixed.
        offset. The mean detector error of a window of 32 updates spreads by
        about 20 units there, so a lower SNR or a larger ``C`` lengthens the
        wait.
+   * - KI-333
+     - ACQ_CMA ends only on a decision of separated outputs, and near an
+       even polarization mix the alternating kicks do not always separate
+       the outputs within the start-up timeout of 2,048 steps, so the
+       acquisition restarts from ACQ_CMA.
+     - Seen on the reduced build at 2.0 samples per symbol, Es/N0 18 dB and
+       ±0.02 of the symbol rate, in the settle test with ``+pol_random``
+       (stimulus seeds 21 and 42), run by hand on the RTL with the
+       two-window tag: 6 of 35 acquisitions restarted once from ACQ_CMA and
+       then tracked, and every superframe delivered equalled the sent data
+       and the model. Each such restart adds about 2,400 steps, which the
+       acquisition target of the full build has no room for. The kick
+       sequence of the equalizer has not been studied for these states.

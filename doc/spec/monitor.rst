@@ -645,7 +645,8 @@ no step to the budget below. A kick in step 771 extends the state to 1,027
 steps or more, and every further window that finds the outputs mixed adds
 256 steps. The QPSK total of the budget leaves room for three such windows
 and the 16QAM and 64QAM total for none. The timeout of 2,048 steps ends a stay that is still found
-mixed after the decision in step 1,795 with a restart. Every state of the
+mixed after the decision in step 1,795 with a restart, and an acquisition
+that needs such a restart exceeds the target. Every state of the
 sequence has a timeout, so an offset or a sample clock outside the range of a
 loop ends in a restart through ACQ_AGC and never in a wait without bound. The ACQ_FRAME timeout bounds a loss
 of superframe lock in ACQ_TRACK in the same way. The restart stops the timing
