@@ -1053,10 +1053,10 @@ are not yet fixed.
        the outputs within the start-up timeout of 2,048 steps, so the
        acquisition restarts from ACQ_CMA.
      - Seen on the reduced build at 2.0 samples per symbol, Es/N0 18 dB and
-       ±0.02 of the symbol rate, in the settle test with ``+pol_random``
-       (stimulus seeds 21 and 42), run by hand on the RTL with the
-       two-window tag: 6 of 35 acquisitions restarted once from ACQ_CMA and
-       then tracked, and every superframe delivered equalled the sent data
+       ±0.02 of the symbol rate, run by hand on the RTL with the two-window
+       tag: of the 35 acquisitions of seven settle runs, 6 restarted once
+       from ACQ_CMA and then tracked, all with ``+pol_random`` at stimulus
+       seeds 21 and 42, and every superframe delivered equalled the sent data
        and the model. Each such restart adds about 2,400 steps, which the
        acquisition target of the full build has no room for. The kick
        sequence of the equalizer has not been studied for these states.
