@@ -104,6 +104,7 @@ module tb_foe
   ksb_blk_t                got_ksb       [BLOCKS+1];
   blk_sb_t                 got_sb        [BLOCKS+1];
   int                      got_freq      [BLOCKS+1];
+  bit                      got_final     [BLOCKS+1];
 
   real                     settled;
   int                      stop_from = 0;
@@ -143,6 +144,52 @@ module tb_foe
   endtask
 
   // ===========================================================================
+  // Frequency-lock test: two windows in a row on the mean word and mean error
+  // ===========================================================================
+  typedef struct {
+    int     count;
+    longint freq_sum;
+    longint error_sum;
+    int     mean;
+    bit     valid;
+    bit     pass;
+  } lock_t;
+
+  localparam lock_t LOCK_CLEAR = '{count: 0, freq_sum: 0, error_sum: 0, mean: 0, valid: 0, pass: 0};
+
+  // One loop update with the frequency before it and its detector error.
+  // Returns 1 when the update sets the tag.
+  function automatic bit lock_update(inout lock_t lock, input int freq, input int error);
+    int     n;
+    longint freq_sum;
+    longint error_sum;
+    int     mean;
+    bit     pass;
+    bit     set;
+    n         = LOCK_LEN + 5;
+    freq_sum  = lock.freq_sum + freq;
+    error_sum = lock.error_sum + error;
+    if (lock.count + 1 < (1 << n)) begin
+      lock.count++;
+      lock.freq_sum  = freq_sum;
+      lock.error_sum = error_sum;
+      return 1'b0;
+    end
+    mean = int'(freq_sum >>> n);
+    pass = lock.valid && (mean - lock.mean <= (1 << LOCK_TH)) &&
+        (lock.mean - mean <= (1 << LOCK_TH)) && (error_sum <= (longint'(1) << (LOCK_TH + n + 1))) &&
+        (-error_sum <= (longint'(1) << (LOCK_TH + n + 1)));
+    set        = pass && lock.pass;
+    lock.pass  = pass;
+    lock.mean  = mean;
+    lock.valid = 1'b1;
+    lock.count = 0;
+    lock.freq_sum  = 0;
+    lock.error_sum = 0;
+    return set;
+  endfunction
+
+  // ===========================================================================
   // Model: detector, loop, NCO, derotation and marks
   // ===========================================================================
   function automatic void normalize(longint re, longint im, output longint nre, output longint nim);
@@ -170,8 +217,7 @@ module tb_foe
                        int kp, int ki);
     int     freq_after [BLOCKS+1];
     bit     tag_after  [BLOCKS+1];
-    int     lock_count;
-    int     lock_freq;
+    lock_t  lock;
     bit     tag;
     int     tag_block;
     longint integ;
@@ -191,8 +237,7 @@ module tb_foe
     avg_im     = 0;
     phi        = 0;
     bad        = 0;
-    lock_count = 0;
-    lock_freq  = 0;
+    lock       = LOCK_CLEAR;
     tag        = 1'b0;
     tag_block  = 0;
 
@@ -259,19 +304,9 @@ module tb_foe
       isum = integ + ei;
       wsum = isum + ep;
       if (b > FILL && b < freeze_block && !stopped(b + UPDATE_DELAY)) begin
-        int drift;
-        drift = int'(word >>> 16) - lock_freq;
-        if (lock_count == 0) begin
-          lock_freq  = int'(word >>> 16);
-          lock_count = 1;
-        end else if (lock_count + 1 == (1 << (LOCK_LEN + 5))) begin
-          if (drift <= (1 << LOCK_TH) && drift >= -(1 << LOCK_TH)) begin
-            if (!tag) tag_block = b;
-            tag = 1'b1;
-          end
-          lock_count = 0;
-        end else begin
-          lock_count++;
+        if (lock_update(lock, int'(word >>> 16), error)) begin
+          if (!tag) tag_block = b;
+          tag = 1'b1;
         end
         integ = (isum > limit) ? limit : (isum < -limit) ? -limit : isum;
         word  = (wsum > limit) ? limit : (wsum < -limit) ? -limit : wsum;
@@ -281,8 +316,7 @@ module tb_foe
         integ      = 0;
         word       = 0;
         updates    = 0;
-        lock_count = 0;
-        lock_freq  = 0;
+        lock       = LOCK_CLEAR;
         tag        = 1'b0;
       end
       freq_after[b] = int'(word >>> 16);
@@ -448,7 +482,8 @@ module tb_foe
           got_sb[steps-LAT]    = out_if.sb;
         end
         // Frequency seen by the NCO of the block now entering
-        got_freq[steps] = int'(stat_if.foe_freq);
+        got_freq[steps]  = int'(stat_if.foe_freq);
+        got_final[steps] = stat_if.foe_final;
       end
     end
     for (int k = 0; k < LAT; k++) begin
@@ -478,6 +513,54 @@ module tb_foe
       $display("%s: loop settled at %0.1f, offset is %0.1f", name, settled, offset * 65536.0);
     end else begin
       passed++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Settled-frequency tag against the loop word
+  // ===========================================================================
+  // Every rise of stat.foe_final must come with the loop word within
+  // SETTLE_TOL of the offset, and the tag must be set at the end of the run.
+  // The tag needs a mean detector error of at most 2B over a window, and the
+  // word jitters about its mean by a few units, so the bound is 3B. The
+  // status sampled in step k is the one left by step k - 1.
+  localparam int SETTLE_TOL = 3 << LOCK_TH;
+
+  task automatic check_settling(string name, real offset, int stop_at);
+    int  first;
+    int  near;
+    int  early;
+    real target;
+    target = offset * 65536.0;
+    early  = 0;
+    first  = FILL + 1 + UPDATE_DELAY;
+    near   = 0;
+    for (int k = 2; k <= BLOCKS; k++) begin
+      int  update;
+      real miss;
+      update = k - first;
+      miss   = real'(got_freq[k]) - target;
+      if (stop_at > 0 && k - 1 >= stop_at && k - 1 < stop_at + STOP_STEPS) begin
+        first = k;
+        near  = 0;
+      end else if (near == 0 && update > 0 && miss <= real'(SETTLE_TOL) &&
+                   miss >= -real'(SETTLE_TOL)) begin
+        near = update;
+      end
+      if (got_final[k] && !got_final[k-1]) begin
+        $display("%s: foe_final set by update %0d after foe_run rose (step %0d), loop word %0d",
+                 name, update, k - 1, got_freq[k]);
+        if (miss > real'(SETTLE_TOL) || miss < -real'(SETTLE_TOL)) early++;
+      end
+    end
+    $display("%s: loop word within %0d of %0.1f from update %0d of the last start", name,
+             SETTLE_TOL, target, near);
+    if (early == 0 && got_final[BLOCKS]) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("%s: foe_final set %0d times with the loop word beyond %0d, at the end %0d",
+               name, early, SETTLE_TOL, got_final[BLOCKS]);
     end
   endtask
 
@@ -581,12 +664,10 @@ module tb_foe
     int     clamp;
     int     headers;
     int     needed;
-    int     lock_count;
-    int     lock_freq;
+    lock_t  lock;
     int     tag;
     int     tag_step;
-    lock_count = 0;
-    lock_freq  = 0;
+    lock       = LOCK_CLEAR;
     tag        = 0;
     tag_step   = 0;
     needed     = 1 << ((hdr_avg > 4) ? 4 : hdr_avg);
@@ -626,8 +707,7 @@ module tb_foe
         integ      = 0;
         word       = 0;
         clamp      = 0;
-        lock_count = 0;
-        lock_freq  = 0;
+        lock       = LOCK_CLEAR;
         tag        = 0;
       end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 1 && loaded_now == 0) begin
         longint sum;
@@ -638,8 +718,7 @@ module tb_foe
         word = sum;
         set_now = 1;
         loads++;
-        lock_count = 0;
-        lock_freq  = 0;
+        lock = LOCK_CLEAR;
       end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 2) begin
         longint e;
         longint ei;
@@ -647,18 +726,10 @@ module tb_foe
         longint isum;
         longint wsum;
         e = signed16(req_angle[b]);
-        if (lock_count == 0) begin
-          lock_freq  = int'(word >>> 16);
-          lock_count = 1;
-        end else if (lock_count + 1 == (1 << (LOCK_LEN + 5))) begin
-          if (int'(word >>> 16) - lock_freq <= (1 << LOCK_TH) &&
-              int'(word >>> 16) - lock_freq >= -(1 << LOCK_TH)) begin
-            if (tag == 0) tag_step = k;
-            tag = 1;
-          end
-          lock_count = 0;
-        end else begin
-          lock_count++;
+        // A pilot error is a phase, so it adds nothing to the error sum
+        if (lock_update(lock, int'(word >>> 16), 0)) begin
+          if (tag == 0) tag_step = k;
+          tag = 1;
         end
         ei = (e <<< 16) >>> ki;
         ep = (e <<< 16) >>> kp;
@@ -1200,6 +1271,11 @@ module tb_foe
 
     // A restart of acquisition clears the loop, which acquires again
     run(0.04, 200.0, 0.05, 2, 6, 0, BLOCKS + 1, 1800, "restart");
+
+    // The tag is set only once the loop word has pulled in, from reset and
+    // after a restart, with the start-up gains of QPSK
+    run(0.02, 200.0, 0.05, 10, 18, 0, BLOCKS + 1, 1200, "settle_rise");
+    check_settling("settle_rise", 0.02, 1200);
 
     // Data-aided acquisition near 500 MHz at two samples per symbol
     da_pos = '{70, 5};
