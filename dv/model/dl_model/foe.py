@@ -229,11 +229,10 @@ class Foe:
         self.map_out_step = None
         self.loaded_start = 0
 
-        # Settled-frequency tag and frequency-lock window
+        # Settled-frequency tag and frequency-lock windows
         self.final = 0
         self.final_end = {}
-        self.lock_count = 0
-        self.lock_start = 0
+        self.clear_lock()
 
     def detector(self, y, live):
         ext = np.concatenate([self.prev, y], axis=1)
@@ -264,8 +263,8 @@ class Foe:
     def update(self, b, angle, cfg, run):
         f_lag = self.freq_end.get(self.block - F_LAG, 0)
         if run and not cfg.foe_freeze:
-            self.lock_test(cfg)
             e = int(signed16(angle - 8 * f_lag)) >> 3
+            self.lock_test(cfg, e)
             gear = min(cfg.foe_ki_shift, max(GEAR_START, self.updates.bit_length() - 1))
             ei = (e << LOOP_FRAC) >> gear
             ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift
@@ -278,20 +277,41 @@ class Foe:
             self.clamp = int(self.integ != integ or self.word != word)
             self.freq = self.word >> LOOP_FRAC
 
-    def lock_test(self, cfg):
-        """Window of C updates on the frequency before each update."""
-        window = 1 << (cfg.foe_lock_len + 5)
-        if self.lock_count == 0:
-            self.lock_start = self.freq
-            self.lock_count = 1
-        elif self.lock_count + 1 == window:
-            if abs(self.freq - self.lock_start) <= 1 << cfg.foe_lock_th:
-                self.final = 1
-            self.lock_count = 0
-        else:
+    def lock_test(self, cfg, error=0):
+        """Window of C updates on the frequency before each update and the
+        detector error of the update. The tag is set by the second of two
+        windows in a row that pass."""
+        n = cfg.foe_lock_len + 5
+        freq_sum = self.lock_freq_sum + self.freq
+        error_sum = self.lock_error_sum + error
+        if self.lock_count + 1 < 1 << n:
             self.lock_count += 1
+            self.lock_freq_sum = freq_sum
+            self.lock_error_sum = error_sum
+            return
+        mean = freq_sum >> n
+        bound = 1 << cfg.foe_lock_th
+        passed = (self.lock_valid and abs(mean - self.lock_mean) <= bound
+                  and abs(error_sum) <= 1 << (cfg.foe_lock_th + n + 1))
+        if passed and self.lock_passed:
+            self.final = 1
+        self.lock_passed = passed
+        self.lock_mean = mean
+        self.lock_valid = True
+        self.lock_count = 0
+        self.lock_freq_sum = 0
+        self.lock_error_sum = 0
+
+    def clear_lock(self):
+        self.lock_count = 0
+        self.lock_freq_sum = 0
+        self.lock_error_sum = 0
+        self.lock_mean = 0
+        self.lock_valid = False
+        self.lock_passed = False
 
     def pilot_update(self, e, cfg):
+        # A pilot error is a phase and adds nothing to the error sum
         self.lock_test(cfg)
         ei = (e << LOOP_FRAC) >> cfg.foe_ki_shift
         ep = (e << LOOP_FRAC) >> cfg.foe_kp_shift
@@ -311,8 +331,7 @@ class Foe:
         self.freq = 0
         self.clamp = 0
         self.final = 0
-        self.lock_count = 0
-        self.lock_start = 0
+        self.clear_lock()
 
     def load(self, c):
         word = self.word + (int(signed16(c)) << LOOP_FRAC)
@@ -321,8 +340,7 @@ class Foe:
         self.clamp = int(clipped != word)
         self.freq = self.word >> LOOP_FRAC
         self.loaded = 1
-        self.lock_count = 0
-        self.lock_start = 0
+        self.clear_lock()
 
     @property
     def perr(self):
