@@ -120,6 +120,7 @@ class Mon:
         self.sep_decisions = deque()
         self.kicks = 0
         self.sep_windows = []
+        self.sep_ok = False
 
     def note_loss(self):
         self.loss_seen = True
@@ -171,7 +172,7 @@ class Mon:
             lock = {
                 ACQ_AGC: bool(agc_settled),
                 ACQ_TIMING: ted_lock < cfg.ted_lock_thresh,
-                ACQ_CMA: True,
+                ACQ_CMA: self.sep_ok,
                 ACQ_RDE: self.window_closed and self.window_mean <= cfg.rde_thresh,
                 ACQ_FRAME: bool(frame_lock) and (qam or bool(foe_final)),
                 ACQ_FOE_DA: bool(foe_loaded) and foe_perr <= cfg.da_bound,
@@ -212,6 +213,8 @@ class Mon:
                 self.window_closed = True
                 self.window_sum = self.window_count = 0
             self._separation(powers)
+            if decision is not None:
+                self.sep_ok = not decision
             if decision and state == ACQ_CMA:
                 ctl.eq_kick = KICK_REAL if self.kicks % 2 == 0 else KICK_CPLX
                 self.kicks += 1
@@ -235,6 +238,7 @@ class Mon:
         self.sep_sums = [0, 0, 0]
         self.sep_count = 0
         self.sep_decisions.clear()
+        self.sep_ok = False
         self.kicks = 0
         ctl = self.ctl
         ctl.state = state

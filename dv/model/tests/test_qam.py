@@ -14,7 +14,7 @@ from dl_model.cpr import BPS_COS, BPS_SIN, Cpr, search_distances, search_estimat
 from dl_model.err import ERR_CMA, ERR_DD, ERR_RDE, Err, block_mode, mode_vector, rotate_back
 from dl_model.interp import Block
 from dl_model.mon import (ACQ_AGC, ACQ_CMA, ACQ_FOE_DA, ACQ_FRAME, ACQ_RDE, ACQ_TIMING, ACQ_TRACK,
-                          Mon)
+                          SEP_WINDOW, Mon)
 from dl_model.params import build
 from dl_model.foe import MARK_DATA, MARK_HEADER, MARK_PILOT
 from dl_model.qam import (FMT_16QAM, FMT_64QAM, FMT_QPSK, GRID, LEVELS, RING_RADIUS, RING_THRESHOLD,
@@ -259,7 +259,12 @@ def test_err_mode_follows_the_block():
 # =============================================================================
 # Acquisition sequence
 # =============================================================================
-def walk_states(fmt, steps=60):
+# With no block on cpr the first separation decision finds the outputs
+# separated, and ACQ_CMA ends in the step after it
+CMA_STAY = SEP_WINDOW + 4
+
+
+def walk_states(fmt, steps=60 + CMA_STAY):
     sizes = build("reduced")
     cfg = replace(Config(), fmt=fmt, dwell=(2, 2, 2, 2, 2, 2, 0), timeout=(0,) * 7, ted_lock_thresh=255,
                   rde_window=0)
@@ -364,12 +369,12 @@ def test_format_change_in_tracking_changes_error_mode_only():
     qam = replace(qpsk, fmt=FMT_64QAM)
     mon = Mon(sizes, qpsk)
     seen = []
-    for seq in range(40):
-        cfg = qam if seq >= 30 else qpsk
+    for seq in range(40 + CMA_STAY):
+        cfg = qam if seq >= 30 + CMA_STAY else qpsk
         ctl = mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg)
         seen.append((ctl.state, ctl.err_mode))
-    assert seen[29] == (ACQ_TRACK, ERR_CMA)
-    assert seen[30:] == [(ACQ_TRACK, ERR_DD)] * 10
+    assert seen[29 + CMA_STAY] == (ACQ_TRACK, ERR_CMA)
+    assert seen[30 + CMA_STAY:] == [(ACQ_TRACK, ERR_DD)] * 10
 
 
 def test_search_write_goes_ahead_of_the_bank_write(tmp_path):
@@ -385,10 +390,10 @@ def test_rde_lock_waits_for_a_window_below_the_threshold():
                   rde_window=2, rde_thresh=20)
     mon = Mon(sizes, cfg)
     states = []
-    for seq in range(40):
-        # |e.re| + |e.im| of 10 per symbol until step 20, 5 after
-        e = np.full((2, sizes.symbols, 2), 5 if seq < 20 else 2)
-        e[..., 1] = -5 if seq < 20 else -3
+    for seq in range(40 + CMA_STAY):
+        # |e.re| + |e.im| of 10 per symbol for 20 steps of ACQ_RDE, 5 after
+        e = np.full((2, sizes.symbols, 2), 5 if seq < 20 + CMA_STAY else 2)
+        e[..., 1] = -5 if seq < 20 + CMA_STAY else -3
         ctl = mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, (seq, True, e))
         states.append(ctl.state)
     entry = states.index(ACQ_RDE)
@@ -399,11 +404,11 @@ def test_rde_lock_waits_for_a_window_below_the_threshold():
     cfg = replace(cfg, rde_thresh=9)
     mon = Mon(sizes, cfg)
     states = []
-    for seq in range(40):
-        e = np.full((2, sizes.symbols, 2), 5 if seq < 20 else 2)
-        e[..., 1] = -5 if seq < 20 else -3
+    for seq in range(40 + CMA_STAY):
+        e = np.full((2, sizes.symbols, 2), 5 if seq < 20 + CMA_STAY else 2)
+        e[..., 1] = -5 if seq < 20 + CMA_STAY else -3
         states.append(mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, (seq, True, e)).state)
-    assert states.index(ACQ_FRAME) > 20
+    assert states.index(ACQ_FRAME) > 20 + CMA_STAY
 
 
 def test_foe_da_lock_needs_the_load_and_a_small_pilot_error():
@@ -412,11 +417,12 @@ def test_foe_da_lock_needs_the_load_and_a_small_pilot_error():
                   rde_window=0, da_bound=100)
     mon = Mon(sizes, cfg)
     states = []
-    for seq in range(30):
-        loaded, perr = (0, 0) if seq < 10 else ((1, 500) if seq < 20 else (1, 100))
+    for seq in range(30 + CMA_STAY):
+        step = seq - CMA_STAY
+        loaded, perr = (0, 0) if step < 10 else ((1, 500) if step < 20 else (1, 100))
         states.append(mon.step(SimpleNamespace(sb=Block(seq), valid=False), 1, 1, cfg, None, loaded, perr).state)
     assert ACQ_FOE_DA in states
-    assert states.index(ACQ_TRACK) == 20
+    assert states.index(ACQ_TRACK) == 20 + CMA_STAY
 
 
 def test_rde_window_made_smaller_closes_at_the_next_step():
@@ -428,7 +434,7 @@ def test_rde_window_made_smaller_closes_at_the_next_step():
     e = np.full((2, sizes.symbols, 2), 5)
     e[..., 1] = -5
     cfg = wide
-    for seq in range(40):
+    for seq in range(40 + CMA_STAY):
         if mon.state == ACQ_RDE and mon.window_count == 5:
             cfg = narrow
             break

@@ -11,7 +11,7 @@ from dl_model.config import Config, config_from_words, reset_config
 from dl_model.cpr import CprOut
 from dl_model.frame import BlockFlags, Frame
 from dl_model.interp import Block
-from dl_model.mon import ACQ_FRAME, ACQ_TRACK, Mon
+from dl_model.mon import ACQ_FRAME, ACQ_TRACK, SEP_WINDOW, Mon
 from dl_model.params import build
 from dl_model.qam import FMT_16QAM, FMT_QPSK
 
@@ -93,6 +93,11 @@ def test_abort_only_after_a_release():
 # =============================================================================
 # Monitor release and QPSK frequency test
 # =============================================================================
+# With no block on cpr the first separation decision finds the outputs
+# separated, and ACQ_CMA ends in the step after it
+CMA_STAY = SEP_WINDOW + 4
+
+
 def walk(cfg_of, steps, final_from=0):
     mon = Mon(build("reduced"), cfg_of(0))
     trace = []
@@ -110,17 +115,17 @@ def fast(fmt, track_dwell):
 
 def test_qpsk_frame_lock_waits_for_the_frequency():
     cfg = fast(FMT_QPSK, 0)
-    early = walk(lambda step: cfg, 40)
-    late = walk(lambda step: cfg, 40, final_from=30)
+    early = walk(lambda step: cfg, 40 + CMA_STAY)
+    late = walk(lambda step: cfg, 40 + CMA_STAY, final_from=30 + CMA_STAY)
     entry = next(step for step, (state, _) in enumerate(early) if state == ACQ_TRACK)
     assert late[entry][0] == ACQ_FRAME
-    assert next(step for step, (state, _) in enumerate(late) if state == ACQ_TRACK) == 30
+    assert next(step for step, (state, _) in enumerate(late) if state == ACQ_TRACK) == 30 + CMA_STAY
     assert all(track == (state == ACQ_TRACK) for state, track in early)
 
 
 def test_qam_release_follows_the_track_dwell():
     dwell = 7
-    trace = walk(lambda step: fast(FMT_16QAM, dwell), 60)
+    trace = walk(lambda step: fast(FMT_16QAM, dwell), 60 + CMA_STAY)
     entry = next(step for step, (state, _) in enumerate(trace) if state == ACQ_TRACK)
     release = next(step for step, (_, track) in enumerate(trace) if track)
     assert release == entry + dwell
@@ -129,10 +134,11 @@ def test_qam_release_follows_the_track_dwell():
 
 def test_release_kept_across_a_format_change():
     def cfg_of(step):
+        step -= CMA_STAY
         return fast(FMT_QPSK if step >= 40 else FMT_16QAM, 4) if step < 50 else fast(FMT_16QAM, 4)
-    trace = walk(cfg_of, 60)
+    trace = walk(cfg_of, 60 + CMA_STAY)
     release = next(step for step, (_, track) in enumerate(trace) if track)
-    assert release < 40
+    assert release < 40 + CMA_STAY
     assert all(state == ACQ_TRACK and track for state, track in trace[release:])
 
 
@@ -156,7 +162,7 @@ def test_start_up_release_dwell_of_qam():
 
 def test_start_up_release_follows_the_entry_by_the_dwell():
     cfg = fast(FMT_16QAM, start_up_config("16qam").dwell[ACQ_TRACK])
-    trace = walk(lambda step: cfg, 400)
+    trace = walk(lambda step: cfg, 400 + CMA_STAY)
     entry = next(step for step, (state, _) in enumerate(trace) if state == ACQ_TRACK)
     release = next(step for step, (_, track) in enumerate(trace) if track)
     assert release == entry + 192

@@ -136,19 +136,66 @@ def test_restart_after_the_close_discards_the_decision(timeout, kicked):
         assert kicks_of(trace) == [(entry + SEP_WINDOW + 3, KICK_REAL)]
 
 
+def separated_then_mixed(seed, steps, switch):
+    """Separated outputs up to relative step switch of ACQ_CMA, an even mix after."""
+    rng = np.random.default_rng(seed)
+    separated = cpr_blocks(rng, "qpsk", steps, jones(0.0))
+    entry = entry_of(walk(cma_config(cma_dwell=10), separated), ACQ_CMA)
+    mixed = cpr_blocks(rng, "qpsk", steps, jones(np.pi / 4))
+    return entry, separated[:entry + switch] + mixed[entry + switch:]
+
+
 def test_no_kick_outside_acq_cma():
-    blocks = cpr_blocks(np.random.default_rng(5), "qpsk", 1200, jones(np.pi / 4))
+    # The first window of ACQ_CMA holds the sums of its steps -3 to 252
+    entry, blocks = separated_then_mixed(5, 1200, SEP_WINDOW - 3)
     trace = walk(cma_config(cma_dwell=10), blocks)
-    assert entry_of(trace, ACQ_FRAME) < 20
+    assert entry_of(trace, ACQ_CMA) == entry
+    assert entry_of(trace, ACQ_FRAME) == entry + SEP_WINDOW + 4
     assert kicks_of(trace) == []
 
 
 def test_advance_in_the_decision_step_gives_no_kick():
-    blocks = cpr_blocks(np.random.default_rng(6), "qpsk", 600, jones(np.pi / 4))
-    trace = walk(cma_config(cma_dwell=SEP_WINDOW + 3), blocks)
-    entry = entry_of(trace, ACQ_CMA)
-    assert trace[entry + SEP_WINDOW + 3][0] == ACQ_FRAME
+    # Separated at the first decision, mixed at the second, which falls in
+    # the step that reaches the dwell and is discarded
+    entry, blocks = separated_then_mixed(6, 800, SEP_WINDOW - 3)
+    trace = walk(cma_config(cma_dwell=2 * SEP_WINDOW + 3), blocks)
+    assert trace[entry + 2 * SEP_WINDOW + 2][0] == ACQ_CMA
+    assert trace[entry + 2 * SEP_WINDOW + 3][0] == ACQ_FRAME
     assert kicks_of(trace) == []
+
+
+# -----------------------------------------------------------------------------
+# Lock test of ACQ_CMA
+# -----------------------------------------------------------------------------
+def test_cma_ends_after_the_first_separated_decision():
+    blocks = cpr_blocks(np.random.default_rng(11), "qpsk", 400, jones(0.2))
+    trace = walk(cma_config(cma_dwell=10), blocks)
+    entry = entry_of(trace, ACQ_CMA)
+    assert trace[entry + SEP_WINDOW + 3][0] == ACQ_CMA
+    assert entry_of(trace, ACQ_FRAME) == entry + SEP_WINDOW + 4
+
+
+def test_mixed_outputs_hold_acq_cma_until_the_timeout():
+    blocks = cpr_blocks(np.random.default_rng(12), "qpsk", 1100, jones(np.pi / 4))
+    trace = walk(cma_config(cma_dwell=10, cma_timeout=1000), blocks)
+    entry = entry_of(trace, ACQ_CMA)
+    assert all(state == ACQ_CMA for state, _ in trace[entry:entry + 1000])
+    assert trace[entry + 1000][0] != ACQ_CMA
+    assert ACQ_FRAME not in [state for state, _ in trace]
+
+
+def test_the_last_decision_of_the_stay_decides():
+    # Separated at the first decision and mixed at the second, which is
+    # kicked, so a dwell of 600 ends only after the third
+    rng = np.random.default_rng(13)
+    separated = cpr_blocks(rng, "qpsk", 1000, jones(0.0))
+    mixed = cpr_blocks(rng, "qpsk", 1000, jones(np.pi / 4))
+    entry = entry_of(walk(cma_config(cma_dwell=600), separated), ACQ_CMA)
+    second = range(entry + SEP_WINDOW - 3, entry + 2 * SEP_WINDOW - 3)
+    blocks = [mixed[k] if k in second else separated[k] for k in range(1000)]
+    trace = walk(cma_config(cma_dwell=600), blocks)
+    assert kicks_of(trace) == [(entry + 2 * SEP_WINDOW + 3, KICK_REAL)]
+    assert entry_of(trace, ACQ_FRAME) == entry + 3 * SEP_WINDOW + 4
 
 
 # -----------------------------------------------------------------------------
