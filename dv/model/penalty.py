@@ -60,8 +60,8 @@ CTRL_COMMIT = 0x1
 # Dwell and timeout per acquisition state, None where the reset value is kept.
 # The ACQ_TRACK dwell is the release dwell of 16QAM and 64QAM.
 ACQ_TIMES = {
-    "qpsk": [(64, 1024), (256, 2048), (1024, 0), None, (0, 4096), None, None],
-    "qam":  [(64, 1024), (256, 2048), (1024, 0), (256, 2048), (0, 4096), (64, 2048), (192, 0)],
+    "qpsk": [(64, 1024), (256, 2048), (1024, 2048), None, (0, 4096), None, None],
+    "qam":  [(64, 1024), (256, 2048), (1024, 2048), (256, 2048), (0, 4096), (64, 2048), (192, 0)],
 }
 TED_GAINS = {"qpsk": (8, 14),  "qam": (8, 14)}
 FOE_GAINS = {"qpsk": (10, 18), "qam": (12, 18)}
