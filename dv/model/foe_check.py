@@ -20,7 +20,7 @@ SETTINGS = ("fmt", "foe_kp_shift", "foe_ki_shift", "foe_freeze", "pilot_period",
 
 
 # =============================================================================
-# Log: X per run, S per step in, O per step out
+# Log: X per run, S per step in, O per step out with the status after it
 # =============================================================================
 def read_runs(path):
     runs = []
@@ -36,7 +36,7 @@ def read_runs(path):
                                  "bank": values[len(SETTINGS)], "steps": [], "outputs": []})
                 elif fields[0] == "S" and runs and len(fields) == 8:
                     runs[-1]["steps"].append([int(v, 16) for v in fields[1:]])
-                elif fields[0] == "O" and runs and len(fields) == 8:
+                elif fields[0] == "O" and runs and len(fields) == 9:
                     runs[-1]["outputs"].append(" ".join(f"{int(v, 16):x}" for v in fields[1:]))
                 else:
                     raise ValueError
@@ -71,7 +71,7 @@ def model_run(run, sizes, gains=None):
             continue
         expected.append(" ".join(f"{value:x}" for value in (
             out.sb.seq, pack_complex(out.data, SYM_W), pack_ksb(out.ksb_mark, out.ksb_known),
-            pack_phase(out.phase), foe.freq & 0xFFFF, foe.loaded, foe.perr)))
+            pack_phase(out.phase), foe.freq & 0xFFFF, foe.loaded, foe.perr, foe.final)))
     return expected
 
 

@@ -105,9 +105,9 @@ def test_check_script_round_trip(tmp_path, capsys):
         if out is not None:
             outputs.append(f"O {out.sb.seq:x} {pack_complex(out.data, 10):x} "
                            f"{pack_ksb(out.ksb_mark, out.ksb_known):x} {pack_phase(out.phase):x} "
-                           f"{foe.freq & 0xFFFF:x} {foe.loaded:x} {foe.perr:x}")
+                           f"{foe.freq & 0xFFFF:x} {foe.loaded:x} {foe.perr:x} {foe.final:x}")
         else:
-            outputs.append("O 0 0 0 0 0 0 7fff")
+            outputs.append("O 0 0 0 0 0 0 7fff 0")
     assert foe.loaded
     log = tmp_path / "foe_log.txt"
     log.write_text("\n".join(lines + outputs) + "\n")

@@ -73,8 +73,8 @@ module tb_foe
               map_if.valid, map_if.target, map_if.hdr_sel, map_if.pos);
       line = $sformatf("O %h %h %h %h", out_if.sb.seq, out_if.data, out_if.ksb, out_if.foe_phase);
       #0.1;
-      $fwrite(log_fd, "%s %h %h %h\n", line, stat_if.foe_freq, stat_if.foe_loaded,
-              stat_if.foe_perr);
+      $fwrite(log_fd, "%s %h %h %h %h\n", line, stat_if.foe_freq, stat_if.foe_loaded,
+              stat_if.foe_perr, stat_if.foe_final);
     end
   end
 
