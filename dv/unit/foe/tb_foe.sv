@@ -155,7 +155,14 @@ module tb_foe
     bit     pass;
   } lock_t;
 
-  localparam lock_t LOCK_CLEAR = '{count: 0, freq_sum: 0, error_sum: 0, mean: 0, valid: 0, pass: 0};
+  localparam lock_t LOCK_CLEAR = '{
+      count: 0,
+      freq_sum: 0,
+      error_sum: 0,
+      mean: 0,
+      valid: 0,
+      pass: 0
+  };
 
   // One loop update with the frequency before it and its detector error.
   // Returns 1 when the update sets the tag.
@@ -179,12 +186,12 @@ module tb_foe
     pass = lock.valid && (mean - lock.mean <= (1 << LOCK_TH)) &&
         (lock.mean - mean <= (1 << LOCK_TH)) && (error_sum <= (longint'(1) << (LOCK_TH + n + 1))) &&
         (-error_sum <= (longint'(1) << (LOCK_TH + n + 1)));
-    set        = pass && lock.pass;
-    lock.pass  = pass;
-    lock.mean  = mean;
+    set = pass && lock.pass;
+    lock.pass = pass;
+    lock.mean = mean;
     lock.valid = 1'b1;
     lock.count = 0;
-    lock.freq_sum  = 0;
+    lock.freq_sum = 0;
     lock.error_sum = 0;
     return set;
   endfunction
@@ -215,8 +222,8 @@ module tb_foe
 
   task automatic check(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int freeze_block,
                        int kp, int ki);
-    int     freq_after [BLOCKS+1];
-    bit     tag_after  [BLOCKS+1];
+    int     freq_after[BLOCKS+1];
+    bit     tag_after [BLOCKS+1];
     lock_t  lock;
     bit     tag;
     int     tag_block;
@@ -229,17 +236,17 @@ module tb_foe
     int     phi;
     int     bad;
     longint limit;
-    limit      = FREQ_LIMIT;
-    integ      = 0;
-    word       = 0;
-    updates    = 0;
-    avg_re     = 0;
-    avg_im     = 0;
-    phi        = 0;
-    bad        = 0;
-    lock       = LOCK_CLEAR;
-    tag        = 1'b0;
-    tag_block  = 0;
+    limit     = FREQ_LIMIT;
+    integ     = 0;
+    word      = 0;
+    updates   = 0;
+    avg_re    = 0;
+    avg_im    = 0;
+    phi       = 0;
+    bad       = 0;
+    lock      = LOCK_CLEAR;
+    tag       = 1'b0;
+    tag_block = 0;
 
     for (int b = 1; b <= BLOCKS; b++) begin
       longint zr;
@@ -313,11 +320,11 @@ module tb_foe
         updates++;
       end
       if (stopped(b + UPDATE_DELAY)) begin
-        integ      = 0;
-        word       = 0;
-        updates    = 0;
-        lock       = LOCK_CLEAR;
-        tag        = 1'b0;
+        integ   = 0;
+        word    = 0;
+        updates = 0;
+        lock    = LOCK_CLEAR;
+        tag     = 1'b0;
       end
       freq_after[b] = int'(word >>> 16);
       tag_after[b] = tag;
@@ -559,8 +566,8 @@ module tb_foe
       passed++;
     end else begin
       failed++;
-      $display("%s: foe_final set %0d times with the loop word beyond %0d, at the end %0d",
-               name, early, SETTLE_TOL, got_final[BLOCKS]);
+      $display("%s: foe_final set %0d times with the loop word beyond %0d, at the end %0d", name,
+               early, SETTLE_TOL, got_final[BLOCKS]);
     end
   endtask
 
@@ -644,14 +651,14 @@ module tb_foe
   // Model of the loop, NCO, derotation and data-aided detector by steps
   task automatic check_da(string name, bit [1:0][PILOT_BITS-1:0] banks, int bank, int kp, int ki,
                           int hdr_avg);
-    int     f_after    [BLOCKS+DA_REQ_DELAY+OFF];
-    int     n_after    [BLOCKS+DA_REQ_DELAY+OFF];
-    longint e_after    [BLOCKS+DA_REQ_DELAY+OFF];
-    int     c_after    [BLOCKS+DA_REQ_DELAY+OFF];
-    int     t_after    [BLOCKS+DA_REQ_DELAY+OFF];
-    int     req_kind   [               BLOCKS+1];
-    int     req_angle  [               BLOCKS+1];
-    int     collect    [                      2];
+    int     f_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     n_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    longint e_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     c_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     t_after   [BLOCKS+DA_REQ_DELAY+OFF];
+    int     req_kind  [               BLOCKS+1];
+    int     req_angle [               BLOCKS+1];
+    int     collect   [                      2];
     longint integ;
     longint word;
     longint filter;
@@ -667,22 +674,22 @@ module tb_foe
     lock_t  lock;
     int     tag;
     int     tag_step;
-    lock       = LOCK_CLEAR;
-    tag        = 0;
-    tag_step   = 0;
-    needed     = 1 << ((hdr_avg > 4) ? 4 : hdr_avg);
-    clamp      = 0;
-    headers    = 0;
-    limit      = FREQ_LIMIT;
-    integ      = 0;
-    word       = 0;
-    filter     = PERR_START;
-    coarse_re  = 0;
-    coarse_im  = 0;
-    phi        = 0;
-    bad        = 0;
-    loads      = 0;
-    collect    = '{0, 0};
+    lock      = LOCK_CLEAR;
+    tag       = 0;
+    tag_step  = 0;
+    needed    = 1 << ((hdr_avg > 4) ? 4 : hdr_avg);
+    clamp     = 0;
+    headers   = 0;
+    limit     = FREQ_LIMIT;
+    integ     = 0;
+    word      = 0;
+    filter    = PERR_START;
+    coarse_re = 0;
+    coarse_im = 0;
+    phi       = 0;
+    bad       = 0;
+    loads     = 0;
+    collect   = '{0, 0};
     for (int k = 0; k < BLOCKS + DA_REQ_DELAY + OFF; k++) begin
       f_after[k] = 0;
       n_after[k] = 0;
@@ -704,11 +711,11 @@ module tb_foe
       // Loop update made in step k
       b          = k - DA_REQ_DELAY;
       if (stop_now != 0) begin
-        integ      = 0;
-        word       = 0;
-        clamp      = 0;
-        lock       = LOCK_CLEAR;
-        tag        = 0;
+        integ = 0;
+        word  = 0;
+        clamp = 0;
+        lock  = LOCK_CLEAR;
+        tag   = 0;
       end else if (b >= 1 && b <= BLOCKS && req_kind[b] == 1 && loaded_now == 0) begin
         longint sum;
         sum = word + (longint'(signed16(req_angle[b])) <<< 16);
