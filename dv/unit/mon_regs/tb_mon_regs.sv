@@ -671,6 +671,11 @@ module tb_mon_regs;
     return int'(best);
   endfunction
 
+  // With the cpr inputs idle the first separation decision of ACQ_CMA, in its
+  // step 259, finds the outputs separated, and ACQ_CMA ends after it. The
+  // power cases step that many more blank blocks to reach ACQ_TRACK.
+  localparam int CMA_DECISION = 259;
+
   // Superframes of one case. The checks are made with each block on frm,
   // before its step: the power registers change in the step of block
   // CLOSE_BLOCK + PWR_LAT, the handover in the step of the next superframe
@@ -694,7 +699,7 @@ module tb_mon_regs;
     dp_rst_n = 1'b1;
     idle(2);
     seq_next = 0;
-    repeat (6) step_blank();
+    repeat (6 + CMA_DECISION) step_blank();
     check(ctl_if.state == ACQ_TRACK, {name, ": tracking before the first header"});
     check(ctl_if.nv == 16'd1234 && regs_if.nv == 16'd1234 && !regs_if.nv_valid, {
           name, ": NV_DEFAULT before the first handover"});
@@ -710,6 +715,8 @@ module tb_mon_regs;
              sig_ref[1], noise_ref[0], noise_ref[1], nv_ref, floor_value);
 
     for (int f = 0; f < frames; f++) begin
+      // Blank blocks for ACQ_CMA after a restart, which the estimator skips
+      if (f > 0 && expect_restart) repeat (CMA_DECISION) step_blank();
       for (int index = 0; index < FRAME_BLOCKS; index++) begin
         // Power registers of the first estimate
         if (f == 0 && index == CLOSE_BLOCK + PWR_LAT)
