@@ -576,6 +576,24 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        FOE_STAT must match the offset after six superframes. Model match.
      - coarse header estimate on an impaired link
      - DR-15
+   * - settle
+     - QPSK from reset with the start-up settings, then four restarts in
+       tracking (``+relocks``) by the cause of ``+cause``: ACQ_LIMIT.SNR_FLOOR
+       of 0xFFFF committed until the restart and then 0 (``snr``), a pilot
+       period that the line does not carry committed until the lock lapse
+       restarts the acquisition and then the line's period (``lapse``), or
+       CTRL.DP_RESET in the middle of a superframe (``dp_reset``). After the
+       first acquisition and after each restart, tracking again and at least
+       five superframes (``+early``) delivered. Every superframe delivered
+       from the restart on must align with a sent one, and its bit errors
+       must stay within ``m + 4*sqrt(m) + 4``, where ``m`` is its bits times
+       the AWGN rate at Eb/N0 less 1.5 dB. FOE_STAT at the entry into
+       tracking and the errors of each superframe are printed.
+       ``+pol_random`` draws the Jones rotation, its phase and the carrier
+       phase from the stimulus seed. No slip, model match.
+     - output release after settling, after reset, restarts, lapses and
+       datapath resets
+     - DR-15
 
 Reconfiguration in Traffic
 --------------------------

@@ -88,6 +88,10 @@ class dl_fec_sink;
   // Bits and bit errors of every superframe delivered
   int                                              frame_wrong[$];
   int                                              frame_count[$];
+  longint                                          frame_close[$];
+
+  // Closing cycle of every superframe that matched no transmitted one
+  longint                                          unrelated_close[$];
 
   // Expected loss: superframes from transmitted superframe loss_from on,
   // until the test ends the window
@@ -342,6 +346,7 @@ class dl_fec_sink;
       return;
     end
     if (!aligned) begin
+      unrelated_close.push_back(cycle);
       log_frame("U", frame_slots.size(), 0, 0, 0, 0);
       fail(
           $sformatf(
@@ -390,6 +395,7 @@ class dl_fec_sink;
     bit_count += count;
     frame_wrong.push_back(wrong);
     frame_count.push_back(count);
+    frame_close.push_back(cycle);
     log_frame("F", frame_slots.size(), bits, wrong, count, base);
     frames_ok++;
     delivered_frame = aligned_frame;

@@ -2101,3 +2101,4 @@ endtask
 `include "tb_top_tests_lock.svh"
 `include "tb_top_tests_reset.svh"
 `include "tb_top_tests_dc.svh"
+`include "tb_top_tests_settle.svh"
