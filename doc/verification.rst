@@ -1274,6 +1274,31 @@ tests, on fixed seed 1. A test marked failed has an open case.
        after each of the three relocks, each matching a transmitted one,
        with no bit error and no cycle slip. Only their model compare
        failed, because the model follows the present specification.
+   * - settle
+     - reduced
+     - Passed in the seven ``top_settle`` rows on RTL baa0347, with the
+       two-window settled-frequency tag and the ACQ_CMA exit on a separated
+       decision, with model match, run by hand with the plusargs of the rows. Every
+       release came with FOE_STAT 7 to 28 units short of the offset, and no
+       superframe after a release carried a bit error. Wall times of the
+       rows were 24 to 76 s with the model compare. On the same testbench
+       the same rows with ``+model=0`` passed on seeds 1 to 30 at each
+       offset with ``+cause=snr``, 1 to 10 at +0.02 with ``lapse`` and 1 to
+       15 at each offset with ``dp_reset``. On RTL daf9c6c, before that
+       tag, every row but ``top_settle_mix`` failed with model match: the
+       release came with FOE_STAT 420 to 920 units short of the offset, and
+       the superframes that followed matched no sent one or carried 21 to
+       211 of 720 bits wrong. The seeds of the rows are the ones that failed
+       in a search on that RTL over 70 seeds per offset with ``snr``, 50 at
+       -0.02 and 20 at +0.02 with ``lapse``, and 60 and 20 with
+       ``dp_reset``. A DP_RESET at -0.02 failed on no seed after the reset.
+       ``top_settle_mix`` takes a real and then a complex kick in every
+       ACQ_CMA (bit-true model), and it passed on that RTL, as did every
+       other link tried with that mix or near it: after SNR_FLOOR restarts
+       at Es/N0 16 and 18 dB, and after lapses and datapath resets at 16, 18
+       and 22 dB (offsets 0.0006, 0.003 and 0.02 of the symbol rate, 4 to 12
+       seeds each). The wandering loop of a mixed equalizer was therefore
+       not reproduced on the reduced build.
    * - release_qam
      - reduced
      - Passed in ``top_release_16qam`` and ``top_release_64qam`` with the
