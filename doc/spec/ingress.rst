@@ -9,8 +9,8 @@ the lanes of a polarization, aligns the two polarizations in time, and
 scales both polarizations with one common AGC gain. The output is a block of
 10-bit complex samples per lane and polarization. Once dl_frame has locked,
 the DC and IQ estimates leave out the blocks near the superframe header, and
-at the first lock after a reset the DC estimate keeps its value and shortens
-its leak for a while. The unit has a fixed latency of LAT_INGRESS = 14 sample
+at the first lock after a reset the DC estimate shortens its leak for a
+while. The unit has a fixed latency of LAT_INGRESS = 14 sample
 steps.
 
 1 Ports
@@ -229,7 +229,7 @@ within -1020 to +1020.
 Stage 1 adds the rail over groups of eight lanes and stage 2 adds the groups,
 which gives the lane sum X of block n. The sum and ``dc_shift`` of block n wait
 in the delay stages D3 to D24 beside the IQ path until the zone flag z(n) and
-the gear flag ρ(n) of section 6.4 are known. The estimate is updated in
+the flags ρ(n) and κ(n) of section 5.1 are known. The estimate is updated in
 step s(n)+24 as
 
 .. code-block:: text
@@ -249,23 +249,24 @@ corrected with the estimate that contains the updates of blocks 0 to n-24
 5.1 Leak gear at the first lock
 -------------------------------
 
-The estimate keeps its value through the first lock after reset, and only
-the speed at which it learns changes there. Two registers set the leak. The
-growth shift g (4 bits, reset 15) limits the leak shift, and the update count u
-(14 bits, reset 0) counts the updates made at the present g. The gear flag of
-block n is ρ(n) = r(s(n)+22), where r(t) is 1 in the step t in which the first
-lattice after reset starts and 0 in every other step (section 6.4).
+At the first lock after reset the estimate normally keeps its value and only
+the speed at which it learns changes. Two registers set the leak. The growth
+shift g (4 bits, reset 15) limits the leak shift, and the update count u (14
+bits, reset 0) counts the updates made at the present g. The gear flag of
+block n is ρ(n) = r(s(n)+22) and its clear flag is κ(n) = q(s(n)+22), where
+r(t) and q(t) are the flags of step t given in section 6.4.
 
 In step s(n)+24 the unit works in the following order:
 
-1. If ρ(n) = 1, g and u take G1 and 0. The mean m keeps its value.
+1. If ρ(n) = 1 and κ(n) = 0, g and u take G1 and 0, and m keeps its value.
+   If ρ(n) = 1 and κ(n) = 1, m, g and u take 0, 10 and 0.
 2. If block n is valid and z(n) = 0, m is updated as in section 5 with the g
    of step 1. Then, if g < 15, u increments, except that when u is 2^g - 1 g
    increments and u returns to 0 instead. So u never holds 2^g.
 
-The first growth shift is G1 = 9 - log2(LANES), so the first gear spans
-2^G1·LANES = 512 samples of a rail in every build. The following table gives
-it per build.
+The first growth shift of a kept estimate is G1 = 9 - log2(LANES), so its
+first gear spans 2^G1·LANES = 512 samples of a rail in every build. The
+following table gives it per build.
 
 .. list-table::
    :header-rows: 1
@@ -285,23 +286,31 @@ it per build.
      - 128
 
 After the first lattice g stays at each value for 2^g updates and stops at
-15 after 2^15 - 2^G1 updates. The shift e follows g until it reaches
-``dc_shift``. Before the first lattice g = 15, so e = ``dc_shift``. A later
-lock replaces the lattice but does not set the gear again, because the zones
-have kept the header out of the estimate since the first lattice started. A
-datapath reset clears the lattice, the gear and the mean, so the next lock
-sets the gear again.
+15. The shift e follows g until it reaches ``dc_shift``. Before the first
+lattice g = 15, so e = ``dc_shift``. A later lock replaces the lattice but
+does not set the gear again, because the zones have kept the header out of
+the estimate since the first lattice started. A datapath reset clears the
+lattice, the gear and the mean, so the next lock sets the gear again.
 
 Before the lock every block feeds the estimate, so it holds the front-end
 offset and, on a steady carrier phase, the share of the mean of the known
-symbols among all symbols. Because the value is kept, the offset stays
-corrected through the lock. The short leak then replaces the known-symbol
-share with the mean of the used blocks. That share falls by a factor of
-about 2.7 in every gear, so to 5 % within the first three gears
-(7·2^G1 updates). For a rail with an RMS of σ input LSB at two samples per
-symbol, the standard deviation of the estimate is about σ/sqrt(LANES·2^g)
-while e = g, which is σ/22.6 in the first gear (1.4 LSB at σ = 32) in every
-build, and it halves every two gears.
+symbols among all symbols. A kept estimate keeps the offset corrected through
+the lock, and the short leak then replaces the known-symbol share with the
+mean of the used blocks. That share falls by a factor of about 2.7 in every
+gear, so to 5 % within the first three gears (7·2^G1 updates). For a rail
+with an RMS of σ input LSB at two samples per symbol, the standard deviation
+of the estimate is about σ/sqrt(LANES·2^g) while e = g, which is σ/22.6 in
+the first gear (1.4 LSB at σ = 32) in every build, and it halves every two
+gears.
+
+The estimate is cleared instead when the zones leave fewer than 64 samples
+of block positions per superframe (section 6.4), which is the case at L = 96
+in the reduced and formal builds. There the used blocks are too few to shed
+the known-symbol share within the superframes that a 64QAM link on a steady
+carrier phase can tolerate, so the estimate restarts from zero and learns
+with a first time constant of 1,024 updates, which the first growth shift of
+10 sets. A front-end offset is then learnt again only over about 1,000
+superframes.
 
 5.2 Known symbols and pilots
 ----------------------------
@@ -310,19 +319,19 @@ The known symbols repeat in every superframe, so with a steady carrier phase
 their mean does not average out, and an estimate that took in the header
 would subtract that mean from every sample. Once dl_frame has locked, the
 blocks of the header zones of section 6.3 are therefore left out of the DC
-estimate exactly as they are left out of the IQ estimates, and the gear of
-section 5.1 sheds the share that the estimate took in before the lock. The
+estimate exactly as they are left out of the IQ estimates, and section 5.1
+drops the share that the estimate took in before the lock. The
 pilots are not left out, so their mean stays in the estimate at their share
 among the used symbols, of the order of sqrt(M)/(L - 64) of the amplitude for
 M pilots of random QPSK values. When the zones would cover every block of a
-superframe (section 6.4), no block is left out, and the estimate keeps the
-share of the known symbols that it holds at the lock. This is the case for L
-below 224 in the full build, where the gear only shortens the leak for a while.
+superframe (section 6.4), no block is left out, and the estimate goes on
+taking in the known symbols. This is the case for L below 224 in the full
+build, where the gear only shortens the leak for a while.
 
 The gear counts updated blocks, so while the zones hold a fraction f of the
 blocks its time grows by 1/(1 - f) in blocks. At two samples per symbol the
-zones leave out the following blocks, and the first three gears last as
-given in the table.
+zones leave out the following blocks, and the first three gears of a kept
+estimate last as given in the table.
 
 .. list-table::
    :header-rows: 1
@@ -337,13 +346,16 @@ given in the table.
      - 41 of every 64
      - 448 updates, 11 superframes
    * - Reduced
-     - 96
-     - 1 of every 24
-     - 448 updates, 448 superframes
+     - 128
+     - 9 of every 32
+     - 448 updates, 50 superframes
    * - Full
      - 256
      - 1 of every 8
      - 56 updates, 56 superframes
+
+At L = 96 in the reduced build the zones leave 1 block of every 24 and the
+estimate is cleared at the lock (section 5.1).
 
 For 16QAM and 64QAM software sets ``dc_shift`` to 14 once the link tracks
 (Monitor, Start-up Settings). With the header left out, the longer leak no
@@ -555,7 +567,37 @@ k(s(n)+23).
 The step in which a lattice starts while no lattice has started since reset
 has r = 1, and every other step has r = 0. A start that replaces a running
 lattice after a later lock leaves r at 0. The leak gear of the DC estimate
-starts on r (section 5.1).
+starts on r (section 5.1). The clear flag q of a step is 1 when r = 1 and,
+with Lb taken from the active settings at the start of the step,
+
+.. code-block:: text
+
+   ZB < Lb < ZB + 64/LANES          (ZB = ZL + HB + ZT + 2)
+
+and 0 otherwise. The zones are then in use but leave fewer than 64 samples of
+block positions per superframe. The following table gives the bounds per
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - ZB
+     - 64/LANES
+     - q = 1 at legal L
+   * - Full
+     - 6
+     - 1
+     - none
+   * - Reduced
+     - 22
+     - 8
+     - 96
+   * - Formal
+     - 42
+     - 16
+     - 96
 
 In the reduced build with a 256-symbol superframe, Lb = 64, k is 1 for 22 of
 the 64 values of d, and at two samples per symbol the zones leave out 23 of
