@@ -30,6 +30,7 @@ module dl_ingress
   logic                     cfg_hit;
   logic                     zone_skip;
   logic                     dc_restart;
+  logic                     dc_clear;
   raw_t                     raw        [POLS] [LANES][RAILS];
   blk_set_t                 set_entry;
 
@@ -129,23 +130,25 @@ module dl_ingress
       .set_in   (set_entry),
       .zone_skip(zone_skip),
       .restart  (dc_restart),
+      .clear    (dc_clear),
       .corr     (dc_out),
       .set_out  (dc_set)
   );
 
   dl_ingress_sf u_sf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .step     (step),
-      .start_seq(form.start_seq),
-      .start_cnt(form.start_cnt),
-      .sf_valid (stat.sf_valid),
-      .sf_seq   (stat.sf_seq),
-      .period   (cfg_if.cfg.pilot_period),
-      .groups   (cfg_if.cfg.pilot_groups),
-      .apply    (step && cfg_hit),
-      .skip     (zone_skip),
-      .restart  (dc_restart)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (step),
+      .start_seq    (form.start_seq),
+      .start_cnt    (form.start_cnt),
+      .sf_valid     (stat.sf_valid),
+      .sf_seq       (stat.sf_seq),
+      .period       (cfg_if.cfg.pilot_period),
+      .groups       (cfg_if.cfg.pilot_groups),
+      .apply        (step && cfg_hit),
+      .skip         (zone_skip),
+      .restart      (dc_restart),
+      .restart_clear(dc_clear)
   );
 
   dl_ingress_iq u_iq (

@@ -13,6 +13,7 @@ module dl_ingress_dc
     input  blk_set_t set_in,
     input  logic     zone_skip,
     input  logic     restart,
+    input  logic     clear,
     output corr_t    corr     [POLS][LANES][RAILS],
     output blk_set_t set_out
 );
@@ -45,6 +46,7 @@ module dl_ingress_dc
   logic     [3:0] shift_wait  [DC_WAIT];
   logic           update;
   logic           restart_now;
+  logic           clear_now;
   growth_t        growth_q;
   count_t         count_q;
   growth_t        growth_base;
@@ -161,14 +163,21 @@ module dl_ingress_dc
   // A block near the known symbols of the superframe leaves the mean alone
   assign update = step && valid_wait[DC_WAIT-1] && !zone_skip;
   assign restart_now = step && restart;
+  assign clear_now = restart_now && clear;
 
   // Leak shift: the growth shift, limited by dc_shift of the block
-  assign growth_base = restart_now ? growth_t'(DC_GROWTH_START) : growth_q;
-  assign count_base = restart_now ? '0 : count_q;
-  assign leak_shift = (growth_base < shift_wait[DC_WAIT-1]) ? growth_base : shift_wait[DC_WAIT-1];
+  always_comb begin
+    growth_base = growth_q;
+    if (clear_now) growth_base = growth_t'(DC_GROWTH_CLEAR);
+    else if (restart_now) growth_base = growth_t'(DC_GROWTH_FIRST);
+  end
+
+  assign count_base  = restart_now ? '0 : count_q;
+  assign leak_shift  = (growth_base < shift_wait[DC_WAIT-1]) ? growth_base : shift_wait[DC_WAIT-1];
   assign growth_done = count_base == count_t'((1 << growth_base) - 1);
 
-  // The mean changes only on an update or a restart
+  // The gear registers change on an update or a restart, the mean on an
+  // update or a clear
   logic mean_clk;
 
   dl_clkgate u_mean_gate (
@@ -206,7 +215,7 @@ module dl_ingress_dc
       for (int p = 0; p < POLS; p++) begin
         for (int r = 0; r < RAILS; r++) begin
           dc_acc_t mean_base;
-          mean_base = restart_now ? '0 : mean_q[p][r];
+          mean_base = clear_now ? '0 : mean_q[p][r];
           if (update) begin
             mean_q[p][r] <= mean_base - (mean_base >>> leak_shift) + dc_acc_t'(
                 scaled_t'({total_wait[DC_WAIT-1][p][r], {DC_FRAC{1'b0}}}) >>>

@@ -30,11 +30,14 @@ package dl_ingress_pkg;
   // Steps from the lane sum to the update, to see the superframe flags
   localparam int DC_WAIT = 22;
 
-  // Leak growth after the restart at the first lattice
+  // Leak gear from the first lattice. A kept mean starts with a first gear
+  // of 512 samples, a cleared one at the reset leak.
   localparam int DC_GROWTH_W = 4;
-  localparam int DC_GROWTH_START = 10;
+  localparam int DC_GROWTH_FIRST = 9 - $clog2(LANES);
+  localparam int DC_GROWTH_CLEAR = 10;
   localparam int DC_GROWTH_MAX = 15;
   localparam int DC_COUNT_W = 14;
+  localparam int DC_MEANS_W = POLS * RAILS * DC_ACC_W;
 
   // ---------------------------------------------------------------------------
   // IQ correction
@@ -71,6 +74,9 @@ package dl_ingress_pkg;
   localparam int HDR_BLOCKS = HDR_LEN / SYMBOLS;
   localparam int ZONE_BLOCKS = ZONE_LEAD + HDR_BLOCKS + ZONE_TRAIL + 2;
   localparam int ZONE_START_LEAD = HDR_BLOCKS - 1 + LEAD_K;
+
+  // Superframes whose zones leave fewer than 64 samples clear the DC mean
+  localparam int DC_CLEAR_SPAN = 64 / LANES;
 
   // ---------------------------------------------------------------------------
   // Skew filter

@@ -1,5 +1,5 @@
 // =============================================================================
-// dl_ingress_sf.sv : superframe zones and the DC restart flag
+// dl_ingress_sf.sv : superframe zones and the DC restart flags
 // =============================================================================
 
 module dl_ingress_sf
@@ -17,7 +17,8 @@ module dl_ingress_sf
     input  logic [7:0] groups,
     input  logic       apply,
     output logic       skip,
-    output logic       restart
+    output logic       restart,
+    output logic       restart_clear
 );
 
   logic sf_valid_q;
@@ -42,10 +43,13 @@ module dl_ingress_sf
   seq_t distance;
   seq_t distance_next;
   logic in_zone;
+  logic short_frame;
   logic known_q;
   logic known_prev_q;
   logic first_q;
   logic first_prev_q;
+  logic clear_q;
+  logic clear_prev_q;
 
   function automatic seq_t frame_blocks(input logic [7:0] pilot_period,
                                         input logic [7:0] pilot_groups);
@@ -123,6 +127,10 @@ module dl_ingress_sf
                    ((distance <= seq_t'(ZONE_LEAD + 1)) ||
                     (distance + seq_t'(HDR_BLOCKS + ZONE_TRAIL) >= len_active_q));
 
+  // Zones in use that leave fewer than 64 samples of block positions
+  assign short_frame = (len_active_q > seq_t'(ZONE_BLOCKS)) &&
+                       (len_active_q < seq_t'(ZONE_BLOCKS + DC_CLEAR_SPAN));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lattice_on   <= 1'b0;
@@ -131,6 +139,8 @@ module dl_ingress_sf
       known_prev_q <= 1'b0;
       first_q      <= 1'b0;
       first_prev_q <= 1'b0;
+      clear_q      <= 1'b0;
+      clear_prev_q <= 1'b0;
     end else if (step) begin
       if (active) begin
         lattice_on <= 1'b1;
@@ -140,14 +150,18 @@ module dl_ingress_sf
       known_prev_q <= known_q;
       first_q      <= start_hit && !lattice_on;
       first_prev_q <= first_q;
+      clear_q      <= start_hit && !lattice_on && short_frame;
+      clear_prev_q <= clear_q;
     end
   end
 
   // A block is written over two steps, its own and the next
-  assign skip = known_q || known_prev_q;
+  assign skip          = known_q || known_prev_q;
 
-  // The first lattice after reset restarts the DC estimate at the update of
-  // the block whose writes began in the step of the lattice start.
-  assign restart = first_prev_q;
+  // The first lattice after reset restarts the DC leak gear at the update of
+  // the block whose writes began in the step of the lattice start, and on a
+  // short superframe clears the mean as well.
+  assign restart       = first_prev_q;
+  assign restart_clear = clear_prev_q;
 
 endmodule

@@ -28,8 +28,11 @@ module dl_ingress_sva
     input seq_t                            start_seq,
     input logic     [            1:0]      start_cnt,
     input logic                            dc_restart,
+    input logic                            dc_update,
+    input logic                            dc_clear,
     input logic     [DC_GROWTH_W-1:0]      dc_growth,
-    input logic     [ DC_COUNT_W-1:0]      dc_count
+    input logic     [ DC_COUNT_W-1:0]      dc_count,
+    input logic     [ DC_MEANS_W-1:0]      dc_mean
 );
 
   // ===========================================================================
@@ -96,7 +99,7 @@ module dl_ingress_sva
   ));
 
   // ===========================================================================
-  // DC restart and leak growth
+  // DC leak gear and mean
   // ===========================================================================
   logic dc_restarted;
 
@@ -109,7 +112,19 @@ module dl_ingress_sva
   assert property (@(posedge clk) disable iff (!rst_n) step && dc_restart |-> !dc_restarted);
 
   a_dc_growth_range :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_growth >= DC_GROWTH_W'(DC_GROWTH_START));
+  assert property (@(posedge clk) disable iff (!rst_n) dc_growth >= DC_GROWTH_W'(DC_GROWTH_FIRST));
+
+  // The gear restart at the first lattice keeps the mean unless it clears it
+  a_dc_mean_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !dc_update && !dc_clear |=> $stable(
+      dc_mean
+  ));
+
+  a_dc_clear_at_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_clear |-> step && dc_restart);
+
+  c_dc_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_clear);
 
   a_dc_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,6 +169,9 @@ bind dl_ingress dl_ingress_sva u_ingress_sva (
     .start_seq(form.start_seq),
     .start_cnt(form.start_cnt),
     .dc_restart(dc_restart),
+    .dc_update(u_dc.update),
+    .dc_clear(u_dc.clear_now),
     .dc_growth(u_dc.growth_q),
-    .dc_count(u_dc.count_q)
+    .dc_count(u_dc.count_q),
+    .dc_mean({u_dc.mean_q[0][0], u_dc.mean_q[0][1], u_dc.mean_q[1][0], u_dc.mean_q[1][1]})
 );

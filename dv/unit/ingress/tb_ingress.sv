@@ -10,7 +10,8 @@ module tb_ingress;
   // ===========================================================================
   localparam int BLOCKS = 2600;
   localparam int DC_DELAY = 24;
-  localparam int DC_GROWTH_START = 10;
+  localparam int DC_GROWTH_FIRST = 9 - $clog2(LANES);
+  localparam int DC_GROWTH_CLEAR = 10;
   localparam int DC_GROWTH_MAX = 15;
   localparam int IQ_DELAY = 23;
   localparam int LANE_SHIFT = $clog2(LANES);
@@ -25,6 +26,8 @@ module tb_ingress;
   localparam int HEADER_BLOCKS = 64 / SYMBOLS;
   localparam int LEAD_BLOCKS = (12 + SYMBOLS - 1) / SYMBOLS;
   localparam int TRAIL_BLOCKS = (4 + SYMBOLS - 1) / SYMBOLS;
+  localparam int ZONE_SPAN = LEAD_BLOCKS + HEADER_BLOCKS + TRAIL_BLOCKS + 2;
+  localparam bit SHORT_FRAME = FRAME_BLOCKS > ZONE_SPAN && FRAME_BLOCKS < ZONE_SPAN + 64 / LANES;
   localparam int STEPS = BLOCKS + 40;
 
   // Fractional-delay taps, from the table formula of the specification
@@ -91,6 +94,7 @@ module tb_ingress;
   int     dc_count;
   int     dc_growth_seen = 0;
   int     dc_restarts = 0;
+  int     dc_kept_lsb = 0;
   int     raw_sum            [BLOCKS] [2] [    2];
   int     acc_g              [     2];
   int     acc_p              [     2];
@@ -150,12 +154,23 @@ module tb_ingress;
 
     // DC: one mean per polarization and rail, the update of block n-24 lands
     // first unless a write of that block lay in a zone. The first lattice
-    // restarts the mean and its growth shift ahead of that update.
+    // restarts the growth shift ahead of that update and keeps the mean, or
+    // clears it on a superframe whose zones leave fewer than 64 samples.
     if (n >= DC_DELAY && dc_restart(n - DC_DELAY)) begin
       dc_restarts++;
-      dc_growth = DC_GROWTH_START;
-      dc_count  = 0;
-      for (int p = 0; p < 2; p++) for (int r = 0; r < 2; r++) dc_mean[p][r] = 0;
+      dc_count = 0;
+      if (SHORT_FRAME) begin
+        dc_growth = DC_GROWTH_CLEAR;
+        for (int p = 0; p < 2; p++) for (int r = 0; r < 2; r++) dc_mean[p][r] = 0;
+      end else begin
+        dc_growth = DC_GROWTH_FIRST;
+        for (int p = 0; p < 2; p++)
+        for (int r = 0; r < 2; r++) begin
+          int size;
+          size = (dc_mean[p][r] < 0 ? -dc_mean[p][r] : dc_mean[p][r]) >>> 16;
+          if (size > dc_kept_lsb) dc_kept_lsb = size;
+        end
+      end
     end
     if (n >= DC_DELAY && zone_skip(n - DC_DELAY)) begin
       dc_skipped_blocks++;
@@ -415,8 +430,8 @@ module tb_ingress;
     return zone_of_step[n+23] || zone_of_step[n+24];
   endfunction
 
-  // The first lattice after reset restarts the DC mean at the update of the
-  // block whose writes are first shown in the step of the lattice start
+  // The first lattice after reset restarts the DC growth shift at the update
+  // of the block whose writes are first shown in the step of the lattice start
   function automatic bit dc_restart(input int n);
     return first_of_step[n+23];
   endfunction
@@ -657,9 +672,13 @@ module tb_ingress;
     check("zone skips seen", BLOCKS, longint'(skipped_blocks > 100), 1);
     $display("tb_ingress: %0d DC updates left out near known symbols", dc_skipped_blocks);
     check("DC zone skips seen", BLOCKS, longint'(dc_skipped_blocks > 100), 1);
-    $display("tb_ingress: %0d DC restarts, growth shift reached %0d", dc_restarts, dc_growth_seen);
+    $display("tb_ingress: %0d DC restarts, growth shift reached %0d, largest kept mean %0d LSB",
+             dc_restarts, dc_growth_seen, dc_kept_lsb);
     check("one DC restart at the first lattice", BLOCKS, longint'(dc_restarts), 1);
-    check("DC growth shift past 10", BLOCKS, longint'(dc_growth_seen >= 11), 1);
+    check("DC mean kept at the restart away from zero", BLOCKS,
+          longint'(SHORT_FRAME || dc_kept_lsb >= 1), 1);
+    check("DC growth shift past its first value", BLOCKS,
+          longint'(dc_growth_seen > DC_GROWTH_FIRST), 1);
     $display("TEST tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ingress failed");
     $finish;
