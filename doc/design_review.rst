@@ -349,13 +349,16 @@ test is not yet in the regression says so.
        zones leaves the estimate learnt before lock fading over about 17,500
        blocks, and a plain restart relearns the offset as slowly.
      - High
-     - At the first lattice after reset the estimate restarts from zero with
-       a leak shift that grows from 10 to DC_SHIFT, held in the header zones
-       (Ingress, section 5.1). A front-end offset is relearnt with a time
-       constant of 1,024 updated blocks, which is about 1,024 superframes at
-       L = 96 in the reduced build.
-     - ``unit_ingress`` and the ``top_dc_*`` rows. The relearning time at
-       L = 96 is listed as KI-301, and KI-287 is not remeasured
+     - At the first lattice after reset the estimate keeps its value, so the
+       offset stays corrected, and its leak shift grows from 9 - log2(LANES)
+       to DC_SHIFT, held in the header zones, which sheds the known-symbol
+       mean taken in before the lock (Ingress, section 5.1). Where the zones
+       leave fewer than 64 samples per superframe (L = 96 in the reduced
+       build) the estimate restarts from zero with the growth from 10, and
+       the offset is relearnt over about 1,024 superframes.
+     - ``unit_ingress`` and the ``top_dc_*`` rows. The relearning at
+       L = 96 in the reduced build is listed as KI-301, and KI-287 is not
+       remeasured
    * - DR-19
      - The fine frequency step divided the summed pilot differentials by P,
        but the gap across the header is P + 64, so at L = 96 the correction

@@ -343,41 +343,48 @@ The following table lists the tests that fail and the targets not met.
        penalty-target-64qam``, the bit-true model needs 16.64 dB against
        16.11 dB for the floating-point model (0.53 dB, target 0.5 dB). The
        figure was taken with a DC estimate that did not restart at the first
-       lattice and has not been measured with the present one.
+       lattice. The present estimate keeps its value at the first lattice of
+       that link and sheds the known-symbol share with its leak gear (Ingress,
+       section 5.1), and the figure has not been measured with it.
      - The penalty target runs without a front-end DC offset, so the figure
        is of a model study (described under DC estimate variants). The DC
        estimate learns the offset and the mean of the known symbols
-       together, and the leak that rejects the latter slows the former. The
-       one top-level row with a front-end offset on a QAM link,
-       ``top_dc_offset_l96_64qam``, is described under KI-301.
+       together, and a leak that sheds the latter quickly adds noise to the
+       former. The top-level row with a front-end offset on a steady carrier
+       phase, ``top_dc_offset_l96_64qam``, is described under KI-301.
    * - KI-301
-     - A front-end DC offset is relearnt slowly after the restart of the DC
-       estimate at short superframes. ``top_dc_offset_l96_64qam`` (64QAM at
+     - A front-end DC offset is relearnt slowly after the first lock at
+       L = 96 in the reduced build. ``top_dc_offset_l96_64qam`` (64QAM at
        Es/N0 31 dB on a steady carrier phase with L = 96 and +3, -3, -3 and
        +3 LSB on the XI, XQ, YI and YQ rails) passes with no bit error in
        14,400 bits counted from 10 superframes after the ``DC_SHIFT``
        commit, every beat equal to the bit-true model (row of ``make test``,
-       run alone). With the equal-weight header estimate it counted 337
-       errors, so the row does not bound the loss that the slow relearning
-       can cause, and it stays listed.
-     - The DC estimate restarts at zero at the first lattice (Ingress,
-       section 5.1), so it drops the front-end offset together with the mean
-       of the known symbols and must learn the offset again. The estimate
-       taken before the lock holds both, so a restart cannot keep one and
-       drop the other. At L = 96 the header zones leave out 23 of the 24
-       blocks of every superframe, so the estimate takes one update per
-       superframe, and its first time constant of 1,024 updates spans about
-       1,024 superframes. The offset is uncorrected for most of that time.
+       run alone, on the RTL before the estimate was kept at the first lock,
+       whose behaviour at L = 96 is unchanged). The offset is uncorrected in
+       that window, so the row does not bound the loss, and it stays listed.
+     - At L = 96 in the reduced build the zones leave one block of eight
+       samples per superframe, fewer than 64, so the first lock clears the
+       estimate (Ingress, section 5.1) and the offset returns with a first
+       time constant of 1,024 updates, about 1,024 superframes. The estimate
+       taken before the lock holds the offset and, on a steady carrier
+       phase, a share of the known-symbol mean, and one block per superframe
+       can tell them apart neither quickly nor with a noise that 64QAM at
+       Es/N0 31 dB tolerates, so keeping the estimate there fails
+       ``top_dc_l96_64qam``. At L = 128 and above in the reduced build, and
+       at every L in the full build, the estimate is kept.
    * - KI-302
      - In the full build with L below 224 the header zones would cover every
-       block of a superframe, so no block is left out of the DC estimate
-       and, on a steady carrier phase, it takes in the mean of the known
-       symbols again after the restart (Ingress, section 5.2). No row runs
-       such a link, so the loss has not been measured.
+       block of a superframe, so no block is left out of the DC and IQ
+       estimates and, on a steady carrier phase, they take in the mean and
+       the pseudo-covariance of the known symbols (Ingress, section 5.2). The
+       first lock keeps the DC estimate and sets its leak gear there, which
+       does not change this. No row of ``make test`` or ``make targets``
+       runs such a link, so the loss has not been measured by a row.
      - A zone spans the header and the blocks after it that the pipeline
        needs (section 6.3), and below L = 224 in the full build the zones
        would span the whole superframe, where section 6.4 leaves no block
-       out. Found by reading the specification, not by a run.
+       out. Leaving the header out there needs zones finer than a block of
+       64 samples, which the estimates do not have.
 
 DC estimate variants
 --------------------
@@ -519,12 +526,11 @@ above 1e-3 at both points (9.3e-3 and 4.1e-3). After the clear the offset
 returns only with the set leak, which is 2\ :sup:`14` updates once the
 start-up settings commit ``DC_SHIFT`` 14.
 
-The RTL restarts the estimate at the first lattice with the growth from 10
-(Ingress, section 5.1). It is the variant that keeps ``top_acq_irq_64qam``
-within its bound while it removes the mean of the known symbols, and its
-growth relearns a front-end offset with a time constant of 1,024 updates
-instead of the set leak. It has not been run on the inputs with a front-end
-offset above, so its penalty there is not known (KI-287).
+The RTL keeps the estimate at the first lattice and restarts its growth at
+9 - log2(LANES), except where the zones leave fewer than 64 samples per
+superframe (L = 96 in the reduced build), where it clears the estimate and
+grows from 10 (Ingress, section 5.1). It has not been run on the inputs with
+a front-end offset above, so its penalty there is not known (KI-287).
 
 Features not yet built
 ----------------------

@@ -85,9 +85,11 @@ decisions, phase search distances and LLR scaling use constant tables of that
 grid. A corrected 16QAM or 64QAM symbol carries the decision of its own grid,
 and the estimator that is not selected is operand-isolated. The DC estimate
 leaves out the blocks near the superframe header once the frame is locked, as
-the IQ estimates do, so it does not learn the mean of the repeated header,
-and it restarts at the first lock after reset to drop the mean it took in
-before.
+the IQ estimates do, so it does not learn the mean of the repeated header. At
+the first lock after reset it keeps the front-end offset learnt during
+acquisition and shortens its leak for a while to shed the header mean taken
+in before. Only where the zones leave fewer than 64 samples per superframe
+(L = 96 in the reduced build) is it cleared instead.
 
 Parts of the third release are built and run at the top level of the reduced
 build:
