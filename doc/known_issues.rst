@@ -359,9 +359,8 @@ The following table lists the tests that fail and the targets not met.
        +3 LSB on the XI, XQ, YI and YQ rails) passes with no bit error in
        14,400 bits counted from 10 superframes after the ``DC_SHIFT``
        commit, every beat equal to the bit-true model (row of ``make test``,
-       run alone, on the RTL before the estimate was kept at the first lock,
-       whose behaviour at L = 96 is unchanged). The offset is uncorrected in
-       that window, so the row does not bound the loss, and it stays listed.
+       run on its own with this RTL). The offset is uncorrected in that
+       window, so the row does not bound the loss, and it stays listed.
      - At L = 96 in the reduced build the zones leave one block of eight
        samples per superframe, fewer than 64, so the first lock clears the
        estimate (Ingress, section 5.1) and the offset returns with a first
