@@ -12,8 +12,8 @@ from .fixed import sat, seq_ge, seq_in
 from .params import HDR_LEN, LAT_INGRESS, SEQ_MOD
 
 DC_LOOP_DELAY  = 24
-DC_RESTART_AT  = 22
-DC_GROW_FIRST  = 10
+DC_GEAR_AT     = 22
+DC_GEAR_SPAN   = 9
 DC_GROW_LAST   = 15
 IQ_LOOP_DELAY  = 23
 ZONE_WRITES    = (22, 23)
@@ -66,7 +66,7 @@ class SuperframeZones:
         self.started = False
         self.distance = 0
         self.step_distance = None
-        self.restart = False
+        self.first_lattice = False
 
     def blocks(self, cfg):
         return (HDR_LEN + cfg.pilot_groups * cfg.pilot_period) >> self.symbol_bits
@@ -87,10 +87,10 @@ class SuperframeZones:
 
     def flag(self, first, count, cfg):
         """k of a sample step, from the blocks its write report names."""
-        self.restart = False
+        self.first_lattice = False
         if self.start is not None and seq_in(first, count, self.start):
             distance = (self.start - first) % SEQ_MOD
-            self.restart = not self.started
+            self.first_lattice = not self.started
             self.started = True
             self.start = None
         elif self.started:
@@ -136,8 +136,9 @@ class Ingress:
         self.dc_updates = deque()
         self.dc_grow = DC_GROW_LAST
         self.dc_count = 0
-        self.restart_steps = set()
+        self.gear_steps = set()
         self.lane_bits = lanes.bit_length() - 1
+        self.dc_grow_first = DC_GEAR_SPAN - self.lane_bits
         self.acc_gain = np.zeros(2, dtype=np.int64)
         self.acc_phase = np.zeros(2, dtype=np.int64)
         self.iq_updates = deque()
@@ -161,8 +162,8 @@ class Ingress:
         step = self.blocks + 1
         self.zone_flags[step] = bool(zone)
         self.zone_flags.pop(step - 2 * IQ_LOOP_DELAY, None)
-        if self.zones is not None and self.zones.restart:
-            self.restart_steps.add(step)
+        if self.zones is not None and self.zones.first_lattice:
+            self.gear_steps.add(step)
 
         # DC removal with the estimate holding the updates of the blocks up to
         # n-24 that lay in no zone
@@ -245,12 +246,11 @@ class Ingress:
         return IngressOut(out, cfg_mark, gain)
 
     def _update_dc(self, block, total, shift):
-        """Step s(n)+24 of block n: restart first, then the update."""
-        restart_step = block + 1 + DC_RESTART_AT
-        if restart_step in self.restart_steps:
-            self.restart_steps.discard(restart_step)
-            self.dc = np.zeros((2, 2), dtype=np.int64)
-            self.dc_grow = DC_GROW_FIRST
+        """Step s(n)+24 of block n: gear first, then the update."""
+        gear_step = block + 1 + DC_GEAR_AT
+        if gear_step in self.gear_steps:
+            self.gear_steps.discard(gear_step)
+            self.dc_grow = self.dc_grow_first
             self.dc_count = 0
         if self.zoned(block):
             return

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_dc_restart.py : DC estimate restart at the first lattice
+# test_dc_gear.py : DC estimate leak gear at the first lattice
 # =============================================================================
 
 from dataclasses import replace
@@ -16,12 +16,12 @@ class FixedZones:
 
     def __init__(self, starts):
         self.starts = set(starts)
-        self.restart = False
+        self.first_lattice = False
         self.step = 0
 
     def next_step(self):
         self.step += 1
-        self.restart = self.step in self.starts
+        self.first_lattice = self.step in self.starts
 
 
 def run(raw_of_block, blocks, starts, dc_shift=10, zoned=()):
@@ -54,44 +54,52 @@ def test_no_lattice_uses_a_longer_dc_shift():
     assert history[DC_LOOP_DELAY][0] == (65536 * 64) >> (14 + 3)
 
 
-# Restart
-def test_restart_clears_the_estimate_and_starts_the_leak_at_ten():
-    # r in step 123 = s(100) + 22, so block 100 restarts in the step of block 124
-    unit, history = run(constant(8), 126, starts=[123], dc_shift=14)
-    assert history[DC_LOOP_DELAY + 99][0] > 0
+def test_first_gear_spans_512_samples_in_every_build():
+    assert [Ingress(lanes).dc_grow_first for lanes in (64, 8, 4)] == [3, 6, 7]
+
+
+# Gear at the first lattice
+def test_first_lattice_keeps_the_mean_and_sets_the_gear():
+    # r in step 123 = s(100) + 22, so block 100 takes the gear in the step of block 124
+    _, history = run(constant(8), 126, starts=[123], dc_shift=14)
+    before = history[123][0]
+    assert before > 0 and history[123][1:] == (15, 0)
     value, grow, count = history[124]
-    assert value == (65536 * 64) >> (10 + 3)
-    assert (grow, count) == (10, 1)
+    assert value == before - (before >> 6) + ((65536 * 64) >> (6 + 3))
+    assert (grow, count) == (6, 1)
 
 
-def test_restart_comes_before_a_zoned_update():
-    # Block 100 lies in a zone: the estimate clears and no update follows
-    unit, history = run(constant(8), 126, starts=[123], zoned=[123])
+def test_gear_comes_before_a_zoned_update():
+    # Block 100 lies in a zone: the mean holds and no update is counted
+    _, history = run(constant(8), 126, starts=[123], zoned=[123])
     assert history[123][0] > 0
-    assert history[124] == (0, 10, 0)
+    assert history[124] == (history[123][0], 6, 0)
 
 
-def test_only_the_step_of_the_restart_clears():
-    _, history = run(constant(8), 160, starts=[123])
-    values = [value for value, _, _ in history[124:]]
-    assert all(later > earlier for earlier, later in zip(values, values[1:]))
+def test_mean_is_kept_and_converges_through_the_lattice():
+    target = 65536 * 8
+    _, history = run(constant(8), 124 + 7 * 64, starts=[123], dc_shift=14)
+    values = [value for value, _, _ in history[123:]]
+    assert all(later >= earlier for earlier, later in zip(values, values[1:]))
+    # Three gears (7 x 64 updates) leave less than 5 % of the gap at the lattice
+    assert target - values[-1] < 0.05 * (target - values[0])
 
 
 # Growth of the leak shift
 def test_growth_shift_steps_after_two_to_the_g_updates():
-    blocks = DC_LOOP_DELAY + 1024 + 2048 + 4
+    blocks = DC_LOOP_DELAY + 64 + 128 + 4
     _, history = run(constant(4), blocks, starts=[23], dc_shift=15)
     grows = [grow for _, grow, _ in history[DC_LOOP_DELAY:]]
-    assert grows[0] == 10
-    assert grows.index(11) == 1023 and grows.index(12) == 1023 + 2048
+    assert grows[0] == 6
+    assert grows.index(7) == 63 and grows.index(8) == 63 + 128
 
 
 def test_zoned_blocks_do_not_count():
     zoned = range(30, 60)
     _, history = run(constant(4), DC_LOOP_DELAY + 100, starts=[23], dc_shift=15, zoned=zoned)
-    counts = [count for _, _, count in history]
-    # k in steps 30 to 59 zones blocks 6 to 36, which leave u as it is
-    assert counts[-1] == 100 - len(range(6, 37))
+    # k in steps 30 to 59 zones blocks 6 to 36, which leave g and u as they are
+    updates = 100 - len(range(6, 37))
+    assert history[-1][1:] == (7, updates - 64)
 
 
 def test_growth_stops_at_fifteen():
@@ -105,21 +113,21 @@ def test_growth_stops_at_fifteen():
 
 def test_shift_is_the_smaller_of_growth_and_dc_shift():
     blocks = DC_LOOP_DELAY + 2
-    _, low = run(constant(4), blocks, starts=[23], dc_shift=6)
+    _, low = run(constant(4), blocks, starts=[23], dc_shift=4)
     _, high = run(constant(4), blocks, starts=[23], dc_shift=14)
-    assert low[DC_LOOP_DELAY][0] == (65536 * 32) >> (6 + 3)
-    assert high[DC_LOOP_DELAY][0] == (65536 * 32) >> (10 + 3)
+    assert low[DC_LOOP_DELAY][0] == (65536 * 32) >> (4 + 3)
+    assert high[DC_LOOP_DELAY][0] == (65536 * 32) >> (6 + 3)
 
 
-# Restart flag of the lattice
-def test_only_the_first_lattice_restarts():
+# First-lattice flag
+def test_only_the_first_lattice_sets_the_gear():
     zones = SuperframeZones(build("reduced"))
     cfg = replace(reset_config(), pilot_period=16, pilot_groups=12)
-    restarts = []
+    firsts = []
     for start in (1000, 1200):
         zones.start = start
         for first in range(start - 2, start + 2):
             zones.flag(first, 1, cfg)
-            restarts.append(zones.restart)
+            firsts.append(zones.first_lattice)
             zones.end_step(1, cfg)
-    assert restarts == [False, False, True, False] + [False] * 4
+    assert firsts == [False, False, True, False] + [False] * 4
