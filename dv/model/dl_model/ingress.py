@@ -14,7 +14,9 @@ from .params import HDR_LEN, LAT_INGRESS, SEQ_MOD
 DC_LOOP_DELAY  = 24
 DC_GEAR_AT     = 22
 DC_GEAR_SPAN   = 9
+DC_GROW_CLEAR  = 10
 DC_GROW_LAST   = 15
+DC_CLEAR_SPAN  = 64
 IQ_LOOP_DELAY  = 23
 ZONE_WRITES    = (22, 23)
 AGC_LOOP_DELAY = 9
@@ -60,6 +62,7 @@ class SuperframeZones:
         self.lead = -(-12 // symbols)
         self.trail = -(-4 // symbols)
         self.lead_k = build.lead_k
+        self.clear_blocks = DC_CLEAR_SPAN // build.lanes
         self.valid_prev = False
         self.search = None
         self.start = None
@@ -67,6 +70,7 @@ class SuperframeZones:
         self.distance = 0
         self.step_distance = None
         self.first_lattice = False
+        self.first_clear = False
 
     def blocks(self, cfg):
         return (HDR_LEN + cfg.pilot_groups * cfg.pilot_period) >> self.symbol_bits
@@ -88,6 +92,7 @@ class SuperframeZones:
     def flag(self, first, count, cfg):
         """k of a sample step, from the blocks its write report names."""
         self.first_lattice = False
+        self.first_clear = False
         if self.start is not None and seq_in(first, count, self.start):
             distance = (self.start - first) % SEQ_MOD
             self.first_lattice = not self.started
@@ -101,7 +106,9 @@ class SuperframeZones:
         if distance is None:
             return False
         length = self.blocks(cfg)
-        if length <= self.lead + self.header + self.trail + 2:
+        bound = self.lead + self.header + self.trail + 2
+        self.first_clear = self.first_lattice and bound < length < bound + self.clear_blocks
+        if length <= bound:
             return False
         return distance <= self.lead + 1 or distance + self.header + self.trail >= length
 
@@ -136,7 +143,7 @@ class Ingress:
         self.dc_updates = deque()
         self.dc_grow = DC_GROW_LAST
         self.dc_count = 0
-        self.gear_steps = set()
+        self.gear_steps = {}
         self.lane_bits = lanes.bit_length() - 1
         self.dc_grow_first = DC_GEAR_SPAN - self.lane_bits
         self.acc_gain = np.zeros(2, dtype=np.int64)
@@ -163,7 +170,7 @@ class Ingress:
         self.zone_flags[step] = bool(zone)
         self.zone_flags.pop(step - 2 * IQ_LOOP_DELAY, None)
         if self.zones is not None and self.zones.first_lattice:
-            self.gear_steps.add(step)
+            self.gear_steps[step] = self.zones.first_clear
 
         # DC removal with the estimate holding the updates of the blocks up to
         # n-24 that lay in no zone
@@ -246,11 +253,14 @@ class Ingress:
         return IngressOut(out, cfg_mark, gain)
 
     def _update_dc(self, block, total, shift):
-        """Step s(n)+24 of block n: gear first, then the update."""
+        """Step s(n)+24 of block n: gear or clear first, then the update."""
         gear_step = block + 1 + DC_GEAR_AT
         if gear_step in self.gear_steps:
-            self.gear_steps.discard(gear_step)
-            self.dc_grow = self.dc_grow_first
+            if self.gear_steps.pop(gear_step):
+                self.dc = np.zeros((2, 2), dtype=np.int64)
+                self.dc_grow = DC_GROW_CLEAR
+            else:
+                self.dc_grow = self.dc_grow_first
             self.dc_count = 0
         if self.zoned(block):
             return

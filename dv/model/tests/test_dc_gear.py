@@ -1,5 +1,5 @@
 # =============================================================================
-# test_dc_gear.py : DC estimate leak gear at the first lattice
+# test_dc_gear.py : DC estimate leak gear or clear at the first lattice
 # =============================================================================
 
 from dataclasses import replace
@@ -14,19 +14,22 @@ from dl_model.params import build
 class FixedZones:
     """Zones that report a lattice start in chosen steps."""
 
-    def __init__(self, starts):
+    def __init__(self, starts, clear=False):
         self.starts = set(starts)
+        self.clear = clear
         self.first_lattice = False
+        self.first_clear = False
         self.step = 0
 
     def next_step(self):
         self.step += 1
         self.first_lattice = self.step in self.starts
+        self.first_clear = self.first_lattice and self.clear
 
 
-def run(raw_of_block, blocks, starts, dc_shift=10, zoned=()):
+def run(raw_of_block, blocks, starts, dc_shift=10, zoned=(), clear=False):
     unit = Ingress(8)
-    unit.zones = FixedZones(starts)
+    unit.zones = FixedZones(starts, clear)
     cfg = replace(reset_config(), dc_shift=dc_shift)
     history = []
     for block in range(blocks):
@@ -83,6 +86,37 @@ def test_mean_is_kept_and_converges_through_the_lattice():
     assert all(later >= earlier for earlier, later in zip(values, values[1:]))
     # Three gears (7 x 64 updates) leave less than 5 % of the gap at the lattice
     assert target - values[-1] < 0.05 * (target - values[0])
+
+
+# Clear at the first lattice when the zones leave few samples
+def test_clear_drops_the_mean_and_starts_the_leak_at_ten():
+    _, history = run(constant(8), 126, starts=[123], dc_shift=14, clear=True)
+    assert history[123][0] > 0
+    value, grow, count = history[124]
+    assert value == (65536 * 64) >> (10 + 3)
+    assert (grow, count) == (10, 1)
+
+
+def test_clear_comes_before_a_zoned_update():
+    _, history = run(constant(8), 126, starts=[123], zoned=[123], clear=True)
+    assert history[124] == (0, 10, 0)
+
+
+def first_lattice_flags(name, groups):
+    zones = SuperframeZones(build(name))
+    cfg = replace(reset_config(), pilot_period=16, pilot_groups=groups)
+    zones.start = 1000
+    zones.flag(1000, 1, cfg)
+    return zones.first_lattice, zones.first_clear
+
+
+def test_clear_only_where_the_zones_leave_fewer_than_64_samples():
+    # ZB < Lb < ZB + 64/LANES holds only at L 96 in the reduced and formal builds
+    assert first_lattice_flags("reduced", 2) == (True, True)
+    assert first_lattice_flags("formal", 2) == (True, True)
+    for name, groups in (("reduced", 1), ("reduced", 4), ("reduced", 12), ("formal", 4),
+                         ("full", 2), ("full", 10), ("full", 12)):
+        assert first_lattice_flags(name, groups) == (True, False)
 
 
 # Growth of the leak shift
