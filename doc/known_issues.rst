@@ -351,23 +351,28 @@ The following table lists the tests that fail and the targets not met.
        one top-level row with a front-end offset on a QAM link,
        ``top_dc_offset_l96_64qam``, is described under KI-301.
    * - KI-301
-     - A front-end DC offset is relearnt slowly after the restart of the DC
-       estimate at short superframes. ``top_dc_offset_l96_64qam`` (64QAM at
-       Es/N0 31 dB on a steady carrier phase with L = 96 and +3, -3, -3 and
-       +3 LSB on the XI, XQ, YI and YQ rails) passes with no bit error in
-       14,400 bits counted from 10 superframes after the ``DC_SHIFT``
-       commit, every beat equal to the bit-true model (row of ``make test``,
-       run alone). With the equal-weight header estimate it counted 337
-       errors, so the row does not bound the loss that the slow relearning
-       can cause, and it stays listed.
-     - The DC estimate restarts at zero at the first lattice (Ingress,
-       section 5.1), so it drops the front-end offset together with the mean
-       of the known symbols and must learn the offset again. The estimate
-       taken before the lock holds both, so a restart cannot keep one and
-       drop the other. At L = 96 the header zones leave out 23 of the 24
-       blocks of every superframe, so the estimate takes one update per
-       superframe, and its first time constant of 1,024 updates spans about
-       1,024 superframes. The offset is uncorrected for most of that time.
+     - A front-end DC offset is relearnt slowly after the clear of the DC
+       estimate at L = 96 in the reduced build. ``top_dc_offset_l96_64qam``
+       (64QAM at Es/N0 31 dB on a steady carrier phase with L = 96 and +3,
+       -3, -3 and +3 LSB on the XI, XQ, YI and YQ rails) passes with no bit
+       error in 14,400 bits counted from 10 superframes after the
+       ``DC_SHIFT`` commit, every beat equal to the bit-true model (row of
+       ``make test``, run alone). With the equal-weight header estimate it
+       counted 337 errors, so that row does not bound the loss. The
+       ``top_dc_lock_l96_16qam`` and ``top_dc_lock_l96_64qam`` rows (offsets
+       of -10.7, +10.1, +7.5 and -9.4 LSB, bits counted from the first beat,
+       seed 1) count, on RTL daf9c6c and 5c55591 alike, 666 errors in 48,240 bits at Es/N0 25 dB and 8,410 in
+       72,360 bits at Es/N0 31 dB, with every beat equal to the model, and
+       they also miss the IQ estimates (KI-332).
+     - At L = 96 the reduced build clears the DC estimate at the first
+       lattice (Ingress, section 5.1), so it drops the front-end offset
+       together with the mean of the known symbols and must learn the offset
+       again. The zones leave 1 of the 24 blocks of every superframe, so the
+       estimate takes one update per superframe, and its first time constant
+       of 1,024 updates spans about 1,024 superframes. The offset is
+       uncorrected for most of that time. A copy of the model that kept the
+       estimate through the lock gave no bit error in the same 48,240 bits
+       of the 16QAM row.
    * - KI-302
      - In the full build with L below 224 the header zones would cover every
        block of a superframe, so no block is left out of the DC estimate
@@ -378,6 +383,28 @@ The following table lists the tests that fail and the targets not met.
        needs (section 6.3), and below L = 224 in the full build the zones
        would span the whole superframe, where section 6.4 leaves no block
        out. Found by reading the specification, not by a run.
+   * - KI-332
+     - The blind IQ estimates have not reached the front-end imbalance at
+       the end of the ``dc_lock`` rows. With IQ gain errors of -0.151 and
+       +0.061 and phase errors of -0.029 and +0.131 rad on X and Y, the
+       correction needs a gain of 91.3 and -25.3 and a phase of -12.6 and
+       71.0 (LSB 2^-9), and the test allows 8. On RTL 5c55591
+       ``top_dc_lock_l256_16qam`` ends at a Y gain of -35 and a Y phase of 60, with no bit error in
+       57,600 bits from the first beat and every beat equal to the model.
+       The L = 96 rows end at an X gain of 72 and 73 and a Y phase of 41 and
+       43. On RTL daf9c6c the full-build rows at L = 256 ended at an X gain
+       of 77 and a Y phase of 40 and 39.
+     - The gain and phase estimates need about 3,100 and 6,200 used blocks
+       to come within 5 % of their fixed point (Ingress, section 6.2), and
+       these links lock after 2,200 to 3,500 blocks. From the first lattice
+       the zones leave 41 of 64 blocks at L = 256 in the reduced build, 1 of
+       8 in the full build and 1 of 24 at L = 96, which stretches the rest
+       of the convergence by those factors. The model with the DC estimate
+       never cleared ends the full-build 16QAM input at an X gain of 78 and
+       a Y phase of 42, so the shortfall is not caused by the DC estimate.
+       In the model the Y gain of the L = 256 reduced row lies between -26
+       and -30 from the lock to 336 blocks before the end and reaches -35 at
+       the end, which was not traced.
 
 DC estimate variants
 --------------------

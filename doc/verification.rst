@@ -257,6 +257,23 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        1.5 dB (at most 6 errors here). No loss of lock or slip, model match.
      - steady mean of the known symbols, front-end offset on a QAM link
      -
+   * - dc_lock
+     - 16QAM or 64QAM from reset with the start-up settings, DC_SHIFT 14
+       committed once TRACK is set, a carrier offset of 0.003 of the symbol
+       rate (``+fo``), P = 16 and L = 96 or 256. The front end adds an
+       offset to each rail (``+dc_xi``, ``+dc_xq``, ``+dc_yi``, ``+dc_yq``,
+       -10.7, +10.1, +7.5 and -9.4 LSB in the rows), IQ gain errors of
+       -0.151 and +0.061 and IQ phase errors of -0.029 and +0.131 rad on X
+       and Y (``+iq_gain_x``, ``+iq_angle_x`` and so on), and a Y delay of
+       28/16 sample (``+skew_y``) that SKEW corrects. 16QAM runs at Es/N0
+       25 dB and 64QAM at 31 dB. Bits are counted from the first beat over
+       ``+frames`` superframes and must lie within the AWGN curve of the
+       format at Eb/N0 less 1.5 dB, which at these levels allows no error.
+       No loss of lock or slip, IQ gain and phase estimates of both
+       polarizations within 8 LSB of the correction that the front end
+       needs, model match.
+     - front-end offset through the first lock
+     -
    * - dr6
      - New pilot bank, structure and CPR window committed in tracking, a
        snapshot requested, then DP_RESET. Pend flags clear, snapshot cancelled
@@ -1344,6 +1361,23 @@ tests, on fixed seed 1. A test marked failed has an open case.
        1 bit error in 14,400 bits, and the other rows had none, among them
        ``top_dc_offset_l96_64qam`` (listed as KI-301). Rows of ``make
        test``, run in one list.
+   * - dc_lock
+     - reduced
+     - Run on RTL 5c55591 (seed 1, every beat equal to the model).
+       ``top_dc_lock_l256_16qam`` has no bit error in 57,600 bits from the
+       first beat and misses the Y IQ gain and phase estimates (-35 for
+       -25.3, 60 for 71.0, KI-332), 17 s. ``top_dc_lock_l96_16qam`` counts
+       666 errors in 48,240 bits (36 s) and ``top_dc_lock_l96_64qam`` 8,410
+       in 72,360 bits (26 s), and both miss the X gain and Y phase estimates
+       (KI-301, KI-332). The four ``top_dc_l96_*`` and ``top_dc_l256_*``
+       rows of dc_steady passed on the same RTL with no bit error.
+   * - dc_lock_full
+     - full
+     - Run on RTL daf9c6c only, where ``top_dc_lock_full_l256_16qam``
+       counted 3,782 errors in 144,000 bits and
+       ``top_dc_lock_full_l256_64qam`` 26,943 in 216,000 bits from the first
+       beat, every beat equal to the model of that RTL, 18 s each. The rows
+       have not been run on RTL 5c55591.
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
