@@ -542,11 +542,19 @@ the following hold:
 6.2 Gradient
 ------------
 
-Positions P = { floor(k·S/N_samp) : k = 0..N_samp-1 } take part. The errors of
-the other lanes are forced to zero before the multipliers. For each filter and
-each tap m inside the window of N (section 4.2)::
+The gradient of block b takes part at the positions
 
-   G_ij[m] = sum_{n in P} e_i[n] · conj(win_n[j][2n + MAX_TAPS - 1 - m])   (exact)
+.. code-block:: text
+
+   o(b) = ((b · 40503) mod 2^16) >> (16 - log2(S))
+   P(b) = { (floor(k·S/N_samp) + o(b)) mod S : k = 0..N_samp-1 }
+
+where b is the 16-bit block number of the error block (``err.seq``) and
+N_samp is that of block b. The errors of the other lanes are forced to zero
+before the multipliers. For each filter and each tap m inside the window of N
+(section 4.2)::
+
+   G_ij[m] = sum_{n in P(b)} e_i[n] · conj(win_b[j][2n + MAX_TAPS - 1 - m])   (exact)
 
 The products use the Gauss form of section 4.2 with e·conj(x), so that
 k1 = er·(xr - xi), k2 = xr·(ei - er), k3 = xi·(er + ei), re = k1 + k3 and
@@ -565,14 +573,24 @@ So g is the mean correlation of one position, one unit of g moves a tap by
 2^-mu LSB, and mu is the only shift between the gradient and the tap. The
 step per block does not depend on S or N_samp.
 
+The offset o(b) moves the positions from block to block. A superframe is a
+whole number Lb of blocks and its symbols keep their lanes, so fixed
+positions would see the same Lb·N_samp symbols of every superframe. In a
+short superframe of the full build these are mostly header and pilot
+symbols (10 of 12 at L = 96 with N_samp = 4), whose repeated pattern then
+sets the taps. The multiplier 40503 is 2^16·(√5 - 1)/2 rounded, so the
+offsets of the blocks at one superframe position spread evenly over the
+lanes for every Lb. When N_samp equals S every lane takes part and the
+offset has no effect, which is always the case in the reduced build.
+
 Operand isolation is an invariant of the gradient stage. In every step, both
-operands of every multiplier of a lane outside P are zero (the three error
+operands of every multiplier of a lane outside P(b) are zero (the three error
 operands ``re``, ``im - re`` and ``re + im``, and the three sample operands
 ``re``, ``im`` and ``re - im`` of every tap), and so are the sample operands
-of every tap outside the window. The operands of an isolated lane therefore
-hold for as long as the setting of N_samp holds, whatever the error and
-sample data do. The following table gives the positions for the reduced
-build and some of the full build.
+of every tap outside the window. The operands of a lane that stays outside
+the positions from one block to the next therefore hold, whatever the error
+and sample data do. The following table gives the positions at o(b) = 0 for
+the reduced build and some of the full build.
 
 .. list-table::
    :header-rows: 1
@@ -917,8 +935,9 @@ The checkers assert the following:
   mirror of its X rows (section 6.7), and ``stat.sing_event`` pulses exactly
   after a rebuild step.
 * dl_grad pruning: in every cycle both operands of every multiplier of a
-  lane outside P and every sample operand of a tap outside the window are
-  zero, and they hold from one cycle to the next while N_samp and N hold.
+  lane outside P(b) and every sample operand of a tap outside the window are
+  zero, the operands of a lane outside the positions in two consecutive
+  cycles hold, and exactly N_samp lanes take part.
 * Gated banks: the active bank of dl_mimo, the accumulators and the
   snapshot of dl_grad stay unchanged in the step after their gate enable
   (section 10) is 0.
