@@ -85,14 +85,18 @@ module dl_grad
       .applied  (cfg_applied)
   );
 
+  function automatic logic [SAMP_W-1:0] samp_clamped(input logic [5:0] count);
+    if (count >= 6'(SYMBOLS)) return SAMP_W'(SYMBOLS);
+    else if (count < 6'(SAMP_MIN)) return SAMP_W'(SAMP_MIN);
+    else return SAMP_W'(count);
+  endfunction
+
   always_comb begin
     if (cfg_active.num_taps >= 5'(MAX_TAPS)) num_taps = TAP_IDX_W'(MAX_TAPS);
     else if (cfg_active.num_taps < 5'(TAPS_MIN)) num_taps = TAP_IDX_W'(TAPS_MIN);
     else num_taps = TAP_IDX_W'({cfg_active.num_taps[4:2], 2'b00});
 
-    if (cfg_active.num_samp >= 6'(SYMBOLS)) num_samp = SAMP_W'(SYMBOLS);
-    else if (cfg_active.num_samp < 6'(SAMP_MIN)) num_samp = SAMP_W'(SAMP_MIN);
-    else num_samp = SAMP_W'(cfg_active.num_samp);
+    num_samp = samp_clamped(cfg_active.num_samp);
 
     if (cfg_active.mu_shift > 5'(MU_MAX)) mu_shift = 5'(MU_MAX);
     else if (cfg_active.mu_shift < 5'(MU_MIN)) mu_shift = 5'(MU_MIN);
@@ -135,7 +139,27 @@ module dl_grad
     end
   end
 
-  assign lane_used = lane_table[num_samp];
+  // The positions of a block are registered with its error, so they take
+  // the N_samp that the active set holds after that step.
+  logic       [       5:0] samp_upcoming;
+  logic       [SAMP_W-1:0] samp_next;
+  lane_mask_t              lane_base;
+
+  always_comb begin
+    if (cfg_if.pend && err.seq == cfg_if.target) samp_upcoming = cfg_if.cfg.num_samp;
+    else samp_upcoming = cfg_active.num_samp;
+    samp_next = samp_clamped(samp_upcoming);
+    lane_base = lane_table[samp_next];
+  end
+
+  dl_grad_pos u_pos (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (err.step),
+      .seq      (err.seq),
+      .lane_base(lane_base),
+      .lane_used(lane_used)
+  );
 
   always_comb begin
     cfg_now                  = '0;

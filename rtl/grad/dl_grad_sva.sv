@@ -42,6 +42,8 @@ module dl_grad_sva
     input logic [TAP_IDX_W-1:0] sing_ref,
     input logic [MAX_TAPS-1:0] acc_used,
     input logic [SYMBOLS-1:0] lane_used,
+    input logic err_step,
+    input logic [SYMBOLS-1:0] lane_ref,
     input logic [MAX_TAPS-1:0] tap_used,
     input logic [1:0][SYMBOLS-1:0][ERR_OP_W-1:0] error_op,
     input logic [1:0][MAX_TAPS-1:0][SYMBOLS-1:0][SMP_OP_W-1:0] sample_op,
@@ -208,6 +210,17 @@ module dl_grad_sva
     assert property (window_operands == '0);
   end
 
+  // The offset keeps the lane count of the table entry of N_samp
+  logic lanes_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lanes_set <= 1'b0;
+    else if (err_step) lanes_set <= 1'b1;
+  end
+
+  a_lane_count :
+  assert property (lanes_set |-> $countones(lane_used) == $countones(lane_ref));
+
 endmodule
 
 bind dl_grad dl_grad_sva u_sva (
@@ -243,6 +256,8 @@ bind dl_grad dl_grad_sva u_sva (
     .sing_ref    (sing_ref),
     .acc_used    (acc_used),
     .lane_used   (lane_used),
+    .err_step    (err.step),
+    .lane_ref    (lane_table[num_samp]),
     .tap_used    (tap_used),
     .error_op    (u_corr.error_op),
     .sample_op   (u_corr.sample_op),
