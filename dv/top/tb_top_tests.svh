@@ -2033,6 +2033,7 @@ task automatic setup_test();
   string fmt_name;
   real   pol_angle;
   real   pol_phase;
+  dl_rng pol_draw;
   if (!$value$plusargs("root=%s", root)) root = ".";
   if (!$value$plusargs("model_limit=%s", model_limit)) model_limit = "900";
   if (!$value$plusargs("verbose=%d", sink.verbose)) sink.verbose = 0;
@@ -2054,6 +2055,17 @@ task automatic setup_test();
   if (!$value$plusargs("foe_ki=%d", foe_ki)) foe_ki = 12;
   if (!$value$plusargs("pol_angle=%f", pol_angle)) pol_angle = 0.3;
   if (!$value$plusargs("pol_phase=%f", pol_phase)) pol_phase = 0.0;
+
+  // Polarization state uniform on the Poincare sphere and carrier phase of
+  // the seed, from a generator of their own
+  if ($test$plusargs("random_pol")) begin
+    pol_draw          = new(seed * 16 + 5);
+    pol_angle         = 0.5 * $acos(2.0 * pol_draw.uniform() - 1.0);
+    pol_phase         = 2.0 * dl_fiber::PI * pol_draw.uniform();
+    fiber.phase_start = 2.0 * dl_fiber::PI * pol_draw.uniform();
+    $display("INFO setup: Jones rotation %0.4f rad, phase %0.4f rad, carrier phase %0.4f rad",
+             pol_angle, pol_phase, fiber.phase_start);
+  end
   fiber.rotation_start = pol_angle;
   fiber.rotation_phase = pol_phase;
   if ($value$plusargs("fmt=%s", fmt_name)) fmt_code = format_code(fmt_name);

@@ -408,10 +408,12 @@ task automatic test_acq();
   int            restarts;
   bit            early_commit;
   bit            committed;
+  int            frames;
   with_irq = $test$plusargs("irq");
   early_commit = $test$plusargs("startup") && fmt_code != 0;
   if (!$value$plusargs("target=%d", target)) target = 1 << 17;
   if (!$value$plusargs("lock_limit=%d", limit)) limit = 200000;
+  if (!$value$plusargs("frames=%d", frames)) frames = 8;
   want_model = 1;
   rate_setup();
   fiber.freq_offset = freq_offset;
@@ -469,11 +471,13 @@ task automatic test_acq();
   wait_track(2000, tracking);
   check(tracking, "tracking");
   if (early_commit && !committed) tracking_settings();
-  wait_good_frames(8, 200000);
+  wait_good_frames(frames, 200000);
   if ($test$plusargs("startup") && fmt_code != 0) begin
     wait_commit(20000, done);
     check(done, "INGRESS.DC_SHIFT 14 committed in tracking");
   end
+  if ($test$plusargs("frames"))
+    check(sink.frames_ok >= frames, $sformatf("%0d superframes delivered", sink.frames_ok));
   check_ber("acq", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
   if (!with_irq) return;
 
