@@ -27,8 +27,18 @@ SING_LEAD = 10
 # =============================================================================
 # dl_grad
 # =============================================================================
-def positions(symbols, num_samp):
-    return [(k * symbols) // num_samp for k in range(num_samp)]
+POSITION_STEP = 40503
+
+
+def position_offset(symbols, block):
+    """o(b): the lane offset of the positions of error block b."""
+    return ((block * POSITION_STEP) % 65536) >> (16 - (symbols.bit_length() - 1))
+
+
+def positions(symbols, num_samp, block=0):
+    """Lanes of the gradient of error block b, those of o(b) = 0 for block 0."""
+    offset = position_offset(symbols, block % 65536)
+    return [((k * symbols) // num_samp + offset) % symbols for k in range(num_samp)]
 
 
 def norm_factor(num_samp):
@@ -141,7 +151,7 @@ class Grad:
     # -------------------------------------------------------------------------
     # Gradient of one error block
     # -------------------------------------------------------------------------
-    def gradient(self, window, e, cfg):
+    def gradient(self, window, e, cfg, block=0):
         build = self.build
         symbols = build.symbols
         max_taps = build.max_taps
@@ -150,7 +160,7 @@ class Grad:
         low, high = tap_window(num_taps, max_taps)
         mu = min(max(cfg.mu_shift, 8), 16)
 
-        lanes = np.array(positions(symbols, num_samp))
+        lanes = np.array(positions(symbols, num_samp, block))
         taps = np.arange(low, high + 1)
         index = 2 * lanes[:, None] + max_taps - 1 - taps[None, :]
         x = window[:, index]
@@ -210,7 +220,7 @@ class Grad:
             self.err_cfg.pop((n - 4 * self.delay) % SEQ_MOD, None)
             if valid and stored is not None and stored[0] == n and self.steps >= self.depth:
                 if not cfg_n.eq_freeze:
-                    self.updates[(n + self.delay - 1) % SEQ_MOD] = (n, self.gradient(stored[1], e, cfg_n))
+                    self.updates[(n + self.delay - 1) % SEQ_MOD] = (n, self.gradient(stored[1], e, cfg_n, n))
 
         # Next accumulator value, in the priority order of the schedule
         self.load_done = False
