@@ -92,11 +92,12 @@ class Model:
         back = (m > self.centre) & (m < self.centre + half)
         return used, front, back
 
-    def lanes_used(self, num_samp):
+    def lanes_used(self, num_samp, block=0):
         n = max(4, min(num_samp, self.sym))
+        offset = ((block * 40503) % 65536) >> (16 - (self.sym.bit_length() - 1))
         mask = np.zeros(self.sym, dtype=bool)
         for k in range(n):
-            mask[(k * self.sym) // n] = True
+            mask[((k * self.sym) // n + offset) % self.sym] = True
         return mask, (4096 // n + 1) // 2
 
     # Window
@@ -164,9 +165,9 @@ class Model:
         e_im = np.clip((v_im + (1 << 17)) >> 18, -128, 127)
         return np.stack([e_re, e_im])
 
-    def gradient(self, win, e, cfg):
+    def gradient(self, win, e, cfg, block=0):
         used, _, _ = self.taps_used(cfg["num_taps"])
-        lanes, norm = self.lanes_used(cfg["num_samp"])
+        lanes, norm = self.lanes_used(cfg["num_samp"], block)
         er = np.where(lanes, e[0], 0)
         ei = np.where(lanes, e[1], 0)
         g = np.zeros((2, 2, 2, self.max_taps), dtype=np.int64)
@@ -348,7 +349,7 @@ def replay(model, seg, number, tally):
         elif landing:
             acc = model.shifted(acc, blk.shift)
         elif applied:
-            delta = model.gradient(wins[n], errors[n], cfg_at(n))
+            delta = model.gradient(wins[n], errors[n], cfg_at(n), n)
             acc = model.update(acc, delta, cfg_at(n))
         if landing:
             landings += 1
