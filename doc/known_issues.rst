@@ -370,14 +370,28 @@ The following table lists the tests that fail and the targets not met.
        1,024 superframes. The offset is uncorrected for most of that time.
    * - KI-302
      - In the full build with L below 224 the header zones would cover every
-       block of a superframe, so no block is left out of the DC estimate
-       and, on a steady carrier phase, it takes in the mean of the known
-       symbols again after the restart (Ingress, section 5.2). No row runs
-       such a link, so the loss has not been measured.
+       block of a superframe, so no block is left out of the DC and IQ
+       estimates and, on a steady carrier phase, they take in the mean and
+       the pseudo-covariance of the known symbols again after the restart
+       (Ingress, sections 5.2 and 6.4). 64QAM at Es/N0 31 dB without a
+       carrier offset fails its BER bound, which allows no error, in
+       ``top_acq_short_full_l96_0`` (1,983 errors in 227,160 bits, 8.73e-3)
+       and ``top_acq_short_full_l160_0`` (34 in 231,120, 1.47e-4) of ``make
+       targets``. Both reach the first beat within the target (88,928 and
+       85,120 symbols) and every beat equals the bit-true model.
      - A zone spans the header and the blocks after it that the pipeline
        needs (section 6.3), and below L = 224 in the full build the zones
        would span the whole superframe, where section 6.4 leaves no block
-       out. Found by reading the specification, not by a run.
+       out. In the bit-true model on the input of the L = 96 row, whose link
+       has no DC or IQ impairment, the DC estimates reach 3.8 input LSB and
+       the IQ gain estimates 72 and 77 units of 2^-9, and the SNR of the data
+       at the output of dl_cpr against their decisions falls from 20.4 to
+       19.7 dB in ACQ_TRACK. With the estimates held at zero it reaches
+       28.9 dB. With an offset of 0.003 of the symbol
+       rate the known symbols turn from one superframe to the next, and the
+       rows with it pass. Figures of the RTL with the block-number offset of
+       the gradient positions (Equalizer, section 6.2), by hand with the
+       target's plusargs.
 
 DC estimate variants
 --------------------
