@@ -392,8 +392,11 @@ The following table lists the tests that fail and the targets not met.
        ``top_dc_lock_l256_16qam`` ends at a Y gain of -35 and a Y phase of 60, with no bit error in
        57,600 bits from the first beat and every beat equal to the model.
        The L = 96 rows end at an X gain of 72 and 73 and a Y phase of 41 and
-       43. On RTL daf9c6c the full-build rows at L = 256 ended at an X gain
-       of 77 and a Y phase of 40 and 39.
+       43. On RTL 5c55591 the full-build rows at L = 256 end at an X gain of
+       77 and 78 and a Y phase of 42. ``top_dc_lock_full_l256_16qam`` has no
+       bit error in 144,000 bits, and ``top_dc_lock_full_l256_64qam`` has 1
+       in 216,000 bits, which fails its BER check and was not traced to the
+       IQ or the DC estimate. Every beat equals the model in both.
      - The gain and phase estimates need about 3,100 and 6,200 used blocks
        to come within 5 % of their fixed point (Ingress, section 6.2), and
        these links lock after 2,200 to 3,500 blocks. From the first lattice

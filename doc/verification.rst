@@ -1373,11 +1373,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        rows of dc_steady passed on the same RTL with no bit error.
    * - dc_lock_full
      - full
-     - Run on RTL daf9c6c only, where ``top_dc_lock_full_l256_16qam``
-       counted 3,782 errors in 144,000 bits and
-       ``top_dc_lock_full_l256_64qam`` 26,943 in 216,000 bits from the first
-       beat, every beat equal to the model of that RTL, 18 s each. The rows
-       have not been run on RTL 5c55591.
+     - Run on RTL 5c55591 (seed 1, every beat equal to the model, 19 s
+       each). ``top_dc_lock_full_l256_16qam`` has no bit error in 144,000
+       bits from the first beat (3,782 on daf9c6c) and
+       ``top_dc_lock_full_l256_64qam`` has 1 in 216,000 (26,943 on
+       daf9c6c). Both miss the X gain and Y phase estimates (KI-332).
    * - throughput_full
      - full
      - Passed. 1048576 symbols in 32768 cycles, 32.0000 symbols per clock,
