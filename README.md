@@ -42,8 +42,8 @@ exactly two samples per symbol:
 - Gardner timing loop, six-tap Farrow interpolator, gearbox and elastic buffer
   with slip reporting
 - 2x2 T/2-spaced butterfly of 8 to 24 taps with three-multiplier complex
-  products, pruned gradient over 4 to 32 positions, centroid control, tap
-  snapshot and load
+  products, pruned gradient over 4 to 32 positions that move across the
+  block with the block number, centroid control, tap snapshot and load
 - fourth-power frequency loop, Viterbi-Viterbi phase recovery with a window
   of 8 to 64 symbols
 - superframe lock, realignment after slips, QPSK LLRs, 16-beat output FIFO
@@ -196,6 +196,13 @@ the changed multipliers give identical outputs in their unit testbenches, and
 the latency constants did not change, but these figures were not measured
 again.
 
+The full-build rows that are not marked otherwise were measured before three
+later changes: the gradient positions that move with the block number, the
+DC estimate kept through the first lock and the settled-frequency tag on two
+lock windows. The first changes every full-build result with N_samp below 32
+(the reduced build runs N_samp equal to its block), and those rows have not
+been run again. The rows that were run with all three are marked "this RTL".
+
 | Figure | Value | Target |
 |---|---|---|
 | Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 166 of the 170 rows of `dv/tests.txt` passed (among them `top_acq_pol45_64qam` and `top_acq_polj_64qam`, listed as KI-330, and four other rows listed as known issues, KI-4, KI-60, KI-301 and KI-71), and 4 failed as listed, each on its recorded check (KI-2, KI-50, KI-51 twice) | `make test` |
@@ -210,7 +217,7 @@ again.
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
 | Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
 | Acquisition at a rotation by π/4, full build, mission corner, start-up settings | first beat within 131,072 symbols in all twelve rows, QPSK 62,189 to 64,301, 16QAM 88,866 to 103,209, 64QAM 86,818 to 103,209, with one real kick and no restart, every beat equal to the model. BER within its bound at Eb/N0 7, 10.5 and 14.8 dB and at Es/N0 14 and 20 dB; 64QAM at Es/N0 26 dB misses it with 1.39e-4 and 1.60e-4 (KI-330), by hand on the RTL before the six-tap kernel | `make targets` (`top_acq_pol45_full_*`, `top_acq_pol45_esn0_full_*`) |
-| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.17e-3 and 2.09e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time, on this RTL (KI-210). 64QAM at 2.25 passed with the six-tap kernel, 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
+| Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.17e-3 and 2.09e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time, with the six-tap kernel (KI-210). 64QAM at 2.25 passed with the six-tap kernel, 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 8,486 and 7,974 symbols, 16QAM 16,166 and 15,654, 64QAM 13,862 and 15,654, model match; 64QAM within its BER bound by less than the count noise (KI-60) | `make test` (`top_acq_*`) |
 | Throughput, full build | 1,048,576 symbols in 32,768 cycles, 32.0 symbols per clock, no slip or drop, BER 1.07e-3, by hand, earlier RTL | `make targets` (`top_throughput_full`) |
