@@ -755,7 +755,7 @@ match.
 Running
 -------
 
-The tests are listed in ``dv/top/tests.txt`` with their build and plusargs.
+The tests are listed with their build and plusargs in ``dv/tests.txt`` (``make test``) and ``dv/targets.txt`` (``make targets``).
 A build of the reduced top is made with the Verilator options of the unit
 tests and the file list ``dv/top/reduced.f`` (``dv/top/full.f`` for the full
 build), with top module ``tb_top``. Every test task is called from its own
