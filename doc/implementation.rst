@@ -168,6 +168,14 @@ The units of the reduced build are given in the following table.
      - 30 s
      - 261 MB
      - ``make synth-csr SYN_BUILD=reduced``, RTL 335e33a
+   * - dl_csr
+     - 22,315
+     - +1,103.2 ps
+     - 0
+     - 34 s
+     - 261 MB
+     - ``make synth-csr SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_mon
      - 26,909
      - +627 ps
@@ -191,6 +199,14 @@ The units of the reduced build are given in the following table.
      - 446 MB
      - ``make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8``, RTL 04e9b6d (with
        dl_mon_sep)
+   * - dl_mon
+     - 44,461
+     - +487.1 ps
+     - 0
+     - 2 min 26 s
+     - 446 MB
+     - ``make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_ted
      - 48,611
      - +1,444 ps
@@ -198,6 +214,14 @@ The units of the reduced build are given in the following table.
      - 2 min 7 s
      - 417 MB
      - ``make synth-ted SYN_BUILD=reduced``, RTL 335e33a
+   * - dl_ted
+     - 48,185
+     - +1,443.9 ps
+     - 0
+     - 2 min 26 s
+     - 414 MB
+     - ``make synth-ted SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_frame
      - 60,311
      - +799 ps
@@ -213,6 +237,14 @@ The units of the reduced build are given in the following table.
      - 1 min 59 s
      - 508 MB
      - ``make synth-frame SYN_BUILD=reduced``, RTL fd435a1
+   * - dl_frame
+     - 60,061
+     - +813.6 ps
+     - 0
+     - 2 min 18 s
+     - 505 MB
+     - ``make synth-frame SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_demap
      - 79,372
      - +1,608 ps
@@ -220,6 +252,14 @@ The units of the reduced build are given in the following table.
      - 4 min 5 s
      - 667 MB
      - ``make synth SYN_BUILD=reduced``
+   * - dl_demap
+     - 78,817
+     - +1,573.3 ps
+     - 0
+     - 3 min 30 s
+     - 784 MB
+     - ``make synth-demap SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_err
      - 86,715
      - +1,085 ps
@@ -235,6 +275,14 @@ The units of the reduced build are given in the following table.
      - 4 min 25 s
      - 720 MB
      - ``make synth-err SYN_BUILD=reduced SYN_MEM_GB=8``
+   * - dl_err
+     - 87,249
+     - +1,119.9 ps
+     - 0
+     - 5 min 41 s
+     - 716 MB
+     - ``make synth-err SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_interp
      - 183,374
      - +546 ps
@@ -251,6 +299,14 @@ The units of the reduced build are given in the following table.
      - 2,328 MB
      - ``make synth-interp SYN_BUILD=reduced SYN_LIMIT=5400``, RTL of the
        six-tap kernel, 323084c
+   * - dl_interp
+     - 274,996
+     - +477.8 ps
+     - 0
+     - 16 min 56 s
+     - 2,348 MB
+     - ``make synth-interp SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_foe
      - 190,707
      - +843 ps
@@ -294,6 +350,14 @@ The units of the reduced build are given in the following table.
      - 19 min 30 s
      - 1,984 MB
      - ``make synth-mimo SYN_BUILD=reduced SYN_LIMIT=5400``, RTL at d1e5963
+   * - dl_mimo
+     - 356,135
+     - +1,044.4 ps
+     - 0
+     - 22 min 26 s
+     - 2,016 MB
+     - ``make synth-mimo SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_grad
      - 445,257
      - +763 ps
@@ -318,6 +382,14 @@ The units of the reduced build are given in the following table.
      - 3,532 MB
      - ``make synth-grad SYN_BUILD=reduced SYN_LIMIT=5400 SYN_MEM_GB=8``,
        RTL 04e9b6d (with dl_grad_kick)
+   * - dl_grad
+     - 479,053
+     - +767.1 ps
+     - 0
+     - 38 min 17 s
+     - 3,521 MB
+     - ``make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_cpr
      - 1,064,206
      - +897 ps
@@ -326,6 +398,14 @@ The units of the reduced build are given in the following table.
      - 4,151 MB (timing)
      - ``SYN_REUSE_PARTS=1 make synth-cpr-parts SYN_BUILD=reduced``, bottom
        up from its parts (see below)
+   * - dl_cpr
+     - 1,064,272
+     - +942.5 ps
+     - 0
+     - 17 min 10 s, parts and link
+     - 4,146 MB (timing)
+     - ``make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
 
 The earlier dl_mimo netlist and the first dl_grad netlist were made before the gradient stage of
 dl_grad moved into dl_grad_corr and before the header averaging of the coarse
@@ -372,6 +452,10 @@ The worst path of each unit is given in the following table.
    * - dl_csr
      - From the input ``paddr[4]`` through the address decode to the output
        ``pslverr``, 13 cells with 555 ps charged at each end
+   * - dl_csr
+     - From the input ``pstrb[1]`` through the access-cycle error to the
+       output ``pslverr``, 1,118 ps of arrival with 555 ps charged at each
+       end, +1,103.2 ps, RTL daf9c6c
    * - dl_mon
      - From the input ``err.e[1]`` through the error magnitudes and one group
        sum of the RDE error level to ``group_q[9]``, 34 cells with 555 ps
@@ -381,9 +465,15 @@ The worst path of each unit is given in the following table.
    * - dl_mon
      - The same path from ``err.e[9]`` to ``group_q[10]``, +476 ps, RTL
        04e9b6d
+   * - dl_mon
+     - The same path from ``err.e[9]`` to ``group_q[10]``, 2,282 ps of arrival
+       with 555 ps charged at the input, +487.1 ps, RTL daf9c6c
    * - dl_ted
      - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
        in the timing detector
+   * - dl_ted
+     - The same path as on RTL 335e33a, 1,314 ps of arrival, +1,443.9 ps, RTL
+       daf9c6c
    * - dl_frame
      - Ends in the slip decisions (``u_path/u_slip/tag_line``), RTL before
        82188a2
@@ -391,10 +481,19 @@ The worst path of each unit is given in the following table.
      - From a registered input record of dl_frame_path
        (``u_path/in_rec_q[139]``) through the slip decisions to
        ``u_path/u_slip/tag_line[25]``, 39 cells, +814 ps, RTL fd435a1
+   * - dl_frame
+     - The same path as on RTL fd435a1, 1,955 ps of arrival, +813.6 ps, RTL
+       daf9c6c
    * - dl_demap
      - Not recorded
+   * - dl_demap
+     - From ``u_llr/t3[487]`` to ``u_llr/prod4[897]`` in the LLR stage, 1,185
+       ps of arrival, +1,573.3 ps, RTL daf9c6c
    * - dl_err
      - Not recorded
+   * - dl_err
+     - From the input ``cpr.r[56]``, charged 555 ps, to ``sq_im1[58]``, 1,649
+       ps of arrival, +1,119.9 ps, RTL daf9c6c
    * - dl_interp
      - From the block count of the gearbox (``u_gbx/next_block[4]``) to the
        reject flag of its request logic (``u_gbx/u_req/eq_reject``), RTL of
@@ -405,6 +504,9 @@ The worst path of each unit is given in the following table.
        shift register of the request logic (``u_gbx/u_req/eq_shift[1]``),
        47 cells after the launching flop, 2,292 ps of arrival against 2,770 ps required, +478 ps,
        RTL of the six-tap kernel, 323084c
+   * - dl_interp
+     - The same path as on RTL 323084c, 2,292 ps of arrival, +477.8 ps, RTL
+       daf9c6c
    * - dl_foe
      - From the input ``ctl.foe_run`` through the step sum of the loop filter
        of dl_foe_det to ``u_det/word_step_q[29]``, 31 cells with 555 ps
@@ -419,6 +521,10 @@ The worst path of each unit is given in the following table.
      - From a registered sample operand (``smp_op[735]``) through the
        multiply-add of one group of four products to the group register
        (``part_k1[159]``), RTL at d1e5963
+   * - dl_mimo
+     - From the registered tap mask (``tap_used_op[2]``) through the operand
+       select and the multiply-add of one group to the group register
+       ``part_k3[390]``, 1,725 ps of arrival, +1,044.4 ps, RTL daf9c6c
    * - dl_grad
      - From the read port of a ``fakeregfile_64x64`` macro of the delay line,
        218 ps from clock to data, to a product sum of dl_grad_corr
@@ -428,9 +534,18 @@ The worst path of each unit is given in the following table.
        macro (``u_line.g_macro.g_column[6].g_64x64.u_macro``) to
        ``u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]``, 2,001 ps of arrival,
        +767 ps, RTL 04e9b6d
+   * - dl_grad
+     - The same path as on RTL 04e9b6d, from the read port of
+       ``u_line.g_macro.g_column[6].g_64x64.u_macro`` to
+       ``u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]``, 2,001 ps of arrival,
+       +767.1 ps, RTL daf9c6c
    * - dl_cpr
      - From a flop of the glue to a window-sum group, linked bottom up (see
        below)
+   * - dl_cpr
+     - From a flop of the glue to the running sum of the first window-sum group
+       of Y (``u_bps.u_slide.g_pol[1].g_group[0].u_group/sum[526]``), 1,813 ps
+       of arrival, +942.5 ps, RTL daf9c6c
 
 The singularity rebuild path of dl_grad is timed through the pins of the kept
 ``u_sing`` by ``syn/grad/sta_paths.tcl``, which ``make synth-grad`` runs after
@@ -553,6 +668,15 @@ between two parts has +2,294 ps. The step that times each path from an input
 to an output of one part found none. A walk of the eight part netlists from
 every data input, run by hand outside the flow with flops, latches and clock
 gates ending a path, found none either.
+
+On RTL daf9c6c (``make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10
+SYN_LIMIT=5400``) every part repeated the cell count and the worst slack
+alone of the table to within 0.5 ps. The glue holds 24,875 cells and the
+linked dl_cpr 1,064,272. Its worst path runs from a flop of the glue into
+``u_bps.u_slide.g_pol[1].g_group[0].u_group/sum[526]`` (+942.5 ps), the
+worst path between two parts has +2,293.9 ps, and no path runs from an input
+to an output of one part. The part runs took 12 min 29 s together, and the
+glue synthesis and the flat timing 4 min 41 s with a peak of 4,146 MB.
 
 The area of each unit over 50,000 cells is broken down by submodule in the
 following tables. The first row of each table is the unit's own logic outside

@@ -247,27 +247,22 @@ datasheet.
 
 The reduced build (8 lanes, 8 taps) is given in the following table.
 
-| Unit       | Cells     | Worst slack (ps) | Failing endpoints | Target                                                             |
-|------------|-----------|------------------|-------------------|--------------------------------------------------------------------|
-| dl_csr     | 22,117    | +1,077           | 0                 | `make synth-csr SYN_BUILD=reduced`, RTL 335e33a                    |
-| dl_mon     | 26,909    | +627             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL before 0ff099e             |
-| dl_mon     | 26,930    | +539             | 0                 | `make synth-mon SYN_BUILD=reduced`, RTL fd435a1                    |
-| dl_mon     | 44,964    | +476             | 0                 | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=8`, RTL 04e9b6d       |
-| dl_ted     | 48,611    | +1,444           | 0                 | `make synth-ted SYN_BUILD=reduced`, RTL 335e33a                    |
-| dl_frame   | 60,311    | +799             | 0                 | `make synth SYN_BUILD=reduced`, RTL before 82188a2                 |
-| dl_frame   | 60,061    | +814             | 0                 | `make synth-frame SYN_BUILD=reduced`, RTL fd435a1                  |
-| dl_demap   | 79,372    | +1,608           | 0                 | `make synth SYN_BUILD=reduced`                                     |
-| dl_err     | 86,715    | +1,085           | 0                 | `make synth SYN_BUILD=reduced`                                     |
-| dl_interp  | 183,374   | +546             | 0                 | `make synth-interp SYN_BUILD=reduced`                              |
-| dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                  |
-| dl_foe     | 200,482   | +825             | 0                 | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1                    |
-| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                 |
-| dl_ingress | 235,144   | +1,184           | 0                 | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                |
-| dl_mimo    | 361,408   | +1,011           | 0                 | `make synth-mimo SYN_LIMIT=5400`, RTL at d1e5963                   |
-| dl_grad    | 445,257   | +763             | 0                 | `make synth-grad`, RTL before dl_grad_corr                         |
-| dl_grad    | 443,490   | +785             | 0                 | `make synth-grad SYN_LIMIT=5400`, RTL at d1e5963                   |
-| dl_grad    | 479,053   | +767             | 0                 | `make synth-grad SYN_LIMIT=5400 SYN_MEM_GB=8`, RTL 04e9b6d         |
-| dl_cpr     | 1,064,206 | +897             | 0                 | `SYN_REUSE_PARTS=1 make synth-cpr-parts`, bottom up from its parts |
+| Unit       | Cells     | Worst slack (ps) | Failing endpoints | Target                                                                             |
+|------------|-----------|------------------|-------------------|------------------------------------------------------------------------------------|
+| dl_csr     | 22,315    | +1,103.2         | 0                 | `make synth-csr SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_mon     | 44,461    | +487.1           | 0                 | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_ted     | 48,185    | +1,443.9         | 0                 | `make synth-ted SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_frame   | 60,061    | +813.6           | 0                 | `make synth-frame SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
+| dl_demap   | 78,817    | +1,573.3         | 0                 | `make synth-demap SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
+| dl_err     | 87,249    | +1,119.9         | 0                 | `make synth-err SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_interp  | 274,996   | +477.8           | 0                 | `make synth-interp SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c    |
+| dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                                  |
+| dl_foe     | 200,482   | +825             | 0                 | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1                                    |
+| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                                 |
+| dl_ingress | 235,144   | +1,184           | 0                 | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                                |
+| dl_mimo    | 356,135   | +1,044.4         | 0                 | `make synth-mimo SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
+| dl_grad    | 479,053   | +767.1           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
+| dl_cpr     | 1,064,272 | +942.5           | 0                 | `make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c |
 
 The slice build (16 lanes, 24 taps) is given in the following table.
 
