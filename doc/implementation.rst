@@ -322,6 +322,14 @@ The units of the reduced build are given in the following table.
      - 9 min 56 s
      - 1,129 MB
      - ``make synth-foe SYN_BUILD=reduced``, RTL fd435a1, kept submodules
+   * - dl_foe
+     - 201,611
+     - +824.6 ps
+     - 0
+     - 11 min 17 s
+     - 1,128 MB
+     - ``make synth-foe SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_ingress
      - 234,089
      - +1,062 ps
@@ -336,6 +344,14 @@ The units of the reduced build are given in the following table.
      - 13 min 15 s
      - 1,370 MB
      - ``make synth-ingress SYN_BUILD=reduced``, RTL fd435a1
+   * - dl_ingress
+     - 235,144
+     - +1,184.3 ps
+     - 0
+     - 14 min 26 s
+     - 1,366 MB
+     - ``make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
+       RTL daf9c6c
    * - dl_mimo
      - 361,408
      - +1,011 ps
@@ -512,11 +528,17 @@ The worst path of each unit is given in the following table.
        of dl_foe_det to ``u_det/word_step_q[29]``, 31 cells with 555 ps
        charged at the input, +825 ps, RTL fd435a1. The earlier run has no
        recorded path.
+   * - dl_foe
+     - The same path as on RTL fd435a1, 1,934 ps of arrival, +824.6 ps, RTL
+       daf9c6c. The worst path into the header weighting registers of dl_foe_da
+       has +1,304.3 ps, from ``u_da/weight2_q[37]`` to ``u_da/z_re_q[83]``.
    * - dl_ingress
      - From the input ``form.start_seq[9]`` to the distance register of the
        superframe zone logic (``u_sf/distance_q[11]``), 25 cells with 555 ps
        charged at the input, +1,184 ps, RTL fd435a1. The earlier run has no
        recorded path.
+   * - dl_ingress
+     - The same path as on RTL fd435a1, +1,184.3 ps, RTL daf9c6c
    * - dl_mimo
      - From a registered sample operand (``smp_op[735]``) through the
        multiply-add of one group of four products to the group register
@@ -1114,9 +1136,11 @@ one RTL in one work folder. Yosys merges the step replica flops of the glue
 into one per replicator, so the glue netlist does not yet keep the
 replication.
 
-``make synth-top`` has not run on one RTL. The unit netlists of the rows
-above are of several RTL commits and lie in several work folders, so there
-is no worst slack of dl_top and no figure for a path between units.
+The rows of RTL daf9c6c in section Synthesis are the twelve units of one
+RTL, synthesized in one work folder, and are the parts that ``make synth-top
+SYN_BUILD=reduced`` links. The flat timing of dl_top on them has no result
+yet, so there is no worst slack of dl_top and no figure for a path between
+units.
 
 Unit Outputs
 ~~~~~~~~~~~~

@@ -676,14 +676,12 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
-       dl_csr, dl_mon, dl_ted, dl_frame, dl_demap, dl_err, dl_interp and
-       dl_ingress meet 360 MHz before placement on the RTL of this release,
-       and dl_grad (+785 ps) and dl_mimo (+1,011 ps) do so on the RTL at
-       d1e5963. dl_foe meets it on RTL fd435a1 with +825 ps, and its header
-       weighting stage in dl_foe_da with +1,306 ps. dl_cpr, built bottom up
-       from its parts, meets 360 MHz before placement with +897 ps. So
-       ``make synth-top`` has
-       not run, the paths between units are not timed, and the whole dl_top
+       all twelve units meet 360 MHz before placement on RTL daf9c6c with no
+       failing endpoint, the closest being dl_interp (+477.8 ps) and dl_mon
+       (+487.1 ps). dl_cpr is built bottom up from its parts (+942.5 ps),
+       and the header weighting stage of dl_foe_da has +1,304.3 ps.
+       ``make synth-top`` has no result on these netlists yet, so the paths
+       between units are not timed, and the whole dl_top
        netlist has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop
        (KI-300). The synthesis netlists of dl_csr,

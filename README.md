@@ -256,10 +256,8 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_demap   | 78,817    | +1,573.3         | 0                 | `make synth-demap SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
 | dl_err     | 87,249    | +1,119.9         | 0                 | `make synth-err SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
 | dl_interp  | 274,996   | +477.8           | 0                 | `make synth-interp SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c    |
-| dl_foe     | 190,707   | +843             | 0                 | `make synth-foe`, earlier RTL without clock gates                                  |
-| dl_foe     | 200,482   | +825             | 0                 | `make synth-foe SYN_BUILD=reduced`, RTL fd435a1                                    |
-| dl_ingress | 234,089   | +1,062           | 0                 | `make synth SYN_BUILD=reduced`, RTL before b2bfb8a                                 |
-| dl_ingress | 235,144   | +1,184           | 0                 | `make synth-ingress SYN_BUILD=reduced`, RTL fd435a1                                |
+| dl_foe     | 201,611   | +824.6           | 0                 | `make synth-foe SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_ingress | 235,144   | +1,184.3         | 0                 | `make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c   |
 | dl_mimo    | 356,135   | +1,044.4         | 0                 | `make synth-mimo SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
 | dl_grad    | 479,053   | +767.1           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
 | dl_cpr     | 1,064,272 | +942.5           | 0                 | `make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c |
@@ -288,9 +286,9 @@ following table.
 
 The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
-delay the same netlist passes by 234 ps. The unit netlists are of several
-RTL commits, so `make synth-top` has not run and the paths between units are
-not timed.
+delay the same netlist passes by 234 ps. The rows of RTL daf9c6c are the
+twelve unit netlists of one RTL, and `make synth-top` has no result on them
+yet, so the paths between units are not timed.
 
 On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
 each 21-bit header product by its 7-bit weight in the same cycle as the
