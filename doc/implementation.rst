@@ -1137,10 +1137,37 @@ into one per replicator, so the glue netlist does not yet keep the
 replication.
 
 The rows of RTL daf9c6c in section Synthesis are the twelve units of one
-RTL, synthesized in one work folder, and are the parts that ``make synth-top
-SYN_BUILD=reduced`` links. The flat timing of dl_top on them has no result
-yet, so there is no worst slack of dl_top and no figure for a path between
-units.
+RTL, synthesized in one work folder, and ``make synth-top SYN_BUILD=reduced
+SYN_MEM_GB=10 SYN_LIMIT=5400`` linked them. Its figures are given in the
+following table.
+
+.. list-table:: Flat timing of the reduced dl_top, RTL daf9c6c
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells (glue cells)
+     - 2,952,306 (7)
+   * - Worst slack, failing endpoints
+     - -3,137.6 ps, 2
+   * - Worst path between units
+     - +1,742.7 ps, ``u_interp/u_gbx/start_seq[0]`` to ``u_mon/ctl.smp_pend``
+   * - Worst paths through a unit without a flop
+     - +1,103.2 ps (dl_csr, ``pstrb[1]`` to ``pslverr``), +2,082.9 ps (dl_demap)
+   * - Link and timing time, peak memory
+     - 392 s, 9,702 MB (timing)
+
+Both failing endpoints are the step flops of the glue. The datapath reset
+flop drives 6,467 pins, among them the unit reset pins, and before placement
+the net has no buffer, so its slew is 10.4 ns. The constraints cut the reset
+at the unit pins but not at the step flops, which it reaches through one
+gate. A copy of the reset flop for the step flops alone was tried in the RTL
+and withdrawn, because Yosys merges flops with the same input as it merges
+the step replicas, so the copy would not reach the netlist. The step pins of
+the units are cut, so the chain from ``in.step`` of dl_demap is timed only
+from ``stat.demap_step`` onward. dl_foe, dl_mon, dl_ingress and dl_grad have
+changed since RTL daf9c6c and have not been synthesized again.
 
 Unit Outputs
 ~~~~~~~~~~~~

@@ -728,9 +728,12 @@ are not yet fixed.
        failing endpoint, the closest being dl_interp (+477.8 ps) and dl_mon
        (+487.1 ps). dl_cpr is built bottom up from its parts (+942.5 ps),
        and the header weighting stage of dl_foe_da has +1,304.3 ps.
-       ``make synth-top`` has no result on these netlists yet, so the paths
-       between units are not timed, and the whole dl_top
-       netlist has not been simulated. The unit figures do not bound the
+       ``make synth-top`` on these netlists fails by -3,137.6 ps at the two
+       step flops of the glue, which the unbuffered datapath reset net
+       reaches before placement, and the worst path between units has
+       +1,742.7 ps. dl_foe, dl_mon, dl_ingress and dl_grad have changed
+       since and were not synthesized again, and the whole dl_top netlist
+       has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop
        (KI-300). The synthesis netlists of dl_csr,
        dl_ted and dl_mon of earlier RTL replay ``top_smoke`` exactly from X,
@@ -772,7 +775,8 @@ are not yet fixed.
      - The outputs are listed in the Implementation chapter (Unit Outputs).
        Until they are registered, the per-unit worst slack does not bound
        the paths between units through them, and only ``make synth-top``
-       times these paths. ``pready`` and ``pslverr`` of dl_csr and
+       times these paths. On RTL daf9c6c it gives +1,742.7 ps between units
+       and +1,103.2 ps through dl_csr, with the step pins cut. ``pready`` and ``pslverr`` of dl_csr and
        ``m_axis_tvalid`` of dl_demap are gated by ``rst_n`` so that the
        ports stay low from the first cycle of reset.
    * - KI-331

@@ -298,9 +298,19 @@ following table.
 
 The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
-delay the same netlist passes by 234 ps. The rows of RTL daf9c6c are the
-twelve unit netlists of one RTL, and `make synth-top` has no result on them
-yet, so the paths between units are not timed.
+delay the same netlist passes by 234 ps.
+
+`make synth-top SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400` linked the
+twelve unit netlists of RTL daf9c6c with the glue of dl_top (2,952,306
+cells) and timed the block flat at the slow corner in 392 seconds at a peak
+of 9.7 GB. Its worst slack is -3,137.6 ps at 2 failing endpoints, both in
+the glue. The datapath reset flop drives 6,467 pins with no buffer before
+placement and reaches the two step flops (Yosys merges each step replicator
+into one flop) through one gate. The worst path between units has
++1,742.7 ps (`u_interp/u_gbx/start_seq[0]` to `u_mon/ctl.smp_pend`), and the
+worst paths through a unit without a flop have +1,103.2 ps (dl_csr) and
++2,082.9 ps (dl_demap). dl_foe, dl_mon, dl_ingress and dl_grad have changed
+since daf9c6c and have not been synthesized again.
 
 On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
 each 21-bit header product by its 7-bit weight in the same cycle as the
