@@ -1162,9 +1162,10 @@ Both failing endpoints are the step flops of the glue. The datapath reset
 flop drives 6,467 pins, among them the unit reset pins, and before placement
 the net has no buffer, so its slew is 10.4 ns. The constraints cut the reset
 at the unit pins but not at the step flops, which it reaches through one
-gate. A copy of the reset flop for the step flops alone was tried in the RTL
-and withdrawn, because Yosys merges flops with the same input as it merges
-the step replicas, so the copy would not reach the netlist. The step pins of
+gate. A second reset flop for the step flops alone has the same input as the
+first, so Yosys would be expected to merge the two as it merges the step
+replicas (not run), and the glue must keep such flops apart in synthesis
+before the copy helps. The step pins of
 the units are cut, so the chain from ``in.step`` of dl_demap is timed only
 from ``stat.demap_step`` onward. dl_foe, dl_mon, dl_ingress and dl_grad have
 changed since RTL daf9c6c and have not been synthesized again.
