@@ -384,10 +384,13 @@ The following table lists the tests that fail and the targets not met.
        6.4). The first lock keeps the DC estimate and sets its leak gear
        there, which does not change this. 64QAM at Es/N0 31 dB without a
        carrier offset fails its BER bound, which allows no error, in
-       ``top_acq_short_full_l96_0`` (1,983 errors in 227,160 bits, 8.73e-3)
-       and ``top_acq_short_full_l160_0`` (34 in 231,120, 1.47e-4) of ``make
-       targets``. Both reach the first beat within the target (88,928 and
-       85,120 symbols) and every beat equals the bit-true model.
+       ``top_acq_short_full_l96_0`` (3,668 errors in 227,160 bits, 1.61e-2)
+       and ``top_acq_short_full_l160_0`` (83 in 230,040, 3.61e-4) of ``make
+       targets``, run by hand on this RTL. Both reach the first beat within
+       the target (88,928 and 85,280 symbols) and every beat equals the
+       bit-true model. With the gradient offset alone and the DC estimate
+       cleared at the first lock, the same rows counted 1,983 and 34
+       errors.
      - A zone spans the header and the blocks after it that the pipeline
        needs (section 6.3), and below L = 224 in the full build the zones
        would span the whole superframe, where section 6.4 leaves no block
@@ -398,9 +401,8 @@ The following table lists the tests that fail and the targets not met.
        19.7 dB in ACQ_TRACK. With the estimates held at zero it reaches
        28.9 dB. With an offset of 0.003 of the symbol
        rate the known symbols turn from one superframe to the next, and the
-       rows with it pass. Figures of the RTL with the block-number offset of
-       the gradient positions (Equalizer, section 6.2), by hand with the
-       target's plusargs. Leaving the header out there needs zones finer
+       rows with it pass. These model figures are of the RTL with the
+       gradient offset alone. Leaving the header out there needs zones finer
        than a block of 64 samples, which the estimates do not have.
    * - KI-334
      - The blind IQ estimates have not reached the front-end imbalance at
@@ -1085,10 +1087,14 @@ are not yet fixed.
    * - KI-332
      - The QPSK part of the acquisition budget allows 1,700 steps of
        ACQ_FRAME for the settled-frequency tag from 500 MHz at Es/N0 10 dB
-       (Monitor, Start-up Settings). The full-build acquisition rows of
-       ``make targets`` have not been run on the RTL with the two-window tag
-       and the ACQ_CMA exit on a separated decision, so the first beat of
-       this RTL against 131,072 symbols is not measured.
+       (Monitor, Start-up Settings), and that allowance is taken from the
+       model, not from a row at that SNR. On this RTL the six QPSK
+       acquisition rows of the full build at ±0.0543 of the symbol rate
+       (``top_acq_full_qpsk``, ``top_acq_irq_full_qpsk``,
+       ``top_acq_corner_full_qpsk_*``, ``top_acq_pol45_full_qpsk_*``, one
+       stimulus seed each, run by hand) reach the first beat at 72,492 to
+       88,866 symbols against 131,072, where the RTL with the single-window
+       tag took 54,047 to 72,496.
      - The allowance rests on pull-ins of the bit-true dl_foe model alone,
        on QPSK blocks of the full build with a constant offset and no other
        impairment, from ±0.054 of the symbol rate at Es/N0 10 dB on ten

@@ -120,8 +120,9 @@ the full build, in `make targets`.
 The penalty targets are met at 0.01 dB (QPSK), 0.06 dB (16QAM) and 0.21 dB
 (64QAM). 64QAM shows a BER floor after a format change at short superframes
 (KI-50). The third release's acquisition target is met in every format at
-both signs of the offset except 16QAM at +0.0543 of the symbol rate, where
-two attempts end in the ACQ_FOE_DA timeout (KI-58, KI-100). 64QAM at 2.0
+both signs of the offset on this RTL, each on one stimulus seed. 16QAM at
++0.0543 of the symbol rate, where earlier RTL needed three attempts, met it
+with 9 % to spare and stays listed (KI-58, KI-100). 64QAM at 2.0
 samples per symbol and Es/N0 30 dB has no bit error in 1,218,672 to
 1,242,108 bits with the sample clock 65 ppm fast or slow, 100 ppm fast or on
 time (KI-210, `make targets`, `top_kernel_*_full`), and its penalty with the
@@ -215,8 +216,8 @@ been run again. The rows that were run with all three are marked "this RTL".
 | Latency, full build | 91 to 92 cycles in every mode of the test (target 200), by hand | `make targets` (`top_latency_full`) |
 | Latency above 2.0 samples per symbol, full build | 91 to 93 cycles at 2.0 and 107 to 109 at 2.5 samples per symbol in every mode, QPSK and 16QAM, within the bound of the Interpolator specification, section 9.1, no restart, by hand | `make targets` (`top_rate_latency_250_full`, `top_rate_latency_250_16qam_full`) |
 | Latency above 2.0 samples per symbol, reduced build | 124 to 126 cycles at 2.0 and 149 to 151 at 2.5 samples per symbol in every mode, within the bound of the Interpolator specification, section 9.1 | `make test` (`top_rate_latency_250_16qam`) |
-| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 72,496 (69,168) and 56,112 (52,580), 16QAM 357,153 (77,001) after two ACQ_FOE_DA timeouts and 95,022 (60,874), 64QAM 113,454 (77,001) and 84,783 (60,874). With the sample clock 100 ppm off and random gaps: QPSK 54,047 and 58,157, 64QAM 111,374 and 95,011. BER from the first beat within its bound and every beat equal to the model in every row; 16QAM at +0.0543 misses the target (KI-58, KI-100), by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
-| Acquisition at a rotation by π/4, full build, mission corner, start-up settings | first beat within 131,072 symbols in all twelve rows, QPSK 62,189 to 64,301, 16QAM 88,866 to 103,209, 64QAM 86,818 to 103,209, with one real kick and no restart, every beat equal to the model. BER within its bound at Eb/N0 7, 10.5 and 14.8 dB and at Es/N0 14 and 20 dB; 64QAM at Es/N0 26 dB misses it with 1.39e-4 and 1.60e-4 (KI-330), by hand on the RTL before the six-tap kernel | `make targets` (`top_acq_pol45_full_*`, `top_acq_pol45_esn0_full_*`) |
+| Acquisition, full build, 2.5 samples per symbol, 0.0543 of the symbol rate, start-up settings | first beat at +0.0543 and -0.0543 of the symbol rate (frame lock in parentheses), target 131,072 symbols: QPSK 82,735 (69,168) and 78,639 (54,884), 16QAM 119,597 (77,001) and 101,166 (62,717), 64QAM 119,597 (77,001) and 92,975 (62,717). With the sample clock 100 ppm off and random gaps: QPSK 74,503 and 72,492, 64QAM 119,591 and 90,915. No restart, BER from the first beat within its bound and every beat equal to the model in every row, stimulus seed 1, this RTL, by hand | `make targets` (`top_acq_full_*`, `top_acq_irq_full_*`, `top_acq_corner_full_*`) |
+| Acquisition at a rotation by π/4, full build, mission corner, start-up settings | first beat within 131,072 symbols in the six mission-corner rows on this RTL, QPSK 80,683 and 88,866, 16QAM 95,011 and 103,209, 64QAM 88,866 and 103,209, no restart, BER within its bound and every beat equal to the model, by hand. On the RTL before the six-tap kernel all twelve rows met the target, and the BER was within its bound at Eb/N0 7, 10.5 and 14.8 dB and at Es/N0 14 and 20 dB, while 64QAM at Es/N0 26 dB missed it with 1.39e-4 and 1.60e-4 (KI-330), by hand | `make targets` (`top_acq_pol45_full_*`, `top_acq_pol45_esn0_full_*`) |
 | Rate and frequency range, full build | 2.0, 2.25, 2.37 and 2.5 samples per symbol with the sample clock 100 ppm off and front-end gaps, offsets up to 500 MHz: every QPSK and 16QAM row and 64QAM at 2.5 within its BER bound, frequency estimate within 33 units of the offset, model match. 64QAM at 2.0 gives 2.17e-3 and 2.09e-3 against 3.92e-3, and at Es/N0 30 dB without gaps no bit error at 65 ppm fast and slow, 100 ppm fast and on time, with the six-tap kernel (KI-210). 64QAM at 2.25 passed with the six-tap kernel, 16QAM at 2.37 with the register reset values does not track (KI-14), by hand | `make targets` (`top_rate_*_full`, `top_freq_*_full`, `top_kernel_*_full`) |
 | Range limits, full build | QPSK and 16QAM at 0.0651 of the symbol rate and 2.6 samples per symbol: clamp bit and interrupt or the alias as specified, restarts through the state timeouts, register port answering, snapshot equal to the model, by hand | `make targets` (`top_rate_limit_*_full`) |
 | Acquisition, reduced build, same relative offset | first beat at +0.0543 and -0.0543 of the symbol rate: QPSK 8,486 and 7,974 symbols, 16QAM 16,166 and 15,654, 64QAM 13,862 and 15,654, model match; 64QAM within its BER bound by less than the count noise (KI-60) | `make test` (`top_acq_*`) |
