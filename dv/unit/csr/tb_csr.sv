@@ -824,6 +824,11 @@ module tb_csr;
     frm_block(1'b0, 1'b0, 1'b0, lock, '0, '0);
   endtask
 
+  // With the cpr inputs idle the first separation decision of ACQ_CMA, in
+  // step 259 of the stay, finds the outputs separated, and ACQ_CMA ends in
+  // the step after it (Monitor, Separation Test of ACQ_CMA).
+  localparam int CMA_DECISION = 259;
+
   // Apply the shadow set through a datapath reset pulse
   task automatic apply_by_reset();
     wr_ok(12'h008, 32'h2);
@@ -902,6 +907,8 @@ module tb_csr;
     check(!ctl.eq_init, "eq_init one step");
     repeat (3) idle_block(8'd10);
     check(ctl.state == ACQ_CMA, "CMA dwell");
+    repeat (CMA_DECISION - 4) idle_block(8'd10);
+    check(ctl.state == ACQ_CMA, "CMA waits for a separated decision");
     idle_block(8'd10);
     check(ctl.state == ACQ_FRAME && ctl.foe_run && ctl.frame_run && !ctl.track, "enter frame");
 
@@ -928,6 +935,7 @@ module tb_csr;
     repeat (4) idle_block(8'd10);
     repeat (3) idle_block(8'd10);
     idle_block(8'd10);
+    repeat (CMA_DECISION - 4) idle_block(8'd10);
     repeat (5) idle_block(8'd10);
     idle_block(8'd10);
     check(ctl.state == ACQ_TRACK, "tracking again");
@@ -980,7 +988,7 @@ module tb_csr;
     wr_ok(12'h084, 32'h0000_0123);
     apply_by_reset();
     check(ctl.nv == 16'h0123 && !regs.nv_valid, "nv_default before an estimate");
-    repeat (4) idle_block(8'd0);
+    repeat (4 + CMA_DECISION) idle_block(8'd0);
     check(ctl.state == ACQ_TRACK, "fast acquisition");
 
     nv_expect       = 16'h0123;
@@ -1092,7 +1100,7 @@ module tb_csr;
     wr_ok(12'h080, {16'h2000, floor});
     apply_by_reset();
     wr_ok(12'h018, 32'hFFFF_FFFF);
-    repeat (4) idle_block(8'd0);
+    repeat (4 + CMA_DECISION) idle_block(8'd0);
     check(ctl.state == ACQ_TRACK, "tracking before floor test");
     for (int b = 0; b < HDR_BLOCKS + SNR_LAT; b++) begin
       if (b < HDR_BLOCKS) frm_block(1'b1, b == 0, 1'b0, 8'd0, hdr_r[b], hdr_k[b]);
