@@ -1167,8 +1167,12 @@ first, so Yosys would be expected to merge the two as it merges the step
 replicas (not run), and the glue must keep such flops apart in synthesis
 before the copy helps. The step pins of
 the units are cut, so the chain from ``in.step`` of dl_demap is timed only
-from ``stat.demap_step`` onward. dl_foe, dl_mon, dl_ingress and dl_grad have
-changed since RTL daf9c6c and have not been synthesized again.
+from ``stat.demap_step`` onward. dl_mon, dl_ingress and dl_grad have changed
+since RTL daf9c6c and have not been synthesized again. ``make synth-foe
+SYN_BUILD=reduced`` on this RTL, with the two-window settled tag, gives
+203,541 cells and +896.8 ps from ``ctl.foe_run`` to
+``u_det/word_step_q[27]``, and no register of the lock windows is among the
+200 worst endpoints, the last of which has +1,298.6 ps.
 
 Unit Outputs
 ~~~~~~~~~~~~

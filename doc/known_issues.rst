@@ -733,8 +733,9 @@ are not yet fixed.
        ``make synth-top`` on these netlists fails by -3,137.6 ps at the two
        step flops of the glue, which the unbuffered datapath reset net
        reaches before placement, and the worst path between units has
-       +1,742.7 ps. dl_foe, dl_mon, dl_ingress and dl_grad have changed
-       since and were not synthesized again, and the whole dl_top netlist
+       +1,742.7 ps. dl_mon, dl_ingress and dl_grad have changed since and
+       were not synthesized again (dl_foe of this RTL meets 360 MHz with
+       +896.8 ps), and the whole dl_top netlist
        has not been simulated. The unit figures do not bound the
        paths through the unit outputs that are not driven from a flop
        (KI-300). The synthesis netlists of dl_csr,

@@ -270,6 +270,7 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_err     | 87,249    | +1,119.9         | 0                 | `make synth-err SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
 | dl_interp  | 274,996   | +477.8           | 0                 | `make synth-interp SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c    |
 | dl_foe     | 201,611   | +824.6           | 0                 | `make synth-foe SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_foe     | 203,541   | +896.8           | 0                 | `make synth-foe SYN_BUILD=reduced SYN_MEM_GB=6 SYN_LIMIT=2400`, this RTL           |
 | dl_ingress | 235,144   | +1,184.3         | 0                 | `make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c   |
 | dl_mimo    | 356,135   | +1,044.4         | 0                 | `make synth-mimo SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
 | dl_grad    | 479,053   | +767.1           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
@@ -310,8 +311,10 @@ placement and reaches the two step flops (Yosys merges each step replicator
 into one flop) through one gate. The worst path between units has
 +1,742.7 ps (`u_interp/u_gbx/start_seq[0]` to `u_mon/ctl.smp_pend`), and the
 worst paths through a unit without a flop have +1,103.2 ps (dl_csr) and
-+2,082.9 ps (dl_demap). dl_foe, dl_mon, dl_ingress and dl_grad have changed
-since daf9c6c and have not been synthesized again.
++2,082.9 ps (dl_demap). dl_mon, dl_ingress and dl_grad have changed since
+daf9c6c and have not been synthesized again. dl_foe of this RTL, with the
+two-window settled tag, meets 360 MHz with +896.8 ps, and no register of its
+lock windows is among its 200 worst endpoints (+1,298.6 ps and worse).
 
 On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
 each 21-bit header product by its 7-bit weight in the same cycle as the
