@@ -629,7 +629,11 @@ this release that are not yet built.
        the sample clock 100 ppm off and front-end gaps, and in 16QAM at
        -0.0543 (first beat at 95,022 symbols, BER 2.15e-3). 16QAM at +0.0543
        reaches frame lock at 77,001 symbols but the first beat only at
-       357,153, after two ACQ_FOE_DA timeouts (KI-100). Every beat of these
+       357,153, after two ACQ_FOE_DA timeouts (KI-100), on the RTL before
+       the two-window tag and the gradient offset. On this RTL the same row
+       reached the first beat at 119,597 symbols with no restart and BER
+       1.82e-3 (one run, by hand), so the row passes but stays listed until
+       more seeds are run. Every beat of these
        runs equals the bit-true model (Verification, Rate and Acquisition
        Figures). Before the header averaging, the first superframe after
        lock held the BER of 16QAM at -0.0543 at 3.33e-2.
