@@ -180,9 +180,9 @@ module tb_mon;
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock,
-              stat_if.foe_final, ctl_if.state, ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run,
-              ctl_if.frame_run, ctl_if.track);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, stat_if.foe_final,
+              ctl_if.state, ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run,
+              ctl_if.track);
 
       // Reference transition at the end of the step
       in_state++;
@@ -285,9 +285,9 @@ module tb_mon;
       end
 
       @(negedge clk);
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock,
-              stat_if.foe_final, ctl_if.state, ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run,
-              ctl_if.frame_run, ctl_if.track);
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d\n", stat_if.frame_lock, stat_if.foe_final,
+              ctl_if.state, ctl_if.err_mode, ctl_if.eq_run, ctl_if.foe_run, ctl_if.frame_run,
+              ctl_if.track);
 
       // Reference transition at the end of the step
       in_state++;
@@ -352,6 +352,7 @@ module tb_mon;
     int   mean;
     int   level      [STEPS+2];
     int   loaded_at;
+    int   rde_from;
     int   visits     [NUM_ACQ];
     run_failed = 0;
     restarts   = 0;
@@ -360,6 +361,7 @@ module tb_mon;
     ready      = 0;
     mean       = 0;
     loaded_at  = -1;
+    rde_from   = -1;
     visits     = '{default: 0};
 
     idle_inputs(fmt);
@@ -388,10 +390,12 @@ module tb_mon;
       frm_if.sb.seq      = seq_t'(k);
       stat_if.frame_lock = (state == ACQ_FRAME);
 
-      // Error falls to zero over rde_fall steps, with an empty block at times
-      scale              = (k >= rde_fall) ? 0 : 120 * (rde_fall - k) / rde_fall;
-      err_if.valid       = ($urandom_range(7) != 0);
-      level[k+2]         = 0;
+      // Error falls to zero over rde_fall steps from the first entry of
+      // ACQ_RDE, with an empty block at times
+      if (rde_from < 0) scale = 120;
+      else scale = (k - rde_from >= rde_fall) ? 0 : 120 * (rde_fall - (k - rde_from)) / rde_fall;
+      err_if.valid = ($urandom_range(7) != 0);
+      level[k+2]   = 0;
       for (int p = 0; p < 2; p++) begin
         for (int n = 0; n < SYMBOLS; n++) begin
           int re;
@@ -456,6 +460,7 @@ module tb_mon;
       if (next != state) begin
         visits[next]++;
         in_state = 0;
+        if (next == ACQ_RDE && rde_from < 0) rde_from = k + 1;
         if (next == ACQ_AGC) loaded_at = -1;
       end
       state = acq_e'(next);
@@ -592,13 +597,13 @@ module tb_mon;
     for (int k = 0; k < SEP_STEPS; k++) begin
       @(posedge clk);
       #0.5;
-      frm_if.step       = 1'b1;
-      frm_if.sb.live    = 1'b1;
-      frm_if.sb.seq     = seq_t'(k);
-      cpr_if.sb.live    = 1'b1;
-      step_p[k]         = 0;
-      step_q[k]         = 0;
-      step_r[k]         = 0;
+      frm_if.step    = 1'b1;
+      frm_if.sb.live = 1'b1;
+      frm_if.sb.seq  = seq_t'(k);
+      cpr_if.sb.live = 1'b1;
+      step_p[k]      = 0;
+      step_q[k]      = 0;
+      step_r[k]      = 0;
       for (int n = 0; n < SYMBOLS; n++) begin
         int s1_re;
         int s1_im;
