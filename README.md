@@ -206,7 +206,7 @@ been run again. The rows that were run with all three are marked "this RTL".
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 166 of the 170 rows of `dv/tests.txt` passed (among them `top_acq_pol45_64qam` and `top_acq_polj_64qam`, listed as KI-330, and four other rows listed as known issues, KI-4, KI-60, KI-301 and KI-71), and 4 failed as listed, each on its recorded check (KI-2, KI-50, KI-51 twice) | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 171 of the 180 rows of `dv/tests.txt` passed (among them four rows listed as known issues, KI-4, KI-301, KI-51 and KI-71), and 9 failed as listed, each on its recorded check (KI-2, KI-50, KI-51, KI-60, KI-301 twice, KI-330 twice and KI-334) | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
@@ -231,7 +231,7 @@ been run again. The rows that were run with all three are marked "this RTL".
 | Stage losses at 7 dB | at most 0.01 dB per fixed-point stage | `make penalty` |
 | BER at rest, full build, 7 dB, N_samp 32, step shift 10, 2^20 bits | bit-true model 1.145e-3 with CMA, 1.147e-3 with RDE and 1.099e-3 with DD-LMS forced in tracking (DD-LMS factor 512), against the tracking test's bound of 3.86e-3 | `make rest-loss` (step shift 10 only) |
 | Blind phase search word lengths | 0.01 dB (16QAM) to 0.04 dB (64QAM, worst static phase) of Eb/N0 against a floating-point search | `make model-bps` |
-| Coverage | 98.9 % of lines, 92.8 % of branches and 86.4 % of toggles over the RTL, 121 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, in the clean-clone run of this tree | `make coverage` |
+| Coverage | 98.9 % of lines, 93.1 % of branches and 86.4 % of toggles over the RTL, 121 of 141 cover bins hit, every empty bin listed with its reason in `dv/coverage/holes.txt`, in the clean-clone run of this tree | `make coverage` |
 | Mutants | 84 rows, all in CI: 69 killed and 15 proved equivalent by eqy, no survivor without a proof. M19 and M37, which had survived and been proved by eqy before their lines went, came back with their original faults on the lines that now do the same job. M19 survives `unit_err` and is proved by `m19.eqy`, and M37 is killed by `unit_demap`. M89 left the table because it no longer builds, and the Verification chapter (Mutants) lists every row that left, moved or came back. M84 is proved under the void blocks that dl_cpr sends after a reset (KI-90), and M94 is killed only by the full-build `unit_eq_full` (KI-151). In `make mutants` of the clean-clone `.ci/run` of this tree every row ran in one pass: 69 killed and 15 proved equivalent. M41 is proved in the full build with one step for the lock controller and the output path, as in dl_top, and M71 in the reduced build only, with the zero weight of header symbol 0 as the rule of its input. M86 builds the reduced top-level testbench for `top_frame_relock` with every job of the stage and starts first. `top_frame_relock` kills it by its relock bound with thin margin (4,128 cycles against 4,000 in an earlier run). Deliberate test bugs, each applied to a copy | `make mutants` |
 | Proofs | gearbox invariants, NCO bounds, update landing at n + D, shadow commit: all 13 proofs pass. `formal_interp_plain` and `formal_interp_bmc` take 30 to 60 minutes, so these two run in `make formal` only | `make formal` |
 | Top-level testbench build, reduced, coverage on | about 5 minutes at eight jobs, by hand. 10.0 minutes and 14.4 CPU-minutes at four jobs, of which one output group took 7.5 minutes | `make top-build-reduced COVERAGE=1` |
@@ -392,10 +392,11 @@ These misses are listed as KI-21.
 
 CI runs `make lint elab coverage mutants` and aims at half an hour on an
 eight-core host and at most 120 minutes on a two-core host. The clean-clone
-`.ci/run` of this tree ran in 32.4 minutes on an eight-core host, with a
-reduced top-level build of another tree compiling beside it for part of the
-run, so its CPU time was not taken. It chose five jobs for 22 GB of available
-memory, and the lowest available memory of the run was 976 MB. The run of the
+`.ci/run` of this tree ran in 40.5 minutes on an eight-core host with nothing
+else running. It chose five jobs for 21 GB of available memory, and the
+lowest available memory of the run was 1.8 GB. Its CPU time was not taken.
+The seven settle rows and the three reduced dc_lock rows added about 7
+CPU-minutes to the regression. The run of the
 tree before the six-tap kernel, with nothing else running, took 29.1 minutes
 and 151 CPU-minutes, with 2.1 GB at its lowest. The two-core time has not
 been measured. The Verilator builds compile through ccache,
