@@ -322,11 +322,18 @@ blocks of the header zones of section 6.3 are therefore left out of the DC
 estimate exactly as they are left out of the IQ estimates, and section 5.1
 drops the share that the estimate took in before the lock. The
 pilots are not left out, so their mean stays in the estimate at their share
-among the used symbols, of the order of sqrt(M)/(L - 64) of the amplitude for
-M pilots of random QPSK values. When the zones would cover every block of a
-superframe (section 6.4), no block is left out, and the estimate goes on
-taking in the known symbols. This is the case for L below 224 in the full
-build, where the gear only shortens the leak for a while.
+among the used symbols. For n pilots of random QPSK values among u used
+symbols that share is of the order of sqrt(n)/u of the amplitude. Where the
+zones leave most data blocks in use this is sqrt(M)/(L - 64) for M pilots. In
+the full build at L = 256 the used symbols are the 32 of one block at the same
+place in every superframe, which holds 32/P pilots, so the share is of the
+order of sqrt(32/P)/32 (4.4 % at P = 16) and does not shrink with a longer
+leak. When the zones would cover every block of a superframe (section 6.4), no
+block is left out, and the estimate goes on taking in the known symbols. This
+is the case for L below 224 in the full build, where the gear only shortens
+the leak for a while. At L = 224 in the full build no block is used after the
+first lattice starts (section 6.4), so the estimate holds the value that it had
+at the lock.
 
 The gear counts updated blocks, so while the zones hold a fraction f of the
 blocks its time grows by 1/(1 - f) in blocks. At two samples per symbol the
@@ -466,7 +473,9 @@ the zones of section 6.3 hold a fraction f of the blocks they grow by
 The accumulators do not restart at the first lock. They keep the front-end
 imbalance learnt before it, and the share of the pseudo-covariance of the
 known symbols that they took in before it (on a steady carrier phase) decays
-with the time constants above, stretched by the zones.
+with the time constants above, stretched by the zones. At L = 224 in the full
+build the zones leave no block in use (section 6.4), so the accumulators hold
+their values from the first lattice on.
 
 Because the update of block n is written in step s(n)+24 and the estimates are
 read in stage 3, block n is corrected with the accumulators that contain the
@@ -601,13 +610,18 @@ build.
 
 In the reduced build with a 256-symbol superframe, Lb = 64, k is 1 for 22 of
 the 64 values of d, and at two samples per symbol the zones leave out 23 of
-every 64 blocks.
+every 64 blocks. When Lb = ZB + 1 (L = 224 in the full build) k is 0 for one
+value of d only. The two writes of a block are then reported at two values of
+d at two samples per symbol, so every block has z(n) = 1 and the DC and IQ
+estimates take no update after the first lattice starts.
 
 The pilots are not left out. In the full build two pilots can share a block and
 in the reduced build a pilot group spans four blocks at P = 16, so a zone with
 the margins above would cover every block. Their pseudo-covariance stays in the
-estimate, at the share of the pilots among the used symbols. For M pilots of
-random QPSK values it is of the order of sqrt(M)/(L - 64) of the power.
+estimate, at the share of the pilots among the used symbols, which is of the
+order of sqrt(n)/u of the power for n pilots of random QPSK values among u used
+symbols. In the full build at L = 256 the used symbols are one block of 32 with
+32/P pilots (section 5.2).
 
 7 Skew correction
 =================
