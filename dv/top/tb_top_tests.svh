@@ -194,6 +194,34 @@ function automatic void check_ber(string label, real bound);
         "%s: BER %e within %e", label, sink.ber(), bound));
 endfunction
 
+// Where the errors fall: delivered superframes are indexed from the first
+// one, and their errors are summed over windows of ERROR_WINDOW superframes
+localparam int ERROR_WINDOW = 50;
+
+function automatic void log_error_spread(string label);
+  int    first;
+  int    last;
+  int    sum;
+  string windows;
+  first   = -1;
+  last    = -1;
+  windows = "";
+  foreach (sink.frame_wrong[i]) begin
+    if (sink.frame_wrong[i] == 0) continue;
+    if (first < 0) first = i;
+    last = i;
+  end
+  for (int start = 0; start < sink.frame_wrong.size(); start += ERROR_WINDOW) begin
+    sum = 0;
+    for (int i = start; i < start + ERROR_WINDOW && i < sink.frame_wrong.size(); i++)
+      sum += sink.frame_wrong[i];
+    windows = {windows, $sformatf(" %0d", sum)};
+  end
+  $display("INFO %s: %0d superframes delivered, first errored superframe %0d, last %0d", label,
+           sink.frame_wrong.size(), first, last);
+  $display("INFO %s: bit errors per %0d superframes:%s", label, ERROR_WINDOW, windows);
+endfunction
+
 // A run of a few superframes cannot test the curve itself, so it fails only
 // far above it: more errors than b*n + 6*sqrt(b*n) + 6 of n bits at bound b
 function automatic void check_ber_far(string label, real bound);

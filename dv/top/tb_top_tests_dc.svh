@@ -133,6 +133,7 @@ task automatic test_dc_lock();
   wait_good_frames(frames, 400000);
   check(sink.frames_ok >= frames, $sformatf("%0d superframes received", sink.frames_ok));
   check_ber("dc_lock", qam_ber(dl_tx::format_bits(fmt_code), ebn0 - penalty_db));
+  log_error_spread("dc_lock");
   rd("CNT_LOCK", word);
   check(get(word, "CNT_LOCK_LOSS") == 0, "no loss of lock");
   check_no_slip("dc_lock");

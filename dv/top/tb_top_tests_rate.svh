@@ -479,6 +479,7 @@ task automatic test_acq();
   if ($test$plusargs("frames"))
     check(sink.frames_ok >= frames, $sformatf("%0d superframes delivered", sink.frames_ok));
   check_ber("acq", qam_ber(tx.bits_per_symbol, ebn0 - penalty_db));
+  log_error_spread("acq");
   if (!with_irq) return;
 
   // Interrupt and counters after one entry into tracking
