@@ -365,7 +365,13 @@ The following table lists the tests that fail and the targets not met.
        of -10.7, +10.1, +7.5 and -9.4 LSB, bits counted from the first beat,
        seed 1) count, on RTL daf9c6c and 5c55591 alike, 666 errors in 48,240 bits at Es/N0 25 dB and 8,410 in
        72,360 bits at Es/N0 31 dB, with every beat equal to the model, and
-       they also miss the IQ estimates (KI-334).
+       they also miss the IQ estimates (KI-334). The steady-phase row
+       ``top_dc_l96_64qam`` passes at seed 1 only after four restarts of the
+       acquisition. At seed 2 (``top_dc_l96_64qam_s2``) it counts 238 errors
+       in 14,400 bits, and at L = 128 (``top_dc_l128_64qam``) 14 errors in
+       28,800 bits, where the row allows 6 (rows of ``make targets`` on RTL
+       dfed44c, run by hand). The 16QAM rows pass at L = 96 to 256 on seeds
+       1 and 2, and so do the 64QAM rows at L = 160 to 256.
      - At L = 96 in the reduced build the zones leave one block of eight
        samples per superframe, fewer than 64, so the first lock clears the
        estimate (Ingress, section 5.1) and the offset returns with a first
@@ -375,35 +381,45 @@ The following table lists the tests that fail and the targets not met.
        can tell them apart neither quickly nor with a noise that 64QAM at
        Es/N0 31 dB tolerates, so keeping the estimate there fails
        ``top_dc_l96_64qam``. At L = 128 and above in the reduced build, and
-       at every L in the full build, the estimate is kept.
+       at every L in the full build, the estimate is kept. The share of the
+       known symbols in the estimates on a steady phase is the cause of
+       KI-302, and its mend, estimates formed on the symbol lattice with the
+       known symbols left out, would also serve these rows.
    * - KI-302
-     - In the full build with L below 224 the header zones would cover every
-       block of a superframe, so no block is left out of the DC and IQ
-       estimates and, on a steady carrier phase, they take in the mean and
-       the pseudo-covariance of the known symbols (Ingress, sections 5.2 and
-       6.4). The first lock keeps the DC estimate and sets its leak gear
-       there, which does not change this. 64QAM at Es/N0 31 dB without a
-       carrier offset fails its BER bound, which allows no error, in
-       ``top_acq_short_full_l96_0`` (3,668 errors in 227,160 bits, 1.61e-2)
-       and ``top_acq_short_full_l160_0`` (83 in 230,040, 3.61e-4) of ``make
-       targets``, run by hand on this RTL. Both reach the first beat within
-       the target (88,928 and 85,280 symbols) and every beat equals the
-       bit-true model. With the gradient offset alone and the DC estimate
-       cleared at the first lock, the same rows counted 1,983 and 34
-       errors.
-     - A zone spans the header and the blocks after it that the pipeline
-       needs (section 6.3), and below L = 224 in the full build the zones
-       would span the whole superframe, where section 6.4 leaves no block
-       out. In the bit-true model on the input of the L = 96 row, whose link
-       has no DC or IQ impairment, the DC estimates reach 3.8 input LSB and
-       the IQ gain estimates 72 and 77 units of 2^-9, and the SNR of the data
-       at the output of dl_cpr against their decisions falls from 20.4 to
-       19.7 dB in ACQ_TRACK. With the estimates held at zero it reaches
-       28.9 dB. With an offset of 0.003 of the symbol
-       rate the known symbols turn from one superframe to the next, and the
-       rows with it pass. These model figures are of the RTL with the
-       gradient offset alone. Leaving the header out there needs zones finer
-       than a block of 64 samples, which the estimates do not have.
+     - 64QAM at Es/N0 31 dB on a steady carrier phase has bit errors in the
+       full build at every superframe length up to L = 448, where the bound
+       of the rows allows none. Errors counted from the first beat in about
+       300 superframes, stimulus seeds 1, 2 and 3, on RTL dfed44c with every
+       beat equal to the bit-true model (``make targets`` rows run by hand,
+       the others with the same plusargs): 1,846 to 3,623 errors at L = 96,
+       108 to 642 at L = 160, 5 to 26 at L = 224 and 5 to 43 at L = 256 with
+       P = 16, 1 to 25 at L = 224 and 256 with P = 32, 0 to 4 at L = 320
+       (six seeds), and none at L = 512 (six seeds). With a carrier offset of
+       0.003 of the symbol rate the same rows have 0 errors except 1 in two
+       of six runs at L = 256. ``top_acq_short_full_l96_0``,
+       ``top_acq_short_full_l160_0``, ``top_acq_steady_full_l224``,
+       ``top_acq_steady_full_l256`` and ``top_acq_steady_full_l256_p32_s2``
+       fail, and ``top_acq_steady_full_l512`` passes.
+     - The DC and IQ estimates of dl_ingress take in the mean and the
+       pseudo-covariance of the known symbols, which do not average out on a
+       steady phase. At L = 256 the zones leave one block of 32 symbols per
+       superframe, always at the same place, and its two pilots (P = 16) set
+       a bias of about 2 input LSB on one rail (Ingress, section 5.2). At
+       L = 224 no block is used after the first lattice, so both estimates
+       hold the header share that they took in before the lock (section
+       6.4). Below L = 224 no block is left out. In the bit-true model on the
+       inputs of these rows, holding both estimates at zero, which is exact
+       for these links, removes every error at every L, and holding the DC
+       estimate alone removes all but 1 of the 75 errors at L = 256. No
+       setting of the zones, the leak gear or the IQ step that works on whole
+       blocks removes the bias, because in the full build every block holds
+       a pilot at P = 16 and 32. Averaged over about 350 superframes of the
+       same inputs with the header and pilots masked out to within three
+       symbols, the DC stays within 0.36 LSB and the IQ gain term within 5
+       units of 2^-9 at every L, L = 96 included. The mend is therefore to
+       form the estimates on the symbol lattice with the known symbols left
+       out one symbol at a time, which needs the superframe positions of
+       dl_frame at the gearbox output and has not been built.
    * - KI-334
      - The blind IQ estimates have not reached the front-end imbalance at
        the end of the ``dc_lock`` rows. With IQ gain errors of -0.151 and
@@ -1121,3 +1137,15 @@ are not yet fixed.
        and the model. Each such restart adds about 2,400 steps, which the
        acquisition target of the full build has no room for. The kick
        sequence of the equalizer has not been studied for these states.
+   * - KI-335
+     - Some acquisitions of the full build restart once from ACQ_FOE_DA and
+       miss the acquisition target. In 87 runs of the ``acq`` test on RTL
+       dfed44c at 2.0 samples per symbol with P = 16, L = 96 to 512, 64QAM at
+       Es/N0 31 dB and 16QAM at Es/N0 16.5 dB, carrier offset 0 or 0.003 of
+       the symbol rate and stimulus seeds 1 to 6 (run by hand), 8 runs
+       restarted after a first frame lock at 60,000 to 68,000 symbols and
+       reached the first beat at 192,480 to 203,360 symbols against 131,072.
+       They lie at L = 224 to 448, in both formats and at both offsets.
+       ``top_acq_steady_full_l224`` is one of them. No run without a
+       restart missed the target (worst 127,424 symbols).
+     - The exit of ACQ_FOE_DA that restarts these runs has not been traced.
