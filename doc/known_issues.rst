@@ -1148,4 +1148,20 @@ are not yet fixed.
        They lie at L = 224 to 448, in both formats and at both offsets.
        ``top_acq_steady_full_l224`` is one of them. No run without a
        restart missed the target (worst 127,424 symbols).
-     - The exit of ACQ_FOE_DA that restarts these runs has not been traced.
+     - Every restart is the ACQ_FOE_DA timeout of 2,048 steps. Traced with
+       the bit-true model on the inputs of all 87 runs: the 8 restarting runs
+       are among the 10 whose ACQ_CMA ended 4 or 260 steps after its dwell
+       because of a late kick, which left the equalizer about 260 steps of
+       CMA and one RDE window before the header estimate was taken. Their
+       coarse loads were 18 to 61 units of 2^-16 turn per symbol off,
+       against a pull-in of the pilot loop of about 16 units at kp 12, so
+       FOE_PERR stayed above DA_BOUND and no second load is made in the
+       state. The 77 runs without a late kick loaded within 15 units. The
+       separation decision and the RDE test both pass right after a late
+       kick, so neither holds the state. Redoing the collection and the
+       load once at half the timeout, tried in the model only, avoided 7 of
+       the 8 restarts and delayed one run without a restart. A mend needs a
+       load that is repeated until the pilot loop pulls in, a wider pull-in
+       or an ACQ_CMA exit that waits after a late kick, and has not been
+       chosen. The start-up budget of the Monitor chapter leaves 102 steps,
+       so a restart always misses the target.
