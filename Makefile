@@ -179,7 +179,7 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report COV_BUILD=$(COV_BUILD)
 
 coverage-report:
-	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD)
+	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD) --jobs $(JOBS)
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)

@@ -5,6 +5,7 @@
 
 import argparse
 import collections
+import concurrent.futures
 import fnmatch
 import gzip
 import pathlib
@@ -31,36 +32,51 @@ def read_exclusions(path):
     return rules
 
 
-def merge(build, merged):
-    # Finished rows of a tidied run keep their data compressed. The data are
-    # merged sixteen files at a time, so that the disk holds at most one batch
-    # unpacked.
+def merge_files(sources, target, scratch):
+    # Sixteen files at a time, so that the disk holds at most one batch
+    # unpacked per job
+    target.unlink(missing_ok=True)
+    partial = scratch / "merged.dat"
+    for start in range(0, len(sources), 16):
+        inputs = []
+        for number, source in enumerate(sources[start:start + 16]):
+            if source.suffix == ".gz":
+                unpacked = scratch / f"{number}.dat"
+                with gzip.open(source, "rb") as stream, open(unpacked, "wb") as sink:
+                    shutil.copyfileobj(stream, sink)
+                source = unpacked
+            inputs.append(str(source))
+        earlier = [str(target)] if target.exists() else []
+        subprocess.run(["verilator_coverage", "--write", str(partial)] + earlier + inputs, check=True)
+        partial.replace(target)
+        for name in scratch.glob("*.dat"):
+            name.unlink()
+
+
+def merge(build, merged, jobs):
+    # Finished rows of a tidied run keep their data compressed. Each job
+    # merges its share of the files, and the shares are merged last.
     plain = sorted(pathlib.Path(build).rglob("coverage.dat"))
     packed = sorted(pathlib.Path(build).rglob("coverage.dat.gz"))
     if not plain and not packed:
         sys.exit(f"no coverage.dat under {build}: run the tests with COVERAGE=1 first")
+    sources = plain + packed
     merged.unlink(missing_ok=True)
-    batches = [plain[i:i + 16] for i in range(0, len(plain), 16)]
-    batches += [packed[i:i + 16] for i in range(0, len(packed), 16)]
     with tempfile.TemporaryDirectory(dir=merged.parent) as scratch:
-        for batch in batches:
-            inputs = []
-            for number, source in enumerate(batch):
-                if source.suffix == ".gz":
-                    target = pathlib.Path(scratch) / f"{number}.dat"
-                    with gzip.open(source, "rb") as stream, open(target, "wb") as sink:
-                        shutil.copyfileobj(stream, sink)
-                    source = target
-                inputs.append(str(source))
-            earlier = [str(merged)] if merged.exists() else []
-            partial = pathlib.Path(scratch) / "merged.dat"
-            subprocess.run(["verilator_coverage", "--write", str(partial)] + earlier + inputs, check=True)
-            partial.replace(merged)
-            for name in pathlib.Path(scratch).glob("*.dat"):
-                name.unlink()
+        scratch = pathlib.Path(scratch)
+        shares = [sources[i::jobs] for i in range(min(jobs, len(sources)))]
+        parts = [scratch / f"share{i}.dat" for i in range(len(shares))]
+        folders = [scratch / f"share{i}" for i in range(len(shares))]
+        for folder in folders:
+            folder.mkdir()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(shares)) as pool:
+            for job in [pool.submit(merge_files, *args) for args in zip(shares, parts, folders)]:
+                job.result()
+        (scratch / "last").mkdir()
+        merge_files(parts, merged, scratch / "last")
     info = merged.with_suffix(".info")
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
-    return info, len(plain) + len(packed)
+    return info, len(sources)
 
 
 # A rule is a file pattern, or <file>:<line> or <file>:<line>:<kind> for the
@@ -147,11 +163,12 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--holes", default="dv/coverage/holes.txt")
     parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     build = (ROOT / args.build).resolve()
     merged = build / "merged.dat"
-    info, runs = merge(build, merged)
+    info, runs = merge(build, merged, max(1, args.jobs))
     counts = tally(info, read_exclusions(ROOT / args.exclusions))
     if "total" not in counts:
         sys.exit("no RTL coverage points found")
