@@ -99,9 +99,13 @@ unit-%:
 # -----------------------------------------------------------------------------
 # Top-level tests: one testbench per build, the test chosen by plusarg
 # -----------------------------------------------------------------------------
+# The C++ files stay ungrouped, so that dv/top/coroutines.mk can compile the
+# testbench coroutines at -O0 and the rest spreads evenly over the jobs
+TOP_FLAGS  := --output-groups 0 -MAKEFLAGS "-f $(CURDIR)/dv/top/coroutines.mk"
+
 top-build-%:
 	@mkdir -p $(BUILD)/top_$*
-	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/top_$* -f dv/top/$*.f \
+	$(VERILATOR) $(VSIM_FLAGS) $(TOP_FLAGS) -Mdir $(BUILD)/top_$* -f dv/top/$*.f \
 	  --top-module tb_top -o sim > $(BUILD)/top_$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/top_$*/build.log; exit 1; }
 

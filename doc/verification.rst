@@ -992,18 +992,14 @@ time, and the unit rows ran three at a time.
      - Run
      - Wall
      - CPU
-   * - Reduced top-level build, coverage on, 4 jobs
-     - ``make top-build-reduced COVERAGE=1``
-     - 10.0 min
-     - 14.4 min
+   * - Reduced top-level build, coverage on, 2 jobs, empty cache
+     - ``make top-build-reduced COVERAGE=1 JOBS=2``
+     - 7.7 min
+     - 11.2 min
    * - ``top_rate_limit_foe``, coverage on
      - ``scripts/run_tests.py`` on its row
      - 204 s
      - about 200 s
-   * - M86, top-level build at 4 jobs and ``top_frame_relock``
-     - ``scripts/run_mutants.py --only M86``
-     - 8.0 min
-     - 12.0 min
    * - ``unit:frame`` rows M61 to M63, uncached
      - ``scripts/run_mutants.py --only``
      - 18 s

@@ -403,8 +403,8 @@ been measured. The Verilator builds compile through ccache,
 the regression and the mutant rows run longest first, and the top-level
 mutant row (M86) builds with every job.
 Measured parts of this tree (Verification chapter, CI Run Time): the
-instrumented reduced top-level build took 10 minutes and 14.4 CPU-minutes
-at four jobs, M86 took 8 minutes at four jobs, and a cached mutant row of
+instrumented reduced top-level build took 7.7 minutes and 11.2 CPU-minutes
+at two jobs with an empty cache, and a cached mutant row of
 `unit:cpr` took 137 CPU-seconds against 223 with an empty cache. The
 mutant unit rows of the reduced build compile their per-cycle code at `-O0`,
 which took one `unit:cpr` build and run from 238 to 154 CPU-seconds, and
