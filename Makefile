@@ -6,6 +6,7 @@ SHELL      := /bin/bash
 BUILD      ?= build
 PYTHON     ?= python3
 JOBS       ?= $(shell nproc)
+RUN_JOBS   ?= $(JOBS)
 SEED       ?= 1
 export TMPDIR := /tmp
 
@@ -163,12 +164,15 @@ track-study:
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome
 # -----------------------------------------------------------------------------
-# TIDY=1 deletes each test's large recordings once it has finished
+# TIDY=1 deletes each test's large recordings once it has finished. RUN_JOBS
+# bounds the top-level rows, which only run a built testbench and the model,
+# and JOBS every row that builds.
 TIDY       ?= 0
 export TIDY
 
 test:
-	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS) $(if $(filter 1,$(TIDY)),--tidy)
+	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS) --run-jobs $(RUN_JOBS) \
+	  $(if $(filter 1,$(TIDY)),--tidy)
 
 formal:
 	$(PYTHON) scripts/run_tests.py --list dv/formal/proofs.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600

@@ -777,7 +777,10 @@ builds start first, and each top-level row starts once its build is there.
 The top-level rows then go longest first by their cycle limit (twice that
 when the model replays them). The proofs and the model self-tests start
 next, and the unit rows follow by the size of the sources that they
-compile, largest first. A row whose expected outcome is KI-<n> also
+compile, largest first. The builds, unit rows and proofs run at most
+``--jobs`` at a time (``JOBS``). A top-level row only runs its built
+testbench and the model, so these rows may fill up to ``--run-jobs``
+(``RUN_JOBS``, one per core in ``.ci/run``). A row whose expected outcome is KI-<n> also
 carries ``fails="<regex>"``, the failed check that its log must show. It is
 counted as a known failure only when its testbench built, the run ended
 inside the wall-clock limit, its log shows a ``FAIL`` line that matches the

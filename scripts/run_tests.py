@@ -202,6 +202,7 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--run-jobs", type=int, default=0, help="jobs for top-level rows (default --jobs)")
     parser.add_argument("--kind", default="")
     # A guard against a hung process only; each test's own cycle watchdog is
     # the check. top_rate_limit_foe takes about 680 s with coverage on an idle
@@ -248,18 +249,24 @@ def main():
 
     # Top-level testbenches compile first and their rows start once the
     # build is there. Rows then go longest first, top-level rows ahead of the
-    # rest because their build has already held them back.
+    # rest because their build has already held them back. The job count
+    # bounds the builds, unit rows and proofs. A top-level row only runs its
+    # built testbench and the model in a few hundred MB, so these rows may
+    # fill up to --run-jobs.
     top_builds = sorted({t["arg"] for t in tests if t["kind"] == "top"})
     pending = sorted(tests, key=lambda t: (t["kind"] == "top", weight(t)), reverse=True)
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    slots = max(args.jobs, args.run_jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
         running = {pool.submit(compile_top, b): None for b in top_builds}
         while pending or running:
             for test in [t for t in pending if t["kind"] == "top" and built.get(t["arg"]) is False]:
                 pending.remove(test)
                 report(test, False, "top-level testbench did not compile", 0.0, "-")
-            while pending and len(running) < args.jobs:
-                ready = [t for t in pending if t["kind"] != "top" or built.get(t["arg"])]
+            while pending and len(running) < slots:
+                heavy = sum(1 for t in running.values() if t is None or t["kind"] != "top")
+                ready = [t for t in pending if t["kind"] == "top" and built.get(t["arg"])] + \
+                        [t for t in pending if t["kind"] != "top" and heavy < args.jobs]
                 if not ready:
                     break
                 pending.remove(ready[0])

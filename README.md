@@ -174,7 +174,8 @@ results, and `.ci/run` says so in its log.
 
 `.ci/run` sets the job count to one per 4 GB of available memory, at most
 one per core, and prints the lowest free disk and available memory of the
-run at its end. With `TIDY=1` every finished row keeps its log and its
+run at its end. The top-level rows only run a built testbench and the
+model, so they may take one job per core (`RUN_JOBS`). With `TIDY=1` every finished row keeps its log and its
 coverage data, compressed, and a linked top-level testbench keeps only its
 executable. A failed row or build prints the last lines of its log.
 
