@@ -970,18 +970,28 @@ drawn.
 CI Run Time
 -----------
 
-CI runs ``make lint elab coverage mutants`` through ``.ci/run`` and aims at
-half an hour on an eight-core host, and at most 120 minutes on a two-core
-host. Verilator concatenates its generated C++ into one output group per
-build job, and the wall time of a build is set by its largest group. In the
-reduced top-level build at four jobs one group took 7.5 of the 10 minutes.
+CI runs the targets ``lint``, ``elab``, ``coverage`` and ``mutants`` through
+``.ci/run``, lint and elaboration side by side, and aims at half an hour on
+an eight-core host, and at most 120 minutes on a two-core host.
+
+Verilator concatenates the generated C++ of a unit build into one output
+group per build job, and the wall time of such a build is set by its
+largest group. The top-level builds keep their files ungrouped
+(``--output-groups 0``), and ``dv/top/coroutines.mk`` compiles every file
+that defines a coroutine at ``-O0``, with the precompiled header of the slow
+files. The test sequence of the initial block of ``tb_top`` is one
+coroutine of over 50,000 lines, and at ``-O1`` gcc spends minutes on each
+of its two largest files, so the group that held them set the wall time of
+the whole build.
 
 Every Verilator build compiles through ccache where it is installed. A
 cached mutant build still recompiles the group that holds the changed
 module, so the CPU time of a unit row drops while its wall time hardly
-changes. The top-level mutant row (M86) builds with every job of
-``make mutants`` and starts first, because at two jobs its build took about
-40 minutes and ended the stage.
+changes. The top-level mutant row (M86) builds the whole reduced top-level
+testbench, so it starts first with every job of ``make mutants``. The eqy
+proof of a surviving row runs in that row's own job, beside the other rows.
+The coverage report merges one share of the coverage files per job and
+then the shares.
 
 The following table gives the parts that were measured on this tree, on the
 shared eight-core host with ``/usr/bin/time``. CPU time is user plus system

@@ -126,7 +126,7 @@ def equivalence(config, mutant_tree):
     # configuration that reads the mutated unit itself names its copy of the
     # tree as @MUTANT@.
     folder = ROOT / "dv" / "mutants" / "eqy"
-    work = pathlib.Path("/tmp") / f"eqy_{pathlib.Path(config).stem}_{os.getpid()}"
+    work = pathlib.Path("/tmp") / f"eqy_{mutant_tree.name}_{pathlib.Path(config).stem}_{os.getpid()}"
     filled = work.with_suffix(".eqy")
     filled.write_text((folder / config).read_text().replace("@MUTANT@", str(mutant_tree)))
     try:
@@ -140,6 +140,15 @@ def equivalence(config, mutant_tree):
     if result.returncode == 0:
         return "equivalent", f"proved by {config}"
     return "unproved", f"eqy did not prove {config}"
+
+
+def run_and_prove(row, build_root, timeout, top_jobs):
+    # The proof of a survivor runs in the row's own job, beside the others
+    row, outcome, note = run_row(row, build_root, timeout, top_jobs)
+    resolution = row.get("resolution", "")
+    if outcome == "survived" and resolution.startswith("eqy:"):
+        outcome, note = equivalence(resolution[4:], build_root / row["id"])
+    return row, outcome, note
 
 
 def main():
@@ -178,12 +187,10 @@ def main():
     # run (no build, line gone, wall-clock limit) always fails
     killed = equivalent = not_killed = waived = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, r, build_root, args.timeout, top_jobs) for r in selected]
+        futures = [pool.submit(run_and_prove, r, build_root, args.timeout, top_jobs) for r in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, note = future.result()
             resolution = row.get("resolution", "")
-            if outcome == "survived" and resolution.startswith("eqy:"):
-                outcome, note = equivalence(resolution[4:], build_root / row["id"])
             if not args.keep:
                 tidy(build_root / row["id"])
             if outcome == "killed":

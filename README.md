@@ -138,10 +138,12 @@ every other known limitation are listed in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command, which CI runs, is:
+CI runs the targets `lint`, `elab`, `coverage` and `mutants`. Lint and
+elaboration only read the sources, so `.ci/run` starts them side by side:
 
 ```
-make lint elab coverage mutants
+make --jobs=3 --output-sync=target lint elab
+make coverage mutants
 ```
 
 `make coverage` runs the whole regression of `make test` with Verilator
@@ -391,10 +393,11 @@ and all 5,768 of `top_smoke` (`make gate UNIT=mon`). Both units have changed sin
 routed netlists are not of this release. No other unit has been laid out.
 These misses are listed as KI-21.
 
-CI runs `make lint elab coverage mutants` and aims at half an hour on an
-eight-core host and at most 120 minutes on a two-core host. The clean-clone
-`.ci/run` of this tree ran in 40.5 minutes on an eight-core host with nothing
-else running. It chose five jobs for 21 GB of available memory, and the
+CI runs the targets `lint elab coverage mutants` and aims at half an hour on
+an eight-core host and at most 120 minutes on a two-core host. The last
+clean-clone `.ci/run`, of the tree before the ungrouped top-level builds and
+the top-level rows at one job per core, ran in 40.5 minutes on an
+eight-core host with nothing else running. It chose five jobs for 21 GB of available memory, and the
 lowest available memory of the run was 1.8 GB. Its CPU time was not taken.
 The seven settle rows and the three reduced dc_lock rows added about 7
 CPU-minutes to the regression. The run of the
