@@ -780,7 +780,8 @@ next, and the unit rows follow by the size of the sources that they
 compile, largest first. The builds, unit rows and proofs run at most
 ``--jobs`` at a time (``JOBS``). A top-level row only runs its built
 testbench and the model, so these rows may fill up to ``--run-jobs``
-(``RUN_JOBS``, one per core in ``.ci/run``). A row whose expected outcome is KI-<n> also
+(``RUN_JOBS``, one per core in ``.ci/run``). A row whose expected outcome
+is KI-<n> also
 carries ``fails="<regex>"``, the failed check that its log must show. It is
 counted as a known failure only when its testbench built, the run ended
 inside the wall-clock limit, its log shows a ``FAIL`` line that matches the
@@ -980,9 +981,8 @@ largest group. The top-level builds keep their files ungrouped
 (``--output-groups 0``), and ``dv/top/coroutines.mk`` compiles every file
 that defines a coroutine at ``-O0``, with the precompiled header of the slow
 files. The test sequence of the initial block of ``tb_top`` is one
-coroutine of over 50,000 lines, and at ``-O1`` gcc spends minutes on each
-of its two largest files, so the group that held them set the wall time of
-the whole build.
+coroutine of over 50,000 lines, which gcc compiles slowly at ``-O1``, and
+the rest of the build spreads evenly over the jobs.
 
 Every Verilator build compiles through ccache where it is installed. A
 cached mutant build still recompiles the group that holds the changed

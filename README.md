@@ -177,9 +177,9 @@ results, and `.ci/run` says so in its log.
 `.ci/run` sets the job count to one per 4 GB of available memory, at most
 one per core, and prints the lowest free disk and available memory of the
 run at its end. The top-level rows only run a built testbench and the
-model, so they may take one job per core (`RUN_JOBS`). With `TIDY=1` every finished row keeps its log and its
-coverage data, compressed, and a linked top-level testbench keeps only its
-executable. A failed row or build prints the last lines of its log.
+model, so they may take one job per core (`RUN_JOBS`). With `TIDY=1` every
+finished row keeps its log and its coverage data, compressed, and a linked
+top-level testbench keeps only its executable. A failed row or build prints the last lines of its log.
 
 `scripts/run_tests.py` starts the top-level builds first and then runs the
 rows longest first, and `scripts/run_mutants.py` starts the top-level row
@@ -397,8 +397,9 @@ CI runs the targets `lint elab coverage mutants` and aims at half an hour on
 an eight-core host and at most 120 minutes on a two-core host. The last
 clean-clone `.ci/run`, of the tree before the ungrouped top-level builds and
 the top-level rows at one job per core, ran in 40.5 minutes on an
-eight-core host with nothing else running. It chose five jobs for 21 GB of available memory, and the
-lowest available memory of the run was 1.8 GB. Its CPU time was not taken.
+eight-core host with nothing else running. It chose five jobs for 21 GB of
+available memory, and the lowest available memory of the run was 1.8 GB.
+Its CPU time was not taken.
 The seven settle rows and the three reduced dc_lock rows added about 7
 CPU-minutes to the regression. The run of the
 tree before the six-tap kernel, with nothing else running, took 29.1 minutes
