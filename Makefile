@@ -6,6 +6,7 @@ SHELL      := /bin/bash
 BUILD      ?= build
 PYTHON     ?= python3
 JOBS       ?= $(shell nproc)
+RUN_JOBS   ?= $(JOBS)
 SEED       ?= 1
 export TMPDIR := /tmp
 
@@ -99,9 +100,13 @@ unit-%:
 # -----------------------------------------------------------------------------
 # Top-level tests: one testbench per build, the test chosen by plusarg
 # -----------------------------------------------------------------------------
+# The C++ files stay ungrouped, so that dv/top/coroutines.mk can compile the
+# testbench coroutines at -O0 and the rest spreads evenly over the jobs
+TOP_FLAGS  := --output-groups 0 -MAKEFLAGS "-f $(CURDIR)/dv/top/coroutines.mk"
+
 top-build-%:
 	@mkdir -p $(BUILD)/top_$*
-	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(BUILD)/top_$* -f dv/top/$*.f \
+	$(VERILATOR) $(VSIM_FLAGS) $(TOP_FLAGS) -Mdir $(BUILD)/top_$* -f dv/top/$*.f \
 	  --top-module tb_top -o sim > $(BUILD)/top_$*/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/top_$*/build.log; exit 1; }
 
@@ -159,12 +164,15 @@ track-study:
 # -----------------------------------------------------------------------------
 # Regression: dv/tests.txt lists every test with its expected outcome
 # -----------------------------------------------------------------------------
-# TIDY=1 deletes each test's large recordings once it has finished
+# TIDY=1 deletes each test's large recordings once it has finished. RUN_JOBS
+# bounds the top-level rows, which only run a built testbench and the model,
+# and JOBS every row that builds.
 TIDY       ?= 0
 export TIDY
 
 test:
-	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS) $(if $(filter 1,$(TIDY)),--tidy)
+	$(PYTHON) scripts/run_tests.py --list dv/tests.txt --build $(BUILD) --jobs $(JOBS) --run-jobs $(RUN_JOBS) \
+	  $(if $(filter 1,$(TIDY)),--tidy)
 
 formal:
 	$(PYTHON) scripts/run_tests.py --list dv/formal/proofs.txt --build $(BUILD) --jobs $(JOBS) --timeout 3600
@@ -179,7 +187,7 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report COV_BUILD=$(COV_BUILD)
 
 coverage-report:
-	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD)
+	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD) --jobs $(JOBS)
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)

@@ -777,7 +777,11 @@ builds start first, and each top-level row starts once its build is there.
 The top-level rows then go longest first by their cycle limit (twice that
 when the model replays them). The proofs and the model self-tests start
 next, and the unit rows follow by the size of the sources that they
-compile, largest first. A row whose expected outcome is KI-<n> also
+compile, largest first. The builds, unit rows and proofs run at most
+``--jobs`` at a time (``JOBS``). A top-level row only runs its built
+testbench and the model, so these rows may fill up to ``--run-jobs``
+(``RUN_JOBS``, one per core in ``.ci/run``). A row whose expected outcome
+is KI-<n> also
 carries ``fails="<regex>"``, the failed check that its log must show. It is
 counted as a known failure only when its testbench built, the run ended
 inside the wall-clock limit, its log shows a ``FAIL`` line that matches the
@@ -967,18 +971,27 @@ drawn.
 CI Run Time
 -----------
 
-CI runs ``make lint elab coverage mutants`` through ``.ci/run`` and aims at
-half an hour on an eight-core host, and at most 120 minutes on a two-core
-host. Verilator concatenates its generated C++ into one output group per
-build job, and the wall time of a build is set by its largest group. In the
-reduced top-level build at four jobs one group took 7.5 of the 10 minutes.
+CI runs the targets ``lint``, ``elab``, ``coverage`` and ``mutants`` through
+``.ci/run``, lint and elaboration side by side, and aims at half an hour on
+an eight-core host, and at most 120 minutes on a two-core host.
+
+Verilator concatenates the generated C++ of a unit build into one output
+group per build job, and the wall time of such a build is set by its
+largest group. The top-level builds keep their files ungrouped
+(``--output-groups 0``), and ``dv/top/coroutines.mk`` compiles every file
+that defines a coroutine at ``-O0``, with the precompiled header of the slow
+files. The test sequence of the initial block of ``tb_top`` is one
+coroutine of over 50,000 lines, which gcc compiles slowly at ``-O1``, and
+the rest of the build spreads evenly over the jobs.
 
 Every Verilator build compiles through ccache where it is installed. A
 cached mutant build still recompiles the group that holds the changed
 module, so the CPU time of a unit row drops while its wall time hardly
-changes. The top-level mutant row (M86) builds with every job of
-``make mutants`` and starts first, because at two jobs its build took about
-40 minutes and ended the stage.
+changes. The top-level mutant row (M86) builds the whole reduced top-level
+testbench, so it starts first with every job of ``make mutants``. The eqy
+proof of a surviving row runs in that row's own job, beside the other rows.
+The coverage report merges one share of the coverage files per job and
+then the shares.
 
 The following table gives the parts that were measured on this tree, on the
 shared eight-core host with ``/usr/bin/time``. CPU time is user plus system
@@ -992,18 +1005,14 @@ time, and the unit rows ran three at a time.
      - Run
      - Wall
      - CPU
-   * - Reduced top-level build, coverage on, 4 jobs
-     - ``make top-build-reduced COVERAGE=1``
-     - 10.0 min
-     - 14.4 min
+   * - Reduced top-level build, coverage on, 2 jobs, empty cache
+     - ``make top-build-reduced COVERAGE=1 JOBS=2``
+     - 7.7 min
+     - 11.2 min
    * - ``top_rate_limit_foe``, coverage on
      - ``scripts/run_tests.py`` on its row
      - 204 s
      - about 200 s
-   * - M86, top-level build at 4 jobs and ``top_frame_relock``
-     - ``scripts/run_mutants.py --only M86``
-     - 8.0 min
-     - 12.0 min
    * - ``unit:frame`` rows M61 to M63, uncached
      - ``scripts/run_mutants.py --only``
      - 18 s

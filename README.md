@@ -138,10 +138,12 @@ every other known limitation are listed in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command, which CI runs, is:
+CI runs the targets `lint`, `elab`, `coverage` and `mutants`. Lint and
+elaboration only read the sources, so `.ci/run` starts them side by side:
 
 ```
-make lint elab coverage mutants
+make --jobs=3 --output-sync=target lint elab
+make coverage mutants
 ```
 
 `make coverage` runs the whole regression of `make test` with Verilator
@@ -174,9 +176,10 @@ results, and `.ci/run` says so in its log.
 
 `.ci/run` sets the job count to one per 4 GB of available memory, at most
 one per core, and prints the lowest free disk and available memory of the
-run at its end. With `TIDY=1` every finished row keeps its log and its
-coverage data, compressed, and a linked top-level testbench keeps only its
-executable. A failed row or build prints the last lines of its log.
+run at its end. The top-level rows only run a built testbench and the
+model, so they may take one job per core (`RUN_JOBS`). With `TIDY=1` every
+finished row keeps its log and its coverage data, compressed, and a linked
+top-level testbench keeps only its executable. A failed row or build prints the last lines of its log.
 
 `scripts/run_tests.py` starts the top-level builds first and then runs the
 rows longest first, and `scripts/run_mutants.py` starts the top-level row
@@ -390,11 +393,13 @@ and all 5,768 of `top_smoke` (`make gate UNIT=mon`). Both units have changed sin
 routed netlists are not of this release. No other unit has been laid out.
 These misses are listed as KI-21.
 
-CI runs `make lint elab coverage mutants` and aims at half an hour on an
-eight-core host and at most 120 minutes on a two-core host. The clean-clone
-`.ci/run` of this tree ran in 40.5 minutes on an eight-core host with nothing
-else running. It chose five jobs for 21 GB of available memory, and the
-lowest available memory of the run was 1.8 GB. Its CPU time was not taken.
+CI runs the targets `lint elab coverage mutants` and aims at half an hour on
+an eight-core host and at most 120 minutes on a two-core host. The last
+clean-clone `.ci/run`, of the tree before the ungrouped top-level builds and
+the top-level rows at one job per core, ran in 40.5 minutes on an
+eight-core host with nothing else running. It chose five jobs for 21 GB of
+available memory, and the lowest available memory of the run was 1.8 GB.
+Its CPU time was not taken.
 The seven settle rows and the three reduced dc_lock rows added about 7
 CPU-minutes to the regression. The run of the
 tree before the six-tap kernel, with nothing else running, took 29.1 minutes
@@ -403,8 +408,8 @@ been measured. The Verilator builds compile through ccache,
 the regression and the mutant rows run longest first, and the top-level
 mutant row (M86) builds with every job.
 Measured parts of this tree (Verification chapter, CI Run Time): the
-instrumented reduced top-level build took 10 minutes and 14.4 CPU-minutes
-at four jobs, M86 took 8 minutes at four jobs, and a cached mutant row of
+instrumented reduced top-level build took 7.7 minutes and 11.2 CPU-minutes
+at two jobs with an empty cache, and a cached mutant row of
 `unit:cpr` took 137 CPU-seconds against 223 with an empty cache. The
 mutant unit rows of the reduced build compile their per-cycle code at `-O0`,
 which took one `unit:cpr` build and run from 238 to 154 CPU-seconds, and
