@@ -215,7 +215,7 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
    * - reset_rst
      - ``rst_n`` alone in mid-traffic. APB read and an input block in the
        first cycle after it, registers and counters back at reset values,
-       tracking again and BER.
+       tracking again and BER, model match on both sides of the reset.
      - reset under traffic
      -
    * - reset_dp
@@ -297,12 +297,13 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        -40, and the clock 50 ppm fast, each selectable by plusarg. AGC settled and gain
        within 8% of the target, IQ estimates within 8 LSB of the injected
        imbalance, timing lock metric under its threshold, no clamp, no slip,
-       BER.
+       BER, model match.
      - every ingress correction, timing with clock offset
      -
    * - foe
      - Frequency offset of 0.01 of the symbol rate with programmed loop
-       shifts. FOE_STAT within 5% of the offset, no clamp, BER.
+       shifts. FOE_STAT within 5% of the offset, no clamp, BER, model
+       match.
      - frequency acquisition
      - DR-11
    * - latency
@@ -313,6 +314,7 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        ``SYMBOLS``. The bit errors of the six superframes after tracking in
        each mode stay below ``b*n + 6*sqrt(b*n) + 6`` of ``n`` bits at the
        bound ``b``, because so few bits cannot test the curve itself.
+       Model match over all the modes of the reduced build.
      - every tap count and window
      -
    * - tracking
@@ -507,7 +509,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
      - pruning settings
      -
    * - ingress_link
-     - As ``ingress``, with laser phase noise and a small carrier offset.
+     - As ``ingress``, with laser phase noise and a small carrier offset,
+       model match.
      - IQ estimate on a moving carrier
      -
    * - sing
@@ -1165,7 +1168,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match. Drop, abort and discontinuity as specified.
    * - reset_rst
      - reduced
-     - Passed.
+     - Passed, model match on both sides of the reset.
    * - reset_dp
      - reduced
      - Passed, model match.
@@ -1177,7 +1180,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match.
    * - reset_rst_mu13
      - reduced
-     - Passed at step shift 13, 8 checks.
+     - Passed at step shift 13, model match on both sides of the reset.
    * - reset_dp_mu13
      - reduced
      - Passed at step shift 13, model match.
@@ -1190,13 +1193,13 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - ingress
      - reduced
      - Failed. IQ estimates away from the injected imbalance. AGC, skew,
-       timing and BER passed.
+       timing and BER passed, model match.
    * - foe
      - reduced
-     - Failed. FOE_STAT 376 for an offset of 655, no data recovered.
+     - Passed, model match. FOE_STAT 643 for an offset of 655.4.
    * - latency
      - reduced
-     - Passed, 136 to 137 cycles in every mode.
+     - Passed, 125 to 126 cycles in every mode, model match.
    * - latency_full
      - full
      - Passed, 91 to 92 cycles in every mode.

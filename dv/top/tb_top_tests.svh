@@ -591,6 +591,8 @@ endtask
 task automatic test_reset_rst();
   bit          tracking;
   logic [31:0] word;
+  string       first_dir;
+  want_model = 1;
   configure_link();
   start_link(1);
   wait_track(60000, tracking);
@@ -603,7 +605,8 @@ task automatic test_reset_rst();
   bus.idle();
   wait_cycles(6);
   writer.marker("rst_n");
-  void'(writer.next_segment());
+  first_dir = outdir;
+  outdir    = writer.next_segment();
   sink.reset_state();
   rst_n <= 1'b1;
   bus.expect_read(addr_of("ID"), regs.get("DL_ID_VALUE"), '1,
@@ -612,6 +615,7 @@ task automatic test_reset_rst();
                   mask_of("FRAME_PILOT_PERIOD") | mask_of("FRAME_PILOT_GROUPS"),
                   "FRAME back to its reset value");
   bus.expect_read(addr_of("CNT_LOCK"), 0, '1, "counters cleared by rst_n");
+  model_compare_dir(first_dir);
 
   // The transmitter keeps its structure, so program it again
   configure_link();
@@ -911,7 +915,8 @@ task automatic test_latency();
   mode_taps.push_back(8);
   mode_window.push_back(32);
   mode_nsamp.push_back(SYMBOLS > 8 ? 8 : SYMBOLS);
-  ebn0 = 12.0;
+  want_model = 1;
+  ebn0       = 12.0;
   start_link(1);
   foreach (mode_taps[i]) begin
     taps   = mode_taps[i];
