@@ -461,7 +461,9 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        error mode and radius; AGC, IQ, skew, rate and loop gains; SNR floor,
        dwells and timeouts; pilot structure and sequence; format. Lock kept
        where the CSR specification says so, restart where it says so, model
-       match. Reconfiguration in Traffic gives the row of each setting.
+       match. After each format change the bit errors of the six superframes
+       since the commit stay below ``b*n + 6*sqrt(b*n) + 6`` at the 16QAM
+       bound. Reconfiguration in Traffic gives the row of each setting.
      - settings changed in traffic
      -
    * - reconf_restart

@@ -602,6 +602,9 @@ task automatic test_reconf_fmt();
   logic   [15:0] target;
   longint        errors;
   longint        bits;
+  real           bound;
+  real           expected;
+  real           limit;
   want_model  = 1;
   check_signs = 1;
   link_up(tracking);
@@ -620,6 +623,14 @@ task automatic test_reconf_fmt();
           "format %0d: superframes received", code));
     $display("INFO reconf_fmt: format %0d, %0d bit errors in %0d bits", code,
              sink.bit_errors - errors, sink.bit_count - bits);
+
+    // Errors since the commit, against the higher bound of the two formats
+    bound    = qam_ber(dl_tx::format_bits(1), ebn0 - penalty_db);
+    expected = bound * real'(sink.bit_count - bits);
+    limit    = expected + 6.0 * $sqrt(expected) + 6.0;
+    check(sink.bit_count > bits && real'(sink.bit_errors - errors) <= limit, $sformatf(
+          "format %0d: %0d bit errors since the commit, at most %0d", code,
+          sink.bit_errors - errors, longint'($floor(limit))));
   end
   check_no_slip("reconf_fmt");
 endtask
