@@ -553,7 +553,9 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        transmitter returns to the programmed structure with the same header,
        and lock follows within 4,000 cycles (``+bound``), which covers the
        lock budget of about 600 blocks of the Superframe Handling
-       specification. Four superframes received, no slip. No model compare.
+       specification. Four superframes received, their bit errors from the
+       first beat not far above the QPSK curve (``b*n + 6*sqrt(b*n) + 6``),
+       no slip, model match.
      - new candidate in VERIFY
      -
    * - relock
@@ -1276,9 +1278,10 @@ tests, on fixed seed 1. A test marked failed has an open case.
        run by hand on the instrumented build.
    * - frame_relock
      - reduced
-     - Passed. Lock 518 cycles after the structure change, run by hand on
-       the instrumented build. With mutant M86 applied to a copy there is no
-       lock within 4,128 cycles and the row fails.
+     - Failed (KI-341). Lock 518 cycles after the structure change, then
+       527 bit errors in the first four superframes, all but one of them in
+       Y, with model match. With mutant M86 applied to a copy there is no
+       lock within 4,128 cycles and the row fails on that check.
    * - relock
      - reduced
      - Passed in ``top_relock_qpsk`` (+0.02, Eb/N0 15 dB) and
@@ -1511,8 +1514,9 @@ Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
 dr2_shift, dr7_burst and dr8_pilot in ``make test``, and dr6_wrap and
 throughput_reduced by hand with the plusargs of their ``make targets`` rows.
-The ingress and foe rows skip the model (``+model=0``), and reset_rst,
-latency and tracking do not run it. The regression runs on Verilator seed 1,
+The ingress, ingress_link, foe, reset_rst, latency and frame_relock rows
+compare with the model in ``make test`` and match it, and tracking does not
+run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The QAM, format-change, rate, frequency,
 acquisition, reconfiguration, reset and singularity rows added with the

@@ -12,7 +12,8 @@
 // header, and lock must follow within the budget of the Superframe Handling
 // specification (Lock Controller): two superframes to find and verify, S/2
 // requests of about SHIFT_LEAD blocks and one superframe to confirm, about
-// 600 blocks in the reduced build.
+// 600 blocks in the reduced build. The superframes delivered after the lock
+// must carry the sent data.
 task automatic test_frame_relock();
   bit            locked;
   bit            done;
@@ -23,6 +24,7 @@ task automatic test_frame_relock();
   int            bound;
   if (!$value$plusargs("misaligned=%d", misaligned)) misaligned = 1500;
   if (!$value$plusargs("bound=%d", bound)) bound = 4000;
+  want_model = 1;
   configure_link();
   tx.set_frame(193, 1);
   start_link(1);
@@ -52,6 +54,7 @@ task automatic test_frame_relock();
   if (!locked) return;
   wait_frames(4, 60000);
   check(sink.frames_ok >= 4, $sformatf("%0d superframes received", sink.frames_ok));
+  check_ber_far("frame_relock", qpsk_ber(ebn0 - penalty_db));
   check_no_slip("frame_relock");
 endtask
 
