@@ -215,7 +215,7 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
    * - reset_rst
      - ``rst_n`` alone in mid-traffic. APB read and an input block in the
        first cycle after it, registers and counters back at reset values,
-       tracking again and BER.
+       tracking again and BER, model match on both sides of the reset.
      - reset under traffic
      -
    * - reset_dp
@@ -297,12 +297,13 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        -40, and the clock 50 ppm fast, each selectable by plusarg. AGC settled and gain
        within 8% of the target, IQ estimates within 8 LSB of the injected
        imbalance, timing lock metric under its threshold, no clamp, no slip,
-       BER.
+       BER, model match.
      - every ingress correction, timing with clock offset
      -
    * - foe
      - Frequency offset of 0.01 of the symbol rate with programmed loop
-       shifts. FOE_STAT within 5% of the offset, no clamp, BER.
+       shifts. FOE_STAT within 5% of the offset, no clamp, BER, model
+       match.
      - frequency acquisition
      - DR-11
    * - latency
@@ -313,6 +314,7 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        ``SYMBOLS``. The bit errors of the six superframes after tracking in
        each mode stay below ``b*n + 6*sqrt(b*n) + 6`` of ``n`` bits at the
        bound ``b``, because so few bits cannot test the curve itself.
+       Model match over all the modes of the reduced build.
      - every tap count and window
      -
    * - tracking
@@ -459,7 +461,9 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        error mode and radius; AGC, IQ, skew, rate and loop gains; SNR floor,
        dwells and timeouts; pilot structure and sequence; format. Lock kept
        where the CSR specification says so, restart where it says so, model
-       match. Reconfiguration in Traffic gives the row of each setting.
+       match. After each format change the bit errors of the six superframes
+       since the commit stay below ``b*n + 6*sqrt(b*n) + 6`` at the 16QAM
+       bound. Reconfiguration in Traffic gives the row of each setting.
      - settings changed in traffic
      -
    * - reconf_restart
@@ -507,7 +511,8 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
      - pruning settings
      -
    * - ingress_link
-     - As ``ingress``, with laser phase noise and a small carrier offset.
+     - As ``ingress``, with laser phase noise and a small carrier offset,
+       model match.
      - IQ estimate on a moving carrier
      -
    * - sing
@@ -548,7 +553,9 @@ at step shift 11, and their ``_mu13`` rows run the same tests at step shift
        transmitter returns to the programmed structure with the same header,
        and lock follows within 4,000 cycles (``+bound``), which covers the
        lock budget of about 600 blocks of the Superframe Handling
-       specification. Four superframes received, no slip. No model compare.
+       specification. Four superframes received, their bit errors from the
+       first beat not far above the QPSK curve (``b*n + 6*sqrt(b*n) + 6``),
+       no slip, model match.
      - new candidate in VERIFY
      -
    * - relock
@@ -1174,7 +1181,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match. Drop, abort and discontinuity as specified.
    * - reset_rst
      - reduced
-     - Passed.
+     - Passed, model match on both sides of the reset.
    * - reset_dp
      - reduced
      - Passed, model match.
@@ -1186,7 +1193,7 @@ tests, on fixed seed 1. A test marked failed has an open case.
      - Passed, model match.
    * - reset_rst_mu13
      - reduced
-     - Passed at step shift 13, 8 checks.
+     - Passed at step shift 13, model match on both sides of the reset.
    * - reset_dp_mu13
      - reduced
      - Passed at step shift 13, model match.
@@ -1199,13 +1206,13 @@ tests, on fixed seed 1. A test marked failed has an open case.
    * - ingress
      - reduced
      - Failed. IQ estimates away from the injected imbalance. AGC, skew,
-       timing and BER passed.
+       timing and BER passed, model match.
    * - foe
      - reduced
-     - Failed. FOE_STAT 376 for an offset of 655, no data recovered.
+     - Passed, model match. FOE_STAT 643 for an offset of 655.4.
    * - latency
      - reduced
-     - Passed, 136 to 137 cycles in every mode.
+     - Passed, 125 to 126 cycles in every mode, model match.
    * - latency_full
      - full
      - Passed, 91 to 92 cycles in every mode.
@@ -1280,9 +1287,10 @@ tests, on fixed seed 1. A test marked failed has an open case.
        run by hand on the instrumented build.
    * - frame_relock
      - reduced
-     - Passed. Lock 518 cycles after the structure change, run by hand on
-       the instrumented build. With mutant M86 applied to a copy there is no
-       lock within 4,128 cycles and the row fails.
+     - Failed (KI-341). Lock 518 cycles after the structure change, then
+       527 bit errors in the first four superframes, all but one of them in
+       Y, with model match. With mutant M86 applied to a copy there is no
+       lock within 4,128 cycles and the row fails on that check.
    * - relock
      - reduced
      - Passed in ``top_relock_qpsk`` (+0.02, Eb/N0 15 dB) and
@@ -1515,8 +1523,9 @@ Every reduced-build test that runs the bit-true model matches it exactly:
 smoke, backpressure, reset_dp, dr6, dr7, dr1, slip_slow, slip_fast,
 dr2_shift, dr7_burst and dr8_pilot in ``make test``, and dr6_wrap and
 throughput_reduced by hand with the plusargs of their ``make targets`` rows.
-The ingress and foe rows skip the model (``+model=0``), and reset_rst,
-latency and tracking do not run it. The regression runs on Verilator seed 1,
+The ingress, ingress_link, foe, reset_rst, latency and frame_relock rows
+compare with the model in ``make test`` and match it, and tracking does not
+run it. The regression runs on Verilator seed 1,
 and top_smoke also passes with seeds 2 to 4 (``+verilator+seed+N`` with
 ``+verilator+rand+reset+2``). The QAM, format-change, rate, frequency,
 acquisition, reconfiguration, reset and singularity rows added with the
