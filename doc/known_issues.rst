@@ -445,6 +445,27 @@ The following table lists the tests that fail and the targets not met.
        In the model the Y gain of the L = 256 reduced row lies between -26
        and -30 from the lock to 336 blocks before the end and reaches -35 at
        the end, which was not traced.
+   * - KI-336
+     - ``top_qam64_full``, ``top_fmt_offset_m16_full`` and
+       ``top_fmt_offset_p16_full`` of ``make targets`` fail on RTL dfed44c,
+       every beat equal to the bit-true model: 1,234 errors in 166,320 bits
+       (BER 7.42e-3 against 3.92e-3), and 4 and 23 errors in the 64QAM
+       window 8 of the two format rows, which allow none. All three passed
+       before the DC estimate kept its mean through the first lattice.
+     - The bit-true models of the commits in between, run on the recorded
+       inputs of the three rows, give 559, 0 and 0 errors up to the change
+       of the DC estimate and 1,234, 4 and 23 from it on, and no other change
+       moves them. The rows run at L = 256 with no front-end DC. Kept with a
+       short leak, the estimate settles within a few superframes of the lock
+       on the mean of the one block per superframe that the zones leave in
+       use, which holds two pilots (KI-302), and its YI rail reaches -2.2 to
+       -2.7 input LSB, about 0.4 of the half spacing of a 64QAM rail. The
+       cleared estimate of the earlier RTL stayed within 0.39 LSB of zero
+       because its first time constant of 1,024 superframes outlasted the
+       rows, and it fails the front-end offset of ``top_dc_lock_full_*``
+       (KI-301). In the model, DC sums formed on the symbol lattice with
+       the known symbols left out give 440, 0 and 0 errors on the same
+       inputs (KI-302).
    * - KI-341
      - ``top_frame_relock``: the first three superframes delivered after
        the lock carry Y turned by a quarter turn. The row sends 257-symbol
