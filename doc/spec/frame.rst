@@ -683,7 +683,7 @@ block is not valid.
    * - State
      - Meaning
    * - ``primed``
-     - A pilot has been decided since the state was cleared
+     - A pilot inside its cone has been decided since the state was cleared
    * - ``turn``
      - Decided quadrant of the pilots (2 bits)
    * - ``flag``
@@ -724,6 +724,9 @@ table that applies.
    * - Condition
      - Result
      - Start of the correction
+   * - ``primed`` is clear and the pilot is outside its cone
+     - No slip, the state is kept
+     - none
    * - ``primed`` is clear
      - ``turn = q``, ``primed`` is set, no slip
      - none
@@ -747,9 +750,11 @@ A slip turns by ``delta = (q - turn) mod 4``, then sets ``turn = q``, adds
 ``delta`` to ``total`` and clears ``pend``. After every pilot that was not
 kept outside its cone, ``flag`` is cleared and ``prev`` is set to the pilot.
 A pilot that differs from ``turn`` only by noise is therefore not a slip,
-unless the next pilot repeats the same quadrant. A pilot outside its cone
-leaves ``flag``, ``pend`` and ``prev`` as they were, as if it were not a
-pilot. A slip whose first pilot falls outside the cone is then taken at the
+unless the next pilot repeats the same quadrant. The state stays unprimed
+until a pilot falls inside its cone, because a noise error taken as ``turn``
+would make the second correct pilot after it declare a slip that no later
+pilot undoes. A pilot outside its cone leaves ``flag``, ``pend`` and ``prev``
+as they were, as if it were not a pilot. A slip whose first pilot falls outside the cone is then taken at the
 next pilot from the same flag, so the correction still starts at the flagged
 symbol. Treating such a pilot as agreeing would clear the flag and leave the
 slip to the repeat rule one pilot later, with the start at a pilot.
@@ -805,9 +810,14 @@ the square formats with Gray mapping.
      - 4.4e-62
      - 8.5e-21
 
-A pilot that is wrong inside a cone becomes a false slip only when a ``jump``
-flag falls in the same pilot gap, or when the next pilot of the output is
-wrong inside the same cone (below 1e-8 per QPSK pilot at the target). A false
+After the state is cleared, the first pilot inside a cone primes ``turn``. A
+wrong one sets a wrong ``turn``, and the next two pilots declare a false slip
+by the repeat rule. The slip turns every later symbol of the output until two
+headers agree on the rotation again. This happens with the probability of a
+wrong pilot inside a cone, 9.2e-5 each time the state is cleared for QPSK at
+the target. A primed pilot that is wrong inside a cone becomes a false slip
+only when a ``jump`` flag falls in the same pilot gap, or when the next pilot
+of the output is wrong inside the same cone (below 1e-8 per QPSK pilot at the target). A false
 slip turns the symbols from its start to the next pilot the wrong way. That
 pilot only sets ``pend``, and the pilot after it repeats the quadrant and
 turns the symbols back from the next pilot on, so a false slip gives two slip

@@ -264,7 +264,9 @@ module dl_frame_slip
           kept    = 1'b0;
           start   = flag_dist;
 
-          if (!primed) begin
+          if (!primed && !slot_cone[o][k]) begin
+            kept = 1'b1;
+          end else if (!primed) begin
             primed  = 1'b1;
             turn    = quad;
             pend_on = 1'b0;

@@ -500,7 +500,10 @@ class Frame:
                     continue
                 q = int(quadrant[out, lane])
                 start = None
-                if not state.primed:
+                if not state.primed and not cone[out, lane]:
+                    # A noise error must not set the turn, so wait for a pilot in its cone
+                    continue
+                elif not state.primed:
                     state.turn = q
                     state.primed = True
                 elif q == state.turn:
