@@ -147,7 +147,20 @@ module tb_frame;
     return 0;
   endfunction
 
+  // Every pilot before tilt_until is tilted by PRIME_TILT degrees, past the
+  // quadrant boundary and outside the cone. The value 32'h3fffffff stands
+  // for two superframes after the lock.
+  localparam real PRIME_TILT = 52.0;
+  int tilt_until = -1;
+
+  function automatic bit pilot_at(input int t);
+    int position;
+    position = sf_pos(t);
+    return t >= 0 && position >= HDR_LEN && (position - HDR_LEN) % P == 0;
+  endfunction
+
   function automatic bit tilted(input int t);
+    if (t < tilt_until && pilot_at(t)) return 1;
     foreach (tilts[i]) if (tilts[i].t == t) return 1;
     return 0;
   endfunction
@@ -167,6 +180,7 @@ module tb_frame;
   endfunction
 
   function automatic real tilt_angle(input int t);
+    if (t < tilt_until && pilot_at(t)) return PRIME_TILT * 3.141592653589793 / 180.0;
     foreach (tilts[i]) if (tilts[i].t == t) return tilts[i].degrees * 3.141592653589793 / 180.0;
     return 0.0;
   endfunction
@@ -509,6 +523,9 @@ module tb_frame;
     if (garbage_until == 32'h3fffffff && stat_link.frame_lock) begin
       garbage_until = sf_index(base) + 3;
     end
+    if (tilt_until == 32'h3fffffff && stat_link.frame_lock) begin
+      tilt_until = t_of(sf_index(base) + 2, 0);
+    end
     for (int p = 0; p < 2; p++) if (stat_link.frame_cslip[p]) cslip_seen[p]++;
 
     // Gearbox requests
@@ -702,6 +719,7 @@ module tb_frame;
     corrupt_lo       = -1;
     corrupt_hi       = -1;
     garbage_until    = -1;
+    tilt_until       = -1;
     settle_seq       = 0;
     t_change         = 32'h7fffffff;
     fmt_new          = fmt_old;
@@ -938,6 +956,36 @@ module tb_frame;
     check(ok > 0, $sformatf("%s: valid blocks", name));
   endtask
 
+  // Pilots tilted out of their cone from the start until two superframes
+  // after the lock. The first decided pilot falls outside its cone and must
+  // not set the turn, else the first pilots in their cone repeat a quadrant
+  // and make a false slip.
+  task automatic prime_case(input string name, input int swap_value, input int d0, input int d1,
+                            input int r0, input int r1, input int phase_value);
+    int ok;
+    restart(swap_value, d0, d1, r0, r1, phase_value, 0.3, 0.0, 100);
+    tilt_until = 32'h3fffffff;
+    wait_lock(ok);
+    check(ok == 1, $sformatf("%s: lock", name));
+    if (!ok) return;
+    while (tilt_until == 32'h3fffffff || sf_index(base) < sf_index(tilt_until) + 3) @(negedge clk);
+    wait_steps(LAT_CPR + LAT_FRAME + 10);
+    check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
+    for (int p = 0; p < 2; p++) begin
+      check(cslip_seen[p] == 0, $sformatf(
+            "%s: %0d cycle slips of polarization %0d, expected none", name, cslip_seen[p], p));
+      check(int'(stat_link.frame_rot[p]) == rot[p^swap_cfg], $sformatf(
+            "%s: rotation of polarization %0d is %0d, expected %0d",
+            name,
+            p,
+            stat_link.frame_rot[p],
+            rot[p^swap_cfg]
+            ));
+    end
+    check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
+    check(valid_blocks > 0, $sformatf("%s: valid blocks", name));
+  endtask
+
   // A format change committed for a superframe start behind the alignment.
   // The decisions arrive already switched per output at the output's own
   // start, and the rotator must mirror each block with its own format.
@@ -1158,6 +1206,9 @@ module tb_frame;
     // Cycle slips after carrier recovery, corrected at the pilots
     cslip_case("cslip", 1, 0, 5, 1, 3, 37);
     cslip_case("cslip_early_x", 0, 9, 0, 2, 0, 101);
+
+    // A first pilot after the lock outside its cone primes nothing
+    prime_case("prime_out_of_cone", 0, 0, 3, 1, 2, 37);
 
     // The same slips in the square formats, where a negated rail mirrors the
     // level index over the whole grid
