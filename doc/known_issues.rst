@@ -466,23 +466,6 @@ The following table lists the tests that fail and the targets not met.
        (KI-301). In the model, DC sums formed on the symbol lattice with
        the known symbols left out give 440, 0 and 0 errors on the same
        inputs (KI-302).
-   * - KI-341
-     - ``top_frame_relock``: the first three superframes delivered after
-       the lock carry Y turned by a quarter turn. The row sends 257-symbol
-       superframes from ACQ_FRAME on and then the programmed 256 with the
-       same header, at Eb/N0 7 dB. Lock follows 518 cycles after the
-       structure change. Superframes 54, 55 and 56 then have 165, 181 and
-       180 bit errors in 720 bits and superframe 57 has 1, so the row counts
-       527 errors in 2,880 bits against at most 37. Every error lies in the
-       Y bits, and from pair 4 of superframe 54 to the end of superframe 56
-       every Y decision differs from the sent symbol in exactly one bit,
-       which is a quarter turn of the Gray map. X has one wrong bit in the
-       three superframes. Every beat equals the bit-true model, which counts
-       one cycle slip at block 3,649.
-     - Not traced. Rotation Votes (Superframe Handling) anchors each output
-       on the header of the first superframe after a lock, and every later
-       header resolves the quarter turn again, which superframes 54 to 56 do
-       not show. The model behaves the same, so the case applies to both.
 
 DC estimate variants
 --------------------

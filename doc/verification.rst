@@ -1287,10 +1287,11 @@ tests, on fixed seed 1. A test marked failed has an open case.
        run by hand on the instrumented build.
    * - frame_relock
      - reduced
-     - Failed (KI-341). Lock 518 cycles after the structure change, then
-       527 bit errors in the first four superframes, all but one of them in
-       Y, with model match. With mutant M86 applied to a copy there is no
-       lock within 4,128 cycles and the row fails on that check.
+     - Passed on RTL bcf7d46. Lock 518 cycles after the structure change,
+       then 4 bit errors in the first four superframes (2,880 bits, at most
+       37), no cycle slip, with model match. With mutant M86 applied to a
+       copy there is no lock within 4,128 cycles and the row fails on that
+       check.
    * - relock
      - reduced
      - Passed in ``top_relock_qpsk`` (+0.02, Eb/N0 15 dB) and
