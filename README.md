@@ -200,12 +200,16 @@ the changed multipliers give identical outputs in their unit testbenches, and
 the latency constants did not change, but these figures were not measured
 again.
 
-The full-build rows that are not marked otherwise were measured before three
-later changes: the gradient positions that move with the block number, the
-DC estimate kept through the first lock and the settled-frequency tag on two
-lock windows. The first changes every full-build result with N_samp below 32
-(the reduced build runs N_samp equal to its block), and those rows have not
-been run again. The rows that were run with all three are marked "this RTL".
+Every full-build top-level row of `make targets` (212 rows) was run on RTL
+dfed44c, by hand: 202 passed, among them `top_fmt_offset_0_full` and
+`top_acq_full_16qam`, which are listed as KI-285 and KI-100. Seven failed as
+listed (KI-14, KI-302 twice, KI-330 twice and KI-334 twice), and
+`top_qam64_full`, `top_fmt_offset_m16_full` and `top_fmt_offset_p16_full`,
+which passed before the DC estimate kept its mean through the first lock,
+failed (KI-336). The steady-phase rows added since (KI-302, KI-301) were run
+on the same RTL. The unit, penalty and reduced rows of `make targets` were not
+run again. The figures in the following table that are not marked "this RTL"
+are of earlier RTL.
 
 | Figure | Value | Target |
 |---|---|---|
