@@ -43,20 +43,31 @@ module dl_top
 
   logic                  dp_reset;
   logic                  dp_rst_n;
+  logic                  step_rst_n;
   logic                  rel_next;
   logic [SMP_COPIES-1:0] smp_step;
   logic [SYM_COPIES-1:0] sym_step;
 
   // Datapath reset, registered once ahead of its fanout
+  (* keep *)
   always_ff @(posedge clk) begin
     dp_rst_n <= rst_n && !dp_reset;
+  end
+
+  // The step flops take their reset from a copy of their own, because the
+  // datapath reset net is unbuffered before placement and would otherwise
+  // reach their data pins. Both flops are kept so that synthesis does not
+  // merge the copy back into the datapath reset.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    step_rst_n <= rst_n && !dp_reset;
   end
 
   dl_step_rep #(
       .COPIES(SMP_COPIES)
   ) u_smp_step (
       .clk      (clk),
-      .rst_n    (dp_rst_n),
+      .rst_n    (step_rst_n),
       .step_next(s_axis_tvalid),
       .step     (smp_step)
   );
@@ -65,7 +76,7 @@ module dl_top
       .COPIES(SYM_COPIES)
   ) u_sym_step (
       .clk      (clk),
-      .rst_n    (dp_rst_n),
+      .rst_n    (step_rst_n),
       .step_next(rel_next),
       .step     (sym_step)
   );

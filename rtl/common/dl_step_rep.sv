@@ -11,14 +11,14 @@ module dl_step_rep #(
     output logic [COPIES-1:0] step
 );
 
-  // One flop per consumer to bound the fanout of each copy.
-  (* keep *) logic [COPIES-1:0] step_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) step_q <= '0;
-    else step_q <= {COPIES{step_next}};
+  // One flop per consumer to bound the fanout of each copy. Every copy is
+  // kept, because synthesis would otherwise merge the copies into one flop.
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) step[copy] <= 1'b0;
+      else step[copy] <= step_next;
+    end
   end
-
-  assign step = step_q;
 
 endmodule
