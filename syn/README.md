@@ -70,7 +70,7 @@ In the reduced build the main submodules of each unit are kept whole (`SYNTH_KEE
 
 dl_top and dl_cpr are too large to synthesize whole on the build host, so `make synth-top` and `make synth-cpr-parts` build them bottom up with `top/run_top.sh` and time them flat. The parts of each design are listed in `parts.sh` in its folder. The parts of dl_top are the twelve units of `make synth` of the same build. The parts of dl_cpr are its repeated modules and its fourth-power window (dl_cpr_window, dl_cpr_bps_lane, dl_cpr_slide_group, dl_cpr_min, dl_cpr_unwrap, dl_cordic_vec, dl_sincos and dl_derotate), and the rest of dl_cpr, dl_cpr_bps and dl_cpr_slide is the glue. `make synth-cpr-parts` first synthesizes each part once as a design of its own with `run_unit.sh` and the `config.mk` in its folder, and links it for every instance. Each part run takes the lock on its own, so other runs can go in between. `SYN_REUSE_PARTS=1` links the part netlists already in the work folder without synthesizing them again.
 
-The glue of the design is synthesized over stubs that hold only the part headers. For dl_top the glue is the reset flop, the two step replicators and the interface wiring, and for dl_cpr it is everything outside the parts. The slang front end cannot take a black box with interface ports, so the empty parts are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the part netlists and times the whole design at the slow corner. dl_top is timed with `top/constraints.sdc`, which carries the unit constraints over to the block ports and cuts the resets and steps at the unit pins. dl_cpr is timed with the unit constraints. The linked netlist is written to `1_2_yosys.v` in the results folder of the design, where `make synth-top` finds the netlist of dl_cpr.
+The glue of the design is synthesized over stubs that hold only the part headers. For dl_top the glue is the datapath reset flop, the reset flop of the step replicators, the two step replicators and the interface wiring, and for dl_cpr it is everything outside the parts. The flops of the dl_top glue carry the `keep` attribute, because Yosys otherwise merges flops with the same input, which would fold the step copies into one flop and the step reset back into the datapath reset net. The slang front end cannot take a black box with interface ports, so the empty parts are elaborated and then turned into black boxes. The glue is mapped by the generic Yosys script and ABC against the same RVT libraries. OpenSTA then links the glue with the part netlists and times the whole design at the slow corner. dl_top is timed with `top/constraints.sdc`, which carries the unit constraints over to the block ports and cuts the resets and steps at the unit pins. dl_cpr is timed with the unit constraints. The linked netlist is written to `1_2_yosys.v` in the results folder of the design, where `make synth-top` finds the netlist of dl_cpr.
 
 The reports are placed in `$(BUILD)/syn/reports/asap7/<design>/<build>/` and are listed in the following table.
 
@@ -128,13 +128,13 @@ The port delays are given with `-reference_pin`, so that after CTS the launch of
 
 The netlist starts from X and is replayed twice, with the output of every flop and latch forced to 0 through reset in the first replay and to 1 in the second. The forces are released on the first cycle after reset, and both replays must pass. Synthesis maps a synchronous reset into the next-state logic of a flop without a reset pin, and ABC can fold it into a form such as `(a | q) & (~q | b)`, which is 0 in reset for either value of the flop's own output `q` but stays X in simulation when `q` starts X. A flop that its reset does not set keeps the forced value or takes one computed from the forced outputs, so a missing reset shows in at least one of the two replays. A flop on a gated clock that is not clocked in reset stays X, as it would without the forces.
 
-Block data that leaves datapath registers without reset is compared only on the cycles on which the recording flags the block live (`QUALIFIED` in `gen_gate_bench.py`, the most significant bit of the sideband port). The flag itself is compared on every cycle. This applies to `out.data` and `out.foe_phase` of dl_foe, which hold X from reset until the first block has passed the derotation stages. The outputs of dl_frame, dl_demap and dl_err that are listed under KI-200 are not qualified, because their replays have not been repeated.
+Block data that leaves datapath registers without reset is compared only on the cycles on which the recording flags the block live (`QUALIFIED` in `gen_gate_bench.py`, the most significant bit of the sideband port). The flag itself is compared on every cycle. This applies to `out.data` and `out.foe_phase` of dl_foe, which hold X from reset until the first block has passed the derotation stages. The outputs of dl_frame, dl_demap and dl_err that are listed under KI-200 are not qualified, because the qualification has not been added for these units.
 
 `replay_hold0.log` and `replay_hold1.log` in the work folder of the unit give the cycle on which `rst_n` is released, the first cycle on which every output is known, the number of mismatching cycles, and the port, expected value and seen value of the first 19 mismatches. A progress line every 500 cycles shows how far a long replay has got.
 
 A layout that stopped before the end has no routed netlist. The netlist of an earlier stage is written by the flow's `<stage>.odb.v` target, for example `5_1_grt.odb.v` after global route, and passed as `GATE_NETLIST`.
 
-`make gate-units GATE_UNITS="<units>"` applies the same check to the synthesis netlists of several units (all twelve by default) from one recording. Each unit gets its own recorder, and one top-level build holds them all. The target runs in four steps that can also be run alone: `gate-units-bench` writes the recorders and the replay benches, `gate-units-build` compiles the top-level testbench (the only step that takes a build slot), `gate-units-record` runs `GATE_TEST` on the RTL and `gate-units-replay` replays every unit in Icarus. The RAM macro models of `rtl/common/asap7` are read with the cell models. The glue of dl_top (the reset flop and the step replicators) has no recorder and is not replayed.
+`make gate-units GATE_UNITS="<units>"` applies the same check to the synthesis netlists of several units (all twelve by default) from one recording. Each unit gets its own recorder, and one top-level build holds them all. The target runs in four steps that can also be run alone: `gate-units-bench` writes the recorders and the replay benches, `gate-units-build` compiles the top-level testbench (the only step that takes a build slot), `gate-units-record` runs `GATE_TEST` on the RTL and `gate-units-replay` replays every unit in Icarus. The RAM macro models of `rtl/common/asap7` are read with the cell models. The glue of dl_top (the reset flops and the step replicators) has no recorder and is not replayed.
 
 ## 8. Results
 
