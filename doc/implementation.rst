@@ -207,6 +207,13 @@ The units of the reduced build are given in the following table.
      - 446 MB
      - ``make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
        RTL daf9c6c
+   * - dl_mon
+     - 45,089
+     - +480.1 ps
+     - 0
+     - 2 min 27 s
+     - 431 MB
+     - ``make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10``, RTL dfed44c
    * - dl_ted
      - 48,611
      - +1,444 ps
@@ -330,6 +337,14 @@ The units of the reduced build are given in the following table.
      - 1,128 MB
      - ``make synth-foe SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
        RTL daf9c6c
+   * - dl_foe
+     - 203,541
+     - +896.8 ps
+     - 0
+     - 9 min 37 s
+     - 1,147 MB
+     - ``make synth-foe SYN_BUILD=reduced SYN_MEM_GB=6 SYN_LIMIT=2400``, RTL
+       dfed44c (two-window settled tag)
    * - dl_ingress
      - 234,089
      - +1,062 ps
@@ -352,6 +367,13 @@ The units of the reduced build are given in the following table.
      - 1,366 MB
      - ``make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
        RTL daf9c6c
+   * - dl_ingress
+     - 237,471
+     - +1,113.6 ps
+     - 0
+     - 29 min 39 s
+     - 1,391 MB
+     - ``make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10``, RTL dfed44c
    * - dl_mimo
      - 361,408
      - +1,011 ps
@@ -406,6 +428,14 @@ The units of the reduced build are given in the following table.
      - 3,521 MB
      - ``make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400``,
        RTL daf9c6c
+   * - dl_grad
+     - stopped at its limit in ABC
+     -
+     -
+     - 60 min 1 s
+     - 3,591 MB
+     - ``make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10``, RTL dfed44c
+       (default limit of 3,600 s)
    * - dl_cpr
      - 1,064,206
      - +897 ps
@@ -484,6 +514,9 @@ The worst path of each unit is given in the following table.
    * - dl_mon
      - The same path from ``err.e[9]`` to ``group_q[10]``, 2,282 ps of arrival
        with 555 ps charged at the input, +487.1 ps, RTL daf9c6c
+   * - dl_mon
+     - The same path from ``err.e[7]`` to ``group_q[10]``, 2,289 ps of arrival
+       with 555 ps charged at the input, +480.1 ps, RTL dfed44c
    * - dl_ted
      - From ``u_detect/prod_im_t2[0][337]`` to ``u_detect/lane_t3[3][22]``
        in the timing detector
@@ -532,6 +565,9 @@ The worst path of each unit is given in the following table.
      - The same path as on RTL fd435a1, 1,934 ps of arrival, +824.6 ps, RTL
        daf9c6c. The worst path into the header weighting registers of dl_foe_da
        has +1,304.3 ps, from ``u_da/weight2_q[37]`` to ``u_da/z_re_q[83]``.
+   * - dl_foe
+     - The same path to ``u_det/word_step_q[27]``, 1,861 ps of arrival,
+       +896.8 ps, RTL dfed44c
    * - dl_ingress
      - From the input ``form.start_seq[9]`` to the distance register of the
        superframe zone logic (``u_sf/distance_q[11]``), 25 cells with 555 ps
@@ -539,6 +575,10 @@ The worst path of each unit is given in the following table.
        recorded path.
    * - dl_ingress
      - The same path as on RTL fd435a1, +1,184.3 ps, RTL daf9c6c
+   * - dl_ingress
+     - From the input ``form.start_seq[2]`` to ``u_sf/distance_q[13]``, 1,645
+       ps of arrival with 555 ps charged at the input, +1,113.6 ps, RTL
+       dfed44c
    * - dl_mimo
      - From a registered sample operand (``smp_op[735]``) through the
        multiply-add of one group of four products to the group register
@@ -561,6 +601,8 @@ The worst path of each unit is given in the following table.
        ``u_line.g_macro.g_column[6].g_64x64.u_macro`` to
        ``u_corr.g_out[0].g_in[1].g_tap[5].sum_k1[18]``, 2,001 ps of arrival,
        +767.1 ps, RTL daf9c6c
+   * - dl_grad
+     - No path, the run of RTL dfed44c stopped at its limit
    * - dl_cpr
      - From a flop of the glue to a window-sum group, linked bottom up (see
        below)
@@ -1117,7 +1159,7 @@ The reduced dl_top holds about 2.2 million cells and is too large to
 synthesize flat. ``make synth-top`` builds it bottom up instead, and
 ``make synth-cpr-parts`` builds dl_cpr in the same way from its parts. The
 glue of the design is synthesized with the parts as black boxes. For dl_top
-the glue is the datapath reset flop, the two step replicators and the
+the glue is the two reset flops, the two step replicators and the
 interface wiring, and the parts are the unit netlists of ``make synth``. For
 dl_cpr the glue is everything outside its parts, and the target first
 synthesizes each part as a design of its own. OpenSTA links the glue
@@ -1132,47 +1174,49 @@ the unit run times only against the budgets of 555 ps at each end.
 A part without a netlist is linked as a black box, and the target then fails
 after its reports, so the paths into and out of that part are not timed.
 ``make synth-top SYN_BUILD=reduced`` needs the netlists of all twelve units of
-one RTL in one work folder. Yosys merges the step replica flops of the glue
-into one per replicator, so the glue netlist does not yet keep the
-replication.
+one RTL in one work folder.
 
-The rows of RTL daf9c6c in section Synthesis are the twelve units of one
-RTL, synthesized in one work folder, and ``make synth-top SYN_BUILD=reduced
-SYN_MEM_GB=10 SYN_LIMIT=5400`` linked them. Its figures are given in the
-following table.
+The glue of dl_top holds two reset flops with the same input. The datapath
+reset flop drives the reset pins of the units, about 6,500 pins that are
+buffered only in placement. The second flop resets the step replicators
+alone, so the unbuffered datapath reset net reaches no data pin of the glue
+and the step flops are timed like any other flop. Yosys merges flops with the
+same input, so both reset flops and every step copy carry the ``keep``
+attribute. The glue then holds 12 flops (the two reset flops, four
+sample-step and six symbol-step copies) and four gates.
 
-.. list-table:: Flat timing of the reduced dl_top, RTL daf9c6c
+``make synth-top SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`` on RTL
+7eedbd5 linked the netlists of dl_mon, dl_ingress and dl_foe of RTL dfed44c
+and those of eight units of RTL daf9c6c, whose RTL has not changed since.
+dl_grad of this release has no netlist (section Synthesis), so the target
+linked it as a black box and failed after its reports, and no path into or
+out of dl_grad is timed. Its figures are given in the following table.
+
+.. list-table:: Flat timing of the reduced dl_top, RTL 7eedbd5
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Value
    * - Cells (glue cells)
-     - 2,952,306 (7)
+     - 2,478,147 without dl_grad (16)
    * - Worst slack, failing endpoints
-     - -3,137.6 ps, 2
+     - +474.5 ps, 0
+   * - Worst path
+     - ``u_interp/u_gbx/u_req/eq_block[2]`` to
+       ``u_interp/u_gbx/u_req/eq_shift[1]``, the worst path of the dl_interp run
    * - Worst path between units
-     - +1,742.7 ps, ``u_interp/u_gbx/start_seq[0]`` to ``u_mon/ctl.smp_pend``
+     - +1,711.9 ps, ``u_interp/u_gbx/start_seq[0]`` to ``u_mon/ctl.smp_pend``
    * - Worst paths through a unit without a flop
-     - +1,103.2 ps (dl_csr, ``pstrb[1]`` to ``pslverr``), +2,082.9 ps (dl_demap)
+     - +1,103.2 ps (dl_csr, ``pstrb[1]`` to ``pslverr``), +2,083.2 ps (dl_demap)
    * - Link and timing time, peak memory
-     - 392 s, 9,702 MB (timing)
+     - 332 s, 8,176 MB (timing)
 
-Both failing endpoints are the step flops of the glue. The datapath reset
-flop drives 6,467 pins, among them the unit reset pins, and before placement
-the net has no buffer, so its slew is 10.4 ns. The constraints cut the reset
-at the unit pins but not at the step flops, which it reaches through one
-gate. A second reset flop for the step flops alone has the same input as the
-first, so Yosys would be expected to merge the two as it merges the step
-replicas (not run), and the glue must keep such flops apart in synthesis
-before the copy helps. The step pins of
-the units are cut, so the chain from ``in.step`` of dl_demap is timed only
-from ``stat.demap_step`` onward. dl_mon, dl_ingress and dl_grad have changed
-since RTL daf9c6c and have not been synthesized again. ``make synth-foe
-SYN_BUILD=reduced`` on this RTL, with the two-window settled tag, gives
-203,541 cells and +896.8 ps from ``ctl.foe_run`` to
-``u_det/word_step_q[27]``, and no register of the lock windows is among the
-200 worst endpoints, the last of which has +1,298.6 ps.
+No flop of the glue is among the 200 worst endpoints, the last of which has
++847.7 ps, so the step flops meet 360 MHz with their own reset flop. No path
+through a unit output that is not driven from a flop (KI-300) fails, but the
+paths into and out of dl_grad are not timed. The step pins of the units are cut, so the chain from ``in.step``
+of dl_demap is timed only from ``stat.demap_step`` onward.
 
 Unit Outputs
 ~~~~~~~~~~~~

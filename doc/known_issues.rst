@@ -730,24 +730,26 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
-       all twelve units meet 360 MHz before placement on RTL daf9c6c with no
-       failing endpoint, the closest being dl_interp (+477.8 ps) and dl_mon
-       (+487.1 ps). dl_cpr is built bottom up from its parts (+942.5 ps),
-       and the header weighting stage of dl_foe_da has +1,304.3 ps.
-       ``make synth-top`` on these netlists fails by -3,137.6 ps at the two
-       step flops of the glue, which the unbuffered datapath reset net
-       reaches before placement, and the worst path between units has
-       +1,742.7 ps. dl_mon, dl_ingress and dl_grad have changed since and
-       were not synthesized again (dl_foe of this RTL meets 360 MHz with
-       +896.8 ps), and the whole dl_top netlist
-       has not been simulated. The unit figures do not bound the
-       paths through the unit outputs that are not driven from a flop
-       (KI-300). The synthesis netlists of dl_csr,
-       dl_ted and dl_mon of earlier RTL replay ``top_smoke`` exactly from X,
-       and those of dl_frame and dl_demap do so wherever their outputs are
-       known (KI-200). The dl_mon netlist of RTL 04e9b6d replays it exactly
-       with the present bench, which forces the flop outputs in reset
-       (KI-331). No unit has been synthesized in the slice
+       eleven units meet 360 MHz before placement with no failing endpoint.
+       dl_mon (+480.1 ps), dl_ingress (+1,113.6 ps) and dl_foe (+896.8 ps)
+       were run on RTL dfed44c, and the other eight on RTL daf9c6c, whose
+       RTL has not changed since. The closest is dl_interp (+477.8 ps).
+       dl_cpr is built bottom up from its parts (+942.5 ps). ``make
+       synth-grad SYN_BUILD=reduced`` of RTL dfed44c stopped at its limit of
+       3,600 s in ABC, and dl_grad of this release has no netlist. ``make
+       synth-top`` on RTL 7eedbd5 links the other eleven with dl_grad as a
+       black box, so it fails, and times the block at +474.5 ps with no
+       failing endpoint. The glue step flops, which the unbuffered datapath
+       reset net reached before they got their own reset flop, now meet
+       360 MHz. The worst path between units has +1,711.9 ps, and the paths
+       into and out of dl_grad are not timed.
+       The unit figures do not bound the paths through the unit outputs that
+       are not driven from a flop (KI-300). The synthesis netlists of dl_csr,
+       dl_mon and dl_ted of this release replay ``top_smoke`` exactly with
+       the present bench, and those of dl_frame and dl_demap match wherever
+       their outputs are live (KI-200). The other units have not been
+       replayed with it (KI-331), and the whole dl_top netlist has not been
+       simulated. No unit has been synthesized in the slice
        build. At full size the slip decisions fail by 209 ps with every input
        charged 555 ps and pass by 234 ps with the 112 ps of the flops that
        drive them, and the whole dl_frame has not been synthesized since they

@@ -263,18 +263,22 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | Unit       | Cells     | Worst slack (ps) | Failing endpoints | Target                                                                             |
 |------------|-----------|------------------|-------------------|------------------------------------------------------------------------------------|
 | dl_csr     | 22,315    | +1,103.2         | 0                 | `make synth-csr SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
-| dl_mon     | 44,461    | +487.1           | 0                 | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
+| dl_mon     | 45,089    | +480.1           | 0                 | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10`, RTL dfed44c                      |
 | dl_ted     | 48,185    | +1,443.9         | 0                 | `make synth-ted SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
 | dl_frame   | 60,061    | +813.6           | 0                 | `make synth-frame SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
 | dl_demap   | 78,817    | +1,573.3         | 0                 | `make synth-demap SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
 | dl_err     | 87,249    | +1,119.9         | 0                 | `make synth-err SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
 | dl_interp  | 274,996   | +477.8           | 0                 | `make synth-interp SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c    |
-| dl_foe     | 201,611   | +824.6           | 0                 | `make synth-foe SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
-| dl_foe     | 203,541   | +896.8           | 0                 | `make synth-foe SYN_BUILD=reduced SYN_MEM_GB=6 SYN_LIMIT=2400`, this RTL           |
-| dl_ingress | 235,144   | +1,184.3         | 0                 | `make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c   |
+| dl_foe     | 203,541   | +896.8           | 0                 | `make synth-foe SYN_BUILD=reduced SYN_MEM_GB=6 SYN_LIMIT=2400`, RTL dfed44c        |
+| dl_ingress | 237,471   | +1,113.6         | 0                 | `make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10`, RTL dfed44c                  |
 | dl_mimo    | 356,135   | +1,044.4         | 0                 | `make synth-mimo SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
 | dl_grad    | 479,053   | +767.1           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
+| dl_grad    | stopped   |                  |                   | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10`, RTL dfed44c, at its limit       |
 | dl_cpr     | 1,064,272 | +942.5           | 0                 | `make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c |
+
+The rows of RTL daf9c6c other than that of dl_grad are of units whose RTL has
+not changed since. The run of dl_grad on RTL dfed44c stopped at the default limit of 3,600 s in ABC, so
+dl_grad of this release has no netlist.
 
 The slice build (16 lanes, 24 taps) is given in the following table.
 
@@ -302,19 +306,18 @@ The slip decisions fail only because every input is charged 555 ps. Their
 inputs come from flops with a clock-to-output of 112 ps, and with that input
 delay the same netlist passes by 234 ps.
 
-`make synth-top SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400` linked the
-twelve unit netlists of RTL daf9c6c with the glue of dl_top (2,952,306
-cells) and timed the block flat at the slow corner in 392 seconds at a peak
-of 9.7 GB. Its worst slack is -3,137.6 ps at 2 failing endpoints, both in
-the glue. The datapath reset flop drives 6,467 pins with no buffer before
-placement and reaches the two step flops (Yosys merges each step replicator
-into one flop) through one gate. The worst path between units has
-+1,742.7 ps (`u_interp/u_gbx/start_seq[0]` to `u_mon/ctl.smp_pend`), and the
-worst paths through a unit without a flop have +1,103.2 ps (dl_csr) and
-+2,082.9 ps (dl_demap). dl_mon, dl_ingress and dl_grad have changed since
-daf9c6c and have not been synthesized again. dl_foe of this RTL, with the
-two-window settled tag, meets 360 MHz with +896.8 ps, and no register of its
-lock windows is among its 200 worst endpoints (+1,298.6 ps and worse).
+`make synth-top SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400` on RTL 7eedbd5
+linked the eleven unit netlists of this release with the glue of dl_top
+(2,478,147 cells) and timed the block flat at the slow corner in 332 seconds
+at a peak of 8.2 GB. dl_grad was linked as a black box, so the target fails
+and no path into or out of dl_grad is timed. No endpoint fails, and the worst
+slack is +474.5 ps, inside dl_interp. The step replicators of the glue take
+their reset from a flop of their own, kept apart from the datapath reset flop
+that drives the unit resets, and no glue flop is among the 200 worst
+endpoints (+847.7 ps and worse). The worst path between units has +1,711.9 ps
+(`u_interp/u_gbx/start_seq[0]` to `u_mon/ctl.smp_pend`), and the worst paths
+through a unit without a flop have +1,103.2 ps (dl_csr) and +2,083.2 ps
+(dl_demap).
 
 On RTL fd435a1 the header weighting of dl_foe_da (stage 7, which multiplies
 each 21-bit header product by its 7-bit weight in the same cycle as the
