@@ -1615,8 +1615,8 @@ hold X from reset until the first block has passed through them. The bench
 therefore compares these two ports, and checks them for unknown bits after
 reset, only on the cycles on which the recording has the live flag of
 ``out.sb`` set. The flag is compared on every cycle. The data outputs of dl_frame, dl_demap and dl_err listed under KI-200
-are compared on every cycle as before, because their replays have not been
-repeated.
+are compared on every cycle, because the qualification has not been added to
+the bench for these units.
 
 The check was run on the three layout netlists given in the following
 table, with ``top_regs`` as the test and, for the routed netlists, also with
@@ -1699,14 +1699,149 @@ inputs (1,330 bits) and 25 outputs (2,886 bits), and that of dl_mon 57 inputs
 and ``top_smoke`` its 12 in both recordings.
 
 The whole reduced dl_top netlist is too large for Icarus on the build host.
-The replays take about 10 kB of memory per cell, so the 2.2 million cells
-would need about 22 GB, and a simulation of every unit at once would also
+The replays take about 4 kB of memory per cell (dl_demap and dl_err of this
+release), so the 2.5 million cells of the eleven linked units alone would
+need about 10 GB, and a simulation of every unit at once would also
 need the netlists of all twelve units of one RTL. The netlists are therefore
 checked unit by unit with ``make gate-units``, which records ``top_smoke``
 (``GATE_TEST='smoke +mu=11 +frames=40'``) once on the RTL with a recorder
-bound to each unit and replays each unit netlist from X. Its results are
-given in the following table. The dl_csr and dl_ted netlists in it are those
-of the RTL before their outputs were registered.
+bound to each unit and replays each unit netlist from X.
+
+The unit netlists of this release were recorded in one build with a recorder
+on each of the twelve units (``make gate-units GATE_TEST='smoke +mu=11
++frames=40' JOBS=2``). The build took 30 min 39 s, including the wait for a
+build slot, at a peak of 4,971 MB, and ``top_smoke`` passed its 12 checks in
+the recording of 6,291 cycles. The testbench is that of RTL 7eedbd5, whose
+units are those of RTL dfed44c. Every netlist is replayed with the present
+bench, once with the flop and latch outputs forced to 0 through reset and
+once forced to 1. The results are given in the following table.
+
+.. list-table:: Unit netlists of this release replaying top_smoke (``make gate-units``, present bench)
+   :header-rows: 1
+   :widths: 10 9 9 12 14 12 10 24
+
+   * - Unit
+     - Cells
+     - RTL
+     - Cycles replayed, compared
+     - Mismatching cycles, forced to 0 and to 1
+     - Outputs unknown after reset, forced to 0 and to 1
+     - Result
+     - Wall time of each replay, peak memory
+   * - dl_csr
+     - 22,315
+     - daf9c6c
+     - 6,291, 6,284
+     - 0, 0
+     - 0, 0
+     - pass
+     - 3 s and 3 s, 83 MB
+   * - dl_mon
+     - 45,089
+     - dfed44c
+     - 6,291, 6,284
+     - 0, 0
+     - 0, 0
+     - pass
+     - 3 min 3 s and 2 min 57 s, 177 MB
+   * - dl_ted
+     - 48,185
+     - daf9c6c
+     - 6,291, 6,271
+     - 0, 0
+     - 0, 0
+     - pass
+     - 3 min 39 s and 3 min 56 s, 189 MB
+   * - dl_frame
+     - 60,061
+     - daf9c6c
+     - 6,291, 6,271
+     - 141, 141
+     - 2, 2
+     - fail
+     - 4 min 46 s and 5 min 5 s, 236 MB
+   * - dl_demap
+     - 78,817
+     - daf9c6c
+     - 6,291, 6,284
+     - 2,788, 2,788
+     - 0, 0
+     - fail
+     - 2 min 36 s and 2 min 17 s, 293 MB
+   * - dl_err
+     - 87,249
+     - daf9c6c
+     - 6,291, 6,271
+     - 105, 105
+     - 1, 1
+     - fail
+     - 13 min 25 s and 13 min 49 s, 342 MB
+   * - dl_ingress
+     - 237,471
+     - dfed44c
+     - not run
+     -
+     -
+     - not run
+     -
+   * - dl_interp
+     - 274,996
+     - daf9c6c
+     - not run
+     -
+     -
+     - not run
+     -
+   * - dl_foe
+     - 203,541
+     - dfed44c
+     - not run
+     -
+     -
+     - not run
+     -
+   * - dl_mimo
+     - 356,135
+     - daf9c6c
+     - not run
+     -
+     -
+     - not run
+     -
+   * - dl_grad
+     - no netlist
+     - dfed44c
+     - not run
+     -
+     -
+     - not run
+     -
+   * - dl_cpr
+     - 1,064,272
+     - daf9c6c
+     - not run
+     -
+     -
+     - not run
+     -
+
+The dl_csr, dl_mon and dl_ted netlists match the recording on every compared
+cycle in both replays. The mismatches listed for dl_demap are known values of
+``m_axis_tdata``, ``tkeep``, ``tlast`` and ``tuser`` that differ from the
+random power-up values of the RTL testbench, and those listed for dl_frame
+and dl_err are unknown values of ``out.r``, ``out.dec`` and ``err.e``
+(KI-200). A copy of the bench that compares these outputs only while the
+recording has ``m_axis_tvalid``, ``out.valid`` or ``err.valid`` set, as the
+bench does for the block data of dl_foe, replays the same recordings of
+dl_demap and dl_frame exactly in both runs, and that of dl_err exactly in the
+run forced to 0, so every mismatch in these runs falls on a cycle with the
+valid flag low. By the same measure the netlists of dl_foe, dl_ingress,
+dl_interp, dl_mimo and dl_cpr need about 1 to 5 GB each. They have not been
+replayed with the present bench, and dl_grad of this release has no netlist (KI-331).
+
+The earlier results, made with the earlier bench, are given in the following
+table. The dl_csr and dl_ted netlists in it are those of the RTL before their
+outputs were registered.
 
 .. list-table:: Unit netlists replaying top_smoke, reduced build (``make gate-units``)
    :header-rows: 1

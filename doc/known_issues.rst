@@ -291,21 +291,27 @@ The following table lists the tests that fail and the targets not met.
        keeps its error at least 41 dB below the signal at every μ
        (Interpolator, section 2.2), and no other unit needed a change.
    * - KI-200
-     - ``make gate-units`` fails on the synthesis netlists of dl_frame and
-       dl_demap with ``top_smoke``. ``out.r`` and ``out.dec`` of dl_frame
-       are unknown on the first cycle after reset and on 141 cycles up to
-       cycle 160 of the recording, and the stream data, keep, last and user
-       signals of dl_demap on the cycles from 7 to 2,090.
-     - Every unknown cycle has the valid flag of the output low in both the
-       netlist and the RTL, every other output is known after reset, and
-       every known bit matches the RTL on every compared cycle. The output
-       data registers are datapath registers without reset, which hold
-       unknown values until the first live data reaches them. The check
-       compares these outputs on every cycle, because the qualification by
-       a valid flag that the bench applies to dl_foe has not been set up and
-       replayed for these units. dl_err also
-       fails, with ``err.e`` unknown after reset, and its mismatches have not
-       been checked in this way.
+     - ``make gate-units`` fails with ``top_smoke`` on the synthesis netlists
+       of dl_demap, dl_frame and dl_err (RTL daf9c6c, unchanged in this
+       release). ``m_axis_tdata``, ``tkeep``, ``tlast`` and ``tuser`` of dl_demap differ
+       from the recording on 2,788 of 6,284 compared cycles in both replays,
+       with every output known after reset. ``out.r`` and ``out.dec`` of
+       dl_frame are unknown on the first cycle after reset and on 141 cycles
+       of 6,271. ``err.e`` of dl_err is unknown on the first cycle after reset
+       and on 105 cycles of 6,271. Each count is the same in both replays.
+     - The output data registers are datapath registers without reset. The
+       testbench of the recording starts them from random values and the
+       replay from the forced values or X, so they differ until the first
+       live data reaches them. A copy of the bench that compares the stream
+       signals of dl_demap only while ``m_axis_tvalid`` is set, as the bench
+       does for the block data of dl_foe, replays the same recording exactly
+       in both runs, so every mismatch of dl_demap falls on a cycle with
+       ``m_axis_tvalid`` low. A copy that compares ``out.r`` and ``out.dec``
+       of dl_frame only while ``out.valid`` is set replays it exactly in both
+       runs as well, and one that compares ``err.e`` only while ``err.valid``
+       is set replays the recording of dl_err exactly in the run forced to 0.
+       The bench of the flow still compares these outputs on every cycle,
+       because the qualification has not been added to it for these units.
    * - KI-285
      - ``top_fmt_offset_m16_full`` and ``top_fmt_offset_p16_full`` failed,
        before the testbench change below, only the check "superframe start block matched to a transmitted
@@ -784,36 +790,33 @@ are not yet fixed.
      - The outputs are listed in the Implementation chapter (Unit Outputs).
        Until they are registered, the per-unit worst slack does not bound
        the paths between units through them, and only ``make synth-top``
-       times these paths. On RTL daf9c6c it gives +1,742.7 ps between units
-       and +1,103.2 ps through dl_csr, with the step pins cut. ``pready`` and ``pslverr`` of dl_csr and
+       times these paths. On RTL 7eedbd5, with dl_grad linked as a black
+       box because it has no netlist of this release, it gives +1,711.9 ps
+       between units and +1,103.2 ps through dl_csr with no failing
+       endpoint, with the step pins cut and the paths of dl_grad untimed.
+       ``pready`` and ``pslverr`` of dl_csr and
        ``m_axis_tvalid`` of dl_demap are gated by ``rst_n`` so that the
        ports stay low from the first cycle of reset.
    * - KI-331
-     - The synthesis netlists of dl_mon and dl_foe of RTL fd435a1 did not
-       replay ``top_smoke`` from X with the earlier bench (``make gate-units
-       GATE_UNITS='mon frame foe ingress'``). dl_mon had ``regs.count`` and
-       ``regs.status`` bits unknown from cycle 227 and 5,548 of 5,768
-       compared cycles mismatching. dl_foe had ``stat.foe_freq`` unknown from
-       cycle 1,734 and then every output, and ``out.data`` and
-       ``out.foe_phase`` unknown or at the power-up values of the RTL until
-       the first live block (cycle 128), with 4,144 of 5,755 compared cycles
-       mismatching.
-     - Neither is a missing reset in the RTL. The X of dl_mon comes from the
+     - The synthesis netlists of dl_foe, dl_ingress, dl_interp, dl_mimo and
+       dl_cpr of this release have not been replayed with ``top_smoke``
+       with the present bench, and dl_grad of this release has no netlist
+       (KI-21). With the earlier bench, which replayed from X alone, the
+       dl_mon and dl_foe netlists of RTL fd435a1 failed ``top_smoke`` with
+       control outputs unknown, ``regs.count`` and ``regs.status`` of dl_mon
+       from cycle 227 and ``stat.foe_freq`` of dl_foe from cycle 1,734.
+     - Neither was a missing reset in the RTL. The X of dl_mon came from the
        reset flop ``blocks[1]``, whose synchronous reset synthesis folded
        over the flop's own output into ``(a | q) & (~q | b)``, which is 0 in
-       reset but stays X in simulation. The bench now forces every flop and
-       latch output to 0 and then to 1 through reset, and with it both
-       netlists of RTL fd435a1 keep every control output known. The dl_mon
-       netlist of RTL 04e9b6d replays ``top_smoke`` exactly in both runs
-       (``make gate UNIT=mon``), and so does the dl_mon netlist of RTL
-       fd435a1. ``out.data`` and ``out.foe_phase`` of dl_foe leave datapath
-       registers without reset and are now compared only on live blocks.
-       With both changes the dl_foe netlist of RTL fd435a1 replays the
-       recording exactly in both runs. These fd435a1 replays were run by hand
-       with the commands of ``make gate`` on the recording of the earlier
-       build. The dl_foe netlist of RTL 04e9b6d and the other unit netlists
-       have not been replayed with the present bench, so the entry stays
-       open until they are.
+       reset but stays X in simulation. The present bench forces every flop
+       and latch output to 0 and then to 1 through reset, and compares the
+       block data of dl_foe only on live blocks. With it both netlists of RTL
+       fd435a1 replay the recording exactly in both runs. The netlists of
+       dl_csr, dl_mon and dl_ted of this release replay ``top_smoke`` exactly
+       in both runs, and those of dl_demap and dl_frame match wherever their
+       outputs are live (KI-200), and so does that of dl_err in the run
+       forced to 0. The entry stays open until the other units are
+       replayed.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
