@@ -1833,9 +1833,8 @@ and dl_err are unknown values of ``out.r``, ``out.dec`` and ``err.e``
 (KI-200). A copy of the bench that compares these outputs only while the
 recording has ``m_axis_tvalid``, ``out.valid`` or ``err.valid`` set, as the
 bench does for the block data of dl_foe, replays the same recordings of
-dl_demap and dl_frame exactly in both runs, and that of dl_err exactly in the
-run forced to 0, so every mismatch in these runs falls on a cycle with the
-valid flag low. By the same measure the netlists of dl_foe, dl_ingress,
+dl_demap, dl_frame and dl_err exactly in both runs, so every mismatch falls
+on a cycle with the valid flag low. By the same measure the netlists of dl_foe, dl_ingress,
 dl_interp, dl_mimo and dl_cpr need about 1 to 5 GB each. They have not been
 replayed with the present bench, and dl_grad of this release has no netlist (KI-331).
 

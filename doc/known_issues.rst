@@ -309,7 +309,7 @@ The following table lists the tests that fail and the targets not met.
        ``m_axis_tvalid`` low. A copy that compares ``out.r`` and ``out.dec``
        of dl_frame only while ``out.valid`` is set replays it exactly in both
        runs as well, and one that compares ``err.e`` only while ``err.valid``
-       is set replays the recording of dl_err exactly in the run forced to 0.
+       is set replays the recording of dl_err exactly in both runs.
        The bench of the flow still compares these outputs on every cycle,
        because the qualification has not been added to it for these units.
    * - KI-285
@@ -752,10 +752,10 @@ are not yet fixed.
        The unit figures do not bound the paths through the unit outputs that
        are not driven from a flop (KI-300). The synthesis netlists of dl_csr,
        dl_mon and dl_ted of this release replay ``top_smoke`` exactly with
-       the present bench, and those of dl_frame and dl_demap match wherever
-       their outputs are live (KI-200). The other units have not been
-       replayed with it (KI-331), and the whole dl_top netlist has not been
-       simulated. No unit has been synthesized in the slice
+       the present bench, and those of dl_frame, dl_demap and dl_err match
+       wherever their outputs are live (KI-200). The other units have not
+       been replayed with it (KI-331), and the whole dl_top netlist has not
+       been simulated. No unit has been synthesized in the slice
        build. At full size the slip decisions fail by 209 ps with every input
        charged 555 ps and pass by 234 ps with the 112 ps of the flops that
        drive them, and the whole dl_frame has not been synthesized since they
@@ -813,10 +813,9 @@ are not yet fixed.
        block data of dl_foe only on live blocks. With it both netlists of RTL
        fd435a1 replay the recording exactly in both runs. The netlists of
        dl_csr, dl_mon and dl_ted of this release replay ``top_smoke`` exactly
-       in both runs, and those of dl_demap and dl_frame match wherever their
-       outputs are live (KI-200), and so does that of dl_err in the run
-       forced to 0. The entry stays open until the other units are
-       replayed.
+       in both runs, and those of dl_demap, dl_frame and dl_err match
+       wherever their outputs are live (KI-200). The entry stays open until
+       the other units are replayed.
    * - KI-22
      - Registers with a reset that share a block with control state, the
        narrow loop, NCO and state machine registers, and the dl_interp
