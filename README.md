@@ -401,16 +401,13 @@ routed netlists are not of this release. No other unit has been laid out.
 These misses are listed as KI-21.
 
 CI runs the targets `lint elab coverage mutants` and aims at half an hour on
-an eight-core host and at most 120 minutes on a two-core host. The last
-clean-clone `.ci/run`, of the tree before the ungrouped top-level builds and
-the top-level rows at one job per core, ran in 40.5 minutes on an
-eight-core host with nothing else running. It chose five jobs for 21 GB of
-available memory, and the lowest available memory of the run was 1.8 GB.
-Its CPU time was not taken.
-The seven settle rows and the three reduced dc_lock rows added about 7
-CPU-minutes to the regression. The run of the
-tree before the six-tap kernel, with nothing else running, took 29.1 minutes
-and 151 CPU-minutes, with 2.1 GB at its lowest. The two-core time has not
+an eight-core host and at most 120 minutes on a two-core host. The
+clean-clone `.ci/run` of this tree, with an empty HOME and cache, passed in
+34.5 minutes of wall time and 197 CPU-minutes (182 user and 14 system,
+`time` of the whole run) on the eight-core host, beside one synthesis run.
+It chose four jobs for 19 GB of available memory and one job per core for
+the top-level rows, and the lowest available memory of the run was 7.5 GB.
+The half-hour aim is not met. The two-core time has not
 been measured. The Verilator builds compile through ccache,
 the regression and the mutant rows run longest first, and the top-level
 mutant row (M86) builds with every job.
