@@ -787,21 +787,26 @@ module tb_frame;
     end
   endtask
 
+  // Rotation of each output: its anchor plus the slips the case added
+  task automatic check_rotation(input string name);
+    for (int p = 0; p < 2; p++) begin
+      check(int'(stat_link.frame_rot[p]) == (rot[p^swap_cfg] + slip_total[p]) % 4, $sformatf(
+            "%s: rotation of polarization %0d is %0d, expected %0d",
+            name,
+            p,
+            stat_link.frame_rot[p],
+            (rot[p^swap_cfg] + slip_total[p]) % 4
+            ));
+    end
+  endtask
+
   task automatic check_status(input string name);
     int expect_offset;
     expect_offset = delay[1] - delay[0];
     check(stat_link.frame_swap == 1'(swap_cfg), $sformatf("%s: swap", name));
     check(int'(stat_link.frame_offset) == expect_offset, $sformatf(
           "%s: offset %0d expected %0d", name, stat_link.frame_offset, expect_offset));
-    for (int p = 0; p < 2; p++) begin
-      check(int'(stat_link.frame_rot[p]) == rot[p^swap_cfg], $sformatf(
-            "%s: rotation of polarization %0d is %0d, expected %0d",
-            name,
-            p,
-            stat_link.frame_rot[p],
-            rot[p^swap_cfg]
-            ));
-    end
+    check_rotation(name);
     check(stat_link.sf_valid == 1'b1, $sformatf("%s: sf_valid", name));
     check(sf_updates > 0, $sformatf("%s: sf_seq updated after the confirmation", name));
     check(map_if.valid == 1'b1, $sformatf("%s: map valid", name));
@@ -943,14 +948,8 @@ module tb_frame;
             p,
             cslip_want[p]
             ));
-      check(int'(stat_link.frame_rot[p]) == (rot[p^swap_cfg] + slip_total[p]) % 4, $sformatf(
-            "%s: rotation of polarization %0d is %0d, expected %0d",
-            name,
-            p,
-            stat_link.frame_rot[p],
-            (rot[p^swap_cfg] + slip_total[p]) % 4
-            ));
     end
+    check_rotation(name);
     check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
     ok = valid_blocks;
     check(ok > 0, $sformatf("%s: valid blocks", name));
@@ -974,14 +973,8 @@ module tb_frame;
     for (int p = 0; p < 2; p++) begin
       check(cslip_seen[p] == 0, $sformatf(
             "%s: %0d cycle slips of polarization %0d, expected none", name, cslip_seen[p], p));
-      check(int'(stat_link.frame_rot[p]) == rot[p^swap_cfg], $sformatf(
-            "%s: rotation of polarization %0d is %0d, expected %0d",
-            name,
-            p,
-            stat_link.frame_rot[p],
-            rot[p^swap_cfg]
-            ));
     end
+    check_rotation(name);
     check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
     check(valid_blocks > 0, $sformatf("%s: valid blocks", name));
   endtask
@@ -1068,15 +1061,7 @@ module tb_frame;
     wait_steps(3 * LB);
     check(stat_link.frame_lock == 1'b1, $sformatf("%s: lock kept", name));
     check(out_errors == 0, $sformatf("%s: output errors %0d", name, out_errors));
-    for (int p = 0; p < 2; p++) begin
-      check(int'(stat_link.frame_rot[p]) == rot[p^swap_cfg], $sformatf(
-            "%s: rotation of polarization %0d is %0d, expected %0d",
-            name,
-            p,
-            stat_link.frame_rot[p],
-            rot[p^swap_cfg]
-            ));
-    end
+    check_rotation(name);
   endtask
 
   // ===========================================================================
