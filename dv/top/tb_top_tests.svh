@@ -224,12 +224,16 @@ endfunction
 
 // A run of a few superframes cannot test the curve itself, so it fails only
 // far above it: more errors than b*n + 6*sqrt(b*n) + 6 of n bits at bound b
-function automatic void check_ber_far(string label, real bound);
+function automatic real far_limit(real bound, longint bits);
   real expected;
+  expected = bound * real'(bits);
+  return expected + 6.0 * $sqrt(expected) + 6.0;
+endfunction
+
+function automatic void check_ber_far(string label, real bound);
   real limit;
   sink.log_window(label, sink.bit_count, sink.bit_errors);
-  expected = bound * real'(sink.bit_count);
-  limit    = expected + 6.0 * $sqrt(expected) + 6.0;
+  limit = far_limit(bound, sink.bit_count);
   $display("INFO %s: %0d bit errors in %0d bits, BER %e, bound %e, at most %0d errors", label,
            sink.bit_errors, sink.bit_count, sink.ber(), bound, longint'($floor(limit)));
   check(sink.bit_count > 0, {label, ": LLR bits compared"});

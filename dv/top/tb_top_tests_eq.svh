@@ -602,8 +602,6 @@ task automatic test_reconf_fmt();
   logic   [15:0] target;
   longint        errors;
   longint        bits;
-  real           bound;
-  real           expected;
   real           limit;
   want_model  = 1;
   check_signs = 1;
@@ -625,9 +623,7 @@ task automatic test_reconf_fmt();
              sink.bit_errors - errors, sink.bit_count - bits);
 
     // Errors since the commit, against the higher bound of the two formats
-    bound    = qam_ber(dl_tx::format_bits(1), ebn0 - penalty_db);
-    expected = bound * real'(sink.bit_count - bits);
-    limit    = expected + 6.0 * $sqrt(expected) + 6.0;
+    limit = far_limit(qam_ber(dl_tx::format_bits(1), ebn0 - penalty_db), sink.bit_count - bits);
     check(sink.bit_count > bits && real'(sink.bit_errors - errors) <= limit, $sformatf(
           "format %0d: %0d bit errors since the commit, at most %0d", code,
           sink.bit_errors - errors, longint'($floor(limit))));
