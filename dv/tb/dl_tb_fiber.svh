@@ -28,6 +28,7 @@ class dl_fiber;
   real    rotation_rad_s;
   real    rotation_start;
   real    rotation_phase;
+  real    rotation_after;
   real    linewidth_hz;
   real    freq_offset;
   real    ebn0_db;
@@ -78,6 +79,7 @@ class dl_fiber;
     rotation_rad_s     = 0.0;
     rotation_start     = 0.3;
     rotation_phase     = 0.0;
+    rotation_after     = 0.0;
     linewidth_hz       = 0.0;
     freq_offset        = 0.0;
     ebn0_db            = 30.0;
@@ -227,6 +229,17 @@ class dl_fiber;
         (mix_re * sample[0].re - mix_im * sample[0].im) + cs * sample[1].re,
         (mix_re * sample[0].im + mix_im * sample[0].re) + cs * sample[1].im
     };
+
+    // Fixed real rotation after the mix, skipped at 0 so that other runs
+    // keep their samples
+    if (rotation_after != 0.0) begin
+      cs = $cos(rotation_after);
+      sn = $sin(rotation_after);
+      sample[0] = tmp[0];
+      sample[1] = tmp[1];
+      tmp[0] = '{cs * sample[0].re - sn * sample[1].re, cs * sample[0].im - sn * sample[1].im};
+      tmp[1] = '{sn * sample[0].re + cs * sample[1].re, sn * sample[0].im + cs * sample[1].im};
+    end
 
     // Laser phase noise and frequency offset
     cs = $cos(laser_phase);

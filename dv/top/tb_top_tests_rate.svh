@@ -381,7 +381,10 @@ endtask
 // ===========================================================================
 // Symbols are counted at the input: the symbol time at which the ADC sample
 // of the block entering in that cycle was taken, from the first sample after
-// the end of the datapath reset that starts the stream.
+// the end of the datapath reset that starts the stream. +pol_delay sends Y
+// that many symbols after X, +pol_turn adds a real rotation after the Jones
+// mix, and +no_restart fails on any count in CNT_ACQ.RESTART at the first
+// beat.
 bit     acq_armed;
 longint acq_beat_cycle;
 real    acq_beat_symbols;
@@ -409,6 +412,8 @@ task automatic test_acq();
   bit            early_commit;
   bit            committed;
   int            frames;
+  int            pol_delay;
+  real           turn;
   with_irq = $test$plusargs("irq");
   early_commit = $test$plusargs("startup") && fmt_code != 0;
   if (!$value$plusargs("target=%d", target)) target = 1 << 17;
@@ -417,6 +422,8 @@ task automatic test_acq();
   want_model = 1;
   rate_setup();
   fiber.freq_offset = freq_offset;
+  if ($value$plusargs("pol_delay=%d", pol_delay)) tx.pol_offset = pol_delay;
+  if ($value$plusargs("pol_turn=%f", turn)) fiber.rotation_after = turn;
   write_format(fmt_code);
   rate_registers();
   configure_link();
@@ -465,6 +472,10 @@ task automatic test_acq();
         "frame lock within %0d symbols (%0.0f)", target, lock_symbols));
   check(acq_beat_cycle >= 0 && acq_beat_symbols <= real'(target), $sformatf(
         "first beat within %0d symbols (%0.0f)", target, acq_beat_symbols));
+  if ($test$plusargs("no_restart")) begin
+    read_counter("CNT_ACQ", "RESTART", value);
+    check(value == 0, $sformatf("no acquisition restart (%0d)", value));
+  end
   if (acq_beat_cycle < 0) return;
 
   // Tracking holds and the LLRs are right
