@@ -1162,6 +1162,10 @@ are not yet fixed.
        and the model. Each such restart adds about 2,400 steps, which the
        acquisition target of the full build has no room for. The kick
        sequence of the equalizer has not been studied for these states.
+       The rows ``top_acq_jones_full_qpsk_s21`` (one restart, first beat at
+       150,287 symbols), ``top_acq_mix_full_64qam`` (1,898 bit errors in
+       99,360 from the first beat, with no restart) and
+       ``top_acq_near45_qpsk_sep`` (one restart) show it on RTL 57e16cb.
    * - KI-335
      - Some acquisitions of the full build restart once from ACQ_FOE_DA and
        miss the acquisition target. In 87 runs of the ``acq`` test on RTL
