@@ -405,7 +405,10 @@ The following table lists the tests that fail and the targets not met.
        of six runs at L = 256. ``top_acq_short_full_l96_0``,
        ``top_acq_short_full_l160_0``, ``top_acq_steady_full_l224``,
        ``top_acq_steady_full_l256`` and ``top_acq_steady_full_l256_p32_s2``
-       fail, and ``top_acq_steady_full_l512`` passes.
+       fail, and ``top_acq_steady_full_l512`` passes. On RTL 57e16cb
+       ``top_acq_short_full_l96_0_s2`` and ``_s3`` count 6,924 and 6,822
+       errors and ``top_acq_short_full_l160_0_s3`` 392, while
+       ``top_acq_short_full_l96_fo_s2`` and ``_s3`` have none.
      - The DC and IQ estimates of dl_ingress take in the mean and the
        pseudo-covariance of the known symbols, which do not average out on a
        steady phase. At L = 256 the zones leave one block of 32 symbols per
@@ -440,6 +443,10 @@ The following table lists the tests that fail and the targets not met.
        bit error in 144,000 bits, and ``top_dc_lock_full_l256_64qam`` has 1
        in 216,000 bits, which fails its BER check and was not traced to the
        IQ or the DC estimate. Every beat equals the model in both.
+       At L = 96 on RTL 57e16cb, ``top_dc_lock_full_l96_16qam`` and
+       ``top_dc_lock_full_l96_64qam`` have no bit error in 48,960 and
+       74,160 bits and end at a Y phase of 55 and 54, with every beat equal
+       to the model.
      - The gain and phase estimates need about 3,100 and 6,200 used blocks
        to come within 5 % of their fixed point (Ingress, section 6.2), and
        these links lock after 2,200 to 3,500 blocks. From the first lattice
