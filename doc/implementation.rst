@@ -436,6 +436,14 @@ The units of the reduced build are given in the following table.
      - 3,591 MB
      - ``make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10``, RTL dfed44c
        (default limit of 3,600 s)
+   * - dl_grad
+     - 457,871
+     - +729.6 ps
+     - 0
+     - 36 min 25 s
+     - 3,519 MB
+     - ``make synth-grad SYN_BUILD=reduced SYN_MEM_GB=9 SYN_LIMIT=9000``,
+       RTL 57e16cb
    * - dl_cpr
      - 1,064,206
      - +897 ps
@@ -1188,9 +1196,10 @@ sample-step and six symbol-step copies) and four gates.
 ``make synth-top SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`` on RTL
 7eedbd5 linked the netlists of dl_mon, dl_ingress and dl_foe of RTL dfed44c
 and those of eight units of RTL daf9c6c, whose RTL has not changed since.
-dl_grad of this release has no netlist (section Synthesis), so the target
-linked it as a black box and failed after its reports, and no path into or
-out of dl_grad is timed. Its figures are given in the following table.
+dl_grad had no netlist of this release at the time, so the target linked it
+as a black box and failed after its reports, and no path into or out of
+dl_grad is timed. The dl_grad netlist of RTL 57e16cb (section Synthesis) has
+not been linked, because the run was not repeated. Its figures are given in the following table.
 
 .. list-table:: Flat timing of the reduced dl_top, RTL 7eedbd5
    :header-rows: 1
@@ -1809,8 +1818,8 @@ once forced to 1. The results are given in the following table.
      - not run
      -
    * - dl_grad
-     - no netlist
-     - dfed44c
+     - 457,871
+     - 57e16cb
      - not run
      -
      -
@@ -1835,8 +1844,7 @@ recording has ``m_axis_tvalid``, ``out.valid`` or ``err.valid`` set, as the
 bench does for the block data of dl_foe, replays the same recordings of
 dl_demap, dl_frame and dl_err exactly in both runs, so every mismatch falls
 on a cycle with the valid flag low. By the same measure the netlists of dl_foe, dl_ingress,
-dl_interp, dl_mimo and dl_cpr need about 1 to 5 GB each. They have not been
-replayed with the present bench, and dl_grad of this release has no netlist (KI-331).
+dl_interp, dl_mimo and dl_cpr need about 1 to 5 GB each. They have not been replayed with the present bench, nor has the dl_grad netlist of RTL 57e16cb (KI-331).
 
 The earlier results, made with the earlier bench, are given in the following
 table. The dl_csr and dl_ted netlists in it are those of the RTL before their

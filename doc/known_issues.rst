@@ -780,16 +780,16 @@ are not yet fixed.
        time.
    * - KI-21
      - Synthesis and timing are not closed at 360 MHz. In the reduced build
-       eleven units meet 360 MHz before placement with no failing endpoint.
+       every unit meets 360 MHz before placement with no failing endpoint.
        dl_mon (+480.1 ps), dl_ingress (+1,113.6 ps) and dl_foe (+896.8 ps)
        were run on RTL dfed44c, and the other eight on RTL daf9c6c, whose
        RTL has not changed since. The closest is dl_interp (+477.8 ps).
        dl_cpr is built bottom up from its parts (+942.5 ps). ``make
-       synth-grad SYN_BUILD=reduced`` of RTL dfed44c stopped at its limit of
-       3,600 s in ABC, and dl_grad of this release has no netlist. ``make
-       synth-top`` on RTL 7eedbd5 links the other eleven with dl_grad as a
-       black box, so it fails, and times the block at +474.5 ps with no
-       failing endpoint. The glue step flops, which the unbuffered datapath
+       synth-grad SYN_BUILD=reduced SYN_LIMIT=9000`` of RTL 57e16cb meets
+       360 MHz (+729.6 ps) with no failing endpoint. ``make synth-top`` on
+       RTL 7eedbd5, run before that netlist existed, links the other eleven
+       with dl_grad as a black box, so it fails, and times the block at
+       +474.5 ps with no failing endpoint. The glue step flops, which the unbuffered datapath
        reset net reached before they got their own reset flop, now meet
        360 MHz. The worst path between units has +1,711.9 ps, and the paths
        into and out of dl_grad are not timed.
@@ -835,7 +835,7 @@ are not yet fixed.
        Until they are registered, the per-unit worst slack does not bound
        the paths between units through them, and only ``make synth-top``
        times these paths. On RTL 7eedbd5, with dl_grad linked as a black
-       box because it has no netlist of this release, it gives +1,711.9 ps
+       box because it had no netlist of this release then, it gives +1,711.9 ps
        between units and +1,103.2 ps through dl_csr with no failing
        endpoint, with the step pins cut and the paths of dl_grad untimed.
        ``pready`` and ``pslverr`` of dl_csr and
@@ -844,7 +844,7 @@ are not yet fixed.
    * - KI-331
      - The synthesis netlists of dl_foe, dl_ingress, dl_interp, dl_mimo and
        dl_cpr of this release have not been replayed with ``top_smoke``
-       with the present bench, and dl_grad of this release has no netlist
+       with the present bench, nor has the dl_grad netlist of RTL 57e16cb
        (KI-21). With the earlier bench, which replayed from X alone, the
        dl_mon and dl_foe netlists of RTL fd435a1 failed ``top_smoke`` with
        control outputs unknown, ``regs.count`` and ``regs.status`` of dl_mon
@@ -1173,6 +1173,11 @@ are not yet fixed.
        150,287 symbols), ``top_acq_mix_full_64qam`` (1,898 bit errors in
        99,360 from the first beat, with no restart) and
        ``top_acq_near45_qpsk_sep`` (one restart) show it on RTL 57e16cb.
+       The twelve full-build QPSK rows at real rotations of π/4 - 0.21,
+       π/4 - 0.17 and π/4 + 0.22 (``top_acq_near45_full_*``) pass on that
+       RTL. The test draws no random carrier phase for a fixed rotation, so
+       these rows do not reach the states that restart, and they guard the
+       mend only against new restarts.
    * - KI-335
      - Some acquisitions of the full build restart once from ACQ_FOE_DA and
        miss the acquisition target. In 87 runs of the ``acq`` test on RTL
@@ -1194,7 +1199,14 @@ are not yet fixed.
        FOE_PERR stayed above DA_BOUND and no second load is made in the
        state. The 77 runs without a late kick loaded within 15 units. The
        separation decision and the RDE test both pass right after a late
-       kick, so neither holds the state. Redoing the collection and the
+       kick, so neither holds the state. In ``top_acq_steady_full_l224``
+       (load 61 units off) each of the 16 headers summed into the estimate
+       carries nearly the same error, -345 to -485 units on output 0 and +29
+       to +91 on output 1, because the equalizer is still adapting and the
+       header is the same in every superframe. Summing the headers therefore
+       does not shrink this error, as the spread of Carrier Recovery,
+       section 2.12, assumes for independent headers. After the restart the
+       same estimate loads within 3 units. Redoing the collection and the
        load once at half the timeout, tried in the model only, avoided 7 of
        the 8 restarts and delayed one run without a restart. A mend needs a
        load that is repeated until the pilot loop pulls in, a wider pull-in

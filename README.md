@@ -280,12 +280,13 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_ingress | 237,471   | +1,113.6         | 0                 | `make synth-ingress SYN_BUILD=reduced SYN_MEM_GB=10`, RTL dfed44c                  |
 | dl_mimo    | 356,135   | +1,044.4         | 0                 | `make synth-mimo SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
 | dl_grad    | 479,053   | +767.1           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c      |
-| dl_grad    | stopped   |                  |                   | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=10`, RTL dfed44c, at its limit       |
+| dl_grad    | 457,871   | +729.6           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=9 SYN_LIMIT=9000`, RTL 57e16cb       |
 | dl_cpr     | 1,064,272 | +942.5           | 0                 | `make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c |
 
 The rows of RTL daf9c6c other than that of dl_grad are of units whose RTL has
-not changed since. The run of dl_grad on RTL dfed44c stopped at the default limit of 3,600 s in ABC, so
-dl_grad of this release has no netlist.
+not changed since. The dl_grad row of RTL 57e16cb is of this release. Its run
+took 36 minutes at a peak of 3.5 GB, where a run of the same RTL (dfed44c)
+had stopped at the default limit of 3,600 s in ABC on a loaded host.
 
 The slice build (16 lanes, 24 taps) is given in the following table.
 
