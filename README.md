@@ -213,7 +213,7 @@ are of earlier RTL.
 
 | Figure | Value | Target |
 |---|---|---|
-| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 171 of the 180 rows of `dv/tests.txt` passed (among them four rows listed as known issues, KI-4, KI-301, KI-51 and KI-71), and 9 failed as listed, each on its recorded check (KI-2, KI-50, KI-51, KI-60, KI-301 twice, KI-330 twice and KI-334) | `make test` |
+| Regression | In `make coverage` of `.ci/run` on a clean clone of this tree, 171 of the 181 rows of `dv/tests.txt` passed (among them four rows listed as known issues, KI-4, KI-301, KI-51 and KI-71), and 10 failed as listed, each on its recorded check (KI-2, KI-50, KI-51, KI-60, KI-301 twice, KI-330 twice, KI-333 and KI-334) | `make test` |
 | Bit-true match, reduced build | LLR beats and tap snapshots equal to the model in every top-level row that compares, among them the QAM, format-change, rate, frequency, acquisition, reconfiguration, reset and singularity rows | `make test` |
 | Gated and ungated builds, reduced | identical LLR beats, snapshots and input files in smoke and nine other top-level rows, by hand; every unit testbench passes in both builds | `make test` (`top_smoke_ungated`, `unit_*_ungated`) |
 | Bit-true match, full build | smoke, backpressure, dr7 and reset_dp with 64-symbol groups equal to the model, qam16 with BER 2.24e-3 within 4.39e-3, by hand, all before the reference-power change | `make targets` (`top_*_full`) |
@@ -404,10 +404,11 @@ These misses are listed as KI-21.
 CI runs the targets `lint elab coverage mutants` and aims at half an hour on
 an eight-core host and at most 120 minutes on a two-core host. The
 clean-clone `.ci/run` of this tree, with an empty HOME and cache, passed in
-34.5 minutes of wall time and 197 CPU-minutes (182 user and 14 system,
-`time` of the whole run) on the eight-core host, beside one synthesis run.
-It chose four jobs for 19 GB of available memory and one job per core for
-the top-level rows, and the lowest available memory of the run was 7.5 GB.
+33.6 minutes of wall time and 203 CPU-minutes (189 user and 14 system,
+`time` of the whole run) on the eight-core host, beside one gate-level
+replay. It chose four jobs for 19 GB of available memory and one job per
+core for the top-level rows, and the lowest available memory of the run was
+6.0 GB.
 The half-hour aim is not met. The two-core time has not
 been measured. The Verilator builds compile through ccache,
 the regression and the mutant rows run longest first, and the top-level
