@@ -1198,8 +1198,9 @@ sample-step and six symbol-step copies) and four gates.
 and those of eight units of RTL daf9c6c, whose RTL has not changed since.
 dl_grad had no netlist of this release at the time, so the target linked it
 as a black box and failed after its reports, and no path into or out of
-dl_grad is timed. The dl_grad netlist of RTL 57e16cb (section Synthesis) has
-not been linked, because the run was not repeated. Its figures are given in the following table.
+dl_grad is timed. The run has not been repeated with the dl_grad netlist of
+RTL 57e16cb (section Synthesis). Its figures are given in the following
+table.
 
 .. list-table:: Flat timing of the reduced dl_top, RTL 7eedbd5
    :header-rows: 1
@@ -1844,7 +1845,9 @@ recording has ``m_axis_tvalid``, ``out.valid`` or ``err.valid`` set, as the
 bench does for the block data of dl_foe, replays the same recordings of
 dl_demap, dl_frame and dl_err exactly in both runs, so every mismatch falls
 on a cycle with the valid flag low. By the same measure the netlists of dl_foe, dl_ingress,
-dl_interp, dl_mimo and dl_cpr need about 1 to 5 GB each. They have not been replayed with the present bench, nor has the dl_grad netlist of RTL 57e16cb (KI-331).
+dl_interp, dl_mimo and dl_cpr need about 1 to 5 GB each. They have not been
+replayed with the present bench, nor has the dl_grad netlist of RTL 57e16cb
+(KI-331).
 
 The earlier results, made with the earlier bench, are given in the following
 table. The dl_csr and dl_ted netlists in it are those of the RTL before their
