@@ -72,6 +72,7 @@ task automatic impaired_link();
   real sop;
   real dgd;
   real angle;
+  real turn;
   int  pol_delay;
   int  valid_pct;
   int  ready_pct;
@@ -87,6 +88,7 @@ task automatic impaired_link();
   if ($value$plusargs("linewidth_rel=%f", linewidth))
     fiber.linewidth_hz = linewidth * real'(LANES) * 360.0e6 / fiber.sps;
   if ($value$plusargs("sop=%f", sop)) fiber.rotation_start = sop;
+  if ($value$plusargs("pol_turn=%f", turn)) fiber.rotation_after = turn;
   if ($value$plusargs("dgd=%f", dgd)) fiber.dgd_symbols = dgd;
   if ($value$plusargs("dgd_angle=%f", angle)) fiber.dgd_angle = angle;
 endtask

@@ -381,10 +381,9 @@ endtask
 // ===========================================================================
 // Symbols are counted at the input: the symbol time at which the ADC sample
 // of the block entering in that cycle was taken, from the first sample after
-// the end of the datapath reset that starts the stream. +pol_delay sends Y
-// that many symbols after X, +pol_turn adds a real rotation after the Jones
-// mix, and +no_restart fails on any count in CNT_ACQ.RESTART at the first
-// beat.
+// the end of the datapath reset that starts the stream. The link takes the
+// impairments of impaired_link, and +no_restart fails on any count in
+// CNT_ACQ.RESTART at the first beat.
 bit     acq_armed;
 longint acq_beat_cycle;
 real    acq_beat_symbols;
@@ -412,8 +411,6 @@ task automatic test_acq();
   bit            early_commit;
   bit            committed;
   int            frames;
-  int            pol_delay;
-  real           turn;
   with_irq = $test$plusargs("irq");
   early_commit = $test$plusargs("startup") && fmt_code != 0;
   if (!$value$plusargs("target=%d", target)) target = 1 << 17;
@@ -421,9 +418,8 @@ task automatic test_acq();
   if (!$value$plusargs("frames=%d", frames)) frames = 8;
   want_model = 1;
   rate_setup();
+  impaired_link();
   fiber.freq_offset = freq_offset;
-  if ($value$plusargs("pol_delay=%d", pol_delay)) tx.pol_offset = pol_delay;
-  if ($value$plusargs("pol_turn=%f", turn)) fiber.rotation_after = turn;
   write_format(fmt_code);
   rate_registers();
   configure_link();
