@@ -5,13 +5,19 @@
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
-UNIT        ?= top
-PNR_CORES   ?= 4
-PNR_MEM_GB  ?= 12
+# make pnr lays out every unit of the reduced build on its own, smallest
+# first, from the unit netlist of make synth. UNIT=<unit> on the command line
+# lays out that unit alone. dl_top is not laid out whole (README).
+PNR_UNITS   ?= $(if $(filter command line,$(origin UNIT)),$(UNIT),csr mon ted frame demap err foe ingress interp mimo grad cpr)
+UNIT        ?= csr
+PNR_CORES   ?= $(shell nproc)
+PNR_MEM_GB  ?= 20
+PNR_LIMIT   ?= 14400
 PNR_WORK     = $(abspath $(BUILD))/pnr
 PNR_CONFIG   = $(abspath syn/pnr/config.mk)
+PNR_NETLIST  = $(abspath $(BUILD))/syn/results/asap7/dl_$(UNIT)/reduced/1_2_yosys.v
 PNR_FLOW     = make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(UNIT) \
-               WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+               WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) PNR_NETLIST=$(PNR_NETLIST)
 PNR_DIRS     = asap7/dl_$(UNIT)/reduced
 
 # A stopped run resumes from a saved stage through the flow's do- targets,
@@ -22,20 +28,50 @@ PNR_TARGETS     ?= finish
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
+# Every unit is laid out and judged even if an earlier one fails, and the
+# target fails if any unit misses. The verdict of each unit is collected in
+# $(PNR_WORK)/summary.txt.
+.PHONY: pnr pnr-unit pnr-report
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/summary.txt
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	  verdict=$(PNR_WORK)/reports/asap7/dl_$$unit/reduced/pnr_verdict.txt; \
+	  if [ -f $$verdict ]; then cat $$verdict >> $(PNR_WORK)/summary.txt; \
+	  else echo "dl_$$unit fail: no verdict" >> $(PNR_WORK)/summary.txt; fi; \
+	done; \
+	echo "pnr summary ($(PNR_WORK)/summary.txt):"; \
+	cat $(PNR_WORK)/summary.txt; \
+	exit $$status
+
 # The lock is the one the synthesis targets hold, so one synthesis or layout
 # run is on the machine at a time, because a routed unit of 60,000 cells
-# takes 18 GB. The address space of every process of the run is capped, and
-# the wall time and peak memory close pnr_run.log. The peak is the larger of
-# the timer's figure and the sampled sum over the process tree. The summary
-# is written whether or not the flow finished, and the target then fails.
-PNR_LOG_DIR  = $(PNR_WORK)/logs/$(PNR_DIRS)
+# takes 18 GB. The address space of every process of the run is capped, the
+# run is stopped after PNR_LIMIT seconds, and the wall time and peak memory
+# close pnr_run.log. The peak is the larger of the timer's figure and the
+# sampled sum over the process tree. The layout starts from the netlist of
+# make synth, which must be newer than every RTL file. The report and the
+# verdict are written whether or not the flow finished.
+PNR_LOG_DIR    = $(PNR_WORK)/logs/$(PNR_DIRS)
+PNR_REPORT_DIR = $(PNR_WORK)/reports/$(PNR_DIRS)
 
-.PHONY: pnr pnr-report
-pnr:
-	@mkdir -p $(PNR_LOG_DIR)
+pnr-unit:
+	@mkdir -p $(PNR_LOG_DIR) $(PNR_REPORT_DIR)
+	@rm -f $(PNR_REPORT_DIR)/pnr_verdict.txt $(PNR_REPORT_DIR)/pnr_summary.txt
+	@if [ ! -f $(PNR_NETLIST) ]; then \
+	  echo "dl_$(UNIT) fail: no synthesis netlist $(PNR_NETLIST), run make synth" \
+	    | tee $(PNR_REPORT_DIR)/pnr_verdict.txt; exit 1; \
+	fi; \
+	newer=$$(find rtl -type f -newer $(PNR_NETLIST) | head -1); \
+	if [ -n "$$newer" ]; then \
+	  echo "dl_$(UNIT) fail: synthesis netlist older than $$newer, run make synth" \
+	    | tee $(PNR_REPORT_DIR)/pnr_verdict.txt; exit 1; \
+	fi
 	@status=0; \
 	flock /tmp/dl_synth.lock syn/peak_rss.sh $(PNR_LOG_DIR)/pnr_rss.txt \
-	  /usr/bin/time -v -o $(PNR_LOG_DIR)/pnr_time.txt \
+	  /usr/bin/time -v -o $(PNR_LOG_DIR)/pnr_time.txt timeout $(PNR_LIMIT) \
 	  prlimit --as=$$(( $(PNR_MEM_GB) * 1024 * 1024 * 1024 )) nice -n 10 \
 	  $(PNR_FLOW) $(PNR_TARGETS) > $(PNR_LOG_DIR)/pnr_run.log 2>&1 || status=$$?; \
 	peak=$$(awk -F': ' '/Maximum resident set size/ {print int($$2 / 1024)}' $(PNR_LOG_DIR)/pnr_time.txt); \
@@ -45,14 +81,18 @@ pnr:
 	echo "pnr: wall time $$wall, peak memory $$peak MB, exit status $$status" \
 	  | tee -a $(PNR_LOG_DIR)/pnr_run.log; \
 	cat $(PNR_LOG_DIR)/pnr_time.txt >> $(PNR_LOG_DIR)/pnr_run.log; \
-	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT) || status=1; \
+	$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT) PNR_STATUS=$$status \
+	  "PNR_RUN=wall time $$wall, peak memory $$peak MB" || status=1; \
 	exit $$status
 
+PNR_STATUS ?= 0
+PNR_RUN    ?=
 pnr-report:
-	$(PYTHON) syn/pnr/report.py --flow "$(PNR_FLOW)" \
+	$(PYTHON) syn/pnr/report.py --flow "$(PNR_FLOW)" --design dl_$(UNIT) \
+	  --flow-status $(PNR_STATUS) --run "$(PNR_RUN)" \
 	  --results $(PNR_WORK)/results/$(PNR_DIRS) \
-	  --reports $(PNR_WORK)/reports/$(PNR_DIRS) \
-	  --logs $(PNR_WORK)/logs/$(PNR_DIRS)
+	  --reports $(PNR_REPORT_DIR) \
+	  --logs $(PNR_LOG_DIR)
 
 # -----------------------------------------------------------------------------
 # Netlist check

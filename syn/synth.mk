@@ -14,14 +14,33 @@ SYN_WORK     = $(BUILD)/syn
 # Targets
 # -----------------------------------------------------------------------------
 # Units run one after another, and each holds the synthesis lock, because a
-# single run can take several gigabytes at full size. Results land in
-# $(SYN_WORK)/reports/asap7/dl_<unit>/$(SYN_BUILD)/summary.txt.
-.PHONY: synth synth-summary
+# single run can take several gigabytes at full size. dl_cpr is built bottom
+# up from its parts (synth-cpr-parts), because the whole unit does not map
+# within the limit. Results land in
+# $(SYN_WORK)/reports/asap7/dl_<unit>/$(SYN_BUILD)/summary.txt, and the
+# target fails if a unit has no summary, a failing endpoint or a negative
+# worst slack.
+.PHONY: synth synth-summary synth-check
 synth:
-	@for unit in $(SYN_UNITS); do \
-	  flock /tmp/dl_synth.lock syn/run_unit.sh $$unit $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT) || true; \
-	done
-	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null
+	@status=0; \
+	for unit in $(filter-out cpr,$(SYN_UNITS)); do \
+	  flock /tmp/dl_synth.lock syn/run_unit.sh $$unit $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT) || status=1; \
+	done; \
+	syn/top/run_top.sh cpr $(SYN_BUILD) $(SYN_WORK) $(SYN_LIMIT) || status=1; \
+	$(MAKE) --no-print-directory synth-check || status=1; \
+	exit $$status
+
+synth-check:
+	@status=0; \
+	for unit in $(SYN_UNITS); do \
+	  summary=$(SYN_WORK)/reports/asap7/dl_$$unit/$(SYN_BUILD)/summary.txt; \
+	  if [ ! -f $$summary ]; then echo "dl_$$unit: no summary"; status=1; continue; fi; \
+	  cat $$summary; \
+	  awk '{for (i = 1; i < NF; i++) { if ($$i == "slack_ps") slack = $$(i + 1); if ($$i == "failing") failing = $$(i + 1) }} \
+	       END {exit !(slack != "" && slack + 0 >= 0 && failing == "0")}' $$summary \
+	    || { echo "dl_$$unit: misses timing or has no slack"; status=1; }; \
+	done; \
+	exit $$status
 
 synth-summary:
 	@cat $(SYN_WORK)/reports/asap7/dl_*/$(SYN_BUILD)/summary.txt 2>/dev/null

@@ -5,8 +5,8 @@
 # -----------------------------------------------------------------------------
 # Design selection
 # -----------------------------------------------------------------------------
-# UNIT=top lays out dl_top, any other value one unit under the same settings.
-UNIT                 ?= top
+# UNIT names the unit laid out, from its make synth netlist.
+UNIT                 ?= csr
 PNR_ROOT             := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export DESIGN_NAME      = dl_$(UNIT)
@@ -25,6 +25,11 @@ export VERILOG_FILES   = $(addprefix $(PNR_ROOT)/,$(filter-out $(SYN_MODELS),$(P
 export VERILOG_DEFINES = -D DL_REDUCED
 export VERILOG_DEFINES += -D DL_ICG_ASAP7
 export SDC_FILE        = $(PNR_ROOT)/syn/pnr/constraints.sdc
+
+# The layout starts from the unit netlist of make synth (PNR_NETLIST, set by
+# syn/pnr.mk), so the flow's own synthesis step only copies it. The sources
+# above are then read for nothing but the flow's dependency checks.
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 
 # -----------------------------------------------------------------------------
 # Platform, corners and front end

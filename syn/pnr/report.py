@@ -128,16 +128,49 @@ def parse_drc(reports):
 
 
 # -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+# A unit passes only when the flow finished and the routed database has no
+# unrouted net, no route DRC violation, no negative setup or hold slack and
+# no slew or capacitance violation at either corner.
+def misses(flow_status, stage, slacks, electrical, unrouted, drc):
+    found = []
+    if flow_status == 124:
+        found.append("stopped at its time limit")
+    elif flow_status != 0:
+        found.append(f"flow exit status {flow_status}")
+    if stage not in ROUTED:
+        found.append(f"not routed, stopped after {stage}")
+    for key, slack in slacks.items():
+        if slack < 0:
+            found.append(f"{key} slack {slack:.1f} ps")
+    for corner, (slew, cap) in electrical.items():
+        if slew or cap:
+            found.append(f"{slew} slew and {cap} capacitance violations at {corner}")
+    if unrouted:
+        found.append(f"{unrouted} nets without wires")
+    if drc:
+        found.append(f"{drc} route DRC violations")
+    return found
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--flow", required=True)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--flow-status", type=int, default=0)
+    parser.add_argument("--run", default="")
     parser.add_argument("--results", type=pathlib.Path, required=True)
     parser.add_argument("--reports", type=pathlib.Path, required=True)
     parser.add_argument("--logs", type=pathlib.Path, required=True)
     args = parser.parse_args()
 
+    args.reports.mkdir(parents=True, exist_ok=True)
+    verdict_file = args.reports / "pnr_verdict.txt"
+    run = f" ({args.run})" if args.run else ""
     script = pathlib.Path(__file__).resolve().with_name("corners.tcl")
     try:
         stage, odb = stage_reached(args.results)
@@ -147,16 +180,19 @@ def main():
         if not parasitics:
             raise ReportError("parasitics source missing from the corner report")
         rows = [("stage reached", stage), ("parasitics", parasitics.group(1))]
+        slacks = {}
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 key = f"{check} {corner}"
-                rows.append((f"worst {check} slack {corner} (ps)", f"{parse_slack(need(found, key), key):.1f}"))
+                slacks[key] = parse_slack(need(found, key), key)
+                rows.append((f"worst {check} slack {corner} (ps)", f"{slacks[key]:.1f}"))
             key = f"power {corner}"
             rows.append((f"total power {corner} (W)", f"{parse_power(need(found, key), key):.3e}"))
+        electrical = {}
         for corner in CORNERS:
             key = f"electrical {corner}"
-            slew, cap = parse_electrical(need(found, key), key)
-            rows.append((f"max slew / cap violations {corner}", f"{slew} / {cap}"))
+            electrical[corner] = parse_electrical(need(found, key), key)
+            rows.append((f"max slew / cap violations {corner}", "{} / {}".format(*electrical[corner])))
         cells, unrouted = parse_cells(need(found, "cells"))
         rows.append(("cells (no fill or tap)", str(cells)))
         gate = parse_gates(need(found, "clock gates"))
@@ -168,19 +204,35 @@ def main():
         area, utilization = parse_area(need(found, "area"))
         rows.append(("cell area (um^2)", f"{area:.1f}"))
         rows.append(("utilization (%)", f"{utilization:.1f}"))
+        drc = 0
         if stage in ROUTED:
+            drc = parse_drc(args.reports)
             rows.append(("nets without wires", str(unrouted)))
-            rows.append(("route DRC violations", str(parse_drc(args.reports))))
+            rows.append(("route DRC violations", str(drc)))
         else:
+            unrouted = 0
             rows.append(("route DRC violations", "not routed"))
+        failed = misses(args.flow_status, stage, slacks, electrical, unrouted, drc)
     except ReportError as error:
         print(f"pnr report: {error}", file=sys.stderr)
+        reason = str(error).splitlines()[0]
+        if args.flow_status:
+            reason = f"flow exit status {args.flow_status}, {reason}"
+        verdict_file.write_text(f"{args.design} fail: {reason}{run}\n")
         return 1
 
+    figures = ", ".join(f"{key} {value:+.1f} ps" for key, value in slacks.items())
+    if failed:
+        verdict = f"{args.design} fail: {'; '.join(failed)}; {figures}{run}"
+    else:
+        verdict = f"{args.design} pass: routed, {drc} route DRC violations, {figures}{run}"
+    rows.append(("verdict", "fail" if failed else "pass"))
     lines = [f"{name:<32} {value}" for name, value in rows]
     (args.reports / "pnr_summary.txt").write_text("\n".join(lines) + "\n")
+    verdict_file.write_text(verdict + "\n")
     print("\n".join(lines))
-    return 0
+    print(verdict)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
