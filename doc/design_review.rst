@@ -99,7 +99,7 @@ test is not yet in the regression says so.
      - Medium
      - Layout unit by unit on the reduced build, synthesis per unit at full
        size, targets on the full build, mutants on unit testbenches.
-     - ``make synth-<unit>`` on the reduced build for eleven units and at full size for three (README). ``make pnr UNIT=csr`` took dl_csr through global route (Implementation chapter). Detailed routing and the other units are not yet run
+     - ``make synth`` on the reduced build for all twelve units and ``make synth-<unit>`` at full size for three (README). ``make pnr`` lays out every unit whole, and dl_csr, dl_mon and dl_ted pass every layout check. The other units are not yet laid out (KI-337)
    * - DR-11
      - At 8 lanes a 500 MHz offset exceeds the fourth-power estimator range.
      - Low
@@ -323,18 +323,16 @@ test is not yet in the regression says so.
        the 24 GB build host, where about 30,000 cells route in an hour and
        detailed routing of dl_csr alone reached 8.8 GB.
      - Low
-     - Units below about 45,000 cells after synthesis are laid out whole and
-       larger units as their repeated slice module, one synthesis or layout run
-       at a time with a memory limit, and the cells and peak memory of every
-       run are recorded.
-     - ``make synth SYN_BUILD=reduced`` and ``make synth-mon`` place the units
-       (dl_csr with 22,080 cells and dl_mon with 26,909 cells below the limit,
-       every other unit above it). ``make pnr UNIT=<unit>`` lays out a unit or
-       a slice. No layout has finished, so the check is not met (KI-21). ``make
-       pnr UNIT=csr`` was stopped in detailed routing at 8.8 GB, and ``make pnr
-       UNIT=mon`` and the slices have not run. Every run records its peak
-       memory over its whole process tree (KI-160), and the memory limit
-       applies to each process and not to the run (KI-201)
+     - Every unit is laid out whole from its synthesis netlist, one layout
+       run at a time with a memory cap and a time limit, and the cells, wall
+       time and peak memory of every run are recorded.
+     - ``make pnr UNIT=<unit>`` laid out dl_csr, dl_mon and dl_ted
+       of this release with no miss, dl_ted (48,185 cells) at a peak of
+       15.7 GB in detailed routing. dl_foe reached global route at 4.7 GB,
+       and the other units are not laid out, so the check is not met
+       (KI-337). Every run records its peak memory over its whole process
+       tree (KI-160), and the memory limit applies to each process and not
+       to the run (KI-201)
    * - DR-17
      - A DC estimate per lane at P = 16, L = 1,056 and a steady carrier phase
        learns the pilots, because each pilot lands on the same two lanes of

@@ -1355,21 +1355,25 @@ a port matching ``*step``, which takes in ``stat.demap_step`` of dl_csr and
 Layout
 ------
 
-``make pnr UNIT=<unit>`` lays out one unit of the reduced build with the
-stock flow, from one configuration (``syn/pnr/config.mk``) and one constraint
-file (``syn/pnr/constraints.sdc``). A run holds the same lock as the
-synthesis targets, so one synthesis or layout run is on the build host at a
-time, and every process of the run is limited to 12 GB of address space. The
-wall time and the peak memory close ``pnr_run.log`` in the logs folder. The
-reduced dl_top holds about 2.2 million cells, while about 30,000 cells route
-in an hour on the build host, so the block is laid out by unit and by slice.
-A unit that synthesizes below about 45,000 cells is laid out whole. A larger
-unit is built around a repeated slice module (one output lane of dl_mimo, one
-tap group of dl_grad, one symbol of the blind phase search, one lane of
-dl_interp and dl_ingress), and the slice is laid out from the same
-configuration and constraints while the whole unit is synthesized and timed.
-By the figures of section Synthesis, dl_csr (22,117 cells) and dl_mon
-(26,909 cells) are laid out whole, and every other unit is above the limit.
+``make pnr`` lays out the reduced build unit by unit with the stock flow,
+from one configuration (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/constraints.sdc``). Each unit is laid out whole from its netlist of
+``make synth``, so ``make pnr`` must follow it, and a unit whose netlist is
+missing or older than any RTL file fails without a run. The twelve units hold
+about 2.9 million cells after synthesis, so dl_top is not laid out whole and
+its glue (the reset flops and the step replicators) is not laid out. The units
+run one after another, smallest first, and ``make pnr UNIT=<unit>`` lays out
+one of them. A run holds the same lock as the synthesis targets, uses one
+thread per core, limits every process to 20 GB of address space and is
+stopped after twelve hours. The wall time and the peak memory close
+``pnr_run.log`` in the logs folder.
+
+Every unit is judged on its latest layout database, timed at WC and BC on
+the extracted parasitics. It passes only if the flow finished and the routed
+database has every net routed, no route DRC violation, no negative setup or
+hold slack and no slew or capacitance violation at either corner. ``make
+pnr`` fails if any unit misses, and the verdicts are collected in
+``summary.txt`` in the layout work folder.
 
 The boundary pins set the die of dl_csr, which has 4,214 of them against
 about 3,200 µm² of cells. The pins are placed two tracks apart, the
@@ -1593,10 +1597,77 @@ The total negative slack, the wire length and the via count are taken from
 the setup and hold violation counts there are 0. The widest gated bank of
 dl_mon is the step bank of dl_mon_snr, 688 flops behind one gate.
 
-dl_csr and dl_mon are laid out to the end, and their routed netlists match
-the RTL they were laid out from on every compared cycle of ``top_regs`` and
-``top_smoke`` (section Netlist Check). The slices of the larger units and the whole dl_top
-have not been laid out.
+The dl_csr and dl_mon runs above were made on earlier RTL, and their routed
+netlists match the RTL they were laid out from on every compared cycle of
+``top_regs`` and ``top_smoke`` (section Netlist Check).
+
+The layouts of this release were made from the ``make synth`` netlists of RTL
+0270b7b, one ``make pnr UNIT=<unit>`` run per unit with eight threads unless
+the target says otherwise. dl_foe was stopped after global route, and
+dl_frame ran out of its 22 GB cap in the second iteration of detailed
+routing, so both are timed on placement parasitics after global route, where
+dl_frame also has four slew violations at each corner. A first run of dl_mon and dl_frame side by
+side, with four threads and a 12 GB cap each, ran out of memory in detailed
+routing after global route. The routed netlist of each passing unit was
+replayed from X against ``top_smoke`` (``make gate UNIT=<unit>
+GATE_TEST=smoke``), and in both replays every output was known from the first
+cycle after reset and no compared cycle mismatched. The results are given in
+the following table.
+
+.. list-table:: Layout of the reduced build, RTL 0270b7b
+   :header-rows: 1
+   :widths: 10 10 12 14 14 10 14 16
+
+   * - Unit
+     - Cells after synthesis
+     - Result
+     - Setup slack WC, BC
+     - Hold slack WC, BC
+     - Route DRC violations
+     - Wall time, peak memory
+     - Target
+   * - dl_csr
+     - 22,315
+     - pass
+     - +636.1, +1,118.7 ps
+     - +45.5, +33.3 ps
+     - 0
+     - 52 min, 12.4 GB
+     - ``make pnr UNIT=csr``
+   * - dl_mon
+     - 45,089
+     - pass
+     - +269.1, +1,311.5 ps
+     - +12.0, +1.4 ps
+     - 0
+     - 68 min, 15.6 GB
+     - ``make pnr UNIT=mon``
+   * - dl_ted
+     - 48,185
+     - pass
+     - +1,207.9, +1,708.9 ps
+     - +63.9, +33.2 ps
+     - 0
+     - 50 min, 15.7 GB
+     - ``make pnr UNIT=ted``
+   * - dl_frame
+     - 60,544
+     - out of memory in detailed routing
+     - +108.6, +1,436.6 ps
+     - +0.7, +0.2 ps
+     - not routed
+     - 73 min, 21.9 GB
+     - ``make pnr UNIT=frame PNR_MEM_GB=22``
+   * - dl_foe
+     - 203,541
+     - stopped after global route
+     - +271.1, +1,262.9 ps
+     - +29.6, +0.1 ps
+     - not routed
+     - 95 min, 4.7 GB
+     - ``make pnr UNIT=foe PNR_CORES=4 PNR_TARGETS=grt``
+
+The other units have not been laid out, so ``make pnr`` fails (KI-337).
 
 Netlist Check
 -------------

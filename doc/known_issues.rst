@@ -479,6 +479,33 @@ The following table lists the tests that fail and the targets not met.
        (KI-301). In the model, DC sums formed on the symbol lattice with
        the known symbols left out give 440, 0 and 0 errors on the same
        inputs (KI-302).
+   * - KI-337
+     - ``make pnr`` fails, because dl_frame ran out of memory in detailed routing, dl_demap, dl_err, dl_ingress,
+       dl_interp, dl_mimo, dl_grad and dl_cpr have not been laid out and
+       dl_foe has not been routed. dl_csr, dl_mon and dl_ted of this
+       release pass every layout check (README). dl_foe was taken to
+       global route with ``PNR_TARGETS=grt`` and four threads, where it has
+       +271.1 ps of setup slack at WC and +0.1 ps of hold slack at BC on
+       placement parasitics, no slew or capacitance violation and 195,196
+       cells. dl_frame (60,544 cells) ran out of a 22 GB cap in the second
+       iteration of detailed routing on eight threads, after a peak of
+       21.1 GB in the first. After global route it has +108.6 ps of setup
+       slack at WC, +0.2 ps of hold slack at BC and four slew violations at
+       each corner on placement parasitics. The best figures of the other
+       units are their synthesis
+       figures (Implementation chapter, section Synthesis).
+     - The units are laid out one at a time on the build host, and detailed
+       routing takes most of each run and most of its memory. dl_ted (48,185
+       cells) took 50 minutes with a peak of 15.7 GB on eight threads, and
+       dl_mon and dl_frame ran out of a 12 GB cap in detailed routing on
+       four threads, so the memory does not fall in step with the thread
+       count. The units not laid out hold 78,817 to 1,064,272 cells after
+       synthesis, 2.76 million together, which at the rate of dl_ted is about
+       48 hours of layout. By the peak of dl_frame, detailed routing of a
+       whole unit above about 60,000 cells does not fit on the 24 GB host
+       with the present flow settings. Laying out the repeated modules of the largest
+       units once as macros would bound the routing memory of each run, and
+       the flow does not do this.
 
 DC estimate variants
 --------------------
@@ -783,7 +810,9 @@ are not yet fixed.
        every unit meets 360 MHz before placement with no failing endpoint.
        dl_mon (+480.1 ps), dl_ingress (+1,113.6 ps) and dl_foe (+896.8 ps)
        were run on RTL dfed44c, and the other eight on RTL daf9c6c, whose
-       RTL has not changed since. The closest is dl_interp (+477.8 ps).
+       RTL has not changed since except that of dl_frame, which meets
+       360 MHz on RTL 0270b7b (+773.5 ps). The closest is dl_interp
+       (+477.8 ps).
        dl_cpr is built bottom up from its parts (+942.5 ps). ``make
        synth-grad SYN_BUILD=reduced SYN_LIMIT=9000`` of RTL 57e16cb meets
        360 MHz (+729.6 ps) with no failing endpoint. ``make synth-top`` on
@@ -806,14 +835,8 @@ are not yet fixed.
        were restructured. The phase unwrap, the gradient tree and the demap
        packing pass at full size. The minimum search of the blind phase search
        stopped at its limit and the frame search was stopped, and the window
-       sums, the gearbox and the other whole units were not run. dl_csr (RTL
-       3bee085) and dl_mon (RTL 335e33a) of the reduced build have been laid
-       out to the end with no setup, hold, slew, capacitance or route DRC
-       violation at WC and BC, and their routed netlists replay
-       ``top_regs`` and ``top_smoke`` exactly from X against the RTL they
-       were laid out from.
-       Both units have changed since, so these layouts are not of this
-       release. The slices and dl_top have not been laid out.
+       sums, the gearbox and the other whole units were not run. The layout
+       of the reduced build is listed under KI-337.
      - Synthesis and layout run one at a time on the build host under one lock,
        and one pass over the twelve units takes about 2.5 hours on a loaded
        host. The figures and their make targets are in the Implementation

@@ -161,7 +161,8 @@ functional coverage, so CI runs every test once.
 | `make mutants` | The mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy) |
 | `make targets` | Full-build targets and long model replays of `dv/targets.txt` |
 | `make penalty`, `make penalty-target` | Stage losses and the QPSK penalty target with the bit-true and floating-point models |
-| `make synth-<unit>`, `make synth-top`, `make pnr UNIT=<unit>` | ASAP7 unit synthesis, bottom-up dl_top timing and layout (`syn/README.md`) |
+| `make synth`, `make synth-<unit>`, `make synth-top` | ASAP7 synthesis of every unit of the reduced build (one unit, or bottom-up dl_top timing), failing on a unit that misses 360 MHz (`syn/README.md`) |
+| `make pnr`, `make pnr UNIT=<unit>` | Layout of every unit (or one) from its `make synth` netlist, failing on any unit that misses the layout checks (`syn/README.md`) |
 
 Tools: Verilator 5.052, slang, Yosys with the slang front end, SymbiYosys,
 Verible, Python 3.11 with NumPy and SciPy (`dv/model/requirements.txt`),
@@ -273,6 +274,7 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_mon     | 45,089    | +480.1           | 0                 | `make synth-mon SYN_BUILD=reduced SYN_MEM_GB=10`, RTL dfed44c                      |
 | dl_ted     | 48,185    | +1,443.9         | 0                 | `make synth-ted SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
 | dl_frame   | 60,061    | +813.6           | 0                 | `make synth-frame SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
+| dl_frame   | 60,544    | +773.5           | 0                 | `make synth-frame SYN_BUILD=reduced SYN_MEM_GB=6`, RTL 0270b7b                     |
 | dl_demap   | 78,817    | +1,573.3         | 0                 | `make synth-demap SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c     |
 | dl_err     | 87,249    | +1,119.9         | 0                 | `make synth-err SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c       |
 | dl_interp  | 274,996   | +477.8           | 0                 | `make synth-interp SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c    |
@@ -283,8 +285,12 @@ The reduced build (8 lanes, 8 taps) is given in the following table.
 | dl_grad    | 457,871   | +729.6           | 0                 | `make synth-grad SYN_BUILD=reduced SYN_MEM_GB=9 SYN_LIMIT=9000`, RTL 57e16cb       |
 | dl_cpr     | 1,064,272 | +942.5           | 0                 | `make synth-cpr-parts SYN_BUILD=reduced SYN_MEM_GB=10 SYN_LIMIT=5400`, RTL daf9c6c |
 
-The rows of RTL daf9c6c other than that of dl_grad are of units whose RTL has
-not changed since. The dl_grad row of RTL 57e16cb is of this release. Its run
+The rows of RTL daf9c6c other than those of dl_grad and dl_frame are of units
+whose RTL has not changed since. dl_frame changed after daf9c6c, and its row
+of RTL 0270b7b is of this release, as is the dl_grad row of RTL 57e16cb. The
+runs of RTL 0270b7b of dl_csr, dl_mon, dl_ted, dl_demap, dl_err and dl_foe,
+made as inputs of the layout, repeated the cells and worst slack of their
+rows. Its run
 took 36 minutes at a peak of 3.5 GB, where a run of the same RTL (dfed44c)
 had stopped at the default limit of 3,600 s in ABC on a loaded host.
 
@@ -345,61 +351,40 @@ tap cancels of dl_csr and the lock and clamp outputs of dl_ted leave flops
 with unchanged cycle timing. The list is in the Implementation chapter (Unit
 Outputs) and in KI-300.
 
-`make pnr UNIT=csr` has taken dl_csr of the reduced build, with its pins
-spaced two tracks apart and a die sized by its pins, through three runs that
-reached global route. The first, on a 120 µm die with the port delays
-against the ideal clock, needed 4,843 hold buffers, and its detailed routing
-was stopped at 30 % of the first iteration with 1,487 violations open. The
-second, on the present 136 µm floorplan with the port delays against the
-clock pin of a flop of the unit's own tree, needed 98 hold buffers, and its
-detailed routing ended in the first iteration without a result while the
-host was short of memory. The third, on RTL 3bee085 with the same floorplan
-and a 13 GB address-space limit per process (`PNR_MEM_GB=13`), finished
-with no route DRC violation. Its figures and those of the two global-route
-databases are listed in the following table.
+`make synth` followed by `make pnr` lays out the reduced build unit by unit
+with the stock flow, from one configuration and one constraint file
+(`syn/README.md`, section 6). Each unit is laid out whole from its synthesis
+netlist. The twelve units hold about 2.9 million cells after synthesis, so
+dl_top is not laid out whole and its glue (the reset flops and the step
+replicators) is not laid out. A unit passes when the flow finished with every
+net routed, no route DRC violation, no negative setup or hold slack and no
+slew or capacitance violation at WC and BC, at 360 MHz with separate minimum
+and maximum delays on every port. `make pnr` fails if any unit misses.
 
-| Figure, dl_csr                    | First run, WC (global route) | First run, BC | Second run, WC (global route) | Second run, BC | Third run, WC (routed) | Third run, BC | Target                     |
-|-----------------------------------|------------------------------|---------------|-------------------------------|----------------|------------------------|---------------|----------------------------|
-| Worst setup slack                 | +346 ps                      | +997 ps       | +392 ps                       | +981 ps        | +344.1 ps              | +969.0 ps     | `make pnr-report UNIT=csr` |
-| Total negative setup slack        |                              |               |                               |                | 0                      |               | `make pnr UNIT=csr`        |
-| Worst hold slack                  | +0.1 ps                      | +0.3 ps       | +24.8 ps                      | +1.7 ps        | +51.3 ps               | +14.4 ps      | `make pnr-report UNIT=csr` |
-| Total power                       | 2.28 mW                      | 3.67 mW       | 2.18 mW                       | 3.51 mW        | 2.16 mW                | 3.37 mW       | `make pnr-report UNIT=csr` |
-| Cells, cell area, utilization     | 30,134, 3,941 µm², 31 %      |               | 25,369, 3,587 µm², 29 %       |                | 25,369, 3,587 µm², 29 % |              | `make pnr-report UNIT=csr` |
-| Route DRC violations              | not routed                   |               | not routed                    |                | 0                      |               | `make pnr-report UNIT=csr` |
-| Peak memory, wall time            | 8.8 GB, 47 minutes           |               | 10.2 GB, not finished         |                | 11.5 GB, 48 minutes    |               | `make pnr UNIT=csr`        |
+The units laid out from the netlists of this release are given in the
+following table. Each row is one `make pnr UNIT=<unit>` run, with eight
+threads unless its target says otherwise. The routed netlist of each passing
+unit was replayed from X against `top_smoke` (`make gate UNIT=<unit>
+GATE_TEST=smoke`). The dl_foe row is timed on placement parasitics, because
+its run was stopped after global route. Plain `make pnr` has not been run
+over all twelve units. A first run of dl_mon and dl_frame side by side, with
+four threads and a 12 GB cap each, ran out of memory in detailed routing.
 
-The third run was made as `make pnr UNIT=csr PNR_MEM_GB=13 PNR_TARGETS=grt`
-(7 minutes 0 seconds, 1,055 MB) followed by `make pnr UNIT=csr
-PNR_MEM_GB=13 'PNR_TARGETS=$(PNR_RESUME_ROUTE)'` (40 minutes 59 seconds,
-11,482 MB).
+| Unit     | Cells after synthesis | Result                     | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Route DRC violations | Routed netlist on `top_smoke`    | Wall time, peak memory | Target                                                  |
+|----------|-----------------------|----------------------------|-------------------------|------------------------|----------------------|----------------------------------|------------------------|---------------------------------------------------------|
+| dl_csr   | 22,315                | pass                       | +636.1, +1,118.7        | +45.5, +33.3           | 0                    | equal on all 6,284 compared cycles | 52 min, 12.4 GB      | `make pnr UNIT=csr`                                     |
+| dl_mon   | 45,089                | pass                       | +269.1, +1,311.5        | +12.0, +1.4            | 0                    | equal on all 6,284 compared cycles | 68 min, 15.6 GB      | `make pnr UNIT=mon`                                     |
+| dl_ted   | 48,185                | pass                       | +1,207.9, +1,708.9      | +63.9, +33.2           | 0                    | equal on all 6,271 compared cycles | 50 min, 15.7 GB      | `make pnr UNIT=ted`                                     |
+| dl_frame | 60,544                | out of memory in detailed routing | +108.6, +1,436.6 | +0.7, +0.2 | not routed | not replayed | 73 min, 21.9 GB | `make pnr UNIT=frame PNR_MEM_GB=22` |
+| dl_foe   | 203,541               | stopped after global route | +271.1, +1,262.9        | +29.6, +0.1            | not routed           | not replayed                     | 95 min, 4.7 GB         | `make pnr UNIT=foe PNR_CORES=4 PNR_TARGETS=grt`         |
 
-The dl_csr netlist of the first run after global route and the routed
-netlist of the third, started from X in Icarus, left reset with every output
-known and matched the RTL on all 1,058 compared cycles of `top_regs`
-(`make gate UNIT=csr`). The routed netlist was recorded on RTL 3bee085, from
-which it was laid out, and also matched all 5,768 compared cycles of
-`top_smoke`.
-
-`make pnr UNIT=mon PNR_MEM_GB=13` laid out dl_mon (RTL 335e33a) on the
-default floorplan in one run of 31 minutes at a peak of 9.3 GB, with 106
-hold buffers and no route DRC violation. Its routed figures are listed in
-the following table.
-
-| Figure, dl_mon routed             | WC                      | BC          | Target                     |
-|-----------------------------------|-------------------------|-------------|----------------------------|
-| Worst setup slack                 | +427.5 ps               | +1,379.6 ps | `make pnr-report UNIT=mon` |
-| Total negative setup slack        | 0                       |             | `make pnr UNIT=mon`        |
-| Worst hold slack                  | +29.1 ps                | +5.8 ps     | `make pnr-report UNIT=mon` |
-| Total power                       | 3.23 mW                 | 5.30 mW     | `make pnr-report UNIT=mon` |
-| Cells, cell area, utilization     | 27,436, 3,744 µm², 37 % |             | `make pnr-report UNIT=mon` |
-| Route DRC violations              | 0                       |             | `make pnr-report UNIT=mon` |
-| Peak memory, wall time            | 9.3 GB, 31 minutes      |             | `make pnr UNIT=mon`        |
-
-The routed dl_mon netlist, recorded on RTL 335e33a, left reset with every
-output known and matched the RTL on all 1,058 compared cycles of `top_regs`
-and all 5,768 of `top_smoke` (`make gate UNIT=mon`). Both units have changed since their layout, so the
-routed netlists are not of this release. No other unit has been laid out.
-These misses are listed as KI-21.
+dl_frame ran out of its 22 GB cap in detailed routing, dl_demap, dl_err,
+dl_ingress, dl_interp, dl_mimo, dl_grad and dl_cpr have not been laid out and
+dl_foe has not been routed, so `make pnr` fails (KI-337). The dl_frame row is
+timed on placement parasitics after global route, where it also has four
+slew violations at each corner. Earlier layouts of dl_csr (RTL 3bee085) and dl_mon
+(RTL 335e33a) and the floorplan settings of dl_csr are described in
+`syn/README.md` (section 8).
 
 CI runs the targets `lint elab coverage mutants` and aims at half an hour on
 an eight-core host and at most 120 minutes on a two-core host. The

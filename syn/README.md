@@ -18,18 +18,18 @@ The files are listed in the following table.
 | `peak_rss.sh`        | Peak resident memory of a run's whole process tree            |
 | `sta.tcl`            | Worst path, endpoint list, worst and total negative slack     |
 | `unit_outputs.ys`    | Unit outputs driven by logic or straight from an input        |
-| `synth.mk`           | The `synth`, `synth-<unit>`, `synth-top`, `synth-cpr-parts`, `synth-summary` and `unit-outputs` targets |
+| `synth.mk`           | The `synth`, `synth-check`, `synth-<unit>`, `synth-top`, `synth-cpr-parts`, `synth-summary` and `unit-outputs` targets |
 | `top/run_top.sh`     | Bottom-up dl_top or dl_cpr: glue synthesis over part stubs, flat timing |
 | `top/parts.sh`, `cpr/parts.sh` | Parts, file lists and constraints of each bottom-up design |
 | `top/synth_top.tcl`  | Yosys script of the glue with the parts as black boxes        |
 | `top/sta_top.tcl`    | Flat timing of a linked design and its paths between parts    |
 | `top/constraints.sdc`| Block constraints of the flat timing of dl_top                |
-| `pnr.mk`             | The `pnr`, `pnr-report`, `gate` and `gate-units` targets      |
-| `pnr/config.mk`      | Layout configuration of the reduced build, dl_top or a unit   |
+| `pnr.mk`             | The `pnr`, `pnr-unit`, `pnr-report`, `gate` and `gate-units` targets |
+| `pnr/config.mk`      | Layout configuration of a unit of the reduced build           |
 | `pnr/constraints.sdc`| Layout constraints with minimum and maximum boundary delays   |
 | `pnr/cts_hold.tcl`   | Hold repair allowance after CTS                               |
 | `pnr/corners.tcl`    | Setup and hold slack, power and area of a layout per corner   |
-| `pnr/report.py`      | Layout summary, failing on a missing or unparsed report       |
+| `pnr/report.py`      | Layout summary and verdict, failing on a miss or on a missing or unparsed report |
 | `gate/gen_gate_bench.py` | Boundary recorder and Icarus replay bench of a unit netlist |
 
 ## 2. Constraints
@@ -62,7 +62,9 @@ make synth-summary
 
 The reports of a unit are placed in `$(BUILD)/syn/reports/asap7/dl_<unit>/<build>/`. They contain `synth_stat.txt` (cells and area), `sta_worst.rpt` (the worst path), `sta_endpoints.rpt` (the worst path to each endpoint) and `summary.txt`, whose line gives the cell count, the worst slack in picoseconds, the number of failing endpoints, the number of cut memories and the start and end of the worst path.
 
-A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis) or `PNR_MEM_GB` (layout) of address space, 12 GB by default. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). The peak memory of a synthesis run is the larger of the timer's figure and the peak of the summed resident sizes of the run's process tree, which `peak_rss.sh` samples every two seconds, because the timer misses the processes of a run that is stopped. A unit that fails or times out leaves `failed.txt` with the same two figures.
+`make synth` runs the eleven units other than dl_cpr with `run_unit.sh` and builds dl_cpr bottom up from its parts (section 4), because the whole unit does not map within the limit. It then checks every unit with `make synth-check` and fails if a unit has no summary line, a failing endpoint or a negative worst slack. Its unit netlists are the input of `make pnr`.
+
+A full-size run of the largest units needs more memory than a 24 GB host holds, and the units are therefore run one after another with a time limit (`SYN_LIMIT`, one hour by default). Every synthesis and layout target holds `/tmp/dl_synth.lock`, so one such run is on the host at a time, and every process of a run is limited to `SYN_MEM_GB` (synthesis, 12 GB by default) or `PNR_MEM_GB` (layout, 20 GB by default) of address space. The wall time and peak memory close `flow.log` of each unit and `pnr_run.log` of each layout, and the summary line of a unit gives both (`synth_s`, `peak_mb`). The peak memory of a synthesis run is the larger of the timer's figure and the peak of the summed resident sizes of the run's process tree, which `peak_rss.sh` samples every two seconds, because the timer misses the processes of a run that is stopped. A unit that fails or times out leaves `failed.txt` with the same two figures.
 
 In the reduced build the main submodules of each unit are kept whole (`SYNTH_KEEP_MODULES` in the unit config, named by instance path as the slang front end names them), and `synth_breakdown.txt` gives the cells and area of each module without its kept submodules. A structure that spans the lanes is synthesized at full size on its own, for example `make synth-frame_slip SYN_BUILD=full`.
 
@@ -103,9 +105,11 @@ A deeper array stops elaboration with an error. The platform ships no simulation
 
 ## 6. Layout
 
-`make pnr` runs the stock flow to the end on dl_top of the reduced build, and `make pnr UNIT=<unit>` runs one unit (for example `UNIT=csr` for dl_csr) with the same configuration and constraints. The run holds the synthesis lock and uses four cores. A stopped run resumes from global route with `PNR_TARGETS='$(PNR_RESUME_ROUTE)'`, which runs the flow's stage targets from detailed routing on. When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used.
+`make pnr` lays out the reduced build unit by unit with the stock flow, from one configuration (`pnr/config.mk`) and one constraint file (`pnr/constraints.sdc`). It must follow `make synth`, because each unit is laid out whole from its synthesis netlist (`$(BUILD)/syn/results/asap7/dl_<unit>/reduced/1_2_yosys.v`), which the flow's synthesis step only copies. A unit whose netlist is missing or older than any RTL file fails without a run. The units run one after another, smallest first, and every unit is laid out and judged even when an earlier one fails. `make pnr UNIT=<unit>` lays out one unit (for example `UNIT=csr` for dl_csr).
 
-The reduced dl_top holds about 2.2 million cells, and about 30,000 cells route in an hour on the build host, so the reduced build is laid out unit by unit. A unit below about 45,000 cells after synthesis is laid out whole, and a larger unit by its repeated slice module. A unit whose boundary pins set the die gets its own utilization, core margin and placement density in `pnr/config.mk` (`PNR_UTILIZATION_<unit>`, `PNR_MARGIN_<unit>`, `PNR_DENSITY_<unit>`). The pins are two tracks apart, horizontal ones on M4 and vertical ones on M5 and M7. CTS may add hold buffers up to 40 % of the instance count, because inputs that load a gated bank see the gate's insertion delay.
+Each run holds the synthesis lock, uses one thread per core (`PNR_CORES`), caps the address space of every process at `PNR_MEM_GB` (20 GB) and is stopped after `PNR_LIMIT` seconds (twelve hours). When it ends, or at any time with `make pnr-report UNIT=<unit>`, the latest layout database is timed at both corners and summarized in `pnr_summary.txt` in the reports folder, and the verdict line goes to `pnr_verdict.txt`. A unit passes only if the flow finished and its routed database has every net routed, no route DRC violation, no negative setup or hold slack and no slew or capacitance violation at WC and BC. `make pnr` collects the verdicts in `$(BUILD)/pnr/summary.txt` and fails if any unit misses. A layout that stopped before extraction is timed on placement estimates, and the summary names the parasitics used. A stopped run resumes from global route with `PNR_TARGETS='$(PNR_RESUME_ROUTE)'`, which runs the flow's stage targets from detailed routing on.
+
+The twelve units of the reduced build hold about 2.9 million cells after synthesis, so dl_top is not laid out whole, and its glue (the reset flops and step replicators) is not laid out. A unit whose boundary pins set the die gets its own utilization, core margin and placement density in `pnr/config.mk` (`PNR_UTILIZATION_<unit>`, `PNR_MARGIN_<unit>`, `PNR_DENSITY_<unit>`). The pins are two tracks apart, horizontal ones on M4 and vertical ones on M5 and M7. CTS may add hold buffers up to 40 % of the instance count, because inputs that load a gated bank see the gate's insertion delay. Detailed routing takes most of the run and most of the memory. dl_ted peaked at 15.7 GB with eight threads in detailed routing, against 1.9 GB in every earlier stage.
 
 The layout constraints differ from the synthesis ones in the following items.
 
@@ -278,4 +282,23 @@ dl_mon (reduced build) was laid out once with `make pnr UNIT=mon PNR_MEM_GB=13` 
 | Widest gated bank                       | 688 flops (`u_snr.u_step_gate`) |  | `make pnr-report UNIT=mon`       |
 | Peak memory, wall time of the run       | 9.3 GB, 31 min  |               | `make pnr UNIT=mon`                  |
 
-The routed dl_mon netlist, recorded in a worktree of RTL 335e33a because the dl_mon RTL has changed since, left reset with every output known and matched the RTL on all 1,058 compared cycles of `top_regs` (`make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2`, 10 min 44 s and 4,903 MB), and all 5,768 compared cycles of `top_smoke` recorded with the same build. Both routed netlists are therefore checked against the RTL they were laid out from and not against this release. The slices and dl_top have not been laid out.
+The routed dl_mon netlist, recorded in a worktree of RTL 335e33a because the dl_mon RTL has changed since, left reset with every output known and matched the RTL on all 1,058 compared cycles of `top_regs` (`make gate UNIT=mon GATE_NETLIST=<results>/6_final.v JOBS=2`, 10 min 44 s and 4,903 MB), and all 5,768 compared cycles of `top_smoke` recorded with the same build. Both routed netlists are therefore checked against the RTL they were laid out from and not against this release.
+
+The layouts of this release were made from the `make synth` netlists of RTL 0270b7b, one `make pnr UNIT=<unit>` run per unit, with eight threads unless the target says otherwise. dl_mon ran beside the dl_foe run, and dl_foe was stopped after global route. dl_frame ran out of its 22 GB cap in the second iteration of detailed routing, after a peak of 21.1 GB in the first. The figures of both are on placement parasitics after global route. A first run of dl_mon and dl_frame side by side, with four threads and a 12 GB cap each, ran out of memory in detailed routing after global route, which both had passed with no negative slack. The routed netlists were replayed from X against `top_smoke` with `make gate UNIT=<unit> GATE_TEST=smoke`, and in both replays (flops held at 0 and at 1 through reset) every output was known from the first cycle after reset and no compared cycle mismatched. The figures are given in the following table.
+
+| Figure, RTL 0270b7b                      | dl_csr              | dl_mon              | dl_ted               | | dl_frame (global route) | dl_foe (global route)   |
+|------------------------------------------|---------------------|---------------------|----------------------||-------------------------|-------------------------|
+| Target                                   | `make pnr UNIT=csr` | `make pnr UNIT=mon` | `make pnr UNIT=ted`  | | `make pnr UNIT=frame PNR_MEM_GB=22` | `make pnr UNIT=foe PNR_CORES=4 PNR_TARGETS=grt` |
+| Cells after synthesis, after layout      | 22,315, 25,487      | 45,089, 44,607      | 48,185, 46,856       | | 60,544, not routed      | 203,541, 195,196        |
+| Worst setup slack WC, BC                 | +636.1, +1,118.7 ps | +269.1, +1,311.5 ps | +1,207.9, +1,708.9 ps | | +108.6, +1,436.6 ps     | +271.1, +1,262.9 ps     |
+| Worst hold slack WC, BC                  | +45.5, +33.3 ps     | +12.0, +1.4 ps      | +63.9, +33.2 ps      | | +0.7, +0.2 ps           | +29.6, +0.1 ps          |
+| Slew and capacitance violations          | 0                   | 0                   | 0                    | | 4 slew at WC, 4 at BC   | 0                       |
+| Hold buffers added after CTS             | none needed         | 41                  | 35                   | | not recorded            | 1,219                   |
+| Violations after each routing iteration  | 6,463, 961, 494, 25, 6, 5, 5, 0 | 7,579, 656, 298, 4, 0 | 8,406, 758, 346, 3, 0 | | 12,380 after the first, out of memory at 60 % of the second | not routed |
+| Route DRC violations, nets without wires | 0, 0                | 0, 0                | 0, 0                 | | not routed              | not routed              |
+| Cell area, utilization                   | 3,613 µm², 28 %     | 5,886 µm², 36 %     | 6,214 µm², 35 %      | | not recorded            | 24,618 µm², 35 %        |
+| Total power WC, BC                       | 2.19, 3.41 mW       | 6.81, 11.3 mW       | 4.65, 7.52 mW        | | not routed              | not routed              |
+| Routed netlist replaying `top_smoke`     | equal, 6,284 cycles | equal, 6,284 cycles | equal, 6,271 cycles  | | not replayed            | not replayed            |
+| Wall time, peak memory                   | 52 min, 12.4 GB     | 68 min, 15.6 GB     | 50 min, 15.7 GB      | | 73 min, 21.9 GB         | 95 min, 4.7 GB          |
+
+The other units have not been laid out (KI-337). Plain `make pnr` has not been run over all twelve units.
