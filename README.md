@@ -389,11 +389,13 @@ slew violations at each corner. Earlier layouts of dl_csr (RTL 3bee085) and dl_m
 CI runs the targets `lint elab coverage mutants` and aims at half an hour on
 an eight-core host and at most 120 minutes on a two-core host. The
 clean-clone `.ci/run` of this tree, with an empty HOME and cache, passed in
-33.6 minutes of wall time and 203 CPU-minutes (189 user and 14 system,
-`time` of the whole run) on the eight-core host, beside one gate-level
-replay. It chose four jobs for 19 GB of available memory and one job per
-core for the top-level rows, and the lowest available memory of the run was
-6.0 GB.
+46.5 minutes of wall time and 324 CPU-minutes (309 user and 16 system,
+`time` of the whole run) on the eight-core host with no other job. It chose
+five jobs for 23 GB of available memory and one job per core for the
+top-level rows, and the lowest available memory of the run was 6.0 GB. An
+earlier tree with the same RTL and tests passed in 33.6 minutes and 203
+CPU-minutes at four jobs beside one gate-level replay, and the difference
+has not been traced.
 The half-hour aim is not met. The two-core time has not
 been measured. The Verilator builds compile through ccache,
 the regression and the mutant rows run longest first, and the top-level
