@@ -328,7 +328,8 @@ test is not yet in the regression says so.
        time and peak memory of every run are recorded.
      - ``make pnr UNIT=<unit>`` laid out dl_csr, dl_mon and dl_ted
        of this release with no miss, dl_ted (48,185 cells) at a peak of
-       15.7 GB in detailed routing. dl_foe reached global route at 4.7 GB,
+       15.7 GB in detailed routing. dl_frame (60,544 cells) ran out of a
+       22 GB cap in detailed routing, dl_foe reached global route at 4.7 GB,
        and the other units are not laid out, so the check is not met
        (KI-337). Every run records its peak memory over its whole process
        tree (KI-160), and the memory limit applies to each process and not

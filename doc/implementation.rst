@@ -1369,7 +1369,8 @@ stopped after twelve hours. The wall time and the peak memory close
 ``pnr_run.log`` in the logs folder.
 
 Every unit is judged on its latest layout database, timed at WC and BC on
-the extracted parasitics. It passes only if the flow finished and the routed
+the extracted parasitics, or on placement estimates for a run that stopped
+before extraction. It passes only if the flow finished and the routed
 database has every net routed, no route DRC violation, no negative setup or
 hold slack and no slew or capacitance violation at either corner. ``make
 pnr`` fails if any unit misses, and the verdicts are collected in
@@ -1606,9 +1607,9 @@ The layouts of this release were made from the ``make synth`` netlists of RTL
 the target says otherwise. dl_foe was stopped after global route, and
 dl_frame ran out of its 22 GB cap in the second iteration of detailed
 routing, so both are timed on placement parasitics after global route, where
-dl_frame also has four slew violations at each corner. A first run of dl_mon and dl_frame side by
-side, with four threads and a 12 GB cap each, ran out of memory in detailed
-routing after global route. The routed netlist of each passing unit was
+dl_frame also has four slew violations at each corner. A first run of
+dl_mon and dl_frame side by side, with four threads and a 12 GB cap each, ran
+out of memory in detailed routing after global route. The routed netlist of each passing unit was
 replayed from X against ``top_smoke`` (``make gate UNIT=<unit>
 GATE_TEST=smoke``), and in both replays every output was known from the first
 cycle after reset and no compared cycle mismatched. The results are given in

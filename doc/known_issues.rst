@@ -480,9 +480,9 @@ The following table lists the tests that fail and the targets not met.
        the known symbols left out give 440, 0 and 0 errors on the same
        inputs (KI-302).
    * - KI-337
-     - ``make pnr`` fails, because dl_frame ran out of memory in detailed routing, dl_demap, dl_err, dl_ingress,
-       dl_interp, dl_mimo, dl_grad and dl_cpr have not been laid out and
-       dl_foe has not been routed. dl_csr, dl_mon and dl_ted of this
+     - ``make pnr`` fails, because dl_frame ran out of memory in detailed
+       routing, dl_demap, dl_err, dl_ingress, dl_interp, dl_mimo, dl_grad
+       and dl_cpr have not been laid out and dl_foe has not been routed. dl_csr, dl_mon and dl_ted of this
        release pass every layout check (README). dl_foe was taken to
        global route with ``PNR_TARGETS=grt`` and four threads, where it has
        +271.1 ps of setup slack at WC and +0.1 ps of hold slack at BC on
@@ -492,8 +492,8 @@ The following table lists the tests that fail and the targets not met.
        21.1 GB in the first. After global route it has +108.6 ps of setup
        slack at WC, +0.2 ps of hold slack at BC and four slew violations at
        each corner on placement parasitics. The best figures of the other
-       units are their synthesis
-       figures (Implementation chapter, section Synthesis).
+       units are their synthesis figures (Implementation chapter, section
+       Synthesis).
      - The units are laid out one at a time on the build host, and detailed
        routing takes most of each run and most of its memory. dl_ted (48,185
        cells) took 50 minutes with a peak of 15.7 GB on eight threads, and
@@ -503,9 +503,9 @@ The following table lists the tests that fail and the targets not met.
        synthesis, 2.76 million together, which at the rate of dl_ted is about
        48 hours of layout. By the peak of dl_frame, detailed routing of a
        whole unit above about 60,000 cells does not fit on the 24 GB host
-       with the present flow settings. Laying out the repeated modules of the largest
-       units once as macros would bound the routing memory of each run, and
-       the flow does not do this.
+       with the present flow settings. Laying out the repeated modules of
+       the largest units once as macros would bound the routing memory of
+       each run, and the flow does not do this.
 
 DC estimate variants
 --------------------

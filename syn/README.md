@@ -286,19 +286,19 @@ The routed dl_mon netlist, recorded in a worktree of RTL 335e33a because the dl_
 
 The layouts of this release were made from the `make synth` netlists of RTL 0270b7b, one `make pnr UNIT=<unit>` run per unit, with eight threads unless the target says otherwise. dl_mon ran beside the dl_foe run, and dl_foe was stopped after global route. dl_frame ran out of its 22 GB cap in the second iteration of detailed routing, after a peak of 21.1 GB in the first. The figures of both are on placement parasitics after global route. A first run of dl_mon and dl_frame side by side, with four threads and a 12 GB cap each, ran out of memory in detailed routing after global route, which both had passed with no negative slack. The routed netlists were replayed from X against `top_smoke` with `make gate UNIT=<unit> GATE_TEST=smoke`, and in both replays (flops held at 0 and at 1 through reset) every output was known from the first cycle after reset and no compared cycle mismatched. The figures are given in the following table.
 
-| Figure, RTL 0270b7b                      | dl_csr              | dl_mon              | dl_ted               | | dl_frame (global route) | dl_foe (global route)   |
-|------------------------------------------|---------------------|---------------------|----------------------||-------------------------|-------------------------|
-| Target                                   | `make pnr UNIT=csr` | `make pnr UNIT=mon` | `make pnr UNIT=ted`  | | `make pnr UNIT=frame PNR_MEM_GB=22` | `make pnr UNIT=foe PNR_CORES=4 PNR_TARGETS=grt` |
-| Cells after synthesis, after layout      | 22,315, 25,487      | 45,089, 44,607      | 48,185, 46,856       | | 60,544, not routed      | 203,541, 195,196        |
-| Worst setup slack WC, BC                 | +636.1, +1,118.7 ps | +269.1, +1,311.5 ps | +1,207.9, +1,708.9 ps | | +108.6, +1,436.6 ps     | +271.1, +1,262.9 ps     |
-| Worst hold slack WC, BC                  | +45.5, +33.3 ps     | +12.0, +1.4 ps      | +63.9, +33.2 ps      | | +0.7, +0.2 ps           | +29.6, +0.1 ps          |
-| Slew and capacitance violations          | 0                   | 0                   | 0                    | | 4 slew at WC, 4 at BC   | 0                       |
-| Hold buffers added after CTS             | none needed         | 41                  | 35                   | | not recorded            | 1,219                   |
-| Violations after each routing iteration  | 6,463, 961, 494, 25, 6, 5, 5, 0 | 7,579, 656, 298, 4, 0 | 8,406, 758, 346, 3, 0 | | 12,380 after the first, out of memory at 60 % of the second | not routed |
-| Route DRC violations, nets without wires | 0, 0                | 0, 0                | 0, 0                 | | not routed              | not routed              |
-| Cell area, utilization                   | 3,613 µm², 28 %     | 5,886 µm², 36 %     | 6,214 µm², 35 %      | | not recorded            | 24,618 µm², 35 %        |
-| Total power WC, BC                       | 2.19, 3.41 mW       | 6.81, 11.3 mW       | 4.65, 7.52 mW        | | not routed              | not routed              |
-| Routed netlist replaying `top_smoke`     | equal, 6,284 cycles | equal, 6,284 cycles | equal, 6,271 cycles  | | not replayed            | not replayed            |
-| Wall time, peak memory                   | 52 min, 12.4 GB     | 68 min, 15.6 GB     | 50 min, 15.7 GB      | | 73 min, 21.9 GB         | 95 min, 4.7 GB          |
+| Figure, RTL 0270b7b                      | dl_csr              | dl_mon              | dl_ted               | dl_frame (global route) | dl_foe (global route)   |
+|------------------------------------------|---------------------|---------------------|----------------------|-------------------------|-------------------------|
+| Target                                   | `make pnr UNIT=csr` | `make pnr UNIT=mon` | `make pnr UNIT=ted`  | `make pnr UNIT=frame PNR_MEM_GB=22` | `make pnr UNIT=foe PNR_CORES=4 PNR_TARGETS=grt` |
+| Cells after synthesis, after layout      | 22,315, 25,487      | 45,089, 44,607      | 48,185, 46,856       | 60,544, not routed      | 203,541, 195,196        |
+| Worst setup slack WC, BC                 | +636.1, +1,118.7 ps | +269.1, +1,311.5 ps | +1,207.9, +1,708.9 ps | +108.6, +1,436.6 ps     | +271.1, +1,262.9 ps     |
+| Worst hold slack WC, BC                  | +45.5, +33.3 ps     | +12.0, +1.4 ps      | +63.9, +33.2 ps      | +0.7, +0.2 ps           | +29.6, +0.1 ps          |
+| Slew and capacitance violations          | 0                   | 0                   | 0                    | 4 slew at WC, 4 at BC   | 0                       |
+| Hold buffers added after CTS             | none needed         | 41                  | 35                   | not recorded            | 1,219                   |
+| Violations after each routing iteration  | 6,463, 961, 494, 25, 6, 5, 5, 0 | 7,579, 656, 298, 4, 0 | 8,406, 758, 346, 3, 0 | 12,380 after the first, out of memory at 60 % of the second | not routed |
+| Route DRC violations, nets without wires | 0, 0                | 0, 0                | 0, 0                 | not routed              | not routed              |
+| Cell area, utilization                   | 3,613 µm², 28 %     | 5,886 µm², 36 %     | 6,214 µm², 35 %      | not recorded            | 24,618 µm², 35 %        |
+| Total power WC, BC                       | 2.19, 3.41 mW       | 6.81, 11.3 mW       | 4.65, 7.52 mW        | not routed              | not routed              |
+| Routed netlist replaying `top_smoke`     | equal, 6,284 cycles | equal, 6,284 cycles | equal, 6,271 cycles  | not replayed            | not replayed            |
+| Wall time, peak memory                   | 52 min, 12.4 GB     | 68 min, 15.6 GB     | 50 min, 15.7 GB      | 73 min, 21.9 GB         | 95 min, 4.7 GB          |
 
 The other units have not been laid out (KI-337). Plain `make pnr` has not been run over all twelve units.
